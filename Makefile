@@ -1,0 +1,69 @@
+SHELL := bash
+.DEFAULT_GOAL := help
+
+COMMIT_WIDTH ?= 8
+CT_ENTRIES ?= 64
+NODE_ENTRIES ?= 16
+SEED ?= 1
+KERNEL ?= csr_spmv
+NOISE ?=
+TEST ?=
+JOBS ?= $(shell nproc)
+
+BUILD := build
+RTL_F := rtl/cpf_top.f
+CHK_F := dv/chk/cpf_chk.f
+VERILATOR ?= verilator
+YOSYS ?= yosys
+SLANG ?= slang
+
+KERNELS := csr_spmv bfs linked_list ptr_array hash_chain cond_gather
+
+# test fragments append to these
+TEST_BUILDS :=
+UNIT_TESTS :=
+DIRECTED_TESTS :=
+TRACE_TESTS :=
+
+include $(sort $(wildcard mk/*.mk))
+
+ALL_TESTS = $(UNIT_TESTS) $(DIRECTED_TESTS) $(TRACE_TESTS)
+
+.PHONY: help test lint elab sweep coverage formal mutants synth pnr
+
+help:
+	@echo "targets: trace test sweep lint elab coverage formal mutants synth pnr"
+
+ifeq ($(strip $(TEST)),)
+test:
+	$(MAKE) --no-print-directory -j$(JOBS) $(TEST_BUILDS)
+	scripts/run_tests.sh $(JOBS) $(ALL_TESTS)
+else
+test:
+	$(MAKE) --no-print-directory test-$(TEST)
+endif
+
+# lint: default build and the sweep's extreme parameter sets
+LINT_SETS := 8,64,16 4,8,8 8,128,32 4,128,8 8,8,32
+
+lint:
+	@set -e; for set in $(LINT_SETS); do \
+	  IFS=, read cw ct ne <<< "$$set"; \
+	  echo "lint: COMMIT_WIDTH=$$cw CT_ENTRIES=$$ct NODE_ENTRIES=$$ne"; \
+	  $(VERILATOR) --lint-only -Wall rtl/cpf_lint.vlt -f $(RTL_F) --top-module cpf_top \
+	    -GCOMMIT_WIDTH=$$cw -GCT_ENTRIES=$$ct -GNODE_ENTRIES=$$ne; \
+	  $(SLANG) -q --top cpf_top -f $(RTL_F) -Wextra \
+	    -G COMMIT_WIDTH=$$cw -G CT_ENTRIES=$$ct -G NODE_ENTRIES=$$ne; \
+	done
+	@echo "lint: passed"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: passed"
+
+sweep coverage formal synth pnr:
+	@echo "$@: not built yet"; exit 1
+
+mutants:
+	python3 scripts/mutants.py run

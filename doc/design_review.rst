@@ -1,0 +1,84 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan.
+Each finding below was shown with a concrete failing case, and the plan was changed before the RTL was written.
+A second reading of the plan added findings 14 to 17.
+The last column names the test or run that covers the finding; the tests are described in the verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 34 24
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1. Two processes run one binary. A stride prefetch of process A is in flight at a context switch, and its fill matches B's producer entry, so A's data starts a chain for B. A supervisor fill whose cPC folds onto a user entry does the same across privilege.
+     - correctness rule broken
+     - Demand beats carry the target's ASID and privilege, tracker entries carry the request's context and privilege, and a chain starts only where both match the producer entry.
+     - ``dr1_asid``
+   * - 2. A request passes the window check while ready is low, software disables the window, and the request leaves afterwards because valid cannot be withdrawn.
+     - correctness rule broken
+     - A write to a window or an enable is held while a request checked under the old setting is presented (see finding 14 for the bound).
+     - ``dr2_window_hold``
+   * - 3. Two virtual lines of a zero-filled array map to one shared physical page, pass the virtual duplicate check, and both translate to one physical line while ready is low.
+     - correctness rule broken
+     - After translation the physical line is compared with every translated entry and every live tracker entry, and a match is dropped.
+     - ``dr3_phys_dup``, queue checker assertion
+   * - 4. A root load that missed commits at the head of a full reorder buffer, and the window drains eight a cycle against four drained, so a 32-record FIFO overflows after about 88 instructions and the tree is lost.
+     - function lost in normal use
+     - A 64-record FIFO, and an overflow closes the tree at the last accepted record and records it.
+     - detector unit test (eight-wide burst), ``top_trace`` drop counter at COMMIT_WIDTH 8
+   * - 5. In hash-chain lookup about a third of the buckets are empty, so chains compute NULL plus an offset, and large footprints miss the DTLB. Three such drops took a 2-bit confidence to zero for good.
+     - coverage target unreachable
+     - A DTLB miss and an address in the first page end the path without penalty. Only non-canonical, out-of-window and DTLB-fault results decrement, and one trigger in 16 of a zero-confidence entry runs a checked, never-issued probation chain that restores confidence.
+     - ``dr5_confidence``, ``top_trace`` on hash_chain and linked_list, noise target
+   * - 6. A base register written once at function entry is never seen by the source predictor, because the commit record carries no source values.
+     - coverage target unreachable on three kernels
+     - The ingest keeps the committed value of all 31 writable registers, and source-predictor entries load from it at allocation and compare against it at each consumer commit.
+     - ``latency_demand`` (base written before the loop), ``corner_base_change``
+   * - 7. In a list walk the load of p->val misses first and the load of p->next merges into its MSHR, so a fill that names only the first target never finds p->next's producer entry.
+     - function lost on two kernels
+     - The L1 presents one fill beat per MSHR target, each with its own cPC, offset, ASID and privilege.
+     - ``dr7_merged_target``, ``top_trace`` on linked_list and hash_chain
+   * - 8. A tracker that allocates for every request and overwrites its oldest entry loses live hop continuations within 16 requests, because L2-target requests and silently dropped prefetches never fill.
+     - function lost in normal use
+     - Allocate only for L1 requests with a hop continuation or a friendly-producer trigger, free on the first matching beat or by age, and refuse and count an allocation when every entry is live.
+     - ``dr8_tracker``
+   * - 9. The sample table is keyed by cPC and never sees a full PC, so a copied PC tag never matches the committed load and every candidate is marked aliased.
+     - correlation path disabled
+     - A new candidate learns its tag from the first committed load with its cPC, and only a later load with another tag marks it aliased.
+     - ``corner_alias``, ``top_trace`` alias counter
+   * - 10. A baseline prefetch fill needed a tracker match, then a table and histogram lookup, then the word select in one cycle, about 2.7 ns against 1.876 ns.
+     - clock or latency target missed
+     - The table index, width and sign and the qualifying-word mask, or the exact offset and successor index of a hop, are stored in the tracker at issue.
+     - ``latency_demand``, ``latency_hop``, ``latency_baseline``, ``make synth``
+   * - 11. Recounted from field widths, storage was about 3.7 KB against roughly 3 KB.
+     - budget missed
+     - A 3-bit context tag replaces the ASID in every table, the recent-line filter keeps a 16-bit hash, the spatial pattern table has 32 entries, and every row is recounted from its field widths.
+     - storage table in the microarchitecture document, checked against the flop count of ``make synth``
+   * - 12. A hop demoted to L2 under DRAM pressure waits for a fill that never comes, because only L1 fills are snooped.
+     - lost work, tracker pollution
+     - A demoted hop issues to L2 without its continuation, and the discard is counted.
+     - ``dr12_demotion``
+   * - 13. An old producer entry and a new one share a cPC in one set after the first load left the candidate table, and fills of the second hit both.
+     - wrong prefetches
+     - A fill lookup that matches two producer entries starts nothing and marks both aliased.
+     - ``corner_alias``
+   * - 14. R1 is presented with ready low and R2 is translated behind it. A window write is held for R1, then for R2, and for every new candidate checked under the old setting, so under steady traffic the write never completes. Completing it between R1 and R2 would let R2 leave unchecked.
+     - bus hang
+     - While a held write waits, no new request is presented. The write completes once the presented request is accepted or cancelled, and every queued entry that passed the old check is checked again against the new setting.
+     - ``dr2_window_hold``
+   * - 15. A request of ASID 5 waits with ready low when a context switch to ASID 7 commits. Withdrawing valid breaks the handshake, and keeping it lets the request leave under the new ASID. A flush has the same conflict.
+     - correctness rule broken
+     - The request port has a cancel bit that may rise while valid waits, and the L1 accepts and discards a cancelled request.
+     - ``flush_ctx_inflight``
+   * - 16. An S-mode chain has queued a kernel address when the core retires sret and continues in U-mode under the same ASID. Only the tree was aborted by the privilege change, so the queued entry probes the DTLB with its stored privilege and leaves.
+     - correctness rule broken
+     - Every piece of in-flight work carries its privilege, and work whose context or privilege differs from the current is dropped wherever it is held, as for a context switch.
+     - ``priv_change``
+   * - 17. A list node keeps p->val at offset 0 and p->next at offset 8. The val request is queued first without a continuation, the next request is a duplicate of the same line and is dropped, and its continuation with it, so list walks stop after one hop.
+     - function lost on two kernels
+     - A hop candidate that duplicates a queued line passes its continuation to that entry, and one that duplicates an issued line allocates or updates the tracker entry without a second request.
+     - ``hop_duplicate``

@@ -1,0 +1,27 @@
+rtl/cpf_pkg.sv
+rtl/cpf_fifo.sv
+rtl/cpf_reset_sync.sv
+rtl/cpf_regs.sv
+rtl/cpf_commit_ingest.sv
+rtl/cpf_sample_table.sv
+rtl/cpf_corr_detector.sv
+rtl/cpf_corr_table.sv
+rtl/cpf_source_predictor.sv
+rtl/cpf_extractor_word_select.sv
+rtl/cpf_extractor_histogram.sv
+rtl/cpf_data_extractor.sv
+rtl/cpf_executor_alu.sv
+rtl/cpf_executor_start_queue.sv
+rtl/cpf_executor_context.sv
+rtl/cpf_chain_executor.sv
+rtl/cpf_stride_table.sv
+rtl/cpf_stride_stream_table.sv
+rtl/cpf_stride_generator.sv
+rtl/cpf_stride_stream.sv
+rtl/cpf_spatial_table.sv
+rtl/cpf_spatial_replay.sv
+rtl/cpf_spatial.sv
+rtl/cpf_arbiter.sv
+rtl/cpf_prefetch_queue.sv
+rtl/cpf_pf_tracker.sv
+rtl/cpf_top.sv

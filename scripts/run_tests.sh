@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# usage: run_tests.sh JOBS TARGET...
+# runs make TARGET for each target in parallel and prints one closing count
+set -u
+jobs=$1
+shift
+logs=build/logs
+mkdir -p "$logs"
+known=dv/known_issues.txt
+
+if [ $# -eq 0 ]; then
+  echo "test: no test targets defined"
+  exit 1
+fi
+
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c \
+  'make --no-print-directory {} > '"$logs"'/{}.log 2>&1; echo $? > '"$logs"'/{}.rc'
+
+pass=0
+fail=0
+known_fail=0
+for target in "$@"; do
+  rc=$(cat "$logs/$target.rc" 2>/dev/null || echo 99)
+  listed=0
+  if [ -f "$known" ] && grep -qE "^$target( |$)" "$known"; then
+    listed=1
+  fi
+  if [ "$rc" = 0 ]; then
+    pass=$((pass + 1))
+    echo "PASS  $target"
+    [ $listed = 1 ] && echo "      $target is listed as a known issue but passed; remove it from $known"
+  elif [ $listed = 1 ]; then
+    known_fail=$((known_fail + 1))
+    echo "KNOWN $target (fails, listed in $known; log $logs/$target.log)"
+  else
+    fail=$((fail + 1))
+    echo "FAIL  $target (log $logs/$target.log)"
+    tail -n 20 "$logs/$target.log" | sed 's/^/      /'
+  fi
+done
+
+if [ -x scripts/targets.sh ]; then
+  scripts/targets.sh
+fi
+
+echo "known issues failing as listed: $known_fail"
+echo "test: $pass passed, $fail failed"
+[ "$fail" -eq 0 ]

@@ -1,0 +1,23 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= cpf_top
+export CPF_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export VERILOG_FILES = $(addprefix $(CPF_ROOT)/,$(shell cat $(CPF_ROOT)/rtl/cpf_top.f))
+export SDC_FILE = $(CPF_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 0
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
