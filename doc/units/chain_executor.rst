@@ -1,0 +1,155 @@
+Chain executor
+==============
+
+The chain executor (``cpf_chain_executor``) turns a producer value into prefetch addresses by
+following correlation-table entries. It contains an eight-entry start queue, four chain contexts
+and a round-robin arbiter for the two correlation-table lookup ports. Each context has its own
+two-stage 64-bit ALU and its own lane to the arbiter, so four chains run at once. The submodules
+are ``cpf_executor_start_queue``, ``cpf_executor_context`` and ``cpf_executor_alu``.
+
+Operation
+---------
+
+A start is accepted when ``executor_extractor_start_ready_s2`` is high and the start belongs to the
+current context and privilege. Ready is a flop that is set while at least three queue entries are
+free, which leaves room for the start and for the two forks that can arrive in one cycle.
+
+The intake hands the oldest start (the queue head, or the arriving start when the queue is empty)
+to the lowest idle context. The intake competes with the contexts for a lookup port and reads the
+start's entry by index with its full key checked. When that read is granted the context is loaded
+in the same cycle, so an arriving start reaches an idle context without a queue cycle.
+
+Each operation then takes two cycles in the context.
+
+.. list-table:: Context pipeline
+   :header-rows: 1
+
+   * - State
+     - Work
+   * - Intake
+     - entry read by index, slot choice, budget split
+   * - EXEC1
+     - operand select (immediate, chain value or source predictor), ALU stage 1 (low 32-bit add,
+       logic ops, shift decode), lookup of the successor's own entry by key
+   * - EXEC2
+     - ALU stage 2 (high add with carry, shifts, W-form sign extension), then either a candidate
+       for a load successor or the next EXEC1 with the slot chosen from the entry read in EXEC1
+
+A context in EXEC1 that needs a lookup waits until a port is granted. The lookup is skipped for a
+floating-point load successor and when no budget would remain after the operation.
+
+The slot with the higher counter continues, and slot 0 wins a tie. The operand fields follow the
+successor slot. ``OPERAND_IMM`` uses the sign-extended 12-bit immediate, or ``imm[5:0]`` as the
+shift amount for shifts (``imm[4:0]`` for W forms). ``OPERAND_CHAIN`` uses the chain value for both
+operands. ``OPERAND_PREDICTED`` reads the source predictor at ``succ.sp_idx`` through
+``executor_sp_index_s3`` and ends the path when the entry is not confident. When ``chain_second``
+is set the chain value is the second operand (subtrahend or shift amount). A load successor
+always computes the chain value plus the sign-extended immediate.
+
+Budget
+------
+
+Every trigger has 13 units. Every operation costs one unit, including the address add of a load
+successor. An entry with two live slots forks: of the ``R`` units left before the successor
+operation, ``floor(R/2)`` go to the fork and the rest stay with the context. The fork is a new
+queue entry that carries the chain value, the entry index and the slot it must take. It re-reads
+the entry by index and never forks again at that entry. When ``floor(R/2)`` is zero no fork is
+made. A load successor carries a hop continuation when its own producer entry exists and at least
+one unit is left after its address add, and ``hop.budget`` is that remainder. Because every split
+and every hop hands on only what is left, the operations of one trigger never exceed 13.
+
+Candidates
+----------
+
+.. list-table:: Candidate fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``addr``
+     - chain value plus the load's immediate
+   * - ``engine``, ``root_valid``
+     - ``ENGINE_CORR``, 1
+   * - ``level``, ``probation``, ``root_index``, ``trigger``, ``ctx``, ``priv``
+     - from the start that began the trigger
+   * - ``trigger_cpc``
+     - cPC of the start that began the trigger (forks keep it)
+   * - ``hop``
+     - successor entry index, its cPC and PC tag, ``addr[5:0]``, the load's width and sign, units
+       left
+   * - ``friendly_valid``
+     - 0
+
+A candidate stays on its lane until the arbiter takes it. A context whose lane is still occupied
+waits in EXEC2 before it writes another candidate.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Fields (bits)
+     - Bits
+   * - Start queue, 8 entries
+     - start record 107, forced-slot flag 1, forced slot 1, root cPC 10
+     - 952
+   * - Path state, 4 contexts
+     - value 64, budget 4, ctx 3, priv 2, level 1, probation 1, root index 7, root cPC 10,
+       trigger 2, successor 43, state 2
+     - 556
+   * - Successor entry read, 4 contexts
+     - hit 1, index 7, load flag 1, live 1, chosen successor 43, fork flag 1, fork slot 1
+     - 220
+   * - Pending intake fork, 4 contexts
+     - valid 1, start record 107, slot 1
+     - 436
+   * - ALU stage register, 4 contexts
+     - kind 2, word 1, high operands 64, carry 1, low sum 32, logic or shift operand 64, shift 2,
+       amount 6
+     - 688
+   * - Candidate lane, 4 contexts
+     - valid 1, candidate 165
+     - 664
+
+The queue and path state come to 1,508 bits (189 bytes). The entry-read, fork, ALU and lane
+registers are pipeline registers and add 2,008 bits (251 bytes).
+
+Collisions and ordering
+-----------------------
+
+* Two lookup ports serve five requesters (four contexts and the intake) in round-robin order from
+  a pointer that moves past the last grant, so no requester waits more than two cycles.
+* At most two forks are pushed in one cycle, because every fork comes from a lookup granted in the
+  previous cycle. A fork from an intake read leaves one cycle after the intake.
+* Queue pushes in one cycle are ordered start first, then forks by context number. A push that
+  finds the queue full is refused and counted ``EV_START_FULL``.
+* Only one context is loaded per cycle.
+* A lookup that meets a table write to the same entry sees the old contents, as the table defines.
+
+Drops
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counted when
+   * - ``EV_TABLE_MISS``
+     - the start's entry misses or has no live slot (or the forced slot is empty), or a non-load
+       successor's entry misses or has no live slot
+   * - ``EV_BUDGET``
+     - a non-load successor is reached with one unit left, a fork is skipped for lack of budget,
+       a start arrives with zero budget, or a load candidate leaves with no units left
+   * - ``EV_SOURCE_UNCONFIDENT``
+     - a predicted operand is read while its source-predictor entry is not confident
+   * - ``EV_FLUSHED``
+     - a queue entry, a context, a pending fork or a waiting candidate whose context or privilege
+       differs from the current one, or any of them on a flush
+   * - ``EV_START_FULL``
+     - a fork that finds no queue entry
+
+A start presented with another context or privilege, or during a flush, is never accepted. The
+extractor drops it and counts it. Event counts are registered and carried into later cycles when a
+cycle has more than 15 of one code.

@@ -1,0 +1,147 @@
+Data extractor
+==============
+
+The data extractor (``cpf_data_extractor``) picks the producer's value out of every filled line and
+hands chain starts to the chain executor. It takes one fill beat every cycle and never stalls the
+fill snoop. It also contains the per-PC offset histogram of friendly producers
+(``cpf_extractor_histogram``). The word select is ``cpf_extractor_word_select``.
+
+Triggers
+--------
+
+Every beat presents its physical line to the tracker. A tracker hit takes precedence over a demand
+root of the same beat.
+
+* A demand beat whose ASID and privilege equal the current ones looks up the correlation table by
+  cPC, context tag and privilege on port 0. A single hit starts one chain from the bytes at
+  ``fill.offset`` with the producer's width and sign, with a budget of 13.
+* A tracker hit with a hop continuation reads ``hop.index`` on port 1 with the key checked and
+  continues the chain from ``hop.offset`` with ``hop.width``, ``hop.sign`` and ``hop.budget``.
+* A tracker hit with a friendly-producer trigger reads ``friendly.index`` on port 1 and starts one
+  chain, with a budget of 13, at every word set in ``friendly.word_mask``. For a 4-byte producer
+  both 32-bit elements of each such word start a chain. Narrower and 8-byte producers use the
+  lowest element.
+
+The start carries the entry index as both ``index`` and ``root_index``, the entry's cPC and PC
+tag, the producer's level, the table's probation flag and the trigger kind (``TRIGGER_DEMAND``,
+``TRIGGER_HOP`` or ``TRIGGER_BASELINE``).
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - beat registered with the ASID and privilege comparison and the current context tag
+   * - 1
+     - tracker lookup, port 0 root lookup for demand beats, demand word select with width and
+       sign, demand start into the start register
+   * - 2
+     - port 1 read by index for a tracker hit, word select at the recorded offset with width and
+       sign, start into the start register
+   * - 2 or 3
+     - start presented to the executor
+
+A demand start is presented in cycle 2 and a hop or friendly start in cycle 3. The executor reads
+the root entry again in the cycle it takes the start, so a three-operation chain presents its
+candidate to the arbiter in cycle 9 for a demand beat and cycle 10 for a tracker hit.
+
+Line buffers and the start register
+-----------------------------------
+
+Starts leave through one start register, at most one a cycle. A start that cannot go out at once
+waits in one of two line buffers, which hold the line, the byte offsets still to start, the width
+and sign, and the start record. The start register is loaded in this order: the oldest line
+buffer, then a tracker start from cycle 2, then a demand start from cycle 1. A friendly line sends
+its first start directly when the register is free and keeps the rest in a buffer. A start that
+finds neither the register nor a free buffer is dropped and counted ``EV_START_FULL``, one count
+per start lost.
+
+Offset histogram
+----------------
+
+The histogram holds 16 entries keyed by cPC and context tag. Every cycle it takes every lane that
+carries a committed integer load of a friendly producer candidate (``cand_hit``, ``producer``
+and ``friendly`` set) and adds one to the counter of the word ``addr_offset[5:3]``. When one of an
+entry's counters would pass 15, all eight counters of that entry are halved before the new
+counts are added. The first missing lane of a cycle allocates an entry, together with later lanes
+of the same key. Allocation takes an invalid entry, else the entry with the lowest total, the
+lowest index on a tie. An invalidate of a context tag clears its entries and blocks an allocation
+of that tag in the same cycle.
+
+A word qualifies when ``count * cfg.offset_div > total``, where the total is the sum of the entry's
+eight counters. The qualifying-word masks of all entries are registered one cycle after the
+counts change. They are not yet wired out of the unit, because the capture path to the prefetch
+queue has no port.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Fields (bits)
+     - Bits
+   * - Offset histogram, 16 entries
+     - valid 1, cPC 10, context tag 3, eight counters of 4
+     - 736
+   * - Qualifying-word masks, 16 entries
+     - 8
+     - 128
+   * - Line buffers, 2
+     - line 512, offsets 64, width 2, sign 1, start record 107
+     - 1,372
+   * - Beat register
+     - valid 1, fill beat 603, ASID match 1, context tag 3
+     - 608
+   * - Tracker register
+     - valid 1, tracker entry 129, line 512
+     - 642
+   * - Start register
+     - valid 1, start record 107
+     - 108
+
+The histogram holds 736 bits (92 bytes). The masks, line buffers and pipeline registers add 2,858
+bits (about 358 bytes).
+
+Collisions and ordering
+-----------------------
+
+* The port 0 lookup is issued for every live demand beat before the tracker answer is known, so a
+  beat that also hits the tracker still counts toward the table's probation turns and alias marks.
+  Its result is ignored.
+* A poisoned beat still presents its line, so it consumes a matching tracker entry.
+* A histogram entry chosen as the victim loses the increments of other lanes in that cycle.
+* A tracker start from cycle 2 is older than a demand start from cycle 1 and takes the start
+  register first. When both need a buffer, the tracker line takes the lower free buffer.
+
+Drops
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counted when
+   * - ``EV_POISON``
+     - every poisoned beat
+   * - ``EV_CONTEXT``
+     - a demand beat of another ASID or privilege, or a tracker entry of another context or
+       privilege
+   * - ``EV_ALIAS``
+     - a port 0 lookup with two matches, or a hit on an alias-marked entry
+   * - ``EV_ZERO_CONFIDENCE``
+     - a hit on a zero-confidence entry that is not a probation turn
+   * - ``EV_TABLE_MISS``
+     - a tracker entry whose port 1 read misses
+   * - ``EV_START_FULL``
+     - a start with no room in the start register or the line buffers
+   * - ``EV_FLUSHED``
+     - a beat or tracker entry whose context changed on the way, a start register or line buffer
+       entry of another context or privilege, or any of them on a flush
+   * - ``EV_CHAIN_START``
+     - every start taken by the executor

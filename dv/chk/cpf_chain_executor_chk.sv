@@ -1,0 +1,145 @@
+module cpf_chain_executor_chk
+  import cpf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cpf_control_t ingest_all_control_s2,
+    input logic extractor_executor_start_valid_s2,
+    input cpf_start_t extractor_executor_start_s2,
+    input logic executor_extractor_start_ready_s2,
+    input logic start_accept_s3,
+    input logic [$clog2(START_QUEUE_ENTRIES+1)-1:0] queue_count_s3,
+    input logic [CHAIN_CONTEXTS-1:0] context_load_s3,
+    input logic [CHAIN_CONTEXTS-1:0] context_fork_valid_s3,
+    input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // starts
+  start_same_context_a :
+  assert property (start_accept_s3 |-> (extractor_executor_start_s2.ctx == ingest_all_control_s2.ctx) &&
+      (extractor_executor_start_s2.priv == ingest_all_control_s2.priv) &&
+      !ingest_all_control_s2.flush);
+  start_budget_a :
+  assert property (start_accept_s3 |-> extractor_executor_start_s2.budget <= BUDGET_W'(CHAIN_BUDGET));
+  start_needs_ready_a :
+  assert property (start_accept_s3 |-> executor_extractor_start_ready_s2);
+
+  // start queue
+  queue_bound_a :
+  assert property (queue_count_s3 <= START_QUEUE_ENTRIES);
+  queue_room_a :
+  assert property (executor_extractor_start_ready_s2 |-> queue_count_s3 <= START_QUEUE_ENTRIES - 3);
+  intake_single_a :
+  assert property ($onehot0(context_load_s3));
+  fork_bound_a :
+  assert property ($countones(context_fork_valid_s3) <= CT_LOOKUP_PORTS);
+
+  // lookup ports fill from port 0
+  lookup_packed_a :
+  assert property (executor_table_lookup_valid_s3[1] |-> executor_table_lookup_valid_s3[0]);
+
+endmodule
+
+module cpf_executor_context_chk
+  import cpf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cpf_control_t ingest_all_control_s2,
+    input logic [1:0] state_q,
+    input logic [BUDGET_W-1:0] budget_q,
+    input logic load_go_s3,
+    input logic load_fork_s3,
+    input logic [BUDGET_W-1:0] load_split_s3,
+    input cpf_start_t executor_context_start_s3,
+    input logic stage2_done_s3,
+    input logic context_executor_fork_valid_s3,
+    input cpf_start_t context_executor_fork_s3,
+    input logic context_arbiter_valid_s8,
+    input cpf_candidate_t context_arbiter_candidate_s8,
+    input logic arbiter_context_ready_s8
+);
+
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_EXEC2 = 2'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // budget bookkeeping: operations done plus budget handed to forks plus budget left is constant
+  int unsigned path_budget;
+  int unsigned path_spent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_budget <= 0;
+      path_spent  <= 0;
+    end else if (load_go_s3) begin
+      path_budget <= int'(executor_context_start_s3.budget);
+      path_spent  <= load_fork_s3 ? int'(load_split_s3) : 0;
+    end else begin
+      path_spent <= path_spent + int'(stage2_done_s3) +
+          ((context_executor_fork_valid_s3 && state_q == STATE_EXEC2) ?
+           int'(context_executor_fork_s3.budget) : 0);
+    end
+  end
+
+  budget_conserved_a :
+  assert property ((state_q != STATE_IDLE) |-> path_spent + int'(budget_q) == path_budget);
+  budget_bound_a :
+  assert property ((state_q != STATE_IDLE) |-> path_budget <= CHAIN_BUDGET);
+  operation_has_budget_a :
+  assert property (stage2_done_s3 |-> budget_q != '0);
+  fork_has_budget_a :
+  assert property (context_executor_fork_valid_s3 |-> context_executor_fork_s3.budget != '0);
+
+  // arbiter lane holds until accepted, or until dropped for the context rule
+  candidate_held_a :
+  assert property (context_arbiter_valid_s8 && !arbiter_context_ready_s8 && !ingest_all_control_s2.flush &&
+      context_arbiter_candidate_s8.ctx == ingest_all_control_s2.ctx &&
+      context_arbiter_candidate_s8.priv == ingest_all_control_s2.priv |=>
+      context_arbiter_valid_s8 && $stable(
+      context_arbiter_candidate_s8
+  ));
+  hop_has_budget_a :
+  assert property (context_arbiter_valid_s8 && context_arbiter_candidate_s8.hop_valid |->
+      context_arbiter_candidate_s8.hop.budget != '0);
+
+endmodule
+
+bind cpf_chain_executor cpf_chain_executor_chk u_chain_executor_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ingest_all_control_s2(ingest_all_control_s2),
+    .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
+    .extractor_executor_start_s2(extractor_executor_start_s2),
+    .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),
+    .start_accept_s3(start_accept_s3),
+    .queue_count_s3(queue_count_s3),
+    .context_load_s3(context_load_s3),
+    .context_fork_valid_s3(context_fork_valid_s3),
+    .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3)
+);
+
+bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ingest_all_control_s2(ingest_all_control_s2),
+    .state_q(state_q),
+    .budget_q(budget_q),
+    .load_go_s3(load_go_s3),
+    .load_fork_s3(load_fork_s3),
+    .load_split_s3(load_split_s3),
+    .executor_context_start_s3(executor_context_start_s3),
+    .stage2_done_s3(stage2_done_s3),
+    .context_executor_fork_valid_s3(context_executor_fork_valid_s3),
+    .context_executor_fork_s3(context_executor_fork_s3),
+    .context_arbiter_valid_s8(context_arbiter_valid_s8),
+    .context_arbiter_candidate_s8(context_arbiter_candidate_s8),
+    .arbiter_context_ready_s8(arbiter_context_ready_s8)
+);

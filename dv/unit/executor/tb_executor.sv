@@ -1,0 +1,620 @@
+module tb_executor;
+  import cpf_pkg::*;
+  import executor_model_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  logic clk;
+  logic rst_n;
+  cpf_cfg_t cfg;
+  cpf_control_t control;
+  logic start_valid;
+  cpf_start_t start;
+  logic start_ready;
+  logic [CT_LOOKUP_PORTS-1:0] lookup_valid;
+  cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] lookup;
+  cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] lookup_result;
+  logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] sp_index;
+  logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_value;
+  logic [CHAIN_CONTEXTS-1:0] sp_confident;
+  logic [CHAIN_CONTEXTS-1:0] candidate_valid;
+  cpf_candidate_t [CHAIN_CONTEXTS-1:0] candidate;
+  logic [CHAIN_CONTEXTS-1:0] candidate_ready;
+  cpf_events_t events;
+  int cycle;
+
+  cpf_chain_executor dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_all_cfg(cfg),
+      .ingest_all_control_s2(control),
+      .extractor_executor_start_valid_s2(start_valid),
+      .extractor_executor_start_s2(start),
+      .executor_extractor_start_ready_s2(start_ready),
+      .executor_table_lookup_valid_s3(lookup_valid),
+      .executor_table_lookup_s3(lookup),
+      .table_executor_result_s3(lookup_result),
+      .executor_sp_index_s3(sp_index),
+      .sp_executor_value_s3(sp_value),
+      .sp_executor_confident_s3(sp_confident),
+      .executor_arbiter_valid_s8(candidate_valid),
+      .executor_arbiter_candidate_s8(candidate),
+      .arbiter_executor_ready_s8(candidate_ready),
+      .executor_regs_events(events)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // correlation table and source predictor answer in the same cycle
+  // the table model changes between tests, so the cycle count is in the sensitivity list
+  always @(lookup, lookup_valid, sp_index, cycle) begin
+    for (int port = 0; port < CT_LOOKUP_PORTS; port++) begin
+      int found;
+      lookup_result[port] = '0;
+      if (lookup[port].by_index) begin
+        found = index_hit(int'(lookup[port].index), lookup[port].key) ? int'(lookup[port].index) :
+            -1;
+      end else begin
+        found = find_key(lookup[port].key);
+      end
+      if (lookup_valid[port] && found >= 0) begin
+        lookup_result[port].hit   = 1'b1;
+        lookup_result[port].index = CT_IDX_W'(found);
+        lookup_result[port].entry = model_table[found];
+      end
+    end
+    for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
+      sp_value[index] = model_sp_value[sp_index[index]];
+      sp_confident[index] = model_sp_confident[sp_index[index]];
+    end
+  end
+
+  // bookkeeping
+  int ready_percent;
+  int test_cycle;
+  int passed;
+  int failed;
+  int errors;
+  int dut_operations;
+  int event_total[NUM_EVENTS];
+  int max_queue;
+  int all_busy_cycles;
+  int lookups_by_port[CT_LOOKUP_PORTS];
+  cpf_candidate_t accepted[$];
+  cpf_start_t start_list[$];
+  bit hop_feedback;
+  logic [XLEN-1:0] memory_word;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    test_cycle <= test_cycle + 1;
+    if (rst_n) begin
+      for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
+        dut_operations += int'(dut.context_operation_s3[index]);
+      end
+      for (int code = 0; code < NUM_EVENTS; code++) begin
+        event_total[code] += int'(events[code]);
+      end
+      if (int'(dut.queue_count_s3) > max_queue) max_queue = int'(dut.queue_count_s3);
+      if (dut.context_idle_s3 == '0) all_busy_cycles++;
+      for (int port = 0; port < CT_LOOKUP_PORTS; port++) begin
+        lookups_by_port[port] += int'(lookup_valid[port]);
+      end
+      for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
+        if (candidate_valid[index] && candidate_ready[index] && !control.flush &&
+            candidate[index].ctx == control.ctx && candidate[index].priv == control.priv) begin
+          accepted.push_back(candidate[index]);
+        end
+      end
+    end
+  end
+
+  // arbiter lanes with random back-pressure
+  always @(negedge clk) begin
+    for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
+      candidate_ready[index] <= (rng_below(100) < ready_percent);
+    end
+  end
+
+  // start driver: holds each start until the handshake
+  always @(posedge clk) begin
+    if (rst_n && start_valid && start_ready && !control.flush && start.ctx == control.ctx &&
+        start.priv == control.priv) begin
+      void'(start_list.pop_front());
+    end
+  end
+
+  always @(negedge clk) begin
+    start_valid <= rst_n && (start_list.size() != 0);
+    if (start_list.size() != 0) start <= start_list[0];
+  end
+
+  // wrappers
+  task automatic fail(input string message);
+    errors++;
+    $display("  error at cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    start_list.delete();
+    model_expected.delete();
+    accepted.delete();
+    model_operations = 0;
+    model_max_trigger_operations = 0;
+    dut_operations = 0;
+    max_queue = 0;
+    all_busy_cycles = 0;
+    for (int code = 0; code < NUM_EVENTS; code++) event_total[code] = 0;
+    for (int port = 0; port < CT_LOOKUP_PORTS; port++) lookups_by_port[port] = 0;
+    control = '0;
+    control.ctx = 3'd1;
+    control.priv = PRIV_U;
+    ready_percent = 100;
+    errors = 0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    test_cycle = 0;
+  endtask
+
+  function automatic string describe(input cpf_candidate_t value);
+    return $sformatf(
+        "addr=%h lvl=%0d cpc=%h ctx=%0d priv=%0d prob=%0d root=%0d trig=%0d hop=%0d:%0d/%h/%h/%0d/%0d/%0d/%0d",
+        value.addr,
+        value.level,
+        value.trigger_cpc,
+        value.ctx,
+        value.priv,
+        value.probation,
+        value.root_index,
+        value.trigger,
+        value.hop_valid,
+        value.hop_valid ? value.hop.index : 0,
+        value.hop_valid ? value.hop.cpc : 0,
+        value.hop_valid ? value.hop.pctag : 0,
+        value.hop_valid ? value.hop.offset : 0,
+        value.hop_valid ? value.hop.width : 0,
+        value.hop_valid ? value.hop.sign : 0,
+        value.hop_valid ? value.hop.budget : 0
+    );
+  endfunction
+
+  task automatic wait_drain(input int limit);
+    int quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (start_list.size() == 0 && !start_valid && dut.context_idle_s3 == '1 &&
+          !dut.queue_valid_s3 && candidate_valid == '0)
+        quiet++;
+      else quiet = 0;
+      if (test_cycle > limit) begin
+        fail("watchdog: executor did not drain");
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // compare accepted candidates with the model, as multisets
+  task automatic compare(input bit exact);
+    int counts[string];
+    foreach (model_expected[index]) counts[describe(model_expected[index])]++;
+    foreach (accepted[index]) begin
+      string key;
+      key = describe(accepted[index]);
+      if (!counts.exists(key) || counts[key] == 0) fail({"unexpected candidate ", key});
+      else counts[key]--;
+    end
+    if (exact) begin
+      foreach (counts[key]) begin
+        if (counts[key] != 0) fail({"missing candidate ", key});
+      end
+      if (dut_operations != model_operations) begin
+        fail($sformatf("operations %0d, model %0d", dut_operations, model_operations));
+      end
+    end
+    if (model_max_trigger_operations > CHAIN_BUDGET) begin
+      fail($sformatf("model trigger ran %0d operations", model_max_trigger_operations));
+    end
+  endtask
+
+  task automatic finish_test(input string name);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s (%0d cycles, %0d candidates, %0d operations)", name, test_cycle,
+               accepted.size(), dut_operations);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+  endtask
+
+  // table building
+  function automatic cpf_ct_key_t make_key(input int unsigned number, input logic [CTX_W-1:0] ctx,
+                                           input logic [PRIV_W-1:0] priv);
+    cpf_ct_key_t key;
+    key.cpc   = CPC_W'(number * 37 + 5);
+    key.pctag = PCTAG_W'(number);
+    key.ctx   = ctx;
+    key.priv  = priv;
+    return key;
+  endfunction
+
+  function automatic void clear_table();
+    for (int index = 0; index < MODEL_ENTRIES; index++) model_table[index] = '0;
+    for (int index = 0; index < SP_ENTRIES; index++) begin
+      model_sp_value[index] = '0;
+      model_sp_confident[index] = 1'b0;
+    end
+  endfunction
+
+  function automatic void set_entry(input int index, input cpf_ct_key_t key, input bit is_load);
+    model_table[index] = '0;
+    model_table[index].valid = 1'b1;
+    model_table[index].key = key;
+    model_table[index].producer.is_load = is_load;
+    model_table[index].producer.width = WIDTH_DOUBLE;
+    model_table[index].conf = 2'd1;
+  endfunction
+
+  function automatic cpf_succ_t make_succ(
+      input cpf_ct_key_t key, input cpf_op_e op, input logic word, input cpf_operand_e operand,
+      input logic chain_second, input logic [IMM_W-1:0] imm, input int sp_index);
+    cpf_succ_t succ;
+    succ = '0;
+    succ.cpc = key.cpc;
+    succ.pctag = key.pctag;
+    succ.op = op;
+    succ.word_form = word;
+    succ.operand = operand;
+    succ.chain_second = chain_second;
+    succ.imm = imm;
+    succ.sp_idx = SP_IDX_W'(sp_index);
+    succ.width = WIDTH_DOUBLE;
+    succ.sign = 1'b0;
+    return succ;
+  endfunction
+
+  function automatic void set_slot(input int index, input int slot, input cpf_succ_t succ,
+                                   input int count);
+    model_table[index].slot[slot].valid = 1'b1;
+    model_table[index].slot[slot].succ  = succ;
+    model_table[index].slot[slot].count = SLOT_CNT_W'(count);
+  endfunction
+
+  function automatic cpf_start_t make_start(input logic [XLEN-1:0] value, input int index,
+                                            input int budget);
+    cpf_start_t value_start;
+    value_start = '0;
+    value_start.value = value;
+    value_start.index = CT_IDX_W'(index);
+    value_start.cpc = model_table[index].key.cpc;
+    value_start.pctag = model_table[index].key.pctag;
+    value_start.ctx = model_table[index].key.ctx;
+    value_start.priv = model_table[index].key.priv;
+    value_start.budget = BUDGET_W'(budget);
+    value_start.level = LEVEL_L1;
+    value_start.root_index = CT_IDX_W'(index);
+    value_start.trigger = TRIGGER_DEMAND;
+    return value_start;
+  endfunction
+
+  task automatic send(input cpf_start_t value_start);
+    void'(model_start(value_start));
+    start_list.push_back(value_start);
+  endtask
+
+  // tests
+  task automatic test_alu();
+    logic [63:0] extremes[] = '{
+        64'h0,
+        64'hffff_ffff_ffff_ffff,
+        64'h7fff_ffff_ffff_ffff,
+        64'h8000_0000_0000_0000,
+        64'h0000_0000_7fff_ffff,
+        64'h0000_0000_8000_0000,
+        64'h0000_0000_ffff_ffff,
+        64'h1,
+        64'hffff_ffff_8000_0000,
+        64'h0123_4567_89ab_cdef
+    };
+    logic [5:0] amounts[] = '{6'd0, 6'd1, 6'd31, 6'd32, 6'd63};
+    cpf_op_e ops[] = '{OP_ADD, OP_SUB, OP_SLL, OP_SRL, OP_SRA, OP_AND, OP_OR, OP_XOR};
+    cpf_ct_key_t root_key;
+    cpf_ct_key_t middle_key;
+    cpf_ct_key_t load_key;
+    int checks;
+    reset_dut();
+    clear_table();
+    root_key   = make_key(1, 3'd1, PRIV_U);
+    middle_key = make_key(2, 3'd1, PRIV_U);
+    load_key   = make_key(3, 3'd1, PRIV_U);
+    set_entry(0, root_key, 1'b1);
+    set_entry(1, middle_key, 1'b0);
+    set_slot(1, 0, make_succ(load_key, OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'd0, 0), 1);
+    checks = 0;
+    foreach (ops[op_index]) begin
+      for (int word = 0; word < 2; word++) begin
+        if (word == 1 && ops[op_index] inside {OP_AND, OP_OR, OP_XOR}) continue;
+        for (int operand = 0; operand < 4; operand++) begin
+          foreach (extremes[first]) begin
+            int limit;
+            limit = (operand == 0) ? amounts.size() + 3 : extremes.size();
+            for (int second = 0; second < limit; second++) begin
+              logic [IMM_W-1:0] imm;
+              cpf_succ_t succ;
+              imm = (second < amounts.size()) ? {6'd0, amounts[second]} :
+                  (second == amounts.size()) ? 12'h7ff : (second == amounts.size() + 1) ? 12'h800 :
+                  12'hfff;
+              if (ops[op_index] inside {OP_SLL, OP_SRL, OP_SRA} && second < amounts.size()) begin
+                imm = {6'd0, word ? {1'b0, amounts[second][4:0]} : amounts[second]};
+              end
+              // 0 immediate, 1 predicted second, 2 predicted first, 3 chain twice
+              model_sp_value[second%SP_ENTRIES] = extremes[second];
+              model_sp_confident[second%SP_ENTRIES] = 1'b1;
+              if (operand == 0 && ops[op_index] == OP_SUB) continue;
+              succ = make_succ(
+                  middle_key,
+                  ops[op_index],
+                  logic'(word),
+                  operand == 0 ? OPERAND_IMM : operand == 3 ? OPERAND_CHAIN : OPERAND_PREDICTED,
+                  operand == 2,
+                  imm,
+                  second % SP_ENTRIES
+              );
+              model_table[0].slot = '0;
+              set_slot(0, 0, succ, 1);
+              send(make_start(extremes[first], 0, CHAIN_BUDGET));
+              wait_drain(test_cycle + 2000);
+              checks++;
+              if (operand == 3) break;
+            end
+          end
+        end
+      end
+    end
+    compare(1'b1);
+    $display("  %0d operand combinations", checks);
+    finish_test("alu_extremes");
+  endtask
+
+  // random tables with two-slot entries, self loops and source operands
+  task automatic build_random_table(input int entries, input logic [CTX_W-1:0] ctx,
+                                    input int load_percent);
+    cpf_op_e ops[] = '{OP_ADD, OP_SUB, OP_SLL, OP_SRL, OP_SRA, OP_AND, OP_OR, OP_XOR};
+    clear_table();
+    for (int index = 0; index < SP_ENTRIES; index++) begin
+      model_sp_value[index] = rng_next();
+      model_sp_confident[index] = (rng_below(100) < 80);
+    end
+    for (int index = 0; index < entries; index++) begin
+      set_entry(index, make_key(index, ctx, PRIV_U), rng_below(2) == 1);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        cpf_succ_t succ;
+        cpf_op_e op;
+        int target;
+        if (rng_below(100) < 25 && slot == 1) continue;
+        target = rng_below(entries + 4);
+        if (rng_below(100) < load_percent) op = (rng_below(10) == 0) ? OP_FP_LOAD : OP_LOAD;
+        else op = ops[rng_below(ops.size())];
+        succ = make_succ(
+            make_key(
+                target, ctx, PRIV_U
+            ),
+            op,
+            op inside {OP_ADD, OP_SUB, OP_SLL, OP_SRL, OP_SRA} && rng_below(
+                3
+            ) == 0,
+            op inside {OP_LOAD, OP_FP_LOAD} ? OPERAND_IMM : cpf_operand_e'(rng_below(
+                3
+            )),
+            rng_below(
+                2
+            ) == 1,
+            IMM_W'(rng_next()),
+            rng_below(
+                SP_ENTRIES)
+        );
+        if (succ.word_form && op inside {OP_SLL, OP_SRL, OP_SRA}) succ.imm[5] = 1'b0;
+        succ.width = cpf_width_e'(rng_below(4));
+        succ.sign  = rng_below(2) == 1;
+        set_slot(index, slot, succ, rng_below(4));
+      end
+    end
+  endtask
+
+  task automatic test_random_forks(input int seed, input int ready, input int gap);
+    reset_dut();
+    rng_seed(longint'(seed));
+    ready_percent = ready;
+    build_random_table(24, 3'd1, 35);
+    for (int count = 0; count < 300; count++) begin
+      cpf_start_t value_start;
+      value_start = make_start(rng_next(), rng_below(24), 1 + rng_below(CHAIN_BUDGET));
+      value_start.level = cpf_level_e'(rng_below(2));
+      value_start.probation = rng_below(8) == 0;
+      value_start.trigger = cpf_trigger_e'(rng_below(3));
+      send(value_start);
+      if (gap > 0) wait_drain(test_cycle + 5000);
+    end
+    wait_drain(test_cycle + 100000);
+    compare(event_total[EV_START_FULL] == 0);
+    if (event_total[EV_START_FULL] != 0 && accepted.size() >= model_expected.size()) begin
+      fail("start queue dropped forks but no candidate is missing");
+    end
+    finish_test(
+        $sformatf(
+        "random_forks seed=%0d ready=%0d%% %s", seed, ready, gap > 0 ? "serial" : "back_to_back"));
+  endtask
+
+  // *(*(*p)): the load produces the address of the next load, fills fed back as hops
+  task automatic test_self_feeding();
+    cpf_ct_key_t key;
+    int hops;
+    reset_dut();
+    clear_table();
+    key = make_key(9, 3'd1, PRIV_U);
+    set_entry(5, key, 1'b1);
+    set_slot(5, 0, make_succ(key, OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h008, 0), 3);
+    send(make_start(64'h0000_1000_0000_0040, 5, CHAIN_BUDGET));
+    hops = 0;
+    while (1) begin
+      wait_drain(test_cycle + 4000);
+      if (accepted.size() == hops || errors != 0) break;
+      if (accepted[hops].hop_valid) begin
+        cpf_start_t value_start;
+        memory_word = {16'h0000, 48'(rng_next()) & 48'hffff_ffff_ffc0};
+        value_start = make_start(memory_word, int'(accepted[hops].hop.index),
+                                 int'(accepted[hops].hop.budget));
+        value_start.trigger = TRIGGER_HOP;
+        send(value_start);
+      end
+      hops++;
+    end
+    compare(1'b1);
+    if (accepted.size() != CHAIN_BUDGET) begin
+      fail($sformatf(
+           "self-feeding chain issued %0d requests, budget %0d", accepted.size(), CHAIN_BUDGET));
+    end
+    if (accepted.size() != 0 && accepted[accepted.size()-1].hop_valid) begin
+      fail("last request of the chain still carries a hop");
+    end
+    finish_test("self_feeding_chain");
+  endtask
+
+  // long chains keep every context busy while the extractor fills the start queue
+  task automatic test_full_queue(input int seed);
+    cpf_ct_key_t key_a;
+    cpf_ct_key_t key_b;
+    reset_dut();
+    rng_seed(longint'(seed));
+    clear_table();
+    ready_percent = 30;
+    key_a = make_key(20, 3'd1, PRIV_U);
+    key_b = make_key(21, 3'd1, PRIV_U);
+    set_entry(0, key_a, 1'b1);
+    set_entry(1, key_b, 1'b0);
+    set_slot(0, 0, make_succ(key_b, OP_ADD, 1'b0, OPERAND_IMM, 1'b0, 12'h040, 0), 2);
+    set_slot(1, 0, make_succ(key_b, OP_XOR, 1'b0, OPERAND_IMM, 1'b0, 12'h155, 0), 2);
+    set_slot(1, 1, make_succ(key_a, OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h010, 0), 1);
+    for (int count = 0; count < 120; count++) begin
+      send(make_start(rng_next(), 0, CHAIN_BUDGET));
+    end
+    wait_drain(test_cycle + 100000);
+    compare(event_total[EV_START_FULL] == 0);
+    if (max_queue < START_QUEUE_ENTRIES - 2)
+      fail($sformatf("start queue peaked at %0d", max_queue));
+    if (all_busy_cycles == 0) fail("never had all four contexts busy");
+    if (lookups_by_port[0] == 0 || lookups_by_port[1] == 0) fail("a lookup port was never used");
+    $display("  queue peak %0d, all contexts busy %0d cycles, fork drops %0d", max_queue,
+             all_busy_cycles, event_total[EV_START_FULL]);
+    finish_test($sformatf("full_queue seed=%0d", seed));
+  endtask
+
+  // flush or context switch with work in every stage
+  task automatic test_flush(input int seed, input bit switch_context);
+    int stop;
+    reset_dut();
+    rng_seed(longint'(seed));
+    ready_percent = 20;
+    build_random_table(16, 3'd1, 30);
+    for (int count = 0; count < 60; count++) begin
+      start_list.push_back(make_start(rng_next(), rng_below(16), CHAIN_BUDGET));
+    end
+    stop = 20 + rng_below(40);
+    repeat (stop) @(posedge clk);
+    #1;
+    if (switch_context) begin
+      control.ctx = 3'd2;
+      control.context_switch = 1'b1;
+    end else begin
+      control.flush = 1'b1;
+    end
+    @(posedge clk);
+    #1;
+    control.flush = 1'b0;
+    control.context_switch = 1'b0;
+    if (dut.context_idle_s3 != '1 || dut.queue_valid_s3 || candidate_valid != '0) begin
+      fail("work of the old context survived");
+    end
+    start_list.delete();
+    repeat (20) @(posedge clk);
+    if (event_total[EV_FLUSHED] == 0) fail("no flushed work counted");
+    foreach (accepted[index]) begin
+      if (accepted[index].ctx != 3'd1) fail("candidate of the wrong context accepted");
+    end
+    // the executor must work normally afterwards
+    accepted.delete();
+    model_expected.delete();
+    model_operations = 0;
+    dut_operations = 0;
+    event_total[EV_START_FULL] = 0;
+    build_random_table(16, control.ctx, 30);
+    ready_percent = 100;
+    for (int count = 0; count < 20; count++) send(make_start(rng_next(), rng_below(16), 7));
+    wait_drain(test_cycle + 20000);
+    compare(event_total[EV_START_FULL] == 0);
+    finish_test($sformatf("%s seed=%0d", switch_context ? "context_switch" : "flush", seed));
+  endtask
+
+  // the start ready must come from a flop and the request outputs must not depend on responses
+  task automatic test_reset_midflight(input int seed);
+    reset_dut();
+    rng_seed(longint'(seed));
+    build_random_table(16, 3'd1, 30);
+    for (int count = 0; count < 40; count++) begin
+      start_list.push_back(make_start(rng_next(), rng_below(16), CHAIN_BUDGET));
+    end
+    repeat (15 + rng_below(20)) @(posedge clk);
+    reset_dut();
+    if (dut.context_idle_s3 != '1 || dut.queue_valid_s3 || candidate_valid != '0 || start_ready) begin
+      fail("state survived reset");
+    end
+    rng_seed(longint'(seed + 1));
+    build_random_table(16, 3'd1, 30);
+    @(posedge clk);
+    for (int count = 0; count < 20; count++) send(make_start(rng_next(), rng_below(16), 9));
+    wait_drain(test_cycle + 20000);
+    compare(event_total[EV_START_FULL] == 0);
+    finish_test($sformatf("reset_midflight seed=%0d", seed));
+  endtask
+
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("executor unit test, seed %0d", seed);
+    cfg = '0;
+    rst_n = 1'b0;
+    start_valid = 1'b0;
+    start = '0;
+    candidate_ready = '0;
+    control = '0;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rng_seed(longint'(seed));
+    test_alu();
+    test_self_feeding();
+    test_random_forks(seed * 11 + 1, 100, 1);
+    test_random_forks(seed * 11 + 2, 100, 0);
+    test_random_forks(seed * 11 + 3, 40, 0);
+    test_random_forks(seed * 11 + 4, 10, 0);
+    test_full_queue(seed * 11 + 5);
+    test_flush(seed * 11 + 6, 1'b0);
+    test_flush(seed * 11 + 7, 1'b1);
+    test_reset_midflight(seed * 11 + 8);
+    $display("unit_executor: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "unit_executor failed");
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10 * 40);
+    $display("unit_executor: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,295 @@
+module cpf_chain_executor
+  import cpf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cpf_cfg_t regs_all_cfg,
+    input cpf_control_t ingest_all_control_s2,
+    input logic extractor_executor_start_valid_s2,
+    input cpf_start_t extractor_executor_start_s2,
+    output logic executor_extractor_start_ready_s2,
+    output logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3,
+    output cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3,
+    input cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3,
+    output logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3,
+    input logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3,
+    input logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3,
+    output logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8,
+    output cpf_candidate_t [CHAIN_CONTEXTS-1:0] executor_arbiter_candidate_s8,
+    input logic [CHAIN_CONTEXTS-1:0] arbiter_executor_ready_s8,
+    output cpf_events_t executor_regs_events
+);
+
+  // lookup requesters: the contexts, then the intake
+  localparam int unsigned REQUESTERS = CHAIN_CONTEXTS + 1;
+  localparam int unsigned REQ_IDX_W = $clog2(REQUESTERS);
+  localparam int unsigned INTAKE = CHAIN_CONTEXTS;
+  localparam int unsigned CTX_IDX_W = $clog2(CHAIN_CONTEXTS);
+  localparam int unsigned PUSH_PORTS = 1 + CHAIN_CONTEXTS;
+  localparam int unsigned COUNT_W = $clog2(START_QUEUE_ENTRIES + 1);
+  localparam int unsigned PENDING_W = 8;
+
+  // one start in the queue, with the slot a fork must take
+  typedef struct packed {
+    cpf_start_t start;
+    logic forced;
+    logic forced_slot;
+    logic [CPC_W-1:0] root_cpc;
+  } queued_t;
+
+  localparam int unsigned QUEUED_W = $bits(queued_t);
+
+  logic start_match_s3;
+  logic start_accept_s3;
+  logic queue_valid_s3;
+  queued_t queue_head_s3;
+  logic [COUNT_W-1:0] queue_count_s3;
+  logic queue_room_s3;
+  logic queue_clear_s3;
+  logic queue_pop_s3;
+  logic [PUSH_PORTS-1:0] queue_push_s3;
+  queued_t [PUSH_PORTS-1:0] queue_data_s3;
+  logic [PUSH_PORTS-1:0] queue_taken_s3;
+
+  logic intake_from_queue_s3;
+  logic intake_bypass_s3;
+  queued_t intake_s3;
+  logic idle_any_s3;
+  logic [CTX_IDX_W-1:0] idle_index_s3;
+
+  logic [CHAIN_CONTEXTS-1:0] context_idle_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_request_s3;
+  cpf_ct_lookup_t [CHAIN_CONTEXTS-1:0] context_lookup_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_load_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_port_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_fork_valid_s3;
+  cpf_start_t [CHAIN_CONTEXTS-1:0] context_fork_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_fork_slot_s3;
+  logic [CHAIN_CONTEXTS-1:0][CPC_W-1:0] context_fork_root_cpc_s3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker only
+  logic [CHAIN_CONTEXTS-1:0] context_operation_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CHAIN_CONTEXTS-1:0][1:0] context_flushed_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_table_miss_s3;
+  logic [CHAIN_CONTEXTS-1:0][1:0] context_budget_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_unconfident_s3;
+
+  logic [REQUESTERS-1:0] request_s3;
+  logic [REQUESTERS-1:0] grant_s3;
+  logic [REQUESTERS-1:0] grant_port_s3;
+  logic [REQ_IDX_W-1:0] pointer_q;
+  logic [REQ_IDX_W-1:0] pointer_next_s3;
+  cpf_ct_lookup_t intake_lookup_s3;
+
+  // configuration is applied downstream of the executor
+  logic unused_cfg;
+  assign unused_cfg = ^regs_all_cfg;
+
+  // start handshake, void for a start of another context or privilege
+  assign start_match_s3 = !ingest_all_control_s2.flush &&
+      (extractor_executor_start_s2.ctx == ingest_all_control_s2.ctx) &&
+      (extractor_executor_start_s2.priv == ingest_all_control_s2.priv);
+  assign start_accept_s3 = extractor_executor_start_valid_s2 && queue_room_s3 && start_match_s3;
+  assign executor_extractor_start_ready_s2 = queue_room_s3;
+
+  // the queue only ever holds work of one context, so a mismatch at the head empties it
+  assign queue_clear_s3 = queue_valid_s3 && (ingest_all_control_s2.flush ||
+      (queue_head_s3.start.ctx != ingest_all_control_s2.ctx) ||
+      (queue_head_s3.start.priv != ingest_all_control_s2.priv));
+
+  // intake to the lowest idle context
+  always_comb begin
+    idle_any_s3   = 1'b0;
+    idle_index_s3 = '0;
+    for (int index = CHAIN_CONTEXTS - 1; index >= 0; index--) begin
+      if (context_idle_s3[index]) begin
+        idle_any_s3   = 1'b1;
+        idle_index_s3 = CTX_IDX_W'(index);
+      end
+    end
+  end
+
+  assign intake_from_queue_s3 = queue_valid_s3 && !queue_clear_s3;
+  assign intake_bypass_s3 = !queue_valid_s3 && start_accept_s3;
+
+  always_comb begin
+    intake_s3 = queue_head_s3;
+    if (!intake_from_queue_s3) begin
+      intake_s3.start = extractor_executor_start_s2;
+      intake_s3.forced = 1'b0;
+      intake_s3.forced_slot = 1'b0;
+      intake_s3.root_cpc = extractor_executor_start_s2.cpc;
+    end
+  end
+
+  always_comb begin
+    intake_lookup_s3 = '0;
+    intake_lookup_s3.by_index = 1'b1;
+    intake_lookup_s3.index = intake_s3.start.index;
+    intake_lookup_s3.key.cpc = intake_s3.start.cpc;
+    intake_lookup_s3.key.pctag = intake_s3.start.pctag;
+    intake_lookup_s3.key.ctx = intake_s3.start.ctx;
+    intake_lookup_s3.key.priv = intake_s3.start.priv;
+  end
+
+  // round-robin over the two lookup ports
+  assign request_s3 = {
+    idle_any_s3 && (intake_from_queue_s3 || intake_bypass_s3), context_request_s3
+  };
+
+  always_comb begin
+    logic [REQ_IDX_W-1:0] candidate;
+    logic [1:0] granted;
+    grant_s3 = '0;
+    grant_port_s3 = '0;
+    granted = '0;
+    pointer_next_s3 = pointer_q;
+    for (int step = 0; step < REQUESTERS; step++) begin
+      candidate = REQ_IDX_W'((int'(pointer_q) + step) % REQUESTERS);
+      if (request_s3[candidate] && (granted < 2'(CT_LOOKUP_PORTS))) begin
+        grant_s3[candidate] = 1'b1;
+        grant_port_s3[candidate] = granted[0];
+        granted = granted + 2'd1;
+        pointer_next_s3 = REQ_IDX_W'((int'(candidate) + 1) % REQUESTERS);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '0;
+    end else if (|request_s3) begin
+      pointer_q <= pointer_next_s3;
+    end
+  end
+
+  always_comb begin
+    executor_table_lookup_valid_s3 = '0;
+    executor_table_lookup_s3 = '0;
+    for (int index = 0; index < REQUESTERS; index++) begin
+      if (grant_s3[index]) begin
+        executor_table_lookup_valid_s3[grant_port_s3[index]] = 1'b1;
+        executor_table_lookup_s3[grant_port_s3[index]] = (index == INTAKE) ? intake_lookup_s3 :
+            context_lookup_s3[index];
+      end
+    end
+  end
+
+  assign queue_pop_s3 = intake_from_queue_s3 && grant_s3[INTAKE];
+
+  // queue pushes: the accepted start first, then forks
+  always_comb begin
+    queue_push_s3[0] = start_accept_s3 && !(intake_bypass_s3 && grant_s3[INTAKE]);
+    queue_data_s3[0].start = extractor_executor_start_s2;
+    queue_data_s3[0].forced = 1'b0;
+    queue_data_s3[0].forced_slot = 1'b0;
+    queue_data_s3[0].root_cpc = extractor_executor_start_s2.cpc;
+    for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
+      queue_push_s3[index+1] = context_fork_valid_s3[index];
+      queue_data_s3[index+1].start = context_fork_s3[index];
+      queue_data_s3[index+1].forced = 1'b1;
+      queue_data_s3[index+1].forced_slot = context_fork_slot_s3[index];
+      queue_data_s3[index+1].root_cpc = context_fork_root_cpc_s3[index];
+    end
+  end
+
+  cpf_executor_start_queue #(
+      .DATA_W(QUEUED_W),
+      .PUSH_PORTS(PUSH_PORTS),
+      .RESERVE(1 + CT_LOOKUP_PORTS)
+  ) u_start_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .executor_queue_push_s3(queue_push_s3),
+      .executor_queue_data_s3(queue_data_s3),
+      .queue_executor_taken_s3(queue_taken_s3),
+      .executor_queue_pop_s3(queue_pop_s3),
+      .executor_queue_clear_s3(queue_clear_s3),
+      .queue_executor_valid_s3(queue_valid_s3),
+      .queue_executor_head_s3(queue_head_s3),
+      .queue_executor_count_s3(queue_count_s3),
+      .queue_executor_room_s3(queue_room_s3)
+  );
+
+  // chain contexts
+  for (genvar index = 0; index < CHAIN_CONTEXTS; index++) begin : g_context
+    assign context_load_s3[index] = grant_s3[INTAKE] && (idle_index_s3 == CTX_IDX_W'(index));
+    assign context_port_s3[index] = context_load_s3[index] ? grant_port_s3[INTAKE] :
+        grant_port_s3[index];
+
+    cpf_executor_context u_context (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ingest_all_control_s2(ingest_all_control_s2),
+        .executor_context_load_s3(context_load_s3[index]),
+        .executor_context_start_s3(intake_s3.start),
+        .executor_context_forced_s3(intake_s3.forced),
+        .executor_context_forced_slot_s3(intake_s3.forced_slot),
+        .executor_context_root_cpc_s3(intake_s3.root_cpc),
+        .context_executor_lookup_request_s3(context_request_s3[index]),
+        .context_executor_lookup_s3(context_lookup_s3[index]),
+        .executor_context_grant_s3(grant_s3[index]),
+        .executor_context_result_s3(table_executor_result_s3[context_port_s3[index]]),
+        .context_sp_index_s3(executor_sp_index_s3[index]),
+        .sp_context_value_s3(sp_executor_value_s3[index]),
+        .sp_context_confident_s3(sp_executor_confident_s3[index]),
+        .context_executor_fork_valid_s3(context_fork_valid_s3[index]),
+        .context_executor_fork_s3(context_fork_s3[index]),
+        .context_executor_fork_slot_s3(context_fork_slot_s3[index]),
+        .context_executor_fork_root_cpc_s3(context_fork_root_cpc_s3[index]),
+        .context_arbiter_valid_s8(executor_arbiter_valid_s8[index]),
+        .context_arbiter_candidate_s8(executor_arbiter_candidate_s8[index]),
+        .arbiter_context_ready_s8(arbiter_executor_ready_s8[index]),
+        .context_executor_idle_s3(context_idle_s3[index]),
+        .context_executor_operation_s3(context_operation_s3[index]),
+        .context_executor_flushed_s3(context_flushed_s3[index]),
+        .context_executor_table_miss_s3(context_table_miss_s3[index]),
+        .context_executor_budget_s3(context_budget_s3[index]),
+        .context_executor_unconfident_s3(context_unconfident_s3[index])
+    );
+  end
+
+  // event counts, with overflow carried into later cycles
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s3;
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_pending_q;
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_total_s3;
+  cpf_events_t event_emit_s3;
+  cpf_events_t events_q;
+
+  always_comb begin
+    event_new_s3 = '0;
+    if (queue_clear_s3) begin
+      event_new_s3[EV_FLUSHED] = PENDING_W'(queue_count_s3);
+    end
+    for (int index = 0; index < PUSH_PORTS; index++) begin
+      event_new_s3[EV_START_FULL] += PENDING_W'(queue_push_s3[index] && !queue_taken_s3[index]);
+    end
+    for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
+      event_new_s3[EV_FLUSHED] += PENDING_W'(context_flushed_s3[index]);
+      event_new_s3[EV_TABLE_MISS] += PENDING_W'(context_table_miss_s3[index]);
+      event_new_s3[EV_BUDGET] += PENDING_W'(context_budget_s3[index]);
+      event_new_s3[EV_SOURCE_UNCONFIDENT] += PENDING_W'(context_unconfident_s3[index]);
+    end
+    for (int code = 0; code < NUM_EVENTS; code++) begin
+      event_total_s3[code] = event_pending_q[code] + event_new_s3[code];
+      event_emit_s3[code] = (event_total_s3[code] > PENDING_W'({EVENT_INC_W{1'b1}})) ?
+          {EVENT_INC_W{1'b1}} : event_total_s3[code][EVENT_INC_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pending_q <= '0;
+      events_q <= '0;
+    end else begin
+      for (int code = 0; code < NUM_EVENTS; code++) begin
+        event_pending_q[code] <= event_total_s3[code] - PENDING_W'(event_emit_s3[code]);
+      end
+      events_q <= event_emit_s3;
+    end
+  end
+
+  assign executor_regs_events = events_q;
+
+endmodule

@@ -1,0 +1,521 @@
+module cpf_data_extractor
+  import cpf_pkg::*;
+#(
+    parameter int unsigned COMMIT_WIDTH = COMMIT_WIDTH_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input cpf_cfg_t regs_all_cfg,
+    input logic l1_extractor_fill_valid_s0,
+    input cpf_fill_t l1_extractor_fill_s0,
+    input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
+    input cpf_control_t ingest_all_control_s2,
+    output logic [1:0] extractor_table_lookup_valid_s1,
+    output cpf_ct_lookup_t [1:0] extractor_table_lookup_s1,
+    input cpf_ct_fill_result_t [1:0] table_extractor_result_s1,
+    output logic extractor_tracker_lookup_valid_s1,
+    output logic [PLINE_W-1:0] extractor_tracker_pline_s1,
+    input logic tracker_extractor_hit_s1,
+    input cpf_track_t tracker_extractor_entry_s1,
+    output logic extractor_executor_start_valid_s2,
+    output cpf_start_t extractor_executor_start_s2,
+    input logic executor_extractor_start_ready_s2,
+    output cpf_events_t extractor_regs_events
+);
+
+  localparam int unsigned PENDING_W = 8;
+  localparam int unsigned ELEMENT_BYTES = 4;
+
+  // a line with the byte offsets that still have to start a chain
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    logic [LINE_BYTES-1:0] offsets;
+    cpf_width_e width;
+    logic sign;
+    cpf_start_t start;
+  } job_t;
+
+  function automatic logic [LINE_OFF_W-1:0] first_offset(input logic [LINE_BYTES-1:0] offsets);
+    logic [LINE_OFF_W-1:0] offset;
+    offset = '0;
+    for (int index = LINE_BYTES - 1; index >= 0; index--) begin
+      if (offsets[index]) offset = LINE_OFF_W'(index);
+    end
+    return offset;
+  endfunction
+
+  function automatic logic context_live(input logic [CTX_W-1:0] ctx, input logic [PRIV_W-1:0] priv,
+                                        input logic flush, input logic [CTX_W-1:0] current_ctx,
+                                        input logic [PRIV_W-1:0] current_priv);
+    return !flush && (ctx == current_ctx) && (priv == current_priv);
+  endfunction
+
+  // stage 0: beat registered at the port
+  logic beat_valid_q;
+  cpf_fill_t beat_q;
+  logic beat_asid_match_q;
+  logic [CTX_W-1:0] beat_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= l1_extractor_fill_valid_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_extractor_fill_valid_s0) begin
+      beat_q <= l1_extractor_fill_s0;
+      beat_asid_match_q <= (l1_extractor_fill_s0.asid == ingest_all_control_s2.asid) &&
+          (l1_extractor_fill_s0.priv == ingest_all_control_s2.priv);
+      beat_ctx_q <= ingest_all_control_s2.ctx;
+    end
+  end
+
+  // stage 1: tracker match and root lookup
+  logic track_valid_q;
+  cpf_ct_lookup_t track_lookup_s2;
+  logic beat_poison_s1;
+  logic demand_live_s1;
+  logic tracker_used_s1;
+  logic tracker_live_s1;
+  logic demand_try_s1;
+  logic demand_go_s1;
+  logic track_go_s1;
+  cpf_ct_fill_result_t root_s1;
+  job_t demand_job_s1;
+  logic [XLEN-1:0] demand_value_s1;
+
+  assign beat_poison_s1 = beat_valid_q && beat_q.poison;
+  assign demand_live_s1 = beat_asid_match_q && context_live(
+      beat_ctx_q,
+      beat_q.priv,
+      ingest_all_control_s2.flush,
+      ingest_all_control_s2.ctx,
+      ingest_all_control_s2.priv
+  );
+
+  assign extractor_tracker_lookup_valid_s1 = beat_valid_q;
+  assign extractor_tracker_pline_s1 = beat_q.pline;
+
+  always_comb begin
+    extractor_table_lookup_valid_s1 = '0;
+    extractor_table_lookup_s1 = '0;
+    extractor_table_lookup_valid_s1[0] = beat_valid_q && beat_q.demand && !beat_q.poison &&
+        demand_live_s1;
+    extractor_table_lookup_s1[0].key.cpc = beat_q.cpc;
+    extractor_table_lookup_s1[0].key.ctx = beat_ctx_q;
+    extractor_table_lookup_s1[0].key.priv = beat_q.priv;
+    extractor_table_lookup_valid_s1[1] = track_valid_q;
+    extractor_table_lookup_s1[1] = track_lookup_s2;
+  end
+
+  // a tracker hit wins over the demand root of the same beat
+  assign tracker_used_s1 = beat_valid_q && tracker_extractor_hit_s1 && !beat_q.poison;
+  assign tracker_live_s1 = context_live(
+      tracker_extractor_entry_s1.ctx,
+      tracker_extractor_entry_s1.priv,
+      ingest_all_control_s2.flush,
+      ingest_all_control_s2.ctx,
+      ingest_all_control_s2.priv
+  );
+  assign track_go_s1 = tracker_used_s1 && tracker_live_s1 &&
+      (tracker_extractor_entry_s1.hop_valid || tracker_extractor_entry_s1.friendly_valid);
+  assign demand_try_s1 = extractor_table_lookup_valid_s1[0] && !tracker_used_s1;
+
+  assign root_s1 = table_extractor_result_s1[0];
+  assign demand_go_s1 = demand_try_s1 && root_s1.hit && !root_s1.multiple &&
+      !root_s1.entry.alias_mark && ((root_s1.entry.conf != '0) || root_s1.probation);
+
+  cpf_extractor_word_select u_demand_select (
+      .extractor_select_line_s1  (beat_q.data),
+      .extractor_select_offset_s1(beat_q.offset),
+      .extractor_select_width_s1 (root_s1.entry.producer.width),
+      .extractor_select_sign_s1  (root_s1.entry.producer.sign),
+      .select_extractor_value_s1 (demand_value_s1)
+  );
+
+  always_comb begin
+    demand_job_s1 = '0;
+    demand_job_s1.line = beat_q.data;
+    demand_job_s1.offsets = LINE_BYTES'(1) << beat_q.offset;
+    demand_job_s1.width = root_s1.entry.producer.width;
+    demand_job_s1.sign = root_s1.entry.producer.sign;
+    demand_job_s1.start.index = root_s1.index;
+    demand_job_s1.start.cpc = root_s1.entry.key.cpc;
+    demand_job_s1.start.pctag = root_s1.entry.key.pctag;
+    demand_job_s1.start.budget = BUDGET_W'(CHAIN_BUDGET);
+    demand_job_s1.start.ctx = beat_ctx_q;
+    demand_job_s1.start.priv = beat_q.priv;
+    demand_job_s1.start.level = root_s1.entry.producer.level;
+    demand_job_s1.start.probation = root_s1.probation;
+    demand_job_s1.start.root_index = root_s1.index;
+    demand_job_s1.start.trigger = TRIGGER_DEMAND;
+  end
+
+  // stage 2: tracker entry checked against the table by index
+  cpf_track_t track_q;
+  logic [LINE_W-1:0] track_line_q;
+  cpf_ct_fill_result_t track_result_s2;
+  logic track_live_s2;
+  logic track_go_s2;
+  job_t track_job_s2;
+  logic [LINE_OFF_W-1:0] track_offset_s2;
+  logic [XLEN-1:0] track_value_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid_q <= 1'b0;
+    end else begin
+      track_valid_q <= track_go_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_go_s1) begin
+      track_q <= tracker_extractor_entry_s1;
+      track_line_q <= beat_q.data;
+    end
+  end
+
+  always_comb begin
+    track_lookup_s2 = '0;
+    track_lookup_s2.by_index = 1'b1;
+    track_lookup_s2.key.ctx = track_q.ctx;
+    track_lookup_s2.key.priv = track_q.priv;
+    if (track_q.hop_valid) begin
+      track_lookup_s2.index = track_q.hop.index;
+      track_lookup_s2.key.cpc = track_q.hop.cpc;
+      track_lookup_s2.key.pctag = track_q.hop.pctag;
+    end else begin
+      track_lookup_s2.index = track_q.friendly.index;
+      track_lookup_s2.key.cpc = track_q.friendly.cpc;
+      track_lookup_s2.key.pctag = track_q.friendly.pctag;
+    end
+  end
+
+  assign track_result_s2 = table_extractor_result_s1[1];
+  assign track_live_s2 = context_live(
+      track_q.ctx,
+      track_q.priv,
+      ingest_all_control_s2.flush,
+      ingest_all_control_s2.ctx,
+      ingest_all_control_s2.priv
+  );
+  assign track_go_s2 = track_valid_q && track_live_s2 && track_result_s2.hit &&
+      !track_result_s2.entry.alias_mark &&
+      ((track_result_s2.entry.conf != '0) || track_result_s2.probation) &&
+      (track_job_s2.offsets != '0);
+
+  // friendly lines start at every qualifying word, and at both halves for a 4-byte producer
+  always_comb begin
+    track_job_s2 = '0;
+    track_job_s2.line = track_line_q;
+    if (track_q.hop_valid) begin
+      track_job_s2.offsets = LINE_BYTES'(1) << track_q.hop.offset;
+      track_job_s2.width = track_q.hop.width;
+      track_job_s2.sign = track_q.hop.sign;
+      track_job_s2.start.budget = track_q.hop.budget;
+      track_job_s2.start.trigger = TRIGGER_HOP;
+    end else begin
+      for (int word = 0; word < WORDS_PER_LINE; word++) begin
+        track_job_s2.offsets[word*XLEN/8] = track_q.friendly.word_mask[word];
+        track_job_s2.offsets[word*XLEN/8+ELEMENT_BYTES] = track_q.friendly.word_mask[word] &&
+            (track_q.friendly.width == WIDTH_WORD);
+      end
+      track_job_s2.width = track_q.friendly.width;
+      track_job_s2.sign = track_q.friendly.sign;
+      track_job_s2.start.budget = BUDGET_W'(CHAIN_BUDGET);
+      track_job_s2.start.trigger = TRIGGER_BASELINE;
+    end
+    track_job_s2.start.index = track_result_s2.index;
+    track_job_s2.start.cpc = track_lookup_s2.key.cpc;
+    track_job_s2.start.pctag = track_lookup_s2.key.pctag;
+    track_job_s2.start.ctx = track_q.ctx;
+    track_job_s2.start.priv = track_q.priv;
+    track_job_s2.start.level = track_result_s2.entry.producer.level;
+    track_job_s2.start.probation = track_result_s2.probation;
+    track_job_s2.start.root_index = track_result_s2.index;
+  end
+
+  assign track_offset_s2 = first_offset(track_job_s2.offsets);
+
+  cpf_extractor_word_select u_track_select (
+      .extractor_select_line_s1  (track_line_q),
+      .extractor_select_offset_s1(track_offset_s2),
+      .extractor_select_width_s1 (track_job_s2.width),
+      .extractor_select_sign_s1  (track_job_s2.sign),
+      .select_extractor_value_s1 (track_value_s2)
+  );
+
+  // line buffers, drained oldest first, one start a cycle
+  logic [LINE_BUFFERS-1:0] buffer_valid_q;
+  job_t [LINE_BUFFERS-1:0] buffer_q;
+  logic buffer_old_q;
+  logic [LINE_BUFFERS-1:0] buffer_live_s2;
+  logic buffer_any_s2;
+  logic buffer_head_s2;
+  logic [LINE_OFF_W-1:0] buffer_offset_s2;
+  logic [LINE_BYTES-1:0] buffer_rest_s2;
+  logic [XLEN-1:0] buffer_value_s2;
+
+  always_comb begin
+    for (int index = 0; index < LINE_BUFFERS; index++) begin
+      buffer_live_s2[index] = buffer_valid_q[index] && context_live(
+        buffer_q[index].start.ctx,
+        buffer_q[index].start.priv,
+        ingest_all_control_s2.flush,
+        ingest_all_control_s2.ctx,
+        ingest_all_control_s2.priv
+      );
+    end
+  end
+
+  assign buffer_any_s2 = |buffer_live_s2;
+  assign buffer_head_s2 = (&buffer_live_s2) ? buffer_old_q : buffer_live_s2[1];
+  assign buffer_offset_s2 = first_offset(buffer_q[buffer_head_s2].offsets);
+  assign buffer_rest_s2 = buffer_q[buffer_head_s2].offsets & ~(LINE_BYTES'(1) << buffer_offset_s2);
+
+  cpf_extractor_word_select u_buffer_select (
+      .extractor_select_line_s1  (buffer_q[buffer_head_s2].line),
+      .extractor_select_offset_s1(buffer_offset_s2),
+      .extractor_select_width_s1 (buffer_q[buffer_head_s2].width),
+      .extractor_select_sign_s1  (buffer_q[buffer_head_s2].sign),
+      .select_extractor_value_s1 (buffer_value_s2)
+  );
+
+  // start register
+  logic start_valid_q;
+  cpf_start_t start_q;
+  logic start_live_s2;
+  logic start_taken_s2;
+  logic start_free_s2;
+  logic start_load_s2;
+  cpf_start_t start_d;
+
+  assign start_live_s2 = context_live(
+      start_q.ctx,
+      start_q.priv,
+      ingest_all_control_s2.flush,
+      ingest_all_control_s2.ctx,
+      ingest_all_control_s2.priv
+  );
+  assign start_taken_s2 = start_valid_q && executor_extractor_start_ready_s2 && start_live_s2;
+  assign start_free_s2 = !start_valid_q || start_taken_s2 || !start_live_s2;
+
+  // the buffers hold older work, then the tracker beat, then the demand beat
+  logic track_direct_s2;
+  logic demand_direct_s2;
+  logic track_store_s2;
+  logic demand_store_s2;
+  job_t track_rest_s2;
+
+  always_comb begin
+    start_d = '0;
+    track_direct_s2 = 1'b0;
+    demand_direct_s2 = 1'b0;
+    if (buffer_any_s2) begin
+      start_d = buffer_q[buffer_head_s2].start;
+      start_d.value = buffer_value_s2;
+    end else if (track_go_s2) begin
+      track_direct_s2 = start_free_s2;
+      start_d = track_job_s2.start;
+      start_d.value = track_value_s2;
+    end else if (demand_go_s1) begin
+      demand_direct_s2 = start_free_s2;
+      start_d = demand_job_s1.start;
+      start_d.value = demand_value_s1;
+    end
+    start_load_s2 = start_free_s2 && (buffer_any_s2 || track_go_s2 || demand_go_s1);
+    track_rest_s2 = track_job_s2;
+    if (track_direct_s2) begin
+      track_rest_s2.offsets = track_job_s2.offsets & ~(LINE_BYTES'(1) << track_offset_s2);
+    end
+    track_store_s2  = track_go_s2 && (track_rest_s2.offsets != '0);
+    demand_store_s2 = demand_go_s1 && !demand_direct_s2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= 1'b0;
+    end else begin
+      start_valid_q <= start_load_s2 || (start_valid_q && !start_free_s2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_load_s2) begin
+      start_q <= start_d;
+    end
+  end
+
+  // buffer allocation, the tracker job first since its beat is older
+  logic [LINE_BUFFERS-1:0] buffer_drained_s2;
+  logic [LINE_BUFFERS-1:0] buffer_free_s2;
+  logic [LINE_BUFFERS-1:0] buffer_track_s2;
+  logic [LINE_BUFFERS-1:0] buffer_demand_s2;
+  logic track_refused_s2;
+  logic demand_refused_s2;
+
+  always_comb begin
+    buffer_drained_s2 = '0;
+    if (buffer_any_s2 && start_free_s2 && (buffer_rest_s2 == '0)) begin
+      buffer_drained_s2[buffer_head_s2] = 1'b1;
+    end
+    buffer_free_s2 = ~buffer_valid_q;
+    buffer_track_s2 = '0;
+    buffer_demand_s2 = '0;
+    track_refused_s2 = 1'b0;
+    demand_refused_s2 = 1'b0;
+    if (track_store_s2) begin
+      if (buffer_free_s2[0]) buffer_track_s2[0] = 1'b1;
+      else if (buffer_free_s2[1]) buffer_track_s2[1] = 1'b1;
+      else track_refused_s2 = 1'b1;
+    end
+    if (demand_store_s2) begin
+      if (buffer_free_s2[0] && !buffer_track_s2[0]) buffer_demand_s2[0] = 1'b1;
+      else if (buffer_free_s2[1] && !buffer_track_s2[1]) buffer_demand_s2[1] = 1'b1;
+      else demand_refused_s2 = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_valid_q <= '0;
+      buffer_old_q   <= 1'b0;
+    end else begin
+      for (int index = 0; index < LINE_BUFFERS; index++) begin
+        buffer_valid_q[index] <= buffer_track_s2[index] || buffer_demand_s2[index] ||
+            (buffer_live_s2[index] && !buffer_drained_s2[index]);
+      end
+      // a new line is younger than any line it joins
+      if (|buffer_track_s2) begin
+        buffer_old_q <= buffer_track_s2[0] ? 1'b1 : 1'b0;
+      end else if (|buffer_demand_s2) begin
+        buffer_old_q <= buffer_demand_s2[0] ? 1'b1 : 1'b0;
+      end
+      if ((|buffer_track_s2) && (|buffer_demand_s2)) begin
+        buffer_old_q <= buffer_track_s2[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < LINE_BUFFERS; index++) begin
+      if (buffer_track_s2[index]) begin
+        buffer_q[index] <= track_rest_s2;
+      end else if (buffer_demand_s2[index]) begin
+        buffer_q[index] <= demand_job_s1;
+      end else if (buffer_any_s2 && start_free_s2 && (buffer_head_s2 == 1'(index))) begin
+        buffer_q[index].offsets <= buffer_rest_s2;
+      end
+    end
+  end
+
+  assign extractor_executor_start_valid_s2 = start_valid_q;
+  assign extractor_executor_start_s2 = start_q;
+
+  // offset histogram for friendly producers
+  logic [HIST_ENTRIES-1:0] histogram_valid_s3;
+  logic [HIST_ENTRIES-1:0][CPC_W-1:0] histogram_cpc_s3;
+  logic [HIST_ENTRIES-1:0][CTX_W-1:0] histogram_ctx_s3;
+  logic [HIST_ENTRIES-1:0][WORDS_PER_LINE-1:0] histogram_word_mask_s3;
+
+  cpf_extractor_histogram #(
+      .COMMIT_WIDTH(COMMIT_WIDTH)
+  ) u_histogram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_all_cfg(regs_all_cfg),
+      .ingest_all_lane_s2(ingest_all_lane_s2),
+      .ingest_all_control_s2(ingest_all_control_s2),
+      .histogram_all_valid_s3(histogram_valid_s3),
+      .histogram_all_cpc_s3(histogram_cpc_s3),
+      .histogram_all_ctx_s3(histogram_ctx_s3),
+      .histogram_all_word_mask_s3(histogram_word_mask_s3)
+  );
+
+  // fill fields that belong to the sample table, and tracker fields already matched
+  logic unused_fields;
+  assign unused_fields = ^{beat_q, track_q, track_result_s2.multiple};
+
+  // the word masks wait for the queue capture port, which has no top-level wiring yet
+  logic unused_histogram;
+  assign unused_histogram = ^{histogram_valid_s3, histogram_cpc_s3, histogram_ctx_s3,
+                              histogram_word_mask_s3};
+
+  // events, with overflow carried into later cycles
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s2;
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_pending_q;
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_total_s2;
+  cpf_events_t event_emit_s2;
+  cpf_events_t events_q;
+
+  always_comb begin
+    event_new_s2 = '0;
+    event_new_s2[EV_POISON] = PENDING_W'(beat_poison_s1);
+    if (tracker_used_s1 && !tracker_live_s1) begin
+      event_new_s2[EV_CONTEXT] += PENDING_W'(1);
+    end
+    if (beat_valid_q && beat_q.demand && !beat_q.poison && !tracker_used_s1) begin
+      if (!beat_asid_match_q) begin
+        event_new_s2[EV_CONTEXT] += PENDING_W'(1);
+      end else if (!demand_live_s1) begin
+        event_new_s2[EV_FLUSHED] += PENDING_W'(1);
+      end
+    end
+    if (demand_try_s1 && (root_s1.multiple || (root_s1.hit && root_s1.entry.alias_mark))) begin
+      event_new_s2[EV_ALIAS] += PENDING_W'(1);
+    end else if (demand_try_s1 && root_s1.hit && (root_s1.entry.conf == '0) &&
+                 !root_s1.probation) begin
+      event_new_s2[EV_ZERO_CONFIDENCE] += PENDING_W'(1);
+    end
+    if (track_valid_q) begin
+      if (!track_live_s2) begin
+        event_new_s2[EV_FLUSHED] += PENDING_W'(1);
+      end else if (!track_result_s2.hit) begin
+        event_new_s2[EV_TABLE_MISS] += PENDING_W'(1);
+      end else if (track_result_s2.entry.alias_mark) begin
+        event_new_s2[EV_ALIAS] += PENDING_W'(1);
+      end else if ((track_result_s2.entry.conf == '0) && !track_result_s2.probation) begin
+        event_new_s2[EV_ZERO_CONFIDENCE] += PENDING_W'(1);
+      end
+    end
+    if (start_valid_q && !start_live_s2) begin
+      event_new_s2[EV_FLUSHED] += PENDING_W'(1);
+    end
+    for (int index = 0; index < LINE_BUFFERS; index++) begin
+      if (buffer_valid_q[index] && !buffer_live_s2[index]) begin
+        event_new_s2[EV_FLUSHED] += PENDING_W'($countones(buffer_q[index].offsets));
+      end
+    end
+    if (track_refused_s2) begin
+      event_new_s2[EV_START_FULL] += PENDING_W'($countones(track_rest_s2.offsets));
+    end
+    if (demand_refused_s2) begin
+      event_new_s2[EV_START_FULL] += PENDING_W'(1);
+    end
+    event_new_s2[EV_CHAIN_START] = PENDING_W'(start_taken_s2);
+    for (int code = 0; code < NUM_EVENTS; code++) begin
+      event_total_s2[code] = event_pending_q[code] + event_new_s2[code];
+      event_emit_s2[code] = (event_total_s2[code] > PENDING_W'({EVENT_INC_W{1'b1}})) ?
+          {EVENT_INC_W{1'b1}} : event_total_s2[code][EVENT_INC_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pending_q <= '0;
+      events_q <= '0;
+    end else begin
+      for (int code = 0; code < NUM_EVENTS; code++) begin
+        event_pending_q[code] <= event_total_s2[code] - PENDING_W'(event_emit_s2[code]);
+      end
+      events_q <= event_emit_s2;
+    end
+  end
+
+  assign extractor_regs_events = events_q;
+
+endmodule

@@ -1,0 +1,400 @@
+module cpf_executor_context
+  import cpf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cpf_control_t ingest_all_control_s2,
+
+    // new path taken from the start queue, with its entry read this cycle
+    input logic executor_context_load_s3,
+    input cpf_start_t executor_context_start_s3,
+    input logic executor_context_forced_s3,
+    input logic executor_context_forced_slot_s3,
+    input logic [CPC_W-1:0] executor_context_root_cpc_s3,
+
+    // table lookup for the successor entry
+    output logic context_executor_lookup_request_s3,
+    output cpf_ct_lookup_t context_executor_lookup_s3,
+    input logic executor_context_grant_s3,
+    input cpf_ct_result_t executor_context_result_s3,
+
+    // source predictor
+    output logic [SP_IDX_W-1:0] context_sp_index_s3,
+    input logic [XLEN-1:0] sp_context_value_s3,
+    input logic sp_context_confident_s3,
+
+    // second slot handed back to the start queue
+    output logic context_executor_fork_valid_s3,
+    output cpf_start_t context_executor_fork_s3,
+    output logic context_executor_fork_slot_s3,
+    output logic [CPC_W-1:0] context_executor_fork_root_cpc_s3,
+
+    // arbiter lane
+    output logic context_arbiter_valid_s8,
+    output cpf_candidate_t context_arbiter_candidate_s8,
+    input logic arbiter_context_ready_s8,
+
+    output logic context_executor_idle_s3,
+    output logic context_executor_operation_s3,
+    output logic [1:0] context_executor_flushed_s3,
+    output logic context_executor_table_miss_s3,
+    output logic [1:0] context_executor_budget_s3,
+    output logic context_executor_unconfident_s3
+);
+
+  typedef enum logic [1:0] {
+    STATE_IDLE  = 2'd0,
+    STATE_EXEC1 = 2'd1,
+    STATE_EXEC2 = 2'd2
+  } state_e;
+
+  // slot choice made on every entry read
+  typedef struct packed {
+    logic live;
+    cpf_succ_t succ;
+    logic split;
+    logic split_slot;
+  } choice_t;
+
+  function automatic choice_t choose_slot(input cpf_slot_t [SLOTS-1:0] slot, input logic forced,
+                                          input logic forced_slot);
+    choice_t choice;
+    logic take_second;
+    choice = '0;
+    if (forced) begin
+      choice.live = slot[forced_slot].valid;
+      choice.succ = slot[forced_slot].succ;
+    end else begin
+      take_second = slot[1].valid && (!slot[0].valid || (slot[1].count > slot[0].count));
+      choice.live = slot[0].valid || slot[1].valid;
+      choice.succ = slot[take_second].succ;
+      choice.split = slot[0].valid && slot[1].valid;
+      choice.split_slot = !take_second;
+    end
+    return choice;
+  endfunction
+
+  state_e state_q;
+  logic [XLEN-1:0] value_q;
+  logic [BUDGET_W-1:0] budget_q;
+  logic [CTX_W-1:0] ctx_q;
+  logic [PRIV_W-1:0] priv_q;
+  cpf_level_e level_q;
+  logic probation_q;
+  logic [CT_IDX_W-1:0] root_index_q;
+  logic [CPC_W-1:0] root_cpc_q;
+  cpf_trigger_e trigger_q;
+  cpf_succ_t succ_q;
+
+  // successor entry read during stage 1
+  logic next_hit_q;
+  logic [CT_IDX_W-1:0] next_index_q;
+  logic next_is_load_q;
+  choice_t next_choice_q;
+
+  logic fork_pending_q;
+  cpf_start_t fork_start_q;
+  logic fork_slot_q;
+
+  logic candidate_valid_q;
+  cpf_candidate_t candidate_q;
+
+  logic context_match_s3;
+  logic candidate_match_s3;
+  logic candidate_free_s3;
+  logic successor_load_s3;
+  logic successor_any_load_s3;
+  logic need_lookup_s3;
+  logic operand_ready_s3;
+  logic budget_last_s3;
+  logic stage1_go_s3;
+  logic stage2_done_s3;
+  logic [XLEN-1:0] immediate_s3;
+  logic [XLEN-1:0] other_s3;
+  logic [XLEN-1:0] first_s3;
+  logic [XLEN-1:0] second_s3;
+  cpf_op_e alu_op_s3;
+  logic [XLEN-1:0] result_s3;
+  logic [BUDGET_W-1:0] budget_after_s3;
+  logic [BUDGET_W-1:0] split_budget_s3;
+  logic [BUDGET_W-1:0] keep_budget_s3;
+  choice_t load_choice_s3;
+  logic [BUDGET_W-1:0] load_split_s3;
+  logic load_fork_s3;
+  logic load_go_s3;
+
+  // only the context fields of the broadcast matter here, and the target flag is the detector's
+  logic unused_inputs;
+  assign unused_inputs = ^{ingest_all_control_s2, succ_q.target};
+
+  // context and privilege check
+  assign context_match_s3 = !ingest_all_control_s2.flush && (ctx_q == ingest_all_control_s2.ctx) &&
+      (priv_q == ingest_all_control_s2.priv);
+  assign candidate_match_s3 = !ingest_all_control_s2.flush &&
+      (candidate_q.ctx == ingest_all_control_s2.ctx) &&
+      (candidate_q.priv == ingest_all_control_s2.priv);
+  assign candidate_free_s3 = !candidate_valid_q || arbiter_context_ready_s8 || !candidate_match_s3;
+
+  // intake of a new path
+  assign load_choice_s3 = choose_slot(
+      executor_context_result_s3.entry.slot,
+      executor_context_forced_s3,
+      executor_context_forced_slot_s3
+  );
+  assign load_split_s3 = executor_context_start_s3.budget >> 1;
+  assign load_fork_s3 = load_choice_s3.split && (load_split_s3 != '0);
+  assign load_go_s3 = executor_context_load_s3 && executor_context_result_s3.hit &&
+      load_choice_s3.live && (executor_context_start_s3.budget != '0);
+
+  // stage 1 operands
+  assign successor_load_s3 = (succ_q.op == OP_LOAD);
+  assign successor_any_load_s3 = successor_load_s3 || (succ_q.op == OP_FP_LOAD);
+  assign budget_last_s3 = (budget_q == BUDGET_W'(1));
+  assign need_lookup_s3 = !budget_last_s3 && (succ_q.op != OP_FP_LOAD);
+  assign operand_ready_s3 = successor_any_load_s3 || (succ_q.operand != OPERAND_PREDICTED) ||
+      sp_context_confident_s3;
+  assign context_sp_index_s3 = succ_q.sp_idx;
+
+  assign context_executor_lookup_request_s3 = (state_q == STATE_EXEC1) && need_lookup_s3 &&
+      context_match_s3;
+  always_comb begin
+    context_executor_lookup_s3 = '0;
+    context_executor_lookup_s3.key.cpc = succ_q.cpc;
+    context_executor_lookup_s3.key.pctag = succ_q.pctag;
+    context_executor_lookup_s3.key.ctx = ctx_q;
+    context_executor_lookup_s3.key.priv = priv_q;
+  end
+
+  assign stage1_go_s3 = (state_q == STATE_EXEC1) && context_match_s3 && operand_ready_s3 &&
+      (successor_any_load_s3 || !budget_last_s3) &&
+      (!need_lookup_s3 || executor_context_grant_s3);
+
+  always_comb begin
+    immediate_s3 = {{(XLEN - IMM_W) {succ_q.imm[IMM_W-1]}}, succ_q.imm};
+    case (succ_q.op)
+      OP_SLL, OP_SRL, OP_SRA: immediate_s3 = {{(XLEN - SHAMT_W) {1'b0}}, succ_q.imm[SHAMT_W-1:0]};
+      default: ;
+    endcase
+    case (succ_q.operand)
+      OPERAND_CHAIN: other_s3 = value_q;
+      OPERAND_PREDICTED: other_s3 = sp_context_value_s3;
+      default: other_s3 = immediate_s3;
+    endcase
+    first_s3  = succ_q.chain_second ? other_s3 : value_q;
+    second_s3 = succ_q.chain_second ? value_q : other_s3;
+    alu_op_s3 = succ_q.op;
+    if (successor_any_load_s3) begin
+      first_s3  = value_q;
+      second_s3 = immediate_s3;
+      alu_op_s3 = OP_ADD;
+    end
+  end
+
+  cpf_executor_alu u_alu (
+      .clk(clk),
+      .context_alu_enable_s1(stage1_go_s3),
+      .context_alu_op_s1(alu_op_s3),
+      .context_alu_word_s1(succ_q.word_form && !successor_any_load_s3),
+      .context_alu_first_s1(first_s3),
+      .context_alu_second_s1(second_s3),
+      .alu_context_result_s2(result_s3)
+  );
+
+  // stage 2 completion and budget split
+  assign budget_after_s3 = budget_q - BUDGET_W'(1);
+  assign split_budget_s3 = budget_after_s3 >> 1;
+  assign keep_budget_s3 = budget_after_s3 - split_budget_s3;
+  assign stage2_done_s3 = (state_q == STATE_EXEC2) && context_match_s3 &&
+      (!successor_any_load_s3 || candidate_free_s3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= STATE_IDLE;
+    end else begin
+      case (state_q)
+        STATE_IDLE: begin
+          if (load_go_s3) begin
+            state_q <= STATE_EXEC1;
+          end
+        end
+        STATE_EXEC1: begin
+          if (!context_match_s3 || !operand_ready_s3 ||
+              (!successor_any_load_s3 && budget_last_s3)) begin
+            state_q <= STATE_IDLE;
+          end else if (stage1_go_s3) begin
+            state_q <= STATE_EXEC2;
+          end
+        end
+        STATE_EXEC2: begin
+          if (!context_match_s3) begin
+            state_q <= STATE_IDLE;
+          end else if (stage2_done_s3) begin
+            if (successor_any_load_s3 || !next_hit_q || !next_choice_q.live) begin
+              state_q <= STATE_IDLE;
+            end else begin
+              state_q <= STATE_EXEC1;
+            end
+          end
+        end
+        default: state_q <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // path registers
+  always_ff @(posedge clk) begin
+    if (load_go_s3) begin
+      value_q <= executor_context_start_s3.value;
+      budget_q <= executor_context_start_s3.budget - (load_fork_s3 ? load_split_s3 : '0);
+      ctx_q <= executor_context_start_s3.ctx;
+      priv_q <= executor_context_start_s3.priv;
+      level_q <= executor_context_start_s3.level;
+      probation_q <= executor_context_start_s3.probation;
+      root_index_q <= executor_context_start_s3.root_index;
+      root_cpc_q <= executor_context_root_cpc_s3;
+      trigger_q <= executor_context_start_s3.trigger;
+      succ_q <= load_choice_s3.succ;
+    end else if (stage2_done_s3 && !successor_any_load_s3) begin
+      value_q <= result_s3;
+      budget_q <= next_choice_q.split && (split_budget_s3 != '0) ? keep_budget_s3 : budget_after_s3;
+      succ_q <= next_choice_q.succ;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage1_go_s3) begin
+      next_hit_q <= need_lookup_s3 && executor_context_result_s3.hit;
+      next_index_q <= executor_context_result_s3.index;
+      next_is_load_q <= executor_context_result_s3.entry.producer.is_load;
+      next_choice_q <= choose_slot(executor_context_result_s3.entry.slot, 1'b0, 1'b0);
+    end
+  end
+
+  // fork from the entry read at intake leaves one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fork_pending_q <= 1'b0;
+    end else begin
+      fork_pending_q <= load_go_s3 && load_fork_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_go_s3 && load_fork_s3) begin
+      fork_start_q <= executor_context_start_s3;
+      fork_start_q.index <= executor_context_result_s3.index;
+      fork_start_q.budget <= load_split_s3;
+      fork_slot_q <= load_choice_s3.split_slot;
+    end
+  end
+
+  always_comb begin
+    context_executor_fork_valid_s3 = 1'b0;
+    context_executor_fork_s3 = fork_start_q;
+    context_executor_fork_slot_s3 = fork_slot_q;
+    context_executor_fork_root_cpc_s3 = root_cpc_q;
+    if (fork_pending_q) begin
+      context_executor_fork_valid_s3 = fork_start_q.ctx == ingest_all_control_s2.ctx &&
+          fork_start_q.priv == ingest_all_control_s2.priv && !ingest_all_control_s2.flush;
+    end else if (stage2_done_s3 && !successor_any_load_s3 && next_hit_q && next_choice_q.split &&
+                 (split_budget_s3 != '0)) begin
+      context_executor_fork_valid_s3 = 1'b1;
+      context_executor_fork_s3.value = result_s3;
+      context_executor_fork_s3.index = next_index_q;
+      context_executor_fork_s3.cpc = succ_q.cpc;
+      context_executor_fork_s3.pctag = succ_q.pctag;
+      context_executor_fork_s3.budget = split_budget_s3;
+      context_executor_fork_s3.ctx = ctx_q;
+      context_executor_fork_s3.priv = priv_q;
+      context_executor_fork_s3.level = level_q;
+      context_executor_fork_s3.probation = probation_q;
+      context_executor_fork_s3.root_index = root_index_q;
+      context_executor_fork_s3.trigger = trigger_q;
+      context_executor_fork_slot_s3 = next_choice_q.split_slot;
+    end
+  end
+
+  // candidate lane
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_valid_q <= 1'b0;
+    end else if (stage2_done_s3 && successor_any_load_s3) begin
+      candidate_valid_q <= 1'b1;
+    end else if (candidate_valid_q && (arbiter_context_ready_s8 || !candidate_match_s3)) begin
+      candidate_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage2_done_s3 && successor_any_load_s3) begin
+      candidate_q <= '0;
+      candidate_q.addr <= result_s3;
+      candidate_q.engine <= ENGINE_CORR;
+      candidate_q.level <= level_q;
+      candidate_q.trigger_cpc <= root_cpc_q;
+      candidate_q.ctx <= ctx_q;
+      candidate_q.priv <= priv_q;
+      candidate_q.probation <= probation_q;
+      candidate_q.root_valid <= 1'b1;
+      candidate_q.root_index <= root_index_q;
+      candidate_q.trigger <= trigger_q;
+      candidate_q.hop_valid <= successor_load_s3 && next_hit_q && next_is_load_q;
+      candidate_q.hop.index <= next_index_q;
+      candidate_q.hop.cpc <= succ_q.cpc;
+      candidate_q.hop.pctag <= succ_q.pctag;
+      candidate_q.hop.offset <= result_s3[LINE_OFF_W-1:0];
+      candidate_q.hop.width <= succ_q.width;
+      candidate_q.hop.sign <= succ_q.sign;
+      candidate_q.hop.budget <= budget_after_s3;
+    end
+  end
+
+  assign context_arbiter_valid_s8 = candidate_valid_q;
+  assign context_arbiter_candidate_s8 = candidate_q;
+  assign context_executor_idle_s3 = (state_q == STATE_IDLE);
+  assign context_executor_operation_s3 = stage2_done_s3;
+
+  // path ends
+  always_comb begin
+    context_executor_flushed_s3 = '0;
+    context_executor_table_miss_s3 = 1'b0;
+    context_executor_budget_s3 = '0;
+    context_executor_unconfident_s3 = 1'b0;
+    if ((state_q != STATE_IDLE) && !context_match_s3) begin
+      context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
+    end
+    if (candidate_valid_q && !candidate_match_s3) begin
+      context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
+    end
+    if (fork_pending_q && !context_executor_fork_valid_s3) begin
+      context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
+    end
+    if (executor_context_load_s3) begin
+      if (!executor_context_result_s3.hit || !load_choice_s3.live) begin
+        context_executor_table_miss_s3 = 1'b1;
+      end else if (executor_context_start_s3.budget == '0) begin
+        context_executor_budget_s3 = 2'd1;
+      end else if (load_choice_s3.split && (load_split_s3 == '0)) begin
+        context_executor_budget_s3 = 2'd1;
+      end
+    end
+    if ((state_q == STATE_EXEC1) && context_match_s3) begin
+      if (!operand_ready_s3) begin
+        context_executor_unconfident_s3 = 1'b1;
+      end else if (!successor_any_load_s3 && budget_last_s3) begin
+        context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
+      end
+    end
+    if (stage2_done_s3 && !successor_any_load_s3) begin
+      if (!next_hit_q || !next_choice_q.live) begin
+        context_executor_table_miss_s3 = 1'b1;
+      end else if (next_choice_q.split && (split_budget_s3 == '0)) begin
+        context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
+      end
+    end
+    if (stage2_done_s3 && successor_load_s3 && (budget_after_s3 == '0)) begin
+      context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
+    end
+  end
+
+endmodule
