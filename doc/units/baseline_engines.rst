@@ -1,0 +1,319 @@
+Baseline engines
+================
+
+Two units train on both demand lanes in every cycle and offer prefetch candidates to the
+arbiter: ``cpf_stride_stream`` (a stride table and stream trackers, engines
+ENGINE_STRIDE and ENGINE_STREAM) and ``cpf_spatial`` (spatial-region footprints,
+ENGINE_SPATIAL). Every candidate is a line address (bits [5:0] zero) at level L1 with
+``trigger`` set to TRIGGER_BASELINE, ``trigger_cpc`` set to the cPC of the triggering
+access, and the context tag and privilege of ``ingest_all_control_s2`` at the time the
+candidate entered the engine. No hop, root or friendly field is set. The demand port
+carries no context, so no table in these engines holds a context tag, and
+``invalidate`` does not apply to them.
+
+An engine creates new work only while CTRL.enable and its own engine_enable bit are
+set. Training continues while it is disabled.
+
+Within a cycle, demand lane 0 is taken as older than lane 1.
+
+Stride table
+------------
+
+The stride table has 16 fully associative entries keyed by cPC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - entry in use
+   * - cpc
+     - 10
+     - key
+   * - last
+     - 48
+     - va[47:0] of the last access
+   * - stride
+     - 16
+     - signed byte stride
+   * - conf
+     - 2
+     - saturating confidence
+
+Every access whose cPC hits an entry trains it. With delta the 48-bit difference between
+the access address and ``last``:
+
+1. If delta fits in 16 signed bits and equals ``stride``, ``conf`` is incremented
+   (saturating at 3).
+2. Otherwise, if ``conf`` is zero, ``stride`` takes delta (zero when delta does not fit
+   in 16 bits).
+3. Otherwise ``conf`` is decremented.
+4. ``last`` takes the access address in every case.
+
+An access that misses the table allocates an entry only if its outcome is a miss or a
+prefetch hit. The new entry has ``stride`` and ``conf`` zero. The victim is the lowest
+free entry, or else the entry named by a 4-bit round-robin pointer, which then advances
+past the victim.
+
+A trained access triggers when rule 1 applied, the new ``conf`` is at least 2,
+``stride`` is nonzero, and its outcome is a miss or a prefetch hit. The step is
+``stride`` when its magnitude is at least 64, and otherwise one line (64 or -64) in the
+direction of ``stride``. The trigger asks for ``stride_degree`` candidates at
+
+  address + step × (stride_distance + k), for k = 0 to stride_degree − 1,
+
+each rounded down to its line. A distance of zero includes the line of the trigger
+itself. A stride_degree of zero creates nothing.
+
+When CTRL.page_cross_allow is clear, a candidate outside the 4 KB page of the trigger is
+not offered. If the first candidate is already outside the page the trigger is dropped
+before it is buffered. Otherwise the candidates are offered up to the page boundary and
+the rest of the trigger is dropped. Either drop counts one EV_PAGE_CROSS for the trigger.
+
+Stream trackers
+---------------
+
+Eight trackers follow line misses within a 4 KB page. Only accesses whose outcome is a
+miss or a prefetch hit train them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - tracker in use
+   * - page
+     - 36
+     - va[47:12]
+   * - last
+     - 6
+     - line index in the page of the last access
+   * - direction
+     - 1
+     - 0 ascending, 1 descending
+   * - conf
+     - 2
+     - saturating confidence
+
+An access to a tracked page compares its line index L with ``last``. A move in
+``direction`` increments ``conf`` (saturating at 3). A move against it decrements
+``conf``, or, when ``conf`` is zero, sets ``direction`` to the move and ``conf`` to 1.
+An access to the same line changes nothing except ``last``. ``last`` takes L in every
+case. An access to an untracked page allocates a tracker with ``conf`` zero and
+``direction`` ascending (lowest free tracker, else a 3-bit round-robin pointer).
+
+An access triggers when it moved in ``direction`` and the new ``conf`` is at least 2.
+The candidates are the lines L ± (stream_distance + k), for k = 0 to stream_degree − 1,
+that lie in the same page. Lines beyond the page are never generated and not counted.
+
+Spatial engine
+--------------
+
+The spatial engine learns which lines of a 2 KB region are used after a trigger access
+and replays them when the same trigger (cPC and line offset in the region) opens a new
+region.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Field
+     - Bits
+   * - generation (16 entries)
+     - valid
+     - 1
+   * -
+     - region tag
+     - 25
+   * -
+     - footprint, one bit per line
+     - 32
+   * -
+     - trigger cPC
+     - 10
+   * -
+     - trigger line offset
+     - 5
+   * - pattern (32 entries)
+     - valid
+     - 1
+   * -
+     - trigger cPC
+     - 10
+   * -
+     - trigger line offset
+     - 5
+   * -
+     - footprint
+     - 32
+
+The region tag is va[35:11] XOR va[47:36] (zero-extended), so two live regions whose
+tags fold together share one generation entry and merge their footprints. This only
+affects prediction quality.
+
+1. Every access to a region held in the generation table sets its line's footprint bit.
+2. An access with a miss or prefetch-hit outcome to a region not held is a trigger. It
+   allocates a generation entry (lowest free entry, else a 4-bit round-robin pointer)
+   with its own cPC and offset and a footprint of its own line. An access with a hit
+   outcome to a region not held does nothing.
+3. A trigger whose key (cPC, offset) hits the pattern table replays the stored footprint
+   without its own line, in the trigger's region.
+4. A generation ends when its entry is the victim of an allocation. Its footprint is
+   stored into the pattern table under its key: over the entry with the same key, else
+   into the lowest free entry, else over the entry named by a 5-bit round-robin pointer.
+   A footprint holding only the trigger line updates an existing entry of its key but
+   never allocates one.
+
+A replay offers one line a cycle, lowest line offset first.
+
+Buffers and drops
+-----------------
+
+Each engine has one trigger buffer per demand lane (one entry each), a working register
+and a presented-candidate register. A stride or stream trigger holds its first address,
+step, count and cPC. A spatial trigger holds the region, the lines to replay and the
+cPC. The working register takes buffered triggers in round-robin order between the two
+lanes and offers one candidate a cycle to the presented register whenever that is empty
+or being accepted. The presented candidate stays, unchanged, until the arbiter accepts
+it, except for the drop below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counted when
+   * - EV_ENGINE_FULL
+     - a trigger arrives at a lane buffer that is full. One count per trigger,
+       whatever the number of candidates it would have made.
+   * - EV_FLUSHED
+     - in a cycle with ``flush`` set, or with ctx or priv different from the
+       previous cycle, every buffered trigger, the working trigger, a trigger
+       arriving in that cycle and a presented candidate not accepted in that cycle
+       are dropped. Each counts one.
+   * - EV_PAGE_CROSS
+     - a stride trigger is cut short at the page boundary (see above).
+
+All engine work ever buffered carries the context of the cycle in which it was created,
+and any change of context empties the buffers, so every buffered item always has the
+context and privilege of the previous cycle. A presented candidate whose context has
+just changed is still valid in the cycle of the change and is withdrawn in the next
+cycle. If the arbiter accepts it in the cycle of the change, the arbiter owns the drop.
+
+The event counts are registered and reach the register block one cycle after the cycle
+they describe. Stride and stream report on ``stride_regs_events``.
+
+Same-cycle rules
+----------------
+
+* When both lanes hit or create one stride entry, one stream tracker or one generation
+  region, lane 1 is applied after lane 0 and sees lane 0's result (its delta is taken
+  from lane 0's address). Both lanes can trigger.
+* At most one allocation is made per table per cycle. If both lanes need one, lane 0
+  gets it and lane 1 neither trains nor allocates. In the spatial engine lane 1 is still
+  a trigger and can replay.
+* An allocation never takes an entry hit by the other lane in the same cycle. The
+  round-robin victim steps over such entries.
+* An access sees every table update made by accesses in earlier cycles. A lookup of the
+  pattern table sees a footprint stored in the same cycle only from the next cycle on.
+* An allocation of a stride entry in the same cycle as a late stride or confidence
+  update of the evicted entry leaves the new entry with stride and confidence zero.
+
+Pipeline
+--------
+
+Cycle 0 is the cycle in which the access is on the demand port. The figures hold with
+empty buffers and a ready arbiter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stride
+     - Stream
+     - Spatial
+   * - 1
+     - cPC match, 16 entries
+     - page match, 8 trackers
+     - region match (16) and key match (32)
+   * - 2
+     - resolve against the previous cycle's writes, allocate, write ``last``, 48-bit
+       delta
+     - resolve, train, allocate, write
+     - resolve, set footprint bit, allocate, pick the victim
+   * - 3
+     - stride and confidence update, trigger, step × distance
+     - first line and count in the page, push
+     - pattern store of the victim, replay request push
+   * - 4
+     - 64-bit first address, page check, push
+     -
+     -
+   * - 5, 6
+     - working register, presented register
+     - working register, presented register (cycles 4, 5)
+     - working register, presented register (cycles 4, 5)
+
+The first candidate is presented in cycle 7 for stride and in cycle 6 for stream and
+spatial.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Entries
+     - Bits each
+     - Bits
+     - Bytes
+   * - stride table
+     - 16
+     - 77
+     - 1,232
+     - 154
+   * - stream trackers
+     - 8
+     - 46
+     - 368
+     - 46
+   * - stride and stream round-robin pointers
+     -
+     -
+     - 7
+     - 0.9
+   * - stride and stream trigger buffers
+     - 4
+     - 94
+     - 376
+     - 47
+   * - generation table
+     - 16
+     - 73
+     - 1,168
+     - 146
+   * - pattern table
+     - 32
+     - 48
+     - 1,536
+     - 192
+   * - spatial round-robin pointers
+     -
+     -
+     - 9
+     - 1.1
+   * - spatial trigger buffers
+     - 2
+     - 95
+     - 190
+     - 23.8
+
+The stride and stream tables come to 1,607 bits (about 201 bytes) and the spatial tables
+to 2,713 bits (about 339 bytes). The trigger buffers, the working and presented
+registers and the pipeline registers are counted separately.

@@ -1,0 +1,42 @@
+module cpf_reset_sync_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reset_all_rst_n
+);
+
+  // A reset held from time zero has no falling edge, so the flops settle only at the
+  // first clock edge. Checks start after two edges.
+  int unsigned edges = 0;
+  logic raw_high_one_edge_q;
+  logic raw_high_two_edges_q;
+
+  always @(posedge clk) begin
+    if (edges < 2) begin
+      edges <= edges + 1;
+    end
+    raw_high_one_edge_q  <= rst_n;
+    raw_high_two_edges_q <= rst_n && raw_high_one_edge_q;
+  end
+
+  // asserted with the raw reset
+  assert property (@(posedge clk) disable iff (edges < 2) !rst_n |-> !reset_all_rst_n)
+  else $error("synchronized reset released while rst_n is low");
+
+  // release no earlier than two edges
+  assert property (@(posedge clk) disable iff (edges < 2) $rose(
+      reset_all_rst_n
+  ) |-> raw_high_two_edges_q)
+  else $error("synchronized reset released after fewer than two edges");
+
+  // release no later than two edges
+  assert property (@(posedge clk) disable iff (edges < 2)
+                   rst_n && raw_high_two_edges_q |-> reset_all_rst_n)
+  else $error("synchronized reset still asserted after two edges");
+
+endmodule
+
+bind cpf_reset_sync cpf_reset_sync_chk u_reset_sync_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reset_all_rst_n(reset_all_rst_n)
+);

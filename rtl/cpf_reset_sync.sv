@@ -1,0 +1,25 @@
+module cpf_reset_sync
+  import cpf_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    output logic reset_all_rst_n
+);
+
+  logic meta_q;
+  logic sync_q;
+
+  // assert asynchronously, release after two edges
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
+    end else begin
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign reset_all_rst_n = sync_q;
+
+endmodule
