@@ -197,7 +197,8 @@ Lanes are in program order and an event record in lane k takes effect after the 
 The instruction word decides the class of an instruction and its immediate, and ``rd``, ``rs1`` and ``rs2`` give the register indices.
 A write to ``x0`` is no write.
 A trap and a flush record carry the privilege and ASID in force after them.
-A change of ``priv`` or ``asid`` between consecutive records is a privilege change or a context switch even without an event record.
+The ASID changes only at a context-switch record, and the ``asid`` field of every other record is not used.
+A change of ``priv`` between consecutive records is a privilege change even without an event record.
 
 A flush, context switch or privilege change sampled at rising edge t takes effect at the request port from edge t+4.
 A request accepted at an earlier edge was issued under the old context, and from edge t+4 the presented request of the old context carries cancel.

@@ -2,10 +2,15 @@ rtl/cpf_pkg.sv
 rtl/cpf_fifo.sv
 rtl/cpf_reset_sync.sv
 rtl/cpf_regs.sv
+rtl/cpf_ingest_decode.sv
+rtl/cpf_ingest_cand_match.sv
+rtl/cpf_ingest_context.sv
+rtl/cpf_ingest_regfile.sv
 rtl/cpf_commit_ingest.sv
 rtl/cpf_sample_table.sv
 rtl/cpf_corr_detector.sv
 rtl/cpf_corr_table.sv
+rtl/cpf_sp_entry_update.sv
 rtl/cpf_source_predictor.sv
 rtl/cpf_extractor_word_select.sv
 rtl/cpf_extractor_histogram.sv

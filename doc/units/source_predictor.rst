@@ -1,0 +1,141 @@
+Source predictor
+================
+
+The source predictor (``cpf_source_predictor``) supplies the second operand of
+a chain operation whose other source register is written outside the chain,
+such as a base address loaded once before a loop. It holds eight entries, each
+keyed by the consuming instruction's cPC and PC tag, the register index and
+the context tag, with a 64-bit prediction and a confidence bit. The entries
+are allocated by the correlation detector, trained by every committed lane and
+read by the four chain contexts.
+
+Entries
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+   * - valid
+     - 1
+     - 0
+   * - cPC
+     - 10
+     - none
+   * - PC tag
+     - 6
+     - none
+   * - register index
+     - 5
+     - none
+   * - context tag
+     - 3
+     - none
+   * - prediction
+     - 64
+     - none
+   * - confident
+     - 1
+     - 0
+
+Eight entries take 720 bits (90 bytes). A pairwise age matrix of 56 bits
+orders the entries by allocation. Only the valid and confident bits and the
+age matrix are reset, and every entry is invalid after reset.
+
+Ports and timing
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Timing
+     - Use
+   * - ``ingest_all_lane_s2``, ``ingest_sp_regfile_s2``
+     - sampled at the clock edge
+     - training from committed lanes
+   * - ``ingest_all_control_s2``
+     - sampled at the clock edge
+     - ``invalidate`` and ``invalidate_ctx`` only
+   * - ``detector_sp_alloc_valid_s4``, ``detector_sp_alloc_key_s4``
+     - request in the cycle, entry written at the edge
+     - allocation
+   * - ``sp_detector_alloc_index_s4``
+     - combinational from the key and the entry flops
+     - index of the found or allocated entry
+   * - ``executor_sp_index_s3``, ``sp_executor_value_s3``,
+       ``sp_executor_confident_s3``
+     - combinational from the index and the entry flops
+     - four read ports
+
+A read returns the entry as it stood at the start of the cycle.
+``sp_executor_confident_s3`` is set only for a valid entry with its confident
+bit set.
+
+Training
+--------
+
+Every cycle, each valid entry processes the lanes of that cycle in lane
+order. Within one lane the consumer comparison comes before the lane's own
+register write, because an instruction reads its sources before it writes its
+destination.
+
+* A lane is a consumer of an entry when it is an instruction record whose cPC,
+  PC tag and context tag equal the entry's. The consumer reads the register's
+  committed value as of that lane, which is the value written by the last
+  earlier lane of the same cycle, or ``ingest_sp_regfile_s2`` when no earlier
+  lane wrote it. When the value equals the prediction, confident is set.
+  Otherwise the value becomes the prediction and confident is cleared.
+* A lane with ``rd_write`` whose ``rd`` is the entry's register and whose value
+  differs from the prediction clears confident. The prediction is not changed.
+
+Register writes clear confidence in every context, because the register file
+is shared. Consumer matching requires the entry's own context tag.
+
+The hardware reaches the same result as the lane-by-lane sequence without a
+chain of eight comparisons. Only the last two consumer lanes of the cycle
+matter, and every later write must equal the final prediction. Lane values
+are compared in pairs once per cycle and shared by all entries.
+
+Allocation
+----------
+
+An allocation request searches the valid entries for the full key. A hit
+returns that entry's index and leaves the entry unchanged, and the lanes of
+the cycle train it as usual. A miss takes the lowest-numbered invalid entry,
+otherwise the least recently allocated entry. At the clock edge the new entry
+is written with the key, a prediction equal to the register's value after
+every lane of the same cycle (the last lane writing it, else
+``ingest_sp_regfile_s2``), and confident clear. The lanes of that cycle do not
+train the new entry further. A request for register x0 loads a prediction of
+zero.
+
+Collisions in one cycle
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events on one entry
+     - Outcome
+   * - allocation over an entry that the lanes also train
+     - the allocation is written, the training is discarded
+   * - allocation and invalidate of the same context tag
+     - the entry is left invalid, and the returned index is still the one
+       allocated
+   * - invalidate of the tag held by an existing entry
+     - the entry is left invalid
+   * - read in the same cycle as training or allocation
+     - the read returns the contents from before the edge
+   * - several consumers of one entry in one cycle
+     - handled in lane order as described under training
+
+Drops
+-----
+
+The source predictor drops no requests. An allocation always returns an
+index. Entries are lost only to replacement and to the invalidate of their
+context tag. Flush, trap, context-switch and privilege events do not change
+them.

@@ -1,0 +1,221 @@
+module cpf_source_predictor
+  import cpf_pkg::*;
+#(
+    parameter int unsigned COMMIT_WIDTH = COMMIT_WIDTH_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
+    input cpf_control_t ingest_all_control_s2,
+    input logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2,
+    input logic detector_sp_alloc_valid_s4,
+    input cpf_sp_key_t detector_sp_alloc_key_s4,
+    output logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4,
+    input logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3,
+    output logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3,
+    output logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3
+);
+
+  // entry storage, older_q[i][j] set when i was allocated before j
+  logic [SP_ENTRIES-1:0] valid_q;
+  logic [SP_ENTRIES-1:0] confident_q;
+  cpf_sp_key_t [SP_ENTRIES-1:0] key_q;
+  logic [SP_ENTRIES-1:0][XLEN-1:0] prediction_q;
+  logic [SP_ENTRIES-1:0][SP_ENTRIES-1:0] older_q;
+
+  // allocation
+  logic [SP_ENTRIES-1:0] alloc_hit_s4;
+  logic alloc_any_hit_s4;
+  logic [SP_IDX_W-1:0] alloc_hit_index_s4;
+  logic [SP_ENTRIES-1:0] oldest_s4;
+  logic [SP_IDX_W-1:0] oldest_index_s4;
+  logic any_invalid_s4;
+  logic [SP_IDX_W-1:0] first_invalid_s4;
+  logic [SP_IDX_W-1:0] victim_s4;
+  logic alloc_new_s4;
+  logic [SP_ENTRIES-1:0] alloc_entry_s4;
+  logic [XLEN-1:0] alloc_value_s4;
+
+  // commit-side update
+  logic [COMMIT_WIDTH-1:0][COMMIT_WIDTH-1:0] lane_equal_s2;
+  logic [SP_ENTRIES-1:0][XLEN-1:0] base_value_s2;
+  logic [SP_ENTRIES-1:0] update_change_s2;
+  logic [SP_ENTRIES-1:0][XLEN-1:0] update_prediction_s2;
+  logic [SP_ENTRIES-1:0] update_confident_s2;
+  logic [SP_ENTRIES-1:0] drop_s2;
+  logic unused_control;
+
+  // tables only follow the invalidate, every other event leaves them alone
+  assign unused_control = ^{
+      ingest_all_control_s2.flush,
+      ingest_all_control_s2.trap,
+      ingest_all_control_s2.context_switch,
+      ingest_all_control_s2.priv_change,
+      ingest_all_control_s2.ctx,
+      ingest_all_control_s2.asid,
+      ingest_all_control_s2.priv
+  };
+
+  // register read with x0 as zero
+  function automatic logic [XLEN-1:0] read_register(input logic [NUM_REGS-1:1][XLEN-1:0] regfile,
+                                                    input logic [REG_W-1:0] index);
+    logic [XLEN-1:0] value;
+    value = '0;
+    for (int r = 1; r < NUM_REGS; r++) begin
+      if (index == REG_W'(r)) begin
+        value = regfile[r];
+      end
+    end
+    return value;
+  endfunction
+
+  // lookup by full key
+  always_comb begin
+    alloc_hit_index_s4 = '0;
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      alloc_hit_s4[e] = valid_q[e] && (key_q[e] == detector_sp_alloc_key_s4);
+      if (alloc_hit_s4[e]) begin
+        alloc_hit_index_s4 = SP_IDX_W'(e);
+      end
+    end
+    alloc_any_hit_s4 = |alloc_hit_s4;
+  end
+
+  // invalid entry first, then the least recently allocated
+  always_comb begin
+    oldest_index_s4 = '0;
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      oldest_s4[e] = 1'b1;
+      for (int j = 0; j < SP_ENTRIES; j++) begin
+        if (j != e) begin
+          oldest_s4[e] = oldest_s4[e] & older_q[e][j];
+        end
+      end
+      if (oldest_s4[e]) begin
+        oldest_index_s4 = SP_IDX_W'(e);
+      end
+    end
+
+    any_invalid_s4   = ~&valid_q;
+    first_invalid_s4 = '0;
+    for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
+      if (!valid_q[e]) begin
+        first_invalid_s4 = SP_IDX_W'(e);
+      end
+    end
+    victim_s4 = any_invalid_s4 ? first_invalid_s4 : oldest_index_s4;
+  end
+
+  assign sp_detector_alloc_index_s4 = alloc_any_hit_s4 ? alloc_hit_index_s4 : victim_s4;
+  assign alloc_new_s4 = detector_sp_alloc_valid_s4 && !alloc_any_hit_s4;
+
+  always_comb begin
+    alloc_entry_s4 = '0;
+    alloc_entry_s4[victim_s4] = alloc_new_s4;
+  end
+
+  // new prediction is the register after every lane of this cycle
+  always_comb begin
+    alloc_value_s4 = read_register(ingest_sp_regfile_s2, detector_sp_alloc_key_s4.reg_index);
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      if (ingest_all_lane_s2[k].valid && ingest_all_lane_s2[k].rd_write &&
+          (ingest_all_lane_s2[k].rd == detector_sp_alloc_key_s4.reg_index)) begin
+        alloc_value_s4 = ingest_all_lane_s2[k].value;
+      end
+    end
+  end
+
+  // lane value pairs, shared by every entry
+  always_comb begin
+    for (int j = 0; j < COMMIT_WIDTH; j++) begin
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        lane_equal_s2[j][k] = (j < k) &&
+            (ingest_all_lane_s2[j].value == ingest_all_lane_s2[k].value);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < SP_ENTRIES; e++) begin : g_entry
+    assign base_value_s2[e] = read_register(ingest_sp_regfile_s2, key_q[e].reg_index);
+
+    cpf_sp_entry_update #(
+        .COMMIT_WIDTH(COMMIT_WIDTH)
+    ) u_update (
+        .sp_update_cpc_s2(key_q[e].cpc),
+        .sp_update_pctag_s2(key_q[e].pctag),
+        .sp_update_reg_index_s2(key_q[e].reg_index),
+        .sp_update_ctx_s2(key_q[e].ctx),
+        .sp_update_prediction_s2(prediction_q[e]),
+        .sp_update_confident_s2(confident_q[e]),
+        .sp_update_base_value_s2(base_value_s2[e]),
+        .sp_update_lane_equal_s2(lane_equal_s2),
+        .ingest_all_lane_s2(ingest_all_lane_s2),
+        .update_sp_change_s2(update_change_s2[e]),
+        .update_sp_prediction_s2(update_prediction_s2[e]),
+        .update_sp_confident_s2(update_confident_s2[e])
+    );
+  end
+
+  // invalidate by context tag wins over a same-cycle allocation of that tag
+  always_comb begin
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      drop_s2[e] = ingest_all_control_s2.invalidate &&
+          ((alloc_entry_s4[e] ? detector_sp_alloc_key_s4.ctx : key_q[e].ctx) ==
+           ingest_all_control_s2.invalidate_ctx);
+    end
+  end
+
+  // valid, confidence and allocation age
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      confident_q <= '0;
+      for (int i = 0; i < SP_ENTRIES; i++) begin
+        for (int j = 0; j < SP_ENTRIES; j++) begin
+          older_q[i][j] <= (i > j);
+        end
+      end
+    end else begin
+      for (int e = 0; e < SP_ENTRIES; e++) begin
+        if (alloc_entry_s4[e] || drop_s2[e]) begin
+          valid_q[e] <= ~drop_s2[e];
+        end
+        if (alloc_entry_s4[e]) begin
+          confident_q[e] <= 1'b0;
+        end else if (valid_q[e] && update_change_s2[e]) begin
+          confident_q[e] <= update_confident_s2[e];
+        end
+      end
+      if (alloc_new_s4) begin
+        for (int j = 0; j < SP_ENTRIES; j++) begin
+          if (j != int'(victim_s4)) begin
+            older_q[victim_s4][j] <= 1'b0;
+            older_q[j][victim_s4] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // key and prediction
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      if (alloc_entry_s4[e]) begin
+        key_q[e] <= detector_sp_alloc_key_s4;
+        prediction_q[e] <= alloc_value_s4;
+      end else if (valid_q[e] && update_change_s2[e]) begin
+        prediction_q[e] <= update_prediction_s2[e];
+      end
+    end
+  end
+
+  // read ports
+  always_comb begin
+    for (int p = 0; p < CHAIN_CONTEXTS; p++) begin
+      sp_executor_value_s3[p] = prediction_q[executor_sp_index_s3[p]];
+      sp_executor_confident_s3[p] = valid_q[executor_sp_index_s3[p]] &&
+          confident_q[executor_sp_index_s3[p]];
+    end
+  end
+
+endmodule
