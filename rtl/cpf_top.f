@@ -26,6 +26,11 @@ rtl/cpf_stride_stream.sv
 rtl/cpf_spatial_table.sv
 rtl/cpf_spatial_replay.sv
 rtl/cpf_spatial.sv
+rtl/cpf_queue_age.sv
+rtl/cpf_queue_filter.sv
+rtl/cpf_queue_window_check.sv
+rtl/cpf_queue_verdict_fifo.sv
+rtl/cpf_queue_probe.sv
 rtl/cpf_arbiter.sv
 rtl/cpf_prefetch_queue.sv
 rtl/cpf_pf_tracker.sv

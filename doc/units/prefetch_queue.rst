@@ -1,0 +1,201 @@
+Prefetch queue and filter
+=========================
+
+The prefetch queue (``cpf_prefetch_queue``) takes the candidate granted by the arbiter, checks
+it, translates it with a DTLB probe, checks the physical line and presents it on the prefetch
+request port. It holds 16 entries, a 32-entry recent-line filter and a small FIFO of confidence
+verdicts for the correlation table. Entries leave in age order at each stage. Submodules are
+``cpf_queue_age`` (age matrix), ``cpf_queue_filter`` (recent-line filter), ``cpf_queue_probe``
+(DTLB probe register and outstanding probes), ``cpf_queue_window_check`` (enable and window
+check) and ``cpf_queue_verdict_fifo``.
+
+Entries
+-------
+
+An entry is free, pending (waiting for a probe), probing (probe presented or outstanding) or
+ready (translated and checked). A ready entry can be presented on the request port, and a
+track-only entry (see Hop continuations) never is.
+
+=================  =====  =================================================================
+Field              Bits   Content
+=================  =====  =================================================================
+state              2      free, pending, probing, ready
+presented          1      the entry is on the request port
+recheck            1      the entry must be checked again after a control or window write
+line               42     virtual address bits 47 to 6
+ppn                44     physical page from the DTLB
+engine             2      originating engine
+level              1      L1 or L2 target
+ctx, priv          3, 2   context tag and privilege
+probation          1      probation candidate
+root_valid, index  1, 7   correlation root entry for verdicts
+hop_valid, hop     1, 36  hop continuation
+friendly           1, 34  friendly-producer trigger and its valid bit
+track_only         1      the entry only carries a continuation to the tracker
+=================  =====  =================================================================
+
+Only canonical addresses are queued, so bits 47 to 6 identify the virtual line. An entry is 180
+bits, and the 16 entries hold 2,880 bits. The age matrix keeps 120 bits (one bit per pair of
+entries). The recent-line filter holds 32 hashes of 16 bits with a valid bit each and a 5-bit
+replacement pointer, 549 bits. Queue, age matrix and filter together hold 3,549 bits (444
+bytes). The probe register and outstanding probes (87 bits), the request port register (80
+bits), the tracker allocation register (130 bits) and the verdict FIFO (20 entries of 9 bits
+with pointers and an output register, 205 bits) are pipeline state.
+
+Pipeline
+--------
+
+=====  ===========================================================================
+Cycle  Work
+=====  ===========================================================================
+s9     insertion checks, entry write, probe register loaded directly when no entry
+       is pending
+s10    DTLB probe presented (valid/ready)
+s11    DTLB response, enable and window check, physical duplicate check, tracker
+       check, request register loaded directly when no older entry is waiting
+s12    request presented (valid/ready with cancel)
+=====  ===========================================================================
+
+With an empty queue, a DTLB that accepts at once and answers in the next cycle, a candidate
+presented to the queue in cycle 9 is presented to the L1 in cycle 12. The queue sustains one
+insertion, one probe, one response and one request a cycle.
+
+Insertion
+---------
+
+The candidate is checked in this order, and the first failing check drops it with the given
+event. Only one event is counted per candidate.
+
+======================================================  ==================  ===========
+Check                                                   Event               Verdict
+======================================================  ==================  ===========
+flush signalled, or the candidate's tag is invalidated  ``EV_FLUSHED``      none
+context tag or privilege differs from the current one   ``EV_CONTEXT``      none
+address not Sv48 canonical                              ``EV_NONCANONICAL`` decrement
+address in the first 4 KB page (bits 63 to 12 zero)     ``EV_FIRST_PAGE``   none
+baseline candidate in another page than its trigger     ``EV_PAGE_CROSS``   none
+same virtual line and context as a queue entry          ``EV_DUP_QUEUE``    none
+recent-line filter hit                                  ``EV_DUP_FILTER``   none
+no free entry                                           ``EV_QUEUE_FULL``   none
+======================================================  ==================  ===========
+
+The page-cross check applies to the stride, stream and spatial engines unless
+``cfg.page_cross_allow`` is set. The engine marks a candidate outside its trigger's 4 KB
+page with ``page_cross``, and the queue drops it. Probation candidates skip both duplicate checks, are never matched by them and
+never enter the filter, because they are never issued. Insertion sees the entries as they were
+at the start of the cycle, so a candidate that matches an entry being issued or dropped in the
+same cycle is still a duplicate. Only one candidate arrives a cycle. Where two inserts of one
+line meet in one cycle, the lower lane is kept.
+
+A new entry takes the lowest-numbered free entry. Entries freed in a cycle can be taken from
+the next cycle.
+
+DTLB probe
+----------
+
+The oldest pending entry is loaded into the probe register, which presents the virtual page,
+the current ASID and the entry's privilege. When no entry is pending, the candidate being
+inserted is loaded directly. Up to four probes can be outstanding, and a probe is loaded only
+when a slot is sure to be free once the DTLB accepts it. Responses return in probe order.
+
+The response is checked in this order:
+
+====================================================  =================  ===========
+Check                                                 Event              Verdict
+====================================================  =================  ===========
+DTLB miss                                             ``EV_TLB_MISS``    none
+DTLB fault (any status other than hit or miss)        ``EV_TLB_FAULT``   decrement
+``cfg.enable`` or the engine's enable clear           ``EV_DISABLED``    none
+physical page in no enabled window                    ``EV_WINDOW``      decrement
+probation candidate                                   ``EV_PROBATION``   restore
+physical line held by a ready entry, by the tracker   ``EV_DUP_QUEUE``   none
+or by the tracker allocation in flight
+====================================================  =================  ===========
+
+A window *w* contains a page when ``window[w].enable`` is set and
+``window[w].base <= ppn <= window[w].limit``. A probation candidate is dropped after it passes
+the DTLB, enable and window checks, and never issued. An entry that passes every check becomes
+ready. The queue therefore never holds one physical line twice among its ready entries,
+including the one on the request port.
+
+Request port
+------------
+
+The oldest ready entry that is not presented and not waiting for a recheck is loaded into the
+request register. When no such entry exists, the entry that passes its response checks in the
+same cycle is loaded directly. The request carries the physical line, level, engine and the
+current ASID at the time it is loaded. Valid is never withdrawn and the payload is stable until
+the L1 accepts it.
+
+``cpf_l1_req_cancel_s12`` is raised, with valid held, from the first cycle in which the presented
+request is killed by a flush or by a change of context tag or privilege, and stays raised until
+the L1 accepts. Cancel is combinational from the request register and
+``ingest_all_control_s2``, so a request is cancelled in the same cycle as the event. A request
+accepted with cancel set is not an issue and is counted ``EV_FLUSHED``.
+
+On acceptance without cancel the queue:
+
+* frees the entry and writes its filter hash (virtual line and context),
+* allocates a tracker entry when the request targets L1 and carries a hop continuation or a
+  friendly-producer trigger,
+* sends ``VERDICT_INCREMENT`` when the entry has ``root_valid``,
+* counts ``EV_ISSUED``, and ``EV_HOP_ISSUED`` when it carries a continuation,
+* reports ``queue_arbiter_issued_valid_s12`` and the engine in the next cycle.
+
+The tracker allocation is presented in the cycle after acceptance. A physical line in that
+allocation counts as held by the tracker for the duplicate check of that cycle.
+
+Hop continuations
+-----------------
+
+In a list walk the value field and the next pointer often share one line, and the first
+request for the line carries no continuation. Two rules keep the continuation of the second:
+
+* A hop candidate that duplicates a queue entry (``EV_DUP_QUEUE``) attaches its continuation
+  to that entry when the entry has none. The entry's level is raised to L1 unless it is already
+  presented. An entry presented at L2 does not take the continuation.
+* A hop candidate at L1 that hits the recent-line filter (``EV_DUP_FILTER``) is inserted as a
+  track-only entry when an entry is free. It is probed and checked like any entry but no
+  request is sent. A track-only entry that passes the DTLB, enable and window checks hands its
+  continuation to the tracker in a cycle in which no issued request allocates, and is then
+  freed. The tracker merges it into a live entry of the same line or allocates one.
+
+Control and window writes
+-------------------------
+
+While ``regs_queue_hold_req`` is high the queue loads no new request. ``queue_regs_hold_ack``
+is high in every cycle in which the hold is requested and no request is presented or the
+presented one is accepted (with or without cancel). The write completes in that cycle, so it
+waits for at most the time the L1 takes to accept the presented request.
+
+In the cycle ``regs_queue_cfg_changed`` pulses, no request is loaded, and every ready entry that
+is not track-only is marked for recheck. The oldest marked entry is checked each cycle against
+the new enables and windows. It is dropped (``EV_DISABLED`` or ``EV_WINDOW``, no verdict) when it
+no longer passes, and is otherwise cleared for presentation. Entries translated from that cycle
+on are checked against the new setting at their response. No request therefore leaves under an
+old setting after the write completes.
+
+Flush and context change
+------------------------
+
+In every cycle, every entry whose context tag or privilege differs from the current ones, or
+whose tag is invalidated, is dropped and counted ``EV_FLUSHED``. A flush drops every entry.
+A dropped entry whose probe is presented or outstanding leaves the probe in place, and its
+response is discarded. The presented request is cancelled as described above and counted when
+it is accepted.
+
+Same-cycle rules
+----------------
+
+* A drop by flush or context wins over every other action on the entry.
+* An insertion that matches an entry issued in the same cycle is a duplicate. A continuation
+  attached to that entry in that cycle goes with its tracker allocation.
+* An issued request allocates the tracker before a waiting track-only entry.
+* Verdicts of one cycle enter the verdict FIFO in the order issue, response, insertion, and
+  leave one a cycle.
+
+Events
+------
+
+Events are reported one cycle after they occur. A flush can drop up to 18 items in one cycle.
+``EV_FLUSHED`` reports at most 15 a cycle and carries the rest into the following cycles.

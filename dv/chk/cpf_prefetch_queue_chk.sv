@@ -1,0 +1,269 @@
+module cpf_prefetch_queue_chk
+  import cpf_pkg::*;
+#(
+    parameter int unsigned LINE_TAG_W  = SV48_VA_W - LINE_OFF_W,
+    parameter int unsigned PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input cpf_cfg_t regs_all_cfg,
+    input cpf_control_t ingest_all_control_s2,
+    input cpf_candidate_t arbiter_queue_candidate_s9,
+    input logic queue_dtlb_req_valid_s10,
+    input logic dtlb_queue_req_ready_s10,
+    input cpf_tlb_req_t queue_dtlb_req_s10,
+    input logic dtlb_queue_rsp_valid_s11,
+    input cpf_tlb_rsp_t dtlb_queue_rsp_s11,
+    input logic queue_l1_req_valid_s12,
+    input logic l1_queue_req_ready_s12,
+    input cpf_request_t queue_l1_req_s12,
+    input logic queue_l1_req_cancel_s12,
+    input logic regs_queue_hold_req,
+    input logic queue_regs_hold_ack,
+    input logic [QUEUE_ENTRIES-1:0][1:0] state_q,
+    input logic [QUEUE_ENTRIES-1:0] presented_q,
+    input logic [QUEUE_ENTRIES-1:0][LINE_TAG_W-1:0] entry_line,
+    input logic [QUEUE_ENTRIES-1:0][PPN_W-1:0] entry_ppn,
+    input logic [QUEUE_ENTRIES-1:0][CTX_W-1:0] entry_ctx,
+    input logic [QUEUE_ENTRIES-1:0] entry_probation,
+    input logic [QUEUE_ENTRIES-1:0] entry_track_only,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] port_index_q,
+    input logic [CTX_W-1:0] port_ctx_q,
+    input logic [PRIV_W-1:0] port_priv_q,
+    input logic insert_allocate,
+    input logic response_active,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] response_index,
+    input logic [2:0] probe_outstanding,
+    input logic verdict_overflow,
+    input logic [5:0] flushed_backlog_q
+);
+
+  localparam logic [1:0] STATE_FREE = 2'd0;
+  localparam logic [1:0] STATE_READY = 2'd3;
+
+  logic request_issue;
+  logic window_inside;
+  logic pline_twice;
+  logic line_twice;
+
+  assign request_issue = queue_l1_req_valid_s12 && l1_queue_req_ready_s12 &&
+      !queue_l1_req_cancel_s12;
+
+  always_comb begin
+    window_inside = 1'b0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      window_inside = window_inside | (regs_all_cfg.window[w].enable &&
+          (queue_l1_req_s12.pline[PLINE_W-1:PAGE_LINE_W] >= regs_all_cfg.window[w].base) &&
+          (queue_l1_req_s12.pline[PLINE_W-1:PAGE_LINE_W] <= regs_all_cfg.window[w].limit));
+    end
+    pline_twice = 1'b0;
+    line_twice  = 1'b0;
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      for (int j = i + 1; j < QUEUE_ENTRIES; j++) begin
+        pline_twice = pline_twice | ((state_q[i] == STATE_READY) && !entry_track_only[i] &&
+            (state_q[j] == STATE_READY) && !entry_track_only[j] &&
+            ({entry_ppn[i], entry_line[i][PAGE_LINE_W-1:0]} ==
+             {entry_ppn[j], entry_line[j][PAGE_LINE_W-1:0]}));
+        line_twice = line_twice | ((state_q[i] != STATE_FREE) && !entry_probation[i] &&
+            (state_q[j] != STATE_FREE) && !entry_probation[j] &&
+            (entry_line[i] == entry_line[j]) && (entry_ctx[i] == entry_ctx[j]));
+      end
+    end
+  end
+
+  // request port handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_l1_req_valid_s12 && !l1_queue_req_ready_s12 |=> queue_l1_req_valid_s12);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_l1_req_valid_s12 && !l1_queue_req_ready_s12 |=> $stable(
+      queue_l1_req_s12
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_l1_req_valid_s12 && queue_l1_req_cancel_s12 && !l1_queue_req_ready_s12
+                   |=> queue_l1_req_cancel_s12);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_l1_req_cancel_s12 |-> queue_l1_req_valid_s12);
+
+  // nothing leaves outside the enabled windows or with the block disabled
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request_issue |-> window_inside && regs_all_cfg.enable &&
+                       regs_all_cfg.engine_enable[queue_l1_req_s12.engine]);
+
+  // nothing leaves for another context or privilege
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request_issue |-> !ingest_all_control_s2.flush &&
+                       (port_ctx_q == ingest_all_control_s2.ctx) &&
+                       (port_priv_q == ingest_all_control_s2.priv) &&
+                       (queue_l1_req_s12.asid == ingest_all_control_s2.asid));
+
+  // nothing leaves for a probation or track-only entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request_issue |-> (state_q[port_index_q] == STATE_READY) &&
+                       presented_q[port_index_q] && !entry_probation[port_index_q] &&
+                       !entry_track_only[port_index_q]);
+
+  // only canonical addresses are queued
+  assert property (@(posedge clk) disable iff (!rst_n) insert_allocate |-> cpf_canonical(
+      arbiter_queue_candidate_s9.addr
+  ));
+
+  // a dtlb miss or fault frees the entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   response_active && (dtlb_queue_rsp_s11.status != TLB_HIT) |=>
+                   state_q[$past(
+      response_index
+  )] == STATE_FREE);
+
+  // one physical line once between the dtlb and the port
+  assert property (@(posedge clk) disable iff (!rst_n) !pline_twice);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
+
+  // dtlb probe handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_dtlb_req_valid_s10 && !dtlb_queue_req_ready_s10 |=>
+                   queue_dtlb_req_valid_s10 && $stable(
+      queue_dtlb_req_s10
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dtlb_queue_rsp_valid_s11 |-> probe_outstanding != '0);
+
+  // apb hold
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_queue_hold_req && (!queue_l1_req_valid_s12 || l1_queue_req_ready_s12)
+                   |-> queue_regs_hold_ack);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_queue_hold_req && !queue_l1_req_valid_s12 |=> !queue_l1_req_valid_s12);
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_regs_hold_ack |-> regs_queue_hold_req);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !verdict_overflow);
+
+  assert property (@(posedge clk) disable iff (!rst_n) flushed_backlog_q < 6'd16);
+
+endmodule
+
+bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_all_cfg(regs_all_cfg),
+    .ingest_all_control_s2(ingest_all_control_s2),
+    .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
+    .queue_dtlb_req_valid_s10(queue_dtlb_req_valid_s10),
+    .dtlb_queue_req_ready_s10(dtlb_queue_req_ready_s10),
+    .queue_dtlb_req_s10(queue_dtlb_req_s10),
+    .dtlb_queue_rsp_valid_s11(dtlb_queue_rsp_valid_s11),
+    .dtlb_queue_rsp_s11(dtlb_queue_rsp_s11),
+    .queue_l1_req_valid_s12(queue_l1_req_valid_s12),
+    .l1_queue_req_ready_s12(l1_queue_req_ready_s12),
+    .queue_l1_req_s12(queue_l1_req_s12),
+    .queue_l1_req_cancel_s12(queue_l1_req_cancel_s12),
+    .regs_queue_hold_req(regs_queue_hold_req),
+    .queue_regs_hold_ack(queue_regs_hold_ack),
+    .state_q(state_q),
+    .presented_q(presented_q),
+    .entry_line({
+      entry_q[15].line,
+      entry_q[14].line,
+      entry_q[13].line,
+      entry_q[12].line,
+      entry_q[11].line,
+      entry_q[10].line,
+      entry_q[9].line,
+      entry_q[8].line,
+      entry_q[7].line,
+      entry_q[6].line,
+      entry_q[5].line,
+      entry_q[4].line,
+      entry_q[3].line,
+      entry_q[2].line,
+      entry_q[1].line,
+      entry_q[0].line
+    }),
+    .entry_ppn({
+      entry_q[15].ppn,
+      entry_q[14].ppn,
+      entry_q[13].ppn,
+      entry_q[12].ppn,
+      entry_q[11].ppn,
+      entry_q[10].ppn,
+      entry_q[9].ppn,
+      entry_q[8].ppn,
+      entry_q[7].ppn,
+      entry_q[6].ppn,
+      entry_q[5].ppn,
+      entry_q[4].ppn,
+      entry_q[3].ppn,
+      entry_q[2].ppn,
+      entry_q[1].ppn,
+      entry_q[0].ppn
+    }),
+    .entry_ctx({
+      entry_q[15].ctx,
+      entry_q[14].ctx,
+      entry_q[13].ctx,
+      entry_q[12].ctx,
+      entry_q[11].ctx,
+      entry_q[10].ctx,
+      entry_q[9].ctx,
+      entry_q[8].ctx,
+      entry_q[7].ctx,
+      entry_q[6].ctx,
+      entry_q[5].ctx,
+      entry_q[4].ctx,
+      entry_q[3].ctx,
+      entry_q[2].ctx,
+      entry_q[1].ctx,
+      entry_q[0].ctx
+    }),
+    .entry_probation({
+      entry_q[15].probation,
+      entry_q[14].probation,
+      entry_q[13].probation,
+      entry_q[12].probation,
+      entry_q[11].probation,
+      entry_q[10].probation,
+      entry_q[9].probation,
+      entry_q[8].probation,
+      entry_q[7].probation,
+      entry_q[6].probation,
+      entry_q[5].probation,
+      entry_q[4].probation,
+      entry_q[3].probation,
+      entry_q[2].probation,
+      entry_q[1].probation,
+      entry_q[0].probation
+    }),
+    .entry_track_only({
+      entry_q[15].track_only,
+      entry_q[14].track_only,
+      entry_q[13].track_only,
+      entry_q[12].track_only,
+      entry_q[11].track_only,
+      entry_q[10].track_only,
+      entry_q[9].track_only,
+      entry_q[8].track_only,
+      entry_q[7].track_only,
+      entry_q[6].track_only,
+      entry_q[5].track_only,
+      entry_q[4].track_only,
+      entry_q[3].track_only,
+      entry_q[2].track_only,
+      entry_q[1].track_only,
+      entry_q[0].track_only
+    }),
+    .port_index_q(port_index_q),
+    .port_ctx_q(port_ctx_q),
+    .port_priv_q(port_priv_q),
+    .insert_allocate(insert_allocate),
+    .response_active(response_active),
+    .response_index(response_index),
+    .probe_outstanding(u_probe.slot_count_q),
+    .verdict_overflow(verdict_overflow),
+    .flushed_backlog_q(flushed_backlog_q)
+);

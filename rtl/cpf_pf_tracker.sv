@@ -1,0 +1,174 @@
+module cpf_pf_tracker
+  import cpf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // the shared configuration and control structs are read only in part
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cpf_cfg_t regs_all_cfg,
+    input cpf_control_t ingest_all_control_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic extractor_tracker_lookup_valid_s1,
+    input logic [PLINE_W-1:0] extractor_tracker_pline_s1,
+    output logic tracker_extractor_hit_s1,
+    output cpf_track_t tracker_extractor_entry_s1,
+    input logic queue_tracker_check_valid_s11,
+    input logic [PLINE_W-1:0] queue_tracker_check_pline_s11,
+    output logic tracker_queue_check_hit_s11,
+    input logic queue_tracker_alloc_valid_s12,
+    input cpf_track_t queue_tracker_alloc_s12,
+    output logic tracker_queue_alloc_ready_s12,
+    output cpf_events_t tracker_regs_events
+);
+
+  localparam int unsigned FLUSH_COUNT_W = 6;
+  localparam logic [EVENT_INC_W-1:0] EVENT_MAX = '1;
+
+  logic [TRACKER_ENTRIES-1:0] valid_q;
+  cpf_track_t [TRACKER_ENTRIES-1:0] entry_q;
+  logic [TRACKER_ENTRIES-1:0][TRACKER_AGE_W-1:0] age_q;
+
+  // the control struct is read only in part
+  /* verilator lint_off UNUSEDSIGNAL */
+  cpf_control_t control;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cpf_track_t alloc;
+
+  assign control = ingest_all_control_s2;
+  assign alloc   = queue_tracker_alloc_s12;
+
+  // fill lookup
+  logic [TRACKER_ENTRIES-1:0] fill_match;
+
+  always_comb begin
+    tracker_extractor_entry_s1 = '0;
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      fill_match[i] = extractor_tracker_lookup_valid_s1 && valid_q[i] &&
+          (entry_q[i].pline == extractor_tracker_pline_s1);
+      tracker_extractor_entry_s1 = tracker_extractor_entry_s1 | (fill_match[i] ? entry_q[i] : '0);
+    end
+  end
+
+  assign tracker_extractor_hit_s1 = |fill_match;
+
+  // duplicate check from the queue
+  always_comb begin
+    tracker_queue_check_hit_s11 = 1'b0;
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      tracker_queue_check_hit_s11 = tracker_queue_check_hit_s11 | (queue_tracker_check_valid_s11 &&
+          valid_q[i] && (entry_q[i].pline == queue_tracker_check_pline_s11));
+    end
+  end
+
+  // frees
+  logic [TRACKER_ENTRIES-1:0] entry_expired;
+  logic [TRACKER_ENTRIES-1:0] entry_dropped;
+  logic [TRACKER_ENTRIES-1:0] entry_freed;
+
+  always_comb begin
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      entry_expired[i] = valid_q[i] && (age_q[i] >= regs_all_cfg.tracker_age);
+      entry_dropped[i] = valid_q[i] && !fill_match[i] &&
+          ((control.flush && entry_q[i].hop_valid) || (entry_q[i].ctx != control.ctx) ||
+           (entry_q[i].priv != control.priv) ||
+           (control.invalidate && (entry_q[i].ctx == control.invalidate_ctx)));
+      entry_freed[i] = fill_match[i] || entry_expired[i] || entry_dropped[i];
+    end
+  end
+
+  // allocation, or merge into the live entry of the same line
+  logic alloc_stale;
+  logic [TRACKER_ENTRIES-1:0] merge_match;
+  logic [TRACKER_ENTRIES-1:0] free_onehot;
+  logic alloc_merge;
+  logic alloc_write;
+  logic alloc_refused;
+
+  always_comb begin
+    alloc_stale = (control.flush && alloc.hop_valid) || (alloc.ctx != control.ctx) ||
+        (alloc.priv != control.priv) ||
+        (control.invalidate && (alloc.ctx == control.invalidate_ctx));
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      merge_match[i] = valid_q[i] && !entry_freed[i] && (entry_q[i].pline == alloc.pline);
+    end
+    free_onehot = '0;
+    for (int i = TRACKER_ENTRIES - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_onehot = '0;
+        free_onehot[i] = 1'b1;
+      end
+    end
+    alloc_merge = queue_tracker_alloc_valid_s12 && !alloc_stale && (|merge_match);
+    alloc_write = queue_tracker_alloc_valid_s12 && !alloc_stale && !(|merge_match) &&
+        (|free_onehot);
+    alloc_refused = queue_tracker_alloc_valid_s12 && !alloc_stale && !(|merge_match) &&
+        !(|free_onehot);
+  end
+
+  assign tracker_queue_alloc_ready_s12 = |free_onehot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      age_q   <= '0;
+    end else begin
+      for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+        if (alloc_write && free_onehot[i]) begin
+          valid_q[i] <= 1'b1;
+          age_q[i]   <= '0;
+        end else if (entry_freed[i]) begin
+          valid_q[i] <= 1'b0;
+        end else if (alloc_merge && merge_match[i]) begin
+          age_q[i] <= '0;
+        end else if (valid_q[i] && !(&age_q[i])) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // a merge keeps the entry and fills in a continuation or trigger it lacks
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      if (alloc_write && free_onehot[i]) begin
+        entry_q[i] <= alloc;
+      end else if (alloc_merge && merge_match[i]) begin
+        if (!entry_q[i].hop_valid && alloc.hop_valid) begin
+          entry_q[i].hop_valid <= 1'b1;
+          entry_q[i].hop <= alloc.hop;
+        end
+        if (!entry_q[i].friendly_valid && alloc.friendly_valid) begin
+          entry_q[i].friendly_valid <= 1'b1;
+          entry_q[i].friendly <= alloc.friendly;
+        end
+      end
+    end
+  end
+
+  // events
+  cpf_events_t events_next;
+  logic [FLUSH_COUNT_W-1:0] flushed_backlog_q;
+  logic [FLUSH_COUNT_W-1:0] flushed_total;
+  logic [FLUSH_COUNT_W-1:0] flushed_reported;
+
+  always_comb begin
+    events_next = '0;
+    events_next[EV_TRACKER_FULL] = EVENT_INC_W'(alloc_refused);
+    flushed_total = flushed_backlog_q + FLUSH_COUNT_W'($countones(entry_dropped)) +
+        FLUSH_COUNT_W'(queue_tracker_alloc_valid_s12 && alloc_stale);
+    flushed_reported = (flushed_total > FLUSH_COUNT_W'(EVENT_MAX)) ?
+        FLUSH_COUNT_W'(EVENT_MAX) : flushed_total;
+    events_next[EV_FLUSHED] = flushed_reported[EVENT_INC_W-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_backlog_q   <= '0;
+      tracker_regs_events <= '0;
+    end else begin
+      flushed_backlog_q   <= flushed_total - flushed_reported;
+      tracker_regs_events <= events_next;
+    end
+  end
+
+endmodule

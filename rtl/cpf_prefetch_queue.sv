@@ -1,0 +1,690 @@
+module cpf_prefetch_queue
+  import cpf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // the shared configuration and control structs are read only in part
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cpf_cfg_t regs_all_cfg,
+    input cpf_control_t ingest_all_control_s2,
+    input logic arbiter_queue_valid_s9,
+    input cpf_candidate_t arbiter_queue_candidate_s9,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic queue_dtlb_req_valid_s10,
+    input logic dtlb_queue_req_ready_s10,
+    output cpf_tlb_req_t queue_dtlb_req_s10,
+    input logic dtlb_queue_rsp_valid_s11,
+    input cpf_tlb_rsp_t dtlb_queue_rsp_s11,
+    output logic queue_l1_req_valid_s12,
+    input logic l1_queue_req_ready_s12,
+    output cpf_request_t queue_l1_req_s12,
+    output logic queue_l1_req_cancel_s12,
+    output logic queue_tracker_check_valid_s11,
+    output logic [PLINE_W-1:0] queue_tracker_check_pline_s11,
+    input logic tracker_queue_check_hit_s11,
+    output logic queue_tracker_alloc_valid_s12,
+    output cpf_track_t queue_tracker_alloc_s12,
+    // allocations are posted and the tracker counts its own refusals
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic tracker_queue_alloc_ready_s12,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic queue_table_verdict_valid_s12,
+    output cpf_verdict_t queue_table_verdict_s12,
+    output logic queue_arbiter_issued_valid_s12,
+    output cpf_engine_e queue_arbiter_issued_engine_s12,
+    input logic regs_queue_hold_req,
+    output logic queue_regs_hold_ack,
+    input logic regs_queue_cfg_changed,
+    output cpf_events_t queue_regs_events
+);
+
+  localparam int unsigned ENTRY_IDX_W = $clog2(QUEUE_ENTRIES);
+  localparam int unsigned LINE_TAG_W = SV48_VA_W - LINE_OFF_W;
+  localparam int unsigned PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W;
+  localparam int unsigned PROBE_SLOTS = 4;
+  localparam int unsigned SELECTS = 4;
+  localparam int unsigned SELECT_PROBE = 0;
+  localparam int unsigned SELECT_PRESENT = 1;
+  localparam int unsigned SELECT_TRACK = 2;
+  localparam int unsigned SELECT_RECHECK = 3;
+  localparam int unsigned VERDICT_LANES = 3;
+  localparam int unsigned VERDICT_ISSUE = 0;
+  localparam int unsigned VERDICT_RESPONSE = 1;
+  localparam int unsigned VERDICT_INSERT = 2;
+  localparam int unsigned FLUSH_COUNT_W = 6;
+  localparam logic [EVENT_INC_W-1:0] EVENT_MAX = '1;
+
+  typedef enum logic [1:0] {
+    ENTRY_FREE    = 2'd0,
+    ENTRY_PENDING = 2'd1,
+    ENTRY_PROBING = 2'd2,
+    ENTRY_READY   = 2'd3
+  } entry_state_e;
+
+  // line holds va[47:6], which fixes every upper bit of a canonical address
+  typedef struct packed {
+    logic [LINE_TAG_W-1:0] line;
+    logic [PPN_W-1:0] ppn;
+    cpf_engine_e engine;
+    cpf_level_e level;
+    logic [CTX_W-1:0] ctx;
+    logic [PRIV_W-1:0] priv;
+    logic probation;
+    logic root_valid;
+    logic [CT_IDX_W-1:0] root_index;
+    logic hop_valid;
+    cpf_hop_t hop;
+    logic friendly_valid;
+    cpf_friendly_t friendly;
+    logic track_only;
+  } queue_entry_t;
+
+  function automatic logic [ENTRY_IDX_W-1:0] onehot_index(input logic [QUEUE_ENTRIES-1:0] onehot);
+    logic [ENTRY_IDX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      index = index | (onehot[i] ? ENTRY_IDX_W'(i) : '0);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [PLINE_W-1:0] entry_pline(input logic [PPN_W-1:0] ppn,
+                                                     input logic [PAGE_LINE_W-1:0] line_in_page);
+    return {ppn, line_in_page};
+  endfunction
+
+  entry_state_e [QUEUE_ENTRIES-1:0] state_q;
+  logic [QUEUE_ENTRIES-1:0] presented_q;
+  logic [QUEUE_ENTRIES-1:0] recheck_q;
+  queue_entry_t [QUEUE_ENTRIES-1:0] entry_q;
+
+  // views of shared structs and entries, each read only in part
+  /* verilator lint_off UNUSEDSIGNAL */
+  cpf_control_t control;
+  cpf_candidate_t candidate;
+  queue_entry_t response_entry;
+  queue_entry_t issue_entry;
+  queue_entry_t track_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign control = ingest_all_control_s2;
+
+  // context and flush kill
+  logic [QUEUE_ENTRIES-1:0] entry_live;
+  logic [QUEUE_ENTRIES-1:0] entry_killed;
+  logic [QUEUE_ENTRIES-1:0] entry_ready;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      entry_live[i] = state_q[i] != ENTRY_FREE;
+      entry_ready[i] = state_q[i] == ENTRY_READY;
+      entry_killed[i] = entry_live[i] && (control.flush || (entry_q[i].ctx != control.ctx) ||
+          (entry_q[i].priv != control.priv) ||
+          (control.invalidate && (entry_q[i].ctx == control.invalidate_ctx)));
+    end
+  end
+
+  // insertion checks
+  logic [LINE_TAG_W-1:0] candidate_line;
+  logic [VPN_W-1:0] candidate_vpn;
+  logic [FILTER_HASH_W-1:0] candidate_hash;
+  logic filter_hit;
+  logic [QUEUE_ENTRIES-1:0] duplicate_match;
+  logic [QUEUE_ENTRIES-1:0] attach_target;
+  logic [QUEUE_ENTRIES-1:0] free_onehot;
+  logic queue_full;
+
+  assign candidate = arbiter_queue_candidate_s9;
+  assign candidate_line = candidate.addr[SV48_VA_W-1:LINE_OFF_W];
+  assign candidate_vpn = candidate.addr[SV48_VA_W-1:PAGE_OFF_W];
+  assign candidate_hash = cpf_filter_hash(candidate.addr[VA_W-1:LINE_OFF_W], candidate.ctx);
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      duplicate_match[i] = entry_live[i] && !entry_q[i].probation &&
+          (entry_q[i].line == candidate_line) && (entry_q[i].ctx == candidate.ctx);
+      attach_target[i] = duplicate_match[i] && !entry_q[i].hop_valid &&
+          ((entry_q[i].level == LEVEL_L1) || !presented_q[i]);
+    end
+    free_onehot = '0;
+    for (int i = QUEUE_ENTRIES - 1; i >= 0; i--) begin
+      if (!entry_live[i]) begin
+        free_onehot = '0;
+        free_onehot[i] = 1'b1;
+      end
+    end
+  end
+
+  assign queue_full = &entry_live;
+
+  logic insert_flushed;
+  logic insert_context;
+  logic insert_noncanonical;
+  logic insert_first_page;
+  logic insert_page_cross;
+  logic insert_duplicate_queue;
+  logic insert_duplicate_filter;
+  logic insert_checked;
+  logic insert_new;
+  logic insert_track_only;
+  logic insert_allocate;
+  logic [QUEUE_ENTRIES-1:0] allocate_onehot;
+  logic attach_hop;
+  logic attach_upgrade;
+  logic [QUEUE_ENTRIES-1:0] attach_onehot;
+  cpf_event_e insert_event;
+  queue_entry_t insert_entry;
+
+  always_comb begin
+    insert_flushed = control.flush ||
+        (control.invalidate && (candidate.ctx == control.invalidate_ctx));
+    insert_context = (candidate.ctx != control.ctx) || (candidate.priv != control.priv);
+    insert_noncanonical = !cpf_canonical(candidate.addr);
+    insert_first_page = candidate.addr[VA_W-1:PAGE_OFF_W] == '0;
+    insert_page_cross = (candidate.engine != ENGINE_CORR) && !regs_all_cfg.page_cross_allow &&
+        candidate.page_cross;
+    insert_duplicate_queue = !candidate.probation && (|duplicate_match);
+    insert_duplicate_filter = !candidate.probation && filter_hit;
+
+    insert_checked = arbiter_queue_valid_s9 && !insert_flushed && !insert_context &&
+        !insert_noncanonical && !insert_first_page && !insert_page_cross;
+    insert_new = insert_checked && !insert_duplicate_queue && !insert_duplicate_filter &&
+        !queue_full;
+    insert_track_only = insert_checked && !insert_duplicate_queue && insert_duplicate_filter &&
+        candidate.hop_valid && (candidate.level == LEVEL_L1) && !queue_full;
+    insert_allocate = insert_new || insert_track_only;
+    allocate_onehot = insert_allocate ? free_onehot : '0;
+
+    // a hop that duplicates a queued line hands its continuation to that entry
+    attach_hop = insert_checked && insert_duplicate_queue && candidate.hop_valid &&
+        (|attach_target);
+    attach_onehot = attach_hop ? attach_target : '0;
+    attach_upgrade = |(attach_onehot & ~presented_q);
+
+    if (insert_context) begin
+      insert_event = EV_CONTEXT;
+    end else if (insert_noncanonical) begin
+      insert_event = EV_NONCANONICAL;
+    end else if (insert_first_page) begin
+      insert_event = EV_FIRST_PAGE;
+    end else if (insert_page_cross) begin
+      insert_event = EV_PAGE_CROSS;
+    end else if (insert_duplicate_queue) begin
+      insert_event = EV_DUP_QUEUE;
+    end else if (insert_duplicate_filter) begin
+      insert_event = EV_DUP_FILTER;
+    end else begin
+      insert_event = EV_QUEUE_FULL;
+    end
+
+    insert_entry.line = candidate_line;
+    insert_entry.ppn = '0;
+    insert_entry.engine = candidate.engine;
+    insert_entry.level = candidate.level;
+    insert_entry.ctx = candidate.ctx;
+    insert_entry.priv = candidate.priv;
+    insert_entry.probation = candidate.probation;
+    insert_entry.root_valid = candidate.root_valid;
+    insert_entry.root_index = candidate.root_index;
+    insert_entry.hop_valid = candidate.hop_valid;
+    insert_entry.hop = candidate.hop;
+    insert_entry.friendly_valid = candidate.friendly_valid;
+    insert_entry.friendly = candidate.friendly;
+    insert_entry.track_only = insert_track_only;
+  end
+
+  // entry selection by age
+  logic [SELECTS-1:0][QUEUE_ENTRIES-1:0] select_mask;
+  logic [SELECTS-1:0][QUEUE_ENTRIES-1:0] select_onehot;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      select_mask[SELECT_PROBE][i] = (state_q[i] == ENTRY_PENDING) && !entry_killed[i];
+      select_mask[SELECT_PRESENT][i] = entry_ready[i] && !entry_q[i].track_only &&
+          !recheck_q[i] && !presented_q[i] && !entry_killed[i];
+      select_mask[SELECT_TRACK][i] = entry_ready[i] && entry_q[i].track_only && !entry_killed[i];
+      select_mask[SELECT_RECHECK][i] = entry_ready[i] && recheck_q[i] && !entry_killed[i];
+    end
+  end
+
+  cpf_queue_age #(
+      .ENTRIES(QUEUE_ENTRIES),
+      .SELECTS(SELECTS)
+  ) u_age (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_age_alloc_valid(insert_allocate),
+      .queue_age_alloc_onehot(free_onehot),
+      .queue_age_request_mask(select_mask),
+      .age_queue_oldest_onehot(select_onehot)
+  );
+
+  // dtlb probe
+  logic probe_room;
+  logic probe_pending;
+  logic probe_load_entry;
+  logic probe_load_bypass;
+  logic [ENTRY_IDX_W-1:0] probe_select_index;
+  logic [ENTRY_IDX_W-1:0] allocate_index;
+  logic [ENTRY_IDX_W-1:0] probe_index;
+  cpf_tlb_req_t probe_req;
+  logic [ENTRY_IDX_W-1:0] response_index;
+  logic response_live;
+
+  assign probe_pending = |select_mask[SELECT_PROBE];
+  assign probe_load_entry = probe_room && probe_pending;
+  assign probe_load_bypass = probe_room && !probe_pending && insert_allocate;
+  assign probe_select_index = onehot_index(select_onehot[SELECT_PROBE]);
+  assign allocate_index = onehot_index(free_onehot);
+  assign probe_index = probe_pending ? probe_select_index : allocate_index;
+
+  always_comb begin
+    probe_req.asid = control.asid;
+    if (probe_pending) begin
+      probe_req.vpn  = entry_q[probe_select_index].line[LINE_TAG_W-1:PAGE_LINE_W];
+      probe_req.priv = entry_q[probe_select_index].priv;
+    end else begin
+      probe_req.vpn  = candidate_vpn;
+      probe_req.priv = candidate.priv;
+    end
+  end
+
+  cpf_queue_probe #(
+      .ENTRIES(QUEUE_ENTRIES),
+      .PROBE_SLOTS(PROBE_SLOTS)
+  ) u_probe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_probe_killed(entry_killed),
+      .queue_probe_load(probe_pending || insert_allocate),
+      .queue_probe_index(probe_index),
+      .queue_probe_req(probe_req),
+      .probe_queue_room(probe_room),
+      .probe_dtlb_req_valid_s10(queue_dtlb_req_valid_s10),
+      .dtlb_probe_req_ready_s10(dtlb_queue_req_ready_s10),
+      .probe_dtlb_req_s10(queue_dtlb_req_s10),
+      .dtlb_probe_rsp_valid_s11(dtlb_queue_rsp_valid_s11),
+      .probe_queue_response_index_s11(response_index),
+      .probe_queue_response_live_s11(response_live)
+  );
+
+  // dtlb response checks
+  logic [PLINE_W-1:0] response_pline;
+  logic response_active;
+  logic response_enabled;
+  logic response_inside;
+  logic response_hit;
+  logic response_miss;
+  logic response_fault;
+  logic response_disabled;
+  logic response_window;
+  logic response_probation;
+  logic response_track;
+  logic response_duplicate;
+  logic response_ready;
+  logic [QUEUE_ENTRIES-1:0] response_line_match;
+  logic alloc_line_match;
+  cpf_event_e response_event;
+
+  assign response_entry = entry_q[response_index];
+  assign response_pline = entry_pline(dtlb_queue_rsp_s11.ppn, response_entry.line[PAGE_LINE_W-1:0]);
+  assign response_active = dtlb_queue_rsp_valid_s11 && response_live &&
+      !entry_killed[response_index];
+
+  cpf_queue_window_check u_response_window (
+      .regs_all_cfg(regs_all_cfg),
+      .queue_window_ppn(dtlb_queue_rsp_s11.ppn),
+      .queue_window_engine(response_entry.engine),
+      .window_queue_enabled(response_enabled),
+      .window_queue_inside(response_inside)
+  );
+
+  // the tracker check is driven from the dtlb response port, not from a flop, because a
+  // register here would cost the request cycle
+  assign queue_tracker_check_valid_s11 = dtlb_queue_rsp_valid_s11 && response_live &&
+      (dtlb_queue_rsp_s11.status == TLB_HIT);
+  assign queue_tracker_check_pline_s11 = response_pline;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      response_line_match[i] = entry_ready[i] && !entry_q[i].track_only &&
+          (entry_pline(entry_q[i].ppn, entry_q[i].line[PAGE_LINE_W-1:0]) == response_pline);
+    end
+    alloc_line_match = queue_tracker_alloc_valid_s12 &&
+        (queue_tracker_alloc_s12.pline == response_pline);
+
+    response_hit = response_active && (dtlb_queue_rsp_s11.status == TLB_HIT);
+    response_miss = response_active && (dtlb_queue_rsp_s11.status == TLB_MISS);
+    response_fault = response_active && !response_hit && !response_miss;
+    response_disabled = response_hit && !response_enabled;
+    response_window = response_hit && response_enabled && !response_inside;
+    response_probation = response_hit && response_enabled && response_inside &&
+        response_entry.probation;
+    response_track = response_hit && response_enabled && response_inside &&
+        !response_entry.probation && response_entry.track_only;
+    response_duplicate = response_hit && response_enabled && response_inside &&
+        !response_entry.probation && !response_entry.track_only &&
+        ((|response_line_match) || alloc_line_match || tracker_queue_check_hit_s11);
+    response_ready = response_hit && response_enabled && response_inside &&
+        !response_entry.probation && !response_entry.track_only && !response_duplicate;
+
+    if (response_miss) begin
+      response_event = EV_TLB_MISS;
+    end else if (response_fault) begin
+      response_event = EV_TLB_FAULT;
+    end else if (response_disabled) begin
+      response_event = EV_DISABLED;
+    end else if (response_window) begin
+      response_event = EV_WINDOW;
+    end else if (response_probation) begin
+      response_event = EV_PROBATION;
+    end else begin
+      response_event = EV_DUP_QUEUE;
+    end
+  end
+
+  // request port
+  logic port_valid_q;
+  logic port_cancel_q;
+  logic [ENTRY_IDX_W-1:0] port_index_q;
+  logic [CTX_W-1:0] port_ctx_q;
+  logic [PRIV_W-1:0] port_priv_q;
+  cpf_request_t port_req_q;
+  logic port_kill;
+  logic port_cancel;
+  logic port_accept;
+  logic port_issue;
+  logic port_room;
+  logic port_load_entry;
+  logic port_load_bypass;
+  logic [ENTRY_IDX_W-1:0] present_index;
+
+  assign port_kill = control.flush || (port_ctx_q != control.ctx) ||
+      (port_priv_q != control.priv) ||
+      (control.invalidate && (port_ctx_q == control.invalidate_ctx));
+  assign port_cancel = port_valid_q && (port_cancel_q || port_kill);
+  assign port_accept = port_valid_q && l1_queue_req_ready_s12;
+  assign port_issue = port_accept && !port_cancel;
+
+  // nothing new is presented while a control or window write waits, nor in the
+  // cycle its new setting first applies, when the recheck flags are still being set
+  assign port_room = (!port_valid_q || port_accept) && !regs_queue_hold_req &&
+      !regs_queue_cfg_changed;
+  assign port_load_entry = port_room && (|select_mask[SELECT_PRESENT]);
+  assign port_load_bypass = port_room && !(|select_mask[SELECT_PRESENT]) && response_ready;
+  assign present_index = onehot_index(select_onehot[SELECT_PRESENT]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_valid_q <= 1'b0;
+      port_cancel_q <= 1'b0;
+      port_index_q <= '0;
+      port_ctx_q <= '0;
+      port_priv_q <= '0;
+    end else if (port_load_entry || port_load_bypass) begin
+      port_valid_q <= 1'b1;
+      port_cancel_q <= 1'b0;
+      port_index_q <= port_load_entry ? present_index : response_index;
+      port_ctx_q <= port_load_entry ? entry_q[present_index].ctx : response_entry.ctx;
+      port_priv_q <= port_load_entry ? entry_q[present_index].priv : response_entry.priv;
+    end else if (port_accept) begin
+      port_valid_q  <= 1'b0;
+      port_cancel_q <= 1'b0;
+    end else if (port_kill) begin
+      port_cancel_q <= port_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_load_entry) begin
+      port_req_q.pline <= entry_pline(
+          entry_q[present_index].ppn, entry_q[present_index].line[PAGE_LINE_W-1:0]
+      );
+      port_req_q.level <= entry_q[present_index].level;
+      port_req_q.engine <= entry_q[present_index].engine;
+      port_req_q.asid <= control.asid;
+    end else if (port_load_bypass) begin
+      port_req_q.pline  <= response_pline;
+      port_req_q.level  <= response_entry.level;
+      port_req_q.engine <= response_entry.engine;
+      port_req_q.asid   <= control.asid;
+    end
+  end
+
+  assign queue_l1_req_valid_s12 = port_valid_q;
+  assign queue_l1_req_s12 = port_req_q;
+  assign queue_l1_req_cancel_s12 = port_cancel;
+  assign queue_regs_hold_ack = regs_queue_hold_req && (!port_valid_q || l1_queue_req_ready_s12);
+
+  // issue
+  logic [FILTER_HASH_W-1:0] issue_hash;
+  logic issue_attach;
+  logic issue_hop_valid;
+  cpf_hop_t issue_hop;
+  logic issue_track;
+
+  assign issue_entry = entry_q[port_index_q];
+  assign issue_hash = cpf_filter_hash(VLINE_W'(issue_entry.line), issue_entry.ctx);
+  assign issue_attach = attach_onehot[port_index_q];
+  assign issue_hop_valid = issue_entry.hop_valid || issue_attach;
+  assign issue_hop = issue_entry.hop_valid ? issue_entry.hop : candidate.hop;
+  assign issue_track = port_issue && (port_req_q.level == LEVEL_L1) &&
+      (issue_hop_valid || issue_entry.friendly_valid);
+
+  cpf_queue_filter u_filter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_filter_check_hash_s9(candidate_hash),
+      .filter_queue_check_hit_s9(filter_hit),
+      .queue_filter_insert_valid_s12(port_issue),
+      .queue_filter_insert_hash_s12(issue_hash)
+  );
+
+  // track-only entries post their continuation when the issue path leaves the slot free
+  logic track_fire;
+  logic [ENTRY_IDX_W-1:0] track_index;
+
+  assign track_fire  = !issue_track && (|select_mask[SELECT_TRACK]);
+  assign track_index = onehot_index(select_onehot[SELECT_TRACK]);
+  assign track_entry = entry_q[track_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_tracker_alloc_valid_s12  <= 1'b0;
+      queue_arbiter_issued_valid_s12 <= 1'b0;
+    end else begin
+      queue_tracker_alloc_valid_s12  <= issue_track || track_fire;
+      queue_arbiter_issued_valid_s12 <= port_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_track) begin
+      queue_tracker_alloc_s12.pline <= port_req_q.pline;
+      queue_tracker_alloc_s12.engine <= issue_entry.engine;
+      queue_tracker_alloc_s12.ctx <= issue_entry.ctx;
+      queue_tracker_alloc_s12.priv <= issue_entry.priv;
+      queue_tracker_alloc_s12.hop_valid <= issue_hop_valid;
+      queue_tracker_alloc_s12.hop <= issue_hop;
+      queue_tracker_alloc_s12.friendly_valid <= issue_entry.friendly_valid;
+      queue_tracker_alloc_s12.friendly <= issue_entry.friendly;
+    end else if (track_fire) begin
+      queue_tracker_alloc_s12.pline <= entry_pline(
+          track_entry.ppn, track_entry.line[PAGE_LINE_W-1:0]
+      );
+      queue_tracker_alloc_s12.engine <= track_entry.engine;
+      queue_tracker_alloc_s12.ctx <= track_entry.ctx;
+      queue_tracker_alloc_s12.priv <= track_entry.priv;
+      queue_tracker_alloc_s12.hop_valid <= track_entry.hop_valid;
+      queue_tracker_alloc_s12.hop <= track_entry.hop;
+      queue_tracker_alloc_s12.friendly_valid <= track_entry.friendly_valid;
+      queue_tracker_alloc_s12.friendly <= track_entry.friendly;
+    end
+    if (port_issue) begin
+      queue_arbiter_issued_engine_s12 <= port_req_q.engine;
+    end
+  end
+
+  // recheck after a control or window write
+  logic recheck_fire;
+  logic [ENTRY_IDX_W-1:0] recheck_index;
+  logic recheck_enabled;
+  logic recheck_inside;
+  logic recheck_drop;
+
+  assign recheck_fire  = |select_mask[SELECT_RECHECK];
+  assign recheck_index = onehot_index(select_onehot[SELECT_RECHECK]);
+  assign recheck_drop  = recheck_fire && !(recheck_enabled && recheck_inside);
+
+  cpf_queue_window_check u_recheck_window (
+      .regs_all_cfg(regs_all_cfg),
+      .queue_window_ppn(entry_q[recheck_index].ppn),
+      .queue_window_engine(entry_q[recheck_index].engine),
+      .window_queue_enabled(recheck_enabled),
+      .window_queue_inside(recheck_inside)
+  );
+
+  // entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+        state_q[i] <= ENTRY_FREE;
+      end
+      presented_q <= '0;
+      recheck_q   <= '0;
+    end else begin
+      for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+        if (entry_killed[i]) begin
+          state_q[i] <= ENTRY_FREE;
+          presented_q[i] <= 1'b0;
+          recheck_q[i] <= 1'b0;
+        end else if (allocate_onehot[i]) begin
+          state_q[i] <= probe_load_bypass ? ENTRY_PROBING : ENTRY_PENDING;
+          presented_q[i] <= 1'b0;
+          recheck_q[i] <= 1'b0;
+        end else if (probe_load_entry && select_onehot[SELECT_PROBE][i]) begin
+          state_q[i] <= ENTRY_PROBING;
+        end else if (response_active && (response_index == ENTRY_IDX_W'(i))) begin
+          state_q[i] <= (response_ready || response_track) ? ENTRY_READY : ENTRY_FREE;
+          presented_q[i] <= port_load_bypass;
+        end else if (port_load_entry && select_onehot[SELECT_PRESENT][i]) begin
+          presented_q[i] <= 1'b1;
+        end else if (port_issue && (port_index_q == ENTRY_IDX_W'(i))) begin
+          state_q[i] <= ENTRY_FREE;
+          presented_q[i] <= 1'b0;
+        end else if (track_fire && select_onehot[SELECT_TRACK][i]) begin
+          state_q[i] <= ENTRY_FREE;
+        end else if (recheck_fire && select_onehot[SELECT_RECHECK][i]) begin
+          state_q[i]   <= recheck_drop ? ENTRY_FREE : ENTRY_READY;
+          recheck_q[i] <= 1'b0;
+        end
+        if (regs_queue_cfg_changed && !entry_killed[i] && entry_ready[i] &&
+            !entry_q[i].track_only && !presented_q[i] &&
+            !(recheck_drop && select_onehot[SELECT_RECHECK][i])) begin
+          recheck_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // entry payload
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      if (allocate_onehot[i]) begin
+        entry_q[i] <= insert_entry;
+      end else begin
+        if (response_hit && (response_index == ENTRY_IDX_W'(i))) begin
+          entry_q[i].ppn <= dtlb_queue_rsp_s11.ppn;
+        end
+        if (attach_onehot[i]) begin
+          entry_q[i].hop_valid <= 1'b1;
+          entry_q[i].hop <= candidate.hop;
+          if (attach_upgrade) begin
+            entry_q[i].level <= LEVEL_L1;
+          end
+        end
+      end
+    end
+  end
+
+  // verdicts
+  logic [VERDICT_LANES-1:0] verdict_valid;
+  cpf_verdict_t [VERDICT_LANES-1:0] verdict;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic verdict_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    verdict_valid[VERDICT_ISSUE] = port_issue && issue_entry.root_valid;
+    verdict[VERDICT_ISSUE].kind = VERDICT_INCREMENT;
+    verdict[VERDICT_ISSUE].index = issue_entry.root_index;
+    verdict_valid[VERDICT_RESPONSE] = response_entry.root_valid &&
+        (response_fault || response_window || response_probation);
+    verdict[VERDICT_RESPONSE].kind = response_probation ? VERDICT_RESTORE : VERDICT_DECREMENT;
+    verdict[VERDICT_RESPONSE].index = response_entry.root_index;
+    verdict_valid[VERDICT_INSERT] = arbiter_queue_valid_s9 && !insert_flushed &&
+        !insert_context && insert_noncanonical && candidate.root_valid;
+    verdict[VERDICT_INSERT].kind = VERDICT_DECREMENT;
+    verdict[VERDICT_INSERT].index = candidate.root_index;
+  end
+
+  cpf_queue_verdict_fifo #(
+      .DEPTH(QUEUE_ENTRIES + 4),
+      .LANES(VERDICT_LANES)
+  ) u_verdict_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_fifo_push_valid(verdict_valid),
+      .queue_fifo_push_verdict(verdict),
+      .fifo_queue_overflow(verdict_overflow),
+      .fifo_table_verdict_valid(queue_table_verdict_valid_s12),
+      .fifo_table_verdict(queue_table_verdict_s12)
+  );
+
+  // events
+  cpf_events_t events_next;
+  logic [FLUSH_COUNT_W-1:0] flushed_backlog_q;
+  logic [FLUSH_COUNT_W-1:0] flushed_total;
+  logic [FLUSH_COUNT_W-1:0] flushed_reported;
+
+  always_comb begin
+    events_next = '0;
+    if (arbiter_queue_valid_s9 && !insert_flushed && !insert_new) begin
+      events_next[insert_event] = events_next[insert_event] + 1'b1;
+    end
+    if (response_active && !response_ready && !response_track) begin
+      events_next[response_event] = events_next[response_event] + 1'b1;
+    end
+    if (recheck_drop) begin
+      if (!recheck_enabled) begin
+        events_next[EV_DISABLED] = events_next[EV_DISABLED] + 1'b1;
+      end else begin
+        events_next[EV_WINDOW] = events_next[EV_WINDOW] + 1'b1;
+      end
+    end
+    if (port_issue) begin
+      events_next[EV_ISSUED] = EVENT_INC_W'(1);
+      events_next[EV_HOP_ISSUED] = EVENT_INC_W'(issue_hop_valid);
+    end
+
+    // kills of a presented entry are counted when the cancelled request is taken
+    flushed_total = flushed_backlog_q + FLUSH_COUNT_W'($countones(entry_killed & ~presented_q)) +
+        FLUSH_COUNT_W'(port_accept && port_cancel) +
+        FLUSH_COUNT_W'(arbiter_queue_valid_s9 && insert_flushed);
+    flushed_reported = (flushed_total > FLUSH_COUNT_W'(EVENT_MAX)) ?
+        FLUSH_COUNT_W'(EVENT_MAX) : flushed_total;
+    events_next[EV_FLUSHED] = flushed_reported[EVENT_INC_W-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_backlog_q <= '0;
+      queue_regs_events <= '0;
+    end else begin
+      flushed_backlog_q <= flushed_total - flushed_reported;
+      queue_regs_events <= events_next;
+    end
+  end
+
+endmodule
