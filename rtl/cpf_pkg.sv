@@ -504,6 +504,8 @@ package cpf_pkg;
     logic probation;
     logic [CT_IDX_W-1:0] root_index;
     cpf_trigger_e trigger;
+    logic slot_valid;
+    cpf_slot_t [SLOTS-1:0] slot;
   } cpf_start_t;
 
   // prefetch candidate offered to the arbiter
@@ -512,6 +514,7 @@ package cpf_pkg;
     cpf_engine_e engine;
     cpf_level_e level;
     logic [CPC_W-1:0] trigger_cpc;
+    logic page_cross;
     logic [CTX_W-1:0] ctx;
     logic [PRIV_W-1:0] priv;
     logic probation;

@@ -7,7 +7,6 @@ module cpf_stride_generator
 ) (
     input logic clk,
     input logic rst_n,
-    input logic page_cross_allow,
     input logic control_generator_flush_s2,
     input logic [CTX_W-1:0] control_generator_ctx_s2,
     input logic [PRIV_W-1:0] control_generator_priv_s2,
@@ -55,7 +54,6 @@ module cpf_stride_generator
   cpf_candidate_t output_candidate_q;
 
   logic output_free;
-  logic work_blocked;
   logic work_emit;
   logic work_done;
   logic work_load;
@@ -126,9 +124,8 @@ module cpf_stride_generator
 
   // working trigger
   assign output_free = !output_valid_q || arbiter_generator_ready_s8;
-  assign work_blocked = work_q.crossed && !page_cross_allow;
-  assign work_emit = work_valid_q && !work_blocked && output_free && !context_drop;
-  assign work_done = work_valid_q && (work_blocked || (work_emit && (work_q.count == 1)));
+  assign work_emit = work_valid_q && output_free && !context_drop;
+  assign work_done = work_emit && (work_q.count == 1);
   assign work_load = load_found && (!work_valid_q || work_done) && !context_drop;
 
   // steps keep one sign, so a candidate past the trigger page means every later one is too
@@ -178,6 +175,7 @@ module cpf_stride_generator
       output_candidate_q.engine <= ENGINE;
       output_candidate_q.level <= LEVEL_L1;
       output_candidate_q.trigger_cpc <= work_q.cpc;
+      output_candidate_q.page_cross <= work_q.crossed;
       output_candidate_q.ctx <= control_generator_ctx_s2;
       output_candidate_q.priv <= control_generator_priv_s2;
       output_candidate_q.trigger <= TRIGGER_BASELINE;
@@ -212,8 +210,6 @@ module cpf_stride_generator
     generator_parent_events = '0;
     generator_parent_events[EV_ENGINE_FULL] = EVENT_INC_W'(full_drops);
     generator_parent_events[EV_FLUSHED] = EVENT_INC_W'(flushed);
-    generator_parent_events[EV_PAGE_CROSS] = EVENT_INC_W'(work_valid_q && work_blocked &&
-                                                          !context_drop);
   end
 
 endmodule

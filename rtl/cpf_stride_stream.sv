@@ -21,7 +21,7 @@ module cpf_stride_stream
 
   localparam int unsigned LANES = 2;
   localparam int unsigned STEP_W = 16;
-  localparam int unsigned EVENT_PARTS = 3;
+  localparam int unsigned EVENT_PARTS = 2;
 
   logic stride_on;
   logic stream_on;
@@ -47,7 +47,6 @@ module cpf_stride_stream
       .cfg_table_enable(stride_on),
       .cfg_table_degree(regs_all_cfg.stride_degree),
       .cfg_table_distance(regs_all_cfg.stride_distance),
-      .cfg_table_page_cross_allow(regs_all_cfg.page_cross_allow),
       .l1_stride_demand_valid_s0(l1_stride_demand_valid_s0),
       .l1_stride_demand_s0(l1_stride_demand_s0),
       .table_generator_valid_s4(stride_generator_valid_s4),
@@ -55,8 +54,7 @@ module cpf_stride_stream
       .table_generator_step_s4(stride_generator_step_s4),
       .table_generator_count_s4(stride_generator_count_s4),
       .table_generator_cpc_s4(stride_generator_cpc_s4),
-      .table_generator_crossed_s4(stride_generator_crossed_s4),
-      .table_parent_events(part_events[0])
+      .table_generator_crossed_s4(stride_generator_crossed_s4)
   );
 
   cpf_stride_generator #(
@@ -66,7 +64,6 @@ module cpf_stride_stream
   ) u_stride_generator (
       .clk(clk),
       .rst_n(rst_n),
-      .page_cross_allow(regs_all_cfg.page_cross_allow),
       .control_generator_flush_s2(ingest_all_control_s2.flush),
       .control_generator_ctx_s2(ingest_all_control_s2.ctx),
       .control_generator_priv_s2(ingest_all_control_s2.priv),
@@ -79,7 +76,7 @@ module cpf_stride_stream
       .generator_arbiter_valid_s8(stride_arbiter_valid_s8),
       .generator_arbiter_candidate_s8(stride_arbiter_candidate_s8),
       .arbiter_generator_ready_s8(arbiter_stride_ready_s8),
-      .generator_parent_events(part_events[1])
+      .generator_parent_events(part_events[0])
   );
 
   // stream
@@ -114,7 +111,6 @@ module cpf_stride_stream
   ) u_stream_generator (
       .clk(clk),
       .rst_n(rst_n),
-      .page_cross_allow(1'b0),
       .control_generator_flush_s2(ingest_all_control_s2.flush),
       .control_generator_ctx_s2(ingest_all_control_s2.ctx),
       .control_generator_priv_s2(ingest_all_control_s2.priv),
@@ -127,7 +123,7 @@ module cpf_stride_stream
       .generator_arbiter_valid_s8(stream_arbiter_valid_s8),
       .generator_arbiter_candidate_s8(stream_arbiter_candidate_s8),
       .arbiter_generator_ready_s8(arbiter_stream_ready_s8),
-      .generator_parent_events(part_events[2])
+      .generator_parent_events(part_events[1])
   );
 
   // event counts, registered

@@ -9,7 +9,6 @@ module cpf_stride_table
     input logic cfg_table_enable,
     input logic [DEGREE_W-1:0] cfg_table_degree,
     input logic [DISTANCE_W-1:0] cfg_table_distance,
-    input logic cfg_table_page_cross_allow,
     input logic [LANES-1:0] l1_stride_demand_valid_s0,
     input cpf_demand_t [LANES-1:0] l1_stride_demand_s0,
 
@@ -18,9 +17,7 @@ module cpf_stride_table
     output logic [LANES-1:0][STRIDE_W-1:0] table_generator_step_s4,
     output logic [LANES-1:0][DEGREE_W-1:0] table_generator_count_s4,
     output logic [LANES-1:0][CPC_W-1:0] table_generator_cpc_s4,
-    output logic [LANES-1:0] table_generator_crossed_s4,
-
-    output cpf_events_t table_parent_events
+    output logic [LANES-1:0] table_generator_crossed_s4
 );
 
   localparam int unsigned IDX_W = $clog2(STRIDE_ENTRIES);
@@ -375,7 +372,6 @@ module cpf_stride_table
   logic [LANES-1:0][CPC_W-1:0] cpc_s4;
   logic [LANES-1:0][DEGREE_W-1:0] degree_s4;
   logic [LANES-1:0] crossed_s4;
-  logic [LANES-1:0] blocked_s4;
   // only the carry into the page number is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LANES-1:0][PAGE_OFF_W+OFFSET_W-1:0] page_offset_s4;
@@ -406,8 +402,7 @@ module cpf_stride_table
       page_offset_s4[lane] = {{OFFSET_W{1'b0}}, addr_s4[lane][PAGE_OFF_W-1:0]} +
           {{PAGE_OFF_W{offset_s4[lane][OFFSET_W-1]}}, offset_s4[lane]};
       crossed_s4[lane] = (page_offset_s4[lane][PAGE_OFF_W+OFFSET_W-1:PAGE_OFF_W] != '0);
-      blocked_s4[lane] = crossed_s4[lane] && !cfg_table_page_cross_allow;
-      table_generator_valid_s4[lane] = trigger_s4[lane] && !blocked_s4[lane];
+      table_generator_valid_s4[lane] = trigger_s4[lane];
       table_generator_addr_s4[lane] = addr_s4[lane] +
           {{(VA_W - OFFSET_W) {offset_s4[lane][OFFSET_W-1]}}, offset_s4[lane]};
       table_generator_step_s4[lane] = step_s4[lane];
@@ -415,16 +410,6 @@ module cpf_stride_table
       table_generator_cpc_s4[lane] = cpc_s4[lane];
       table_generator_crossed_s4[lane] = crossed_s4[lane];
     end
-  end
-
-  always_comb begin
-    int unsigned crossings;
-    crossings = 0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      crossings += int'(trigger_s4[lane] && blocked_s4[lane]);
-    end
-    table_parent_events = '0;
-    table_parent_events[EV_PAGE_CROSS] = EVENT_INC_W'(crossings);
   end
 
 endmodule

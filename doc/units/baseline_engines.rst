@@ -68,10 +68,8 @@ direction of ``stride``. The trigger asks for ``stride_degree`` candidates at
 each rounded down to its line. A distance of zero includes the line of the trigger
 itself. A stride_degree of zero creates nothing.
 
-When CTRL.page_cross_allow is clear, a candidate outside the 4 KB page of the trigger is
-not offered. If the first candidate is already outside the page the trigger is dropped
-before it is buffered. Otherwise the candidates are offered up to the page boundary and
-the rest of the trigger is dropped. Either drop counts one EV_PAGE_CROSS for the trigger.
+A candidate outside the 4 KB page of the trigger is offered with ``page_cross`` set, and
+the prefetch queue applies the page-cross policy to it.
 
 Stream trackers
 ---------------
