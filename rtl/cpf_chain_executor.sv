@@ -31,11 +31,62 @@ module cpf_chain_executor
 
   // one start in the queue, with the slot a fork must take
   typedef struct packed {
-    cpf_start_t start;
+    logic [XLEN-1:0] value;
+    logic [CT_IDX_W-1:0] index;
+    logic [CPC_W-1:0] cpc;
+    logic [PCTAG_W-1:0] pctag;
+    logic [BUDGET_W-1:0] budget;
+    logic [CTX_W-1:0] ctx;
+    logic [PRIV_W-1:0] priv;
+    cpf_level_e level;
+    logic probation;
+    logic [CT_IDX_W-1:0] root_index;
+    cpf_trigger_e trigger;
     logic forced;
     logic forced_slot;
     logic [CPC_W-1:0] root_cpc;
   } queued_t;
+
+  // The queue keeps no slots, so a queued start reads its entry again at intake. Both
+  // conversions drop fields on purpose, hence the waivers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic queued_t enqueue(input cpf_start_t start, input logic forced,
+                                      input logic forced_slot, input logic [CPC_W-1:0] root_cpc);
+    queued_t entry;
+    entry.value = start.value;
+    entry.index = start.index;
+    entry.cpc = start.cpc;
+    entry.pctag = start.pctag;
+    entry.budget = start.budget;
+    entry.ctx = start.ctx;
+    entry.priv = start.priv;
+    entry.level = start.level;
+    entry.probation = start.probation;
+    entry.root_index = start.root_index;
+    entry.trigger = start.trigger;
+    entry.forced = forced;
+    entry.forced_slot = forced_slot;
+    entry.root_cpc = root_cpc;
+    return entry;
+  endfunction
+
+  function automatic cpf_start_t dequeue(input queued_t entry);
+    cpf_start_t start;
+    start = '0;
+    start.value = entry.value;
+    start.index = entry.index;
+    start.cpc = entry.cpc;
+    start.pctag = entry.pctag;
+    start.budget = entry.budget;
+    start.ctx = entry.ctx;
+    start.priv = entry.priv;
+    start.level = entry.level;
+    start.probation = entry.probation;
+    start.root_index = entry.root_index;
+    start.trigger = entry.trigger;
+    return start;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned QUEUED_W = $bits(queued_t);
 
@@ -53,7 +104,14 @@ module cpf_chain_executor
 
   logic intake_from_queue_s3;
   logic intake_bypass_s3;
-  queued_t intake_s3;
+  logic intake_direct_s3;
+  cpf_start_t intake_start_s3;
+  logic intake_forced_s3;
+  logic intake_forced_slot_s3;
+  logic [CPC_W-1:0] intake_root_cpc_s3;
+  logic intake_second_s3;
+  logic [CPC_W-1:0] intake_cpc_s3;
+  logic [PCTAG_W-1:0] intake_pctag_s3;
   logic idle_any_s3;
   logic [CTX_IDX_W-1:0] idle_index_s3;
 
@@ -95,8 +153,8 @@ module cpf_chain_executor
 
   // the queue only ever holds work of one context, so a mismatch at the head empties it
   assign queue_clear_s3 = queue_valid_s3 && (ingest_all_control_s2.flush ||
-      (queue_head_s3.start.ctx != ingest_all_control_s2.ctx) ||
-      (queue_head_s3.start.priv != ingest_all_control_s2.priv));
+      (queue_head_s3.ctx != ingest_all_control_s2.ctx) ||
+      (queue_head_s3.priv != ingest_all_control_s2.priv));
 
   // intake to the lowest idle context
   always_comb begin
@@ -114,23 +172,40 @@ module cpf_chain_executor
   assign intake_bypass_s3 = !queue_valid_s3 && start_accept_s3;
 
   always_comb begin
-    intake_s3 = queue_head_s3;
+    intake_start_s3 = dequeue(queue_head_s3);
+    intake_forced_s3 = queue_head_s3.forced;
+    intake_forced_slot_s3 = queue_head_s3.forced_slot;
+    intake_root_cpc_s3 = queue_head_s3.root_cpc;
     if (!intake_from_queue_s3) begin
-      intake_s3.start = extractor_executor_start_s2;
-      intake_s3.forced = 1'b0;
-      intake_s3.forced_slot = 1'b0;
-      intake_s3.root_cpc = extractor_executor_start_s2.cpc;
+      intake_start_s3 = extractor_executor_start_s2;
+      intake_forced_s3 = 1'b0;
+      intake_forced_slot_s3 = 1'b0;
+      intake_root_cpc_s3 = extractor_executor_start_s2.cpc;
     end
   end
 
+  // A start that brings its slots skips the root read: the intake port looks up the chosen
+  // successor's own entry instead, and the context runs its first operation in this cycle.
+  assign intake_direct_s3 = intake_bypass_s3 && extractor_executor_start_s2.slot_valid;
+  assign intake_second_s3 = extractor_executor_start_s2.slot[1].valid &&
+      (!extractor_executor_start_s2.slot[0].valid ||
+       (extractor_executor_start_s2.slot[1].count > extractor_executor_start_s2.slot[0].count));
+  assign intake_cpc_s3 = extractor_executor_start_s2.slot[intake_second_s3].succ.cpc;
+  assign intake_pctag_s3 = extractor_executor_start_s2.slot[intake_second_s3].succ.pctag;
+
   always_comb begin
     intake_lookup_s3 = '0;
-    intake_lookup_s3.by_index = 1'b1;
-    intake_lookup_s3.index = intake_s3.start.index;
-    intake_lookup_s3.key.cpc = intake_s3.start.cpc;
-    intake_lookup_s3.key.pctag = intake_s3.start.pctag;
-    intake_lookup_s3.key.ctx = intake_s3.start.ctx;
-    intake_lookup_s3.key.priv = intake_s3.start.priv;
+    intake_lookup_s3.key.ctx = intake_start_s3.ctx;
+    intake_lookup_s3.key.priv = intake_start_s3.priv;
+    if (intake_direct_s3) begin
+      intake_lookup_s3.key.cpc   = intake_cpc_s3;
+      intake_lookup_s3.key.pctag = intake_pctag_s3;
+    end else begin
+      intake_lookup_s3.by_index = 1'b1;
+      intake_lookup_s3.index = intake_start_s3.index;
+      intake_lookup_s3.key.cpc = intake_start_s3.cpc;
+      intake_lookup_s3.key.pctag = intake_start_s3.pctag;
+    end
   end
 
   // round-robin over the two lookup ports
@@ -139,19 +214,20 @@ module cpf_chain_executor
   };
 
   always_comb begin
-    logic [REQ_IDX_W-1:0] candidate;
+    int candidate;
     logic [1:0] granted;
     grant_s3 = '0;
     grant_port_s3 = '0;
     granted = '0;
     pointer_next_s3 = pointer_q;
     for (int step = 0; step < REQUESTERS; step++) begin
-      candidate = REQ_IDX_W'((int'(pointer_q) + step) % REQUESTERS);
+      candidate = int'(pointer_q) + step;
+      if (candidate >= REQUESTERS) candidate = candidate - REQUESTERS;
       if (request_s3[candidate] && (granted < 2'(CT_LOOKUP_PORTS))) begin
         grant_s3[candidate] = 1'b1;
         grant_port_s3[candidate] = granted[0];
         granted = granted + 2'd1;
-        pointer_next_s3 = REQ_IDX_W'((int'(candidate) + 1) % REQUESTERS);
+        pointer_next_s3 = (candidate == REQUESTERS - 1) ? '0 : REQ_IDX_W'(candidate + 1);
       end
     end
   end
@@ -181,16 +257,12 @@ module cpf_chain_executor
   // queue pushes: the accepted start first, then forks
   always_comb begin
     queue_push_s3[0] = start_accept_s3 && !(intake_bypass_s3 && grant_s3[INTAKE]);
-    queue_data_s3[0].start = extractor_executor_start_s2;
-    queue_data_s3[0].forced = 1'b0;
-    queue_data_s3[0].forced_slot = 1'b0;
-    queue_data_s3[0].root_cpc = extractor_executor_start_s2.cpc;
+    queue_data_s3[0] =
+        enqueue(extractor_executor_start_s2, 1'b0, 1'b0, extractor_executor_start_s2.cpc);
     for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
       queue_push_s3[index+1] = context_fork_valid_s3[index];
-      queue_data_s3[index+1].start = context_fork_s3[index];
-      queue_data_s3[index+1].forced = 1'b1;
-      queue_data_s3[index+1].forced_slot = context_fork_slot_s3[index];
-      queue_data_s3[index+1].root_cpc = context_fork_root_cpc_s3[index];
+      queue_data_s3[index+1] = enqueue(context_fork_s3[index], 1'b1, context_fork_slot_s3[index],
+                                       context_fork_root_cpc_s3[index]);
     end
   end
 
@@ -223,10 +295,10 @@ module cpf_chain_executor
         .rst_n(rst_n),
         .ingest_all_control_s2(ingest_all_control_s2),
         .executor_context_load_s3(context_load_s3[index]),
-        .executor_context_start_s3(intake_s3.start),
-        .executor_context_forced_s3(intake_s3.forced),
-        .executor_context_forced_slot_s3(intake_s3.forced_slot),
-        .executor_context_root_cpc_s3(intake_s3.root_cpc),
+        .executor_context_start_s3(intake_start_s3),
+        .executor_context_forced_s3(intake_forced_s3),
+        .executor_context_forced_slot_s3(intake_forced_slot_s3),
+        .executor_context_root_cpc_s3(intake_root_cpc_s3),
         .context_executor_lookup_request_s3(context_request_s3[index]),
         .context_executor_lookup_s3(context_lookup_s3[index]),
         .executor_context_grant_s3(grant_s3[index]),

@@ -152,6 +152,8 @@ module cpf_data_extractor
     demand_job_s1.start.probation = root_s1.probation;
     demand_job_s1.start.root_index = root_s1.index;
     demand_job_s1.start.trigger = TRIGGER_DEMAND;
+    demand_job_s1.start.slot_valid = 1'b1;
+    demand_job_s1.start.slot = root_s1.entry.slot;
   end
 
   // stage 2: tracker entry checked against the table by index
@@ -237,6 +239,8 @@ module cpf_data_extractor
     track_job_s2.start.level = track_result_s2.entry.producer.level;
     track_job_s2.start.probation = track_result_s2.probation;
     track_job_s2.start.root_index = track_result_s2.index;
+    track_job_s2.start.slot_valid = 1'b1;
+    track_job_s2.start.slot = track_result_s2.entry.slot;
   end
 
   assign track_offset_s2 = first_offset(track_job_s2.offsets);
@@ -456,7 +460,7 @@ module cpf_data_extractor
     event_new_s2 = '0;
     event_new_s2[EV_POISON] = PENDING_W'(beat_poison_s1);
     if (tracker_used_s1 && !tracker_live_s1) begin
-      event_new_s2[EV_CONTEXT] += PENDING_W'(1);
+      event_new_s2[EV_FLUSHED] += PENDING_W'(1);
     end
     if (beat_valid_q && beat_q.demand && !beat_q.poison && !tracker_used_s1) begin
       if (!beat_asid_match_q) begin

@@ -5,7 +5,7 @@ module cpf_executor_context
     input logic rst_n,
     input cpf_control_t ingest_all_control_s2,
 
-    // new path taken from the start queue, with its entry read this cycle
+    // new path from the intake, with its entry read this cycle or carried in the start
     input logic executor_context_load_s3,
     input cpf_start_t executor_context_start_s3,
     input logic executor_context_forced_s3,
@@ -118,14 +118,31 @@ module cpf_executor_context
   logic [BUDGET_W-1:0] budget_after_s3;
   logic [BUDGET_W-1:0] split_budget_s3;
   logic [BUDGET_W-1:0] keep_budget_s3;
+  logic load_direct_s3;
+  logic load_hit_s3;
+  cpf_slot_t [SLOTS-1:0] load_slot_s3;
   choice_t load_choice_s3;
   logic [BUDGET_W-1:0] load_split_s3;
+  logic [BUDGET_W-1:0] load_budget_s3;
   logic load_fork_s3;
   logic load_go_s3;
+  logic load_exec_s3;
+  cpf_succ_t op_succ_s3;
+  logic [XLEN-1:0] op_value_s3;
+  logic [BUDGET_W-1:0] op_budget_s3;
+  logic exec1_active_s3;
+  logic done_load_s3;
+  logic done_any_load_s3;
+  logic lookup_wanted_s3;
 
   // only the context fields of the broadcast matter here, and the target flag is the detector's
   logic unused_inputs;
   assign unused_inputs = ^{ingest_all_control_s2, succ_q.target};
+
+  // key and load shape of the operation are read from succ_q in stage 2
+  logic unused_operation;
+  assign unused_operation = ^{op_succ_s3.cpc, op_succ_s3.pctag, op_succ_s3.width, op_succ_s3.sign,
+                              op_succ_s3.target};
 
   // context and privilege check
   assign context_match_s3 = !ingest_all_control_s2.flush && (ctx_q == ingest_all_control_s2.ctx) &&
@@ -136,26 +153,39 @@ module cpf_executor_context
   assign candidate_free_s3 = !candidate_valid_q || arbiter_context_ready_s8 || !candidate_match_s3;
 
   // intake of a new path
+  assign load_direct_s3 = executor_context_load_s3 && executor_context_start_s3.slot_valid;
+  assign load_slot_s3 = executor_context_start_s3.slot_valid ? executor_context_start_s3.slot :
+      executor_context_result_s3.entry.slot;
+  assign load_hit_s3 = executor_context_start_s3.slot_valid || executor_context_result_s3.hit;
   assign load_choice_s3 = choose_slot(
-      executor_context_result_s3.entry.slot,
-      executor_context_forced_s3,
-      executor_context_forced_slot_s3
+      load_slot_s3, executor_context_forced_s3, executor_context_forced_slot_s3
   );
   assign load_split_s3 = executor_context_start_s3.budget >> 1;
   assign load_fork_s3 = load_choice_s3.split && (load_split_s3 != '0);
-  assign load_go_s3 = executor_context_load_s3 && executor_context_result_s3.hit &&
-      load_choice_s3.live && (executor_context_start_s3.budget != '0);
+  assign load_budget_s3 = executor_context_start_s3.budget - (load_fork_s3 ? load_split_s3 : '0);
+  assign load_go_s3 = executor_context_load_s3 && load_hit_s3 && load_choice_s3.live &&
+      (executor_context_start_s3.budget != '0);
+  assign load_exec_s3 = load_direct_s3 && load_choice_s3.live &&
+      (executor_context_start_s3.budget != '0);
+
+  // stage 1 works on the path registers, or on the start itself when it carried its slots
+  assign op_succ_s3 = load_direct_s3 ? load_choice_s3.succ : succ_q;
+  assign op_value_s3 = load_direct_s3 ? executor_context_start_s3.value : value_q;
+  assign op_budget_s3 = load_direct_s3 ? load_budget_s3 : budget_q;
+  assign exec1_active_s3 = load_exec_s3 || ((state_q == STATE_EXEC1) && context_match_s3);
 
   // stage 1 operands
-  assign successor_load_s3 = (succ_q.op == OP_LOAD);
-  assign successor_any_load_s3 = successor_load_s3 || (succ_q.op == OP_FP_LOAD);
-  assign budget_last_s3 = (budget_q == BUDGET_W'(1));
-  assign need_lookup_s3 = !budget_last_s3 && (succ_q.op != OP_FP_LOAD);
-  assign operand_ready_s3 = successor_any_load_s3 || (succ_q.operand != OPERAND_PREDICTED) ||
+  assign successor_load_s3 = (op_succ_s3.op == OP_LOAD);
+  assign successor_any_load_s3 = successor_load_s3 || (op_succ_s3.op == OP_FP_LOAD);
+  assign budget_last_s3 = (op_budget_s3 == BUDGET_W'(1));
+  assign need_lookup_s3 = !budget_last_s3 && (op_succ_s3.op != OP_FP_LOAD);
+  assign operand_ready_s3 = successor_any_load_s3 || (op_succ_s3.operand != OPERAND_PREDICTED) ||
       sp_context_confident_s3;
-  assign context_sp_index_s3 = succ_q.sp_idx;
+  assign context_sp_index_s3 = op_succ_s3.sp_idx;
 
-  assign context_executor_lookup_request_s3 = (state_q == STATE_EXEC1) && need_lookup_s3 &&
+  // the port request reads the path registers only, since the intake grant selects the operands
+  assign lookup_wanted_s3 = (budget_q != BUDGET_W'(1)) && (succ_q.op != OP_FP_LOAD);
+  assign context_executor_lookup_request_s3 = (state_q == STATE_EXEC1) && lookup_wanted_s3 &&
       context_match_s3;
   always_comb begin
     context_executor_lookup_s3 = '0;
@@ -165,26 +195,27 @@ module cpf_executor_context
     context_executor_lookup_s3.key.priv = priv_q;
   end
 
-  assign stage1_go_s3 = (state_q == STATE_EXEC1) && context_match_s3 && operand_ready_s3 &&
+  assign stage1_go_s3 = exec1_active_s3 && operand_ready_s3 &&
       (successor_any_load_s3 || !budget_last_s3) &&
-      (!need_lookup_s3 || executor_context_grant_s3);
+      (!need_lookup_s3 || executor_context_grant_s3 || load_direct_s3);
 
   always_comb begin
-    immediate_s3 = {{(XLEN - IMM_W) {succ_q.imm[IMM_W-1]}}, succ_q.imm};
-    case (succ_q.op)
-      OP_SLL, OP_SRL, OP_SRA: immediate_s3 = {{(XLEN - SHAMT_W) {1'b0}}, succ_q.imm[SHAMT_W-1:0]};
+    immediate_s3 = {{(XLEN - IMM_W) {op_succ_s3.imm[IMM_W-1]}}, op_succ_s3.imm};
+    case (op_succ_s3.op)
+      OP_SLL, OP_SRL, OP_SRA:
+      immediate_s3 = {{(XLEN - SHAMT_W) {1'b0}}, op_succ_s3.imm[SHAMT_W-1:0]};
       default: ;
     endcase
-    case (succ_q.operand)
-      OPERAND_CHAIN: other_s3 = value_q;
+    case (op_succ_s3.operand)
+      OPERAND_CHAIN: other_s3 = op_value_s3;
       OPERAND_PREDICTED: other_s3 = sp_context_value_s3;
       default: other_s3 = immediate_s3;
     endcase
-    first_s3  = succ_q.chain_second ? other_s3 : value_q;
-    second_s3 = succ_q.chain_second ? value_q : other_s3;
-    alu_op_s3 = succ_q.op;
+    first_s3  = op_succ_s3.chain_second ? other_s3 : op_value_s3;
+    second_s3 = op_succ_s3.chain_second ? op_value_s3 : other_s3;
+    alu_op_s3 = op_succ_s3.op;
     if (successor_any_load_s3) begin
-      first_s3  = value_q;
+      first_s3  = op_value_s3;
       second_s3 = immediate_s3;
       alu_op_s3 = OP_ADD;
     end
@@ -194,18 +225,20 @@ module cpf_executor_context
       .clk(clk),
       .context_alu_enable_s1(stage1_go_s3),
       .context_alu_op_s1(alu_op_s3),
-      .context_alu_word_s1(succ_q.word_form && !successor_any_load_s3),
+      .context_alu_word_s1(op_succ_s3.word_form && !successor_any_load_s3),
       .context_alu_first_s1(first_s3),
       .context_alu_second_s1(second_s3),
       .alu_context_result_s2(result_s3)
   );
 
   // stage 2 completion and budget split
+  assign done_load_s3 = (succ_q.op == OP_LOAD);
+  assign done_any_load_s3 = done_load_s3 || (succ_q.op == OP_FP_LOAD);
   assign budget_after_s3 = budget_q - BUDGET_W'(1);
   assign split_budget_s3 = budget_after_s3 >> 1;
   assign keep_budget_s3 = budget_after_s3 - split_budget_s3;
   assign stage2_done_s3 = (state_q == STATE_EXEC2) && context_match_s3 &&
-      (!successor_any_load_s3 || candidate_free_s3);
+      (!done_any_load_s3 || candidate_free_s3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +246,9 @@ module cpf_executor_context
     end else begin
       case (state_q)
         STATE_IDLE: begin
-          if (load_go_s3) begin
+          if (load_exec_s3) begin
+            state_q <= stage1_go_s3 ? STATE_EXEC2 : STATE_IDLE;
+          end else if (load_go_s3) begin
             state_q <= STATE_EXEC1;
           end
         end
@@ -229,7 +264,7 @@ module cpf_executor_context
           if (!context_match_s3) begin
             state_q <= STATE_IDLE;
           end else if (stage2_done_s3) begin
-            if (successor_any_load_s3 || !next_hit_q || !next_choice_q.live) begin
+            if (done_any_load_s3 || !next_hit_q || !next_choice_q.live) begin
               state_q <= STATE_IDLE;
             end else begin
               state_q <= STATE_EXEC1;
@@ -245,7 +280,7 @@ module cpf_executor_context
   always_ff @(posedge clk) begin
     if (load_go_s3) begin
       value_q <= executor_context_start_s3.value;
-      budget_q <= executor_context_start_s3.budget - (load_fork_s3 ? load_split_s3 : '0);
+      budget_q <= load_budget_s3;
       ctx_q <= executor_context_start_s3.ctx;
       priv_q <= executor_context_start_s3.priv;
       level_q <= executor_context_start_s3.level;
@@ -254,7 +289,7 @@ module cpf_executor_context
       root_cpc_q <= executor_context_root_cpc_s3;
       trigger_q <= executor_context_start_s3.trigger;
       succ_q <= load_choice_s3.succ;
-    end else if (stage2_done_s3 && !successor_any_load_s3) begin
+    end else if (stage2_done_s3 && !done_any_load_s3) begin
       value_q <= result_s3;
       budget_q <= next_choice_q.split && (split_budget_s3 != '0) ? keep_budget_s3 : budget_after_s3;
       succ_q <= next_choice_q.succ;
@@ -270,20 +305,22 @@ module cpf_executor_context
     end
   end
 
-  // fork from the entry read at intake leaves one cycle later
+  // A fork from an entry read at intake leaves one cycle later, off the table response path.
+  // A fork from carried slots leaves at once, because the next cycle may already fork in EXEC2.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fork_pending_q <= 1'b0;
     end else begin
-      fork_pending_q <= load_go_s3 && load_fork_s3;
+      fork_pending_q <= load_go_s3 && load_fork_s3 && !load_direct_s3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load_go_s3 && load_fork_s3) begin
+    if (load_go_s3 && load_fork_s3 && !load_direct_s3) begin
       fork_start_q <= executor_context_start_s3;
-      fork_start_q.index <= executor_context_result_s3.index;
       fork_start_q.budget <= load_split_s3;
+      fork_start_q.slot_valid <= 1'b0;
+      fork_start_q.slot <= '0;
       fork_slot_q <= load_choice_s3.split_slot;
     end
   end
@@ -296,7 +333,15 @@ module cpf_executor_context
     if (fork_pending_q) begin
       context_executor_fork_valid_s3 = fork_start_q.ctx == ingest_all_control_s2.ctx &&
           fork_start_q.priv == ingest_all_control_s2.priv && !ingest_all_control_s2.flush;
-    end else if (stage2_done_s3 && !successor_any_load_s3 && next_hit_q && next_choice_q.split &&
+    end else if (load_exec_s3 && load_fork_s3) begin
+      context_executor_fork_valid_s3 = 1'b1;
+      context_executor_fork_s3 = executor_context_start_s3;
+      context_executor_fork_s3.budget = load_split_s3;
+      context_executor_fork_s3.slot_valid = 1'b0;
+      context_executor_fork_s3.slot = '0;
+      context_executor_fork_slot_s3 = load_choice_s3.split_slot;
+      context_executor_fork_root_cpc_s3 = executor_context_root_cpc_s3;
+    end else if (stage2_done_s3 && !done_any_load_s3 && next_hit_q && next_choice_q.split &&
                  (split_budget_s3 != '0)) begin
       context_executor_fork_valid_s3 = 1'b1;
       context_executor_fork_s3.value = result_s3;
@@ -318,7 +363,7 @@ module cpf_executor_context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_valid_q <= 1'b0;
-    end else if (stage2_done_s3 && successor_any_load_s3) begin
+    end else if (stage2_done_s3 && done_any_load_s3) begin
       candidate_valid_q <= 1'b1;
     end else if (candidate_valid_q && (arbiter_context_ready_s8 || !candidate_match_s3)) begin
       candidate_valid_q <= 1'b0;
@@ -326,7 +371,7 @@ module cpf_executor_context
   end
 
   always_ff @(posedge clk) begin
-    if (stage2_done_s3 && successor_any_load_s3) begin
+    if (stage2_done_s3 && done_any_load_s3) begin
       candidate_q <= '0;
       candidate_q.addr <= result_s3;
       candidate_q.engine <= ENGINE_CORR;
@@ -338,7 +383,7 @@ module cpf_executor_context
       candidate_q.root_valid <= 1'b1;
       candidate_q.root_index <= root_index_q;
       candidate_q.trigger <= trigger_q;
-      candidate_q.hop_valid <= successor_load_s3 && next_hit_q && next_is_load_q;
+      candidate_q.hop_valid <= done_load_s3 && next_hit_q && next_is_load_q;
       candidate_q.hop.index <= next_index_q;
       candidate_q.hop.cpc <= succ_q.cpc;
       candidate_q.hop.pctag <= succ_q.pctag;
@@ -370,7 +415,7 @@ module cpf_executor_context
       context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
     end
     if (executor_context_load_s3) begin
-      if (!executor_context_result_s3.hit || !load_choice_s3.live) begin
+      if (!load_hit_s3 || !load_choice_s3.live) begin
         context_executor_table_miss_s3 = 1'b1;
       end else if (executor_context_start_s3.budget == '0) begin
         context_executor_budget_s3 = 2'd1;
@@ -378,21 +423,21 @@ module cpf_executor_context
         context_executor_budget_s3 = 2'd1;
       end
     end
-    if ((state_q == STATE_EXEC1) && context_match_s3) begin
+    if (exec1_active_s3) begin
       if (!operand_ready_s3) begin
         context_executor_unconfident_s3 = 1'b1;
       end else if (!successor_any_load_s3 && budget_last_s3) begin
         context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
       end
     end
-    if (stage2_done_s3 && !successor_any_load_s3) begin
+    if (stage2_done_s3 && !done_any_load_s3) begin
       if (!next_hit_q || !next_choice_q.live) begin
         context_executor_table_miss_s3 = 1'b1;
       end else if (next_choice_q.split && (split_budget_s3 == '0)) begin
         context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
       end
     end
-    if (stage2_done_s3 && successor_load_s3 && (budget_after_s3 == '0)) begin
+    if (stage2_done_s3 && done_load_s3 && (budget_after_s3 == '0)) begin
       context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
     end
   end

@@ -12,12 +12,21 @@ Operation
 
 A start is accepted when ``executor_extractor_start_ready_s2`` is high and the start belongs to the
 current context and privilege. Ready is a flop that is set while at least three queue entries are
-free, which leaves room for the start and for the two forks that can arrive in one cycle.
+free, which leaves room for the three pushes that can arrive in one cycle.
 
 The intake hands the oldest start (the queue head, or the arriving start when the queue is empty)
-to the lowest idle context. The intake competes with the contexts for a lookup port and reads the
-start's entry by index with its full key checked. When that read is granted the context is loaded
-in the same cycle, so an arriving start reaches an idle context without a queue cycle.
+to the lowest idle context. The intake competes with the contexts for a lookup port, and the
+context is loaded in the cycle its port is granted. What the intake reads depends on where the
+start comes from:
+
+* An arriving start that finds the queue empty carries the root entry's slots (``slot_valid``).
+  The intake chooses the slot, looks up that successor's own entry by key, and the context runs
+  EXEC1 of the first operation in the same cycle. The root entry is not read again.
+* A start taken from the queue has no slots, because the queue does not store them. The intake
+  reads its entry by index with the full key checked, and the context enters EXEC1 in the next
+  cycle.
+
+An arriving start with ``slot_valid`` low takes the second path without a queue cycle.
 
 Each operation then takes two cycles in the context.
 
@@ -27,7 +36,8 @@ Each operation then takes two cycles in the context.
    * - State
      - Work
    * - Intake
-     - entry read by index, slot choice, budget split
+     - entry read by index (queued starts), slot choice, budget split. A start with carried slots
+       does its EXEC1 work in this cycle
    * - EXEC1
      - operand select (immediate, chain value or source predictor), ALU stage 1 (low 32-bit add,
        logic ops, shift decode), lookup of the successor's own entry by key
@@ -52,11 +62,12 @@ Budget
 Every trigger has 13 units. Every operation costs one unit, including the address add of a load
 successor. An entry with two live slots forks: of the ``R`` units left before the successor
 operation, ``floor(R/2)`` go to the fork and the rest stay with the context. The fork is a new
-queue entry that carries the chain value, the entry index and the slot it must take. It re-reads
-the entry by index and never forks again at that entry. When ``floor(R/2)`` is zero no fork is
-made. A load successor carries a hop continuation when its own producer entry exists and at least
-one unit is left after its address add, and ``hop.budget`` is that remainder. Because every split
-and every hop hands on only what is left, the operations of one trigger never exceed 13.
+queue entry that carries the chain value, the entry index and the slot it must take, with
+``slot_valid`` low. It re-reads the entry by index and never forks again at that entry. When
+``floor(R/2)`` is zero no fork is made. A load successor carries a hop continuation when its own
+producer entry exists and at least one unit is left after its address add, and ``hop.budget`` is
+that remainder. Because every split and every hop hands on only what is left, the operations of
+one trigger never exceed 13.
 
 Candidates
 ----------
@@ -83,6 +94,64 @@ Candidates
 A candidate stays on its lane until the arbiter takes it. A context whose lane is still occupied
 waits in EXEC2 before it writes another candidate.
 
+Fill-to-request latency
+-----------------------
+
+The table counts cycles for a three-operation chain (two ALU operations and the address add of
+the target load) with idle contexts, an empty start queue and a free lookup port. Cycle 0 is the
+cycle in which the fill beat is registered at the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Demand beat
+     - Hop or friendly-producer beat
+   * - 0
+     - beat registered
+     - beat registered
+   * - 1
+     - port 0 root lookup, word select, start register loaded
+     - tracker match, tracker entry registered
+   * - 2
+     - start presented, intake with carried slots, operation 1 EXEC1 and successor lookup
+     - port 1 read by index, word select, start register loaded
+   * - 3
+     - operation 1 EXEC2
+     - start presented, intake with carried slots, operation 1 EXEC1 and successor lookup
+   * - 4
+     - operation 2 EXEC1
+     - operation 1 EXEC2
+   * - 5
+     - operation 2 EXEC2
+     - operation 2 EXEC1
+   * - 6
+     - operation 3 EXEC1 (address add)
+     - operation 2 EXEC2
+   * - 7
+     - operation 3 EXEC2, candidate register loaded
+     - operation 3 EXEC1 (address add)
+   * - 8
+     - candidate valid to the arbiter
+     - operation 3 EXEC2, candidate register loaded
+   * - 9
+     - arbiter and queue
+     - candidate valid to the arbiter
+   * - 10
+     - arbiter and queue
+     - arbiter and queue
+   * - 11
+     - request valid
+     - arbiter and queue
+   * - 12
+     -
+     - request valid
+
+The arbiter and queue take three cycles from a valid candidate to a valid request with a DTLB
+hit, so a demand beat yields its request in cycle 11 and a hop or friendly-producer beat in
+cycle 12. A start that waits in the start queue, or arrives with ``slot_valid`` low, adds one
+cycle for the root read plus its time in the queue.
+
 Storage
 -------
 
@@ -93,7 +162,7 @@ Storage
      - Fields (bits)
      - Bits
    * - Start queue, 8 entries
-     - start record 107, forced-slot flag 1, forced slot 1, root cPC 10
+     - start record without slots 107, forced-slot flag 1, forced slot 1, root cPC 10
      - 952
    * - Path state, 4 contexts
      - value 64, budget 4, ctx 3, priv 2, level 1, probation 1, root index 7, root cPC 10,
@@ -103,7 +172,7 @@ Storage
      - hit 1, index 7, load flag 1, live 1, chosen successor 43, fork flag 1, fork slot 1
      - 220
    * - Pending intake fork, 4 contexts
-     - valid 1, start record 107, slot 1
+     - valid 1, start record without slots 107, slot 1
      - 436
    * - ALU stage register, 4 contexts
      - kind 2, word 1, high operands 64, carry 1, low sum 32, logic or shift operand 64, shift 2,
@@ -113,7 +182,9 @@ Storage
      - valid 1, candidate 165
      - 664
 
-The queue and path state come to 1,508 bits (189 bytes). The entry-read, fork, ALU and lane
+The queue drops the 93 bits of ``slot_valid`` and slots of every start, so it keeps the size it
+had before the slots were added to the start record. The queue and path state come to 1,508 bits
+(189 bytes). The entry-read, fork, ALU and lane
 registers are pipeline registers and add 2,008 bits (251 bytes).
 
 Collisions and ordering
@@ -121,12 +192,18 @@ Collisions and ordering
 
 * Two lookup ports serve five requesters (four contexts and the intake) in round-robin order from
   a pointer that moves past the last grant, so no requester waits more than two cycles.
-* At most two forks are pushed in one cycle, because every fork comes from a lookup granted in the
-  previous cycle. A fork from an intake read leaves one cycle after the intake.
+* A fork from an intake read by index leaves one cycle after the intake, off the table response
+  path. A fork from carried slots leaves in the intake cycle, because the context can reach EXEC2
+  and fork again in the next cycle.
+* At most three pushes occur in one cycle: up to two forks from lookups granted in the previous
+  cycle, and either the arriving start or a fork from carried slots, never both.
 * Queue pushes in one cycle are ordered start first, then forks by context number. A push that
   finds the queue full is refused and counted ``EV_START_FULL``.
 * Only one context is loaded per cycle.
 * A lookup that meets a table write to the same entry sees the old contents, as the table defines.
+* A start with carried slots follows the slots as the extractor read them. An edge write to the
+  root entry between the extractor's read and the intake is not seen by that start, while a
+  start that waited in the queue sees it.
 
 Drops
 -----

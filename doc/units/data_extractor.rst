@@ -24,7 +24,13 @@ root of the same beat.
 
 The start carries the entry index as both ``index`` and ``root_index``, the entry's cPC and PC
 tag, the producer's level, the table's probation flag and the trigger kind (``TRIGGER_DEMAND``,
-``TRIGGER_HOP`` or ``TRIGGER_BASELINE``).
+``TRIGGER_HOP`` or ``TRIGGER_BASELINE``). It also carries both successor slots of the entry as
+read by the extractor (the port 0 result for a demand beat, the port 1 result for a tracker hit),
+with ``slot_valid`` set on every start. The executor uses them to run the first operation without
+reading the entry again.
+
+The element is taken from the line at the start offset, little-endian, and extended by width and
+sign. Bytes of a misaligned element that lie past the end of the line read as zero.
 
 Pipeline
 --------
@@ -45,9 +51,10 @@ Pipeline
    * - 2 or 3
      - start presented to the executor
 
-A demand start is presented in cycle 2 and a hop or friendly start in cycle 3. The executor reads
-the root entry again in the cycle it takes the start, so a three-operation chain presents its
-candidate to the arbiter in cycle 9 for a demand beat and cycle 10 for a tracker hit.
+A demand start is presented in cycle 2 and a hop or friendly start in cycle 3. The tracker answer
+arrives in cycle 1 as a combinational response, so the read by index on port 1 cannot be issued
+before cycle 2. The full fill-to-request count per trigger kind is given in the chain executor
+section.
 
 Line buffers and the start register
 -----------------------------------
@@ -93,8 +100,8 @@ Storage
      - 8
      - 128
    * - Line buffers, 2
-     - line 512, offsets 64, width 2, sign 1, start record 107
-     - 1,372
+     - line 512, offsets 64, width 2, sign 1, start record 200
+     - 1,558
    * - Beat register
      - valid 1, fill beat 603, ASID match 1, context tag 3
      - 608
@@ -102,11 +109,13 @@ Storage
      - valid 1, tracker entry 129, line 512
      - 642
    * - Start register
-     - valid 1, start record 107
-     - 108
+     - valid 1, start record 200
+     - 201
 
-The histogram holds 736 bits (92 bytes). The masks, line buffers and pipeline registers add 2,858
-bits (about 358 bytes).
+The start record is 107 bits of chain state plus ``slot_valid`` and two 46-bit slots. The
+histogram holds 736 bits (92 bytes). The masks, line buffers and pipeline registers add 3,137
+bits (about 392 bytes). Starts waiting in a line buffer keep their slots, so every start of a
+friendly line can bypass the executor's root read.
 
 Collisions and ordering
 -----------------------
@@ -130,8 +139,7 @@ Drops
    * - ``EV_POISON``
      - every poisoned beat
    * - ``EV_CONTEXT``
-     - a demand beat of another ASID or privilege, or a tracker entry of another context or
-       privilege
+     - a demand beat of another ASID or privilege
    * - ``EV_ALIAS``
      - a port 0 lookup with two matches, or a hit on an alias-marked entry
    * - ``EV_ZERO_CONFIDENCE``
@@ -141,7 +149,8 @@ Drops
    * - ``EV_START_FULL``
      - a start with no room in the start register or the line buffers
    * - ``EV_FLUSHED``
-     - a beat or tracker entry whose context changed on the way, a start register or line buffer
-       entry of another context or privilege, or any of them on a flush
+     - a beat whose context changed on the way, a tracker entry of another context or privilege,
+       a start register or line buffer entry of another context or privilege, or any of them on a
+       flush
    * - ``EV_CHAIN_START``
      - every start taken by the executor

@@ -11,6 +11,8 @@ module cpf_chain_executor_chk
     input logic [$clog2(START_QUEUE_ENTRIES+1)-1:0] queue_count_s3,
     input logic [CHAIN_CONTEXTS-1:0] context_load_s3,
     input logic [CHAIN_CONTEXTS-1:0] context_fork_valid_s3,
+    input logic [1+CHAIN_CONTEXTS-1:0] queue_push_s3,
+    input logic intake_direct_s3,
     input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3
 );
 
@@ -35,8 +37,13 @@ module cpf_chain_executor_chk
   assert property (executor_extractor_start_ready_s2 |-> queue_count_s3 <= START_QUEUE_ENTRIES - 3);
   intake_single_a :
   assert property ($onehot0(context_load_s3));
+  // two forks from last cycle's grants, and one from carried slots in place of the start push
   fork_bound_a :
-  assert property ($countones(context_fork_valid_s3) <= CT_LOOKUP_PORTS);
+  assert property ($countones(context_fork_valid_s3) <= CT_LOOKUP_PORTS + 1);
+  push_bound_a :
+  assert property ($countones(queue_push_s3) <= 1 + CT_LOOKUP_PORTS);
+  direct_not_queued_a :
+  assert property (intake_direct_s3 && (context_load_s3 != '0) |-> !queue_push_s3[0]);
 
   // lookup ports fill from port 0
   lookup_packed_a :
@@ -51,6 +58,7 @@ module cpf_executor_context_chk
     input logic rst_n,
     input cpf_control_t ingest_all_control_s2,
     input logic [1:0] state_q,
+    input logic load_exec_s3,
     input logic [BUDGET_W-1:0] budget_q,
     input logic load_go_s3,
     input logic load_fork_s3,
@@ -65,6 +73,7 @@ module cpf_executor_context_chk
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_EXEC1 = 2'd1;
   localparam logic [1:0] STATE_EXEC2 = 2'd2;
 
   default clocking cb @(posedge clk);
@@ -93,6 +102,9 @@ module cpf_executor_context_chk
   assert property ((state_q != STATE_IDLE) |-> path_spent + int'(budget_q) == path_budget);
   budget_bound_a :
   assert property ((state_q != STATE_IDLE) |-> path_budget <= CHAIN_BUDGET);
+  // a start with carried slots never waits in EXEC1 for its first operation
+  carried_first_stage_a :
+  assert property (load_exec_s3 |=> state_q != STATE_EXEC1);
   operation_has_budget_a :
   assert property (stage2_done_s3 |-> budget_q != '0);
   fork_has_budget_a :
@@ -123,6 +135,8 @@ bind cpf_chain_executor cpf_chain_executor_chk u_chain_executor_chk (
     .queue_count_s3(queue_count_s3),
     .context_load_s3(context_load_s3),
     .context_fork_valid_s3(context_fork_valid_s3),
+    .queue_push_s3(queue_push_s3),
+    .intake_direct_s3(intake_direct_s3),
     .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3)
 );
 
@@ -131,6 +145,7 @@ bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
     .rst_n(rst_n),
     .ingest_all_control_s2(ingest_all_control_s2),
     .state_q(state_q),
+    .load_exec_s3(load_exec_s3),
     .budget_q(budget_q),
     .load_go_s3(load_go_s3),
     .load_fork_s3(load_fork_s3),

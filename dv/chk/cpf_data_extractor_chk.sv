@@ -42,6 +42,11 @@ module cpf_data_extractor_chk
       (extractor_executor_start_s2.budget != '0) &&
       (extractor_executor_start_s2.budget <= BUDGET_W'(CHAIN_BUDGET)));
 
+  // every start carries the root entry's slots
+  start_slots_a :
+  assert property (extractor_executor_start_valid_s2 |-> extractor_executor_start_s2.slot_valid &&
+      (extractor_executor_start_s2.slot != '0));
+
   // start held until ready, unless dropped for the context rule
   start_held_a :
   assert property (extractor_executor_start_valid_s2 && !executor_extractor_start_ready_s2 &&

@@ -72,6 +72,7 @@ module tb_executor;
 
   // bookkeeping
   int ready_percent;
+  int slot_percent;
   int test_cycle;
   int passed;
   int failed;
@@ -152,6 +153,7 @@ module tb_executor;
     control.ctx = 3'd1;
     control.priv = PRIV_U;
     ready_percent = 100;
+    slot_percent = 50;
     errors = 0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -301,9 +303,28 @@ module tb_executor;
     return value_start;
   endfunction
 
+  // the extractor copies the root entry's slots into part of the starts
+  function automatic cpf_start_t with_slots(input cpf_start_t value_start);
+    cpf_start_t  result;
+    cpf_ct_key_t key;
+    result = value_start;
+    key.cpc = value_start.cpc;
+    key.pctag = value_start.pctag;
+    key.ctx = value_start.ctx;
+    key.priv = value_start.priv;
+    if (index_hit(int'(value_start.index), key)) begin
+      result.slot_valid = 1'b1;
+      result.slot = model_table[value_start.index].slot;
+    end
+    return result;
+  endfunction
+
   task automatic send(input cpf_start_t value_start);
-    void'(model_start(value_start));
-    start_list.push_back(value_start);
+    cpf_start_t sent;
+    sent = value_start;
+    if (rng_below(100) < slot_percent) sent = with_slots(value_start);
+    void'(model_start(sent));
+    start_list.push_back(sent);
   endtask
 
   // tests
@@ -581,6 +602,59 @@ module tb_executor;
     finish_test($sformatf("reset_midflight seed=%0d", seed));
   endtask
 
+  // add, add, load from one start: cycles from the start handshake to the candidate
+  task automatic test_latency();
+    cpf_ct_key_t key_root;
+    cpf_ct_key_t key_first;
+    cpf_ct_key_t key_second;
+    cpf_ct_key_t key_target;
+    int expected[2];
+    reset_dut();
+    clear_table();
+    key_root   = make_key(30, 3'd1, PRIV_U);
+    key_first  = make_key(31, 3'd1, PRIV_U);
+    key_second = make_key(32, 3'd1, PRIV_U);
+    key_target = make_key(33, 3'd1, PRIV_U);
+    set_entry(3, key_root, 1'b1);
+    set_entry(4, key_first, 1'b0);
+    set_entry(5, key_second, 1'b0);
+    set_slot(3, 0, make_succ(key_first, OP_ADD, 1'b0, OPERAND_IMM, 1'b0, 12'h010, 0), 1);
+    set_slot(4, 0, make_succ(key_second, OP_ADD, 1'b0, OPERAND_IMM, 1'b0, 12'h020, 0), 1);
+    set_slot(5, 0, make_succ(key_target, OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h008, 0), 1);
+    expected[0] = 7;
+    expected[1] = 6;
+    for (int carried = 0; carried < 2; carried++) begin
+      int start_cycle;
+      int taken;
+      cpf_start_t value_start;
+      value_start = make_start(64'h0000_0040_0000_1000, 3, CHAIN_BUDGET);
+      if (carried == 1) value_start = with_slots(value_start);
+      void'(model_start(value_start));
+      start_list.push_back(value_start);
+      start_cycle = -1;
+      taken = -1;
+      for (int wait_cycle = 0; wait_cycle < 40 && taken < 0; wait_cycle++) begin
+        @(posedge clk);
+        #1;
+        if (start_cycle < 0 && start_list.size() == 0) start_cycle = cycle - 1;
+        if (start_cycle >= 0 && candidate_valid != '0) taken = cycle - start_cycle;
+      end
+      if (taken != expected[carried]) begin
+        fail($sformatf(
+             "%s start: candidate %0d cycles after the start, expected %0d",
+             carried ? "carried-slot" : "re-read",
+             taken,
+             expected[carried]
+             ));
+      end
+      $display("  %s start: candidate %0d cycles after the start",
+               carried ? "carried-slot" : "re-read", taken);
+      wait_drain(test_cycle + 200);
+    end
+    compare(1'b1);
+    finish_test("latency");
+  endtask
+
   int seed;
 
   initial begin
@@ -598,6 +672,7 @@ module tb_executor;
     rng_seed(longint'(seed));
     test_alu();
     test_self_feeding();
+    test_latency();
     test_random_forks(seed * 11 + 1, 100, 1);
     test_random_forks(seed * 11 + 2, 100, 0);
     test_random_forks(seed * 11 + 3, 40, 0);
