@@ -1,0 +1,1594 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "cpf_model_state.h"
+#include "cpf_regs.h"
+
+#define MASK48 0x0000FFFFFFFFFFFFull
+
+/* hashes and address rules */
+
+uint32_t cpf_model_cpc(uint64_t pc) {
+  uint64_t fold = (pc >> 1) ^ (pc >> 11) ^ (pc >> 21) ^ (pc >> 31) ^ ((pc >> 41) & 0x7F);
+  return (uint32_t)(fold & 0x3FF);
+}
+
+uint32_t cpf_model_pctag(uint64_t pc) {
+  uint64_t fold = (pc >> 1) ^ (pc >> 7) ^ (pc >> 13) ^ (pc >> 19) ^ (pc >> 25) ^ (pc >> 31) ^
+                  (pc >> 37) ^ ((pc >> 43) & 0x1F);
+  return (uint32_t)(fold & 0x3F);
+}
+
+uint32_t cpf_model_filter_hash(uint64_t vline, uint32_t ctx) {
+  uint64_t fold = (vline & 0xFFFF) ^ ((vline >> 16) & 0xFFFF) ^ (((vline >> 32) & 0x3FF) << 6) ^
+                  (ctx & 7);
+  return (uint32_t)(fold & 0xFFFF);
+}
+
+int cpf_model_canonical(uint64_t addr) {
+  uint64_t top = addr >> 47;
+  return top == 0 || top == 0x1FFFF;
+}
+
+int cpf_model_first_page(uint64_t addr) { return (addr >> 12) == 0; }
+
+static uint64_t sext32(uint64_t value) { return (uint64_t)(int64_t)(int32_t)(uint32_t)value; }
+
+static uint64_t sext12(uint32_t imm) {
+  uint64_t value = imm & 0xFFF;
+  return (value & 0x800) ? (value | ~0xFFFull) : value;
+}
+
+static uint64_t shift_right_arith(uint64_t value, unsigned amount) {
+  if (value >> 63) return ~((~value) >> amount);
+  return value >> amount;
+}
+
+uint64_t cpf_model_alu(int op, int word_form, uint64_t a, uint64_t b) {
+  unsigned amount = (unsigned)(word_form ? (b & 31) : (b & 63));
+  uint64_t result;
+
+  switch (op) {
+    case CPF_OP_LOAD:
+    case CPF_OP_FP_LOAD:
+    case CPF_OP_ADD:
+      result = a + b;
+      break;
+    case CPF_OP_SUB:
+      result = a - b;
+      break;
+    case CPF_OP_SLL:
+      result = word_form ? (uint64_t)((uint32_t)a << amount) : a << amount;
+      break;
+    case CPF_OP_SRL:
+      result = word_form ? (uint64_t)((uint32_t)a >> amount) : a >> amount;
+      break;
+    case CPF_OP_SRA:
+      result = word_form ? shift_right_arith(sext32(a), amount) : shift_right_arith(a, amount);
+      break;
+    case CPF_OP_AND:
+      result = a & b;
+      break;
+    case CPF_OP_OR:
+      result = a | b;
+      break;
+    case CPF_OP_XOR:
+      result = a ^ b;
+      break;
+    default:
+      result = 0;
+      break;
+  }
+  return word_form ? sext32(result) : result;
+}
+
+void cpf_model_decode(uint32_t insn, cpf_model_decode_t *decode) {
+  uint32_t opcode = insn & 0x7F;
+  uint32_t funct3 = (insn >> 12) & 7;
+  uint32_t funct7 = insn >> 25;
+  uint32_t funct6 = insn >> 26;
+  uint32_t rd = (insn >> 7) & 31;
+  uint32_t imm_i = (insn >> 20) & 0xFFF;
+  int op = CPF_OP_NONE;
+  int writer = 0;
+
+  memset(decode, 0, sizeof(*decode));
+  decode->width = 3;
+  decode->sign = 1;
+
+  switch (opcode) {
+    case 0x03:
+      writer = 1;
+      if (funct3 == 7) {
+        op = CPF_OP_OTHER;
+      } else {
+        op = CPF_OP_LOAD;
+        decode->width = (int)(funct3 & 3);
+        decode->sign = (funct3 & 4) == 0;
+        decode->imm = (int32_t)imm_i;
+      }
+      break;
+    case 0x07:
+      if (funct3 == 2 || funct3 == 3) {
+        op = CPF_OP_FP_LOAD;
+        decode->width = (int)funct3;
+        decode->imm = (int32_t)imm_i;
+      }
+      break;
+    case 0x13:
+      writer = 1;
+      decode->imm_form = 1;
+      decode->imm = (int32_t)imm_i;
+      switch (funct3) {
+        case 0: op = CPF_OP_ADD; break;
+        case 4: op = CPF_OP_XOR; break;
+        case 6: op = CPF_OP_OR; break;
+        case 7: op = CPF_OP_AND; break;
+        case 1: op = funct6 == 0 ? CPF_OP_SLL : CPF_OP_OTHER; break;
+        case 5: op = funct6 == 0 ? CPF_OP_SRL : (funct6 == 0x10 ? CPF_OP_SRA : CPF_OP_OTHER); break;
+        default: op = CPF_OP_OTHER; break;
+      }
+      if (op == CPF_OP_SLL || op == CPF_OP_SRL || op == CPF_OP_SRA) decode->imm = (int32_t)(imm_i & 63);
+      break;
+    case 0x1B:
+      writer = 1;
+      decode->imm_form = 1;
+      decode->word_form = 1;
+      decode->imm = (int32_t)imm_i;
+      if (funct3 == 0) {
+        op = CPF_OP_ADD;
+      } else if (funct3 == 1 && funct7 == 0) {
+        op = CPF_OP_SLL;
+      } else if (funct3 == 5 && funct7 == 0) {
+        op = CPF_OP_SRL;
+      } else if (funct3 == 5 && funct7 == 0x20) {
+        op = CPF_OP_SRA;
+      } else {
+        op = CPF_OP_OTHER;
+      }
+      if (op == CPF_OP_SLL || op == CPF_OP_SRL || op == CPF_OP_SRA) decode->imm = (int32_t)(imm_i & 31);
+      break;
+    case 0x33:
+      writer = 1;
+      if (funct7 == 0) {
+        static const int plain[8] = {CPF_OP_ADD, CPF_OP_SLL, CPF_OP_OTHER, CPF_OP_OTHER,
+                                     CPF_OP_XOR, CPF_OP_SRL, CPF_OP_OR,    CPF_OP_AND};
+        op = plain[funct3];
+      } else if (funct7 == 0x20 && funct3 == 0) {
+        op = CPF_OP_SUB;
+      } else if (funct7 == 0x20 && funct3 == 5) {
+        op = CPF_OP_SRA;
+      } else {
+        op = CPF_OP_OTHER;
+      }
+      break;
+    case 0x3B:
+      writer = 1;
+      decode->word_form = 1;
+      if (funct7 == 0 && funct3 == 0) {
+        op = CPF_OP_ADD;
+      } else if (funct7 == 0 && funct3 == 1) {
+        op = CPF_OP_SLL;
+      } else if (funct7 == 0 && funct3 == 5) {
+        op = CPF_OP_SRL;
+      } else if (funct7 == 0x20 && funct3 == 0) {
+        op = CPF_OP_SUB;
+      } else if (funct7 == 0x20 && funct3 == 5) {
+        op = CPF_OP_SRA;
+      } else {
+        op = CPF_OP_OTHER;
+        decode->word_form = 0;
+      }
+      break;
+    case 0x37:
+    case 0x17:
+    case 0x6F:
+    case 0x67:
+    case 0x2F:
+      writer = 1;
+      op = CPF_OP_OTHER;
+      break;
+    case 0x73:
+      if (funct3 != 0) {
+        writer = 1;
+        op = CPF_OP_OTHER;
+      }
+      break;
+    case 0x53:
+      if ((insn >> 27) == 0x14 || (insn >> 27) == 0x18 || (insn >> 27) == 0x1C) {
+        writer = 1;
+        op = CPF_OP_OTHER;
+      }
+      break;
+    case 0x57:
+      if (funct3 == 7 || (funct3 == 2 && funct6 == 0x10)) {
+        writer = 1;
+        op = CPF_OP_OTHER;
+      }
+      break;
+    default:
+      break;
+  }
+
+  /* a write to x0 is no write, and an other-writer to x0 has no integer destination */
+  if (op == CPF_OP_OTHER && rd == 0) op = CPF_OP_NONE;
+  decode->op = op;
+  decode->writes_rd = writer && rd != 0;
+}
+
+uint64_t cpf_model_extract(const uint32_t *data, int offset, int width, int sign) {
+  int bytes = 1 << width;
+  uint64_t value = 0;
+  int i;
+
+  for (i = 0; i < bytes; i++) {
+    int index = offset + i;
+    uint64_t byte = 0;
+    if (index < 64) byte = (data[index >> 2] >> (8 * (index & 3))) & 0xFF;
+    value |= byte << (8 * i);
+  }
+  if (sign && bytes < 8 && ((value >> (8 * bytes - 1)) & 1)) value |= ~0ull << (8 * bytes);
+  return value;
+}
+
+int cpf_model_fork_budget(int remaining) { return remaining / 2; }
+
+int cpf_model_action(int pressure, int accuracy_class) {
+  static const int table[4][3] = {
+      {ACTION_ISSUE, ACTION_ISSUE, ACTION_ISSUE},
+      {ACTION_ISSUE, ACTION_ISSUE, ACTION_DEMOTE},
+      {ACTION_ISSUE, ACTION_DEMOTE, ACTION_DROP},
+      {ACTION_DEMOTE, ACTION_DROP, ACTION_DROP},
+  };
+  return table[pressure & 3][accuracy_class < 3 ? accuracy_class : CLASS_LOW];
+}
+
+int cpf_m_window_ok(const cpf_m_regs_t *regs, uint64_t ppn) {
+  int w;
+  for (w = 0; w < CPF_M_WINDOWS; w++) {
+    uint64_t base = ((uint64_t)(regs->win[w][1] & CPF_WIN_BASE_HI_MASK) << 32) | regs->win[w][0];
+    uint64_t limit = ((uint64_t)(regs->win[w][3] & CPF_WIN_LIMIT_HI_MASK) << 32) | regs->win[w][2];
+    if ((regs->win[w][3] & CPF_WIN_ENABLE_MASK) && ppn >= base && ppn <= limit) return 1;
+  }
+  return 0;
+}
+
+int cpf_model_window_ok(const cpf_model_t *model, uint64_t ppn) {
+  return cpf_m_window_ok(&model->regs, ppn);
+}
+
+int cpf_m_engine_enabled(const cpf_model_t *m, int engine) {
+  uint32_t enables = CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_ENGINE_ENABLE);
+  return CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_ENABLE) && ((enables >> engine) & 1);
+}
+
+void cpf_m_event(cpf_model_t *m, int code, int count) { m->model_event[code] += (uint64_t)count; }
+
+/* creation and reset */
+
+static void regs_reset(cpf_m_regs_t *regs) {
+  int w;
+  regs->ctrl = CPF_CTRL_RESET;
+  regs->theta = CPF_THETA_RESET;
+  regs->epoch = CPF_EPOCH_RESET;
+  regs->extract = CPF_EXTRACT_RESET;
+  regs->conf = CPF_CONF_RESET;
+  regs->tracker = CPF_TRACKER_RESET;
+  regs->arbiter = CPF_ARBITER_RESET;
+  regs->baseline = CPF_BASELINE_RESET;
+  for (w = 0; w < CPF_M_WINDOWS; w++) {
+    regs->win[w][0] = w == 0 ? CPF_WIN0_BASE_LO_RESET : CPF_WINN_BASE_LO_RESET;
+    regs->win[w][1] = w == 0 ? CPF_WIN0_BASE_HI_RESET : CPF_WINN_BASE_HI_RESET;
+    regs->win[w][2] = w == 0 ? CPF_WIN0_LIMIT_LO_RESET : CPF_WINN_LIMIT_LO_RESET;
+    regs->win[w][3] = w == 0 ? CPF_WIN0_LIMIT_HI_RESET : CPF_WINN_LIMIT_HI_RESET;
+  }
+}
+
+cpf_model_t *cpf_model_create(int commit_width, int ct_entries, int node_entries) {
+  cpf_model_t *m = (cpf_model_t *)calloc(1, sizeof(cpf_model_t));
+  if (m == NULL) return NULL;
+  if (ct_entries < CPF_M_CT_WAYS) ct_entries = CPF_M_CT_WAYS;
+  if (ct_entries > CPF_M_CT_MAX) ct_entries = CPF_M_CT_MAX;
+  if (node_entries > CPF_M_NODE_MAX) node_entries = CPF_M_NODE_MAX;
+  if (commit_width > CPF_M_COMMIT_WIDTH_MAX) commit_width = CPF_M_COMMIT_WIDTH_MAX;
+  m->commit_width = commit_width;
+  m->ct_entries = ct_entries;
+  m->ct_sets = ct_entries / CPF_M_CT_WAYS;
+  m->node_entries = node_entries;
+  cpf_model_reset(m);
+  return m;
+}
+
+void cpf_model_destroy(cpf_model_t *model) { free(model); }
+
+void cpf_model_reset(cpf_model_t *m) {
+  int commit_width = m->commit_width;
+  int ct_entries = m->ct_entries;
+  int ct_sets = m->ct_sets;
+  int node_entries = m->node_entries;
+  uint64_t cycle = m->cycle;
+  uint64_t keep_requests = m->requests;
+  uint64_t keep_unpredicted = m->unpredicted;
+  uint64_t keep_mismatch = m->register_mismatch;
+
+  memset(m, 0, sizeof(*m));
+  m->commit_width = commit_width;
+  m->ct_entries = ct_entries;
+  m->ct_sets = ct_sets;
+  m->node_entries = node_entries;
+  m->cycle = cycle;
+  m->requests = keep_requests;
+  m->unpredicted = keep_unpredicted;
+  m->register_mismatch = keep_mismatch;
+
+  regs_reset(&m->regs);
+  m->priv = 3;
+  m->asid_valid[0] = 1;
+  m->busy_until = 0;
+  m->epoch_seen = 0;
+  cpf_m_scoreboard_reset(m);
+}
+
+/* register access */
+
+static int reg_kind(int offset, uint32_t **field, uint32_t *mask, cpf_model_t *m) {
+  /* 0 unmapped, 1 RO, 2 RW, 3 RW held, 4 WO, 5 event */
+  *field = NULL;
+  *mask = 0;
+  if (offset & 3) return 0;
+  switch (offset) {
+    case CPF_REG_ID: return 1;
+    case CPF_REG_CTRL:
+      *field = &m->regs.ctrl;
+      *mask = CPF_CTRL_ENABLE_MASK | CPF_CTRL_ENGINE_ENABLE_MASK | CPF_CTRL_PAGE_CROSS_ALLOW_MASK;
+      return 3;
+    case CPF_REG_THETA:
+      *field = &m->regs.theta;
+      *mask = CPF_THETA_MISS_L1_MASK | CPF_THETA_MISS_L2_MASK | CPF_THETA_COV_MASK;
+      return 2;
+    case CPF_REG_EPOCH:
+      *field = &m->regs.epoch;
+      *mask = CPF_EPOCH_LENGTH_MASK | CPF_EPOCH_USE_COUNT_MASK;
+      return 2;
+    case CPF_REG_EXTRACT:
+      *field = &m->regs.extract;
+      *mask = CPF_EXTRACT_OFFSET_DIV_MASK;
+      return 2;
+    case CPF_REG_CONF:
+      *field = &m->regs.conf;
+      *mask = CPF_CONF_INIT_MASK | CPF_CONF_PROBATION_PERIOD_MASK;
+      return 2;
+    case CPF_REG_TRACKER:
+      *field = &m->regs.tracker;
+      *mask = CPF_TRACKER_AGE_MASK;
+      return 2;
+    case CPF_REG_ARBITER:
+      *field = &m->regs.arbiter;
+      *mask = CPF_ARBITER_PRIORITY_CORR_MASK | CPF_ARBITER_PRIORITY_STRIDE_MASK |
+              CPF_ARBITER_PRIORITY_STREAM_MASK | CPF_ARBITER_PRIORITY_SPATIAL_MASK |
+              CPF_ARBITER_ACCURACY_HIGH_MASK | CPF_ARBITER_ACCURACY_LOW_MASK;
+      return 2;
+    case CPF_REG_BASELINE:
+      *field = &m->regs.baseline;
+      *mask = CPF_BASELINE_STRIDE_DEGREE_MASK | CPF_BASELINE_STRIDE_DISTANCE_MASK |
+              CPF_BASELINE_STREAM_DEGREE_MASK | CPF_BASELINE_STREAM_DISTANCE_MASK;
+      return 2;
+    case CPF_REG_COUNTER_CLEAR: return 4;
+    default: break;
+  }
+  if (offset >= (int)CPF_REG_WIN_BASE_LO(0) && offset <= (int)CPF_REG_WIN_LIMIT_HI(CPF_NUM_WINDOWS - 1)) {
+    int window = (offset - (int)CPF_REG_WIN_BASE_LO(0)) >> 4;
+    int word = (offset >> 2) & 3;
+    static const uint32_t masks[4] = {CPF_WIN_BASE_LO_MASK, CPF_WIN_BASE_HI_MASK,
+                                      CPF_WIN_LIMIT_LO_MASK,
+                                      CPF_WIN_LIMIT_HI_MASK | CPF_WIN_ENABLE_MASK};
+    *field = &m->regs.win[window][word];
+    *mask = masks[word];
+    return 3;
+  }
+  if (offset >= (int)CPF_REG_EVENT(0) && offset <= (int)CPF_REG_EVENT(CPF_NUM_EVENTS - 1)) return 5;
+  return 0;
+}
+
+uint64_t cpf_model_register(const cpf_model_t *model, int offset) {
+  uint32_t *field;
+  uint32_t mask;
+  int kind = reg_kind(offset, &field, &mask, (cpf_model_t *)model);
+  if (kind == 1) return CPF_ID_VALUE;
+  if (field != NULL) return *field & mask;
+  return 0;
+}
+
+static void counters_clear(cpf_model_t *m) {
+  int i;
+  memset(m->model_event, 0, sizeof(m->model_event));
+  memset(m->why, 0, sizeof(m->why));
+  for (i = 0; i < CPF_M_READ_HISTORY; i++) m->issued_history[i] = 0;
+  m->tlb_response_miss = 0;
+  m->tlb_response_fault = 0;
+  m->tlb_near_discard = 0;
+  m->window_writes = 0;
+  m->table_divergence = 0;
+  m->trees_uncertain = 0;
+}
+
+int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t rdata, int error) {
+  uint32_t *field;
+  uint32_t mask;
+  int offset = addr & 0xFFF;
+  int kind = reg_kind(offset, &field, &mask, m);
+  int expect_error = kind == 0 || (write && (kind == 1 || kind == 5));
+  int mismatch = 0;
+
+  if (error != expect_error) {
+    mismatch = 1;
+  } else if (write && !error) {
+    if (kind == 4) {
+      if (wdata & CPF_COUNTER_CLEAR_MASK) counters_clear(m);
+    } else if (field != NULL) {
+      *field = wdata & mask;
+      if (kind == 3) m->window_writes++;
+    }
+  } else if (!write && !error) {
+    if (kind == 5) {
+      int code = (offset - (int)CPF_REG_EVENT(0)) >> 2;
+      m->dut_event[code] = rdata;
+      m->dut_event_read[code] = 1;
+      if (code == CPF_EV_ISSUED) {
+        /* the counter may trail the port by a few cycles */
+        uint32_t newest = (uint32_t)m->model_event[CPF_EV_ISSUED];
+        uint32_t oldest = (uint32_t)m->issued_history[(m->cycle + 1) % CPF_M_READ_HISTORY];
+        if ((uint32_t)(rdata - oldest) > (uint32_t)(newest - oldest)) m->dut_event_read[code] = 2;
+      }
+    } else if (rdata != (uint32_t)cpf_model_register(m, offset)) {
+      mismatch = 1;
+    }
+  }
+  if (mismatch) m->register_mismatch++;
+  return mismatch;
+}
+
+/* asid map and context */
+
+static void invalidate_ctx(cpf_model_t *m, int ctx) {
+  int i;
+  for (i = 0; i < m->ct_entries; i++)
+    if (m->ct[i].valid && m->ct[i].ctx == ctx) m->ct[i].valid = 0;
+  for (i = 0; i < CPF_M_SP; i++)
+    if (m->sp[i].valid && m->sp[i].ctx == ctx) m->sp[i].valid = 0;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+    if (m->track[i].valid && m->track[i].ctx == ctx) m->track[i].valid = 0;
+}
+
+static void tree_abort(cpf_model_t *m) {
+  if (m->tree.open) {
+    m->tree.open = 0;
+    cpf_m_event(m, CPF_EV_TREE_ABORT, 1);
+  }
+}
+
+static void context_change(cpf_model_t *m, int asid, int priv) {
+  int i;
+  int ctx = -1;
+
+  tree_abort(m);
+  if (asid != m->asid) {
+    for (i = 0; i < CPF_M_ASID_MAP; i++)
+      if (m->asid_valid[i] && m->asid_value[i] == asid) ctx = i;
+    if (ctx < 0) {
+      for (i = 0; i < CPF_M_ASID_MAP && ctx < 0; i++)
+        if (!m->asid_valid[i]) ctx = i;
+      if (ctx < 0) {
+        ctx = m->asid_pointer;
+        m->asid_pointer = (m->asid_pointer + 1) % CPF_M_ASID_MAP;
+        invalidate_ctx(m, ctx);
+      }
+      m->asid_valid[ctx] = 1;
+      m->asid_value[ctx] = asid;
+    }
+    m->ctx = ctx;
+  }
+  m->asid = asid;
+  m->priv = priv;
+
+  /* old-context tracker entries can only end as context drops */
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) m->track[i].valid = 0;
+  cpf_m_discard_event(m);
+}
+
+/* correlation table */
+
+static int ct_find(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv) {
+  int set = (int)(cpc % (uint32_t)m->ct_sets);
+  int way;
+  for (way = 0; way < CPF_M_CT_WAYS; way++) {
+    const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
+    if (e->valid && e->cpc == cpc && e->pctag == pctag && e->ctx == ctx && e->priv == priv)
+      return set * CPF_M_CT_WAYS + way;
+  }
+  return -1;
+}
+
+int cpf_m_ct_find_load(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv) {
+  return ct_find(m, cpc, pctag, ctx, priv);
+}
+
+int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pctag) {
+  if (index < 0 || index >= m->ct_entries) return 0;
+  return m->ct[index].valid && m->ct[index].cpc == cpc && m->ct[index].pctag == pctag;
+}
+
+void cpf_m_confidence(cpf_model_t *m, int root, int change) {
+  cpf_m_ct_t *e;
+  int next;
+  if (root < 0 || root >= m->ct_entries) return;
+  e = &m->ct[root];
+  if (!e->valid) return;
+  if (change > 0) {
+    next = e->conf < 3 ? e->conf + 1 : 3;
+  } else if (change < 0) {
+    next = e->conf > 0 ? e->conf - 1 : 0;
+  } else {
+    next = e->conf == 0 ? 1 : e->conf;
+  }
+  if (next != e->conf) {
+    e->conf_prev = e->conf;
+    e->conf = next;
+    e->conf_changed = m->cycle;
+  }
+}
+
+static int sp_allocate(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, int ctx) {
+  int i;
+  int victim = -1;
+  for (i = 0; i < CPF_M_SP; i++) {
+    cpf_m_sp_t *s = &m->sp[i];
+    if (s->valid && s->cpc == cpc && s->pctag == pctag && s->reg == reg && s->ctx == ctx) return i;
+  }
+  for (i = 0; i < CPF_M_SP && victim < 0; i++)
+    if (!m->sp[i].valid) victim = i;
+  if (victim < 0) {
+    victim = m->sp_pointer;
+    m->sp_pointer = (m->sp_pointer + 1) % CPF_M_SP;
+  }
+  m->sp[victim].valid = 1;
+  m->sp[victim].cpc = cpc;
+  m->sp[victim].pctag = pctag;
+  m->sp[victim].reg = reg;
+  m->sp[victim].ctx = ctx;
+  m->sp[victim].prev_value = m->sp[victim].value;
+  m->sp[victim].prev_conf = 0;
+  m->sp[victim].value = m->regfile[reg];
+  m->sp[victim].conf = 0;
+  m->sp[victim].changed = m->cycle;
+  return victim;
+}
+
+static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_m_node_t *child) {
+  cpf_m_tree_t *t = &m->tree;
+  cpf_m_succ_t succ;
+  cpf_m_ct_t *e;
+  int index = ct_find(m, parent->cpc, parent->pctag, t->ctx, t->priv);
+  int s;
+  int slot = -1;
+
+  memset(&succ, 0, sizeof(succ));
+  succ.cpc = child->cpc;
+  succ.pctag = child->pctag;
+  succ.op = child->op;
+  succ.word_form = child->word_form;
+  succ.operand = child->operand;
+  succ.chain_second = child->chain_second;
+  succ.imm = child->imm;
+  succ.width = child->width;
+  succ.sign = child->sign;
+  succ.target = child->target;
+  succ.sp_idx = child->operand == OPERAND_PREDICTED
+                    ? sp_allocate(m, child->cpc, child->pctag, child->sp_reg, t->ctx)
+                    : 0;
+
+  if (index < 0) {
+    int set = (int)(parent->cpc % (uint32_t)m->ct_sets);
+    int way;
+    int best = -1;
+    for (way = 0; way < CPF_M_CT_WAYS && best < 0; way++)
+      if (!m->ct[set * CPF_M_CT_WAYS + way].valid) best = set * CPF_M_CT_WAYS + way;
+    for (way = 0; way < CPF_M_CT_WAYS && best < 0; way++) {
+      int candidate = set * CPF_M_CT_WAYS + way;
+      int other;
+      int lowest = 1;
+      for (other = 0; other < CPF_M_CT_WAYS; other++) {
+        const cpf_m_ct_t *o = &m->ct[set * CPF_M_CT_WAYS + other];
+        const cpf_m_ct_t *c = &m->ct[candidate];
+        if (o->conf < c->conf || (o->conf == c->conf && o->allocated < c->allocated)) lowest = 0;
+      }
+      if (lowest) best = candidate;
+    }
+    index = best;
+    e = &m->ct[index];
+    memset(e, 0, sizeof(*e));
+    e->valid = 1;
+    e->cpc = parent->cpc;
+    e->pctag = parent->pctag;
+    e->ctx = t->ctx;
+    e->priv = t->priv;
+    e->conf = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_INIT);
+    e->conf_prev = e->conf;
+    e->conf_changed = m->cycle;
+    e->allocated = ++m->ct_order;
+  }
+
+  e = &m->ct[index];
+  e->is_load = parent->is_load;
+  e->width = parent->width;
+  e->sign = parent->sign;
+  e->friendly = parent->parent < 0 ? t->friendly : 0;
+  e->level = t->level;
+  e->written = m->cycle;
+  e->uncertain |= t->uncertain;
+  if (m->alias_epoch[e->cpc]) e->alias = 1;
+
+  for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
+    if (e->slot[s].valid && e->slot[s].succ.cpc == succ.cpc && e->slot[s].succ.pctag == succ.pctag)
+      slot = s;
+  if (slot >= 0) {
+    if (e->slot[slot].count < 3) e->slot[slot].count++;
+    e->slot[slot].succ = succ;
+  } else {
+    for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
+      if (!e->slot[s].valid) slot = s;
+    if (slot < 0) {
+      for (s = 0; s < CPF_M_SLOTS; s++)
+        if (e->slot[s].count > 0) e->slot[s].count--;
+      for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
+        if (e->slot[s].count == 0) slot = s;
+      if (slot >= 0) {
+        e->slot[slot].prev_valid = 1;
+        e->slot[slot].prev = e->slot[slot].succ;
+        e->slot[slot].replaced = m->cycle;
+      }
+    }
+    if (slot >= 0) {
+      e->slot[slot].valid = 1;
+      e->slot[slot].succ = succ;
+      e->slot[slot].count = 1;
+    }
+  }
+  cpf_m_event(m, CPF_EV_EDGE_WRITTEN, 1);
+}
+
+/* detector */
+
+static void tree_close(cpf_model_t *m) {
+  cpf_m_tree_t *t = &m->tree;
+  int i;
+
+  for (i = 1; i < t->nodes; i++) {
+    if (t->node[i].target) {
+      int j = i;
+      while (j > 0 && !t->node[j].on_path) {
+        t->node[j].on_path = 1;
+        j = t->node[j].parent;
+      }
+    }
+  }
+  for (i = 1; i < t->nodes; i++)
+    if (t->node[i].on_path) ct_write_edge(m, &t->node[t->node[i].parent], &t->node[i]);
+  if (t->uncertain) m->trees_uncertain++;
+  cpf_m_event(m, CPF_EV_TREE_RECORDED, 1);
+  t->open = 0;
+
+  /* the hardware still drains its fifo and walks the paths */
+  m->busy_until = m->cycle + (uint64_t)(m->fifo_level / CPF_M_DETECT_WIDTH) +
+                  (uint64_t)m->node_entries + 8;
+}
+
+static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) {
+  int i;
+  for (i = 0; i < CPF_M_CAND; i++)
+    if (table[i].valid && table[i].cpc == cpc) return &table[i];
+  return NULL;
+}
+
+static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
+                      const cpf_model_decode_t *d, int rd, int uncertain) {
+  cpf_m_tree_t *t = &m->tree;
+  int i;
+
+  memset(t, 0, sizeof(*t));
+  t->open = 1;
+  t->ctx = m->ctx;
+  t->priv = m->priv;
+  t->friendly = cand->friendly;
+  t->level = cand->level;
+  t->uncertain = uncertain;
+  for (i = 0; i < CPF_M_REGS; i++) t->map[i] = -1;
+  t->node[0].cpc = cpc;
+  t->node[0].pctag = pctag;
+  t->node[0].op = CPF_OP_LOAD;
+  t->node[0].is_load = 1;
+  t->node[0].width = d->width;
+  t->node[0].sign = d->sign;
+  t->node[0].parent = -1;
+  t->nodes = 1;
+  if (rd != 0) t->map[rd] = 0;
+  m->fifo_level = 0;
+}
+
+static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
+                      int rd, int rs1, int rs2) {
+  cpf_m_tree_t *t = &m->tree;
+  int parent = -1;
+  int operand = OPERAND_IMM;
+  int chain_second = 0;
+  int sp_reg = 0;
+  int is_load = d->op == CPF_OP_LOAD || d->op == CPF_OP_FP_LOAD;
+  int supported = d->op >= CPF_OP_ADD && d->op <= CPF_OP_XOR;
+
+  t->count++;
+  if (d->writes_rd || is_load) m->fifo_written++;
+
+  if (is_load) {
+    if (rs1 != 0) parent = t->map[rs1];
+  } else if (supported && d->imm_form) {
+    if (rs1 != 0) parent = t->map[rs1];
+  } else if (supported) {
+    int n1 = rs1 != 0 ? t->map[rs1] : -1;
+    int n2 = rs2 != 0 ? t->map[rs2] : -1;
+    if (n1 >= 0 && n2 >= 0) {
+      if (n1 == n2) {
+        parent = n1;
+        operand = OPERAND_CHAIN;
+      }
+    } else if (n1 >= 0) {
+      parent = n1;
+      operand = OPERAND_PREDICTED;
+      sp_reg = rs2;
+    } else if (n2 >= 0) {
+      parent = n2;
+      operand = OPERAND_PREDICTED;
+      sp_reg = rs1;
+      chain_second = 1;
+    }
+  }
+
+  if (parent >= 0) {
+    cpf_m_node_t *n = &t->node[t->nodes];
+    const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
+    memset(n, 0, sizeof(*n));
+    n->cpc = cpc;
+    n->pctag = pctag;
+    n->op = d->op;
+    n->word_form = d->word_form;
+    n->operand = operand;
+    n->chain_second = chain_second;
+    n->imm = (uint32_t)d->imm & 0xFFF;
+    n->sp_reg = sp_reg;
+    n->width = d->width;
+    n->sign = d->sign;
+    n->is_load = d->op == CPF_OP_LOAD;
+    n->fp = d->op == CPF_OP_FP_LOAD;
+    n->parent = parent;
+    n->target = is_load && cand != NULL && cand->target && !cand->alias;
+    if (d->writes_rd && d->op != CPF_OP_FP_LOAD) t->map[rd] = t->nodes;
+    t->nodes++;
+  } else if (d->writes_rd) {
+    t->map[rd] = -1;
+  }
+
+  if (t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW) tree_close(m);
+}
+
+/* source predictor */
+
+static void sp_reeval(cpf_model_t *m, int index);
+
+static void sp_set(cpf_model_t *m, int index, uint64_t value, int conf) {
+  cpf_m_sp_t *s = &m->sp[index];
+  if (s->value == value && s->conf == conf) return;
+  s->prev_value = s->value;
+  s->prev_conf = s->conf;
+  s->value = value;
+  s->conf = conf;
+  s->changed = m->cycle;
+  sp_reeval(m, index);
+}
+
+/* candidates, aliasing and tree triggers */
+
+static void alias_mark(cpf_model_t *m, uint32_t cpc) {
+  int i;
+  m->alias_epoch[cpc] = 1;
+  for (i = 0; i < m->ct_entries; i++)
+    if (m->ct[i].valid && m->ct[i].cpc == cpc) m->ct[i].alias = 1;
+}
+
+static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
+                        int rd) {
+  cpf_m_cand_t *cand = (cpf_m_cand_t *)cand_lookup(m->cand, cpc);
+  const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
+  int settling = m->epoch_seen && m->cycle < m->epoch_end + CPF_M_EPOCH_SETTLE;
+
+  if (cand != NULL) {
+    if (!cand->tag_valid) {
+      cand->tag_valid = 1;
+      cand->pctag = pctag;
+    } else if (cand->pctag != pctag && !cand->alias) {
+      cand->alias = 1;
+      alias_mark(m, cpc);
+    }
+  }
+
+  if (cand != NULL && !cand->alias && cand->pctag == pctag && cand->use > 0) {
+    if (m->tree.open) {
+      cpf_m_event(m, CPF_EV_TRIGGER_BUSY, 1);
+    } else {
+      int uncertain = m->cycle < m->busy_until || settling;
+      cand->use--;
+      tree_open(m, cand, cpc, pctag, d, rd, uncertain);
+    }
+  } else if (settling && old != NULL && !old->alias && old->tag_valid && old->pctag == pctag &&
+             old->use > 0 && !m->tree.open) {
+    /* the hardware may still select from the previous epoch's table */
+    tree_open(m, old, cpc, pctag, d, rd, 1);
+  }
+}
+
+void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int rd, int rs1,
+                      int rs2, uint64_t value, uint64_t addr, int priv, int asid) {
+  cpf_model_decode_t d;
+  uint32_t cpc;
+  uint32_t pctag;
+  int i;
+
+  (void)addr;
+  rd &= 31;
+  rs1 &= 31;
+  rs2 &= 31;
+  priv &= 3;
+  asid &= 0xFFFF;
+
+  if (asid != m->asid || priv != m->priv) context_change(m, asid, priv);
+
+  if (kind == REC_TRAP) {
+    tree_abort(m);
+    return;
+  }
+  if (kind == REC_FLUSH) {
+    tree_abort(m);
+    for (i = 0; i < CPF_M_MODEL_TRACKER; i++) m->track[i].valid = 0;
+    cpf_m_discard_event(m);
+    return;
+  }
+  if (kind == REC_CONTEXT_SWITCH) {
+    tree_abort(m);
+    return;
+  }
+
+  cpf_model_decode(insn, &d);
+  cpc = cpf_model_cpc(pc);
+  pctag = cpf_model_pctag(pc);
+
+  /* consumer commit of a source-predictor entry */
+  for (i = 0; i < CPF_M_SP; i++) {
+    cpf_m_sp_t *s = &m->sp[i];
+    if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == m->ctx) {
+      uint64_t current = m->regfile[s->reg];
+      if (current == s->value) {
+        sp_set(m, i, s->value, 1);
+      } else {
+        sp_set(m, i, current, 0);
+      }
+    }
+  }
+
+  /* detector sees the record before the root check of the same record */
+  if (m->tree.open) tree_step(m, &d, cpc, pctag, rd, rs1, rs2);
+
+  if (d.op == CPF_OP_LOAD) load_lookup(m, &d, cpc, pctag, rd);
+
+  /* committed register file and source-predictor invalidation */
+  if (d.writes_rd && d.op != CPF_OP_FP_LOAD) {
+    for (i = 0; i < CPF_M_SP; i++) {
+      cpf_m_sp_t *s = &m->sp[i];
+      if (s->valid && s->reg == rd && s->value != value && s->conf) sp_set(m, i, s->value, 0);
+    }
+    m->regfile[rd] = value;
+  }
+}
+
+/* sample table and epoch */
+
+static void sample_count(cpf_model_t *m, uint32_t cpc, int which) {
+  int i;
+  int hit = -1;
+  for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++)
+    if (m->sample[i].valid && m->sample[i].cpc == cpc) hit = i;
+  if (hit < 0) {
+    uint32_t lowest = 0xFFFFFFFF;
+    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++)
+      if (!m->sample[i].valid) hit = i;
+    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++) {
+      uint32_t total = m->sample[i].count[0] + m->sample[i].count[1] + m->sample[i].count[2] +
+                       m->sample[i].count[3];
+      if (total < lowest) lowest = total;
+    }
+    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++) {
+      uint32_t total = m->sample[i].count[0] + m->sample[i].count[1] + m->sample[i].count[2] +
+                       m->sample[i].count[3];
+      if (total == lowest) hit = i;
+    }
+    memset(&m->sample[hit], 0, sizeof(m->sample[hit]));
+    m->sample[hit].valid = 1;
+    m->sample[hit].cpc = cpc;
+  }
+  if (m->sample[hit].count[which] < CPF_M_SAMPLE_MAX) m->sample[hit].count[which]++;
+}
+
+static int cand_add(cpf_m_cand_t *table, int *used, uint32_t cpc, int target, int friendly,
+                    int level) {
+  int i;
+  for (i = 0; i < *used; i++) {
+    if (table[i].cpc == cpc) {
+      table[i].target |= target;
+      table[i].friendly |= friendly;
+      return 1;
+    }
+  }
+  if (*used >= CPF_M_CAND) return 0;
+  memset(&table[*used], 0, sizeof(table[*used]));
+  table[*used].valid = 1;
+  table[*used].cpc = cpc;
+  table[*used].target = target;
+  table[*used].friendly = friendly;
+  table[*used].level = level;
+  (*used)++;
+  return 1;
+}
+
+static void select_targets(cpf_model_t *m, cpf_m_cand_t *table, int *used, int which,
+                           uint32_t theta, int level) {
+  int picked[CPF_M_SAMPLE];
+  int n;
+  memset(picked, 0, sizeof(picked));
+  for (n = 0; n < CPF_M_TARGETS_PER_LEVEL; n++) {
+    int best = -1;
+    int i;
+    for (i = 0; i < CPF_M_SAMPLE; i++) {
+      const cpf_m_sample_t *s = &m->sample[i];
+      if (!s->valid || picked[i] || s->count[which] < theta || s->count[which] == 0) continue;
+      if (best < 0 || s->count[which] > m->sample[best].count[which]) best = i;
+    }
+    if (best < 0) break;
+    picked[best] = 1;
+    cand_add(table, used, m->sample[best].cpc, 1, 0, level);
+  }
+}
+
+static void epoch_end(cpf_model_t *m) {
+  cpf_m_cand_t next[CPF_M_CAND];
+  int used = 0;
+  int i;
+  int level;
+  uint32_t theta_cov = CPF_M_FIELD(m->regs.theta, CPF_THETA_COV);
+
+  memset(next, 0, sizeof(next));
+  select_targets(m, next, &used, SAMPLE_L1_MISS, CPF_M_FIELD(m->regs.theta, CPF_THETA_MISS_L1),
+                 LEVEL_L1);
+  select_targets(m, next, &used, SAMPLE_L2_MISS, CPF_M_FIELD(m->regs.theta, CPF_THETA_MISS_L2),
+                 LEVEL_L2);
+  for (level = 0; level < 2; level++) {
+    for (i = 0; i < CPF_M_SAMPLE; i++) {
+      const cpf_m_sample_t *s = &m->sample[i];
+      uint32_t hits = s->count[level ? SAMPLE_L2_PF_HIT : SAMPLE_L1_PF_HIT];
+      uint32_t misses = s->count[level ? SAMPLE_L2_MISS : SAMPLE_L1_MISS];
+      if (s->valid && hits > 0 && hits * 256 >= theta_cov * (hits + misses))
+        cand_add(next, &used, s->cpc, 0, 1, level);
+    }
+  }
+
+  /* surviving candidates keep their learned tag */
+  for (i = 0; i < used; i++) {
+    const cpf_m_cand_t *old = cand_lookup(m->cand, next[i].cpc);
+    if (old != NULL && old->tag_valid) {
+      next[i].tag_valid = 1;
+      next[i].pctag = old->pctag;
+    }
+    next[i].use = (int)CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_USE_COUNT);
+  }
+  memcpy(m->cand_old, m->cand, sizeof(m->cand));
+  memcpy(m->cand, next, sizeof(next));
+
+  for (i = 0; i < m->ct_entries; i++)
+    if (m->ct[i].valid && m->ct[i].alias && !m->alias_epoch[m->ct[i].cpc]) m->ct[i].alias = 0;
+  memset(m->alias_epoch, 0, sizeof(m->alias_epoch));
+
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    int k;
+    for (k = 0; k < 4; k++) m->sample[i].count[k] >>= 1;
+  }
+  m->epoch_end = m->cycle;
+  m->epoch_seen = 1;
+}
+
+/* baseline engines */
+
+static void baseline_origin(cpf_model_t *m, cpf_m_origin_t *o, int engine, uint64_t addr) {
+  memset(o, 0, sizeof(*o));
+  o->created = m->cycle;
+  o->asid = m->asid;
+  o->ctx = m->ctx;
+  o->priv = m->priv;
+  o->level = LEVEL_L1;
+  o->engine = engine;
+  o->root = -1;
+  o->page = addr >> 12;
+}
+
+static int stride_victim(cpf_model_t *m) {
+  int i;
+  for (i = 0; i < CPF_M_STRIDE; i++)
+    if (!m->stride[i].valid) return i;
+  for (i = 0; i < CPF_M_STRIDE; i++) {
+    int victim = (m->stride_pointer + i) % CPF_M_STRIDE;
+    if (!((m->stride_hit_mask >> victim) & 1)) {
+      m->stride_pointer = (victim + 1) % CPF_M_STRIDE;
+      return victim;
+    }
+  }
+  return -1;
+}
+
+static void stride_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outcome) {
+  int missish = outcome == DEMAND_MISS || outcome == DEMAND_PREFETCH_HIT;
+  int i;
+  int hit = -1;
+
+  for (i = 0; i < CPF_M_STRIDE && hit < 0; i++)
+    if (m->stride[i].valid && m->stride[i].cpc == cpc) hit = i;
+
+  if (hit >= 0) {
+    cpf_m_stride_t *s = &m->stride[hit];
+    uint64_t raw = ((addr & MASK48) - s->last) & MASK48;
+    int64_t delta = (raw >> 47) ? (int64_t)(raw | ~MASK48) : (int64_t)raw;
+    int fits = delta >= -32768 && delta <= 32767;
+    int rule1 = fits && delta == s->stride;
+
+    m->stride_hit_mask |= 1 << hit;
+    if (rule1) {
+      if (s->conf < 3) s->conf++;
+    } else if (s->conf == 0) {
+      s->stride = fits ? delta : 0;
+    } else {
+      s->conf--;
+    }
+    s->last = addr & MASK48;
+
+    if (rule1 && s->conf >= 2 && s->stride != 0 && missish && cpf_m_engine_enabled(m, ENGINE_STRIDE)) {
+      int64_t step = (s->stride >= 64 || s->stride <= -64) ? s->stride : (s->stride > 0 ? 64 : -64);
+      int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DEGREE);
+      int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DISTANCE);
+      int cross_ok = (int)CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW);
+      cpf_m_origin_t origin;
+      int k;
+      baseline_origin(m, &origin, ENGINE_STRIDE, addr);
+      for (k = 0; k < degree; k++) {
+        uint64_t candidate = addr + (uint64_t)(step * (int64_t)(distance + k));
+        if (!cross_ok && (candidate >> 12) != (addr >> 12)) {
+          cpf_m_event(m, CPF_EV_PAGE_CROSS, 1);
+          break;
+        }
+        cpf_m_predict(m, &origin, candidate & ~63ull, 0, NULL);
+      }
+    }
+  } else if (missish && !m->stride_alloc_done) {
+    int victim = stride_victim(m);
+    m->stride_alloc_done = 1;
+    if (victim >= 0) {
+      m->stride[victim].valid = 1;
+      m->stride[victim].cpc = cpc;
+      m->stride[victim].last = addr & MASK48;
+      m->stride[victim].stride = 0;
+      m->stride[victim].conf = 0;
+      m->stride_hit_mask |= 1 << victim;
+    }
+  }
+}
+
+static void stream_access(cpf_model_t *m, uint64_t addr, int outcome) {
+  uint64_t page = (addr >> 12) & 0xFFFFFFFFFull;
+  int line = (int)((addr >> 6) & 63);
+  int i;
+  int hit = -1;
+
+  if (outcome != DEMAND_MISS && outcome != DEMAND_PREFETCH_HIT) return;
+  for (i = 0; i < CPF_M_STREAM && hit < 0; i++)
+    if (m->stream[i].valid && m->stream[i].page == page) hit = i;
+
+  if (hit >= 0) {
+    cpf_m_stream_t *s = &m->stream[hit];
+    int trigger = 0;
+    m->stream_hit_mask |= 1 << hit;
+    if (line != s->last) {
+      int move = line > s->last ? 0 : 1;
+      if (move == s->direction) {
+        if (s->conf < 3) s->conf++;
+        trigger = s->conf >= 2;
+      } else if (s->conf == 0) {
+        s->direction = move;
+        s->conf = 1;
+      } else {
+        s->conf--;
+      }
+    }
+    s->last = line;
+    if (trigger && cpf_m_engine_enabled(m, ENGINE_STREAM)) {
+      int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STREAM_DEGREE);
+      int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STREAM_DISTANCE);
+      cpf_m_origin_t origin;
+      int k;
+      baseline_origin(m, &origin, ENGINE_STREAM, addr);
+      for (k = 0; k < degree; k++) {
+        int target = s->direction ? line - (distance + k) : line + distance + k;
+        if (target < 0 || target > 63) continue;
+        cpf_m_predict(m, &origin, (addr & ~0xFFFull) | ((uint64_t)target << 6), 0, NULL);
+      }
+    }
+  } else if (!m->stream_alloc_done) {
+    int victim = -1;
+    m->stream_alloc_done = 1;
+    for (i = 0; i < CPF_M_STREAM && victim < 0; i++)
+      if (!m->stream[i].valid) victim = i;
+    for (i = 0; i < CPF_M_STREAM && victim < 0; i++) {
+      int candidate = (m->stream_pointer + i) % CPF_M_STREAM;
+      if (!((m->stream_hit_mask >> candidate) & 1)) {
+        victim = candidate;
+        m->stream_pointer = (candidate + 1) % CPF_M_STREAM;
+      }
+    }
+    if (victim >= 0) {
+      m->stream[victim].valid = 1;
+      m->stream[victim].page = page;
+      m->stream[victim].last = line;
+      m->stream[victim].direction = 0;
+      m->stream[victim].conf = 0;
+      m->stream_hit_mask |= 1 << victim;
+    }
+  }
+}
+
+static void pattern_store(cpf_model_t *m, const cpf_m_generation_t *g) {
+  int i;
+  int slot = -1;
+  uint32_t own = 1u << g->offset;
+  for (i = 0; i < CPF_M_SPATIAL_PATTERN && slot < 0; i++)
+    if (m->pattern_next[i].valid && m->pattern_next[i].cpc == g->cpc &&
+        m->pattern_next[i].offset == g->offset)
+      slot = i;
+  if (slot < 0 && g->footprint == own) return;
+  for (i = 0; i < CPF_M_SPATIAL_PATTERN && slot < 0; i++)
+    if (!m->pattern_next[i].valid) slot = i;
+  if (slot < 0) {
+    slot = m->pattern_pointer;
+    m->pattern_pointer = (m->pattern_pointer + 1) % CPF_M_SPATIAL_PATTERN;
+  }
+  m->pattern_next[slot].valid = 1;
+  m->pattern_next[slot].cpc = g->cpc;
+  m->pattern_next[slot].offset = g->offset;
+  m->pattern_next[slot].footprint = g->footprint;
+}
+
+static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outcome) {
+  uint32_t tag = (uint32_t)(((addr >> 11) & 0x1FFFFFF) ^ ((addr >> 36) & 0xFFF));
+  int line = (int)((addr >> 6) & 31);
+  int i;
+  int hit = -1;
+
+  for (i = 0; i < CPF_M_SPATIAL_GEN && hit < 0; i++)
+    if (m->generation[i].valid && m->generation[i].tag == tag) hit = i;
+  if (hit >= 0) {
+    m->generation[hit].footprint |= 1u << line;
+    m->generation_hit_mask |= 1 << hit;
+    return;
+  }
+  if (outcome != DEMAND_MISS && outcome != DEMAND_PREFETCH_HIT) return;
+
+  /* trigger: replay a learned footprint */
+  if (cpf_m_engine_enabled(m, ENGINE_SPATIAL)) {
+    for (i = 0; i < CPF_M_SPATIAL_PATTERN; i++) {
+      const cpf_m_pattern_t *p = &m->pattern[i];
+      if (p->valid && p->cpc == cpc && p->offset == line) {
+        uint32_t lines = p->footprint & ~(1u << line);
+        cpf_m_origin_t origin;
+        int bit;
+        baseline_origin(m, &origin, ENGINE_SPATIAL, addr);
+        for (bit = 0; bit < CPF_M_REGION_LINES; bit++)
+          if ((lines >> bit) & 1)
+            cpf_m_predict(m, &origin, (addr & ~0x7FFull) | ((uint64_t)bit << 6), 0, NULL);
+        break;
+      }
+    }
+  }
+
+  if (!m->generation_alloc_done) {
+    int victim = -1;
+    m->generation_alloc_done = 1;
+    for (i = 0; i < CPF_M_SPATIAL_GEN && victim < 0; i++)
+      if (!m->generation[i].valid) victim = i;
+    for (i = 0; i < CPF_M_SPATIAL_GEN && victim < 0; i++) {
+      int candidate = (m->generation_pointer + i) % CPF_M_SPATIAL_GEN;
+      if (!((m->generation_hit_mask >> candidate) & 1)) {
+        victim = candidate;
+        m->generation_pointer = (candidate + 1) % CPF_M_SPATIAL_GEN;
+      }
+    }
+    if (victim >= 0) {
+      if (m->generation[victim].valid) pattern_store(m, &m->generation[victim]);
+      m->generation[victim].valid = 1;
+      m->generation[victim].tag = tag;
+      m->generation[victim].footprint = 1u << line;
+      m->generation[victim].cpc = cpc;
+      m->generation[victim].offset = line;
+      m->generation_hit_mask |= 1 << victim;
+    }
+  }
+}
+
+void cpf_model_demand(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
+  uint32_t length = CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_LENGTH);
+  cpc &= 0x3FF;
+
+  if (outcome == DEMAND_MISS) sample_count(m, (uint32_t)cpc, SAMPLE_L1_MISS);
+  if (outcome == DEMAND_PREFETCH_HIT) sample_count(m, (uint32_t)cpc, SAMPLE_L1_PF_HIT);
+
+  stride_access(m, (uint32_t)cpc, addr, outcome);
+  stream_access(m, addr, outcome);
+  spatial_access(m, (uint32_t)cpc, addr, outcome);
+
+  m->epoch_count++;
+  if (length != 0 && m->epoch_count >= length) {
+    m->epoch_count = 0;
+    epoch_end(m);
+  }
+}
+
+/* chain execution */
+
+static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, int entry,
+                       int budget, int forced_slot, int alternatives);
+
+static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
+                      const cpf_m_succ_t *s, int budget, int alternatives);
+
+static void reeval_push(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t value,
+                        const cpf_m_succ_t *s, int budget) {
+  cpf_m_reeval_t *r = &m->reeval[m->reeval_head];
+  m->reeval_head = (m->reeval_head + 1) % CPF_M_REEVAL;
+  r->cycle = m->cycle;
+  r->sp_idx = s->sp_idx & 7;
+  r->value = value;
+  r->succ = *s;
+  r->budget = budget;
+  r->origin = *origin;
+}
+
+/* a chain step that read a source prediction is run again when the entry changes soon after,
+   because the hardware executes the step some cycles after the model */
+static void sp_reeval(cpf_model_t *m, int index) {
+  int i;
+  for (i = 0; i < CPF_M_REEVAL; i++) {
+    cpf_m_reeval_t *r = &m->reeval[i];
+    if (r->cycle != 0 && r->sp_idx == index && m->cycle - r->cycle < CPF_M_SETTLE &&
+        r->origin.ctx == m->sp[index].ctx) {
+      cpf_m_origin_t origin = r->origin;
+      cpf_m_succ_t succ = r->succ;
+      origin.ambiguous = 1;
+      r->cycle = 0;
+      exec_step(m, &origin, r->value, &succ, r->budget, 0);
+    }
+  }
+}
+
+static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
+                      const cpf_m_succ_t *s, int budget, int alternatives) {
+  if (origin->predictions >= CPF_M_TRIGGER_LIMIT) return;
+
+  if (s->op == CPF_OP_LOAD || s->op == CPF_OP_FP_LOAD) {
+    uint64_t addr = value + sext12(s->imm);
+    int left = budget - 1;
+    cpf_m_hop_t hop;
+    int hop_valid = 0;
+    memset(&hop, 0, sizeof(hop));
+    if (left == 0) cpf_m_event(m, CPF_EV_BUDGET, 1);
+    if (s->op == CPF_OP_LOAD && left >= 1) {
+      int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
+      if (next >= 0) {
+        hop_valid = 1;
+        hop.index = next;
+        hop.cpc = s->cpc;
+        hop.pctag = s->pctag;
+        hop.offset = (int)(addr & 63);
+        hop.width = s->width;
+        hop.sign = s->sign;
+        hop.budget = left;
+      }
+    }
+    cpf_m_predict(m, origin, addr, hop_valid, &hop);
+    return;
+  }
+
+  if (budget <= 1) {
+    cpf_m_event(m, CPF_EV_BUDGET, 1);
+    return;
+  }
+
+  {
+    uint64_t operand;
+    uint64_t result;
+    int next;
+
+    if (s->operand == OPERAND_CHAIN) {
+      operand = value;
+    } else if (s->operand == OPERAND_PREDICTED) {
+      const cpf_m_sp_t *p = &m->sp[s->sp_idx & 7];
+      int recent = m->cycle - p->changed < CPF_M_SETTLE;
+      if (alternatives) reeval_push(m, origin, value, s, budget);
+      if (recent && p->prev_conf && alternatives && (!p->conf || p->prev_value != p->value)) {
+        cpf_m_origin_t other = *origin;
+        cpf_m_sp_t saved = *p;
+        other.ambiguous = 1;
+        m->sp[s->sp_idx & 7].value = saved.prev_value;
+        m->sp[s->sp_idx & 7].conf = 1;
+        exec_step(m, &other, value, s, budget, 0);
+        m->sp[s->sp_idx & 7] = saved;
+        origin->predictions = other.predictions;
+      }
+      if (!p->valid || !p->conf) {
+        cpf_m_event(m, CPF_EV_SOURCE_UNCONFIDENT, 1);
+        return;
+      }
+      operand = p->value;
+    } else {
+      operand = (s->op == CPF_OP_SLL || s->op == CPF_OP_SRL || s->op == CPF_OP_SRA)
+                    ? (uint64_t)(s->imm & 63)
+                    : sext12(s->imm);
+    }
+    result = s->chain_second ? cpf_model_alu(s->op, s->word_form, operand, value)
+                             : cpf_model_alu(s->op, s->word_form, value, operand);
+    next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
+    if (next < 0) {
+      cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
+      return;
+    }
+    exec_entry(m, origin, result, next, budget - 1, -1, alternatives);
+  }
+}
+
+static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, int entry,
+                       int budget, int forced_slot, int alternatives) {
+  const cpf_m_ct_t *e = &m->ct[entry];
+  int live[CPF_M_SLOTS];
+  int primary;
+  int other;
+  int s;
+
+  if (budget <= 0) {
+    cpf_m_event(m, CPF_EV_BUDGET, 1);
+    return;
+  }
+  if (!e->valid) {
+    cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
+    return;
+  }
+  if (e->uncertain) origin->ambiguous = 1;
+  if (m->cycle - e->written < CPF_M_SETTLE && e->written != 0) origin->ambiguous = 1;
+
+  for (s = 0; s < CPF_M_SLOTS; s++) live[s] = e->slot[s].valid;
+  if (forced_slot >= 0) {
+    if (!live[forced_slot]) {
+      cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
+      return;
+    }
+    exec_step(m, origin, value, &e->slot[forced_slot].succ, budget, alternatives);
+    return;
+  }
+  if (!live[0] && !live[1]) {
+    cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
+    return;
+  }
+
+  /* a successor replaced a moment ago may still be the one the hardware reads */
+  for (s = 0; s < CPF_M_SLOTS && alternatives; s++) {
+    if (e->slot[s].prev_valid && m->cycle - e->slot[s].replaced < CPF_M_SETTLE) {
+      cpf_m_origin_t alt = *origin;
+      cpf_m_succ_t prev = e->slot[s].prev;
+      alt.ambiguous = 1;
+      exec_step(m, &alt, value, &prev, live[0] && live[1] ? budget - budget / 2 : budget, 0);
+      origin->predictions = alt.predictions;
+    }
+  }
+
+  if (live[0] && live[1]) {
+    int fork = cpf_model_fork_budget(budget);
+    primary = e->slot[1].count > e->slot[0].count ? 1 : 0;
+    other = 1 - primary;
+    if (alternatives && e->written != 0 && m->cycle - e->written < CPF_M_SETTLE && fork > 0) {
+      /* counters may still differ from the hardware's, so try the other split too */
+      cpf_m_origin_t alt = *origin;
+      alt.ambiguous = 1;
+      exec_step(m, &alt, value, &e->slot[other].succ, budget - fork, 0);
+      exec_step(m, &alt, value, &e->slot[primary].succ, fork, 0);
+      origin->predictions = alt.predictions;
+    }
+    if (fork > 0) {
+      cpf_m_succ_t forked = e->slot[other].succ;
+      exec_step(m, origin, value, &forked, fork, alternatives);
+    } else {
+      cpf_m_event(m, CPF_EV_BUDGET, 1);
+    }
+    exec_step(m, origin, value, &m->ct[entry].slot[primary].succ, budget - fork, alternatives);
+    return;
+  }
+
+  exec_step(m, origin, value, &e->slot[live[0] ? 0 : 1].succ, budget, alternatives);
+}
+
+static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, int probation,
+                        int ambiguous) {
+  cpf_m_origin_t origin;
+  memset(&origin, 0, sizeof(origin));
+  origin.created = m->cycle;
+  origin.asid = m->asid;
+  origin.ctx = m->ctx;
+  origin.priv = m->priv;
+  origin.level = m->ct[entry].level;
+  origin.engine = ENGINE_CORR;
+  origin.probation = probation;
+  origin.root = entry;
+  origin.ambiguous = ambiguous;
+  cpf_m_event(m, CPF_EV_CHAIN_START, 1);
+  exec_entry(m, &origin, value, entry, budget, -1, 1);
+}
+
+void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry) {
+  const cpf_m_hop_t *hop = &entry->hop;
+  if (!cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag) ||
+      m->ct[hop->index].ctx != entry->ctx || m->ct[hop->index].priv != entry->priv) {
+    cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
+    return;
+  }
+  chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
+              hop->budget, 0, 0);
+}
+
+/* fill snoop */
+
+void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
+                    int prefetched, int engine, int poison, int source, int offset, int cpc,
+                    int asid, int priv) {
+  int i;
+  int track = -1;
+  int matches = 0;
+  int found = -1;
+  int live_demand;
+  uint32_t tracker_age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
+  int track_ambiguous = 0;
+
+  (void)prefetched;
+  (void)engine;
+  cpc &= 0x3FF;
+  asid &= 0xFFFF;
+  priv &= 3;
+
+  if (demand && source == FILL_FROM_MEMORY) sample_count(m, (uint32_t)cpc, SAMPLE_L2_MISS);
+  if (demand && source == FILL_FROM_L2_PREFETCHED) sample_count(m, (uint32_t)cpc, SAMPLE_L2_PF_HIT);
+
+  for (i = 0; i < CPF_M_MODEL_TRACKER && track < 0; i++) {
+    cpf_m_track_t *t = &m->track[i];
+    if (!t->valid || t->pline != pline) continue;
+    if (m->cycle - t->allocated > (uint64_t)tracker_age + CPF_M_TRACKER_SLACK) {
+      t->valid = 0;
+      continue;
+    }
+    if (m->cycle - t->allocated + CPF_M_TRACKER_SLACK > (uint64_t)tracker_age) track_ambiguous = 1;
+    track = i;
+  }
+
+  /* the root lookup runs for every live demand beat, tracker hit or not */
+  live_demand = demand && asid == m->asid && priv == m->priv;
+  if (live_demand) {
+    int set = cpc % m->ct_sets;
+    int way;
+    for (way = 0; way < CPF_M_CT_WAYS; way++) {
+      const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
+      if (e->valid && e->is_load && e->cpc == (uint32_t)cpc && e->ctx == m->ctx &&
+          e->priv == m->priv) {
+        matches++;
+        found = set * CPF_M_CT_WAYS + way;
+      }
+    }
+  }
+
+  if (track >= 0) {
+    cpf_m_track_t entry = m->track[track];
+    m->track[track].valid = 0;
+    if (poison) {
+      cpf_m_event(m, CPF_EV_POISON, 1);
+    } else if (entry.ctx != m->ctx || entry.priv != m->priv) {
+      cpf_m_event(m, CPF_EV_CONTEXT, 1);
+    } else if (track_ambiguous) {
+      const cpf_m_hop_t *hop = &entry.hop;
+      if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
+        chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
+                    hop->budget, 0, 1);
+      }
+    } else {
+      cpf_m_continue(m, data, &entry);
+    }
+    if (matches >= 2) {
+      alias_mark(m, (uint32_t)cpc);
+    } else if (matches == 1 && !m->ct[found].alias && m->ct[found].conf == 0) {
+      int period = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_PROBATION_PERIOD);
+      m->probation_count = m->probation_count >= period ? 0 : m->probation_count + 1;
+    }
+    return;
+  }
+
+  if (!demand) return;
+  if (!live_demand) {
+    if (!poison) cpf_m_event(m, CPF_EV_CONTEXT, 1);
+    return;
+  }
+  if (matches == 0) return;
+  if (poison) {
+    cpf_m_event(m, CPF_EV_POISON, 1);
+    return;
+  }
+  if (matches >= 2) {
+    cpf_m_event(m, CPF_EV_ALIAS, 1);
+    alias_mark(m, (uint32_t)cpc);
+    return;
+  }
+
+  {
+    cpf_m_ct_t *e = &m->ct[found];
+    uint64_t value = cpf_model_extract(data, offset & 63, e->width, e->sign);
+    int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
+    if (e->alias) {
+      cpf_m_event(m, CPF_EV_ALIAS, 1);
+      return;
+    }
+    if (e->conf == 0) {
+      int period = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_PROBATION_PERIOD);
+      if (m->probation_count >= period) {
+        m->probation_count = 0;
+        chain_start(m, found, value, CPF_M_BUDGET, 1, recent);
+      } else {
+        m->probation_count++;
+        cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
+      }
+      if (recent && e->conf_prev != 0) chain_start(m, found, value, CPF_M_BUDGET, 0, 1);
+      return;
+    }
+    chain_start(m, found, value, CPF_M_BUDGET, 0, recent && e->conf_prev == 0);
+  }
+}
+
+/* feedback and pressure */
+
+void cpf_model_feedback(cpf_model_t *m, int level, int kind, int engine) {
+  (void)level;
+  if (kind == 0) m->accuracy_used[engine & 3]++;
+}
+
+void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }
+
+int cpf_model_tracker_live(const cpf_model_t *model, uint64_t pline) {
+  int i;
+  uint32_t age = CPF_M_FIELD(model->regs.tracker, CPF_TRACKER_AGE);
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) {
+    const cpf_m_track_t *t = &model->track[i];
+    if (t->valid && t->pline == pline && model->cycle - t->allocated <= age) return 1;
+  }
+  return 0;
+}

@@ -1,0 +1,618 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "cpf_model_state.h"
+#include "cpf_regs.h"
+
+#define VLINE_MASK 0x3FFFFFFFFFFull
+#define NEVER (~0ull)
+
+static const char *const event_name[CPF_M_EVENTS] = {
+    "EV_COMMIT_DROP",  "EV_TREE_ABORT",         "EV_TRIGGER_BUSY",  "EV_POISON",
+    "EV_START_FULL",   "EV_SOURCE_UNCONFIDENT", "EV_TABLE_MISS",    "EV_BUDGET",
+    "EV_THROTTLED",    "EV_NONCANONICAL",       "EV_CONTEXT",       "EV_PAGE_CROSS",
+    "EV_DUP_QUEUE",    "EV_DUP_FILTER",         "EV_QUEUE_FULL",    "EV_TLB_MISS",
+    "EV_TLB_FAULT",    "EV_WINDOW",             "EV_TRACKER_FULL",  "EV_HOP_DEMOTED",
+    "EV_PROBATION",    "EV_FLUSHED",            "EV_FIRST_PAGE",    "EV_ALIAS",
+    "EV_ZERO_CONFIDENCE", "EV_DISABLED",        "EV_ENGINE_FULL",   "EV_ISSUED",
+    "EV_CHAIN_START",  "EV_TREE_RECORDED",      "EV_EDGE_WRITTEN",  "EV_HOP_ISSUED"};
+
+static const char *const why_name[WHY_COUNT] = {
+    "capacity", "discarded", "tlb_miss", "tlb_fault", "window",
+    "duplicate", "throttled", "disabled", "probation", "ambiguous"};
+
+static unsigned pred_bucket(uint64_t vline) {
+  return (unsigned)((vline ^ (vline >> 13) ^ (vline >> 29)) & (CPF_M_PRED_HASH - 1));
+}
+
+static unsigned issue_slot(uint64_t key) {
+  return (unsigned)((key ^ (key >> 11) ^ (key >> 27) ^ (key >> 43)) & (CPF_M_ISSUE_HASH - 1));
+}
+
+static unsigned xlate_bucket(uint64_t ppn) {
+  return (unsigned)((ppn ^ (ppn >> 12) ^ (ppn >> 24)) & (CPF_M_XLATE_HASH - 1));
+}
+
+static uint64_t vline_key(uint64_t vline, int asid) { return vline | ((uint64_t)asid << 42); }
+
+void cpf_m_scoreboard_reset(cpf_model_t *m) {
+  int i;
+  for (i = 0; i < CPF_M_PRED_HASH; i++) m->pred_hash[i] = -1;
+  for (i = 0; i < CPF_M_PRED_POOL; i++) {
+    m->pred[i].state = PRED_FREE;
+    m->pred[i].next = i + 1 < CPF_M_PRED_POOL ? i + 1 : -1;
+  }
+  m->pred_free = 0;
+  m->order_head = 0;
+  m->order_tail = 0;
+  m->order_count = 0;
+  for (i = 0; i < CPF_M_XLATE_HASH; i++) m->xlate_by_ppn[i] = -1;
+  for (i = 0; i < CPF_M_ENGINES; i++) m->accuracy_class[i] = CLASS_HIGH;
+}
+
+void cpf_m_discard_event(cpf_model_t *m) {
+  int last = (m->discard_head + CPF_M_DISCARD_RING - 1) % CPF_M_DISCARD_RING;
+  if (m->discard_count > 0 && m->discard[last] == m->cycle) return;
+  m->discard[m->discard_head] = m->cycle;
+  m->discard_head = (m->discard_head + 1) % CPF_M_DISCARD_RING;
+  if (m->discard_count < CPF_M_DISCARD_RING) m->discard_count++;
+}
+
+/* first discard event at or after a cycle (strictly after when strict is set) */
+static uint64_t discard_after(const cpf_model_t *m, uint64_t cycle, int strict) {
+  uint64_t first = NEVER;
+  int i;
+  for (i = 1; i <= m->discard_count; i++) {
+    uint64_t t = m->discard[(m->discard_head + CPF_M_DISCARD_RING - i) % CPF_M_DISCARD_RING];
+    if (t < cycle || (strict && t == cycle)) break;
+    first = t;
+  }
+  return first;
+}
+
+static uint64_t last_discard(const cpf_model_t *m) {
+  if (m->discard_count == 0) return NEVER;
+  return m->discard[(m->discard_head + CPF_M_DISCARD_RING - 1) % CPF_M_DISCARD_RING];
+}
+
+/* issued-line memory, a direct-mapped cache that only serves explanations */
+
+static void issue_record(cpf_m_issue_t *table, uint64_t key, uint64_t cycle, uint64_t pline) {
+  cpf_m_issue_t *slot = &table[issue_slot(key)];
+  slot->key = key;
+  slot->cycle = cycle;
+  slot->pline = pline;
+  slot->valid = 1;
+}
+
+static const cpf_m_issue_t *issue_find(const cpf_m_issue_t *table, uint64_t key) {
+  const cpf_m_issue_t *slot = &table[issue_slot(key)];
+  return slot->valid && slot->key == key ? slot : NULL;
+}
+
+/* tracker of the model, a superset of the hardware's */
+
+static void tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *hop, int ctx,
+                             int priv) {
+  int i;
+  int slot = -1;
+  uint64_t oldest = NEVER;
+  for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
+    if (m->track[i].valid && m->track[i].pline == pline) slot = i;
+  for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
+    if (!m->track[i].valid) slot = i;
+  for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
+    if (m->track[i].allocated < oldest) oldest = m->track[i].allocated;
+  for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
+    if (m->track[i].allocated == oldest) slot = i;
+  m->track[slot].valid = 1;
+  m->track[slot].pline = pline;
+  m->track[slot].hop = *hop;
+  m->track[slot].ctx = ctx;
+  m->track[slot].priv = priv;
+  m->track[slot].allocated = m->cycle;
+}
+
+/* predictions */
+
+static void pred_unlink(cpf_model_t *m, int index) {
+  unsigned bucket = pred_bucket(m->pred[index].vline);
+  int *link = &m->pred_hash[bucket];
+  while (*link >= 0) {
+    if (*link == index) {
+      *link = m->pred[index].next;
+      break;
+    }
+    link = &m->pred[*link].next;
+  }
+  m->pred[index].state = PRED_FREE;
+  m->pred[index].next = m->pred_free;
+  m->pred_free = index;
+}
+
+static int history_allows(const cpf_model_t *m, const cpf_m_pred_t *p, int level, int *throttled) {
+  uint64_t first = p->created >= 2 ? p->created - 2 : 0;
+  uint64_t k;
+  int allowed = 0;
+  if (m->cycle >= CPF_M_HISTORY && first < m->cycle - CPF_M_HISTORY + 1)
+    first = m->cycle - CPF_M_HISTORY + 1;
+  if (throttled != NULL) *throttled = 0;
+  for (k = first; k <= m->cycle; k++) {
+    uint16_t h = m->history[k % CPF_M_HISTORY];
+    int pressure = k == m->cycle ? m->pressure : (h & 3);
+    int accuracy = k == m->cycle ? m->accuracy_class[p->engine] : ((h >> (2 + 2 * p->engine)) & 3);
+    int action = cpf_model_action(pressure, accuracy);
+    if (action == ACTION_ISSUE && level == p->level) allowed = 1;
+    if (action == ACTION_DEMOTE && level == LEVEL_L2) allowed = 1;
+    if (action == ACTION_DROP && throttled != NULL) *throttled = 1;
+  }
+  return allowed;
+}
+
+static int pred_killed(const cpf_model_t *m, const cpf_m_pred_t *p) {
+  uint64_t t = discard_after(m, p->created, 1);
+  return t != NEVER && t + CPF_M_CONTEXT_SETTLE <= m->cycle;
+}
+
+static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
+  int why;
+  int throttled = 0;
+  const cpf_m_issue_t *issued = issue_find(m->issue_vline, vline_key(p->vline, p->asid));
+
+  (void)history_allows(m, p, p->level, &throttled);
+  if (p->probation) {
+    why = WHY_PROBATION;
+  } else if (discard_after(m, p->created, 0) != NEVER) {
+    why = WHY_DISCARDED;
+  } else if (p->tlb_seen && p->tlb_status == TLB_MISS) {
+    why = WHY_TLB_MISS;
+  } else if (p->tlb_seen && p->tlb_status == TLB_FAULT) {
+    why = WHY_TLB_FAULT;
+  } else if (p->tlb_seen && p->window_bad) {
+    why = WHY_WINDOW;
+  } else if ((issued != NULL && issued->cycle + CPF_M_DUP_LIFE >= p->created) ||
+             (p->tlb_seen && p->tlb_status == TLB_HIT &&
+              issue_find(m->issue_pline, (p->ppn << 6) | (p->vline & 63)) != NULL &&
+              issue_find(m->issue_pline, (p->ppn << 6) | (p->vline & 63))->cycle + CPF_M_DUP_LIFE >=
+                  p->created)) {
+    why = WHY_DUPLICATE;
+  } else if (throttled) {
+    why = WHY_THROTTLED;
+  } else if (!cpf_m_engine_enabled(m, p->engine)) {
+    why = WHY_DISABLED;
+  } else if (p->ambiguous) {
+    why = WHY_AMBIGUOUS;
+  } else {
+    why = WHY_CAPACITY;
+  }
+  m->why[why]++;
+}
+
+static void pred_retire_oldest(cpf_model_t *m) {
+  int index = m->pred_order[m->order_head];
+  cpf_m_pred_t *p = &m->pred[index];
+  m->order_head = (m->order_head + 1) % CPF_M_PRED_POOL;
+  m->order_count--;
+  if (p->state == PRED_LIVE) pred_account(m, p);
+  pred_unlink(m, index);
+}
+
+void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
+                   const cpf_m_hop_t *hop) {
+  cpf_m_origin_t *o = (cpf_m_origin_t *)origin;
+  cpf_m_pred_t *p;
+  int index;
+  unsigned bucket;
+
+  if (o->predictions >= CPF_M_TRIGGER_LIMIT) return;
+  o->predictions++;
+
+  /* insertion checks in the specified order; capacity and duplicates are left to the ports */
+  if (!cpf_m_engine_enabled(m, origin->engine)) {
+    cpf_m_event(m, CPF_EV_DISABLED, 1);
+    return;
+  }
+  if (origin->ctx != m->ctx || origin->priv != m->priv) {
+    cpf_m_event(m, CPF_EV_CONTEXT, 1);
+    return;
+  }
+  if (!cpf_model_canonical(addr)) {
+    cpf_m_event(m, CPF_EV_NONCANONICAL, 1);
+    if (origin->root >= 0) cpf_m_confidence(m, origin->root, -1);
+    return;
+  }
+  if (cpf_model_first_page(addr)) {
+    cpf_m_event(m, CPF_EV_FIRST_PAGE, 1);
+    return;
+  }
+  if (origin->engine != ENGINE_CORR && !CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW) &&
+      (addr >> 12) != origin->page) {
+    cpf_m_event(m, CPF_EV_PAGE_CROSS, 1);
+    return;
+  }
+
+  while (m->order_count >= CPF_M_PRED_POOL - 1 || m->pred_free < 0) pred_retire_oldest(m);
+  index = m->pred_free;
+  p = &m->pred[index];
+  m->pred_free = p->next;
+  memset(p, 0, sizeof(*p));
+  p->state = PRED_LIVE;
+  p->vline = (addr >> 6) & VLINE_MASK;
+  p->created = origin->created;
+  p->slack = m->slack;
+  p->asid = origin->asid;
+  p->ctx = origin->ctx;
+  p->priv = origin->priv;
+  p->engine = origin->engine;
+  p->level = origin->level;
+  p->probation = origin->probation;
+  p->ambiguous = origin->ambiguous;
+  p->root = origin->root;
+  p->hop_valid = hop_valid;
+  if (hop_valid) p->hop = *hop;
+  bucket = pred_bucket(p->vline);
+  p->next = m->pred_hash[bucket];
+  m->pred_hash[bucket] = index;
+  m->pred_order[m->order_tail] = index;
+  m->order_tail = (m->order_tail + 1) % CPF_M_PRED_POOL;
+  m->order_count++;
+
+  /* a hop that duplicates a line already issued hands its continuation to the tracker */
+  if (hop_valid && !origin->probation && origin->level == LEVEL_L1) {
+    const cpf_m_issue_t *issued = issue_find(m->issue_vline, vline_key(p->vline, p->asid));
+    uint32_t age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
+    if (issued != NULL && issued->cycle + age >= m->cycle)
+      tracker_allocate(m, issued->pline, hop, origin->ctx, origin->priv);
+  }
+}
+
+int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int engine) {
+  int count = 0;
+  int index;
+  vline &= VLINE_MASK;
+  for (index = model->pred_hash[pred_bucket(vline)]; index >= 0; index = model->pred[index].next) {
+    const cpf_m_pred_t *p = &model->pred[index];
+    if (p->state == PRED_LIVE && p->vline == vline && p->engine == engine) count++;
+  }
+  return count;
+}
+
+/* cycle bookkeeping */
+
+void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
+  m->cycle = cycle;
+  m->regs_cycle = m->regs;
+  m->stride_alloc_done = 0;
+  m->stream_alloc_done = 0;
+  m->generation_alloc_done = 0;
+  m->stride_hit_mask = 0;
+  m->stream_hit_mask = 0;
+  m->generation_hit_mask = 0;
+  memcpy(m->pattern, m->pattern_next, sizeof(m->pattern));
+
+  while (m->order_count > 0) {
+    const cpf_m_pred_t *p = &m->pred[m->pred_order[m->order_head]];
+    uint64_t free_cycles = (cycle - p->created) - (m->slack - p->slack);
+    if (free_cycles <= CPF_M_MATCH_WINDOW) break;
+    pred_retire_oldest(m);
+  }
+}
+
+void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
+                          int probes_outstanding) {
+  int e;
+  uint16_t h = (uint16_t)m->pressure;
+
+  /* the match window only runs while the queue side is idle */
+  if (request_valid || probe_valid || probes_outstanding > 0) m->slack++;
+
+  /* the hardware's detector fifo, drained four records a cycle */
+  if (m->tree.open) {
+    m->fifo_level += m->fifo_written;
+    if (m->fifo_level > CPF_M_DETECT_FIFO - 2 * CPF_M_COMMIT_WIDTH_MAX) m->tree.uncertain = 1;
+  }
+  m->fifo_level = m->fifo_level > CPF_M_DETECT_WIDTH ? m->fifo_level - CPF_M_DETECT_WIDTH : 0;
+  m->fifo_written = 0;
+
+  for (e = 0; e < CPF_M_ENGINES; e++) h |= (uint16_t)(m->accuracy_class[e] << (2 + 2 * e));
+  m->history[m->cycle % CPF_M_HISTORY] = h;
+  m->issued_history[m->cycle % CPF_M_READ_HISTORY] = m->model_event[CPF_EV_ISSUED];
+}
+
+/* dtlb */
+
+void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
+  cpf_m_probe_t *slot;
+  if (m->probe_count >= CPF_M_PROBE_FIFO) return;
+  slot = &m->probe_fifo[(m->probe_head + m->probe_count) % CPF_M_PROBE_FIFO];
+  slot->vpn = vpn;
+  slot->asid = asid & 0xFFFF;
+  slot->priv = priv & 3;
+  m->probe_count++;
+}
+
+void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
+  cpf_m_probe_t probe;
+  cpf_m_xlate_t *x;
+  int index;
+  int line;
+  int oldest = -1;
+  uint64_t recent = last_discard(m);
+
+  if (m->probe_count == 0) return;
+  probe = m->probe_fifo[m->probe_head];
+  m->probe_head = (m->probe_head + 1) % CPF_M_PROBE_FIFO;
+  m->probe_count--;
+
+  if (status == TLB_MISS) m->tlb_response_miss++;
+  if (status == TLB_FAULT) m->tlb_response_fault++;
+  if (status != TLB_HIT && recent != NEVER && recent + 16 >= m->cycle) m->tlb_near_discard++;
+
+  index = m->xlate_head;
+  m->xlate_head = (m->xlate_head + 1) % CPF_M_XLATE_RING;
+  x = &m->xlate[index];
+  x->vpn = probe.vpn;
+  x->ppn = ppn;
+  x->asid = probe.asid;
+  x->priv = probe.priv;
+  x->status = status;
+  x->cycle = m->cycle;
+  x->next = -1;
+  if (status == TLB_HIT) {
+    unsigned bucket = xlate_bucket(ppn);
+    x->next = m->xlate_by_ppn[bucket];
+    m->xlate_by_ppn[bucket] = index;
+  }
+
+  for (line = 0; line < 64; line++) {
+    uint64_t vline = (probe.vpn << 6) | (uint64_t)line;
+    int i;
+    for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
+      cpf_m_pred_t *p = &m->pred[i];
+      if (p->state != PRED_LIVE || p->vline != vline || p->asid != probe.asid ||
+          p->priv != probe.priv)
+        continue;
+      p->tlb_seen = 1;
+      p->tlb_status = status;
+      p->ppn = ppn;
+      p->window_bad = status == TLB_HIT && !cpf_m_window_ok(&m->regs, ppn);
+      if (!p->resolved && (oldest < 0 || p->created < m->pred[oldest].created)) oldest = i;
+    }
+  }
+
+  /* confidence verdicts go to the oldest unresolved candidate of the page */
+  if (oldest >= 0) {
+    cpf_m_pred_t *p = &m->pred[oldest];
+    p->resolved = 1;
+    if (p->root >= 0 && (status == TLB_FAULT || p->window_bad)) cpf_m_confidence(m, p->root, -1);
+    if (p->root >= 0 && p->probation && status == TLB_HIT && !p->window_bad) {
+      cpf_m_confidence(m, p->root, 0);
+      cpf_m_event(m, CPF_EV_PROBATION, 1);
+    }
+  }
+}
+
+/* request port */
+
+static void accuracy_issue(cpf_model_t *m, int engine) {
+  uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
+  uint32_t low = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_LOW);
+  if (++m->accuracy_issued[engine] < CPF_M_ACCURACY_WINDOW) return;
+  {
+    uint64_t used = (uint64_t)m->accuracy_used[engine] * 256;
+    uint64_t issued = CPF_M_ACCURACY_WINDOW;
+    if (used >= high * issued) {
+      m->accuracy_class[engine] = CLASS_HIGH;
+    } else if (used < low * issued) {
+      m->accuracy_class[engine] = CLASS_LOW;
+    } else {
+      m->accuracy_class[engine] = CLASS_MID;
+    }
+  }
+  m->accuracy_issued[engine] = 0;
+  m->accuracy_used[engine] = 0;
+}
+
+static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {
+  cpf_m_pred_t *p = &m->pred[index];
+  int i;
+
+  p->state = PRED_MATCHED;
+  if (p->root >= 0) cpf_m_confidence(m, p->root, 1);
+
+  if (!p->hop_valid) {
+    /* a duplicate hop candidate passed its continuation to this entry */
+    for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+      cpf_m_pred_t *other = &m->pred[i];
+      if (other->state == PRED_LIVE && other->vline == p->vline && other->asid == p->asid &&
+          other->hop_valid && !other->probation) {
+        other->state = PRED_MATCHED;
+        p->hop_valid = 1;
+        p->hop = other->hop;
+        break;
+      }
+    }
+  }
+  if (p->hop_valid && level == LEVEL_L1) {
+    tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
+    cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
+  } else if (p->hop_valid) {
+    cpf_m_event(m, CPF_EV_HOP_DEMOTED, 1);
+  }
+}
+
+int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int engine, int asid,
+                      int cancel) {
+  uint64_t ppn = pline >> 6;
+  int line = (int)(pline & 63);
+  int result = CPF_CHECK_NO_TRANSLATION;
+  int x;
+  uint64_t previous = NEVER;
+  uint64_t known_vline = NEVER;
+
+  asid &= 0xFFFF;
+  engine &= 3;
+  level &= 1;
+
+  if (cancel) {
+    uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
+    m->cancelled++;
+    if (t == NEVER || t >= m->cycle) return CPF_CHECK_CANCEL;
+    return CPF_CHECK_PREDICTED;
+  }
+
+  m->requests++;
+  cpf_m_event(m, CPF_EV_ISSUED, 1);
+  accuracy_issue(m, engine);
+
+  if (!cpf_m_window_ok(&m->regs_cycle, ppn)) {
+    result = CPF_CHECK_WINDOW;
+  } else if (!(CPF_M_FIELD(m->regs_cycle.ctrl, CPF_CTRL_ENABLE) &&
+               ((CPF_M_FIELD(m->regs_cycle.ctrl, CPF_CTRL_ENGINE_ENABLE) >> engine) & 1))) {
+    result = CPF_CHECK_DISABLED;
+  } else {
+    for (x = m->xlate_by_ppn[xlate_bucket(ppn)]; x >= 0 && result != CPF_CHECK_PREDICTED;
+         x = m->xlate[x].next) {
+      const cpf_m_xlate_t *t = &m->xlate[x];
+      uint64_t vline;
+      int i;
+      if (t->cycle > previous) break;
+      previous = t->cycle;
+      if (t->ppn != ppn || t->status != TLB_HIT || t->asid != asid) continue;
+      vline = (t->vpn << 6) | (uint64_t)line;
+      if (known_vline == NEVER) known_vline = vline;
+      if (result == CPF_CHECK_NO_TRANSLATION) result = CPF_CHECK_NO_PREDICTION;
+      for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
+        cpf_m_pred_t *p = &m->pred[i];
+        if (p->state != PRED_LIVE || p->vline != vline || p->asid != asid ||
+            p->engine != engine || p->priv != t->priv)
+          continue;
+        if (p->probation) {
+          result = CPF_CHECK_PROBATION;
+        } else if (pred_killed(m, p)) {
+          result = CPF_CHECK_DISCARDED;
+        } else if (!history_allows(m, p, level, NULL)) {
+          if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_LEVEL;
+        } else {
+          request_matched(m, i, pline, level);
+          known_vline = vline;
+          result = CPF_CHECK_PREDICTED;
+          break;
+        }
+      }
+    }
+  }
+
+  if (known_vline != NEVER) issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);
+  issue_record(m->issue_pline, pline, m->cycle, pline);
+  if (result != CPF_CHECK_PREDICTED) m->unpredicted++;
+  return result;
+}
+
+/* end of test */
+
+static int counter_read(const cpf_model_t *m, int code) { return m->dut_event_read[code] != 0; }
+
+void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
+  uint64_t mismatches = 0;
+  int any_read = 0;
+  int code;
+  int w;
+
+  while (m->order_count > 0) pred_retire_oldest(m);
+  for (code = 0; code < CPF_M_EVENTS; code++) any_read |= counter_read(m, code);
+
+  printf("refmodel: unmatched predictions:");
+  for (w = 0; w < WHY_COUNT; w++) printf(" %s=%llu", why_name[w], (unsigned long long)m->why[w]);
+  printf("\n");
+  printf("refmodel: cancelled=%llu uncertain_trees=%llu register_mismatches=%llu\n",
+         (unsigned long long)m->cancelled, (unsigned long long)m->trees_uncertain,
+         (unsigned long long)m->register_mismatch);
+
+  if (!any_read) {
+    printf("refmodel: mismatch: the event counters were never read over APB, so the drop counts "
+           "could not be checked\n");
+    mismatches++;
+  } else {
+    uint64_t capacity = 0;
+    uint64_t bound;
+    static const int capacity_codes[4] = {CPF_EV_START_FULL, CPF_EV_TRACKER_FULL,
+                                          CPF_EV_QUEUE_FULL, CPF_EV_ENGINE_FULL};
+    int i;
+
+    for (code = 0; code < CPF_M_EVENTS; code++) {
+      if (counter_read(m, code))
+        printf("refmodel: %-22s dut %10llu model %10llu\n", event_name[code],
+               (unsigned long long)m->dut_event[code], (unsigned long long)m->model_event[code]);
+    }
+
+    if (m->dut_event_read[CPF_EV_ISSUED] != 1) {
+      printf("refmodel: mismatch: EV_ISSUED %s, %llu requests were issued at the port\n",
+             counter_read(m, CPF_EV_ISSUED) ? "differs from the port count" : "was not read",
+             (unsigned long long)m->model_event[CPF_EV_ISSUED]);
+      mismatches++;
+    }
+
+    if (!counter_read(m, CPF_EV_TLB_MISS) ||
+        m->dut_event[CPF_EV_TLB_MISS] > (uint32_t)m->tlb_response_miss ||
+        m->dut_event[CPF_EV_TLB_MISS] + m->tlb_near_discard < m->tlb_response_miss) {
+      printf("refmodel: mismatch: EV_TLB_MISS %llu against %llu miss responses (%llu near a "
+             "discard)\n",
+             (unsigned long long)m->dut_event[CPF_EV_TLB_MISS],
+             (unsigned long long)m->tlb_response_miss, (unsigned long long)m->tlb_near_discard);
+      mismatches++;
+    }
+    if (!counter_read(m, CPF_EV_TLB_FAULT) ||
+        m->dut_event[CPF_EV_TLB_FAULT] > (uint32_t)m->tlb_response_fault ||
+        m->dut_event[CPF_EV_TLB_FAULT] + m->tlb_near_discard < m->tlb_response_fault) {
+      printf("refmodel: mismatch: EV_TLB_FAULT %llu against %llu fault responses (%llu near a "
+             "discard)\n",
+             (unsigned long long)m->dut_event[CPF_EV_TLB_FAULT],
+             (unsigned long long)m->tlb_response_fault, (unsigned long long)m->tlb_near_discard);
+      mismatches++;
+    }
+
+    if (counter_read(m, CPF_EV_HOP_ISSUED) && counter_read(m, CPF_EV_ISSUED) &&
+        m->dut_event[CPF_EV_HOP_ISSUED] > m->dut_event[CPF_EV_ISSUED]) {
+      printf("refmodel: mismatch: EV_HOP_ISSUED exceeds EV_ISSUED\n");
+      mismatches++;
+    }
+
+    if (!counter_read(m, CPF_EV_TREE_RECORDED) ||
+        m->dut_event[CPF_EV_TREE_RECORDED] > (uint32_t)m->model_event[CPF_EV_TREE_RECORDED]) {
+      printf("refmodel: mismatch: EV_TREE_RECORDED %llu, the model recorded %llu\n",
+             (unsigned long long)m->dut_event[CPF_EV_TREE_RECORDED],
+             (unsigned long long)m->model_event[CPF_EV_TREE_RECORDED]);
+      mismatches++;
+    } else {
+      m->table_divergence =
+          m->model_event[CPF_EV_TREE_RECORDED] - m->dut_event[CPF_EV_TREE_RECORDED];
+      printf("refmodel: trees recorded by the model and lost by the block: %llu\n",
+             (unsigned long long)m->table_divergence);
+    }
+
+    /* capacity drops: one chain start, tracker entry or queue slot hides at most a whole
+       budget of candidates, one engine buffer entry at most a region */
+    for (i = 0; i < 4; i++) {
+      if (!counter_read(m, capacity_codes[i])) {
+        printf("refmodel: mismatch: %s was not read\n", event_name[capacity_codes[i]]);
+        mismatches++;
+      }
+    }
+    capacity = m->why[WHY_CAPACITY];
+    bound = (uint64_t)CPF_M_BUDGET * (m->dut_event[CPF_EV_START_FULL] +
+                                      m->dut_event[CPF_EV_TRACKER_FULL] +
+                                      m->dut_event[CPF_EV_QUEUE_FULL]) +
+            (uint64_t)CPF_M_REGION_LINES * m->dut_event[CPF_EV_ENGINE_FULL];
+    if (capacity > bound) {
+      printf("refmodel: mismatch: %llu predicted requests were neither issued nor explained, the "
+             "capacity counters cover %llu\n",
+             (unsigned long long)capacity, (unsigned long long)bound);
+      mismatches++;
+    }
+  }
+
+  summary->requests = m->requests;
+  summary->unpredicted = m->unpredicted;
+  summary->mismatches = mismatches;
+}

@@ -1,0 +1,453 @@
+#ifndef CPF_MODEL_STATE_H
+#define CPF_MODEL_STATE_H
+
+#include <stdint.h>
+
+#include "cpf_model.h"
+
+/* sizes from the specification and the package */
+#define CPF_M_COMMIT_WIDTH_MAX 8
+#define CPF_M_CT_MAX 128
+#define CPF_M_CT_WAYS 4
+#define CPF_M_SLOTS 2
+#define CPF_M_NODE_MAX 32
+#define CPF_M_ASID_MAP 8
+#define CPF_M_REGS 32
+#define CPF_M_SAMPLE 16
+#define CPF_M_SAMPLE_MAX 63
+#define CPF_M_CAND 8
+#define CPF_M_TARGETS_PER_LEVEL 4
+#define CPF_M_SP 8
+#define CPF_M_TREE_WINDOW 128
+#define CPF_M_DETECT_FIFO 64
+#define CPF_M_DETECT_WIDTH 4
+#define CPF_M_BUDGET 13
+#define CPF_M_TRACKER 16
+#define CPF_M_ENGINES 4
+#define CPF_M_WINDOWS 4
+#define CPF_M_EVENTS 32
+#define CPF_M_ACCURACY_WINDOW 256
+#define CPF_M_STRIDE 16
+#define CPF_M_STREAM 8
+#define CPF_M_SPATIAL_GEN 16
+#define CPF_M_SPATIAL_PATTERN 32
+#define CPF_M_REGION_LINES 32
+#define CPF_M_CONTEXT_SETTLE 4
+
+/* checking windows of the transaction model */
+#define CPF_M_MATCH_WINDOW 64
+#define CPF_M_SETTLE 64
+#define CPF_M_EPOCH_SETTLE 64
+#define CPF_M_TRACKER_SLACK 8
+#define CPF_M_DUP_LIFE 4096
+#define CPF_M_TRIGGER_LIMIT 256
+
+/* model-side storage, larger than the hardware where the model keeps a superset */
+#define CPF_M_MODEL_TRACKER 64
+#define CPF_M_PRED_POOL 32768
+#define CPF_M_PRED_HASH 8192
+#define CPF_M_XLATE_RING 2048
+#define CPF_M_XLATE_HASH 4096
+#define CPF_M_ISSUE_HASH 8192
+#define CPF_M_DISCARD_RING 512
+#define CPF_M_HISTORY 2048
+#define CPF_M_REEVAL 64
+#define CPF_M_PROBE_FIFO 8
+#define CPF_M_READ_HISTORY 8
+
+enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
+enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
+enum { CLASS_HIGH = 0, CLASS_MID = 1, CLASS_LOW = 2 };
+enum { ACTION_ISSUE = 0, ACTION_DEMOTE = 1, ACTION_DROP = 2 };
+enum { OPERAND_IMM = 0, OPERAND_CHAIN = 1, OPERAND_PREDICTED = 2 };
+enum { REC_INSN = 0, REC_TRAP = 1, REC_FLUSH = 2, REC_CONTEXT_SWITCH = 3 };
+enum { DEMAND_HIT = 0, DEMAND_MISS = 1, DEMAND_PREFETCH_HIT = 2 };
+enum { FILL_FROM_L2 = 0, FILL_FROM_L2_PREFETCHED = 1, FILL_FROM_MEMORY = 2 };
+enum { TLB_HIT = 0, TLB_MISS = 1, TLB_FAULT = 2 };
+enum { PRED_FREE = 0, PRED_LIVE, PRED_MATCHED, PRED_DONE };
+
+/* reasons an unmatched prediction is accounted for */
+enum {
+  WHY_CAPACITY = 0,
+  WHY_DISCARDED,
+  WHY_TLB_MISS,
+  WHY_TLB_FAULT,
+  WHY_WINDOW,
+  WHY_DUPLICATE,
+  WHY_THROTTLED,
+  WHY_DISABLED,
+  WHY_PROBATION,
+  WHY_AMBIGUOUS,
+  WHY_COUNT
+};
+
+typedef struct {
+  uint32_t ctrl;
+  uint32_t theta;
+  uint32_t epoch;
+  uint32_t extract;
+  uint32_t conf;
+  uint32_t tracker;
+  uint32_t arbiter;
+  uint32_t baseline;
+  uint32_t win[CPF_M_WINDOWS][4];
+} cpf_m_regs_t;
+
+typedef struct {
+  uint32_t cpc;
+  uint32_t pctag;
+  int op;
+  int word_form;
+  int operand;
+  int chain_second;
+  uint32_t imm;
+  int sp_idx;
+  int width;
+  int sign;
+  int target;
+} cpf_m_succ_t;
+
+typedef struct {
+  int valid;
+  cpf_m_succ_t succ;
+  int count;
+  int prev_valid;
+  cpf_m_succ_t prev;
+  uint64_t replaced;
+} cpf_m_slot_t;
+
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  uint32_t pctag;
+  int ctx;
+  int priv;
+  int is_load;
+  int width;
+  int sign;
+  int friendly;
+  int level;
+  int alias;
+  int conf;
+  int conf_prev;
+  uint64_t conf_changed;
+  uint64_t written;
+  uint64_t allocated;
+  int uncertain;
+  cpf_m_slot_t slot[CPF_M_SLOTS];
+} cpf_m_ct_t;
+
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  uint32_t count[4];
+} cpf_m_sample_t;
+
+enum { SAMPLE_L1_MISS = 0, SAMPLE_L1_PF_HIT, SAMPLE_L2_MISS, SAMPLE_L2_PF_HIT };
+
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  int tag_valid;
+  uint32_t pctag;
+  int alias;
+  int target;
+  int friendly;
+  int level;
+  int use;
+} cpf_m_cand_t;
+
+typedef struct {
+  uint32_t cpc;
+  uint32_t pctag;
+  int op;
+  int word_form;
+  int operand;
+  int chain_second;
+  uint32_t imm;
+  int sp_reg;
+  int width;
+  int sign;
+  int is_load;
+  int fp;
+  int parent;
+  int target;
+  int on_path;
+} cpf_m_node_t;
+
+typedef struct {
+  int open;
+  int count;
+  int nodes;
+  int map[CPF_M_REGS];
+  int ctx;
+  int priv;
+  int friendly;
+  int level;
+  int uncertain;
+  cpf_m_node_t node[CPF_M_NODE_MAX];
+} cpf_m_tree_t;
+
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  uint32_t pctag;
+  int reg;
+  int ctx;
+  uint64_t value;
+  int conf;
+  uint64_t prev_value;
+  int prev_conf;
+  uint64_t changed;
+} cpf_m_sp_t;
+
+typedef struct {
+  int index;
+  uint32_t cpc;
+  uint32_t pctag;
+  int offset;
+  int width;
+  int sign;
+  int budget;
+} cpf_m_hop_t;
+
+/* what every candidate of one trigger shares */
+typedef struct {
+  uint64_t created;
+  int asid;
+  int ctx;
+  int priv;
+  int level;
+  int engine;
+  int probation;
+  int root;
+  int ambiguous;
+  int predictions;
+  uint64_t page;
+} cpf_m_origin_t;
+
+typedef struct {
+  int state;
+  int next;
+  uint64_t vline;
+  uint64_t created;
+  uint64_t slack;
+  int asid;
+  int ctx;
+  int priv;
+  int engine;
+  int level;
+  int probation;
+  int ambiguous;
+  int root;
+  int hop_valid;
+  cpf_m_hop_t hop;
+  int tlb_seen;
+  int tlb_status;
+  uint64_t ppn;
+  int window_bad;
+  int resolved;
+} cpf_m_pred_t;
+
+typedef struct {
+  int valid;
+  uint64_t pline;
+  int ctx;
+  int priv;
+  cpf_m_hop_t hop;
+  uint64_t allocated;
+} cpf_m_track_t;
+
+typedef struct {
+  uint64_t vpn;
+  uint64_t ppn;
+  int asid;
+  int priv;
+  int status;
+  uint64_t cycle;
+  int next;
+} cpf_m_xlate_t;
+
+typedef struct {
+  uint64_t key;
+  uint64_t cycle;
+  uint64_t pline;
+  int valid;
+} cpf_m_issue_t;
+
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  uint64_t last;
+  int64_t stride;
+  int conf;
+} cpf_m_stride_t;
+
+typedef struct {
+  int valid;
+  uint64_t page;
+  int last;
+  int direction;
+  int conf;
+} cpf_m_stream_t;
+
+typedef struct {
+  int valid;
+  uint32_t tag;
+  uint32_t footprint;
+  uint32_t cpc;
+  int offset;
+} cpf_m_generation_t;
+
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  int offset;
+  uint32_t footprint;
+} cpf_m_pattern_t;
+
+typedef struct {
+  uint64_t cycle;
+  int sp_idx;
+  uint64_t value;
+  cpf_m_succ_t succ;
+  int budget;
+  cpf_m_origin_t origin;
+} cpf_m_reeval_t;
+
+typedef struct {
+  uint64_t vpn;
+  int asid;
+  int priv;
+} cpf_m_probe_t;
+
+struct cpf_model {
+  int commit_width;
+  int ct_entries;
+  int ct_sets;
+  int node_entries;
+
+  uint64_t cycle;
+  uint64_t slack;
+  cpf_m_regs_t regs;
+  cpf_m_regs_t regs_cycle;
+
+  /* ingest */
+  int asid;
+  int priv;
+  int ctx;
+  int asid_valid[CPF_M_ASID_MAP];
+  int asid_value[CPF_M_ASID_MAP];
+  int asid_pointer;
+  uint64_t regfile[CPF_M_REGS];
+
+  /* sample table and candidates */
+  cpf_m_sample_t sample[CPF_M_SAMPLE];
+  cpf_m_cand_t cand[CPF_M_CAND];
+  cpf_m_cand_t cand_old[CPF_M_CAND];
+  uint32_t epoch_count;
+  uint64_t epoch_end;
+  int epoch_seen;
+  uint8_t alias_epoch[1024];
+
+  /* detector */
+  cpf_m_tree_t tree;
+  int fifo_level;
+  int fifo_written;
+  uint64_t busy_until;
+
+  /* tables */
+  cpf_m_ct_t ct[CPF_M_CT_MAX];
+  uint64_t ct_order;
+  cpf_m_sp_t sp[CPF_M_SP];
+  int sp_pointer;
+  int probation_count;
+  cpf_m_reeval_t reeval[CPF_M_REEVAL];
+  int reeval_head;
+  cpf_m_track_t track[CPF_M_MODEL_TRACKER];
+
+  /* baseline engines */
+  cpf_m_stride_t stride[CPF_M_STRIDE];
+  int stride_pointer;
+  cpf_m_stream_t stream[CPF_M_STREAM];
+  int stream_pointer;
+  cpf_m_generation_t generation[CPF_M_SPATIAL_GEN];
+  int generation_pointer;
+  cpf_m_pattern_t pattern[CPF_M_SPATIAL_PATTERN];
+  cpf_m_pattern_t pattern_next[CPF_M_SPATIAL_PATTERN];
+  int pattern_pointer;
+  int demand_lane;
+  int stride_alloc_done;
+  int stream_alloc_done;
+  int generation_alloc_done;
+  int stride_hit_mask;
+  int stream_hit_mask;
+  int generation_hit_mask;
+
+  /* arbiter view */
+  int pressure;
+  int accuracy_class[CPF_M_ENGINES];
+  int accuracy_issued[CPF_M_ENGINES];
+  int accuracy_used[CPF_M_ENGINES];
+  uint16_t history[CPF_M_HISTORY];
+
+  /* predictions */
+  cpf_m_pred_t pred[CPF_M_PRED_POOL];
+  int pred_hash[CPF_M_PRED_HASH];
+  int pred_free;
+  int pred_order[CPF_M_PRED_POOL];
+  int order_head;
+  int order_tail;
+  int order_count;
+
+  /* observed translations and issues */
+  cpf_m_probe_t probe_fifo[CPF_M_PROBE_FIFO];
+  int probe_head;
+  int probe_count;
+  cpf_m_xlate_t xlate[CPF_M_XLATE_RING];
+  int xlate_head;
+  int xlate_by_ppn[CPF_M_XLATE_HASH];
+  cpf_m_issue_t issue_vline[CPF_M_ISSUE_HASH];
+  cpf_m_issue_t issue_pline[CPF_M_ISSUE_HASH];
+  uint64_t discard[CPF_M_DISCARD_RING];
+  int discard_head;
+  int discard_count;
+  int request_waiting;
+  uint64_t presented;
+  int held_write_done;
+
+  /* counters */
+  uint64_t model_event[CPF_M_EVENTS];
+  uint64_t dut_event[CPF_M_EVENTS];
+  int dut_event_read[CPF_M_EVENTS];
+  uint64_t issued_history[CPF_M_READ_HISTORY];
+  uint64_t why[WHY_COUNT];
+  uint64_t requests;
+  uint64_t unpredicted;
+  uint64_t cancelled;
+  uint64_t register_mismatch;
+  uint64_t tlb_response_miss;
+  uint64_t tlb_response_fault;
+  uint64_t tlb_near_discard;
+  uint64_t window_writes;
+  uint64_t table_divergence;
+  uint64_t trees_uncertain;
+};
+
+/* shared between the unit model and the scoreboard */
+void cpf_m_event(cpf_model_t *m, int code, int count);
+void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
+                   const cpf_m_hop_t *hop);
+void cpf_m_discard_event(cpf_model_t *m);
+void cpf_m_scoreboard_reset(cpf_model_t *m);
+void cpf_m_scoreboard_cycle(cpf_model_t *m);
+void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry);
+void cpf_m_confidence(cpf_model_t *m, int root, int change);
+int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pctag);
+int cpf_m_ct_find_load(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv);
+int cpf_m_engine_enabled(const cpf_model_t *m, int engine);
+int cpf_m_window_ok(const cpf_m_regs_t *regs, uint64_t ppn);
+
+#define CPF_M_FIELD(value, name) (((value) & name##_MASK) >> name##_SHIFT)
+
+#endif
