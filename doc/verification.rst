@@ -1,0 +1,293 @@
+Chios-PF directed verification
+=============================
+
+The directed testbench drives ``cpf_top`` through its ports only.
+Every expected value is computed by the test from the rules of the Chios-PF interface specification, and nothing is read from inside the design.
+A passive port monitor checks the correctness rules of the specification in every test, and the same monitor is instantiated by the trace-driven testbench.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - content
+   * - ``dv/tb/cpf_tb_monitor.sv``
+     - passive port monitor, one input per ``cpf_top`` port, parameter ``COMMIT_WIDTH``
+   * - ``dv/tb/cpf_tb_directed.sv``
+     - top module: DUT, monitor, models, clock, reset, watchdog, program and trigger helpers
+   * - ``dv/tb/cpf_tb_directed_tests.svh``
+     - the directed tests, included in the top module and selected by ``+TEST=<name>``
+   * - ``dv/tb/cpf_tb_directed_core.sv``
+     - commit and demand driver (records queued, up to ``COMMIT_WIDTH`` lanes and two demand lanes a cycle)
+   * - ``dv/tb/cpf_tb_directed_l1.sv``
+     - request acceptor (ready always, never or random), physical memory, fill snoop driver with automatic prefetch fills
+   * - ``dv/tb/cpf_tb_directed_dtlb.sv``
+     - DTLB model: one-cycle response, in order, hit by default, per-page miss, fault and mapping
+   * - ``dv/tb/cpf_tb_directed_apb.sv``
+     - APB3 master tasks
+   * - ``dv/tb/cpf_tb_directed_pkg.sv``
+     - register offsets, RV64 encoders, cPC and tag hashes, address layout
+   * - ``dv/tb/cpf_tb_directed_regs.c``
+     - DPI view of the C register header, so the register tests compare against its offsets, masks and reset values
+
+The DTLB model translates a virtual page by adding 0x8000 to the page number unless a test maps the page itself, so a request that carries a virtual line is caught.
+The build uses ``--x-initial unique --x-assign unique`` and every run passes ``+verilator+rand+reset+2 +verilator+seed+<SEED>``.
+The watchdog ends a test after 400,000 cycles (``+WATCHDOG=<cycles>`` changes it).
+
+Running
+-------
+
+``make test TEST=<name> SEED=<n>`` builds ``build/directed/Vcpf_tb_directed`` and runs one test.
+Each test prints ``<name>: PASS`` or ``<name>: FAIL <reason>`` and exits non-zero on failure, and its full log is kept in ``build/directed/<name>.log``.
+The build adds the bound checkers listed in ``dv/chk/cpf_chk.f`` when that file exists.
+Tests that measure a figure also print a line ``<name> measured ...``.
+
+Port monitor
+------------
+
+The monitor models the two-flop reset synchronizer and starts checking inputs at the third rising edge after ``rst_n`` rises.
+It keeps its own copy of ``CTRL`` and the window registers from completed APB writes, the current ASID and privilege from the commit stream, the outstanding DTLB probes and the translations that hit.
+It counts its errors in ``error_count`` and prints one summary line at the end of simulation, and every directed test fails when the count is not zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - how it is checked
+   * - outputs idle in reset
+     - at every edge and mid-cycle while the synchronized reset is asserted: no probe, no request, no cancel, PREADY and PSLVERR low, PRDATA zero
+   * - request handshake
+     - concurrent assertions: valid held and payload stable while ready is low, cancel only with valid, cancel held until the handshake, cancel low in the cycle valid rises
+   * - windows and enables
+     - an issued line's physical page must lie in an enabled window and its engine must be enabled, under the setting in force when it is accepted
+   * - held writes
+     - a ``CTRL`` or window write may wait only while a request is presented, no new request may be presented while it waits, and a request presented after the write entered its access phase must satisfy the new setting
+   * - context
+     - the request ASID, and the ASID and privilege of the probe that translated it, must be current, allowing the four-edge settle of a context event
+   * - flush and context events
+     - a request presented before an event took effect must carry cancel when it is accepted later
+   * - DTLB
+     - every issued line must come from a hit with its page, taken in probe order, at most two probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
+   * - duplicates
+     - a line issued after another entry of the same line was translated means the queue held the line twice
+   * - APB master
+     - an access phase follows a setup phase, address, direction and write data are stable, and zero wait states except on held writes
+   * - commit lanes
+     - valid lanes are packed from lane 0
+
+The commit port has no ready signal, so there is nothing to check there for back-pressure, and the monitor only records the context it carries.
+Poison, the Sv48 canonical form and the virtual address of a request cannot be seen at the request port, so those rules are checked by the tests that create the case.
+
+Synthetic programs
+------------------
+
+The tests train the block through the ports with three loops, all in user mode under ASID 0x0011 unless a test says otherwise.
+Training first sets ``epoch_length`` to eight demand misses per selected load and ``use_count`` to 15, presents one epoch of misses, then sets ``epoch_length`` to 65,535 so that the candidates stay selected, and commits the loop 200 or 300 times at four records a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - program
+     - loop
+     - chain from a producer beat
+   * - gather
+     - ``ld a0,0(a1)``, ``slli a2,a0,3``, ``add a3,a2,a4``, ``ld a5,0(a3)``, ``addi a1,a1,64``, ``bne a1,a6``, with ``a4`` written once before the loop
+     - three operations, request for ``a4 + 8 * word``
+   * - list
+     - optional ``ld a5,0(a0)``, then ``ld a0,8(a0)``, ``bne a0,zero``
+     - one operation a hop, each request carrying a hop continuation
+   * - table walk
+     - ``ld t0,0(a0)``, ``slli t1,t0,6``, ``add a0,t1,a4``, ``bne t0,zero``
+     - three operations a hop, self-feeding
+
+A trigger is a demand beat of the root load whose line holds the chosen word at the beat's offset.
+
+Tests
+-----
+
+Each test reads the event counters through APB at the end and checks the ones it names.
+Latency is counted from the edge that samples the fill beat to the edge that raises ``cpf_l1_req_valid_s12``, which is one less than the edge that first samples it high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - drives
+     - checks
+     - specification section
+   * - ``reset_alone``
+     - reset while idle, an APB read set up during reset
+     - every register at its header reset value, the read completes at the third edge after release
+     - Clock and reset, Registers
+   * - ``reset_mid_traffic``
+     - asynchronous reset mid-cycle with chains, queue entries and a presented request
+     - outputs idle at once and through reset, counters zero, registers at reset, no request from pre-reset training
+     - Clock and reset
+   * - ``first_access_after_reset``
+     - commit, demand, fill and APB inputs sampled at the second and third edges after release
+     - only the third-edge demand misses count (a tree trigger becomes busy only for that load), the APB read at the first sampled edge has no wait state
+     - Clock and reset
+   * - ``regs_reset``
+     - reads of every offset after reset
+     - header and specification agree on the map, reset values, PSLVERR and zero data on unmapped offsets, PSLVERR and no change on writes to ``ID`` and ``EVENT27``
+     - Registers
+   * - ``regs_rw``
+     - all-ones, zero and three patterns to every RW register
+     - read-back equals the written value masked by the header's fields, ``COUNTER_CLEAR`` reads zero
+     - Registers
+   * - ``latency_demand``
+     - gather trained, one demand beat, idle block, ready high
+     - request for the computed line within 12 cycles
+     - Fill-to-request latency
+   * - ``latency_hop``
+     - table walk trained, a demand beat, then the prefetch fill of its hop
+     - continuation request within 12 cycles of the hop fill
+     - Fill-to-request latency, Execution
+   * - ``latency_baseline``
+     - gather with a friendly root, stride misses, the fill of a stride prefetch
+     - correlation request within 12 cycles of the baseline fill
+     - Fill-to-request latency, Triggering
+   * - ``dr10_latency``
+     - the three latency cases in one run
+     - all three figures within 12 cycles
+     - Fill-to-request latency
+   * - ``dr1_asid``
+     - list trained under two ASIDs, a hop of A in flight across a switch to B, a late beat of A, a supervisor beat on B's user entry
+     - no request after the switch, ``EV_CONTEXT`` counted, a beat of B still triggers
+     - Triggering, Correctness rules
+   * - ``dr2_window_hold``
+     - R1 presented with ready low, candidates behind it, a write disabling window 0
+     - the write waits until R1 leaves and completes within two edges of it, nothing issues after it, ``EV_WINDOW`` counted
+     - Registers, Queue, translation and issue
+   * - ``dr3_phys_dup``
+     - two virtual pages mapped to one physical page, two targets on one physical line
+     - one request for the line, ``EV_DUP_QUEUE`` counted
+     - Queue, translation and issue
+   * - ``dr5_confidence``
+     - gather with base zero: first-page results, DTLB misses, then non-canonical results and DTLB faults
+     - first page and misses leave the entry issuing, non-canonical and fault drops reach zero confidence, exactly one probation chain in 16 triggers, its line never issued, the next trigger issues
+     - Correlation table, Queue, translation and issue
+   * - ``dr7_merged_target``
+     - beats of p->val and then p->next for one line
+     - only the second beat triggers
+     - Fill snoop, Triggering
+   * - ``dr8_tracker``
+     - 16 hops demoted to L2, 17 L1 hops the L1 drops, 16 more after ``tracker_age``
+     - demoted hops allocate nothing, the 17th allocation is refused and counted, entries age out
+     - Queue, translation and issue, Arbitration
+   * - ``dr12_demotion``
+     - list hop at DRAM pressure 3, then an L1 fill of its line
+     - request at L2, ``EV_HOP_DEMOTED`` once, no continuation
+     - Arbitration
+   * - ``corner_overwrite``
+     - gather with ``lui a0`` between the root and its consumer
+     - no edge written, no request
+     - Detection
+   * - ``corner_self_feeding``
+     - list of 20 nodes, automatic fills
+     - exactly 13 hop requests for one trigger
+     - Execution
+   * - ``corner_abort``
+     - three partial trees cut by a trap, a flush and an ASID switch
+     - ``EV_TREE_ABORT`` at least three, no edge, no request
+     - Detection
+   * - ``corner_base_change``
+     - gather trained, then a new ``a4`` value committed, then retraining
+     - no request with the old base, ``EV_SOURCE_UNCONFIDENT`` counted, requests with the new base after retraining
+     - Execution
+   * - ``corner_alias``
+     - a second load PC with the root's cPC and another tag
+     - no chain from the aliased entry, ``EV_ALIAS`` counted
+     - Training, Triggering
+   * - ``flush_ctx_inflight``
+     - a hop in flight and queued chains behind a stalled port, then a flush, then a context switch
+     - presented request cancelled, nothing issued after the event takes effect, no continuation, ``EV_FLUSHED`` counted
+     - Commit port, Prefetch request
+   * - ``priv_change``
+     - list trained in S-mode, work in flight, a U-mode record under the same ASID
+     - nothing issued after the change takes effect, a later S-mode beat starts nothing
+     - Commit port, Correctness rules
+   * - ``hop_duplicate``
+     - list with p->val at offset 0 and p->next at offset 8
+     - the chain continues for at least three hops
+     - Queue, translation and issue
+   * - ``dtlb_miss_fault``
+     - one target page missing, one faulting
+     - no request, one ``EV_TLB_MISS`` and one ``EV_TLB_FAULT``, a later trigger issues
+     - DTLB probe, Queue, translation and issue
+   * - ``queue_full_ready_low``
+     - 40 triggers while ready is low for 1,000 cycles
+     - ``EV_QUEUE_FULL`` counted, no line twice, issued plus dropped equals chain starts, ``EV_ISSUED`` equals the port count
+     - Queue, translation and issue
+   * - ``noise``
+     - gather trained, then random loaded values with a demand beat for every root load
+     - fewer than one request per 1,000 instructions after the first 50,000
+     - Correlation table
+
+Cover points
+------------
+
+Each cover point is reached by the test named beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - test
+   * - held window write waiting behind a presented request
+     - ``dr2_window_hold``
+   * - cancelled transfer after a flush, a context switch and a privilege change
+     - ``flush_ctx_inflight``, ``priv_change``
+   * - queue full with ready low
+     - ``queue_full_ready_low``
+   * - two virtual lines on one physical line
+     - ``dr3_phys_dup``
+   * - probation chain passing and restoring confidence
+     - ``dr5_confidence``
+   * - tracker full and tracker entry aged out
+     - ``dr8_tracker``
+   * - hop demoted to L2
+     - ``dr8_tracker``, ``dr12_demotion``
+   * - chain ended by its budget
+     - ``corner_self_feeding``
+   * - non-first MSHR target triggering
+     - ``dr7_merged_target``
+   * - APB access in progress at reset release
+     - ``reset_alone``
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - covered by
+   * - 1, fills start chains across address spaces
+     - ``dr1_asid``, monitor context rule
+   * - 2, a request checked against a window leaves after the window is disabled
+     - ``dr2_window_hold``, monitor held-write rule
+   * - 3, the queue holds one physical line twice
+     - ``dr3_phys_dup``, monitor duplicate rule
+   * - 4, detector FIFO overflow aborts the tree
+     - not covered here (detector unit test and trace runs)
+   * - 5, zero confidence is permanent
+     - ``dr5_confidence``, ``noise``
+   * - 6, base register written before the loop
+     - ``latency_demand`` and every gather test, ``corner_base_change``
+   * - 7, a demand fill names the wrong load
+     - ``dr7_merged_target``
+   * - 8, tracker entries that never clear
+     - ``dr8_tracker``
+   * - 9, every candidate marked aliased
+     - every training run (trees recorded), ``corner_alias``
+   * - 10, fill found through the tracker misses the clock
+     - ``latency_demand``, ``latency_hop``, ``latency_baseline``, ``dr10_latency``
+   * - 11, storage over budget
+     - not covered here (synthesis flop count)
+   * - 12, a demoted hop waits for a fill
+     - ``dr12_demotion``, ``dr8_tracker``
+   * - 13, alias protection lapses
+     - ``corner_alias`` covers the candidate-table case only

@@ -1,0 +1,59 @@
+# directed top-level testbench
+
+DIRECTED_BUILD := $(BUILD)/directed
+DIRECTED_BIN := $(DIRECTED_BUILD)/Vcpf_tb_directed
+DIRECTED_CHK_F := $(wildcard $(CHK_F))
+DIRECTED_TB := \
+  dv/tb/cpf_tb_directed_pkg.sv \
+  dv/tb/cpf_tb_monitor.sv \
+  dv/tb/cpf_tb_directed_core.sv \
+  dv/tb/cpf_tb_directed_dtlb.sv \
+  dv/tb/cpf_tb_directed_l1.sv \
+  dv/tb/cpf_tb_directed_apb.sv \
+  dv/tb/cpf_tb_directed.sv
+DIRECTED_C := dv/tb/cpf_tb_directed_regs.c
+DIRECTED_DEPS := $(DIRECTED_TB) $(DIRECTED_C) dv/tb/cpf_tb_directed_tests.svh sw/include/cpf_regs.h \
+  $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
+  $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
+
+DIRECTED_TEST_NAMES := \
+  reset_alone reset_mid_traffic first_access_after_reset \
+  regs_reset regs_rw \
+  latency_demand latency_hop latency_baseline \
+  dr1_asid dr2_window_hold dr3_phys_dup dr5_confidence dr7_merged_target dr8_tracker \
+  dr10_latency dr12_demotion \
+  corner_overwrite corner_self_feeding corner_abort corner_base_change corner_alias \
+  flush_ctx_inflight priv_change hop_duplicate dtlb_miss_fault queue_full_ready_low noise
+
+DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
+TEST_BUILDS += $(DIRECTED_BIN)
+
+.PHONY: directed-build $(addprefix test-,$(DIRECTED_TEST_NAMES))
+
+directed-build: $(DIRECTED_BIN)
+
+# random initial state: unique X values at build time, seeded at run time
+$(DIRECTED_BIN): $(DIRECTED_DEPS)
+	@mkdir -p $(DIRECTED_BUILD)
+	$(VERILATOR) --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps \
+	  -GCOMMIT_WIDTH=$(COMMIT_WIDTH) -GCT_ENTRIES=$(CT_ENTRIES) -GNODE_ENTRIES=$(NODE_ENTRIES) \
+	  -Idv/tb -y rtl -CFLAGS -I$(CURDIR)/sw/include -CFLAGS -O0 \
+	  -f $(RTL_F) $(if $(DIRECTED_CHK_F),-f $(DIRECTED_CHK_F)) $(DIRECTED_TB) \
+	  $(CURDIR)/$(DIRECTED_C) --top-module cpf_tb_directed \
+	  --Mdir $(DIRECTED_BUILD)/obj -o $(CURDIR)/$(DIRECTED_BIN) > $(DIRECTED_BUILD)/build.log 2>&1 \
+	  || { tail -n 40 $(DIRECTED_BUILD)/build.log; exit 1; }
+
+# one result line per test, the figures of the measuring tests in the log
+$(addprefix test-,$(DIRECTED_TEST_NAMES)): test-%: $(DIRECTED_BIN)
+	@log=$(DIRECTED_BUILD)/$*.log; \
+	$(DIRECTED_BIN) +TEST=$* +verilator+rand+reset+2 +verilator+seed+$(SEED) > $$log 2>&1; \
+	rc=$$?; \
+	grep -E "^$* measured" $$log || true; \
+	if [ $$rc -eq 0 ] && grep -qx "$*: PASS" $$log; then \
+	  echo "$*: PASS"; \
+	elif grep -qE "^$*: FAIL" $$log; then \
+	  grep -E "^$*: FAIL" $$log | head -n 1; exit 1; \
+	else \
+	  echo "$*: FAIL simulation ended without a result (exit $$rc, log $$log)"; exit 1; \
+	fi
