@@ -7,8 +7,11 @@ rtl/cpf_ingest_cand_match.sv
 rtl/cpf_ingest_context.sv
 rtl/cpf_ingest_regfile.sv
 rtl/cpf_commit_ingest.sv
+rtl/cpf_sample_select.sv
+rtl/cpf_sample_cand.sv
 rtl/cpf_sample_table.sv
 rtl/cpf_corr_detector.sv
+rtl/cpf_ct_lookup.sv
 rtl/cpf_corr_table.sv
 rtl/cpf_sp_entry_update.sv
 rtl/cpf_source_predictor.sv
