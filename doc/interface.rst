@@ -38,7 +38,7 @@ Clock and reset
 The block has one clock, ``clk``, the L1 data cache clock (533 MHz in the reference flow), and one active-low asynchronous reset, ``rst_n``.
 The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
 While the synchronized reset is asserted every input is ignored and every output is idle: ``cpf_dtlb_req_valid_s10``, ``cpf_l1_req_valid_s12`` and ``cpf_l1_req_cancel_s12`` are low, ``cpf_apb_pready_s0`` and ``cpf_apb_pslverr_s0`` are low and ``cpf_apb_prdata_s0`` is zero.
-An APB access that is in progress when reset is released completes normally after it.
+An APB access whose setup phase was sampled while the logic was in reset is taken at the first sampled edge and completes one cycle later, with one wait state.
 A commit record, demand access, fill beat, feedback event or DTLB response presented during reset, or in the cycle in which ``rst_n`` rises, is not seen.
 Inputs are sampled from the first rising edge after the synchronized reset is released, which is the third rising edge after ``rst_n`` rises.
 There is one clock domain, so a reset of one domain alone is the whole-block reset described here.

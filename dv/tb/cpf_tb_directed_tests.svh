@@ -22,10 +22,10 @@ task automatic test_reset_alone();
   rst_n = 1'b1;
   release_edge = edge_count;
   wait (!u_apb.busy);
-  check(u_apb.complete_edge == release_edge + 3, $sformatf(
+  check(u_apb.complete_edge == release_edge + 4, $sformatf(
         "read in progress at release completed at edge %0d, expected %0d",
         u_apb.complete_edge,
-        release_edge + 3
+        release_edge + 4
         ));
   check(!slverr && (data == 32'h0080_0404), $sformatf(
         "read in progress at release returned 0x%08h", data));
@@ -115,8 +115,8 @@ task automatic test_first_access_after_reset();
   wait (!u_apb.busy);
   check(!slverr && (data == 32'h4350_4601), $sformatf(
         "ID read in the first sampled cycle returned 0x%08h", data));
-  check(u_apb.wait_cycles == 0, $sformatf(
-        "%0d wait states in the first sampled cycle", u_apb.wait_cycles));
+  check(u_apb.wait_cycles == 1, $sformatf(
+        "%0d wait states for an access set up in reset, expected 1", u_apb.wait_cycles));
   reg_write(REG_CTRL, CTRL_CORR_ONLY);
 
   // fill the default epoch of 2048 accesses

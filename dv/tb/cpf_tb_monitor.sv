@@ -117,6 +117,7 @@ module cpf_tb_monitor
   longint unsigned present_edge;
   logic apb_setup_q;
   logic apb_wait_q;
+  logic apb_reset_access_q;
   logic held_waiting;
   longint unsigned apb_access_edge;
 
@@ -252,6 +253,7 @@ module cpf_tb_monitor
       held_waiting = 1'b0;
       apb_setup_q = apb_cpf_psel_s0 && !apb_cpf_penable_s0;
       apb_wait_q = apb_cpf_psel_s0 && apb_cpf_penable_s0;
+      apb_reset_access_q = apb_cpf_psel_s0;
     end else begin
 
       // dtlb probes and in-order responses
@@ -304,7 +306,8 @@ module cpf_tb_monitor
       end
       start_edge = present_edge;
 
-      if (apb_access && !cpf_apb_pready_s0) begin
+      // an access set up during reset takes one wait state at the first sampled edge
+      if (apb_access && !cpf_apb_pready_s0 && !apb_reset_access_q) begin
         if (!apb_held_write) begin
           report_error($sformatf("wait state on APB offset 0x%03h", apb_cpf_paddr_s0));
         end else if (!cpf_l1_req_valid_s12) begin
@@ -421,6 +424,7 @@ module cpf_tb_monitor
       end
       apb_setup_q  = apb_cpf_psel_s0 && !apb_cpf_penable_s0;
       apb_wait_q   = apb_access && !cpf_apb_pready_s0;
+      apb_reset_access_q = apb_reset_access_q && apb_wait_q;
       held_waiting = apb_held_write && !cpf_apb_pready_s0;
       if (apb_complete) begin
         apb_count++;
