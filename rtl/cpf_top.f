@@ -10,6 +10,9 @@ rtl/cpf_commit_ingest.sv
 rtl/cpf_sample_select.sv
 rtl/cpf_sample_cand.sv
 rtl/cpf_sample_table.sv
+rtl/cpf_detector_fifo.sv
+rtl/cpf_detector_build.sv
+rtl/cpf_detector_walk.sv
 rtl/cpf_corr_detector.sv
 rtl/cpf_ct_lookup.sv
 rtl/cpf_corr_table.sv
