@@ -46,6 +46,13 @@ There is one clock domain, so a reset of one domain alone is the whole-block res
 After reset every table is empty, every counter is zero and every register holds its reset value.
 The current ASID is 0 (context tag 0) and the current privilege is M (3) until the first commit record says otherwise.
 
+Cycle numbering
+~~~~~~~~~~~~~~~
+
+Timing rules in this document count rising edges of ``clk``.
+Edge t is the edge that samples the input in question, and cycle t is the cycle that follows edge t.
+A signal "visible in cycle n" is driven after edge n and first sampled by the receiver at edge n+1.
+
 Ports
 -----
 
@@ -191,17 +198,25 @@ Every valid lane of every cycle is accepted, and a record the block cannot keep 
      - privilege under which the record committed (U 0, S 1, M 3)
    * - ``asid``
      - 16
-     - ASID under which the record committed; for a context switch the new ASID
+     - for a context switch the new ASID, otherwise not used
 
 Lanes are in program order and an event record in lane k takes effect after the lanes below it.
-The instruction word decides the class of an instruction and its immediate, and ``rd``, ``rs1`` and ``rs2`` give the register indices.
-A write to ``x0`` is no write.
-A trap and a flush record carry the privilege and ASID in force after them.
-The ASID changes only at a context-switch record, and the ``asid`` field of every other record is not used.
-A change of ``priv`` between consecutive records is a privilege change even without an event record.
+The instruction word decides the class of an instruction, its immediate and which sources it reads, and ``rd``, ``rs1`` and ``rs2`` give the register indices.
+A write to ``x0`` is no write, and ``x0`` is never a source that links to a tree.
+A trap and a flush record carry the privilege in force after them.
+A change of ``priv`` between consecutive valid records, including across cycles, is a privilege change even without an event record.
 
-A flush, context switch or privilege change sampled at rising edge t takes effect at the request port from edge t+4.
-A request accepted at an earlier edge was issued under the old context, and from edge t+4 the presented request of the old context carries cancel.
+The ASID changes only at a context-switch record.
+The block maps ASIDs to 3-bit context tags through an 8-entry ASID map, which holds ASID 0 in tag 0 after reset.
+A context-switch record whose ASID is in the map takes that tag.
+When records of one cycle miss the map, one tag is allocated for all of them: the lowest invalid tag, otherwise the least recently used tag that is neither the current one at the start of the cycle nor the hit of another record of that cycle, otherwise the least recently used tag other than the current one.
+The tag keeps the ASID of the last missing record in lane order.
+Every table entry, queued candidate and tracker entry of a reallocated tag is invalidated in the cycle of the allocation, so a new address space never inherits learned state.
+After a context switch the allocated tag (if any) and then the final tag become the most recently used.
+
+A context-switch record whose ASID equals the current one leaves the context tag unchanged.
+It aborts an open tree, as every event record does, and kills no other work.
+A trap record aborts an open tree and kills nothing else unless it changes the privilege.
 
 The block classifies instructions as follows.
 
@@ -211,15 +226,15 @@ The block classifies instructions as follows.
    * - class
      - instructions
    * - integer load
-     - ``lb``, ``lh``, ``lw``, ``ld``, ``lbu``, ``lhu``, ``lwu``
+     - ``lb``, ``lh``, ``lw``, ``ld``, ``lbu``, ``lhu``, ``lwu``, including a load to ``x0``
    * - floating-point load
-     - ``flw``, ``fld``
+     - ``flh``, ``flw``, ``fld``
    * - supported operation
      - ``add``, ``sub``, ``sll``, ``srl``, ``sra``, ``and``, ``or``, ``xor``; ``addi``, ``slli``, ``srli``, ``srai``, ``andi``, ``ori``, ``xori``; ``addw``, ``subw``, ``sllw``, ``srlw``, ``sraw``, ``addiw``, ``slliw``, ``srliw``, ``sraiw``
    * - other integer writer
-     - every other instruction that writes an integer register other than ``x0``
+     - every other instruction that writes an integer register other than ``x0``, including shifts whose upper immediate bits are not the RV64 pattern (funct6 000000 or 010000, funct7 0000000 or 0100000 for the W forms)
    * - no integer destination
-     - every other instruction
+     - every other instruction, and every instruction other than a load whose only destination is ``x0``
 
 Shifts use a 6-bit amount, W-form shifts a 5-bit amount.
 A W-form result is the low 32 bits of the operation sign-extended to 64 bits.
@@ -243,8 +258,8 @@ Demand port
      - 2
      - ``DEMAND_HIT`` (0), ``DEMAND_MISS`` (1), ``DEMAND_PREFETCH_HIT`` (2, hit on a line brought by a prefetch and not yet used)
 
-Both lanes are accepted every cycle.
-The demand port trains the sample table and the stride, stream and spatial engines.
+Both lanes are accepted every cycle, and lane 0 is older than lane 1.
+The demand port carries no ASID and trains the sample table and the stride, stream and spatial engines.
 
 Fill snoop
 ~~~~~~~~~~
@@ -296,9 +311,11 @@ One beat is accepted every cycle.
 DTLB probe
 ~~~~~~~~~~
 
-The block sends a probe with valid and ready and receives responses with valid only, in probe order, one or more cycles after the probe is accepted.
-At most two probes are outstanding.
-The DTLB must return exactly one response for each accepted probe.
+The block sends probes with valid and ready and receives responses with valid only, in probe order.
+Once raised, ``cpf_dtlb_req_valid_s10`` stays high and ``cpf_dtlb_req_s10`` stays unchanged until ready is high at a rising edge.
+A probe whose queue entry is dropped while it waits stays presented, and its response is discarded.
+At most four probes are outstanding, counting from the edge that accepts a probe to the edge that samples its response.
+The DTLB must return exactly one response for each accepted probe, at a later edge than the one that accepted it.
 A miss or a fault never starts a walk.
 
 .. list-table::
@@ -315,15 +332,15 @@ A miss or a fault never starts a walk.
    * -
      - ``asid``
      - 16
-     - current ASID
+     - current ASID when the probe is loaded
    * -
      - ``priv``
      - 2
-     - current privilege
+     - privilege of the queue entry
    * - ``cpf_tlb_rsp_t``
      - ``status``
      - 2
-     - ``TLB_HIT`` (0), ``TLB_MISS`` (1), ``TLB_FAULT`` (2)
+     - ``TLB_HIT`` (0), ``TLB_MISS`` (1), ``TLB_FAULT`` (2), and the value 3 is taken as a fault
    * -
      - ``ppn``
      - 44
@@ -349,13 +366,14 @@ Prefetch request
      - ``ENGINE_CORR`` (0), ``ENGINE_STRIDE`` (1), ``ENGINE_STREAM`` (2), ``ENGINE_SPATIAL`` (3)
    * - ``asid``
      - 16
-     - current ASID
+     - current ASID when the request is loaded
 
 A request is presented with ``cpf_l1_req_valid_s12`` and held, with the same payload, until ``l1_cpf_req_ready_s12`` is high at a rising edge.
 Valid is never withdrawn.
-When a flush, a context switch or a privilege change kills the presented request while it waits, ``cpf_l1_req_cancel_s12`` rises and stays high with valid until the handshake completes.
+When a flush, a context switch or a privilege change kills the presented request, ``cpf_l1_req_cancel_s12`` rises and stays high with valid until the handshake completes.
 The receiver accepts a cancelled request and discards it.
-Cancel is never high without valid, and it never rises in the cycle valid rises.
+Cancel is never high without valid.
+It can be high from the first cycle of valid, when the event reaches the block in the cycle in which the request is loaded.
 A transfer with cancel low is an issued prefetch.
 
 Feedback
@@ -375,6 +393,7 @@ Feedback
      - engine of the prefetch that brought the line
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
+Both are registered once, so an event sampled at edge t acts in cycle t+1.
 
 Hash functions
 --------------
@@ -395,16 +414,22 @@ The recent-line filter keeps a 16-bit hash of the virtual line VL = VA[47:6] and
    hash[15:0] = VL[15:0] ^ VL[31:16] ^ {VL[41:32], 6'b000000} ^ {13'd0, ctx[2:0]}
 
 An address is canonical in Sv48 when bits 63 to 47 are all equal.
+The first page is the page with VA[63:12] zero.
 
 Registers
 ---------
 
 The APB3 slave has 12 address bits and 32-bit data.
 Accesses complete with zero wait states except the held writes described below.
-An access to an unmapped offset, or a write to a read-only register, completes with PSLVERR high; a read then returns zero and a write changes nothing.
-Unused bits read as zero and ignore writes.
+Read data are sampled in the setup cycle.
 A written value is used for decisions from the cycle after the access completes.
 The C header ``sw/include/cpf_regs.h`` gives the same offsets, fields and reset values.
+
+An access completes with PSLVERR high when its offset is not in the map, when bits [1:0] of the offset are not zero, or when it writes ``ID`` or an ``EVENT`` register.
+Such a write changes nothing.
+PRDATA is zero for every write and for every access that ends in an error.
+Unused bits read as zero and ignore writes.
+The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x180 to 0xFFC are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -452,7 +477,7 @@ The C header ``sw/include/cpf_regs.h`` gives the same offsets, fields and reset 
    * - 0x024
      - ``COUNTER_CLEAR``
      - WO
-     - writing 1 to [0] clears every event counter; reads return 0
+     - writing 1 to [0] clears every event counter, and a read returns 0 without an error
    * - 0x040 + 16w
      - ``WIN<w>_BASE_LO``
      - RW, held
@@ -479,11 +504,27 @@ A physical page is cacheable when an enabled window holds it, base and limit inc
 theta_cov is a fraction of 256 (128 is 0.5).
 offset_div 10 makes the offset threshold 0.1, because a word qualifies when its count times offset_div exceeds the total.
 accuracy_high and accuracy_low are fractions of 256.
+An ``epoch_length`` of 0 acts as 1.
+
+Held writes
+~~~~~~~~~~~
 
 A write to ``CTRL`` or to a window register is held (PREADY low) while a request checked under the old setting is presented at the request port.
-While such a write waits, the block presents no new request, so the write completes no later than the cycle after the presented request is accepted.
-Every queued request that passed a window or enable check under the old setting is checked again against the new one before it can be presented.
+The write completes in the first cycle of its access phase in which no request is presented or the presented request is accepted (with or without cancel).
+While such a write waits, and in the cycle after it completes, the block presents no new request.
+Every queued request that passed a window or enable check under the old setting is then checked again against the new one before it can be presented, oldest first and one a cycle.
+A request that fails the recheck is dropped and counted ``EV_DISABLED`` or ``EV_WINDOW``, with no confidence verdict.
 No request leaves after the write completes that the new setting would refuse.
+A held write that writes the value already held behaves the same way.
+
+Event counters
+~~~~~~~~~~~~~~
+
+A write of 1 to ``COUNTER_CLEAR[0]`` clears every counter at the edge that ends its access.
+The clear wins over the increments reported in that cycle, and those counts are lost.
+Each unit reports an event in the cycle after its cause, and the counter adds it at the end of that cycle.
+A unit reports at most 15 events of one code a cycle and carries the rest into the following cycles.
+A testbench therefore clears and reads counters while the block is idle.
 
 Event codes
 -----------
@@ -499,28 +540,28 @@ The counters also count a few events that are not drops.
      - counted when
    * - 0
      - ``EV_COMMIT_DROP``
-     - a commit record of an open tree finds the detector FIFO full
+     - a record of an open tree's window finds the detector FIFO full, or follows such a record in the window
    * - 1
      - ``EV_TREE_ABORT``
-     - a tree is aborted by a trap, flush, context switch or privilege change
+     - a tree is discarded by an event record or a lane of another context or privilege inside its window, or by an invalidate of its context tag
    * - 2
      - ``EV_TRIGGER_BUSY``
-     - a tree trigger arrives while a tree is open or recording
+     - a tree trigger arrives while a tree is open, closing or recording, or after the root lane of its own cycle
    * - 3
      - ``EV_POISON``
-     - a poisoned beat would have started or continued a chain
+     - every poisoned fill beat
    * - 4
      - ``EV_START_FULL``
-     - a chain start finds no room in the extractor or the start queue
+     - a chain start finds no room in the extractor, or a fork finds the start queue full
    * - 5
      - ``EV_SOURCE_UNCONFIDENT``
      - a path needs a source prediction that is not confident
    * - 6
      - ``EV_TABLE_MISS``
-     - a path reaches a successor that has no table entry
+     - a path reaches an entry that is missing or has no live slot, or a tracker entry's table read misses
    * - 7
      - ``EV_BUDGET``
-     - a path runs out of its operation budget
+     - a path runs out of its operation budget (see Execution)
    * - 8
      - ``EV_THROTTLED``
      - the arbiter drops a candidate under DRAM pressure
@@ -529,13 +570,13 @@ The counters also count a few events that are not drops.
      - a candidate address is not canonical
    * - 10
      - ``EV_CONTEXT``
-     - a beat, candidate or entry is of another ASID or privilege than the current
+     - a demand beat of another ASID or privilege than the current, or a candidate of another context or privilege at insertion
    * - 11
      - ``EV_PAGE_CROSS``
-     - a baseline candidate leaves its trigger's 4 KB page and page crossing is off
+     - a baseline candidate flagged as leaving its trigger's 4 KB page while page_cross_allow is 0
    * - 12
      - ``EV_DUP_QUEUE``
-     - a candidate duplicates a queue entry (virtual or physical line) or a live tracker entry
+     - a candidate duplicates a queue entry's virtual line, or a translated line is held by a ready entry or the tracker
    * - 13
      - ``EV_DUP_FILTER``
      - a candidate hits the recent-line filter
@@ -556,108 +597,432 @@ The counters also count a few events that are not drops.
      - a tracker allocation found every entry live
    * - 19
      - ``EV_HOP_DEMOTED``
-     - a hop request was demoted to L2 and lost its continuation
+     - a hop candidate was demoted to L2 and lost its continuation
    * - 20
      - ``EV_PROBATION``
-     - a probation request passed every check and was dropped
+     - a probation candidate passed every check and was dropped
    * - 21
      - ``EV_FLUSHED``
-     - work was discarded by a flush, a context switch or a privilege change
+     - work was discarded by a flush, a change of context tag or privilege, or an invalidate of its context tag
    * - 22
      - ``EV_FIRST_PAGE``
-     - a correlation address lies in the first 4 KB page
+     - a candidate address lies in the first page
    * - 23
      - ``EV_ALIAS``
-     - a fill matched an aliased producer entry or two producer entries
+     - a fill matched two producer entries or an alias-marked entry
    * - 24
      - ``EV_ZERO_CONFIDENCE``
-     - a trigger of a zero-confidence entry outside its probation turn
+     - a fill matched a zero-confidence entry outside its probation turn
    * - 25
      - ``EV_DISABLED``
-     - a candidate of a disabled engine, or of a block being disabled
+     - a candidate of a disabled engine, or of a disabled block
    * - 26
      - ``EV_ENGINE_FULL``
-     - a baseline engine's candidate buffer was full
+     - a baseline trigger found its lane buffer full
    * - 27
      - ``EV_ISSUED``
      - a request was issued (not a drop)
    * - 28
      - ``EV_CHAIN_START``
-     - a chain started (not a drop)
+     - the executor took a chain start from the extractor (not a drop)
    * - 29
      - ``EV_TREE_RECORDED``
-     - a tree closed and its paths were recorded (not a drop)
+     - a tree finished recording, whether or not it held a path (not a drop)
    * - 30
      - ``EV_EDGE_WRITTEN``
-     - an edge was written to the correlation table (not a drop)
+     - an edge was presented to the correlation table (not a drop)
    * - 31
      - ``EV_HOP_ISSUED``
-     - a request carrying a hop continuation was issued (not a drop)
+     - an issued request carried a hop continuation (not a drop)
 
 Behaviour
 ---------
 
-Training
-~~~~~~~~
+The correlation engine learns in three steps.
+The sample table picks target loads and producer loads from the demand and fill traffic, the detector finds the operations that lead from a producer's value to a target's address in the commit stream, and the correlation table keeps them as edges.
+A fill of a producer's line then starts a chain that repeats those operations and offers the target's address as a candidate.
+The stride, stream and spatial engines offer candidates from the demand stream.
+One arbiter grants candidates to the queue, which filters, translates and issues them.
 
-The sample table counts, per cPC, L1 demand misses and L1 prefetch hits from the demand port, and L2 demand misses (demand beats from memory) and L2 prefetch hits (demand beats from an L2 prefetched line) from the fill snoop.
-An epoch ends after ``epoch_length`` valid demand accesses.
-At its end the classifier selects up to four targets per level, the cPCs with the most demand misses at or above theta_miss of that level, and the friendly producers, whose prefetch hits are at least theta_cov/256 of hits plus misses.
-Every target is also a producer candidate.
-The candidates go into an 8-entry candidate table with a use count of ``use_count``, and every sample counter is then halved.
+Sample table
+~~~~~~~~~~~~
+
+The sample table holds 16 entries, each a cPC with four 6-bit saturating counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - condition
+     - counter
+   * - demand lane
+     - outcome ``DEMAND_MISS``
+     - L1 misses
+   * - demand lane
+     - outcome ``DEMAND_PREFETCH_HIT``
+     - L1 prefetch hits
+   * - fill beat
+     - ``demand`` set, source ``FILL_FROM_MEMORY``
+     - L2 misses
+   * - fill beat
+     - ``demand`` set, source ``FILL_FROM_L2_PREFETCHED``
+     - L2 prefetch hits
+
+Demand hits, prefetch beats with ``demand`` clear and beats with source ``FILL_FROM_L2`` count nothing and allocate nothing.
+Poisoned beats count like any other.
+Events of one cycle on one entry add together, and every counter saturates at 63.
+An event sampled at edge t is in the counters from cycle t+1.
+
+A counted event whose cPC is in no entry allocates one, and every event of the cycle with that cPC goes to it.
+The victims of a cycle are ranked from the state at the start of the cycle: invalid entries first, then the lowest sum of the four counters, lower index on a tie.
+Entries hit by an event of the cycle are skipped, and the allocations take the best remaining victims in the order lane 0, lane 1, fill.
+A new entry starts with the counts of its events.
+
+An epoch ends in the first cycle in which the count of valid demand lanes (hits included) reaches ``epoch_length`` while no selection is running.
+The lanes of that cycle belong to the ending epoch and the count restarts at zero.
+When a selection is still running, the count goes on and the epoch ends in the first cycle after the selection finishes.
+
+Selection scans the 16 entries one a cycle, in index order, starting in the cycle after the epoch end.
+Each entry is judged on everything counted up to its own scan cycle and is halved in that cycle.
+Events that hit an entry in its halving cycle are added to the halved value, so no event is lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - category (per level)
+     - qualifies when
+     - ranked by
+   * - target
+     - misses >= 1 and misses >= theta_miss of the level
+     - misses
+   * - friendly producer
+     - hits >= 1 and hits x 256 >= theta_cov x (hits + misses)
+     - prefetch hits
+
+Each of the four categories (L1 target, L1 friendly, L2 target, L2 friendly) keeps its four best entries, and an equal key keeps the lower index.
+The eight candidate slots are filled by visiting rank 0 of the categories in the order L1 target, L1 friendly, L2 target, L2 friendly, then rank 1 in the same order, and so on.
+A cPC already taken gains the type of the new category and keeps the level of its first one, otherwise it is appended while fewer than eight are taken.
+With every category full, each category therefore gets two slots, and a short category leaves its share to the others.
+
+A candidate whose cPC was already in the candidate table keeps its slot and its learned PC tag.
+New candidates take the free slots in ascending order with no PC tag.
+Every candidate starts the epoch unaliased, with a use count of ``use_count``, and slots not filled become invalid.
+A target candidate is also a producer candidate.
 
 The candidate table never sees a full PC.
-A candidate learns its PC tag from the first committed load with its cPC, and a later committed load with that cPC and another tag marks it aliased for the rest of the epoch.
-An aliased candidate starts no tree and marks no target, and every correlation table entry with its cPC is marked aliased.
+A candidate learns its PC tag from the first committed load (integer or floating point) with its cPC.
+A later committed load with that cPC and another PC tag marks the candidate aliased until the next selection, and lanes of the same cycle are taken in lane order.
+An aliased candidate opens no tree and marks no target.
+Every correlation table entry with the cPC of a newly aliased candidate is alias-marked, and alias marks are sent one a cycle, lowest slot first.
+A mark on a slot whose previous mark is still waiting to be sent is lost, which can only happen just after the slot changes owner at a selection, and the next load with the other tag repeats it.
 
 Detection
 ~~~~~~~~~
 
-A committed integer load whose cPC and tag match a producer candidate with a nonzero use count opens a dependency tree when none is open, and the use count is decremented.
-The following committed instructions in program order are examined until 128 instructions have passed or ``NODE_ENTRIES`` nodes are in the tree.
-An instruction becomes a child when one of its sources is the destination of a node, and it is a load (integer or floating point, address rs1 plus offset) or a supported operation.
-When the other source is a register written by no node, the child uses that register's value through the source predictor.
-When both sources come from different nodes, or the operation is not supported, the instruction is not added.
-Every instruction that writes a register and is not added breaks that register's link to the tree.
-A load child whose cPC is a target candidate is a target.
-When the tree closes, every edge on a path from the root to a target is written into the correlation table.
-A trap, flush, context switch or privilege change before the close discards the tree.
-A tree closes early, and is recorded, when its records overflow the 64-record detector FIFO.
+A committed integer load is a trigger when its cPC and PC tag match a target or friendly producer candidate that is not aliased and has a nonzero use count.
+A trigger opens a tree when the detector is idle and both ``CTRL.enable`` and the correlation engine enable are set, and the candidate's use count is decremented.
+Only the first trigger of a cycle can open the tree, and later lanes of that cycle already belong to it.
+A trigger that arrives while the detector is not idle, or after the root lane of its cycle, is counted ``EV_TRIGGER_BUSY`` and decrements nothing.
+A trigger that arrives while the engine is disabled is neither opened nor counted.
+
+The root load is node 0, and the produce map starts with the root's ``rd``.
+The window is the 128 instruction records that follow the root in program order, and the root does not count.
+Records with no integer destination that are not loads count towards the window but do not enter the detector FIFO.
+The window ends early at the first event record or the first record of another context tag or privilege than the root, and that record aborts the tree (``EV_TREE_ABORT``).
+An invalidate of the tree's context tag also aborts it.
+A tree that closed earlier in program order than the aborting record is still recorded.
+
+Records are decided one by one in program order.
+A record becomes a child node when all of these hold:
+
+* it is a load (integer or floating point, address in ``rs1``) or a supported operation,
+* at least one of its sources maps to a node, where loads and immediate forms read only ``rs1``,
+* when both sources map to nodes, they map to the same node,
+* the tree has fewer than ``NODE_ENTRIES`` nodes.
+
+.. list-table:: Second operand of a child
+   :header-rows: 1
+
+   * - case
+     - second operand
+   * - load or immediate form
+     - the immediate
+   * - both sources map to the same node
+     - the chain value itself
+   * - one source maps and the other is ``x0``
+     - zero
+   * - one source maps and the other is another register
+     - that register, through the source predictor
+
+When only ``rs2`` maps, the chain value is the second operand of the operation (subtrahend or shift amount).
+A child writes its ``rd`` into the produce map.
+A record that writes ``rd`` and does not become a child clears ``rd`` from the map, so an overwritten register never links a later consumer to a stale producer.
+A floating-point load ends its path and never writes the map.
+A load child whose candidate match marked it as a target is a target.
+
+The tree closes at the end of the window, when the ``NODE_ENTRIES``-th node (root included) is inserted, or when the detector FIFO drops a record.
+Records of the window after a full node table are discarded.
+The detector FIFO holds 64 records.
+When the records of one cycle do not fit, those that fit are written, and the first that does not and every later record of the window that would be written are dropped and counted ``EV_COMMIT_DROP``.
+The tree then closes at the last accepted record and is recorded.
+
+On close, every edge on a path from the root to a target is written to the correlation table, one edge a cycle, in the program order of the successor records.
+The root is never a successor.
+A tree with no target writes no edge, and every recorded tree is counted ``EV_TREE_RECORDED``.
+Each edge is counted ``EV_EDGE_WRITTEN``.
+The next tree can open in the cycle in which the previous tree's ``EV_TREE_RECORDED`` or ``EV_TREE_ABORT`` is reported.
+That depends on how fast the detector drains its FIFO (four records a cycle) and walks the tree (one node a cycle), so ``EV_TRIGGER_BUSY`` and ``EV_COMMIT_DROP`` are timing-dependent counts.
+
+.. list-table:: Edge contents
+   :header-rows: 1
+
+   * - field
+     - value
+   * - key
+     - the parent node's cPC and PC tag, with the root's context tag and privilege
+   * - producer attributes
+     - the parent's load flag, width and sign, and its candidate's friendly flag and level (not friendly and L1 for a parent without a candidate)
+   * - successor
+     - the child's cPC, PC tag, operation, W form, width and sign, the second operand from the table above, its 12-bit immediate or shift amount, and the target flag
+   * - source-predictor index
+     - for a predicted operand, the entry found or allocated for the child's cPC, PC tag, register and context tag
 
 Correlation table
 ~~~~~~~~~~~~~~~~~
 
-An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and holds the producer's attributes, a 2-bit confidence and two successor slots with 2-bit counters.
-An edge that matches a slot increments its counter.
-A new successor takes a free slot, or else decrements both counters and takes the slot that reaches zero.
-A new entry starts at confidence ``conf_init``.
+The table has ``CT_ENTRIES`` entries in 4 ways of ``CT_ENTRIES``/4 sets.
+The set is the low log2(``CT_ENTRIES``/4) bits of the cPC and the entry index is set x 4 + way.
+An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and holds the producer's attributes, a 2-bit confidence, an alias mark, a 4-bit probation count and two successor slots with 2-bit counters.
 
-Triggering
-~~~~~~~~~~
+An edge whose key is in the table refreshes the producer attributes and updates a slot.
+An edge with a new key takes the lowest invalid way of its set, otherwise the way with the lowest confidence, the oldest allocation among equals.
+The new entry has confidence ``conf_init``, the successor in slot 0 with count 1, slot 1 empty, probation count 0, and no alias mark unless an alias mark for its cPC arrives in the same cycle.
 
-A demand beat whose cPC, ASID and privilege match exactly one load producer entry, not aliased, starts a chain from the loaded word at the beat's offset, extended by the producer's width and sign.
-A beat whose line matches the issued-prefetch tracker continues the chain recorded there instead, and the tracker entry is consumed.
-A poisoned beat starts and continues nothing.
-A producer entry at confidence zero starts nothing, except that one trigger in ``probation_period + 1`` runs a probation chain, whose result is checked through every step, the DTLB probe included, but never issued.
-A probation result that passes every check restores the entry's confidence to one.
+.. list-table:: Successor slot update (first matching case)
+   :header-rows: 1
+
+   * - case
+     - result
+   * - a valid slot holds the same successor cPC, PC tag and operation (slot 0 first)
+     - its count increments, saturating at 3, and its other fields take the new edge
+   * - a slot is empty (slot 0 first)
+     - it takes the successor with count 1
+   * - both slots hold other successors
+     - both counts decrement, saturating at 0, and the first slot then at 0 takes the successor with count 1, otherwise the edge is not kept
+
+A slot at count 0 stays live.
+Re-recording never changes confidence.
+
+.. list-table:: Confidence verdicts
+   :header-rows: 1
+
+   * - verdict
+     - new confidence
+   * - increment
+     - conf + 1, saturating at 3
+   * - decrement
+     - conf - 1, saturating at 0
+   * - restore
+     - 1
+
+A verdict names an entry by index, so a verdict that arrives after its entry was reallocated applies to the new owner.
+Verdicts reach the table in the order issue, response, insertion within a cycle, one a cycle.
+
+Every fill lookup that hits a zero-confidence entry is counted in that entry's probation count.
+The lookup is a probation turn when the count before it is at least ``probation_period``, and the count then restarts at 0.
+The count is 0 whenever confidence is nonzero, so the (``probation_period`` + 1)-th counted lookup after the entry reaches zero is the first probation turn, and every (``probation_period`` + 1)-th after that.
+Lookups of alias-marked entries are counted too.
+
+An entry is alias-marked by an alias mark for its cPC (every context, privilege and PC tag), or by a demand lookup that matches it together with another entry.
+The mark is kept through the end of the epoch in which it was set and is cleared at the end of the next epoch unless it is set again.
+A mark set in the cycle of an epoch end counts towards the new epoch.
+
+Source predictor
+~~~~~~~~~~~~~~~~
+
+The source predictor has eight entries, each keyed by the consumer's cPC, PC tag, register and context tag, with a 64-bit prediction and a confident bit.
+An edge with a predicted operand finds its entry by full key or allocates the lowest invalid entry, otherwise the least recently allocated one.
+A new entry takes the register's committed value after every lane of that cycle (zero for ``x0``) with confident clear.
+
+Each entry is trained by every committed lane, in lane order.
+A lane whose cPC, PC tag and context tag equal the entry's is a consumer.
+It compares the register's committed value as of that lane with the prediction, and sets confident when they are equal, otherwise it takes the value as the new prediction and clears confident.
+A lane that writes the register with a value other than the prediction clears confident, in every context, and leaves the prediction.
+A consumer is compared before its own register write.
+After a base register changes, the second consumer commit with the new value restores confidence.
+The executor reads an entry by the index stored in the edge without checking its key, so an edge whose entry was reallocated uses the new owner's prediction while it is confident.
+
+Triggering and extraction
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every fill beat presents its physical line to the issued-prefetch tracker.
+A beat that hits a live tracker entry consumes it, and the tracker entry takes precedence over a demand trigger of the same beat.
+
+.. list-table:: Chain starts from a fill beat
+   :header-rows: 1
+
+   * - trigger
+     - condition
+     - start
+   * - demand
+     - ``demand`` set, ``asid`` and ``priv`` equal to the current ones, no tracker hit, exactly one load producer entry with the beat's cPC, context tag and privilege (no PC tag)
+     - one chain from the element at ``offset``, budget 13
+   * - hop
+     - tracker hit on an entry with a hop continuation
+     - one chain from the element at the recorded offset, with the recorded width, sign and remaining budget, from the recorded entry
+   * - friendly producer
+     - tracker hit on an entry with only a friendly-producer trigger
+     - one chain, budget 13, from each qualifying word of the recorded mask, and from both 32-bit halves of each word for a 4-byte producer
+
+The entry of a hop or friendly trigger is read by its recorded index with its full key checked, and a miss is counted ``EV_TABLE_MISS``.
+A tracker entry that carries both a continuation and a friendly trigger continues the hop only.
+A chain starts only when the entry is not alias-marked and has nonzero confidence or the lookup is its probation turn, otherwise the beat is counted ``EV_ALIAS`` or ``EV_ZERO_CONFIDENCE``.
+A demand lookup that matches two entries starts nothing and counts ``EV_ALIAS``.
+A demand beat of another ASID or privilege starts nothing and counts ``EV_CONTEXT``.
+A tracker entry of another context or privilege than the current is consumed and counted ``EV_FLUSHED``.
+The demand lookup of a beat that also hits the tracker is still made, so it counts a probation turn and can set alias marks, but it starts and counts nothing.
+
+A poisoned beat starts and continues nothing, still consumes a matching tracker entry, and is counted ``EV_POISON`` whether or not it would have started a chain.
+It makes no demand lookup, so it counts no probation turn.
+
+The element is read little-endian from the line at the start offset and extended by the producer's width and sign.
+Bytes of a misaligned element past the end of the line read as zero.
+A friendly start from a 1- or 2-byte producer uses the lowest element of its word, and an 8-byte producer the whole word.
+The extractor hands out at most one start a cycle and holds at most two lines of waiting starts.
+Waiting lines go first, then a tracker start, then a demand start.
+A start that finds no room is counted ``EV_START_FULL``, one count per start lost.
+Room depends on how fast the executor drains its start queue, so this is a timing-dependent count.
+
+The offset histogram has 16 entries keyed by cPC and context tag, each with eight 4-bit word counters.
+It counts every committed integer load whose cPC matches a friendly producer candidate, by its word ``addr[5:3]``.
+When a counter would pass 15, all eight counters of the entry are halved before the new counts are added.
+A missing key allocates an invalid entry, otherwise the entry with the lowest total, lower index on a tie, and the lanes of that cycle with the same key go to it.
+A word qualifies when its count times ``offset_div`` is greater than the sum of the entry's eight counters.
+
+A friendly-producer trigger is captured when a stride, stream or spatial candidate at L1 is queued.
+In the cycle after insertion, the candidate's trigger cPC is looked up under its context tag and privilege among the friendly load producer entries of the correlation table.
+The trigger is recorded in the queue entry when exactly one entry matches, it is not alias-marked, and the histogram entry of that cPC and context has at least one qualifying word.
+The recorded trigger holds the entry index, cPC, PC tag, width and sign, and the word mask.
 
 Execution
 ~~~~~~~~~
 
-A chain follows the successor with the higher counter, computing its result with the same 64-bit semantics as the RV64 instruction.
-The second operand is the immediate, the chain value itself or the source predictor's value, which is used only while its confidence is set.
+A chain starts at its entry with the start's value and budget.
+At each entry it takes the live slot with the higher counter, slot 0 on a tie, and computes the successor's result with the same 64-bit semantics as the RV64 instruction.
+The second operand is given by the slot (see Detection), and a predicted operand is used only while its source-predictor entry is confident.
+A load successor computes the chain value plus its sign-extended immediate, whatever its operands.
+
 Every operation, including the address add of a load successor, costs one unit of a 13-unit budget per trigger.
-A second live slot becomes a new chain with part of the remaining budget, so the operations of one trigger never exceed 13.
+When an entry has two live slots and R units are left before the successor operation, floor(R/2) units go to a fork that takes the other slot and R - floor(R/2) stay with the chain.
+When floor(R/2) is zero no fork is made.
+A fork never forks again at the entry where it was made.
 A load successor's address becomes a correlation candidate.
-When that load is itself a producer and budget remains, the candidate carries a hop continuation, and the chain continues when the prefetched line arrives.
-A path ends at a table miss, at zero budget, at an unconfident source, at a flush and at a context or privilege change.
+It carries a hop continuation when the successor has a load producer entry of its own (full key) and at least one unit is left after its address add.
+The continuation holds that entry's index, the address's byte offset in its line, the load's width and sign, and the units left.
+A floating-point load never carries a continuation.
+The candidate's level, probation flag and root entry are those of the start that began the trigger.
+Fills start chains whatever the enables are, and the candidates of a disabled correlation engine are dropped by the arbiter.
+
+.. list-table:: Path ends
+   :header-rows: 1
+
+   * - case
+     - counted
+   * - a load successor (integer or floating point) offers its candidate
+     - nothing, or ``EV_BUDGET`` when no unit is left
+   * - the start's entry misses, has no live slot, or the slot a fork must take is empty
+     - ``EV_TABLE_MISS``
+   * - a non-load successor has no entry or no live slot
+     - ``EV_TABLE_MISS``
+   * - a non-load successor is reached with one unit left, or a start arrives with zero budget
+     - ``EV_BUDGET``
+   * - a fork is skipped because floor(R/2) is zero
+     - ``EV_BUDGET``
+   * - a predicted operand is not confident
+     - ``EV_SOURCE_UNCONFIDENT``
+   * - a fork finds the start queue full
+     - ``EV_START_FULL``
+   * - a flush, or a change of context tag or privilege
+     - ``EV_FLUSHED``
+
+Baseline engines
+~~~~~~~~~~~~~~~~
+
+The stride, stream and spatial engines train on both demand lanes every cycle, lane 0 first, and create new work only while ``CTRL.enable`` and their own engine enable are set.
+Every candidate is a line address at L1, with the cPC of its triggering access and the context tag and privilege current when it is offered.
+When both lanes meet on one stride entry, stream tracker or spatial region, lane 1 sees lane 0's result.
+Each table makes at most one allocation a cycle, which lane 0 takes first, and a lane 1 access that needed one neither trains nor allocates (a spatial trigger on lane 1 can still replay).
+An allocation never takes an entry hit by the other lane of the cycle.
+
+The stride table has 16 entries keyed by cPC, each with the last address VA[47:0], a 16-bit signed stride and a 2-bit confidence.
+An access that hits trains its entry with delta, the difference between its address and the last address:
+
+#. If delta fits in 16 signed bits and equals the stride, confidence increments, saturating at 3.
+#. Otherwise, at confidence 0, the stride takes delta (0 when delta does not fit).
+#. Otherwise confidence decrements.
+#. The last address takes the access address in every case.
+
+A missing access with a miss or prefetch-hit outcome allocates the lowest free entry, otherwise the entry at a 4-bit round-robin pointer, which then moves past it, with stride and confidence 0.
+An access triggers when rule 1 applied, the new confidence is at least 2, the stride is nonzero and the outcome is a miss or a prefetch hit.
+The step is the stride when its magnitude is at least 64, otherwise 64 or -64 in its direction.
+The candidates are the lines of address + step x (stride_distance + k) for k = 0 to stride_degree - 1.
+A candidate outside the trigger's 4 KB page, and every later candidate of that trigger, is offered with ``page_cross`` set.
+
+Eight stream trackers follow accesses with a miss or prefetch-hit outcome, each with a page VA[47:12], the last line index in the page, a direction and a 2-bit confidence.
+An access to a tracked page with line index L moves in the direction (confidence increments, saturating at 3) or against it (confidence decrements, or at 0 the direction turns and confidence becomes 1).
+An access to the same line changes only the last index, which takes L in every case.
+An access to an untracked page allocates the lowest free tracker, otherwise the one at a 3-bit round-robin pointer, ascending with confidence 0.
+An access that moved in the direction with a new confidence of at least 2 triggers the lines L + (stream_distance + k) ascending, or L - (stream_distance + k) descending, for k = 0 to stream_degree - 1, that lie in the same page.
+
+The spatial engine tracks 2 KB regions in a 16-entry generation table, each with a footprint of 32 lines and a trigger (cPC and line offset VA[10:6]), and keeps footprints in a 32-entry pattern table keyed by trigger.
+The region tag is VA[35:11] XOR VA[47:36], so regions with one tag share an entry.
+
+#. Every access to a held region sets its line's footprint bit.
+#. An access with a miss or prefetch-hit outcome to a region not held is a trigger and allocates a generation entry (lowest free, else a 4-bit round-robin pointer) with its own line in the footprint.
+#. A trigger whose key is in the pattern table offers the stored footprint, except its own line, in its own region, lowest line first.
+#. An evicted generation stores its footprint under its key, over the entry with that key, else the lowest free entry, else the entry at a 5-bit round-robin pointer. A footprint of only the trigger line updates an entry of its key but never allocates one.
+
+A pattern stored in a cycle is seen by lookups from the next cycle.
+Each engine holds one trigger per demand lane, and a trigger that finds its lane buffer full is counted ``EV_ENGINE_FULL`` once.
+A flush or a change of context tag or privilege drops every buffered trigger, the working trigger and a candidate not accepted in that cycle, each counted ``EV_FLUSHED``.
+The first stride candidate is visible 6 cycles after its access is sampled, and the first stream or spatial candidate 5 cycles after it, with empty buffers and a free arbiter.
 
 Arbitration
 ~~~~~~~~~~~
 
-The arbiter grants one candidate a cycle among the four chain contexts and the stride, stream and spatial engines, by programmable priority with round-robin among equals.
-Per engine, issued and used prefetches are counted over windows of 256 issued prefetches, and the engine's accuracy class is set at each window end.
-It is HIGH when used x 256 is at least accuracy_high x issued, LOW when used x 256 is below accuracy_low x issued, and MID otherwise, and HIGH after reset.
+The arbiter takes candidates from seven requesters: the four chain contexts (engine 0), then stride, stream and spatial.
+Every cycle each valid candidate is placed in one group, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - condition
+     - action
+   * - stale
+     - a flush is in progress, or the candidate's context tag or privilege is not the current one
+     - not granted, and its requester withdraws and counts it
+   * - disabled
+     - ``CTRL.enable`` or the engine's enable is 0
+     - dropped, ``EV_DISABLED``
+   * - throttled
+     - the pressure action of its engine is drop
+     - dropped, ``EV_THROTTLED``
+   * - competing
+     - every other candidate
+     - arbitration
+
+Every disabled and throttled candidate of a cycle is dropped in that cycle without using the grant.
+Among the competing candidates, only those of the highest engine priority compete, and a round-robin pointer picks the first at or after it in requester order, then moves past the winner.
+The four chain contexts share the correlation priority.
+Priority between classes is strict: a requester waits as long as a class of higher priority keeps requesting.
+Among candidates of equal priority a requester that keeps requesting is granted within seven cycles.
+At most one candidate is granted a cycle, and the queue never refuses it.
+
+Per engine, issued prefetches are counted in windows of 256, and ``FEEDBACK_USED`` events of either level are counted as used (unused evictions are not counted, the used count saturates at 511).
+When the 256th issue of a window is counted, the engine's accuracy class is set from the used count of that window, including used events of that cycle, and the used count restarts.
+Because issued is then 256, the class is HIGH when used >= accuracy_high, LOW when used < accuracy_low, and MID otherwise.
+Every class is HIGH after reset.
 
 .. list-table:: Action by DRAM pressure and accuracy class
    :header-rows: 1
@@ -688,30 +1053,124 @@ A demoted hop loses its continuation (``EV_HOP_DEMOTED``) and still issues to L2
 Queue, translation and issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each granted candidate is checked on insertion into the 16-entry queue, in this order, and the first failing check names its drop:
+The queue holds 16 entries and takes the granted candidate in the next cycle.
+It checks the candidate in this order, and the first failing check names its drop:
 
-#. engine or block disabled (``EV_DISABLED``);
-#. of another context or privilege than the current (``EV_CONTEXT``);
-#. not canonical (``EV_NONCANONICAL``);
-#. in the first 4 KB page (``EV_FIRST_PAGE``);
-#. a baseline candidate outside its trigger's page while page crossing is off (``EV_PAGE_CROSS``);
-#. the same virtual line and context as a queue entry (``EV_DUP_QUEUE``);
-#. a hit in the recent-line filter (``EV_DUP_FILTER``);
-#. queue full (``EV_QUEUE_FULL``).
+.. list-table:: Insertion checks
+   :header-rows: 1
 
-The oldest untranslated entry probes the DTLB.
-A miss (``EV_TLB_MISS``) or fault (``EV_TLB_FAULT``) drops it, as does a physical page outside every enabled window (``EV_WINDOW``).
-A physical line equal to another translated entry's or a live tracker entry's is dropped as a duplicate (``EV_DUP_QUEUE``).
-A probation entry that passes these checks is dropped (``EV_PROBATION``).
-A survivor is presented at the request port in queue order, enters the recent-line filter when it is issued, and allocates a tracker entry when it is an L1 request with a hop continuation.
-A hop candidate that duplicates a queue entry passes its continuation to that entry.
+   * - check
+     - event
+     - verdict
+   * - a flush is in progress, or the candidate's context tag is being invalidated
+     - ``EV_FLUSHED``
+     - none
+   * - context tag or privilege differs from the current one
+     - ``EV_CONTEXT``
+     - none
+   * - not canonical
+     - ``EV_NONCANONICAL``
+     - decrement
+   * - in the first page
+     - ``EV_FIRST_PAGE``
+     - none
+   * - ``page_cross`` set, baseline engine, page_cross_allow 0
+     - ``EV_PAGE_CROSS``
+     - none
+   * - same virtual line and context tag as a live entry
+     - ``EV_DUP_QUEUE``
+     - none
+   * - recent-line filter hit
+     - ``EV_DUP_FILTER``
+     - none
+   * - no free entry
+     - ``EV_QUEUE_FULL``
+     - none
 
-Confidence of the chain's root entry is decremented by a non-canonical, outside-window or DTLB-fault drop and incremented by an issue.
-A DTLB miss and an address in the first page change nothing.
+Probation candidates skip both duplicate checks, are never matched by them and never enter the filter.
+Insertion sees the entries and the filter as they were at the start of the cycle, so a candidate that matches an entry issued or dropped in that cycle is still a duplicate.
+A new entry takes the lowest-numbered free entry.
+The queue takes one candidate a cycle, so two candidates never meet at insertion.
 
-A flush discards every start, chain, queued candidate and hop continuation and aborts the tree.
-A context switch or privilege change discards the work of the old context or privilege.
-The tables survive every event.
+Two hop rules keep a continuation that meets a duplicate.
+A hop candidate counted ``EV_DUP_QUEUE`` hands its continuation to the matching entry when that entry has none, unless the entry is presented at L2.
+The entry's level is raised to L1 unless it is already presented.
+A hop candidate at L1 counted ``EV_DUP_FILTER`` is inserted as a track-only entry when an entry is free.
+A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.
+A track-only entry that fails a check is not counted again.
+
+The oldest pending entry is loaded into the probe register, or the inserted candidate directly when no entry is pending.
+A probe is loaded only when an outstanding slot is sure to be free once the DTLB accepts it.
+Each response is checked in this order:
+
+.. list-table:: Response checks
+   :header-rows: 1
+
+   * - check
+     - event
+     - verdict
+   * - DTLB miss
+     - ``EV_TLB_MISS``
+     - none
+   * - DTLB fault (any status other than hit or miss)
+     - ``EV_TLB_FAULT``
+     - decrement
+   * - ``CTRL.enable`` or the engine's enable is 0
+     - ``EV_DISABLED``
+     - none
+   * - physical page in no enabled window
+     - ``EV_WINDOW``
+     - decrement
+   * - probation candidate
+     - ``EV_PROBATION``
+     - restore
+   * - physical line held by a ready entry, a live tracker entry or the tracker allocation of that cycle
+     - ``EV_DUP_QUEUE``
+     - none
+
+An entry that passes becomes ready.
+The oldest ready entry that is neither presented nor waiting for a recheck is loaded into the request register, or the entry that passes its response checks in that cycle when there is none.
+The request carries the ASID current when it is loaded.
+
+When a request is accepted with cancel low, the queue frees its entry, writes its hash into the recent-line filter, sends an increment verdict for a correlation request, counts ``EV_ISSUED`` (and ``EV_HOP_ISSUED`` when it carries a continuation) and counts the issue for the arbiter's accuracy window in the next cycle.
+A request at L1 that carries a continuation or a friendly trigger also allocates a tracker entry in the next cycle.
+A request at L2 allocates nothing, so a continuation it carries ends there.
+The recent-line filter has 32 entries replaced in FIFO order, and flushes do not clear it.
+
+A line is in flight from the cycle its entry becomes ready until the request is accepted, and while a live tracker entry holds it.
+The queue never holds one physical line twice among its ready entries, the presented one included, and a translation that would add a line in flight is dropped.
+An issued line with no tracker entry can be requested again, from another virtual line or once its filter entry is replaced.
+
+In every cycle, every entry of another context tag or privilege than the current, or of a tag being invalidated, is dropped and counted ``EV_FLUSHED``, and a flush drops every entry.
+The presented request of such an entry is cancelled and counted ``EV_FLUSHED`` when it is accepted.
+
+Issued-prefetch tracker
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker holds 16 entries, each a physical line with its engine, context tag, privilege, and a hop continuation or a friendly-producer trigger or both.
+An allocation whose line is held by a live entry merges into it, taking the continuation and the friendly trigger where the entry has none, and restarting its age.
+Otherwise it takes the lowest entry that was free at the start of the cycle.
+When every entry is live the allocation is refused and counted ``EV_TRACKER_FULL``, and the request has still issued.
+An allocation of another context tag or privilege than the current, or one with a continuation in a flush cycle, is discarded and counted ``EV_FLUSHED``.
+
+An entry is freed at the end of a cycle in which:
+
+* a fill beat hits it (the first matching beat consumes it, poisoned or not, and this is not counted),
+* it has been live for ``tracker_age`` + 1 cycles since its allocation or last merge,
+* a flush is in progress and it carries a continuation,
+* its context tag or privilege differs from the current ones, or its tag is invalidated.
+
+Entries with only a friendly trigger survive a flush.
+An entry allocated for a request accepted at edge a matches fill beats sampled at edges a+1 to a+1+``tracker_age``.
+
+Flush, context and privilege
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flush discards every chain start, chain, fork, candidate, queued entry and hop continuation, and aborts the tree.
+A change of context tag or privilege discards the work of the old context or privilege in the same way.
+A trap aborts the tree only.
+The tables, the source predictor, the histogram and the recent-line filter survive every event, except that a reallocated context tag invalidates its entries.
+Each discarded item is counted ``EV_FLUSHED`` once.
 
 Correctness rules
 ~~~~~~~~~~~~~~~~~
@@ -722,11 +1181,39 @@ These hold at the ports in every case:
 * every chain ends within 13 operations, and the commit port is never back-pressured;
 * the queue never holds one physical line twice, and no line is presented twice while it is in flight.
 
-Fill-to-request latency
------------------------
+Timing
+------
 
-Latency is measured from the rising edge at which a fill beat is sampled on ``l1_cpf_fill_valid_s0`` to the first rising edge at which ``cpf_l1_req_valid_s12`` is high with the resulting request, with an empty queue, idle chain contexts, a ready DTLB that hits in one cycle, and ``l1_cpf_req_ready_s12`` high.
-For a three-operation chain (two operations and the address add of the target load) the figure is at most 12 cycles, for a demand beat, a baseline-prefetch fill and a hop.
+Fill-to-request latency
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Edge 0 is the rising edge that samples the fill beat.
+The latency is the number N of the edge after which ``cpf_l1_req_valid_s12`` is first high with the resulting request, so the request is visible in cycle N and first sampled at edge N+1.
+It is measured with an empty queue, idle chain contexts, a DTLB that is ready and hits with its response one cycle after the probe, and ``l1_cpf_req_ready_s12`` high.
+For a three-operation chain (two operations and the address add of the target load) the block gives 11 for a demand beat and 12 for a hop or a friendly-producer beat.
+The target is 12 for all three trigger kinds.
+A start that waits in the start queue adds one cycle for the entry read plus its time in the queue.
+
+Settle delays
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause, sampled at edge t
+     - in force
+   * - flush, change of context tag, or privilege change
+     - from cycle t+1 throughout the block. The presented request of the old context is cancelled at every edge from t+2, and a request accepted at edge t+1 or earlier was issued. A fill beat sampled at edge t+1 starts nothing (``EV_FLUSHED``, or ``EV_CONTEXT`` when it carries the new ASID or privilege), and beats from edge t+2 are judged against the new context
+   * - committed write that changes a predicted base register
+     - the source-predictor entry loses confidence at edge t+2, so chains of fill beats sampled at edge t+1 or later never use the old value, while chains of earlier beats can still produce requests with it
+   * - demand access that ends an epoch
+     - commit records sampled from edge t+35 are matched against the new candidates, and fill beats sampled from edge t+36 see the alias marks of the new epoch
+   * - committed load that aliases a candidate
+     - the correlation table marks come from a queue that sends one a cycle, the earliest at edge t+4, so fill beats sampled from edge t+4 can see it
+   * - APB write completed in cycle t
+     - decisions from cycle t+1
+   * - feedback event or pressure level
+     - cycle t+1
 
 Same-cycle collisions
 ---------------------
@@ -738,19 +1225,31 @@ Same-cycle collisions
      - outcome
    * - two commit lanes write one register
      - the higher lane wins
-   * - an event record and instructions in one cycle
-     - lanes below the event act before it, lanes above it after it
-   * - two demand lanes and a fill on one sample entry
-     - all are counted
+   * - two context-switch records of one cycle miss the ASID map
+     - both take one newly allocated tag, which keeps the ASID of the higher lane
+   * - a candidate table rewrite at selection and an alias mark or use decrement
+     - the rewrite wins, and the alias mark is still sent to the correlation table
+   * - a tag learn and an alias mark on one candidate
+     - both apply
    * - a fill lookup and a detector write on one table entry
      - the lookup sees the old contents
-   * - a fill beat matching the tracker and a producer entry
-     - the tracker hit continues its chain and the demand trigger is not taken
-   * - two candidates of one line in one cycle
-     - the lower lane is kept
-   * - a window or enable write and a presented request
-     - the write waits until the request is accepted or cancelled
+   * - an edge write that hits an entry, and a verdict
+     - both apply
+   * - an edge write that allocates over an entry, and a verdict, alias mark or probation count for it
+     - the allocation wins
+   * - an edge write whose context tag is invalidated in that cycle
+     - the edge is dropped and counted ``EV_FLUSHED``
+   * - both fill lookups hit one zero-confidence entry
+     - the demand lookup is counted first and the tracker lookup sees the count after it
+   * - a consumer commit and a source-predictor allocation of one entry
+     - the allocation wins
+   * - an edge write to a root entry after a demand lookup and before its chain's first step
+     - the chain follows the slots read by the lookup, unless its start waited in the start queue and reread the entry
+   * - a hop candidate attaching to an entry issued in that cycle
+     - the continuation goes with the issued request's tracker allocation
+   * - an issued request and a track-only entry both allocating the tracker
+     - the issued request goes first
+   * - a fill hit on a tracker entry and its age-out or flush
+     - the fill hit wins
    * - a counter clear and an increment
      - the clear wins
-   * - a commit flush and a request being accepted
-     - the request is issued if the handshake completes in that cycle, otherwise cancelled

@@ -55,7 +55,7 @@ module cpf_tb_monitor
 
   // a context event sampled at edge t governs the request port from edge t + CONTEXT_SETTLE
   localparam int unsigned CONTEXT_SETTLE = 4;
-  localparam int unsigned DTLB_OUTSTANDING_MAX = 2;
+  localparam int unsigned DTLB_OUTSTANDING_MAX = 4;
   localparam int unsigned TRANSLATION_KEEP = 64;
   localparam int unsigned TRANSFER_KEEP = 64;
   localparam int unsigned KILL_KEEP = 8;
@@ -480,12 +480,6 @@ module cpf_tb_monitor
     cpf_l1_req_cancel_s12 && !l1_cpf_req_ready_s12 |=> cpf_l1_req_cancel_s12;
   endproperty
 
-  property p_cancel_not_at_presentation;
-    @(posedge clk) disable iff (!reset_done_q) cpf_l1_req_valid_s12 && !$past(
-        cpf_l1_req_valid_s12 && !l1_cpf_req_ready_s12
-    ) |-> !cpf_l1_req_cancel_s12;
-  endproperty
-
   // apb master side
   property p_apb_access_stable;
     @(posedge clk) disable iff (!reset_done_q)
@@ -514,10 +508,6 @@ module cpf_tb_monitor
   a_cancel_held :
   assert property (p_cancel_held)
   else report_error("cancel dropped before the handshake");
-
-  a_cancel_not_at_presentation :
-  assert property (p_cancel_not_at_presentation)
-  else report_error("cancel high in the cycle valid rose");
 
   a_apb_access_stable :
   assert property (p_apb_access_stable)

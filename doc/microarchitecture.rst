@@ -1,0 +1,505 @@
+##########################
+Chios-PF microarchitecture
+##########################
+
+Chios-PF sits beside the L1 data cache and watches four streams: retired instructions, L1 demand accesses, L1 fills and cache feedback.
+Four engines propose prefetches from them.
+The correlation engine learns which load produces the address of a missing load and, when the producer's line arrives, computes the consumer's address in a short chain of integer operations.
+The stride, stream and spatial engines are conventional.
+One arbiter throttles the engines, and one queue filters, translates and issues what survives.
+
+The block runs on one clock, the L1 data cache clock (533 MHz on ASAP7), and one active-low asynchronous reset released through ``cpf_reset_sync``.
+Every table is built from flops with reset valid bits, so the flow needs no memory macros.
+``cpf_top`` only instantiates and connects the units, and the shared types, reason codes and hash functions live in ``cpf_pkg``.
+What is visible at the ports and registers is defined in the Chios-PF interface specification, and this document describes how the design meets it.
+
+*************
+Block diagram
+*************
+
+.. code-block:: text
+
+      commit port      demand port (2 lanes)         fill snoop          feedback,
+           |              |                              |             DRAM pressure
+           v              v                              |                   |
+    +---------------+  +--------------+                  |                   |
+    | commit ingest |<-| sample table |<-----------------+                   |
+    |               |->|              |                  |                   |
+    +---------------+  +--------------+                  v                   |
+        | lanes, values        | alias marks     +----------------+          |
+        +-----------+          | epoch end       | data extractor |<----+    |
+        v           v          v                 | and histogram  |     |    |
+    +----------+  +--------+  +-------------+    |                |     |    |
+    | detector |->| source |  | correlation |<-->|                |     |    |
+    |          |  | pred.  |  | table       |    +----------------+     |    |
+    +----------+  +--------+  +-------------+            | starts       |    |
+      | edges        |           ^     ^                 v              |    |
+      +--------------|-----------+     |         +----------------+     |    |
+                     |                 +<------->| chain executor |     |    |
+                     +-------------------------->| 4 contexts     |     |    |
+                                                 +----------------+     |    |
+                                                         | 4 lanes      |    |
+                          +-------------------+          v              |    |
+           demand port -->| stride and stream |--->+-----------+        |    |
+           demand port -->| spatial           |--->|  arbiter  |<------------+
+                          +-------------------+    +-----------+        |
+                                                         | grant        |
+                                                         v              |
+                                               +------------------+  +---------+
+                                               | prefetch queue   |->| tracker |
+                                               | and filter       |<-|         |
+                                               +------------------+  +---------+
+                                                 |       ^      |
+                                                 v       |      v
+                                            DTLB probe  DTLB   request port
+                                                       response
+
+      APB3 <--> register block: configuration to every unit, event counts from every unit
+
+The queue also sends confidence verdicts to the correlation table and looks up friendly producers in it and in the histogram, which the diagram leaves out.
+
+*************
+Unit overview
+*************
+
+The commit ingest (``cpf_commit_ingest``) registers up to ``COMMIT_WIDTH`` records a cycle, decodes each into an operation class, folds its PC into the cPC and PC tag, and matches every load against the candidate table.
+It owns the 8-entry ASID map that turns ASIDs into 3-bit context tags, the current privilege, and the committed value of every integer register.
+It broadcasts the classified lanes and one control word (events, current context, tag invalidate) two cycles after the records arrive, and it never drops a record.
+
+The sample table (``cpf_sample_table``) counts L1 and L2 demand misses and prefetch hits per cPC in 16 entries.
+At each epoch end it scans the entries in 16 cycles, keeps the four best of each category in sorted lists, merges them into the 8-slot candidate table and halves every counter, all while counting goes on.
+It also queues the alias marks that the ingest reports and sends them to the correlation table.
+
+The correlation detector (``cpf_corr_detector``) opens a tree on a producer load, writes the records of its 128-instruction window into a 64-record FIFO, and drains them four a cycle into a node table and produce map.
+Each node carries an ancestor mask, so after the close the walk writes every root-to-target edge by scanning the marked nodes one a cycle, never by chasing pointers.
+
+The correlation table (``cpf_corr_table``) keeps ``CT_ENTRIES`` producer entries in four ways, each with two successor slots.
+It answers two fill lookups, two chain lookups and one friendly-producer lookup from flops every cycle, takes one edge write, one verdict, alias marks and tag invalidates, and keeps the per-entry probation counts.
+
+The source predictor (``cpf_source_predictor``) holds eight predicted base-register values with a confident bit.
+Every committed lane trains it, using the ingest's register file so that a base written once before a loop is still known.
+
+The data extractor (``cpf_data_extractor``) takes every fill beat, asks the tracker and the correlation table which chain the beat starts or continues, and selects the producer's element from the line.
+Its two line buffers hold lines that start more than one chain, and its offset histogram learns which words of a friendly producer's line are used.
+
+The chain executor (``cpf_chain_executor``) holds an 8-entry start queue and four contexts, each with its own two-stage 64-bit ALU and its own candidate lane to the arbiter.
+A context completes one operation every two cycles because the lookup of the next entry overlaps the ALU, and two lookup ports are shared round-robin among the contexts and the intake.
+
+The stride and stream engine (``cpf_stride_stream``) and the spatial-region engine (``cpf_spatial``) train on both demand lanes.
+Each buffers one trigger per lane and offers one candidate a cycle to the arbiter, dropping triggers that find their buffer full.
+
+The arbiter (``cpf_arbiter``) grants one of seven requesters a cycle by strict priority and round-robin within a priority.
+It keeps a per-engine accuracy class from the feedback ports and applies the DRAM-pressure action, which can demote a candidate to L2 or drop it.
+
+The prefetch queue (``cpf_prefetch_queue``) checks each granted candidate, keeps up to 16 entries in age order, probes the DTLB with up to four probes outstanding, checks the physical line and the windows, and presents one request at a time.
+It owns the 32-entry recent-line filter and the FIFO of confidence verdicts, and it holds control and window writes until no request checked under the old setting is presented.
+
+The issued-prefetch tracker (``cpf_pf_tracker``) remembers the L1 requests whose fill must continue a chain or start friendly-producer chains, so a prefetch fill needs one match and a read by index.
+
+The register block (``cpf_regs``) is the APB3 slave with the configuration registers and the 32 event counters, which add the per-cycle counts of nine units.
+
+*********
+Pipelines
+*********
+
+Edge 0 is the rising edge that samples the input, and cycle n is the cycle that follows edge n.
+Signal suffixes name stages.
+From the arbiter on they equal the cycle numbers of the hop column below, while in the front end a stage can span more than one cycle.
+
+Fill-to-request path
+====================
+
+The table follows a three-operation chain (two operations and the address add of the target load) with idle contexts, an empty start queue and queue, a free lookup port, a DTLB that accepts at once and answers in the next cycle, and the request port ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - demand beat
+     - hop or friendly-producer beat
+   * - 0
+     - tracker match, root lookup by key on fill port 0, word select with width and sign, start register loaded
+     - tracker match, tracker entry and line registered
+   * - 1
+     - start presented, intake with the slots read in cycle 0, operation 1 EXEC1 and successor lookup
+     - fill port 1 read by index with the key checked, word select at the recorded offset, start register loaded
+   * - 2
+     - operation 1 EXEC2
+     - start presented, intake, operation 1 EXEC1 and successor lookup
+   * - 3
+     - operation 2 EXEC1
+     - operation 1 EXEC2
+   * - 4
+     - operation 2 EXEC2
+     - operation 2 EXEC1
+   * - 5
+     - operation 3 EXEC1 (address add), lookup of the load's own entry
+     - operation 2 EXEC2
+   * - 6
+     - operation 3 EXEC2, candidate register loaded
+     - operation 3 EXEC1 (address add)
+   * - 7
+     - candidate at the arbiter (s8), classify and grant
+     - operation 3 EXEC2, candidate register loaded
+   * - 8
+     - queue insertion checks (s9), entry written, probe register loaded directly
+     - candidate at the arbiter (s8)
+   * - 9
+     - DTLB probe presented and accepted (s10)
+     - queue insertion (s9)
+   * - 10
+     - DTLB response (s11), enable, window, physical duplicate and tracker checks, request register loaded directly
+     - DTLB probe (s10)
+   * - 11
+     - request valid (s12)
+     - DTLB response (s11)
+   * - 12
+     -
+     - request valid (s12)
+
+A demand beat therefore yields its request in cycle 11 and a hop or friendly-producer beat in cycle 12, against a target of 12.
+The tracker path needs the extra cycle because the tracker entry is registered before the table is read by its index.
+A start that arrives while the start queue holds work is queued without its slots and adds one cycle for the root read plus its wait.
+
+Each chain operation is split so that no stage holds more than one 32-bit addition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - intake
+     - slot choice from the carried slots or from the root entry read by index, budget split and fork
+   * - EXEC1
+     - operand select (immediate, chain value or source prediction), low 32-bit add, logic operations, shift decode, lookup of the successor's own entry by key
+   * - EXEC2
+     - high add with carry, shifts, W-form sign extension, then a candidate for a load successor or the next EXEC1 with the slot chosen from the entry read in EXEC1
+
+Commit path
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - before edge 0
+     - s0
+     - PC folded into cPC and PC tag ahead of the s1 flops
+   * - 0
+     - s1
+     - decode, candidate match with tag learning and alias detection in lane order, ASID map lookup and victim choice, context tag and privilege of each lane
+   * - 1
+     - s2
+     - lanes and control word presented. The detector classifies lanes, picks the root and finds the window end and aborts by prefix counts. The source predictor trains and allocates, the histogram counts, tag invalidates apply, and the register file takes the lanes at the end of the cycle
+   * - 2
+     - s3
+     - detector FIFO write with accept or drop per lane, use-count decrement, root node registered
+   * - 3 on
+     - d0 to d3
+     - drain of up to four records a cycle: head read, produce map read with forwarding from the same group and the group ahead, node decision and write, ancestor masks and marked set
+   * - after the close
+     - w0, w1, s4
+     - walk: lowest marked node and its child entry, parent read and edge built, edge and source-predictor allocation presented, table written at the end of s4
+
+The drain sustains four records a cycle whatever their dependences, because the node decision in d2 is a chain of four small steps with no table lookup and every earlier writer is found in d1.
+An edge written at the end of s4 is seen by lookups from the next cycle.
+
+Demand path
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - sample table
+     - stride
+     - stream and spatial
+   * - 0
+     - match against 16 entries, allocation ranking, counters written at the end of the cycle
+     - cPC match over 16 entries
+     - page match over 8 trackers, region match (16) and pattern key match (32)
+   * - 1
+     - counts visible, epoch count
+     - resolve against the previous cycle's writes, allocate, write the last address, 48-bit delta
+     - resolve, train or set the footprint bit, allocate
+   * - 2
+     -
+     - stride and confidence update, trigger, step times distance
+     - first line and count in the page, pattern store of a victim, push to the lane buffer
+   * - 3
+     -
+     - 64-bit first address, page check, push to the lane buffer
+     - working register
+   * - 4
+     -
+     - working register
+     - presented register loaded
+   * - 5
+     -
+     - presented register loaded
+     - candidate at the arbiter (s8)
+   * - 6
+     -
+     - candidate at the arbiter (s8)
+     -
+
+With a free arbiter and an empty queue the request follows four cycles after the candidate reaches the arbiter, in cycle 10 for stride and cycle 9 for stream and spatial.
+The epoch selection runs beside counting for 35 cycles after an epoch end: 16 scan cycles, the last insertion into the sorted lists one cycle later, 16 merge cycles, the candidate table write and the end pulse.
+
+*******
+Storage
+*******
+
+The figure of about 3 KB covers tables and queues.
+Every row below is recounted from the field widths given in the unit sections, at the default parameters (``COMMIT_WIDTH`` 8, ``CT_ENTRIES`` 64, ``NODE_ENTRIES`` 16).
+The budget column gives the share each structure was sized for, and the difference is the recount minus the budget.
+
+Tables and queues
+=================
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - entries x bits
+     - bits
+     - bytes
+     - budget
+     - difference
+   * - detector FIFO
+     - 64 x 55
+     - 3,520
+     - 440
+     - 416
+     - +24
+   * - committed register file
+     - 31 x 64
+     - 1,984
+     - 248
+     - 248
+     - 0
+   * - sample table
+     - 16 x 35
+     - 560
+     - 70
+     - 92 (with the candidate table)
+     - +15
+   * - candidate table
+     - 8 x 26
+     - 208
+     - 26
+     -
+     -
+   * - alias mark queue
+     - 8 x 11
+     - 88
+     - 11
+     -
+     -
+   * - node table with ancestor masks
+     - 16 x 64
+     - 1,024
+     - 128
+     - 140 (with the produce map)
+     - +11.25
+   * - produce map
+     - 31 x 6
+     - 186
+     - 23.25
+     -
+     -
+   * - correlation table
+     - 64 x 124, plus 16 sets x 8 bits of way ages
+     - 8,064
+     - 1,008
+     - 904
+     - +104
+   * - source predictor
+     - 8 x 90, plus a 56-bit age matrix
+     - 776
+     - 97
+     - 90
+     - +7
+   * - offset histogram
+     - 16 x 46, plus 16 x 8 qualifying-word masks
+     - 864
+     - 108
+     - 100
+     - +8
+   * - start queue
+     - 8 x 119
+     - 952
+     - 119
+     - 131 (with the contexts)
+     - +57.5
+   * - chain context path state
+     - 4 x 139
+     - 556
+     - 69.5
+     -
+     -
+   * - issued-prefetch tracker
+     - 16 x 142
+     - 2,272
+     - 284
+     - 188
+     - +96
+   * - stride table
+     - 16 x 77
+     - 1,232
+     - 154
+     - 204 (stride and stream)
+     - -3.1
+   * - stream trackers
+     - 8 x 46, plus 7 bits of pointers
+     - 375
+     - 46.9
+     -
+     -
+   * - spatial generation table
+     - 16 x 73
+     - 1,168
+     - 146
+     - 338 (spatial)
+     - +1.1
+   * - spatial pattern table
+     - 32 x 48, plus 9 bits of pointers
+     - 1,545
+     - 193.1
+     -
+     -
+   * - prefetch queue
+     - 16 x 180, plus a 120-bit age matrix
+     - 3,000
+     - 375
+     - 228 (with the filter)
+     - +215.6
+   * - recent-line filter
+     - 32 x 17, plus a 5-bit pointer
+     - 549
+     - 68.6
+     -
+     -
+   * - confidence verdict FIFO
+     - 20 x 9
+     - 180
+     - 22.5
+     - none
+     - +22.5
+   * - ASID map
+     - 8 x 17, plus a 56-bit age matrix
+     - 192
+     - 24
+     - 16
+     - +8
+   * - total
+     -
+     - 29,295
+     - 3,662
+     - 3,095
+     - +567
+
+The tables and queues come to 3,662 bytes, 567 bytes (18%) over the budget of about 3.1 KB.
+Most of the excess is in three places.
+The prefetch queue entry is 180 bits because it keeps the physical page, the root entry for verdicts, a hop continuation and a friendly-producer trigger until issue.
+The tracker entry is 142 bits because it carries the same continuation and trigger plus a 12-bit age.
+The correlation table entry is 124 bits because of the alias and probation state and the 43-bit successor.
+
+The correlation table scales with ``CT_ENTRIES``: 1,032 bits (129 bytes) at 8 entries, 4,064 bits (508 bytes) at 32 and 16,000 bits (2,000 bytes) at 128, because the set index replaces cPC bits in every entry.
+The node table takes 448 bits (56 bytes) at 8 nodes and 2,560 bits (320 bytes) at 32 nodes.
+
+Pipeline registers, line buffers, configuration and counters
+=============================================================
+
+These are counted apart from the figure.
+Rows not counted in the unit sections (the detector stage registers from s3 to s4, the working and presented registers of the baseline engines, and the pending event counts of each unit) are left out, and ``make synth`` reports the full flop count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - contents
+     - bits
+     - bytes
+   * - ingest pipeline
+     - s1 records 8 x 154, s2 lanes 8 x 141, control word 29, pending candidate updates 8 x 18
+     - 2,533
+     - 316.6
+   * - sample table selection
+     - epoch counter 16, selection state 463, alias output 12, port event registers 41
+     - 532
+     - 66.5
+   * - detector state
+     - marked set, node count and full flag 22, FIFO pointers and count 19
+     - 41
+     - 5.1
+   * - extractor pipeline
+     - beat register 608, tracker register 642, start register 201
+     - 1,451
+     - 181.4
+   * - executor pipeline
+     - entry reads 220, pending forks 436, ALU stage registers 688, candidate lanes 664
+     - 2,008
+     - 251
+   * - arbiter
+     - accuracy counters, classes, pointer and pressure 87, output register 166
+     - 253
+     - 31.6
+   * - queue pipeline
+     - probe register and outstanding probes 87, request register 80, tracker allocation 130, verdict FIFO pointers and output 25
+     - 322
+     - 40.3
+   * - baseline trigger buffers
+     - stride and stream 4 x 94, spatial 2 x 95
+     - 566
+     - 70.8
+   * - bus and reset
+     - APB response and hold state 45, reset synchronizer 2
+     - 47
+     - 5.9
+   * - pipeline registers total
+     -
+     - 7,753
+     - 969.1
+   * - line buffers
+     - 2 x 779 (line 512, offsets 64, width 2, sign 1, start record 200)
+     - 1,558
+     - 194.8
+   * - configuration
+     - ``cpf_cfg_t``
+     - 456
+     - 57
+   * - event counters
+     - 32 x 32
+     - 1,024
+     - 128
+
+*****
+Units
+*****
+
+.. include:: units/commit_ingest.rst
+
+.. include:: units/sample_table.rst
+
+.. include:: units/corr_detector.rst
+
+.. include:: units/corr_table.rst
+
+.. include:: units/source_predictor.rst
+
+.. include:: units/data_extractor.rst
+
+.. include:: units/chain_executor.rst
+
+.. include:: units/baseline_engines.rst
+
+.. include:: units/arbiter.rst
+
+.. include:: units/prefetch_queue.rst
+
+.. include:: units/pf_tracker.rst
+
+.. include:: units/regs.rst
