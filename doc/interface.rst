@@ -726,7 +726,7 @@ A trigger that arrives while the detector is not idle, or after the root lane of
 A trigger that arrives while the engine is disabled is neither opened nor counted.
 
 The root load is node 0, and the produce map starts with the root's ``rd``.
-The window is the 128 instruction records that follow the root in program order, and the root does not count.
+The window is 128 instructions: the root and the 127 instruction records that follow it in program order.
 Records with no integer destination that are not loads count towards the window but do not enter the detector FIFO.
 The window ends early at the first event record or the first record of another context tag or privilege than the root, and that record aborts the tree (``EV_TREE_ABORT``).
 An invalidate of the tree's context tag also aborts it.

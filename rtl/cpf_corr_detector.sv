@@ -186,7 +186,8 @@ module cpf_corr_detector
   always_comb begin
     logic [TREE_COUNT_W:0] remaining;
 
-    remaining = (TREE_COUNT_W + 1)'(TREE_WINDOW);
+    // the root is the first of the window's instructions
+    remaining = (TREE_COUNT_W + 1)'(TREE_WINDOW - 1);
     if (phase_q == PHASE_OPEN) begin
       remaining = remaining - (TREE_COUNT_W + 1)'(window_count_q);
     end

@@ -3,7 +3,7 @@ Correlation detector
 
 The correlation detector (``cpf_corr_detector``) watches the committed instruction stream for the
 loads that consume the value of a producer candidate. When a trigger load commits, it builds a
-dependency tree rooted at that load over the next 128 committed instructions and then writes every
+dependency tree rooted at that load over at most 128 committed instructions and then writes every
 root-to-target edge of the tree into the correlation table. The unit contains the 64-record
 detector FIFO (``cpf_detector_fifo``), the node table with its produce map and the four-wide drain
 pipeline (``cpf_detector_build``), and the path walk (``cpf_detector_walk``). Only one tree is
@@ -26,8 +26,8 @@ is cleared except for the root's ``rd``.
 The window
 ----------
 
-The window holds the 128 instruction records that follow the root in lane order, counting
-records that are not written to the FIFO. A record is written to the FIFO only when it can affect
+The window holds 128 instructions: the root and the 127 instruction records that follow it in
+lane order, counting records that are not written to the FIFO. A record is written to the FIFO only when it can affect
 the tree, that is when ``op`` is not ``OP_NONE`` or ``rd_write`` is set. The FIFO accepts up to
 ``COMMIT_WIDTH`` records a cycle, packed in lane order.
 

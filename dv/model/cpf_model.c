@@ -776,7 +776,7 @@ static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc,
     t->map[rd] = -1;
   }
 
-  if (t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW) tree_close(m);
+  if (t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW - 1) tree_close(m);
 }
 
 /* source predictor */

@@ -389,7 +389,7 @@ void model_lane(int valid, int kind, int op, int imm_form, int word_form, int wi
   }
   window_count++;
   if (op != OP_NONE || rd_write) recs[nrec++] = r;
-  if (window_count == TREE_WINDOW) window_open = 0;
+  if (window_count == TREE_WINDOW - 1) window_open = 0;
 }
 
 void model_cycle_end(int invalidate, int invalidate_ctx) {
