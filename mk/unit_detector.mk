@@ -46,3 +46,4 @@ test-unit_detector:
 	done; \
 	echo "unit_detector: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+TEST_BUILDS += $(foreach config,$(DETECTOR_CONFIGS),$(DETECTOR_BUILD_DIR)/$(config)/Vtb_detector)
