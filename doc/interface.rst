@@ -894,7 +894,7 @@ A start that finds no room is counted ``EV_START_FULL``, one count per start los
 Room depends on how fast the executor drains its start queue, so this is a timing-dependent count.
 
 The offset histogram has 16 entries keyed by cPC and context tag, each with eight 4-bit word counters.
-It counts every committed integer load whose cPC matches a friendly producer candidate, by its word ``addr[5:3]``.
+It counts every committed integer load whose cPC matches a friendly producer candidate, whatever the candidate's use count, by its word ``addr[5:3]``.
 When a counter would pass 15, all eight counters of the entry are halved before the new counts are added.
 A missing key allocates an invalid entry, otherwise the entry with the lowest total, lower index on a tie, and the lanes of that cycle with the same key go to it.
 A word qualifies when its count times ``offset_div`` is greater than the sum of the entry's eight counters.
@@ -903,6 +903,10 @@ A friendly-producer trigger is captured when a stride, stream or spatial candida
 In the cycle after insertion, the candidate's trigger cPC is looked up under its context tag and privilege among the friendly load producer entries of the correlation table.
 The trigger is recorded in the queue entry when exactly one entry matches, it is not alias-marked, and the histogram entry of that cPC and context has at least one qualifying word.
 The recorded trigger holds the entry index, cPC, PC tag, width and sign, and the word mask.
+A baseline candidate whose trigger is not found is issued without one, and nothing is counted.
+The lookup sees the table and the histogram as they were at the start of the cycle after insertion, and the mask of a histogram entry allocated or reallocated in the cycle before is empty.
+A trigger whose queue entry is dropped by a flush or a context change in that cycle is not recorded.
+The lookup marks no alias and counts no probation turn.
 
 Execution
 ~~~~~~~~~

@@ -18,6 +18,9 @@ module cpf_corr_table
     input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3,
     input cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3,
     output cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3,
+    input logic queue_table_friendly_valid_s10,
+    input cpf_friendly_key_t queue_table_friendly_key_s10,
+    output cpf_ct_friendly_result_t table_queue_friendly_result_s10,
     input logic queue_table_verdict_valid_s12,
     input cpf_verdict_t queue_table_verdict_s12,
     output cpf_events_t table_regs_events
@@ -66,6 +69,14 @@ module cpf_corr_table
 
   logic [CT_LOOKUP_PORTS-1:0][CT_ENTRIES-1:0] chain_match_unused_s3;
   logic [CT_LOOKUP_PORTS-1:0] chain_multiple_unused_s3;
+
+  cpf_ct_entry_t [CT_ENTRIES-1:0] friendly_view;
+  cpf_ct_lookup_t friendly_request_s10;
+  logic friendly_hit_s10;
+  logic friendly_multiple_unused_s10;
+  logic [CT_IDX_W-1:0] friendly_index_s10;
+  cpf_ct_entry_t friendly_entry_s10;
+  logic [CT_ENTRIES-1:0] friendly_match_unused_s10;
 
   logic edge_drop_s4;
   logic edge_go_s4;
@@ -180,6 +191,8 @@ module cpf_corr_table
       table_view[i].alias_mark = entry_alias_q[i];
       table_view[i].conf = entry_store_q[i].conf;
       table_view[i].slot = entry_store_q[i].slot;
+      friendly_view[i] = table_view[i];
+      friendly_view[i].valid = entry_valid_q[i] & entry_store_q[i].producer.friendly;
     end
   end
 
@@ -254,6 +267,36 @@ module cpf_corr_table
         .lookup_entry(table_executor_result_s3[port].entry),
         .lookup_match(chain_match_unused_s3[port])
     );
+  end
+
+  // friendly producer lookup for a queued baseline candidate
+  always_comb begin
+    friendly_request_s10 = '0;
+    friendly_request_s10.key.cpc = queue_table_friendly_key_s10.cpc;
+    friendly_request_s10.key.ctx = queue_table_friendly_key_s10.ctx;
+    friendly_request_s10.key.priv = queue_table_friendly_key_s10.priv;
+  end
+
+  cpf_ct_lookup #(
+      .CT_ENTRIES(CT_ENTRIES),
+      .FULL_KEY  (1'b0)
+  ) u_friendly_lookup (
+      .lookup_valid(queue_table_friendly_valid_s10),
+      .lookup_request(friendly_request_s10),
+      .table_entry(friendly_view),
+      .lookup_hit(friendly_hit_s10),
+      .lookup_multiple(friendly_multiple_unused_s10),
+      .lookup_index(friendly_index_s10),
+      .lookup_entry(friendly_entry_s10),
+      .lookup_match(friendly_match_unused_s10)
+  );
+
+  always_comb begin
+    table_queue_friendly_result_s10.hit   = friendly_hit_s10 & ~friendly_entry_s10.alias_mark;
+    table_queue_friendly_result_s10.index = friendly_index_s10;
+    table_queue_friendly_result_s10.pctag = friendly_entry_s10.key.pctag;
+    table_queue_friendly_result_s10.width = friendly_entry_s10.producer.width;
+    table_queue_friendly_result_s10.sign  = friendly_entry_s10.producer.sign;
   end
 
   // edge write
@@ -423,7 +466,8 @@ module cpf_corr_table
   assign table_regs_events = events_q;
 
   assign unused_inputs = ^{regs_all_cfg, ingest_all_control_s2, chain_match_unused_s3,
-                           chain_multiple_unused_s3, edge_multiple_unused_s4,
+                           chain_multiple_unused_s3, friendly_multiple_unused_s10,
+                           friendly_entry_s10, friendly_match_unused_s10, edge_multiple_unused_s4,
                            edge_entry_unused_s4, edge_match_unused_s4};
 
 endmodule

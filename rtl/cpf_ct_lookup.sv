@@ -68,7 +68,8 @@ module cpf_ct_lookup
     entry_index = lookup_request.by_index ? lookup_request.index[IDX_W-1:0] :
         {request_set, way_first};
     lookup_entry = table_entry[entry_index];
-    lookup_index = CT_IDX_W'(entry_index);
+    lookup_index = '0;
+    lookup_index[IDX_W-1:0] = entry_index;
     if (lookup_request.by_index) begin
       lookup_hit = lookup_valid & index_in_range & lookup_entry.valid &
           (lookup_entry.key == lookup_request.key);

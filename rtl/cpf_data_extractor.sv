@@ -20,6 +20,9 @@ module cpf_data_extractor
     output logic extractor_executor_start_valid_s2,
     output cpf_start_t extractor_executor_start_s2,
     input logic executor_extractor_start_ready_s2,
+    input logic queue_extractor_friendly_valid_s10,
+    input cpf_friendly_key_t queue_extractor_friendly_key_s10,
+    output logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10,
     output cpf_events_t extractor_regs_events
 );
 
@@ -421,11 +424,6 @@ module cpf_data_extractor
   assign extractor_executor_start_s2 = start_q;
 
   // offset histogram for friendly producers
-  logic [HIST_ENTRIES-1:0] histogram_valid_s3;
-  logic [HIST_ENTRIES-1:0][CPC_W-1:0] histogram_cpc_s3;
-  logic [HIST_ENTRIES-1:0][CTX_W-1:0] histogram_ctx_s3;
-  logic [HIST_ENTRIES-1:0][WORDS_PER_LINE-1:0] histogram_word_mask_s3;
-
   cpf_extractor_histogram #(
       .COMMIT_WIDTH(COMMIT_WIDTH)
   ) u_histogram (
@@ -434,20 +432,17 @@ module cpf_data_extractor
       .regs_all_cfg(regs_all_cfg),
       .ingest_all_lane_s2(ingest_all_lane_s2),
       .ingest_all_control_s2(ingest_all_control_s2),
-      .histogram_all_valid_s3(histogram_valid_s3),
-      .histogram_all_cpc_s3(histogram_cpc_s3),
-      .histogram_all_ctx_s3(histogram_ctx_s3),
-      .histogram_all_word_mask_s3(histogram_word_mask_s3)
+      .extractor_histogram_lookup_valid_s10(queue_extractor_friendly_valid_s10),
+      .extractor_histogram_lookup_cpc_s10(queue_extractor_friendly_key_s10.cpc),
+      .extractor_histogram_lookup_ctx_s10(queue_extractor_friendly_key_s10.ctx),
+      .histogram_extractor_word_mask_s10(extractor_queue_friendly_word_mask_s10)
   );
 
-  // fill fields that belong to the sample table, and tracker fields already matched
+  // fill fields that belong to the sample table, tracker fields already matched, and the
+  // privilege of the histogram lookup, since the histogram is keyed by cpc and context only
   logic unused_fields;
-  assign unused_fields = ^{beat_q, track_q, track_result_s2.multiple};
-
-  // the word masks wait for the queue capture port, which has no top-level wiring yet
-  logic unused_histogram;
-  assign unused_histogram = ^{histogram_valid_s3, histogram_cpc_s3, histogram_ctx_s3,
-                              histogram_word_mask_s3};
+  assign unused_fields = ^{beat_q, track_q, track_result_s2.multiple,
+                           queue_extractor_friendly_key_s10.priv};
 
   // events, with overflow carried into later cycles
   logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s2;

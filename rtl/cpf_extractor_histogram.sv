@@ -8,10 +8,10 @@ module cpf_extractor_histogram
     input cpf_cfg_t regs_all_cfg,
     input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     input cpf_control_t ingest_all_control_s2,
-    output logic [HIST_ENTRIES-1:0] histogram_all_valid_s3,
-    output logic [HIST_ENTRIES-1:0][CPC_W-1:0] histogram_all_cpc_s3,
-    output logic [HIST_ENTRIES-1:0][CTX_W-1:0] histogram_all_ctx_s3,
-    output logic [HIST_ENTRIES-1:0][WORDS_PER_LINE-1:0] histogram_all_word_mask_s3
+    input logic extractor_histogram_lookup_valid_s10,
+    input logic [CPC_W-1:0] extractor_histogram_lookup_cpc_s10,
+    input logic [CTX_W-1:0] extractor_histogram_lookup_ctx_s10,
+    output logic [WORDS_PER_LINE-1:0] histogram_extractor_word_mask_s10
 );
 
   localparam int unsigned TOTAL_W = HIST_CNT_W + WORD_IDX_W;
@@ -48,12 +48,13 @@ module cpf_extractor_histogram
   logic [WORDS_PER_LINE-1:0][INC_W-1:0] allocate_count_s2;
 
   // committed loads of friendly producer candidates
+  // The lane's producer flag is not required, because it drops once the candidate's use count
+  // reaches zero and the histogram has to keep learning after that.
   always_comb begin
     for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
       lane_sample_s2[lane] = ingest_all_lane_s2[lane].valid &&
           (ingest_all_lane_s2[lane].kind == REC_INSN) && (ingest_all_lane_s2[lane].op == OP_LOAD) &&
-          ingest_all_lane_s2[lane].cand_hit && ingest_all_lane_s2[lane].producer &&
-          ingest_all_lane_s2[lane].friendly;
+          ingest_all_lane_s2[lane].cand_hit && ingest_all_lane_s2[lane].friendly;
       for (int index = 0; index < HIST_ENTRIES; index++) begin
         lane_match_s2[lane][index] = lane_sample_s2[lane] && valid_q[index] &&
             (entry_q[index].cpc == ingest_all_lane_s2[lane].cpc) &&
@@ -177,6 +178,16 @@ module cpf_extractor_histogram
     end
   end
 
+  // The mask of a reallocated entry is cleared for the one cycle in which it still follows the
+  // counts of the old key, so a lookup never pairs the new key with the old words.
+  logic [HIST_ENTRIES-1:0] allocate_onehot_s2;
+
+  always_comb begin
+    for (int index = 0; index < HIST_ENTRIES; index++) begin
+      allocate_onehot_s2[index] = allocate_s2 && (victim_s2 == ENTRY_IDX_W'(index));
+    end
+  end
+
   // a word qualifies when count * offset_div > total, so the default 10 means above 0.1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,20 +195,24 @@ module cpf_extractor_histogram
     end else begin
       for (int index = 0; index < HIST_ENTRIES; index++) begin
         for (int word = 0; word < WORDS_PER_LINE; word++) begin
-          mask_q[index][word] <= valid_q[index] && ((PRODUCT_W'(entry_q[index].count[word]) *
+          mask_q[index][word] <= valid_q[index] && !allocate_onehot_s2[index] &&
+              ((PRODUCT_W'(entry_q[index].count[word]) *
               PRODUCT_W'(regs_all_cfg.offset_div)) > PRODUCT_W'(total_s2[index]));
         end
       end
     end
   end
 
+  // word mask lookup for a queued baseline candidate
   always_comb begin
+    histogram_extractor_word_mask_s10 = '0;
     for (int index = 0; index < HIST_ENTRIES; index++) begin
-      histogram_all_valid_s3[index] = valid_q[index];
-      histogram_all_cpc_s3[index]   = entry_q[index].cpc;
-      histogram_all_ctx_s3[index]   = entry_q[index].ctx;
+      if (extractor_histogram_lookup_valid_s10 && valid_q[index] &&
+          (entry_q[index].cpc == extractor_histogram_lookup_cpc_s10) &&
+          (entry_q[index].ctx == extractor_histogram_lookup_ctx_s10)) begin
+        histogram_extractor_word_mask_s10 = histogram_extractor_word_mask_s10 | mask_q[index];
+      end
     end
   end
-  assign histogram_all_word_mask_s3 = mask_q;
 
 endmodule

@@ -491,6 +491,21 @@ package cpf_pkg;
     logic [WORDS_PER_LINE-1:0] word_mask;
   } cpf_friendly_t;
 
+  // friendly-producer lookup made when a baseline candidate is queued
+  typedef struct packed {
+    logic [CPC_W-1:0]  cpc;
+    logic [CTX_W-1:0]  ctx;
+    logic [PRIV_W-1:0] priv;
+  } cpf_friendly_key_t;
+
+  typedef struct packed {
+    logic hit;
+    logic [CT_IDX_W-1:0] index;
+    logic [PCTAG_W-1:0] pctag;
+    cpf_width_e width;
+    logic sign;
+  } cpf_ct_friendly_result_t;
+
   // chain start
   typedef struct packed {
     logic [XLEN-1:0] value;

@@ -30,6 +30,12 @@ module cpf_prefetch_queue
     /* verilator lint_on UNUSEDSIGNAL */
     output logic queue_table_verdict_valid_s12,
     output cpf_verdict_t queue_table_verdict_s12,
+    output logic queue_table_friendly_valid_s10,
+    output cpf_friendly_key_t queue_table_friendly_key_s10,
+    input cpf_ct_friendly_result_t table_queue_friendly_result_s10,
+    output logic queue_extractor_friendly_valid_s10,
+    output cpf_friendly_key_t queue_extractor_friendly_key_s10,
+    input logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10,
     output logic queue_arbiter_issued_valid_s12,
     output cpf_engine_e queue_arbiter_issued_engine_s12,
     input logic regs_queue_hold_req,
@@ -544,6 +550,56 @@ module cpf_prefetch_queue
       .window_queue_inside(recheck_inside)
   );
 
+  // friendly producer capture
+  // The answer for a baseline L1 candidate comes back in the cycle after its insertion and is
+  // written at the end of that cycle, before the entry can be presented, so no issue misses it.
+  logic friendly_request_load;
+  logic friendly_request_valid_q;
+  logic [ENTRY_IDX_W-1:0] friendly_request_index_q;
+  cpf_friendly_key_t friendly_request_key_q;
+  logic friendly_capture;
+  logic [QUEUE_ENTRIES-1:0] friendly_capture_onehot;
+  cpf_friendly_t friendly_capture_value;
+
+  assign friendly_request_load = insert_new && (candidate.engine != ENGINE_CORR) &&
+      (candidate.level == LEVEL_L1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      friendly_request_valid_q <= 1'b0;
+    end else begin
+      friendly_request_valid_q <= friendly_request_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (friendly_request_load) begin
+      friendly_request_index_q <= allocate_index;
+      friendly_request_key_q.cpc <= candidate.trigger_cpc;
+      friendly_request_key_q.ctx <= candidate.ctx;
+      friendly_request_key_q.priv <= candidate.priv;
+    end
+  end
+
+  assign queue_table_friendly_valid_s10 = friendly_request_valid_q;
+  assign queue_table_friendly_key_s10 = friendly_request_key_q;
+  assign queue_extractor_friendly_valid_s10 = friendly_request_valid_q;
+  assign queue_extractor_friendly_key_s10 = friendly_request_key_q;
+
+  assign friendly_capture = friendly_request_valid_q && table_queue_friendly_result_s10.hit &&
+      (extractor_queue_friendly_word_mask_s10 != '0) && !entry_killed[friendly_request_index_q];
+
+  always_comb begin
+    friendly_capture_onehot = '0;
+    friendly_capture_onehot[friendly_request_index_q] = friendly_capture;
+    friendly_capture_value.index = table_queue_friendly_result_s10.index;
+    friendly_capture_value.cpc = friendly_request_key_q.cpc;
+    friendly_capture_value.pctag = table_queue_friendly_result_s10.pctag;
+    friendly_capture_value.width = table_queue_friendly_result_s10.width;
+    friendly_capture_value.sign = table_queue_friendly_result_s10.sign;
+    friendly_capture_value.word_mask = extractor_queue_friendly_word_mask_s10;
+  end
+
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -602,6 +658,10 @@ module cpf_prefetch_queue
           if (attach_upgrade) begin
             entry_q[i].level <= LEVEL_L1;
           end
+        end
+        if (friendly_capture_onehot[i]) begin
+          entry_q[i].friendly_valid <= 1'b1;
+          entry_q[i].friendly <= friendly_capture_value;
         end
       end
     end

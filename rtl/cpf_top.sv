@@ -132,6 +132,12 @@ module cpf_top
   logic tracker_queue_alloc_ready_s12;
   logic queue_table_verdict_valid_s12;
   cpf_verdict_t queue_table_verdict_s12;
+  logic queue_table_friendly_valid_s10;
+  cpf_friendly_key_t queue_table_friendly_key_s10;
+  cpf_ct_friendly_result_t table_queue_friendly_result_s10;
+  logic queue_extractor_friendly_valid_s10;
+  cpf_friendly_key_t queue_extractor_friendly_key_s10;
+  logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10;
 
   cpf_reset_sync u_reset_sync (
       .clk(clk),
@@ -238,6 +244,9 @@ module cpf_top
       .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
       .executor_table_lookup_s3(executor_table_lookup_s3),
       .table_executor_result_s3(table_executor_result_s3),
+      .queue_table_friendly_valid_s10(queue_table_friendly_valid_s10),
+      .queue_table_friendly_key_s10(queue_table_friendly_key_s10),
+      .table_queue_friendly_result_s10(table_queue_friendly_result_s10),
       .queue_table_verdict_valid_s12(queue_table_verdict_valid_s12),
       .queue_table_verdict_s12(queue_table_verdict_s12),
       .table_regs_events(table_regs_events)
@@ -279,6 +288,9 @@ module cpf_top
       .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
       .extractor_executor_start_s2(extractor_executor_start_s2),
       .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),
+      .queue_extractor_friendly_valid_s10(queue_extractor_friendly_valid_s10),
+      .queue_extractor_friendly_key_s10(queue_extractor_friendly_key_s10),
+      .extractor_queue_friendly_word_mask_s10(extractor_queue_friendly_word_mask_s10),
       .extractor_regs_events(extractor_regs_events)
   );
 
@@ -384,6 +396,12 @@ module cpf_top
       .tracker_queue_alloc_ready_s12(tracker_queue_alloc_ready_s12),
       .queue_table_verdict_valid_s12(queue_table_verdict_valid_s12),
       .queue_table_verdict_s12(queue_table_verdict_s12),
+      .queue_table_friendly_valid_s10(queue_table_friendly_valid_s10),
+      .queue_table_friendly_key_s10(queue_table_friendly_key_s10),
+      .table_queue_friendly_result_s10(table_queue_friendly_result_s10),
+      .queue_extractor_friendly_valid_s10(queue_extractor_friendly_valid_s10),
+      .queue_extractor_friendly_key_s10(queue_extractor_friendly_key_s10),
+      .extractor_queue_friendly_word_mask_s10(extractor_queue_friendly_word_mask_s10),
       .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
       .queue_arbiter_issued_engine_s12(queue_arbiter_issued_engine_s12),
       .regs_queue_hold_req(regs_queue_hold_req),

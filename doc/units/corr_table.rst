@@ -5,7 +5,8 @@ The correlation table (``cpf_corr_table``) holds the learned producer-to-success
 Each entry describes one producer node, keyed by its cPC, PC tag, context tag and privilege,
 and names up to two successors with a 2-bit counter each. The detector writes edges, the data
 extractor looks producers up for fills, the chain executor follows entries from one operation
-to the next, and the prefetch queue moves each entry's confidence. The table has CT_ENTRIES
+to the next, and the prefetch queue moves each entry's confidence and finds the friendly
+producer behind each baseline prefetch. The table has CT_ENTRIES
 entries (8, 32, 64 or 128), organised as 4 ways by CT_ENTRIES/4 sets. The set is the low
 log2(CT_ENTRIES/4) bits of the cPC and an entry index is set x 4 + way, so every size uses
 the same logic. All lookups are answered from flops in the cycle they are presented
@@ -109,6 +110,10 @@ Ports and stages
      - s1
      - valid, full key at the index
      - hit, probation, index, entry (combinational)
+   * - friendly lookup, by key
+     - s10
+     - valid, is_load, friendly, cpc, ctx, priv (no PC tag)
+     - hit, index, PC tag, width, sign (combinational)
    * - chain lookups, 2 ports
      - s3
      - by key: valid and full key; by index: valid and full key at the index
@@ -135,7 +140,10 @@ Ports and stages
      - valid cleared at the edge
 
 A by-key lookup selects the set by cPC and compares the four ways, then reads the matching
-entry. A by-index lookup reads the entry and compares its whole key. An index at or above
+entry. The friendly lookup is made by the prefetch queue for a baseline candidate's trigger
+cPC. It compares only entries whose producer is a friendly load and hits when exactly one of
+them matches and that entry is not alias-marked. Two or more matches give a miss and mark
+nothing, and the lookup does not count towards probation turns. A by-index lookup reads the entry and compares its whole key. An index at or above
 CT_ENTRIES misses. Either fill port honours ``by_index``, and ``multiple`` can only be set by a
 by-key lookup. A by-key lookup that matches two or more ways returns hit clear, multiple set
 and the lowest matching way in index and entry.

@@ -71,8 +71,9 @@ Offset histogram
 ----------------
 
 The histogram holds 16 entries keyed by cPC and context tag. Every cycle it takes every lane that
-carries a committed integer load of a friendly producer candidate (``cand_hit``, ``producer``
-and ``friendly`` set) and adds one to the counter of the word ``addr_offset[5:3]``. When one of an
+carries a committed integer load of a friendly producer candidate (``cand_hit`` and ``friendly``
+set) and adds one to the counter of the word ``addr_offset[5:3]``. The lane's ``producer`` flag
+is not required, so the histogram keeps learning after the candidate's use count reaches zero. When one of an
 entry's counters would pass 15, all eight counters of that entry are halved before the new
 counts are added. The first missing lane of a cycle allocates an entry, together with later lanes
 of the same key. Allocation takes an invalid entry, else the entry with the lowest total, the
@@ -81,8 +82,14 @@ of that tag in the same cycle.
 
 A word qualifies when ``count * cfg.offset_div > total``, where the total is the sum of the entry's
 eight counters. The qualifying-word masks of all entries are registered one cycle after the
-counts change. They are not yet wired out of the unit, because the capture path to the prefetch
-queue has no port.
+counts change. The mask of an entry is zero in the cycle after the entry is allocated or
+reallocated, because the registered mask then still belongs to the old key.
+
+The prefetch queue reads the masks for a baseline candidate in the cycle after its insertion
+(``queue_extractor_friendly_valid_s10`` with ``queue_extractor_friendly_key_s10``). The answer,
+``extractor_queue_friendly_word_mask_s10``, is the registered mask of the valid entry with that
+cPC and context tag, or zero when there is none, in the same cycle. The privilege in the key is
+not compared.
 
 Storage
 -------
@@ -125,6 +132,8 @@ Collisions and ordering
   Its result is ignored.
 * A poisoned beat still presents its line, so it consumes a matching tracker entry.
 * A histogram entry chosen as the victim loses the increments of other lanes in that cycle.
+* A mask lookup sees the masks registered at the start of the cycle, so the counts of the lanes
+  in that cycle and of the cycle before are not yet in its answer.
 * A tracker start from cycle 2 is older than a demand start from cycle 1 and takes the start
   register first. When both need a buffer, the tracker line takes the lower free buffer.
 

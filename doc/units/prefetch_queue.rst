@@ -39,8 +39,9 @@ bits, and the 16 entries hold 2,880 bits. The age matrix keeps 120 bits (one bit
 entries). The recent-line filter holds 32 hashes of 16 bits with a valid bit each and a 5-bit
 replacement pointer, 549 bits. Queue, age matrix and filter together hold 3,549 bits (444
 bytes). The probe register and outstanding probes (87 bits), the request port register (80
-bits), the tracker allocation register (130 bits) and the verdict FIFO (20 entries of 9 bits
-with pointers and an output register, 205 bits) are pipeline state.
+bits), the tracker allocation register (130 bits), the friendly lookup register (valid 1,
+entry index 4, cPC 10, context tag 3, privilege 2, 20 bits) and the verdict FIFO (20 entries of
+9 bits with pointers and an output register, 205 bits) are pipeline state.
 
 Pipeline
 --------
@@ -49,8 +50,8 @@ Pipeline
 Cycle  Work
 =====  ===========================================================================
 s9     insertion checks, entry write, probe register loaded directly when no entry
-       is pending
-s10    DTLB probe presented (valid/ready)
+       is pending, friendly lookup register loaded for a baseline L1 candidate
+s10    DTLB probe presented (valid/ready), friendly lookup answered and captured
 s11    DTLB response, enable and window check, physical duplicate check, tracker
        check, request register loaded directly when no older entry is waiting
 s12    request presented (valid/ready with cancel)
@@ -66,18 +67,18 @@ Insertion
 The candidate is checked in this order, and the first failing check drops it with the given
 event. Only one event is counted per candidate.
 
-======================================================  ==================  ===========
-Check                                                   Event               Verdict
-======================================================  ==================  ===========
-flush signalled, or the candidate's tag is invalidated  ``EV_FLUSHED``      none
-context tag or privilege differs from the current one   ``EV_CONTEXT``      none
-address not Sv48 canonical                              ``EV_NONCANONICAL`` decrement
-address in the first 4 KB page (bits 63 to 12 zero)     ``EV_FIRST_PAGE``   none
-baseline candidate in another page than its trigger     ``EV_PAGE_CROSS``   none
-same virtual line and context as a queue entry          ``EV_DUP_QUEUE``    none
-recent-line filter hit                                  ``EV_DUP_FILTER``   none
-no free entry                                           ``EV_QUEUE_FULL``   none
-======================================================  ==================  ===========
+======================================================  ===================  ===========
+Check                                                   Event                Verdict
+======================================================  ===================  ===========
+flush signalled, or the candidate's tag is invalidated  ``EV_FLUSHED``       none
+context tag or privilege differs from the current one   ``EV_CONTEXT``       none
+address not Sv48 canonical                              ``EV_NONCANONICAL``  decrement
+address in the first 4 KB page (bits 63 to 12 zero)     ``EV_FIRST_PAGE``    none
+baseline candidate in another page than its trigger     ``EV_PAGE_CROSS``    none
+same virtual line and context as a queue entry          ``EV_DUP_QUEUE``     none
+recent-line filter hit                                  ``EV_DUP_FILTER``    none
+no free entry                                           ``EV_QUEUE_FULL``    none
+======================================================  ===================  ===========
 
 The page-cross check applies to the stride, stream and spatial engines unless
 ``cfg.page_cross_allow`` is set. The engine marks a candidate outside its trigger's 4 KB
@@ -145,6 +146,37 @@ On acceptance without cancel the queue:
 The tracker allocation is presented in the cycle after acceptance. A physical line in that
 allocation counts as held by the tracker for the duplicate check of that cycle.
 
+Friendly-producer capture
+-------------------------
+
+A stride, stream or spatial prefetch whose trigger load is a friendly producer must start
+chains when its line is filled. The queue finds that producer when the candidate is inserted.
+Every candidate of those engines that is written as a new entry with an L1 target loads the
+friendly lookup register with the entry number and the key (``trigger_cpc``, ``ctx``, ``priv``).
+In the next cycle the register drives two lookups, both answered combinationally from the
+responders' flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Answer
+   * - ``queue_table_friendly_valid_s10``, ``queue_table_friendly_key_s10``
+     - ``table_queue_friendly_result_s10``: hit when exactly one valid load producer entry with
+       ``producer.friendly`` set has that cPC, context tag and privilege and is not alias-marked,
+       with its index, PC tag, width and sign
+   * - ``queue_extractor_friendly_valid_s10``, ``queue_extractor_friendly_key_s10``
+     - ``extractor_queue_friendly_word_mask_s10``: the registered qualifying-word mask of the
+       histogram entry with that cPC and context tag, zero when there is none
+
+When the table hits and the mask is nonzero, the entry takes ``friendly_valid`` and a
+``cpf_friendly_t`` made of the table index, the trigger cPC, the PC tag, width and sign, and the
+mask. It is written at the end of that cycle, unless the entry is dropped by the flush and
+context rule in the same cycle. Otherwise the entry goes on without a friendly trigger, and
+nothing is counted. The entry can be probed while the lookup is made. It cannot be presented
+before the second cycle after the capture, so an issued baseline request always carries its
+capture, and at issue the tracker is allocated by the rule above.
+
 Hop continuations
 -----------------
 
@@ -191,6 +223,8 @@ Same-cycle rules
 * An insertion that matches an entry issued in the same cycle is a duplicate. A continuation
   attached to that entry in that cycle goes with its tracker allocation.
 * An issued request allocates the tracker before a waiting track-only entry.
+* A hop continuation attached to a baseline entry that also has a friendly trigger is kept
+  with it. Both go to the tracker, and the fill uses the continuation.
 * Verdicts of one cycle enter the verdict FIFO in the order issue, response, insertion, and
   leave one a cycle.
 

@@ -17,6 +17,9 @@ module cpf_corr_table_chk
     input cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3,
     input logic queue_table_verdict_valid_s12,
     input cpf_verdict_t queue_table_verdict_s12,
+    input logic queue_table_friendly_valid_s10,
+    input cpf_friendly_key_t queue_table_friendly_key_s10,
+    input cpf_ct_friendly_result_t table_queue_friendly_result_s10,
     input cpf_ct_entry_t [CT_ENTRIES-1:0] table_view
 );
 
@@ -141,6 +144,45 @@ module cpf_corr_table_chk
         !entry_dead[table_executor_result_s3[port].index[IDX_W-1:0]]);
   end
 
+  // friendly lookup: exactly one friendly load producer of that key, not alias-marked
+  int unsigned friendly_matches;
+  logic friendly_alias_seen;
+  cpf_ct_entry_t friendly_entry;
+
+  always_comb begin
+    friendly_matches = 0;
+    friendly_alias_seen = 1'b0;
+    for (int i = 0; i < CT_ENTRIES; i++) begin
+      if (table_view[i].valid && table_view[i].producer.is_load &&
+          table_view[i].producer.friendly &&
+          table_view[i].key.cpc == queue_table_friendly_key_s10.cpc &&
+          table_view[i].key.ctx == queue_table_friendly_key_s10.ctx &&
+          table_view[i].key.priv == queue_table_friendly_key_s10.priv) begin
+        friendly_matches += 1;
+        friendly_alias_seen = friendly_alias_seen | table_view[i].alias_mark;
+      end
+    end
+    friendly_entry = table_view[table_queue_friendly_result_s10.index[IDX_W-1:0]];
+  end
+
+  a_friendly_hit_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_queue_friendly_result_s10.hit == (queue_table_friendly_valid_s10 &&
+      friendly_matches == 1 && !friendly_alias_seen));
+
+  a_friendly_hit_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_queue_friendly_result_s10.hit |->
+      friendly_entry.valid && friendly_entry.producer.friendly &&
+      friendly_entry.producer.is_load &&
+      friendly_entry.key.cpc == queue_table_friendly_key_s10.cpc &&
+      friendly_entry.key.ctx == queue_table_friendly_key_s10.ctx &&
+      friendly_entry.key.priv == queue_table_friendly_key_s10.priv &&
+      friendly_entry.key.pctag == table_queue_friendly_result_s10.pctag &&
+      friendly_entry.producer.width == table_queue_friendly_result_s10.width &&
+      friendly_entry.producer.sign == table_queue_friendly_result_s10.sign &&
+      !entry_dead[table_queue_friendly_result_s10.index[IDX_W-1:0]]);
+
   // verdict saturation
   a_increment_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -179,5 +221,8 @@ bind cpf_corr_table cpf_corr_table_chk #(
     .table_executor_result_s3(table_executor_result_s3),
     .queue_table_verdict_valid_s12(queue_table_verdict_valid_s12),
     .queue_table_verdict_s12(queue_table_verdict_s12),
+    .queue_table_friendly_valid_s10(queue_table_friendly_valid_s10),
+    .queue_table_friendly_key_s10(queue_table_friendly_key_s10),
+    .table_queue_friendly_result_s10(table_queue_friendly_result_s10),
     .table_view(table_view)
 );

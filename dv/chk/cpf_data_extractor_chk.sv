@@ -1,6 +1,9 @@
 module cpf_data_extractor_chk
   import cpf_pkg::*;
-(
+#(
+    parameter int unsigned HIST_KEY_W   = CPC_W + CTX_W,
+    parameter int unsigned HIST_ENTRY_W = HIST_KEY_W + WORDS_PER_LINE * HIST_CNT_W
+) (
     input logic clk,
     input logic rst_n,
     input cpf_control_t ingest_all_control_s2,
@@ -17,7 +20,13 @@ module cpf_data_extractor_chk
     input logic [LINE_BUFFERS-1:0] buffer_demand_s2,
     input logic extractor_executor_start_valid_s2,
     input cpf_start_t extractor_executor_start_s2,
-    input logic executor_extractor_start_ready_s2
+    input logic executor_extractor_start_ready_s2,
+    input logic queue_extractor_friendly_valid_s10,
+    input cpf_friendly_key_t queue_extractor_friendly_key_s10,
+    input logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10,
+    input logic [HIST_ENTRIES-1:0] histogram_valid_q,
+    input logic [HIST_ENTRIES-1:0][HIST_ENTRY_W-1:0] histogram_entry_q,
+    input logic [HIST_ENTRIES-1:0][WORDS_PER_LINE-1:0] histogram_mask_q
 );
 
   default clocking cb @(posedge clk);
@@ -62,6 +71,46 @@ module cpf_data_extractor_chk
   buffer_single_a :
   assert property ((buffer_track_s2 & buffer_demand_s2) == '0);
 
+  // histogram keys are unique, and a lookup answers only for a valid entry of its key
+  logic [HIST_ENTRIES-1:0][HIST_KEY_W-1:0] histogram_key;
+  logic histogram_key_twice;
+  logic histogram_key_found;
+
+  always_comb begin
+    histogram_key_twice = 1'b0;
+    histogram_key_found = 1'b0;
+    for (int i = 0; i < HIST_ENTRIES; i++) begin
+      histogram_key[i] = histogram_entry_q[i][HIST_ENTRY_W-1-:HIST_KEY_W];
+      histogram_key_found = histogram_key_found | (histogram_valid_q[i] &&
+          (histogram_key[i] == {queue_extractor_friendly_key_s10.cpc,
+                                queue_extractor_friendly_key_s10.ctx}));
+    end
+    for (int i = 0; i < HIST_ENTRIES; i++) begin
+      for (int j = i + 1; j < HIST_ENTRIES; j++) begin
+        histogram_key_twice = histogram_key_twice | (histogram_valid_q[i] && histogram_valid_q[j] &&
+            (histogram_key[i] == histogram_key[j]));
+      end
+    end
+  end
+
+  histogram_key_unique_a :
+  assert property (!histogram_key_twice);
+  histogram_mask_hit_a :
+  assert property (extractor_queue_friendly_word_mask_s10 != '0 |->
+      queue_extractor_friendly_valid_s10 && histogram_key_found);
+
+  // a new or reallocated entry shows no qualifying word until its own counts are compared
+  for (genvar i = 0; i < HIST_ENTRIES; i++) begin : g_histogram
+    histogram_fresh_mask_a :
+    assert property (histogram_valid_q[i] && (!$past(
+        histogram_valid_q[i]
+    ) || (histogram_key[i] != $past(
+        histogram_key[i]
+    ))) |-> histogram_mask_q[i] == '0);
+    histogram_invalid_mask_a :
+    assert property (!$past(histogram_valid_q[i]) |-> histogram_mask_q[i] == '0);
+  end
+
 endmodule
 
 bind cpf_data_extractor cpf_data_extractor_chk u_data_extractor_chk (
@@ -81,5 +130,11 @@ bind cpf_data_extractor cpf_data_extractor_chk u_data_extractor_chk (
     .buffer_demand_s2(buffer_demand_s2),
     .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
     .extractor_executor_start_s2(extractor_executor_start_s2),
-    .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2)
+    .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),
+    .queue_extractor_friendly_valid_s10(queue_extractor_friendly_valid_s10),
+    .queue_extractor_friendly_key_s10(queue_extractor_friendly_key_s10),
+    .extractor_queue_friendly_word_mask_s10(extractor_queue_friendly_word_mask_s10),
+    .histogram_valid_q(u_histogram.valid_q),
+    .histogram_entry_q(u_histogram.entry_q),
+    .histogram_mask_q(u_histogram.mask_q)
 );

@@ -35,7 +35,13 @@ module cpf_prefetch_queue_chk
     input logic [$clog2(QUEUE_ENTRIES)-1:0] response_index,
     input logic [2:0] probe_outstanding,
     input logic verdict_overflow,
-    input logic [5:0] flushed_backlog_q
+    input logic [5:0] flushed_backlog_q,
+    input logic queue_tracker_alloc_valid_s12,
+    input cpf_track_t queue_tracker_alloc_s12,
+    input logic friendly_request_load,
+    input logic friendly_request_valid_q,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] friendly_request_index_q,
+    input logic friendly_capture
 );
 
   localparam logic [1:0] STATE_FREE = 2'd0;
@@ -143,6 +149,29 @@ module cpf_prefetch_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_regs_hold_ack |-> regs_queue_hold_req);
 
   assert property (@(posedge clk) disable iff (!rst_n) !verdict_overflow);
+
+  // friendly capture: asked for baseline l1 entries only, answered before the first present
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   friendly_request_load |-> insert_allocate &&
+                       (arbiter_queue_candidate_s9.engine != ENGINE_CORR) &&
+                       (arbiter_queue_candidate_s9.level == LEVEL_L1));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   friendly_request_load |=> friendly_request_valid_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   friendly_request_valid_q |-> (state_q[friendly_request_index_q] != STATE_FREE) &&
+                       !presented_q[friendly_request_index_q] &&
+                       !entry_track_only[friendly_request_index_q]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   friendly_capture |-> friendly_request_valid_q);
+
+  // a friendly trigger reaches the tracker only with a baseline request
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_tracker_alloc_valid_s12 && queue_tracker_alloc_s12.friendly_valid |->
+                   (queue_tracker_alloc_s12.engine != ENGINE_CORR) &&
+                       (queue_tracker_alloc_s12.friendly.word_mask != '0));
 
   assert property (@(posedge clk) disable iff (!rst_n) flushed_backlog_q < 6'd16);
 
@@ -265,5 +294,11 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .response_index(response_index),
     .probe_outstanding(u_probe.slot_count_q),
     .verdict_overflow(verdict_overflow),
-    .flushed_backlog_q(flushed_backlog_q)
+    .flushed_backlog_q(flushed_backlog_q),
+    .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
+    .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
+    .friendly_request_load(friendly_request_load),
+    .friendly_request_valid_q(friendly_request_valid_q),
+    .friendly_request_index_q(friendly_request_index_q),
+    .friendly_capture(friendly_capture)
 );
