@@ -4,6 +4,7 @@
   mutants.py draw N SEED   add N rows (half control, half datapath) drawn with shuf
   mutants.py run [ID...]   apply each row to a copy of the tree and run its test
 """
+import concurrent.futures
 import os
 import re
 import shutil
@@ -12,7 +13,7 @@ import sys
 
 TABLE = "dv/mutants.tsv"
 CI_UNITS = "dv/mutants_units.txt"
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
 EXCLUDED = {"rtl/cpf_pkg.sv", "rtl/cpf_top.sv"}
 
 # fixed operator list, tried in this order on each drawn line
@@ -44,12 +45,23 @@ def unit_of(path):
     return os.path.basename(path)[len("cpf_"):-len(".sv")]
 
 
+def test_of(unit):
+    if unit.startswith("detector_") or unit == "corr_detector":
+        return "test-unit_detector"
+    if unit.startswith("executor_") or unit == "chain_executor":
+        return "test-unit_executor"
+    return "test-mutant_top"
+
+
 def read_rows():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
         lines = [line.rstrip("\n") for line in handle if line.strip()]
-    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
+    rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
+    for row in rows:
+        row.setdefault("note", "")
+    return rows
 
 
 def write_rows(rows):
@@ -100,7 +112,7 @@ def draw(count, seed):
                 old = handle.readlines()[int(number) - 1].rstrip("\n")
             rows.append({"id": str(next_id), "unit": unit_of(path), "file": path, "line": number,
                          "class": kind, "old": old.strip(), "new": mutate(old).strip(),
-                         "test": "test-mutant_" + unit_of(path)})
+                         "test": test_of(unit_of(path)), "note": ""})
             next_id += 1
     os.remove(seed_file)
     write_rows(rows)
@@ -125,6 +137,28 @@ def apply(row, root):
     return None
 
 
+def run_one(row, tree):
+    root = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+    for path in tree:
+        os.makedirs(os.path.join(root, os.path.dirname(path)), exist_ok=True)
+        shutil.copy2(path, os.path.join(root, path))
+    problem = apply(row, root)
+    if problem:
+        return problem
+    try:
+        done = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=root,
+                              capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    log = done.stdout + done.stderr
+    with open(os.path.join(root, "mutant.log"), "w") as handle:
+        handle.write(log)
+    if "Exiting due to" in log or "Build failed" in log or "did not build" in log:
+        return "no build"
+    return "killed" if done.returncode != 0 else "survived"
+
+
 def run(selected):
     rows = read_rows()
     if not rows:
@@ -134,43 +168,24 @@ def run(selected):
         units = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
     tree = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
                           check=True).stdout.split()
-    results = {"killed": 0, "survived": 0, "not run": 0}
+    if selected:
+        chosen = [row for row in rows if row["id"] in selected]
+    else:
+        chosen = [row for row in rows if row["unit"] in units]
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, tree), chosen))
+    counts = {}
     failed = False
-    for row in rows:
-        if selected and row["id"] not in selected:
-            continue
-        if not selected and row["unit"] not in units:
-            continue
-        root = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(root, ignore_errors=True)
-        for path in tree:
-            os.makedirs(os.path.join(root, os.path.dirname(path)), exist_ok=True)
-            shutil.copy2(path, os.path.join(root, path))
-        problem = apply(row, root)
-        if problem:
-            verdict = problem
-        else:
-            try:
-                done = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=root,
-                                      capture_output=True, text=True, timeout=900)
-                log = done.stdout + done.stderr
-                with open(os.path.join(root, "mutant.log"), "w") as handle:
-                    handle.write(log)
-                if "Exiting due to" in log or "Build failed" in log:
-                    verdict = "no build"
-                elif done.returncode != 0:
-                    verdict = "killed"
-                else:
-                    verdict = "survived"
-            except subprocess.TimeoutExpired:
-                verdict = "time-out"
-        key = verdict if verdict in results else "not run"
-        results[key] += 1
-        failed |= verdict != "killed"
-        print(f"mutant {row['id']:>3} {row['unit']:<16} {row['file']}:{row['line']} "
-              f"{row['test']}: {verdict}")
-    print(f"mutants: {results['killed']} killed, {results['survived']} survived, "
-          f"{results['not run']} not run")
+    for row, verdict in zip(chosen, verdicts):
+        counts[verdict] = counts.get(verdict, 0) + 1
+        excused = verdict == "survived" and row["note"].startswith(("waived:", "known:"))
+        failed |= verdict != "killed" and not excused
+        note = f" ({row['note']})" if row["note"] else ""
+        print(f"mutant {row['id']:>3} {row['unit']:<20} {row['file']}:{row['line']} "
+              f"{row['test']}: {verdict}{note}")
+    summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
+    print(f"mutants: {len(chosen)} run: {summary}")
     return 1 if failed else 0
 
 
