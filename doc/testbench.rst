@@ -1,0 +1,302 @@
+Chios-PF trace-driven testbench
+==============================
+
+The top-level testbench replays the committed instruction stream of a real program through ``cpf_top``.
+A core model issues the program's loads to models of the L1, L2, L3 and LPDDR5 memory in dataflow order, so a prefetch is useful only if it arrives before the load that needs it.
+The programs are six small C kernels built for bare-metal RV64 and run on Spike, whose commit log is converted into a trace.
+The test ``top_trace`` replays one trace and measures the correlation engine against the targets of the requirements.
+
+Kernels
+-------
+
+Each kernel generates its own data from a fixed seed, runs a warm-up of at least 200,000 committed instructions, runs the measured region, and exits through the HTIF ``tohost`` word.
+The kernel function is the same code in the warm-up and in the measured region, so the prefetcher trains on the PCs it is measured on.
+Data is placed over several megabytes, so that it misses in the 64 KB L1 and mostly in the 512 KB L2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - data
+     - loop
+   * - ``csr_spmv``
+     - 2,560 rows of 4 to 11 entries, int32 column indices, two 4 MB vectors of doubles
+     - ``y[r] += val[k] * x[col[k]]``, the warm-up on one vector and the measured region on the other
+   * - ``bfs``
+     - 4,096 vertices of out-degree 3 to 6, 64-byte adjacency records 1 KB apart
+     - breadth-first search from vertex 0 (warm-up) and from another vertex (measured)
+   * - ``linked_list``
+     - 10,000 nodes of 64 bytes, value at offset 0, next pointer at offset 8, six payload words, scattered over 4 MB on a circular list
+     - one walk continued across both regions, each node read whole
+   * - ``ptr_array``
+     - 10,000 pointers to 64-byte structs scattered over 4 MB
+     - ``sum += p[i]->weight``, four passes of warm-up and five measured
+   * - ``hash_chain``
+     - 8,192 buckets holding 8,000 entries (about a third of the buckets empty), one entry per line over 4 MB, 8,192 query keys
+     - a lookup of every query key, about one in five absent
+   * - ``cond_gather``
+     - 29,000 int32 indices, half of them negative, two 4 MB arrays
+     - ``if (b[i] >= 0) sum += a[b[i]]``, the warm-up on one array and the measured region on the other
+
+The run of each kernel is between 536,000 and 624,000 instructions, of which 203,000 to 250,000 are measured.
+
+A region starts at a marker instruction, ``slti x0, x0, N``, which is a hint with no architectural effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - meaning
+   * - 1
+     - warm-up begins (the data is ready, replay starts here)
+   * - 2
+     - measured region begins
+   * - 3
+     - measured region ends (the trace ends here)
+
+Building a trace
+----------------
+
+``make trace KERNEL=csr_spmv`` compiles the kernel with ``-O2 -march=rv64gc -mabi=lp64d -mcmodel=medany``, freestanding and without any C library, with the kernels' own start-up code and linker script (code at 0x80000000).
+It runs the ELF on Spike with ``--log-commits`` and converts the log with ``dv/scripts/spike_trace.py`` into ``build/traces/csr_spmv.trace``.
+``make traces`` builds all six.
+
+The tools are the Debian packages ``gcc-riscv64-unknown-elf`` and ``device-tree-compiler`` (Spike builds its device tree with ``dtc``) and the PyPI package ``spike`` (0.0.5.dev20), which ships the simulator binary.
+A missing tool stops the build with an error.
+Note that Spike starts with zeroed memory, so the start-up code does not clear ``.bss``.
+
+Trace format
+------------
+
+A trace is a text file with one committed instruction per line, in program order.
+Lines starting with ``#`` are comments.
+Fields are separated by one space, and ``-`` stands for a field that does not apply.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - content
+   * - kind
+     - ``I`` no memory access, ``L`` load, ``S`` store, ``A`` atomic (load and store), ``R`` region marker
+   * - pc
+     - 16 hex digits
+   * - insn
+     - 8 hex digits, compressed instructions expanded to their 32-bit form
+   * - priv
+     - privilege, 0 to 3
+   * - rd
+     - register written, ``x1`` to ``x31`` or ``f0`` to ``f31``
+   * - value
+     - value written to rd, 16 hex digits (for ``R``, the marker number)
+   * - addr
+     - effective address of a load or store, 16 hex digits
+   * - data
+     - store data as logged by Spike, 16 hex digits
+   * - size
+     - access size in bytes
+
+A load's value is the value written to its destination register, so it is sign- or zero-extended and a ``flw`` value is NaN-boxed.
+The low ``size`` bytes are the bytes in memory.
+
+Core model
+----------
+
+The core model takes the trace from the warm-up marker to the end marker.
+Records before the warm-up marker are not replayed and only build the memory image.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - value
+   * - window
+     - 288 instructions
+   * - dispatch
+     - 5 instructions a cycle, in order
+   * - commit
+     - ``COMMIT_WIDTH`` instructions a cycle, in order, lane 0 oldest
+   * - load issue
+     - 2 loads a cycle to the L1, oldest ready first
+   * - execution latency
+     - 1 cycle, 3 for an integer multiply, 20 for a divide, 4 for floating point, 20 for a floating-point divide or square root
+   * - branch prediction
+     - 4,096 two-bit counters indexed by PC, 8 cycles of redirect after a mispredicted branch resolves
+
+Source and destination registers are decoded from the instruction word (integer and floating-point files).
+An instruction executes once its sources are ready, and a load issues to the L1 once its address register is ready, so loads issue in dataflow order and a late prefetch is seen as late.
+A conditional branch that the bimodal predictor gets wrong stops dispatch until it resolves.
+The trace has no wrong path, and a perfect front end would bring every consumer into the window long before its producer's line returns.
+Returns and jumps are predicted correctly.
+Stores complete when their operands are ready, update the memory image at commit, and do not access the cache models.
+A load never waits for an older store.
+
+The commit port carries every committed record with kind ``REC_INSN``, the PC, the instruction word, the register fields as encoded (rd = insn[11:7], rs1 = insn[19:15], rs2 = insn[24:20]), the value written to rd (zero when none), the effective address (zero when none), the privilege from the trace and ASID 0.
+The demand port carries every load in the cycle it accesses the L1, with the compressed PC of the interface specification, the virtual address and the outcome.
+
+Memory hierarchy model
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - configuration
+   * - L1
+     - 64 KB, 4 ways, 64-byte lines, LRU, 16 MSHRs of up to 8 targets, 2-cycle hit, 2 demand ports
+   * - L2
+     - 512 KB, 8 ways, inclusive of the L1, LRU, 32 MSHRs, 9-cycle hit, 2 lookups a cycle
+   * - L3
+     - 2 MB, 16 ways, holds L2 victims and gives its line up on a hit, 20-cycle hit
+   * - memory
+     - LPDDR5-5500 x16, 53 cycles (100 ns at 533 MHz) after the L3 lookup, one line every 3 cycles
+
+A load that misses in the L1 after a miss in the L2 and L3 waits 2 + 9 + 20 + 53 = 84 cycles before its fill when the memory is idle.
+A demand miss to a line with an MSHR merges into it as a target, and a load that finds every MSHR or every target slot taken retries in a later cycle.
+A merged access and a primary miss both have the outcome ``DEMAND_MISS``.
+
+When a line arrives, the L1 installs it and presents one fill-snoop beat per MSHR target, one beat a cycle, with the target's offset, compressed PC and privilege.
+A prefetch fill without targets gives one beat with ``demand`` low.
+A target's data is usable in the cycle after its beat.
+``source`` is ``FILL_FROM_L2`` for an L2 hit, ``FILL_FROM_L2_PREFETCHED`` for an L2 hit on a line an L2 prefetch brought and no demand has used, and ``FILL_FROM_MEMORY`` otherwise.
+``poison`` is never set by this testbench.
+
+The request port is ready while the L1 has a free MSHR and the L2 request queue has room, optionally lowered at random (``+req_ready=<per mille>``).
+An accepted request with cancel high is discarded.
+An L1 request for a line that is in the L1 or has an MSHR is dropped silently, and otherwise allocates an MSHR with no target.
+An L2 request for a line in the L2 or in flight to it is dropped, and otherwise brings the line into the L2 only.
+
+A prefetched line is used when a demand access hits it for the first time (outcome ``DEMAND_PREFETCH_HIT``) or merges into its MSHR (a late prefetch, outcome ``DEMAND_MISS``).
+It is unused when it leaves the cache first.
+Each of these sends one feedback event of its level with the engine of the request, one L1 and one L2 event a cycle.
+The DRAM pressure level follows the backlog of the memory channel: 0 below 12 cycles, 1 from 12, 2 from 36 and 3 from 72 cycles.
+``+pressure=N`` holds it at N.
+
+Line data
+~~~~~~~~~
+
+Fill data comes from a memory image rebuilt from the trace.
+Every load and store before the warm-up marker writes the image.
+After the marker, the first load of a byte that no store has reached first gives that byte its value at the start of the replay.
+Bytes that no record ever shows read as a hash of their address and the seed.
+During the replay every committed load and store writes the image, and each demand fill carries its targets' loaded values at their offsets, so the word a producer load loaded is always in its line.
+
+``NOISE=random_values`` replaces the value of every committed load on the commit port and every fill line with seeded random data.
+
+DTLB model
+~~~~~~~~~~
+
+The DTLB accepts a probe every cycle and answers in the next cycle, in order.
+Virtual pages 0x80000 to 0x8FFFF (the 256 MB above 0x80000000) are mapped, and every other page faults.
+The default mapping adds 0x40000 to the page number (1 GB), so a request that carries a virtual line by mistake is seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - effect
+   * - ``+tlb_mode=identity``
+     - physical page equals virtual page
+   * - ``+tlb_miss=N``, ``+tlb_fault=N``
+     - N per mille of mapped probes miss or fault
+   * - ``+tlb_ready=N``
+     - probe ready is high in N per mille of cycles
+   * - ``+tlb_alias=A:B``
+     - virtual page A maps to the physical page of B
+
+Control
+~~~~~~~
+
+The APB3 driver has a read and a write task, which drive the setup phase on a falling edge, wait for PREADY and stop the test on PSLVERR.
+The register offsets are kept in ``dv/tb/cpf_tb_regs.svh``.
+The test reads ``ID``, clears the correlation engine's enable bit in ``CTRL`` for ``CORR=0``, and reads every event counter at the end.
+``+regs=OFFSET:VALUE,...`` (hex) writes further registers after reset, in order.
+
+Every test starts from random initial state (``--x-initial unique --x-assign unique``, ``+verilator+rand+reset+2`` and ``+verilator+seed+SEED``) and holds ``rst_n`` low for 8 cycles.
+A watchdog stops it after ``+max_cycles`` (4,000,000) cycles, or when no instruction commits for ``+stall_cycles`` (20,000) cycles.
+
+Measurements
+------------
+
+Target loads
+~~~~~~~~~~~~
+
+The target loads are chosen from the trace alone, so the runs with and without the correlation engine count the same loads.
+A prefetch-free LRU model of the reference L1 (64 KB, 4 ways) runs over the replayed loads in program order, warmed from the warm-up marker.
+Over the measured region, a load PC is strided when at least three quarters of its instances repeat the previous address delta, because those are the baseline engines' work.
+The target loads are the non-strided PCs with the most misses in that model, each with at least a tenth of the misses of all non-strided PCs, at most four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - definition
+   * - target misses
+     - loads of a target PC in the measured region whose L1 access has outcome ``DEMAND_MISS``
+   * - coverage
+     - 1 minus the target misses with the correlation engine over those without it (``CORR=0``), same kernel and seed; the target is the mean over the six kernels
+   * - correlation request
+     - a transfer on the request port with cancel low and engine ``ENGINE_CORR``, accepted while the commit point is in the measured region
+   * - accuracy
+     - correlation requests used before eviction over correlation requests; a request dropped because its line was present counts as not used
+   * - noise
+     - with ``NOISE=random_values``, correlation requests accepted after the 50,000th replayed commit, per 1,000 commits after it
+   * - score
+     - correlation requests whose virtual line a target load loads within the next 2,000 committed instructions (``+score_window``), counted from the oldest uncommitted instruction when the request is accepted
+
+The score compares every correlation request with what the program really loads next, independently of the cache models.
+``corr_any_load`` counts the requests whose line any load reads within the same window.
+
+Result lines
+~~~~~~~~~~~~
+
+A run prints one ``CPF_TARGET`` line per target load, one ``CPF_EVENTS`` line with every event counter, and one ``CPF_RESULT`` line of ``key=value`` fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - content
+   * - ``kernel``, ``seed``, ``corr``, ``noise``
+     - the run
+   * - ``instructions``, ``cycles``
+     - replayed commits and cycles of the whole run
+   * - ``measured_instructions``, ``measured_cycles``, ``ipc``
+     - the measured region
+   * - ``targets``, ``target_misses``, ``target_late``
+     - target PCs, their misses, and those of the misses that merged into the MSHR of a prefetch
+   * - ``loads``, ``load_misses``, ``prefetch_hits``
+     - every load of the measured region
+   * - ``corr_issued``, ``corr_used``, ``corr_late``, ``corr_redundant``, ``corr_unused_evicted``, ``corr_accuracy``
+     - correlation requests of the measured region and their fate (late is used by a merge into the MSHR)
+   * - ``corr_scored``, ``corr_score``, ``score_window``, ``corr_any_load``
+     - scoring against the trace
+   * - ``corr_after_50k``, ``instructions_after_50k``, ``corr_per_kilo_after_50k``
+     - the noise figure
+   * - ``stride_*``, ``stream_*``, ``spatial_*``
+     - requests and uses of the baseline engines in the measured region
+   * - ``cancelled``, ``dram_lines``, ``branches``, ``mispredicts``, ``tlb_probes``, ``errors``
+     - environment counts
+
+The directed latency test reports its figure on a line ``CPF_RESULT test=latency ... latency=N``, which the summary reads when its log is given with ``--latency``.
+
+A run fails on a watchdog, on an error of the environment's own checks (a request withdrawn or changed before it is accepted, cancel without valid, a request whose page no DTLB probe hit, a request of another ASID), or when it prints no result line.
+A missed target does not fail it.
+
+Running
+-------
+
+.. code-block:: text
+
+   make trace KERNEL=bfs                                # one trace
+   make test TEST=top_trace KERNEL=bfs SEED=7           # one run, correlation engine on
+   make test TEST=top_trace KERNEL=bfs CORR=0           # the same with it disabled
+   make test TEST=top_trace KERNEL=bfs NOISE=random_values
+   make test TEST=top_trace                             # 18 runs and the summary
+   make top_trace-summary                               # the summary of the last runs
+
+The testbench is built by Verilator into ``build/tb/cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>/`` and run logs go to ``build/tb/run/<kernel>-<off|on|noise>-s<SEED>.log``.
+``+pf_log=<file>`` writes every accepted request with its fate.
+``MONITOR=1`` builds the testbench with the passive port monitor and the reference model (in its own build folder, suffix ``_mon``).
+The summary, ``dv/scripts/trace_summary.py``, prints each kernel's figures and the four targets against their figures, and fails only when a run gave no figure.
+Beside the coverage it prints, for information, the coverage that counts a target miss merged into a prefetch's MSHR as covered, and the speedup of the measured region.
