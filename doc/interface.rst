@@ -259,6 +259,8 @@ Demand port
      - ``DEMAND_HIT`` (0), ``DEMAND_MISS`` (1), ``DEMAND_PREFETCH_HIT`` (2, hit on a line brought by a prefetch and not yet used)
 
 Both lanes are accepted every cycle, and lane 0 is older than lane 1.
+Loads and stores may both be presented, and the block does not tell them apart.
+An access that merges into an MSHR already in flight, whether a demand or a prefetch allocated it, has the outcome ``DEMAND_MISS``.
 The demand port carries no ASID and trains the sample table and the stride, stream and spatial engines.
 
 Fill snoop
@@ -288,7 +290,7 @@ One beat is accepted every cycle.
      - the line was fetched by a request of this block
    * - ``engine``
      - 2
-     - engine of that request, when ``prefetched``
+     - engine of that request, when ``prefetched`` (ignored otherwise)
    * - ``poison``
      - 1
      - the data is poisoned
