@@ -115,8 +115,11 @@ module cpf_stride_generator
     load_lane  = lane_pointer_q;
     load_found = 1'b0;
     for (int offset = 0; offset < LANES; offset++) begin
-      if (!load_found && pop_valid[LANE_IDX_W'((int'(lane_pointer_q)+offset)%LANES)]) begin
-        load_lane  = LANE_IDX_W'((int'(lane_pointer_q) + offset) % LANES);
+      int unsigned candidate;
+      candidate = int'(lane_pointer_q) + offset;
+      if (candidate >= LANES) candidate = candidate - LANES;
+      if (!load_found && pop_valid[candidate]) begin
+        load_lane  = LANE_IDX_W'(candidate);
         load_found = 1'b1;
       end
     end
