@@ -123,8 +123,7 @@ module cpf_data_extractor
       ingest_all_control_s2.ctx,
       ingest_all_control_s2.priv
   );
-  assign track_go_s1 = tracker_used_s1 && tracker_live_s1 &&
-      (tracker_extractor_entry_s1.hop_valid || tracker_extractor_entry_s1.friendly_valid);
+  assign track_go_s1 = tracker_used_s1 && tracker_live_s1;
   assign demand_try_s1 = extractor_table_lookup_valid_s1[0] && !tracker_used_s1;
 
   assign root_s1 = table_extractor_result_s1[0];
@@ -189,15 +188,9 @@ module cpf_data_extractor
     track_lookup_s2.by_index = 1'b1;
     track_lookup_s2.key.ctx = track_q.ctx;
     track_lookup_s2.key.priv = track_q.priv;
-    if (track_q.hop_valid) begin
-      track_lookup_s2.index = track_q.hop.index;
-      track_lookup_s2.key.cpc = track_q.hop.cpc;
-      track_lookup_s2.key.pctag = track_q.hop.pctag;
-    end else begin
-      track_lookup_s2.index = track_q.friendly.index;
-      track_lookup_s2.key.cpc = track_q.friendly.cpc;
-      track_lookup_s2.key.pctag = track_q.friendly.pctag;
-    end
+    track_lookup_s2.index = track_q.trigger.index;
+    track_lookup_s2.key.cpc = track_q.trigger.cpc;
+    track_lookup_s2.key.pctag = track_q.trigger.pctag;
   end
 
   assign track_result_s2 = table_extractor_result_s1[1];
@@ -217,21 +210,20 @@ module cpf_data_extractor
   always_comb begin
     track_job_s2 = '0;
     track_job_s2.line = track_line_q;
-    if (track_q.hop_valid) begin
-      track_job_s2.offsets = LINE_BYTES'(1) << track_q.hop.offset;
-      track_job_s2.width = track_q.hop.width;
-      track_job_s2.sign = track_q.hop.sign;
-      track_job_s2.start.budget = track_q.hop.budget;
+    track_job_s2.width = track_q.trigger.width;
+    track_job_s2.sign = track_q.trigger.sign;
+    if (track_q.trigger.kind == TRACK_HOP) begin
+      track_job_s2.offsets = LINE_BYTES'(1) << track_q.trigger.detail.hop.offset;
+      track_job_s2.start.budget = track_q.trigger.detail.hop.budget;
       track_job_s2.start.trigger = TRIGGER_HOP;
     end else begin
       for (int word = 0; word < WORDS_PER_LINE; word++) begin
-        track_job_s2.offsets[word*XLEN/8] = track_q.friendly.word_mask[word];
-        track_job_s2.offsets[word*XLEN/8+ELEMENT_BYTES] = track_q.friendly.word_mask[word] &&
-            (track_q.friendly.width == WIDTH_WORD);
+        track_job_s2.offsets[word*XLEN/8] = track_q.trigger.detail.friendly.word_mask[word];
+        track_job_s2.offsets[word*XLEN/8+ELEMENT_BYTES] =
+            track_q.trigger.detail.friendly.word_mask[word] &&
+            (track_q.trigger.width == WIDTH_WORD);
       end
-      track_job_s2.width = track_q.friendly.width;
-      track_job_s2.sign = track_q.friendly.sign;
-      track_job_s2.start.budget = BUDGET_W'(CHAIN_BUDGET);
+      track_job_s2.start.budget  = BUDGET_W'(CHAIN_BUDGET);
       track_job_s2.start.trigger = TRIGGER_BASELINE;
     end
     track_job_s2.start.index = track_result_s2.index;

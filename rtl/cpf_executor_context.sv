@@ -20,6 +20,7 @@ module cpf_executor_context
 
     // source predictor
     output logic [SP_IDX_W-1:0] context_sp_index_s3,
+    output cpf_sp_consumer_t context_sp_consumer_s3,
     input logic [XLEN-1:0] sp_context_value_s3,
     input logic sp_context_confident_s3,
 
@@ -129,6 +130,8 @@ module cpf_executor_context
   logic load_exec_s3;
   cpf_succ_t op_succ_s3;
   logic [XLEN-1:0] op_value_s3;
+  logic [CTX_W-1:0] op_ctx_s3;
+  cpf_level_e op_level_s3;
   logic [BUDGET_W-1:0] op_budget_s3;
   logic exec1_active_s3;
   logic done_load_s3;
@@ -139,10 +142,9 @@ module cpf_executor_context
   logic unused_inputs;
   assign unused_inputs = ^{ingest_all_control_s2, succ_q.target};
 
-  // key and load shape of the operation are read from succ_q in stage 2
+  // load shape of the operation is read from succ_q in stage 2
   logic unused_operation;
-  assign unused_operation = ^{op_succ_s3.cpc, op_succ_s3.pctag, op_succ_s3.width, op_succ_s3.sign,
-                              op_succ_s3.target};
+  assign unused_operation = ^{op_succ_s3.width, op_succ_s3.sign, op_succ_s3.target};
 
   // context and privilege check
   assign context_match_s3 = !ingest_all_control_s2.flush && (ctx_q == ingest_all_control_s2.ctx) &&
@@ -172,19 +174,30 @@ module cpf_executor_context
   assign op_succ_s3 = load_direct_s3 ? load_choice_s3.succ : succ_q;
   assign op_value_s3 = load_direct_s3 ? executor_context_start_s3.value : value_q;
   assign op_budget_s3 = load_direct_s3 ? load_budget_s3 : budget_q;
+  assign op_ctx_s3 = load_direct_s3 ? executor_context_start_s3.ctx : ctx_q;
+  assign op_level_s3 = load_direct_s3 ? executor_context_start_s3.level : level_q;
   assign exec1_active_s3 = load_exec_s3 || ((state_q == STATE_EXEC1) && context_match_s3);
 
   // stage 1 operands
   assign successor_load_s3 = (op_succ_s3.op == OP_LOAD);
   assign successor_any_load_s3 = successor_load_s3 || (op_succ_s3.op == OP_FP_LOAD);
   assign budget_last_s3 = (op_budget_s3 == BUDGET_W'(1));
-  assign need_lookup_s3 = !budget_last_s3 && (op_succ_s3.op != OP_FP_LOAD);
+  // The lookup after a load only finds its hop entry, and L2 requests are never snooped,
+  // so an L2 path skips it and its candidates carry no continuation.
+  assign need_lookup_s3 = !budget_last_s3 && (op_succ_s3.op != OP_FP_LOAD) &&
+      (!successor_load_s3 || (op_level_s3 == LEVEL_L1));
   assign operand_ready_s3 = successor_any_load_s3 || (op_succ_s3.operand != OPERAND_PREDICTED) ||
       sp_context_confident_s3;
+
+  // source predictor read, keyed by the consumer so a reallocated entry is not used
   assign context_sp_index_s3 = op_succ_s3.sp_idx;
+  assign context_sp_consumer_s3.cpc = op_succ_s3.cpc;
+  assign context_sp_consumer_s3.pctag = op_succ_s3.pctag;
+  assign context_sp_consumer_s3.ctx = op_ctx_s3;
 
   // the port request reads the path registers only, since the intake grant selects the operands
-  assign lookup_wanted_s3 = (budget_q != BUDGET_W'(1)) && (succ_q.op != OP_FP_LOAD);
+  assign lookup_wanted_s3 = (budget_q != BUDGET_W'(1)) && (succ_q.op != OP_FP_LOAD) &&
+      ((succ_q.op != OP_LOAD) || (level_q == LEVEL_L1));
   assign context_executor_lookup_request_s3 = (state_q == STATE_EXEC1) && lookup_wanted_s3 &&
       context_match_s3;
   always_comb begin

@@ -24,9 +24,15 @@ module cpf_pf_tracker
   localparam int unsigned FLUSH_COUNT_W = 6;
   localparam logic [EVENT_INC_W-1:0] EVENT_MAX = '1;
 
+  // ages count ticks of a shared 16-cycle timer
+  localparam int unsigned AGE_UNIT_W = 4;
+  localparam int unsigned AGE_W = TRACKER_AGE_W - AGE_UNIT_W;
+
   logic [TRACKER_ENTRIES-1:0] valid_q;
   cpf_track_t [TRACKER_ENTRIES-1:0] entry_q;
-  logic [TRACKER_ENTRIES-1:0][TRACKER_AGE_W-1:0] age_q;
+  logic [TRACKER_ENTRIES-1:0][AGE_W-1:0] age_q;
+  logic [AGE_UNIT_W-1:0] age_timer_q;
+  logic age_tick;
 
   // the control struct is read only in part
   /* verilator lint_off UNUSEDSIGNAL */
@@ -65,11 +71,25 @@ module cpf_pf_tracker
   logic [TRACKER_ENTRIES-1:0] entry_dropped;
   logic [TRACKER_ENTRIES-1:0] entry_freed;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_timer_q <= '0;
+    end else begin
+      age_timer_q <= age_timer_q + 1'b1;
+    end
+  end
+
+  assign age_tick = &age_timer_q;
+
+  // An entry expires at the tick that finds its count at tracker_age / 16, so it lives
+  // between 16 * (tracker_age / 16) + 1 and 16 * (tracker_age / 16) + 16 cycles.
   always_comb begin
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
-      entry_expired[i] = valid_q[i] && (age_q[i] >= regs_all_cfg.tracker_age);
+      entry_expired[i] = valid_q[i] && age_tick &&
+          (age_q[i] >= regs_all_cfg.tracker_age[TRACKER_AGE_W-1:AGE_UNIT_W]);
       entry_dropped[i] = valid_q[i] && !fill_match[i] &&
-          ((control.flush && entry_q[i].hop_valid) || (entry_q[i].ctx != control.ctx) ||
+          ((control.flush && (entry_q[i].trigger.kind == TRACK_HOP)) ||
+           (entry_q[i].ctx != control.ctx) ||
            (entry_q[i].priv != control.priv) ||
            (control.invalidate && (entry_q[i].ctx == control.invalidate_ctx)));
       entry_freed[i] = fill_match[i] || entry_expired[i] || entry_dropped[i];
@@ -85,7 +105,8 @@ module cpf_pf_tracker
   logic alloc_refused;
 
   always_comb begin
-    alloc_stale = (control.flush && alloc.hop_valid) || (alloc.ctx != control.ctx) ||
+    alloc_stale = (control.flush && (alloc.trigger.kind == TRACK_HOP)) ||
+        (alloc.ctx != control.ctx) ||
         (alloc.priv != control.priv) ||
         (control.invalidate && (alloc.ctx == control.invalidate_ctx));
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
@@ -120,27 +141,21 @@ module cpf_pf_tracker
           valid_q[i] <= 1'b0;
         end else if (alloc_merge && merge_match[i]) begin
           age_q[i] <= '0;
-        end else if (valid_q[i] && !(&age_q[i])) begin
+        end else if (valid_q[i] && age_tick) begin
           age_q[i] <= age_q[i] + 1'b1;
         end
       end
     end
   end
 
-  // a merge keeps the entry and fills in a continuation or trigger it lacks
+  // a merged hop replaces a friendly trigger, since the fill would continue the hop only
   always_ff @(posedge clk) begin
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
       if (alloc_write && free_onehot[i]) begin
         entry_q[i] <= alloc;
-      end else if (alloc_merge && merge_match[i]) begin
-        if (!entry_q[i].hop_valid && alloc.hop_valid) begin
-          entry_q[i].hop_valid <= 1'b1;
-          entry_q[i].hop <= alloc.hop;
-        end
-        if (!entry_q[i].friendly_valid && alloc.friendly_valid) begin
-          entry_q[i].friendly_valid <= 1'b1;
-          entry_q[i].friendly <= alloc.friendly;
-        end
+      end else if (alloc_merge && merge_match[i] && (entry_q[i].trigger.kind == TRACK_FRIENDLY) &&
+                   (alloc.trigger.kind == TRACK_HOP)) begin
+        entry_q[i].trigger <= alloc.trigger;
       end
     end
   end

@@ -470,6 +470,13 @@ package cpf_pkg;
     logic [CTX_W-1:0]   ctx;
   } cpf_sp_key_t;
 
+  // consumer of a source-predictor read
+  typedef struct packed {
+    logic [CPC_W-1:0]   cpc;
+    logic [PCTAG_W-1:0] pctag;
+    logic [CTX_W-1:0]   ctx;
+  } cpf_sp_consumer_t;
+
   // hop continuation carried by a correlation request
   typedef struct packed {
     logic [CT_IDX_W-1:0] index;
@@ -542,16 +549,45 @@ package cpf_pkg;
     cpf_friendly_t friendly;
   } cpf_candidate_t;
 
+  // fill trigger kept by a queue or tracker entry, a hop or a friendly producer
+  localparam int unsigned TRACK_DETAIL_W = LINE_OFF_W + BUDGET_W;
+
+  typedef enum logic {
+    TRACK_FRIENDLY = 1'b0,
+    TRACK_HOP = 1'b1
+  } cpf_track_kind_e;
+
+  typedef struct packed {
+    logic [LINE_OFF_W-1:0] offset;
+    logic [BUDGET_W-1:0]   budget;
+  } cpf_track_hop_t;
+
+  typedef struct packed {
+    logic [TRACK_DETAIL_W-WORDS_PER_LINE-1:0] spare;
+    logic [WORDS_PER_LINE-1:0] word_mask;
+  } cpf_track_friendly_t;
+
+  typedef union packed {
+    cpf_track_hop_t hop;
+    cpf_track_friendly_t friendly;
+  } cpf_track_detail_u;
+
+  typedef struct packed {
+    cpf_track_kind_e kind;
+    logic [CT_IDX_W-1:0] index;
+    logic [CPC_W-1:0] cpc;
+    logic [PCTAG_W-1:0] pctag;
+    cpf_width_e width;
+    logic sign;
+    cpf_track_detail_u detail;
+  } cpf_track_trigger_t;
+
   // issued-prefetch tracker entry
   typedef struct packed {
     logic [PLINE_W-1:0] pline;
-    cpf_engine_e engine;
-    logic [CTX_W-1:0] ctx;
-    logic [PRIV_W-1:0] priv;
-    logic hop_valid;
-    cpf_hop_t hop;
-    logic friendly_valid;
-    cpf_friendly_t friendly;
+    logic [CTX_W-1:0]   ctx;
+    logic [PRIV_W-1:0]  priv;
+    cpf_track_trigger_t trigger;
   } cpf_track_t;
 
   // compressed PC: 10-bit xor fold of pc[47:1]
@@ -572,6 +608,32 @@ package cpf_pkg;
   // Sv48 canonical form: bits 63:47 all equal
   function automatic logic cpf_canonical(input logic [VA_W-1:0] addr);
     return (&addr[VA_W-1:SV48_VA_W-1]) | ~(|addr[VA_W-1:SV48_VA_W-1]);
+  endfunction
+
+  function automatic cpf_track_trigger_t cpf_track_hop(input cpf_hop_t hop);
+    cpf_track_trigger_t trigger;
+    trigger.kind = TRACK_HOP;
+    trigger.index = hop.index;
+    trigger.cpc = hop.cpc;
+    trigger.pctag = hop.pctag;
+    trigger.width = hop.width;
+    trigger.sign = hop.sign;
+    trigger.detail.hop.offset = hop.offset;
+    trigger.detail.hop.budget = hop.budget;
+    return trigger;
+  endfunction
+
+  function automatic cpf_track_trigger_t cpf_track_friendly(input cpf_friendly_t friendly);
+    cpf_track_trigger_t trigger;
+    trigger.kind = TRACK_FRIENDLY;
+    trigger.index = friendly.index;
+    trigger.cpc = friendly.cpc;
+    trigger.pctag = friendly.pctag;
+    trigger.width = friendly.width;
+    trigger.sign = friendly.sign;
+    trigger.detail.friendly.spare = '0;
+    trigger.detail.friendly.word_mask = friendly.word_mask;
+    return trigger;
   endfunction
 
   // recent-line filter hash of virtual line and context

@@ -67,10 +67,12 @@ module cpf_prefetch_queue
     ENTRY_READY   = 2'd3
   } entry_state_e;
 
-  // line holds va[47:6], which fixes every upper bit of a canonical address
+  // Line holds va[47:6] until the DTLB answers and the physical line after. va[47:6] fixes
+  // every upper bit of a canonical address, and the filter hash stands in for the virtual
+  // line once it is gone.
   typedef struct packed {
-    logic [LINE_TAG_W-1:0] line;
-    logic [PPN_W-1:0] ppn;
+    logic [PLINE_W-1:0] line;
+    logic [FILTER_HASH_W-1:0] hash;
     cpf_engine_e engine;
     cpf_level_e level;
     logic [CTX_W-1:0] ctx;
@@ -78,10 +80,8 @@ module cpf_prefetch_queue
     logic probation;
     logic root_valid;
     logic [CT_IDX_W-1:0] root_index;
-    logic hop_valid;
-    cpf_hop_t hop;
-    logic friendly_valid;
-    cpf_friendly_t friendly;
+    logic trigger_valid;
+    cpf_track_trigger_t trigger;
     logic track_only;
   } queue_entry_t;
 
@@ -92,11 +92,6 @@ module cpf_prefetch_queue
       index = index | (onehot[i] ? ENTRY_IDX_W'(i) : '0);
     end
     return index;
-  endfunction
-
-  function automatic logic [PLINE_W-1:0] entry_pline(input logic [PPN_W-1:0] ppn,
-                                                     input logic [PAGE_LINE_W-1:0] line_in_page);
-    return {ppn, line_in_page};
   endfunction
 
   entry_state_e [QUEUE_ENTRIES-1:0] state_q;
@@ -119,11 +114,13 @@ module cpf_prefetch_queue
   logic [QUEUE_ENTRIES-1:0] entry_live;
   logic [QUEUE_ENTRIES-1:0] entry_killed;
   logic [QUEUE_ENTRIES-1:0] entry_ready;
+  logic [QUEUE_ENTRIES-1:0] entry_hop;
 
   always_comb begin
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
       entry_live[i] = state_q[i] != ENTRY_FREE;
       entry_ready[i] = state_q[i] == ENTRY_READY;
+      entry_hop[i] = entry_q[i].trigger_valid && (entry_q[i].trigger.kind == TRACK_HOP);
       entry_killed[i] = entry_live[i] && (control.flush || (entry_q[i].ctx != control.ctx) ||
           (entry_q[i].priv != control.priv) ||
           (control.invalidate && (entry_q[i].ctx == control.invalidate_ctx)));
@@ -145,11 +142,14 @@ module cpf_prefetch_queue
   assign candidate_vpn = candidate.addr[SV48_VA_W-1:PAGE_OFF_W];
   assign candidate_hash = cpf_filter_hash(candidate.addr[VA_W-1:LINE_OFF_W], candidate.ctx);
 
+  // a translated entry keeps only the filter hash of its virtual line, and is matched by it
   always_comb begin
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
       duplicate_match[i] = entry_live[i] && !entry_q[i].probation &&
-          (entry_q[i].line == candidate_line) && (entry_q[i].ctx == candidate.ctx);
-      attach_target[i] = duplicate_match[i] && !entry_q[i].hop_valid &&
+          (entry_q[i].ctx == candidate.ctx) &&
+          (entry_ready[i] ? (entry_q[i].hash == candidate_hash) :
+                            (entry_q[i].line[LINE_TAG_W-1:0] == candidate_line));
+      attach_target[i] = duplicate_match[i] && !entry_hop[i] &&
           ((entry_q[i].level == LEVEL_L1) || !presented_q[i]);
     end
     free_onehot = '0;
@@ -223,8 +223,8 @@ module cpf_prefetch_queue
       insert_event = EV_QUEUE_FULL;
     end
 
-    insert_entry.line = candidate_line;
-    insert_entry.ppn = '0;
+    insert_entry.line = PLINE_W'(candidate_line);
+    insert_entry.hash = candidate_hash;
     insert_entry.engine = candidate.engine;
     insert_entry.level = candidate.level;
     insert_entry.ctx = candidate.ctx;
@@ -232,10 +232,9 @@ module cpf_prefetch_queue
     insert_entry.probation = candidate.probation;
     insert_entry.root_valid = candidate.root_valid;
     insert_entry.root_index = candidate.root_index;
-    insert_entry.hop_valid = candidate.hop_valid;
-    insert_entry.hop = candidate.hop;
-    insert_entry.friendly_valid = candidate.friendly_valid;
-    insert_entry.friendly = candidate.friendly;
+    insert_entry.trigger_valid = candidate.hop_valid || candidate.friendly_valid;
+    insert_entry.trigger = candidate.hop_valid ? cpf_track_hop(candidate.hop) :
+        cpf_track_friendly(candidate.friendly);
     insert_entry.track_only = insert_track_only;
   end
 
@@ -333,7 +332,7 @@ module cpf_prefetch_queue
   cpf_event_e response_event;
 
   assign response_entry = entry_q[response_index];
-  assign response_pline = entry_pline(dtlb_queue_rsp_s11.ppn, response_entry.line[PAGE_LINE_W-1:0]);
+  assign response_pline = {dtlb_queue_rsp_s11.ppn, response_entry.line[PAGE_LINE_W-1:0]};
   assign response_active = dtlb_queue_rsp_valid_s11 && response_live &&
       !entry_killed[response_index];
 
@@ -354,7 +353,7 @@ module cpf_prefetch_queue
   always_comb begin
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
       response_line_match[i] = entry_ready[i] && !entry_q[i].track_only &&
-          (entry_pline(entry_q[i].ppn, entry_q[i].line[PAGE_LINE_W-1:0]) == response_pline);
+          (entry_q[i].line == response_pline);
     end
     alloc_line_match = queue_tracker_alloc_valid_s12 &&
         (queue_tracker_alloc_s12.pline == response_pline);
@@ -443,12 +442,10 @@ module cpf_prefetch_queue
 
   always_ff @(posedge clk) begin
     if (port_load_entry) begin
-      port_req_q.pline <= entry_pline(
-          entry_q[present_index].ppn, entry_q[present_index].line[PAGE_LINE_W-1:0]
-      );
-      port_req_q.level <= entry_q[present_index].level;
+      port_req_q.pline  <= entry_q[present_index].line;
+      port_req_q.level  <= entry_q[present_index].level;
       port_req_q.engine <= entry_q[present_index].engine;
-      port_req_q.asid <= control.asid;
+      port_req_q.asid   <= control.asid;
     end else if (port_load_bypass) begin
       port_req_q.pline  <= response_pline;
       port_req_q.level  <= response_entry.level;
@@ -466,16 +463,16 @@ module cpf_prefetch_queue
   logic [FILTER_HASH_W-1:0] issue_hash;
   logic issue_attach;
   logic issue_hop_valid;
-  cpf_hop_t issue_hop;
+  cpf_track_trigger_t issue_trigger;
   logic issue_track;
 
   assign issue_entry = entry_q[port_index_q];
-  assign issue_hash = cpf_filter_hash(VLINE_W'(issue_entry.line), issue_entry.ctx);
+  assign issue_hash = issue_entry.hash;
   assign issue_attach = attach_onehot[port_index_q];
-  assign issue_hop_valid = issue_entry.hop_valid || issue_attach;
-  assign issue_hop = issue_entry.hop_valid ? issue_entry.hop : candidate.hop;
+  assign issue_hop_valid = entry_hop[port_index_q] || issue_attach;
+  assign issue_trigger = issue_attach ? cpf_track_hop(candidate.hop) : issue_entry.trigger;
   assign issue_track = port_issue && (port_req_q.level == LEVEL_L1) &&
-      (issue_hop_valid || issue_entry.friendly_valid);
+      (issue_entry.trigger_valid || issue_attach);
 
   cpf_queue_filter u_filter (
       .clk(clk),
@@ -507,24 +504,14 @@ module cpf_prefetch_queue
   always_ff @(posedge clk) begin
     if (issue_track) begin
       queue_tracker_alloc_s12.pline <= port_req_q.pline;
-      queue_tracker_alloc_s12.engine <= issue_entry.engine;
       queue_tracker_alloc_s12.ctx <= issue_entry.ctx;
       queue_tracker_alloc_s12.priv <= issue_entry.priv;
-      queue_tracker_alloc_s12.hop_valid <= issue_hop_valid;
-      queue_tracker_alloc_s12.hop <= issue_hop;
-      queue_tracker_alloc_s12.friendly_valid <= issue_entry.friendly_valid;
-      queue_tracker_alloc_s12.friendly <= issue_entry.friendly;
+      queue_tracker_alloc_s12.trigger <= issue_trigger;
     end else if (track_fire) begin
-      queue_tracker_alloc_s12.pline <= entry_pline(
-          track_entry.ppn, track_entry.line[PAGE_LINE_W-1:0]
-      );
-      queue_tracker_alloc_s12.engine <= track_entry.engine;
+      queue_tracker_alloc_s12.pline <= track_entry.line;
       queue_tracker_alloc_s12.ctx <= track_entry.ctx;
       queue_tracker_alloc_s12.priv <= track_entry.priv;
-      queue_tracker_alloc_s12.hop_valid <= track_entry.hop_valid;
-      queue_tracker_alloc_s12.hop <= track_entry.hop;
-      queue_tracker_alloc_s12.friendly_valid <= track_entry.friendly_valid;
-      queue_tracker_alloc_s12.friendly <= track_entry.friendly;
+      queue_tracker_alloc_s12.trigger <= track_entry.trigger;
     end
     if (port_issue) begin
       queue_arbiter_issued_engine_s12 <= port_req_q.engine;
@@ -544,7 +531,7 @@ module cpf_prefetch_queue
 
   cpf_queue_window_check u_recheck_window (
       .regs_all_cfg(regs_all_cfg),
-      .queue_window_ppn(entry_q[recheck_index].ppn),
+      .queue_window_ppn(entry_q[recheck_index].line[PLINE_W-1:PAGE_LINE_W]),
       .queue_window_engine(entry_q[recheck_index].engine),
       .window_queue_enabled(recheck_enabled),
       .window_queue_inside(recheck_inside)
@@ -560,6 +547,7 @@ module cpf_prefetch_queue
   logic friendly_capture;
   logic [QUEUE_ENTRIES-1:0] friendly_capture_onehot;
   cpf_friendly_t friendly_capture_value;
+  cpf_track_trigger_t friendly_capture_trigger;
 
   assign friendly_request_load = insert_new && (candidate.engine != ENGINE_CORR) &&
       (candidate.level == LEVEL_L1);
@@ -598,6 +586,7 @@ module cpf_prefetch_queue
     friendly_capture_value.width = table_queue_friendly_result_s10.width;
     friendly_capture_value.sign = table_queue_friendly_result_s10.sign;
     friendly_capture_value.word_mask = extractor_queue_friendly_word_mask_s10;
+    friendly_capture_trigger = cpf_track_friendly(friendly_capture_value);
   end
 
   // entry state
@@ -650,18 +639,19 @@ module cpf_prefetch_queue
         entry_q[i] <= insert_entry;
       end else begin
         if (response_hit && (response_index == ENTRY_IDX_W'(i))) begin
-          entry_q[i].ppn <= dtlb_queue_rsp_s11.ppn;
+          entry_q[i].line <= response_pline;
         end
+
+        // a continuation replaces a friendly trigger, since the fill would follow the hop only
         if (attach_onehot[i]) begin
-          entry_q[i].hop_valid <= 1'b1;
-          entry_q[i].hop <= candidate.hop;
+          entry_q[i].trigger_valid <= 1'b1;
+          entry_q[i].trigger <= cpf_track_hop(candidate.hop);
           if (attach_upgrade) begin
             entry_q[i].level <= LEVEL_L1;
           end
-        end
-        if (friendly_capture_onehot[i]) begin
-          entry_q[i].friendly_valid <= 1'b1;
-          entry_q[i].friendly <= friendly_capture_value;
+        end else if (friendly_capture_onehot[i] && !entry_hop[i]) begin
+          entry_q[i].trigger_valid <= 1'b1;
+          entry_q[i].trigger <= friendly_capture_trigger;
         end
       end
     end

@@ -12,6 +12,7 @@ module cpf_source_predictor
     input cpf_sp_key_t detector_sp_alloc_key_s4,
     output logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4,
     input logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3,
+    input cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3,
     output logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3,
     output logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3
 );
@@ -209,12 +210,18 @@ module cpf_source_predictor
     end
   end
 
-  // read ports
+  // read ports, confident only for the consumer that owns the entry
+  cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] read_owner_s3;
+
   always_comb begin
     for (int p = 0; p < CHAIN_CONTEXTS; p++) begin
+      read_owner_s3[p].cpc = key_q[executor_sp_index_s3[p]].cpc;
+      read_owner_s3[p].pctag = key_q[executor_sp_index_s3[p]].pctag;
+      read_owner_s3[p].ctx = key_q[executor_sp_index_s3[p]].ctx;
       sp_executor_value_s3[p] = prediction_q[executor_sp_index_s3[p]];
       sp_executor_confident_s3[p] = valid_q[executor_sp_index_s3[p]] &&
-          confident_q[executor_sp_index_s3[p]];
+          confident_q[executor_sp_index_s3[p]] &&
+          (read_owner_s3[p] == executor_sp_consumer_s3[p]);
     end
   end
 

@@ -102,6 +102,7 @@ module cpf_top
   cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3;
   cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3;
   logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3;
+  cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3;
   logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3;
   logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3;
 
@@ -264,6 +265,7 @@ module cpf_top
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
       .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),
       .executor_sp_index_s3(executor_sp_index_s3),
+      .executor_sp_consumer_s3(executor_sp_consumer_s3),
       .sp_executor_value_s3(sp_executor_value_s3),
       .sp_executor_confident_s3(sp_executor_confident_s3)
   );
@@ -306,6 +308,7 @@ module cpf_top
       .executor_table_lookup_s3(executor_table_lookup_s3),
       .table_executor_result_s3(table_executor_result_s3),
       .executor_sp_index_s3(executor_sp_index_s3),
+      .executor_sp_consumer_s3(executor_sp_consumer_s3),
       .sp_executor_value_s3(sp_executor_value_s3),
       .sp_executor_confident_s3(sp_executor_confident_s3),
       .executor_arbiter_valid_s8(executor_arbiter_valid_s8),

@@ -46,13 +46,17 @@ Each operation then takes two cycles in the context.
        for a load successor or the next EXEC1 with the slot chosen from the entry read in EXEC1
 
 A context in EXEC1 that needs a lookup waits until a port is granted. The lookup is skipped for a
-floating-point load successor and when no budget would remain after the operation.
+floating-point load successor, for an integer load successor of an L2 path, and when no budget
+would remain after the operation.
 
 The slot with the higher counter continues, and slot 0 wins a tie. The operand fields follow the
 successor slot. ``OPERAND_IMM`` uses the sign-extended 12-bit immediate, or ``imm[5:0]`` as the
 shift amount for shifts (``imm[4:0]`` for W forms). ``OPERAND_CHAIN`` uses the chain value for both
 operands. ``OPERAND_PREDICTED`` reads the source predictor at ``succ.sp_idx`` through
-``executor_sp_index_s3`` and ends the path when the entry is not confident. When ``chain_second``
+``executor_sp_index_s3``, with the consumer's key (``succ.cpc``, ``succ.pctag`` and the path's
+context tag) on ``executor_sp_consumer_s3``. The predictor answers confident only when the entry
+belongs to that consumer, so an edge whose entry has since been reallocated to another consumer
+ends its path, as does an entry that is not confident. When ``chain_second``
 is set the chain value is the second operand (subtrahend or shift amount). A load successor
 always computes the chain value plus the sign-extended immediate.
 
@@ -64,9 +68,11 @@ successor. An entry with two live slots forks: of the ``R`` units left before th
 operation, ``floor(R/2)`` go to the fork and the rest stay with the context. The fork is a new
 queue entry that carries the chain value, the entry index and the slot it must take, with
 ``slot_valid`` low. It re-reads the entry by index and never forks again at that entry. When
-``floor(R/2)`` is zero no fork is made. A load successor carries a hop continuation when its own
+``floor(R/2)`` is zero no fork is made. A load successor carries a hop continuation when the path is at level L1, its own
 producer entry exists and at least one unit is left after its address add, and ``hop.budget`` is
-that remainder. Because every split and every hop hands on only what is left, the operations of
+that remainder. A continuation is only followed from a snooped L1 fill, and an L2 request is not
+snooped, so the candidates of an L2 path never carry one. Nothing is counted for this, because
+no work is lost. Because every split and every hop hands on only what is left, the operations of
 one trigger never exceed 13.
 
 Candidates
@@ -87,7 +93,7 @@ Candidates
      - cPC of the start that began the trigger (forks keep it)
    * - ``hop``
      - successor entry index, its cPC and PC tag, ``addr[5:0]``, the load's width and sign, units
-       left
+       left (L1 paths only)
    * - ``friendly_valid``
      - 0
 
@@ -220,7 +226,8 @@ Drops
      - a non-load successor is reached with one unit left, a fork is skipped for lack of budget,
        a start arrives with zero budget, or a load candidate leaves with no units left
    * - ``EV_SOURCE_UNCONFIDENT``
-     - a predicted operand is read while its source-predictor entry is not confident
+     - a predicted operand is read while its source-predictor entry is not confident or belongs
+       to another consumer
    * - ``EV_FLUSHED``
      - a queue entry, a context, a pending fork or a waiting candidate whose context or privilege
        differs from the current one, or any of them on a flush

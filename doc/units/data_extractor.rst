@@ -15,10 +15,11 @@ root of the same beat.
 * A demand beat whose ASID and privilege equal the current ones looks up the correlation table by
   cPC, context tag and privilege on port 0. A single hit starts one chain from the bytes at
   ``fill.offset`` with the producer's width and sign, with a budget of 13.
-* A tracker hit with a hop continuation reads ``hop.index`` on port 1 with the key checked and
-  continues the chain from ``hop.offset`` with ``hop.width``, ``hop.sign`` and ``hop.budget``.
-* A tracker hit with a friendly-producer trigger reads ``friendly.index`` on port 1 and starts one
-  chain, with a budget of 13, at every word set in ``friendly.word_mask``. For a 4-byte producer
+* A tracker hit whose trigger is a hop continuation (``trigger.kind`` is ``TRACK_HOP``) reads
+  ``trigger.index`` on port 1 with the key checked and continues the chain from
+  ``detail.hop.offset`` with ``trigger.width``, ``trigger.sign`` and ``detail.hop.budget``.
+* A tracker hit whose trigger is a friendly producer reads ``trigger.index`` on port 1 and starts
+  one chain, with a budget of 13, at every word set in ``detail.friendly.word_mask``. For a 4-byte producer
   both 32-bit elements of each such word start a chain. Narrower and 8-byte producers use the
   lowest element.
 
@@ -113,15 +114,15 @@ Storage
      - valid 1, fill beat 603, ASID match 1, context tag 3
      - 608
    * - Tracker register
-     - valid 1, tracker entry 129, line 512
-     - 642
+     - valid 1, tracker entry 92, line 512
+     - 605
    * - Start register
      - valid 1, start record 200
      - 201
 
 The start record is 107 bits of chain state plus ``slot_valid`` and two 46-bit slots. The
-histogram holds 736 bits (92 bytes). The masks, line buffers and pipeline registers add 3,137
-bits (about 392 bytes). Starts waiting in a line buffer keep their slots, so every start of a
+histogram holds 736 bits (92 bytes). The masks, line buffers and pipeline registers add 3,100
+bits (387.5 bytes). Starts waiting in a line buffer keep their slots, so every start of a
 friendly line can bypass the executor's root read.
 
 Collisions and ordering

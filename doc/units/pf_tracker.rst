@@ -3,24 +3,31 @@ Issued-prefetch tracker
 
 The tracker (``cpf_pf_tracker``) remembers issued L1 prefetches whose fill must continue a
 chain or start chains from a friendly producer. It holds 16 entries in flops, each with a valid
-bit, a ``cpf_track_t`` and an age.
+bit, a ``cpf_track_t`` and an age, and a 4-bit age timer shared by all entries.
 
 Entries
 -------
 
-===================  =====  ========================================================
+===================  =====  ==========================================================
 Field                Bits   Content
-===================  =====  ========================================================
+===================  =====  ==========================================================
 valid                1      entry is live
 pline                50     physical line
-engine               2      engine of the request
 ctx, priv            3, 2   context tag and privilege of the request
-hop_valid, hop       1, 36  hop continuation
-friendly             1, 34  friendly-producer trigger and its valid bit
-age                  12     cycles since allocation or the last merge, saturating
-===================  =====  ========================================================
+trigger.kind         1      hop continuation or friendly-producer trigger
+trigger.index        7      correlation-table entry to read at the fill
+trigger.cpc, pctag   10, 6  key checked when that entry is read
+trigger.width, sign  2, 1   producer load width and sign
+trigger.detail       10     hop: byte offset 6 and remaining budget 4, friendly:
+                            qualifying-word mask 8 (two spare bits)
+age                  8      ticks of the age timer since allocation or the last merge
+===================  =====  ==========================================================
 
-An entry is 142 bits, and the tracker holds 2,272 bits (284 bytes).
+An entry is 101 bits. With the age timer the tracker holds 1,620 bits (202.5 bytes).
+
+An entry carries exactly one trigger. Every allocation brings one, and a fill that finds a hop
+continuation never uses a friendly trigger, so the two share one field. The engine of the
+request is not kept, because the kind tells a correlation hop from a baseline request.
 
 Ports
 -----
@@ -41,9 +48,10 @@ Allocation
 ----------
 
 An allocation whose line is held by a live entry that is not freed in the same cycle merges
-into that entry. The entry takes the continuation and the friendly trigger of the allocation
-where it has none, and its age restarts. Otherwise the lowest-numbered entry that was free at
-the start of the cycle is written with age zero. When every entry is live, the allocation is
+into that entry, and the entry's age restarts. An entry that holds a friendly-producer trigger
+takes the continuation of an allocation that carries one, and otherwise keeps its own trigger.
+An allocation that merges nowhere is written with age zero into the lowest-numbered entry that
+was free at the start of the cycle. When every entry is live, the allocation is
 refused and counted ``EV_TRACKER_FULL``, and the request that caused it has still issued. The
 tracker therefore never holds one line twice.
 
@@ -56,11 +64,22 @@ Freeing
 An entry is freed at the end of a cycle in which:
 
 * a fill lookup hits it (the first matching beat consumes it, poisoned or not),
-* its age equals or exceeds ``cfg.tracker_age``, so an entry is live for
-  ``cfg.tracker_age + 1`` cycles after its allocation,
+* its age expires (see Age),
 * a flush is signalled and it carries a continuation,
 * its context tag or privilege differs from the current ones, or its tag is invalidated.
 
-Entries with only a friendly trigger survive a flush. A fill lookup hit wins over the other
+Entries with a friendly-producer trigger survive a flush. A fill lookup hit wins over the other
 reasons in the same cycle and is not counted. Drops by flush or context are counted
 ``EV_FLUSHED``, at most 15 a cycle with the rest carried into the following cycles.
+
+Age
+---
+
+The age timer counts every cycle from reset and ticks once in 16 cycles. Allocation and merge
+clear an entry's age, and every tick adds one. Let A be ``cfg.tracker_age`` divided by 16 and
+rounded down (bits 11 to 4). An entry expires in the cycle of a tick that finds its age at A or
+above, which is the (A + 1)-th tick after its allocation or last merge. Depending on the timer
+phase, an entry is therefore live for between 16 A + 1 and 16 A + 16 cycles. The reset value
+1024 gives 1,025 to 1,040 cycles, never fewer than the ``cfg.tracker_age`` + 1 cycles of an
+exact count. When ``cfg.tracker_age`` is lowered, every entry whose age already reaches the new
+A expires at the next tick.

@@ -16,32 +16,51 @@ An entry is free, pending (waiting for a probe), probing (probe presented or out
 ready (translated and checked). A ready entry can be presented on the request port, and a
 track-only entry (see Hop continuations) never is.
 
-=================  =====  =================================================================
-Field              Bits   Content
-=================  =====  =================================================================
-state              2      free, pending, probing, ready
-presented          1      the entry is on the request port
-recheck            1      the entry must be checked again after a control or window write
-line               42     virtual address bits 47 to 6
-ppn                44     physical page from the DTLB
-engine             2      originating engine
-level              1      L1 or L2 target
-ctx, priv          3, 2   context tag and privilege
-probation          1      probation candidate
-root_valid, index  1, 7   correlation root entry for verdicts
-hop_valid, hop     1, 36  hop continuation
-friendly           1, 34  friendly-producer trigger and its valid bit
-track_only         1      the entry only carries a continuation to the tracker
-=================  =====  =================================================================
+==================  =====  ================================================================
+Field               Bits   Content
+==================  =====  ================================================================
+state               2      free, pending, probing, ready
+presented           1      the entry is on the request port
+recheck             1      the entry must be checked again after a control or window write
+line                50     virtual line (address bits 47 to 6) until the entry is ready,
+                           then the physical line
+hash                16     recent-line filter hash of the virtual line and context tag
+engine              2      originating engine
+level               1      L1 or L2 target
+ctx, priv           3, 2   context tag and privilege
+probation           1      probation candidate
+root_valid, index   1, 7   correlation root entry for verdicts
+trigger_valid       1      the entry carries a fill trigger
+trigger             37     ``cpf_track_trigger_t``, a hop continuation or a friendly-producer
+                           trigger
+track_only          1      the entry only carries a continuation to the tracker
+==================  =====  ================================================================
 
-Only canonical addresses are queued, so bits 47 to 6 identify the virtual line. An entry is 180
-bits, and the 16 entries hold 2,880 bits. The age matrix keeps 120 bits (one bit per pair of
-entries). The recent-line filter holds 32 hashes of 16 bits with a valid bit each and a 5-bit
-replacement pointer, 549 bits. Queue, age matrix and filter together hold 3,549 bits (444
-bytes). The probe register and outstanding probes (87 bits), the request port register (80
-bits), the tracker allocation register (130 bits), the friendly lookup register (valid 1,
-entry index 4, cPC 10, context tag 3, privilege 2, 20 bits) and the verdict FIFO (20 entries of
-9 bits with pointers and an output register, 205 bits) are pipeline state.
+Only canonical addresses are queued, so bits 47 to 6 identify the virtual line. The virtual
+line is needed only until the DTLB answers and the physical line only after, so one field
+holds each in turn. The physical line is the DTLB page followed by address bits 11 to 6, which
+the virtual line already holds. The filter hash is computed at insertion and kept, because the
+filter is written at issue.
+
+The trigger is the same 37-bit record the tracker keeps. A kind bit tells a hop continuation
+from a friendly-producer trigger. Both carry the correlation-table index, the producer's cPC and
+PC tag, width and sign. A hop adds its byte offset and remaining budget (10 bits), and a
+friendly trigger adds its 8-bit qualifying-word mask in the same bits.
+
+======================  ==================================  ===========
+Structure               Count                               Bits
+======================  ==================================  ===========
+entries                 16 x 126                            2,016
+age matrix              one bit per pair of entries         120
+recent-line filter      32 x (16-bit hash, valid), pointer  549
+total                                                       2,685
+======================  ==================================  ===========
+
+The queue and filter hold 2,685 bits (335.6 bytes). The probe register and outstanding probes
+(87 bits), the request port register (80 bits), the tracker allocation register (93 bits), the
+friendly lookup register (valid 1, entry index 4, cPC 10, context tag 3, privilege 2, 20 bits)
+and the verdict FIFO (20 entries of 9 bits with pointers and an output register, 205 bits) are
+pipeline state.
 
 Pipeline
 --------
@@ -75,16 +94,27 @@ context tag or privilege differs from the current one   ``EV_CONTEXT``       non
 address not Sv48 canonical                              ``EV_NONCANONICAL``  decrement
 address in the first 4 KB page (bits 63 to 12 zero)     ``EV_FIRST_PAGE``    none
 baseline candidate in another page than its trigger     ``EV_PAGE_CROSS``    none
-same virtual line and context as a queue entry          ``EV_DUP_QUEUE``     none
+duplicate of a queue entry (see below)                  ``EV_DUP_QUEUE``     none
 recent-line filter hit                                  ``EV_DUP_FILTER``    none
 no free entry                                           ``EV_QUEUE_FULL``    none
 ======================================================  ===================  ===========
 
 The page-cross check applies to the stride, stream and spatial engines unless
 ``cfg.page_cross_allow`` is set. The engine marks a candidate outside its trigger's 4 KB
-page with ``page_cross``, and the queue drops it. Probation candidates skip both duplicate checks, are never matched by them and
-never enter the filter, because they are never issued. Insertion sees the entries as they were
-at the start of the cycle, so a candidate that matches an entry being issued or dropped in the
+page with ``page_cross``, and the queue drops it.
+
+A candidate duplicates a queue entry of its context tag when the entry is not yet ready and
+holds the same virtual line, or when the entry is ready and holds the same filter hash. A
+candidate of the virtual line of a translated entry is therefore always caught, because both
+have the same hash. A different line with the same hash is also taken for a duplicate and loses
+its prefetch, as it would at the filter. A hop continuation it carries is then attached to the
+other line, whose fill continues the chain from a word that is not the producer's. Such a chain
+only costs accuracy, because its addresses go through the same checks as those of any other
+chain.
+
+Probation candidates skip both duplicate checks, are never matched by them and never enter the
+filter, because they are never issued. Insertion sees the entries as they were at the start of
+the cycle, so a candidate that matches an entry being issued or dropped in the
 same cycle is still a duplicate. Only one candidate arrives a cycle. Where two inserts of one
 line meet in one cycle, the lower lane is kept.
 
@@ -169,10 +199,10 @@ responders' flops.
      - ``extractor_queue_friendly_word_mask_s10``: the registered qualifying-word mask of the
        histogram entry with that cPC and context tag, zero when there is none
 
-When the table hits and the mask is nonzero, the entry takes ``friendly_valid`` and a
-``cpf_friendly_t`` made of the table index, the trigger cPC, the PC tag, width and sign, and the
-mask. It is written at the end of that cycle, unless the entry is dropped by the flush and
-context rule in the same cycle. Otherwise the entry goes on without a friendly trigger, and
+When the table hits and the mask is nonzero, the entry takes a friendly-producer trigger made
+of the table index, the trigger cPC, the PC tag, width and sign, and the mask. It is written at
+the end of that cycle, unless the entry is dropped by the flush and context rule in the same
+cycle, or holds a hop continuation by then. Otherwise the entry goes on without a friendly trigger, and
 nothing is counted. The entry can be probed while the lookup is made. It cannot be presented
 before the second cycle after the capture, so an issued baseline request always carries its
 capture, and at issue the tracker is allocated by the rule above.
@@ -184,8 +214,10 @@ In a list walk the value field and the next pointer often share one line, and th
 request for the line carries no continuation. Two rules keep the continuation of the second:
 
 * A hop candidate that duplicates a queue entry (``EV_DUP_QUEUE``) attaches its continuation
-  to that entry when the entry has none. The entry's level is raised to L1 unless it is already
-  presented. An entry presented at L2 does not take the continuation.
+  to that entry when the entry holds none. A friendly-producer trigger held by the entry is
+  replaced, because a fill that finds both continues the hop only. The entry's level is raised
+  to L1 unless it is already presented. An entry presented at L2 does not take the
+  continuation.
 * A hop candidate at L1 that hits the recent-line filter (``EV_DUP_FILTER``) is inserted as a
   track-only entry when an entry is free. It is probed and checked like any entry but no
   request is sent. A track-only entry that passes the DTLB, enable and window checks hands its
@@ -223,8 +255,9 @@ Same-cycle rules
 * An insertion that matches an entry issued in the same cycle is a duplicate. A continuation
   attached to that entry in that cycle goes with its tracker allocation.
 * An issued request allocates the tracker before a waiting track-only entry.
-* A hop continuation attached to a baseline entry that also has a friendly trigger is kept
-  with it. Both go to the tracker, and the fill uses the continuation.
+* A hop continuation attached to a baseline entry replaces its friendly trigger. A friendly
+  capture in the same cycle as an attach, or for an entry that already holds a continuation,
+  is discarded.
 * Verdicts of one cycle enter the verdict FIFO in the order issue, response, insertion, and
   leave one a cycle.
 

@@ -65,14 +65,18 @@ Ports and timing
    * - ``sp_detector_alloc_index_s4``
      - combinational from the key and the entry flops
      - index of the found or allocated entry
-   * - ``executor_sp_index_s3``, ``sp_executor_value_s3``,
-       ``sp_executor_confident_s3``
-     - combinational from the index and the entry flops
+   * - ``executor_sp_index_s3``, ``executor_sp_consumer_s3``,
+       ``sp_executor_value_s3``, ``sp_executor_confident_s3``
+     - combinational from the index, the consumer key and the entry flops
      - four read ports
 
 A read returns the entry as it stood at the start of the cycle.
 ``sp_executor_confident_s3`` is set only for a valid entry with its confident
-bit set.
+bit set whose cPC, PC tag and context tag equal the consumer key of the read
+(``cpf_sp_consumer_t``). The register index is not compared, because the edge
+does not carry it and a consumer has at most one predicted register. An edge
+whose entry was reallocated to another consumer therefore reads it as not
+confident, and the executor ends the path.
 
 Training
 --------

@@ -69,7 +69,13 @@ module cpf_executor_context_chk
     input cpf_start_t context_executor_fork_s3,
     input logic context_arbiter_valid_s8,
     input cpf_candidate_t context_arbiter_candidate_s8,
-    input logic arbiter_context_ready_s8
+    input logic arbiter_context_ready_s8,
+    input logic stage1_go_s3,
+    input logic done_any_load_s3,
+    input logic [BUDGET_W-1:0] budget_after_s3,
+    input logic fork_pending_q,
+    input logic [BUDGET_W-1:0] fork_pending_budget,
+    input logic next_hit_q
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -110,6 +116,50 @@ module cpf_executor_context_chk
   fork_has_budget_a :
   assert property (context_executor_fork_valid_s3 |-> context_executor_fork_s3.budget != '0);
 
+  // Ledger of one path: operations, fork budgets and hop budgets are spent, and what the
+  // path still holds is outstanding. Together they never pass the budget it was loaded with.
+  int ledger_granted;
+  int ledger_spent;
+  int ledger_new;
+  int ledger_outstanding;
+
+  always_comb begin
+    ledger_new = int'(stage1_go_s3);
+    if (stage2_done_s3 && done_any_load_s3) begin
+      ledger_new += int'(budget_after_s3);
+    end
+    if (context_executor_fork_valid_s3) begin
+      ledger_new += int'(context_executor_fork_s3.budget);
+    end
+    ledger_outstanding = 0;
+    if (state_q == STATE_EXEC1) begin
+      ledger_outstanding += int'(budget_q);
+    end
+    if (state_q == STATE_EXEC2) begin
+      ledger_outstanding += int'(budget_q) - 1;
+    end
+    if (fork_pending_q) begin
+      ledger_outstanding += int'(fork_pending_budget);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ledger_granted <= 0;
+      ledger_spent   <= 0;
+    end else if (load_go_s3) begin
+      ledger_granted <= int'(executor_context_start_s3.budget);
+      ledger_spent   <= ledger_new;
+    end else begin
+      ledger_spent <= ledger_spent + ledger_new;
+    end
+  end
+
+  ledger_bound_a :
+  assert property (ledger_spent + ledger_outstanding <= ledger_granted);
+  last_unit_no_successor_a :
+  assert property (state_q == STATE_EXEC2 && budget_q == BUDGET_W'(1) |-> !next_hit_q);
+
   // arbiter lane holds until accepted, or until dropped for the context rule
   candidate_held_a :
   assert property (context_arbiter_valid_s8 && !arbiter_context_ready_s8 && !ingest_all_control_s2.flush &&
@@ -121,8 +171,96 @@ module cpf_executor_context_chk
   hop_has_budget_a :
   assert property (context_arbiter_valid_s8 && context_arbiter_candidate_s8.hop_valid |->
       context_arbiter_candidate_s8.hop.budget != '0);
+  hop_only_l1_a :
+  assert property (context_arbiter_valid_s8 && context_arbiter_candidate_s8.hop_valid |->
+      context_arbiter_candidate_s8.level == LEVEL_L1);
 
 endmodule
+
+module cpf_executor_start_queue_chk
+  import cpf_pkg::*;
+#(
+    parameter int unsigned DATA_W = 8,
+    parameter int unsigned PUSH_PORTS = 1,
+    parameter int unsigned RESERVE = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [PUSH_PORTS-1:0] executor_queue_push_s3,
+    input logic [PUSH_PORTS-1:0][DATA_W-1:0] executor_queue_data_s3,
+    input logic [PUSH_PORTS-1:0] queue_executor_taken_s3,
+    input logic executor_queue_pop_s3,
+    input logic executor_queue_clear_s3,
+    input logic queue_executor_valid_s3,
+    input logic [DATA_W-1:0] queue_executor_head_s3,
+    input logic [$clog2(START_QUEUE_ENTRIES+1)-1:0] queue_executor_count_s3,
+    input logic queue_executor_room_s3
+);
+
+  localparam int unsigned ENTRIES = START_QUEUE_ENTRIES;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // reference queue, pushes in port order
+  logic [DATA_W-1:0] expected[$];
+  int push_requested;
+  int push_room;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || executor_queue_clear_s3) begin
+      expected.delete();
+    end else begin
+      if (executor_queue_pop_s3 && expected.size() != 0) begin
+        void'(expected.pop_front());
+      end
+      for (int port = 0; port < PUSH_PORTS; port++) begin
+        if (queue_executor_taken_s3[port]) begin
+          expected.push_back(executor_queue_data_s3[port]);
+        end
+      end
+    end
+  end
+
+  assign push_requested = $countones(executor_queue_push_s3);
+  assign push_room = int'(ENTRIES) - int'(queue_executor_count_s3);
+
+  start_queue_count_a :
+  assert property (int'(queue_executor_count_s3) == expected.size());
+  start_queue_order_a :
+  assert property (queue_executor_valid_s3 |-> expected.size() != 0 &&
+      queue_executor_head_s3 == expected[0]);
+  start_queue_taken_a :
+  assert property ($countones(
+      queue_executor_taken_s3
+  ) == ((push_requested < push_room) ? push_requested : push_room));
+  start_queue_taken_push_a :
+  assert property ((queue_executor_taken_s3 & ~executor_queue_push_s3) == '0);
+  start_queue_room_a :
+  assert property (queue_executor_room_s3 |-> push_room >= int'(RESERVE));
+  start_queue_clear_a :
+  assert property (executor_queue_clear_s3 |=> queue_executor_count_s3 == '0);
+
+endmodule
+
+bind cpf_executor_start_queue cpf_executor_start_queue_chk #(
+    .DATA_W(DATA_W),
+    .PUSH_PORTS(PUSH_PORTS),
+    .RESERVE(RESERVE)
+) u_executor_start_queue_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .executor_queue_push_s3(executor_queue_push_s3),
+    .executor_queue_data_s3(executor_queue_data_s3),
+    .queue_executor_taken_s3(queue_executor_taken_s3),
+    .executor_queue_pop_s3(executor_queue_pop_s3),
+    .executor_queue_clear_s3(executor_queue_clear_s3),
+    .queue_executor_valid_s3(queue_executor_valid_s3),
+    .queue_executor_head_s3(queue_executor_head_s3),
+    .queue_executor_count_s3(queue_executor_count_s3),
+    .queue_executor_room_s3(queue_executor_room_s3)
+);
 
 bind cpf_chain_executor cpf_chain_executor_chk u_chain_executor_chk (
     .clk(clk),
@@ -156,5 +294,11 @@ bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
     .context_executor_fork_s3(context_executor_fork_s3),
     .context_arbiter_valid_s8(context_arbiter_valid_s8),
     .context_arbiter_candidate_s8(context_arbiter_candidate_s8),
-    .arbiter_context_ready_s8(arbiter_context_ready_s8)
+    .arbiter_context_ready_s8(arbiter_context_ready_s8),
+    .stage1_go_s3(stage1_go_s3),
+    .done_any_load_s3(done_any_load_s3),
+    .budget_after_s3(budget_after_s3),
+    .fork_pending_q(fork_pending_q),
+    .fork_pending_budget(fork_start_q.budget),
+    .next_hit_q(next_hit_q)
 );

@@ -5,9 +5,14 @@ module cpf_pf_tracker_chk
     input logic rst_n,
     input logic [TRACKER_ENTRIES-1:0] valid_q,
     input cpf_track_t [TRACKER_ENTRIES-1:0] entry_q,
-    input logic [TRACKER_ENTRIES-1:0][TRACKER_AGE_W-1:0] age_q,
+    input logic [TRACKER_ENTRIES-1:0][TRACKER_AGE_W-5:0] age_q,
     input logic [TRACKER_AGE_W-1:0] tracker_age,
     input logic [TRACKER_ENTRIES-1:0] fill_match,
+    input logic [TRACKER_ENTRIES-1:0] entry_expired,
+    input logic [TRACKER_ENTRIES-1:0] free_onehot,
+    input logic [TRACKER_ENTRIES-1:0] merge_match,
+    input logic queue_tracker_alloc_valid_s12,
+    input cpf_track_t queue_tracker_alloc_s12,
     input logic alloc_refused,
     input logic alloc_write,
     input logic alloc_merge,
@@ -36,12 +41,56 @@ module cpf_pf_tracker_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc_write && alloc_merge));
 
-  // no entry outlives its age limit while the limit is steady
+  // lifetime in cycles against the 16-cycle age units, while the limit is steady
+  int unsigned life[TRACKER_ENTRIES];
+  int unsigned age_steady;
+  int unsigned age_units;
+
+  assign age_units = int'(tracker_age[TRACKER_AGE_W-1:4]);
+
+  logic [TRACKER_AGE_W-1:0] tracker_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_steady <= 0;
+    end else begin
+      age_steady <= (tracker_age != tracker_age_q) ? 0 : age_steady + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tracker_age_q <= tracker_age;
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      if ((alloc_write && free_onehot[i]) || (alloc_merge && merge_match[i])) begin
+        life[i] <= 0;
+      end else if (valid_q[i]) begin
+        life[i] <= life[i] + 1;
+      end
+    end
+  end
+
   for (genvar i = 0; i < TRACKER_ENTRIES; i++) begin : g_age
     assert property (@(posedge clk) disable iff (!rst_n) $stable(
         tracker_age
-    ) && valid_q[i] |-> age_q[i] <= tracker_age);
+    ) && valid_q[i] |-> age_q[i] <= tracker_age[TRACKER_AGE_W-1:4]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     valid_q[i] && age_steady > life[i] |-> life[i] < 16 * age_units + 16);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     entry_expired[i] && age_steady > life[i] |-> life[i] >= 16 * age_units);
   end
+
+  // every allocation brings a trigger, and a friendly trigger brings its words
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_tracker_alloc_valid_s12 &&
+                       queue_tracker_alloc_s12.trigger.kind == TRACK_FRIENDLY |->
+                       queue_tracker_alloc_s12.trigger.detail.friendly.word_mask != '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_tracker_alloc_valid_s12 &&
+                       queue_tracker_alloc_s12.trigger.kind == TRACK_HOP |->
+                       queue_tracker_alloc_s12.trigger.detail.hop.budget != '0);
 
   assert property (@(posedge clk) disable iff (!rst_n) flushed_backlog_q < 6'd16);
 
@@ -55,6 +104,11 @@ bind cpf_pf_tracker cpf_pf_tracker_chk u_pf_tracker_chk (
     .age_q(age_q),
     .tracker_age(regs_all_cfg.tracker_age),
     .fill_match(fill_match),
+    .entry_expired(entry_expired),
+    .free_onehot(free_onehot),
+    .merge_match(merge_match),
+    .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
+    .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
     .alloc_refused(alloc_refused),
     .alloc_write(alloc_write),
     .alloc_merge(alloc_merge),

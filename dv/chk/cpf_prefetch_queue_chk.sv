@@ -22,8 +22,8 @@ module cpf_prefetch_queue_chk
     input logic queue_regs_hold_ack,
     input logic [QUEUE_ENTRIES-1:0][1:0] state_q,
     input logic [QUEUE_ENTRIES-1:0] presented_q,
-    input logic [QUEUE_ENTRIES-1:0][LINE_TAG_W-1:0] entry_line,
-    input logic [QUEUE_ENTRIES-1:0][PPN_W-1:0] entry_ppn,
+    input logic [QUEUE_ENTRIES-1:0][PLINE_W-1:0] entry_line,
+    input logic [QUEUE_ENTRIES-1:0][FILTER_HASH_W-1:0] entry_hash,
     input logic [QUEUE_ENTRIES-1:0][CTX_W-1:0] entry_ctx,
     input logic [QUEUE_ENTRIES-1:0] entry_probation,
     input logic [QUEUE_ENTRIES-1:0] entry_track_only,
@@ -31,6 +31,7 @@ module cpf_prefetch_queue_chk
     input logic [CTX_W-1:0] port_ctx_q,
     input logic [PRIV_W-1:0] port_priv_q,
     input logic insert_allocate,
+    input logic [QUEUE_ENTRIES-1:0] allocate_onehot,
     input logic response_active,
     input logic [$clog2(QUEUE_ENTRIES)-1:0] response_index,
     input logic [2:0] probe_outstanding,
@@ -51,6 +52,18 @@ module cpf_prefetch_queue_chk
   logic window_inside;
   logic pline_twice;
   logic line_twice;
+  logic hash_lost;
+
+  // virtual line of every entry, kept here because the entry drops it at translation
+  logic [QUEUE_ENTRIES-1:0][LINE_TAG_W-1:0] shadow_line;
+
+  always @(posedge clk) begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      if (allocate_onehot[i]) begin
+        shadow_line[i] <= arbiter_queue_candidate_s9.addr[SV48_VA_W-1:LINE_OFF_W];
+      end
+    end
+  end
 
   assign request_issue = queue_l1_req_valid_s12 && l1_queue_req_ready_s12 &&
       !queue_l1_req_cancel_s12;
@@ -64,15 +77,20 @@ module cpf_prefetch_queue_chk
     end
     pline_twice = 1'b0;
     line_twice  = 1'b0;
+    hash_lost   = 1'b0;
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      hash_lost = hash_lost |
+          ((state_q[i] != STATE_FREE) &&
+           (entry_hash[i] != cpf_filter_hash(VLINE_W'(shadow_line[i]), entry_ctx[i])));
+      hash_lost = hash_lost | ((state_q[i] != STATE_FREE) && (state_q[i] != STATE_READY) &&
+          (entry_line[i] != PLINE_W'(shadow_line[i])));
       for (int j = i + 1; j < QUEUE_ENTRIES; j++) begin
         pline_twice = pline_twice | ((state_q[i] == STATE_READY) && !entry_track_only[i] &&
             (state_q[j] == STATE_READY) && !entry_track_only[j] &&
-            ({entry_ppn[i], entry_line[i][PAGE_LINE_W-1:0]} ==
-             {entry_ppn[j], entry_line[j][PAGE_LINE_W-1:0]}));
+            (entry_line[i] == entry_line[j]));
         line_twice = line_twice | ((state_q[i] != STATE_FREE) && !entry_probation[i] &&
             (state_q[j] != STATE_FREE) && !entry_probation[j] &&
-            (entry_line[i] == entry_line[j]) && (entry_ctx[i] == entry_ctx[j]));
+            (shadow_line[i] == shadow_line[j]) && (entry_ctx[i] == entry_ctx[j]));
       end
     end
   end
@@ -128,6 +146,9 @@ module cpf_prefetch_queue_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
 
+  // the line field holds the virtual line until translation, and the hash is kept throughout
+  assert property (@(posedge clk) disable iff (!rst_n) !hash_lost);
+
   // dtlb probe handshake
   assert property (@(posedge clk) disable iff (!rst_n)
                    queue_dtlb_req_valid_s10 && !dtlb_queue_req_ready_s10 |=>
@@ -167,11 +188,11 @@ module cpf_prefetch_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    friendly_capture |-> friendly_request_valid_q);
 
-  // a friendly trigger reaches the tracker only with a baseline request
+  // a friendly trigger reaches the tracker only with its qualifying words
   assert property (@(posedge clk) disable iff (!rst_n)
-                   queue_tracker_alloc_valid_s12 && queue_tracker_alloc_s12.friendly_valid |->
-                   (queue_tracker_alloc_s12.engine != ENGINE_CORR) &&
-                       (queue_tracker_alloc_s12.friendly.word_mask != '0));
+                   queue_tracker_alloc_valid_s12 &&
+                       queue_tracker_alloc_s12.trigger.kind == TRACK_FRIENDLY |->
+                       queue_tracker_alloc_s12.trigger.detail.friendly.word_mask != '0);
 
   assert property (@(posedge clk) disable iff (!rst_n) flushed_backlog_q < 6'd16);
 
@@ -214,23 +235,23 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
       entry_q[1].line,
       entry_q[0].line
     }),
-    .entry_ppn({
-      entry_q[15].ppn,
-      entry_q[14].ppn,
-      entry_q[13].ppn,
-      entry_q[12].ppn,
-      entry_q[11].ppn,
-      entry_q[10].ppn,
-      entry_q[9].ppn,
-      entry_q[8].ppn,
-      entry_q[7].ppn,
-      entry_q[6].ppn,
-      entry_q[5].ppn,
-      entry_q[4].ppn,
-      entry_q[3].ppn,
-      entry_q[2].ppn,
-      entry_q[1].ppn,
-      entry_q[0].ppn
+    .entry_hash({
+      entry_q[15].hash,
+      entry_q[14].hash,
+      entry_q[13].hash,
+      entry_q[12].hash,
+      entry_q[11].hash,
+      entry_q[10].hash,
+      entry_q[9].hash,
+      entry_q[8].hash,
+      entry_q[7].hash,
+      entry_q[6].hash,
+      entry_q[5].hash,
+      entry_q[4].hash,
+      entry_q[3].hash,
+      entry_q[2].hash,
+      entry_q[1].hash,
+      entry_q[0].hash
     }),
     .entry_ctx({
       entry_q[15].ctx,
@@ -290,6 +311,7 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .port_ctx_q(port_ctx_q),
     .port_priv_q(port_priv_q),
     .insert_allocate(insert_allocate),
+    .allocate_onehot(allocate_onehot),
     .response_active(response_active),
     .response_index(response_index),
     .probe_outstanding(u_probe.slot_count_q),

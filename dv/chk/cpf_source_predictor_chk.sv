@@ -12,11 +12,13 @@ module cpf_source_predictor_chk
     input cpf_sp_key_t detector_sp_alloc_key_s4,
     input logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4,
     input logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3,
+    input cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3,
     input logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3,
     input logic [SP_ENTRIES-1:0] valid_q,
     input logic [SP_ENTRIES-1:0] confident_q,
     input cpf_sp_key_t [SP_ENTRIES-1:0] key_q,
-    input logic [SP_ENTRIES-1:0][XLEN-1:0] prediction_q
+    input logic [SP_ENTRIES-1:0][XLEN-1:0] prediction_q,
+    input logic [SP_ENTRIES-1:0][SP_ENTRIES-1:0] older_q
 );
 
   // writes of every entry's register this cycle
@@ -122,11 +124,49 @@ module cpf_source_predictor_chk
       sp_detector_alloc_index_s4
   )]);
 
+  // allocation age is a strict total order, so the victim is unique
+  a_alloc_takes_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_new_s4 && valid_q == '1 |->
+      (older_q[sp_detector_alloc_index_s4] | (SP_ENTRIES'(1) << sp_detector_alloc_index_s4)) ==
+      '1);
+
+  a_alloc_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_new_s4 |=> older_q[$past(
+      sp_detector_alloc_index_s4
+  )] == '0);
+
+  for (genvar i = 0; i < SP_ENTRIES; i++) begin : g_age
+    a_older_irreflexive :
+    assert property (@(posedge clk) disable iff (!rst_n) !older_q[i][i]);
+
+    for (genvar j = 0; j < SP_ENTRIES; j++) begin : g_pair
+      if (j > i) begin : g_total
+        a_older_total :
+        assert property (@(posedge clk) disable iff (!rst_n) older_q[i][j] != older_q[j][i]);
+      end
+      for (genvar k = 0; k < SP_ENTRIES; k++) begin : g_third
+        if (i != j && j != k && i != k) begin : g_transitive
+          a_older_transitive :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              older_q[i][j] && older_q[j][k] |-> older_q[i][k]);
+        end
+      end
+    end
+  end
+
   // read ports
   for (genvar p = 0; p < CHAIN_CONTEXTS; p++) begin : g_read
     a_confident_needs_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
         sp_executor_confident_s3[p] |-> valid_q[executor_sp_index_s3[p]]);
+
+    a_confident_needs_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sp_executor_confident_s3[p] |->
+        key_q[executor_sp_index_s3[p]].cpc == executor_sp_consumer_s3[p].cpc &&
+        key_q[executor_sp_index_s3[p]].pctag == executor_sp_consumer_s3[p].pctag &&
+        key_q[executor_sp_index_s3[p]].ctx == executor_sp_consumer_s3[p].ctx);
   end
 
 endmodule
@@ -143,9 +183,11 @@ bind cpf_source_predictor cpf_source_predictor_chk #(
     .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
     .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),
     .executor_sp_index_s3(executor_sp_index_s3),
+    .executor_sp_consumer_s3(executor_sp_consumer_s3),
     .sp_executor_confident_s3(sp_executor_confident_s3),
     .valid_q(valid_q),
     .confident_q(confident_q),
     .key_q(key_q),
-    .prediction_q(prediction_q)
+    .prediction_q(prediction_q),
+    .older_q(older_q)
 );

@@ -6,6 +6,7 @@ package executor_model_pkg;
   cpf_ct_entry_t model_table[MODEL_ENTRIES];
   logic [XLEN-1:0] model_sp_value[SP_ENTRIES];
   bit model_sp_confident[SP_ENTRIES];
+  cpf_sp_consumer_t model_sp_owner[SP_ENTRIES];
 
   cpf_candidate_t model_expected[$];
   int model_operations;
@@ -85,6 +86,20 @@ package executor_model_pkg;
     cpf_trigger_e trigger;
   } path_info_t;
 
+  function automatic cpf_sp_consumer_t consumer_of(input cpf_succ_t succ,
+                                                   input logic [CTX_W-1:0] ctx);
+    cpf_sp_consumer_t consumer;
+    consumer.cpc   = succ.cpc;
+    consumer.pctag = succ.pctag;
+    consumer.ctx   = ctx;
+    return consumer;
+  endfunction
+
+  // a source-predictor entry answers confident only to the consumer that owns it
+  function automatic bit sp_usable(input int index, input cpf_sp_consumer_t consumer);
+    return model_sp_confident[index] && model_sp_owner[index] == consumer;
+  endfunction
+
   function automatic cpf_ct_key_t key_of(input cpf_succ_t succ, input path_info_t info);
     cpf_ct_key_t key;
     key.cpc   = succ.cpc;
@@ -144,7 +159,7 @@ package executor_model_pkg;
       candidate.root_valid = 1'b1;
       candidate.root_index = info.root_index;
       candidate.trigger = info.trigger;
-      if (succ.op == OP_LOAD && budget > 1) begin
+      if (succ.op == OP_LOAD && budget > 1 && info.level == LEVEL_L1) begin
         next = find_key(key_of(succ, info));
         if (next >= 0 && model_table[next].producer.is_load) begin
           candidate.hop_valid = 1'b1;
@@ -165,7 +180,7 @@ package executor_model_pkg;
     case (succ.operand)
       OPERAND_CHAIN: other = value;
       OPERAND_PREDICTED: begin
-        if (!model_sp_confident[succ.sp_idx]) return;
+        if (!sp_usable(int'(succ.sp_idx), consumer_of(succ, info.ctx))) return;
         other = model_sp_value[succ.sp_idx];
       end
       default: other = imm;

@@ -15,6 +15,7 @@ module tb_executor;
   cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] lookup;
   cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] lookup_result;
   logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] sp_index;
+  cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] sp_consumer;
   logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_value;
   logic [CHAIN_CONTEXTS-1:0] sp_confident;
   logic [CHAIN_CONTEXTS-1:0] candidate_valid;
@@ -35,6 +36,7 @@ module tb_executor;
       .executor_table_lookup_s3(lookup),
       .table_executor_result_s3(lookup_result),
       .executor_sp_index_s3(sp_index),
+      .executor_sp_consumer_s3(sp_consumer),
       .sp_executor_value_s3(sp_value),
       .sp_executor_confident_s3(sp_confident),
       .executor_arbiter_valid_s8(candidate_valid),
@@ -48,7 +50,7 @@ module tb_executor;
 
   // correlation table and source predictor answer in the same cycle
   // the table model changes between tests, so the cycle count is in the sensitivity list
-  always @(lookup, lookup_valid, sp_index, cycle) begin
+  always @(lookup, lookup_valid, sp_index, sp_consumer, cycle) begin
     for (int port = 0; port < CT_LOOKUP_PORTS; port++) begin
       int found;
       lookup_result[port] = '0;
@@ -66,7 +68,7 @@ module tb_executor;
     end
     for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
       sp_value[index] = model_sp_value[sp_index[index]];
-      sp_confident[index] = model_sp_confident[sp_index[index]];
+      sp_confident[index] = sp_usable(int'(sp_index[index]), sp_consumer[index]);
     end
   end
 
@@ -249,6 +251,7 @@ module tb_executor;
     for (int index = 0; index < SP_ENTRIES; index++) begin
       model_sp_value[index] = '0;
       model_sp_confident[index] = 1'b0;
+      model_sp_owner[index] = '0;
     end
   endfunction
 
@@ -375,6 +378,8 @@ module tb_executor;
               // 0 immediate, 1 predicted second, 2 predicted first, 3 chain twice
               model_sp_value[second%SP_ENTRIES] = extremes[second];
               model_sp_confident[second%SP_ENTRIES] = 1'b1;
+              model_sp_owner[second%SP_ENTRIES] =
+                  consumer_of(make_succ(middle_key, OP_ADD, 1'b0, OPERAND_IMM, 1'b0, '0, 0), 3'd1);
               if (operand == 0 && ops[op_index] == OP_SUB) continue;
               succ = make_succ(
                   middle_key,
@@ -405,7 +410,10 @@ module tb_executor;
   task automatic build_random_table(input int entries, input logic [CTX_W-1:0] ctx,
                                     input int load_percent);
     cpf_op_e ops[] = '{OP_ADD, OP_SUB, OP_SLL, OP_SRL, OP_SRA, OP_AND, OP_OR, OP_XOR};
+    int owner_of[int];
+    int claimed;
     clear_table();
+    claimed = 0;
     for (int index = 0; index < SP_ENTRIES; index++) begin
       model_sp_value[index] = rng_next();
       model_sp_confident[index] = (rng_below(100) < 80);
@@ -439,6 +447,16 @@ module tb_executor;
                 SP_ENTRIES)
         );
         if (succ.word_form && op inside {OP_SLL, OP_SRL, OP_SRA}) succ.imm[5] = 1'b0;
+        if (succ.operand == OPERAND_PREDICTED) begin
+          if (owner_of.exists(target)) begin
+            succ.sp_idx = SP_IDX_W'(owner_of[target]);
+          end else if (claimed < SP_ENTRIES && rng_below(100) < 75) begin
+            owner_of[target] = claimed;
+            succ.sp_idx = SP_IDX_W'(claimed);
+            model_sp_owner[claimed] = consumer_of(succ, ctx);
+            claimed++;
+          end
+        end
         succ.width = cpf_width_e'(rng_below(4));
         succ.sign  = rng_below(2) == 1;
         set_slot(index, slot, succ, rng_below(4));
@@ -655,6 +673,118 @@ module tb_executor;
     finish_test("latency");
   endtask
 
+  // an edge whose source-predictor entry was reallocated to another consumer ends its path
+  task automatic test_source_owner();
+    cpf_ct_key_t key_root;
+    cpf_ct_key_t key_middle;
+    cpf_ct_key_t key_target;
+    cpf_ct_key_t key_stranger;
+    cpf_succ_t middle;
+    int unconfident_expected;
+    reset_dut();
+    clear_table();
+    key_root = make_key(40, 3'd1, PRIV_U);
+    key_middle = make_key(41, 3'd1, PRIV_U);
+    key_target = make_key(42, 3'd1, PRIV_U);
+    key_stranger = make_key(43, 3'd1, PRIV_U);
+    middle = make_succ(key_middle, OP_ADD, 1'b0, OPERAND_PREDICTED, 1'b0, '0, 3);
+    set_entry(6, key_root, 1'b1);
+    set_entry(7, key_middle, 1'b0);
+    set_slot(6, 0, middle, 1);
+    set_slot(7, 0, make_succ(key_target, OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h018, 0), 1);
+    model_sp_value[3] = 64'h0000_0012_3456_0000;
+    model_sp_confident[3] = 1'b1;
+    unconfident_expected = 0;
+    // 0 owner, 1 another consumer, 2 the same consumer in another context
+    for (int owner = 0; owner < 3; owner++) begin
+      for (int carried = 0; carried < 2; carried++) begin
+        cpf_start_t value_start;
+        case (owner)
+          0: model_sp_owner[3] = consumer_of(middle, 3'd1);
+          1:
+          model_sp_owner[3] = consumer_of(
+              make_succ(key_stranger, OP_ADD, 1'b0, OPERAND_PREDICTED, 1'b0, '0, 3), 3'd1);
+          default: model_sp_owner[3] = consumer_of(middle, 3'd2);
+        endcase
+        value_start = make_start(64'h0000_0000_0000_0100 << owner, 6, CHAIN_BUDGET);
+        if (carried == 1) value_start = with_slots(value_start);
+        void'(model_start(value_start));
+        start_list.push_back(value_start);
+        wait_drain(test_cycle + 400);
+        if (owner != 0) unconfident_expected++;
+      end
+    end
+    // the same consumer after a switch to context 2, on contexts that last ran context 1
+    @(posedge clk);
+    #1;
+    control.ctx = 3'd2;
+    control.context_switch = 1'b1;
+    @(posedge clk);
+    #1;
+    control.context_switch = 1'b0;
+    set_entry(6, make_key(40, 3'd2, PRIV_U), 1'b1);
+    set_entry(7, make_key(41, 3'd2, PRIV_U), 1'b0);
+    set_slot(6, 0, middle, 1);
+    set_slot(7, 0, make_succ(key_target, OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h018, 0), 1);
+    model_sp_owner[3] = consumer_of(middle, 3'd2);
+    for (int carried = 1; carried >= 0; carried--) begin
+      cpf_start_t value_start;
+      value_start = make_start(64'h0000_0000_0000_2000, 6, CHAIN_BUDGET);
+      if (carried == 1) value_start = with_slots(value_start);
+      void'(model_start(value_start));
+      start_list.push_back(value_start);
+      wait_drain(test_cycle + 400);
+    end
+    compare(1'b1);
+    if (accepted.size() != 4) begin
+      fail($sformatf("%0d candidates, expected 4 from the owning consumer", accepted.size()));
+    end
+    if (event_total[EV_SOURCE_UNCONFIDENT] != unconfident_expected) begin
+      fail($sformatf(
+           "EV_SOURCE_UNCONFIDENT %0d, expected %0d",
+           event_total[EV_SOURCE_UNCONFIDENT],
+           unconfident_expected
+           ));
+    end
+    finish_test("source_owner");
+  endtask
+
+  // an L2 self-feeding chain issues its load without a continuation
+  task automatic test_l2_no_hop();
+    cpf_ct_key_t key;
+    int lookups_before;
+    reset_dut();
+    clear_table();
+    key = make_key(9, 3'd1, PRIV_U);
+    set_entry(5, key, 1'b1);
+    set_slot(5, 0, make_succ(key, OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h008, 0), 3);
+    for (int carried = 0; carried < 2; carried++) begin
+      cpf_start_t value_start;
+      value_start = make_start(64'h0000_1000_0000_0040, 5, CHAIN_BUDGET);
+      value_start.level = LEVEL_L2;
+      if (carried == 1) value_start = with_slots(value_start);
+      lookups_before = lookups_by_port[0] + lookups_by_port[1];
+      void'(model_start(value_start));
+      start_list.push_back(value_start);
+      wait_drain(test_cycle + 400);
+      // a re-read start reads its root only, a carried-slot start its successor only
+      if (lookups_by_port[0] + lookups_by_port[1] - lookups_before != 1) begin
+        fail($sformatf(
+             "L2 chain made %0d lookups, expected 1",
+             lookups_by_port[0] + lookups_by_port[1] - lookups_before
+             ));
+      end
+    end
+    compare(1'b1);
+    foreach (accepted[index]) begin
+      if (accepted[index].hop_valid || accepted[index].level != LEVEL_L2) begin
+        fail({"L2 candidate with a continuation: ", describe(accepted[index])});
+      end
+    end
+    if (accepted.size() != 2) fail($sformatf("%0d candidates, expected 2", accepted.size()));
+    finish_test("l2_no_hop");
+  endtask
+
   int seed;
 
   initial begin
@@ -673,6 +803,8 @@ module tb_executor;
     test_alu();
     test_self_feeding();
     test_latency();
+    test_source_owner();
+    test_l2_no_hop();
     test_random_forks(seed * 11 + 1, 100, 1);
     test_random_forks(seed * 11 + 2, 100, 0);
     test_random_forks(seed * 11 + 3, 40, 0);
