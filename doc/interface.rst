@@ -578,7 +578,7 @@ The counters also count a few events that are not drops.
      - a baseline candidate flagged as leaving its trigger's 4 KB page while page_cross_allow is 0
    * - 12
      - ``EV_DUP_QUEUE``
-     - a candidate duplicates a queue entry's virtual line, or a translated line is held by a ready entry or the tracker
+     - a candidate duplicates a queue entry (virtual line, or filter hash of a translated entry), or a translated line is held by a ready entry or the tracker
    * - 13
      - ``EV_DUP_FILTER``
      - a candidate hits the recent-line filter
@@ -852,7 +852,7 @@ It compares the register's committed value as of that lane with the prediction, 
 A lane that writes the register with a value other than the prediction clears confident, in every context, and leaves the prediction.
 A consumer is compared before its own register write.
 After a base register changes, the second consumer commit with the new value restores confidence.
-The executor reads an entry by the index stored in the edge without checking its key, so an edge whose entry was reallocated uses the new owner's prediction while it is confident.
+The executor reads an entry by the index stored in the edge together with the consumer's cPC, PC tag and context tag, and the entry answers confident only when they equal its own, so an edge whose entry was reallocated to another consumer ends its path (``EV_SOURCE_UNCONFIDENT``).
 
 Triggering and extraction
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,11 +873,11 @@ A beat that hits a live tracker entry consumes it, and the tracker entry takes p
      - tracker hit on an entry with a hop continuation
      - one chain from the element at the recorded offset, with the recorded width, sign and remaining budget, from the recorded entry
    * - friendly producer
-     - tracker hit on an entry with only a friendly-producer trigger
+     - tracker hit on an entry with a friendly-producer trigger
      - one chain, budget 13, from each qualifying word of the recorded mask, and from both 32-bit halves of each word for a 4-byte producer
 
 The entry of a hop or friendly trigger is read by its recorded index with its full key checked, and a miss is counted ``EV_TABLE_MISS``.
-A tracker entry that carries both a continuation and a friendly trigger continues the hop only.
+A tracker entry carries either a continuation or a friendly trigger, never both.
 A chain starts only when the entry is not alias-marked and has nonzero confidence or the lookup is its probation turn, otherwise the beat is counted ``EV_ALIAS`` or ``EV_ZERO_CONFIDENCE``.
 A demand lookup that matches two entries starts nothing and counts ``EV_ALIAS``.
 A demand beat of another ASID or privilege starts nothing and counts ``EV_CONTEXT``.
@@ -903,7 +903,7 @@ A word qualifies when its count times ``offset_div`` is greater than the sum of 
 
 A friendly-producer trigger is captured when a stride, stream or spatial candidate at L1 is queued.
 In the cycle after insertion, the candidate's trigger cPC is looked up under its context tag and privilege among the friendly load producer entries of the correlation table.
-The trigger is recorded in the queue entry when exactly one entry matches, it is not alias-marked, and the histogram entry of that cPC and context has at least one qualifying word.
+The trigger is recorded in the queue entry when exactly one entry matches, it is not alias-marked, and the histogram entry of that cPC and context has at least one qualifying word, and the queue entry does not hold a hop continuation by then.
 The recorded trigger holds the entry index, cPC, PC tag, width and sign, and the word mask.
 A baseline candidate whose trigger is not found is issued without one, and nothing is counted.
 The lookup sees the table and the histogram as they were at the start of the cycle after insertion, and the mask of a histogram entry allocated or reallocated in the cycle before is empty.
@@ -923,7 +923,8 @@ When an entry has two live slots and R units are left before the successor opera
 When floor(R/2) is zero no fork is made.
 A fork never forks again at the entry where it was made.
 A load successor's address becomes a correlation candidate.
-It carries a hop continuation when the successor has a load producer entry of its own (full key) and at least one unit is left after its address add.
+It carries a hop continuation when the start that began the trigger is at level L1, the successor has a load producer entry of its own (full key) and at least one unit is left after its address add.
+The candidates of an L2-level chain never carry one, and nothing is counted.
 The continuation holds that entry's index, the address's byte offset in its line, the load's width and sign, and the units left.
 A floating-point load never carries a continuation.
 The candidate's level, probation flag and root entry are those of the start that began the trigger.
@@ -1083,7 +1084,7 @@ It checks the candidate in this order, and the first failing check names its dro
    * - ``page_cross`` set, baseline engine, page_cross_allow 0
      - ``EV_PAGE_CROSS``
      - none
-   * - same virtual line and context tag as a live entry
+   * - same context tag as a live entry, and the same virtual line as an entry not yet translated or the same recent-line filter hash as a translated one
      - ``EV_DUP_QUEUE``
      - none
    * - recent-line filter hit
@@ -1099,7 +1100,7 @@ A new entry takes the lowest-numbered free entry.
 The queue takes one candidate a cycle, so two candidates never meet at insertion.
 
 Two hop rules keep a continuation that meets a duplicate.
-A hop candidate counted ``EV_DUP_QUEUE`` hands its continuation to the matching entry when that entry has none, unless the entry is presented at L2.
+A hop candidate counted ``EV_DUP_QUEUE`` hands its continuation to the matching entry when that entry holds none, replacing a friendly-producer trigger the entry holds, unless the entry is presented at L2.
 The entry's level is raised to L1 unless it is already presented.
 A hop candidate at L1 counted ``EV_DUP_FILTER`` is inserted as a track-only entry when an entry is free.
 A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.
@@ -1153,8 +1154,8 @@ The presented request of such an entry is cancelled and counted ``EV_FLUSHED`` w
 Issued-prefetch tracker
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The tracker holds 16 entries, each a physical line with its engine, context tag, privilege, and a hop continuation or a friendly-producer trigger or both.
-An allocation whose line is held by a live entry merges into it, taking the continuation and the friendly trigger where the entry has none, and restarting its age.
+The tracker holds 16 entries, each a physical line with its context tag, privilege, and either a hop continuation or a friendly-producer trigger.
+An allocation whose line is held by a live entry merges into it and restarts its age, and the entry takes the allocation's continuation when it holds a friendly-producer trigger.
 Otherwise it takes the lowest entry that was free at the start of the cycle.
 When every entry is live the allocation is refused and counted ``EV_TRACKER_FULL``, and the request has still issued.
 An allocation of another context tag or privilege than the current, or one with a continuation in a flush cycle, is discarded and counted ``EV_FLUSHED``.
@@ -1162,12 +1163,12 @@ An allocation of another context tag or privilege than the current, or one with 
 An entry is freed at the end of a cycle in which:
 
 * a fill beat hits it (the first matching beat consumes it, poisoned or not, and this is not counted),
-* it has been live for ``tracker_age`` + 1 cycles since its allocation or last merge,
+* its age expires: ages count ticks of a timer that ticks once every 16 cycles from reset, and an entry expires at the (A + 1)-th tick after its allocation or last merge, where A is ``tracker_age`` / 16 rounded down, so it is live for between 16 A + 1 and 16 A + 16 cycles,
 * a flush is in progress and it carries a continuation,
 * its context tag or privilege differs from the current ones, or its tag is invalidated.
 
-Entries with only a friendly trigger survive a flush.
-An entry allocated for a request accepted at edge a matches fill beats sampled at edges a+1 to a+1+``tracker_age``.
+Entries with a friendly trigger survive a flush.
+An entry allocated for a request accepted at edge a matches fill beats sampled at edges a+1 to a+L, where L is between 16 A + 1 and 16 A + 16 and depends on the phase of the timer (1,025 to 1,040 at the reset value).
 
 Flush, context and privilege
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -341,11 +341,11 @@ Tables and queues
      -
      -
    * - issued-prefetch tracker
-     - 16 x 142
-     - 2,272
-     - 284
+     - 16 x 101, plus a 4-bit age timer
+     - 1,620
+     - 202.5
      - 188
-     - +96
+     - +14.5
    * - stride table
      - 16 x 77
      - 1,232
@@ -371,11 +371,11 @@ Tables and queues
      -
      -
    * - prefetch queue
-     - 16 x 180, plus a 120-bit age matrix
-     - 3,000
-     - 375
+     - 16 x 126, plus a 120-bit age matrix
+     - 2,136
+     - 267
      - 228 (with the filter)
-     - +215.6
+     - +107.6
    * - recent-line filter
      - 32 x 17, plus a 5-bit pointer
      - 549
@@ -396,15 +396,15 @@ Tables and queues
      - +8
    * - total
      -
-     - 29,295
-     - 3,662
+     - 27,779
+     - 3,472
      - 3,095
-     - +567
+     - +377
 
-The tables and queues come to 3,662 bytes, 567 bytes (18%) over the budget of about 3.1 KB.
+The tables and queues come to 3,472 bytes, 377 bytes (12%) over the budget of about 3.1 KB.
 Most of the excess is in three places.
-The prefetch queue entry is 180 bits because it keeps the physical page, the root entry for verdicts, a hop continuation and a friendly-producer trigger until issue.
-The tracker entry is 142 bits because it carries the same continuation and trigger plus a 12-bit age.
+The prefetch queue entry is 126 bits because it keeps one line field (the virtual line until translation, then the physical line), the filter hash, the root entry for verdicts and a 37-bit trigger (a hop continuation or a friendly-producer trigger) until issue.
+The tracker entry is 101 bits because it carries the same trigger plus an 8-bit age in ticks of 16 cycles.
 The correlation table entry is 124 bits because of the alias and probation state and the 43-bit successor.
 
 The correlation table scales with ``CT_ENTRIES``: 1,032 bits (129 bytes) at 8 entries, 4,064 bits (508 bytes) at 32 and 16,000 bits (2,000 bytes) at 128, because the set index replaces cPC bits in every entry.
@@ -436,9 +436,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 41
      - 5.1
    * - extractor pipeline
-     - beat register 608, tracker register 642, start register 201
-     - 1,451
-     - 181.4
+     - beat register 608, tracker register 605, start register 201
+     - 1,414
+     - 176.8
    * - executor pipeline
      - entry reads 220, pending forks 436, ALU stage registers 688, candidate lanes 664
      - 2,008
@@ -448,9 +448,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 253
      - 31.6
    * - queue pipeline
-     - probe register and outstanding probes 87, request register 80, tracker allocation 130, verdict FIFO pointers and output 25
-     - 322
-     - 40.3
+     - probe register and outstanding probes 87, request register 80, tracker allocation 93, verdict FIFO pointers and output 25
+     - 285
+     - 35.6
    * - baseline trigger buffers
      - stride and stream 4 x 94, spatial 2 x 95
      - 566
@@ -461,8 +461,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 5.9
    * - pipeline registers total
      -
-     - 7,753
-     - 969.1
+     - 7,679
+     - 959.9
    * - line buffers
      - 2 x 779 (line 512, offsets 64, width 2, sign 1, start record 200)
      - 1,558

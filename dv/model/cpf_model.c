@@ -1300,7 +1300,7 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
     int hop_valid = 0;
     memset(&hop, 0, sizeof(hop));
     if (left == 0) cpf_m_event(m, CPF_EV_BUDGET, 1);
-    if (s->op == CPF_OP_LOAD && left >= 1) {
+    if (s->op == CPF_OP_LOAD && left >= 1 && origin->level == 0) {
       int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
       if (next >= 0) {
         hop_valid = 1;
@@ -1343,7 +1343,8 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
         m->sp[s->sp_idx & 7] = saved;
         origin->predictions = other.predictions;
       }
-      if (!p->valid || !p->conf) {
+      if (!p->valid || !p->conf || p->cpc != s->cpc || p->pctag != s->pctag ||
+          p->ctx != origin->ctx) {
         cpf_m_event(m, CPF_EV_SOURCE_UNCONFIDENT, 1);
         return;
       }
