@@ -62,7 +62,9 @@ elab:
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: passed"
 
-sweep coverage formal synth pnr:
+formal: formal-run
+
+sweep coverage synth pnr:
 	@echo "$@: not built yet"; exit 1
 
 mutants:

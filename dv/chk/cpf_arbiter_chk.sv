@@ -12,7 +12,10 @@ module cpf_arbiter_chk
     input logic [REQUESTERS-1:0] request_ready,
     input logic [REQUESTERS-1:0] grant,
     input logic grant_valid,
-    input logic arbiter_queue_valid_s9
+    input logic arbiter_queue_valid_s9,
+    input cpf_engine_e [REQUESTERS-1:0] request_engine,
+    input logic [NUM_ENGINES-1:0] engine_sampled,
+    input logic [NUM_ENGINES-1:0][5:0] sample_count_q
 );
 
   localparam int unsigned WAIT_W = $clog2(REQUESTERS + 2);
@@ -38,6 +41,8 @@ module cpf_arbiter_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (|grant));
 
+  assert property (@(posedge clk) disable iff (!rst_n) (|request_eligible) |-> grant_valid);
+
   // grants only to eligible requesters
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request_eligible) == '0);
 
@@ -50,6 +55,13 @@ module cpf_arbiter_chk
   assert property (@(posedge clk) disable iff (!rst_n) arbiter_queue_valid_s9 == $past(
       grant_valid
   ));
+
+  // a sampled engine competes only at count zero
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_sample
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (request_eligible[r] && engine_sampled[request_engine[r]]) |->
+                     (sample_count_q[request_engine[r]] == '0));
+  end
 
   // bounded wait among the top priority class
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_wait
@@ -68,5 +80,8 @@ bind cpf_arbiter cpf_arbiter_chk u_arbiter_chk (
     .request_ready(request_ready),
     .grant(grant),
     .grant_valid(grant_valid),
-    .arbiter_queue_valid_s9(arbiter_queue_valid_s9)
+    .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
+    .request_engine(request_engine),
+    .engine_sampled(engine_sampled),
+    .sample_count_q(sample_count_q)
 );

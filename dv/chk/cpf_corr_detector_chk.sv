@@ -131,3 +131,88 @@ bind cpf_corr_detector cpf_corr_detector_chk #(
     .edge_valid(detector_table_edge_valid_s4),
     .sp_alloc_valid(detector_sp_alloc_valid_s4)
 );
+
+module cpf_detector_fifo_chk #(
+    parameter  int unsigned DEPTH        = 64,
+    parameter  int unsigned WRITE_WIDTH  = 8,
+    parameter  int unsigned READ_WIDTH   = 4,
+    parameter  int unsigned RECORD_W     = 8,
+    localparam int unsigned COUNT_W      = $clog2(DEPTH + 1),
+    localparam int unsigned READ_COUNT_W = $clog2(READ_WIDTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic [WRITE_WIDTH-1:0] push_offer,
+    input logic [WRITE_WIDTH-1:0][RECORD_W-1:0] push_entry,
+    input logic [WRITE_WIDTH-1:0] push_accept,
+    input logic [READ_COUNT_W-1:0] pop_count,
+    input logic [READ_COUNT_W-1:0] ready_count,
+    input logic [READ_WIDTH-1:0][RECORD_W-1:0] head_entry,
+    input logic [COUNT_W-1:0] count
+);
+
+  // reference queue, pushes in lane order
+  logic [RECORD_W-1:0] expected[$];
+  int offered;
+  int space;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || flush) begin
+      expected.delete();
+    end else begin
+      for (int k = 0; k < int'(pop_count); k++) begin
+        if (expected.size() != 0) begin
+          void'(expected.pop_front());
+        end
+      end
+      for (int lane = 0; lane < WRITE_WIDTH; lane++) begin
+        if (push_accept[lane]) begin
+          expected.push_back(push_entry[lane]);
+        end
+      end
+    end
+  end
+
+  assign offered = $countones(push_offer);
+  assign space = int'(DEPTH) - int'(count);
+
+  detector_fifo_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == expected.size());
+
+  for (genvar k = 0; k < READ_WIDTH; k++) begin : g_head
+    detector_fifo_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(ready_count) > k |-> expected.size() > k && head_entry[k] == expected[k]);
+  end
+
+  detector_fifo_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ready_count) == ((int'(count) < READ_WIDTH) ? int'(count) : READ_WIDTH));
+  detector_fifo_accept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(push_accept) == ((offered < space) ? offered : space));
+  detector_fifo_accept_offer_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (push_accept & ~push_offer) == '0);
+  detector_fifo_flush_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == '0);
+
+endmodule
+
+bind cpf_detector_fifo cpf_detector_fifo_chk #(
+    .DEPTH(DEPTH),
+    .WRITE_WIDTH(WRITE_WIDTH),
+    .READ_WIDTH(READ_WIDTH),
+    .RECORD_W($bits(entry_t))
+) u_detector_fifo_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .push_offer(push_offer),
+    .push_entry(push_entry),
+    .push_accept(push_accept),
+    .pop_count(pop_count),
+    .ready_count(ready_count),
+    .head_entry(head_entry),
+    .count(count)
+);

@@ -37,6 +37,9 @@ module cpf_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> ##1 count == '0)
   else $error("fifo not empty after clear");
 
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == expected.size())
+  else $error("fifo occupancy disagrees with the reference queue");
+
   // order against a reference queue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

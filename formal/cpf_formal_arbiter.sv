@@ -1,0 +1,131 @@
+module cpf_formal_arbiter
+  import cpf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cpf_cfg_t regs_all_cfg,
+    input cpf_control_t ingest_all_control_s2,
+    input logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8,
+    input cpf_candidate_t [CHAIN_CONTEXTS-1:0] executor_arbiter_candidate_s8,
+    input logic stride_arbiter_valid_s8,
+    input cpf_candidate_t stride_arbiter_candidate_s8,
+    input logic stream_arbiter_valid_s8,
+    input cpf_candidate_t stream_arbiter_candidate_s8,
+    input logic spatial_arbiter_valid_s8,
+    input cpf_candidate_t spatial_arbiter_candidate_s8,
+    input logic l1_arbiter_feedback_valid_s0,
+    input cpf_feedback_t l1_arbiter_feedback_s0,
+    input logic l2_arbiter_feedback_valid_s0,
+    input cpf_feedback_t l2_arbiter_feedback_s0,
+    input logic [PRESSURE_W-1:0] mem_arbiter_pressure_s0,
+    input logic queue_arbiter_issued_valid_s12,
+    input cpf_engine_e queue_arbiter_issued_engine_s12
+);
+
+  localparam int unsigned REQUESTERS = CHAIN_CONTEXTS + 3;
+  localparam int unsigned WAIT_W = $clog2(REQUESTERS + 1);
+
+  logic [CHAIN_CONTEXTS-1:0] arbiter_executor_ready_s8;
+  logic arbiter_stride_ready_s8;
+  logic arbiter_stream_ready_s8;
+  logic arbiter_spatial_ready_s8;
+  logic arbiter_queue_valid_s9;
+  cpf_candidate_t arbiter_queue_candidate_s9;
+  cpf_events_t arbiter_regs_events;
+
+  cpf_arbiter u_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_all_cfg(regs_all_cfg),
+      .ingest_all_control_s2(ingest_all_control_s2),
+      .executor_arbiter_valid_s8(executor_arbiter_valid_s8),
+      .executor_arbiter_candidate_s8(executor_arbiter_candidate_s8),
+      .arbiter_executor_ready_s8(arbiter_executor_ready_s8),
+      .stride_arbiter_valid_s8(stride_arbiter_valid_s8),
+      .stride_arbiter_candidate_s8(stride_arbiter_candidate_s8),
+      .arbiter_stride_ready_s8(arbiter_stride_ready_s8),
+      .stream_arbiter_valid_s8(stream_arbiter_valid_s8),
+      .stream_arbiter_candidate_s8(stream_arbiter_candidate_s8),
+      .arbiter_stream_ready_s8(arbiter_stream_ready_s8),
+      .spatial_arbiter_valid_s8(spatial_arbiter_valid_s8),
+      .spatial_arbiter_candidate_s8(spatial_arbiter_candidate_s8),
+      .arbiter_spatial_ready_s8(arbiter_spatial_ready_s8),
+      .l1_arbiter_feedback_valid_s0(l1_arbiter_feedback_valid_s0),
+      .l1_arbiter_feedback_s0(l1_arbiter_feedback_s0),
+      .l2_arbiter_feedback_valid_s0(l2_arbiter_feedback_valid_s0),
+      .l2_arbiter_feedback_s0(l2_arbiter_feedback_s0),
+      .mem_arbiter_pressure_s0(mem_arbiter_pressure_s0),
+      .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
+      .queue_arbiter_issued_engine_s12(queue_arbiter_issued_engine_s12),
+      .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
+      .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
+      .arbiter_regs_events(arbiter_regs_events)
+  );
+
+  logic [REQUESTERS-1:0] valid;
+  logic [REQUESTERS-1:0] ready;
+  logic [REQUESTERS-1:0] eligible;
+  logic [REQUESTERS-1:0] grant;
+  logic [REQUESTERS-1:0][WAIT_W-1:0] wait_q;
+  logic grant_any_q;
+
+  assign valid = {
+    spatial_arbiter_valid_s8, stream_arbiter_valid_s8, stride_arbiter_valid_s8,
+    executor_arbiter_valid_s8
+  };
+  assign ready = {
+    arbiter_spatial_ready_s8, arbiter_stream_ready_s8, arbiter_stride_ready_s8,
+    arbiter_executor_ready_s8
+  };
+  assign eligible = u_arbiter.request_eligible;
+  assign grant = u_arbiter.grant;
+
+  // cycles each requester has stayed in the top class without a grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+      grant_any_q <= 1'b0;
+    end else begin
+      grant_any_q <= grant != '0;
+      for (int index = 0; index < REQUESTERS; index++) begin
+        if (eligible[index] && !grant[index]) begin
+          wait_q[index] <= (wait_q[index] == '1) ? wait_q[index] : wait_q[index] + 1'b1;
+        end else begin
+          wait_q[index] <= '0;
+        end
+      end
+    end
+  end
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      reset_first_m : assume (!rst_n);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      grant_single_a : assert ($countones(grant) <= 1);
+      grant_eligible_a : assert ((grant & ~eligible) == '0);
+      grant_ready_a : assert ((grant & ~ready) == '0);
+      ready_valid_a : assert ((ready & ~valid) == '0);
+      grant_progress_a : assert ((eligible == '0) || (grant != '0));
+      queue_valid_a : assert (arbiter_queue_valid_s9 == grant_any_q);
+    end
+  end
+
+  for (genvar index = 0; index < REQUESTERS; index++) begin : g_wait
+    always_comb begin
+      if (rst_n) begin
+        wait_bound_a : assert (wait_q[index] < WAIT_W'(REQUESTERS));
+      end
+    end
+  end
+
+endmodule

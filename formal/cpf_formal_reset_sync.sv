@@ -1,0 +1,44 @@
+module cpf_formal_reset_sync (
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int unsigned EDGES = 2;
+  localparam int unsigned EDGE_COUNT_W = 2;
+
+  logic reset_all_rst_n;
+  logic [EDGE_COUNT_W-1:0] high_edges_q;
+
+  cpf_reset_sync u_reset_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_all_rst_n(reset_all_rst_n)
+  );
+
+  // rising edges seen with rst_n high, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_edges_q <= '0;
+    end else if (high_edges_q != EDGE_COUNT_W'(EDGES)) begin
+      high_edges_q <= high_edges_q + 1'b1;
+    end
+  end
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      reset_first_m : assume (!rst_n);
+    end
+  end
+
+  always_comb begin
+    assert_with_raw_a : assert (rst_n || !reset_all_rst_n);
+    release_second_edge_a : assert (reset_all_rst_n == (high_edges_q == EDGE_COUNT_W'(EDGES)));
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+# symbiyosys proofs at reduced sizes
+
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_JOBS ?= 4
+
+# name:file[:task], in rough order of run time so the long ones start first
+FORMAL_PROOFS := \
+  detector_fifo_lanes:cpf_detector_fifo.sby:lanes \
+  prefetch_queue_bmc:cpf_prefetch_queue.sby \
+  chain_executor_bmc:cpf_chain_executor.sby \
+  executor_start_queue:cpf_executor_start_queue.sby \
+  pf_tracker:cpf_pf_tracker.sby \
+  regs:cpf_regs.sby \
+  source_predictor:cpf_source_predictor.sby \
+  arbiter:cpf_arbiter.sby \
+  executor_context:cpf_executor_context.sby \
+  detector_fifo_small:cpf_detector_fifo.sby:small \
+  fifo_depth3:cpf_fifo.sby:depth3 \
+  fifo_depth4:cpf_fifo.sby:depth4 \
+  reset_sync:cpf_reset_sync.sby
+
+.PHONY: formal-run
+
+formal-run:
+	@formal/run_formal.sh $(FORMAL_JOBS) $(FORMAL_BUILD) $(FORMAL_PROOFS)
