@@ -64,7 +64,9 @@ elab:
 
 formal: formal-run
 
-sweep coverage synth pnr:
+coverage: coverage-run
+
+sweep synth pnr:
 	@echo "$@: not built yet"; exit 1
 
 mutants:
