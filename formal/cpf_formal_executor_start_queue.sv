@@ -51,6 +51,7 @@ module cpf_formal_executor_start_queue
   logic [COUNT_W-1:0] free;
   logic [PORT_COUNT_W-1:0] expected_taken;
   logic clear_q;
+  logic [PORT_COUNT_W-1:0] clear_taken_q;
 
   // requesting ports number their payloads in port order
   always_comb begin
@@ -63,7 +64,9 @@ module cpf_formal_executor_start_queue
     end
   end
 
-  assign free = COUNT_W'(ENTRIES) - queue_executor_count_s3;
+  // a clear drops what is stored and keeps the pushes of its own cycle
+  assign free = executor_queue_clear_s3 ? COUNT_W'(ENTRIES) :
+      COUNT_W'(ENTRIES) - queue_executor_count_s3;
   assign expected_taken = (32'(requested) < 32'(free)) ? requested : PORT_COUNT_W'(free);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,11 +74,13 @@ module cpf_formal_executor_start_queue
       push_sequence_q <= '0;
       pop_sequence_q <= '0;
       clear_q <= 1'b0;
+      clear_taken_q <= '0;
     end else begin
       clear_q <= executor_queue_clear_s3;
+      clear_taken_q <= taken;
       if (executor_queue_clear_s3) begin
         push_sequence_q <= push_sequence_q + DATA_W'(taken);
-        pop_sequence_q <= push_sequence_q + DATA_W'(taken);
+        pop_sequence_q  <= push_sequence_q;
       end else begin
         push_sequence_q <= push_sequence_q + DATA_W'(taken);
         if (executor_queue_pop_s3 && queue_executor_valid_s3) begin
@@ -105,9 +110,8 @@ module cpf_formal_executor_start_queue
       valid_a : assert (queue_executor_valid_s3 == (queue_executor_count_s3 != '0));
       taken_prefix_a : assert (taken == expected_taken);
       taken_needs_push_a : assert ((queue_executor_taken_s3 & ~executor_queue_push_s3) == '0);
-      room_reserve_a :
-      assert (!queue_executor_room_s3 || (32'(free) >= RESERVE));
-      clear_empties_a : assert (!clear_q || queue_executor_count_s3 == '0);
+      room_reserve_a : assert (!queue_executor_room_s3 || (32'(free) >= RESERVE));
+      clear_keeps_a : assert (!clear_q || 32'(queue_executor_count_s3) == 32'(clear_taken_q));
       pointers_a :
       assert (u_start_queue.tail_q == u_start_queue.head_q + PTR_W'(queue_executor_count_s3));
     end

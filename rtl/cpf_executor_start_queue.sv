@@ -29,13 +29,17 @@ module cpf_executor_start_queue
   logic room_q;
 
   logic pop_s3;
+  logic [COUNT_W-1:0] kept_s3;
   logic [COUNT_W-1:0] free_s3;
   logic [PUSH_PORTS-1:0][COUNT_W-1:0] rank_s3;
   logic [COUNT_W-1:0] push_count_s3;
   logic [COUNT_W-1:0] count_next_s3;
 
-  assign pop_s3  = executor_queue_pop_s3 && (count_q != '0);
-  assign free_s3 = COUNT_W'(ENTRIES) - count_q;
+  // A clear drops only the entries already stored. Pushes of the same cycle are written as if
+  // the queue were empty, because the executor pushes nothing of the context being cleared.
+  assign pop_s3  = executor_queue_pop_s3 && (count_q != '0) && !executor_queue_clear_s3;
+  assign kept_s3 = executor_queue_clear_s3 ? '0 : count_q;
+  assign free_s3 = COUNT_W'(ENTRIES) - kept_s3;
 
   // pushes take consecutive slots in port order, refused once full
   always_comb begin
@@ -47,7 +51,7 @@ module cpf_executor_start_queue
     end
   end
 
-  assign count_next_s3 = count_q + push_count_s3 - COUNT_W'(pop_s3);
+  assign count_next_s3 = kept_s3 + push_count_s3 - COUNT_W'(pop_s3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,13 +59,8 @@ module cpf_executor_start_queue
       tail_q  <= '0;
       count_q <= '0;
       room_q  <= 1'b0;
-    end else if (executor_queue_clear_s3) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-      room_q  <= 1'b1;
     end else begin
-      head_q  <= head_q + PTR_W'(pop_s3);
+      head_q  <= executor_queue_clear_s3 ? tail_q : head_q + PTR_W'(pop_s3);
       tail_q  <= tail_q + PTR_W'(push_count_s3);
       count_q <= count_next_s3;
       room_q  <= (COUNT_W'(ENTRIES) - count_next_s3) >= COUNT_W'(RESERVE);
@@ -70,7 +69,7 @@ module cpf_executor_start_queue
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < PUSH_PORTS; port++) begin
-      if (queue_executor_taken_s3[port] && !executor_queue_clear_s3) begin
+      if (queue_executor_taken_s3[port]) begin
         data_q[tail_q+PTR_W'(rank_s3[port])] <= executor_queue_data_s3[port];
       end
     end

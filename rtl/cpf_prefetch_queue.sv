@@ -57,8 +57,6 @@ module cpf_prefetch_queue
   localparam int unsigned VERDICT_ISSUE = 0;
   localparam int unsigned VERDICT_RESPONSE = 1;
   localparam int unsigned VERDICT_INSERT = 2;
-  localparam int unsigned FLUSH_COUNT_W = 6;
-  localparam logic [EVENT_INC_W-1:0] EVENT_MAX = '1;
 
   typedef enum logic [1:0] {
     ENTRY_FREE    = 2'd0,
@@ -538,56 +536,27 @@ module cpf_prefetch_queue
   );
 
   // friendly producer capture
-  // The answer for a baseline L1 candidate comes back in the cycle after its insertion and is
-  // written at the end of that cycle, before the entry can be presented, so no issue misses it.
-  logic friendly_request_load;
-  logic friendly_request_valid_q;
-  logic [ENTRY_IDX_W-1:0] friendly_request_index_q;
-  cpf_friendly_key_t friendly_request_key_q;
-  logic friendly_capture;
   logic [QUEUE_ENTRIES-1:0] friendly_capture_onehot;
-  cpf_friendly_t friendly_capture_value;
   cpf_track_trigger_t friendly_capture_trigger;
 
-  assign friendly_request_load = insert_new && (candidate.engine != ENGINE_CORR) &&
-      (candidate.level == LEVEL_L1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      friendly_request_valid_q <= 1'b0;
-    end else begin
-      friendly_request_valid_q <= friendly_request_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (friendly_request_load) begin
-      friendly_request_index_q <= allocate_index;
-      friendly_request_key_q.cpc <= candidate.trigger_cpc;
-      friendly_request_key_q.ctx <= candidate.ctx;
-      friendly_request_key_q.priv <= candidate.priv;
-    end
-  end
-
-  assign queue_table_friendly_valid_s10 = friendly_request_valid_q;
-  assign queue_table_friendly_key_s10 = friendly_request_key_q;
-  assign queue_extractor_friendly_valid_s10 = friendly_request_valid_q;
-  assign queue_extractor_friendly_key_s10 = friendly_request_key_q;
-
-  assign friendly_capture = friendly_request_valid_q && table_queue_friendly_result_s10.hit &&
-      (extractor_queue_friendly_word_mask_s10 != '0) && !entry_killed[friendly_request_index_q];
-
-  always_comb begin
-    friendly_capture_onehot = '0;
-    friendly_capture_onehot[friendly_request_index_q] = friendly_capture;
-    friendly_capture_value.index = table_queue_friendly_result_s10.index;
-    friendly_capture_value.cpc = friendly_request_key_q.cpc;
-    friendly_capture_value.pctag = table_queue_friendly_result_s10.pctag;
-    friendly_capture_value.width = table_queue_friendly_result_s10.width;
-    friendly_capture_value.sign = table_queue_friendly_result_s10.sign;
-    friendly_capture_value.word_mask = extractor_queue_friendly_word_mask_s10;
-    friendly_capture_trigger = cpf_track_friendly(friendly_capture_value);
-  end
+  cpf_queue_friendly #(
+      .ENTRIES(QUEUE_ENTRIES)
+  ) u_friendly (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_friendly_insert_s9(insert_new),
+      .queue_friendly_index_s9(allocate_index),
+      .queue_friendly_candidate_s9(candidate),
+      .queue_friendly_killed_s10(entry_killed),
+      .friendly_table_valid_s10(queue_table_friendly_valid_s10),
+      .friendly_table_key_s10(queue_table_friendly_key_s10),
+      .table_friendly_result_s10(table_queue_friendly_result_s10),
+      .friendly_extractor_valid_s10(queue_extractor_friendly_valid_s10),
+      .friendly_extractor_key_s10(queue_extractor_friendly_key_s10),
+      .extractor_friendly_word_mask_s10(extractor_queue_friendly_word_mask_s10),
+      .friendly_queue_capture_s10(friendly_capture_onehot),
+      .friendly_queue_trigger_s10(friendly_capture_trigger)
+  );
 
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -693,48 +662,23 @@ module cpf_prefetch_queue
   );
 
   // events
-  cpf_events_t events_next;
-  logic [FLUSH_COUNT_W-1:0] flushed_backlog_q;
-  logic [FLUSH_COUNT_W-1:0] flushed_total;
-  logic [FLUSH_COUNT_W-1:0] flushed_reported;
-
-  always_comb begin
-    events_next = '0;
-    if (arbiter_queue_valid_s9 && !insert_flushed && !insert_new) begin
-      events_next[insert_event] = events_next[insert_event] + 1'b1;
-    end
-    if (response_active && !response_ready && !response_track) begin
-      events_next[response_event] = events_next[response_event] + 1'b1;
-    end
-    if (recheck_drop) begin
-      if (!recheck_enabled) begin
-        events_next[EV_DISABLED] = events_next[EV_DISABLED] + 1'b1;
-      end else begin
-        events_next[EV_WINDOW] = events_next[EV_WINDOW] + 1'b1;
-      end
-    end
-    if (port_issue) begin
-      events_next[EV_ISSUED] = EVENT_INC_W'(1);
-      events_next[EV_HOP_ISSUED] = EVENT_INC_W'(issue_hop_valid);
-    end
-
-    // kills of a presented entry are counted when the cancelled request is taken
-    flushed_total = flushed_backlog_q + FLUSH_COUNT_W'($countones(entry_killed & ~presented_q)) +
-        FLUSH_COUNT_W'(port_accept && port_cancel) +
-        FLUSH_COUNT_W'(arbiter_queue_valid_s9 && insert_flushed);
-    flushed_reported = (flushed_total > FLUSH_COUNT_W'(EVENT_MAX)) ?
-        FLUSH_COUNT_W'(EVENT_MAX) : flushed_total;
-    events_next[EV_FLUSHED] = flushed_reported[EVENT_INC_W-1:0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flushed_backlog_q <= '0;
-      queue_regs_events <= '0;
-    end else begin
-      flushed_backlog_q <= flushed_total - flushed_reported;
-      queue_regs_events <= events_next;
-    end
-  end
+  cpf_queue_events #(
+      .ENTRIES(QUEUE_ENTRIES)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_events_insert_drop_s9(arbiter_queue_valid_s9 && !insert_flushed && !insert_new),
+      .queue_events_insert_event_s9(insert_event),
+      .queue_events_insert_flushed_s9(arbiter_queue_valid_s9 && insert_flushed),
+      .queue_events_response_drop_s11(response_active && !response_ready && !response_track),
+      .queue_events_response_event_s11(response_event),
+      .queue_events_recheck_drop_s12(recheck_drop),
+      .queue_events_recheck_disabled_s12(!recheck_enabled),
+      .queue_events_issue_s12(port_issue),
+      .queue_events_issue_hop_s12(issue_hop_valid),
+      .queue_events_cancel_s12(port_accept && port_cancel),
+      .queue_events_killed(entry_killed & ~presented_q),
+      .events_regs_events(queue_regs_events)
+  );
 
 endmodule

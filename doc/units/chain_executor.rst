@@ -205,6 +205,11 @@ Collisions and ordering
   cycle, and either the arriving start or a fork from carried slots, never both.
 * Queue pushes in one cycle are ordered start first, then forks by context number. A push that
   finds the queue full is refused and counted ``EV_START_FULL``.
+* The queue holds work of one context tag and privilege only. When its head differs from the
+  current ones, or a flush is signalled, every stored entry is dropped and counted
+  ``EV_FLUSHED``. Pushes of that cycle are written to the emptied queue, because an accepted
+  start and every fork belong to the current context and privilege. A start accepted in that
+  cycle therefore waits one cycle in the queue before the intake takes it.
 * Only one context is loaded per cycle.
 * A lookup that meets a table write to the same entry sees the old contents, as the table defines.
 * A start with carried slots follows the slots as the extractor read them. An edge write to the
@@ -237,3 +242,44 @@ Drops
 A start presented with another context or privilege, or during a flush, is never accepted. The
 extractor drops it and counts it. Event counts are registered and carried into later cycles when a
 cycle has more than 15 of one code.
+
+Unit testbench
+--------------
+
+The executor has its own testbench (``make test-unit_executor SEED=n``). It drives starts with
+a held valid, answers the lookup ports and the source predictor from a table model in the same
+cycle, and applies random back-pressure on the four arbiter lanes. A reference model follows
+every start through the table and predicts its candidates and its operation count.
+
+Accepted candidates are compared with the model as multisets, together with the number of
+operations. A fork that the start queue refuses is run through the model in the cycle of the
+refusal, and its candidates and operations are taken out of the expectation. The number of
+refused pushes must equal the ``EV_START_FULL`` total, and a refused start is an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``alu_extremes``
+     - every operation, W form and operand source on extreme values
+   * - ``self_feeding_chain``
+     - a load feeding its own address runs hop by hop to exactly 13 requests
+   * - ``latency``
+     - cycles from the start to the candidate, for a re-read and a carried-slot start
+   * - ``source_owner``
+     - a predicted operand is used only by its owning consumer and context
+   * - ``l2_no_hop``
+     - an L2 chain makes one lookup and carries no continuation
+   * - ``random_forks``
+     - random tables with forks, self loops and predicted operands, serial and back to back,
+       at 100, 40 and 10 percent lane ready
+   * - ``full_queue``
+     - a full start queue with all four contexts busy and both lookup ports used
+   * - ``flush``, ``context_switch``
+     - nothing of the old context survives the event, and the executor runs normally after it
+   * - ``reset_midflight``
+     - reset with work in every stage
+   * - ``clear_with_start``
+     - a start of the new context accepted in the cycle the queue is cleared of the old one is
+       kept, and ``EV_FLUSHED`` counts the two items of the old context

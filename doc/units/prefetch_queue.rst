@@ -7,7 +7,8 @@ request port. It holds 16 entries, a 32-entry recent-line filter and a small FIF
 verdicts for the correlation table. Entries leave in age order at each stage. Submodules are
 ``cpf_queue_age`` (age matrix), ``cpf_queue_filter`` (recent-line filter), ``cpf_queue_probe``
 (DTLB probe register and outstanding probes), ``cpf_queue_window_check`` (enable and window
-check) and ``cpf_queue_verdict_fifo``.
+check), ``cpf_queue_friendly`` (friendly lookup register and capture), ``cpf_queue_events``
+(event counts and the ``EV_FLUSHED`` carry) and ``cpf_queue_verdict_fifo``.
 
 Entries
 -------

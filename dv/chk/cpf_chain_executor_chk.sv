@@ -11,7 +11,9 @@ module cpf_chain_executor_chk
     input logic [$clog2(START_QUEUE_ENTRIES+1)-1:0] queue_count_s3,
     input logic [CHAIN_CONTEXTS-1:0] context_load_s3,
     input logic [CHAIN_CONTEXTS-1:0] context_fork_valid_s3,
+    input cpf_start_t [CHAIN_CONTEXTS-1:0] context_fork_s3,
     input logic [1+CHAIN_CONTEXTS-1:0] queue_push_s3,
+    input logic [1+CHAIN_CONTEXTS-1:0] queue_taken_s3,
     input logic intake_direct_s3,
     input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3
 );
@@ -44,6 +46,16 @@ module cpf_chain_executor_chk
   assert property ($countones(queue_push_s3) <= 1 + CT_LOOKUP_PORTS);
   direct_not_queued_a :
   assert property (intake_direct_s3 && (context_load_s3 != '0) |-> !queue_push_s3[0]);
+  start_push_taken_a :
+  assert property (queue_push_s3[0] |-> queue_taken_s3[0]);
+
+  // the queue clear relies on every push being work of the current context
+  for (genvar index = 0; index < CHAIN_CONTEXTS; index++) begin : g_fork
+    fork_current_context_a :
+    assert property (context_fork_valid_s3[index] |-> !ingest_all_control_s2.flush &&
+        (context_fork_s3[index].ctx == ingest_all_control_s2.ctx) &&
+        (context_fork_s3[index].priv == ingest_all_control_s2.priv));
+  end
 
   // lookup ports fill from port 0
   lookup_packed_a :
@@ -208,11 +220,14 @@ module cpf_executor_start_queue_chk
   int push_requested;
   int push_room;
 
+  // a clear drops the stored entries and keeps the pushes of its own cycle
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || executor_queue_clear_s3) begin
+    if (!rst_n) begin
       expected.delete();
     end else begin
-      if (executor_queue_pop_s3 && expected.size() != 0) begin
+      if (executor_queue_clear_s3) begin
+        expected.delete();
+      end else if (executor_queue_pop_s3 && expected.size() != 0) begin
         void'(expected.pop_front());
       end
       for (int port = 0; port < PUSH_PORTS; port++) begin
@@ -224,7 +239,8 @@ module cpf_executor_start_queue_chk
   end
 
   assign push_requested = $countones(executor_queue_push_s3);
-  assign push_room = int'(ENTRIES) - int'(queue_executor_count_s3);
+  assign push_room = executor_queue_clear_s3 ? int'(ENTRIES) :
+      int'(ENTRIES) - int'(queue_executor_count_s3);
 
   start_queue_count_a :
   assert property (int'(queue_executor_count_s3) == expected.size());
@@ -240,7 +256,11 @@ module cpf_executor_start_queue_chk
   start_queue_room_a :
   assert property (queue_executor_room_s3 |-> push_room >= int'(RESERVE));
   start_queue_clear_a :
-  assert property (executor_queue_clear_s3 |=> queue_executor_count_s3 == '0);
+  assert property (executor_queue_clear_s3 |=> int'(queue_executor_count_s3) == $countones(
+      $past(queue_executor_taken_s3)
+  ));
+  start_queue_clear_keeps_a :
+  assert property (executor_queue_clear_s3 |-> queue_executor_taken_s3 == executor_queue_push_s3);
 
 endmodule
 
@@ -273,7 +293,9 @@ bind cpf_chain_executor cpf_chain_executor_chk u_chain_executor_chk (
     .queue_count_s3(queue_count_s3),
     .context_load_s3(context_load_s3),
     .context_fork_valid_s3(context_fork_valid_s3),
+    .context_fork_s3(context_fork_s3),
     .queue_push_s3(queue_push_s3),
+    .queue_taken_s3(queue_taken_s3),
     .intake_direct_s3(intake_direct_s3),
     .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3)
 );

@@ -316,11 +316,11 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .response_index(response_index),
     .probe_outstanding(u_probe.slot_count_q),
     .verdict_overflow(verdict_overflow),
-    .flushed_backlog_q(flushed_backlog_q),
+    .flushed_backlog_q(u_events.flushed_backlog_q),
     .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
     .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
-    .friendly_request_load(friendly_request_load),
-    .friendly_request_valid_q(friendly_request_valid_q),
-    .friendly_request_index_q(friendly_request_index_q),
-    .friendly_capture(friendly_capture)
+    .friendly_request_load(u_friendly.request_load),
+    .friendly_request_valid_q(u_friendly.request_valid_q),
+    .friendly_request_index_q(u_friendly.request_index_q),
+    .friendly_capture(u_friendly.capture)
 );

@@ -12,6 +12,10 @@ package executor_model_pkg;
   int model_operations;
   int model_max_trigger_operations;
 
+  // work of forks the start queue refused, taken out of the expectation
+  cpf_candidate_t model_lost[$];
+  int model_lost_operations;
+
   // seeded xorshift generator
   longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
 
@@ -191,6 +195,21 @@ package executor_model_pkg;
     next = find_key(key_of(succ, info));
     if (next < 0) return;
     model_entry(result, next, budget - 1, 0, 0, info);
+  endfunction
+
+  // a fork refused by the start queue: its path is run in the model and set aside as lost
+  function automatic void model_refused(input logic [63:0] value, input int index, input int budget,
+                                        input bit forced_slot, input path_info_t info);
+    int expected_before;
+    int operations_before;
+    expected_before   = model_expected.size();
+    operations_before = model_operations;
+    model_entry(value, index, budget, 1, forced_slot, info);
+    while (model_expected.size() > expected_before) begin
+      model_lost.push_back(model_expected.pop_back());
+    end
+    model_lost_operations += model_operations - operations_before;
+    model_operations = operations_before;
   endfunction
 
   // expected candidates and operation count of one start

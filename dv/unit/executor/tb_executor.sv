@@ -84,6 +84,7 @@ module tb_executor;
   int max_queue;
   int all_busy_cycles;
   int lookups_by_port[CT_LOOKUP_PORTS];
+  int refused_pushes;
   cpf_candidate_t accepted[$];
   cpf_start_t start_list[$];
   bit hop_feedback;
@@ -108,6 +109,27 @@ module tb_executor;
         if (candidate_valid[index] && candidate_ready[index] && !control.flush &&
             candidate[index].ctx == control.ctx && candidate[index].priv == control.priv) begin
           accepted.push_back(candidate[index]);
+        end
+      end
+      // a refused fork loses exactly the work the model finds below it
+      for (int port = 0; port < 1 + CHAIN_CONTEXTS; port++) begin
+        if (dut.queue_push_s3[port] && !dut.queue_taken_s3[port]) begin
+          refused_pushes++;
+          if (port == 0 || !dut.queue_data_s3[port].forced) begin
+            fail("start queue refused an accepted start");
+          end else begin
+            model_refused(dut.queue_data_s3[port].value, int'(dut.queue_data_s3[port].index),
+                          int'(dut.queue_data_s3[port].budget), dut.queue_data_s3[port].forced_slot,
+                          '{
+                              ctx: dut.queue_data_s3[port].ctx,
+                              priv: dut.queue_data_s3[port].priv,
+                              level: dut.queue_data_s3[port].level,
+                              probation: dut.queue_data_s3[port].probation,
+                              root_index: dut.queue_data_s3[port].root_index,
+                              root_cpc: dut.queue_data_s3[port].root_cpc,
+                              trigger: dut.queue_data_s3[port].trigger
+                          });
+          end
         end
       end
     end
@@ -143,6 +165,9 @@ module tb_executor;
     rst_n = 1'b0;
     start_list.delete();
     model_expected.delete();
+    model_lost.delete();
+    model_lost_operations = 0;
+    refused_pushes = 0;
     accepted.delete();
     model_operations = 0;
     model_max_trigger_operations = 0;
@@ -201,23 +226,36 @@ module tb_executor;
     repeat (4) @(posedge clk);
   endtask
 
-  // compare accepted candidates with the model, as multisets
-  task automatic compare(input bit exact);
+  // compare accepted candidates with the model, as multisets, less the work of refused forks
+  task automatic compare();
     int counts[string];
     foreach (model_expected[index]) counts[describe(model_expected[index])]++;
+    foreach (model_lost[index]) begin
+      string key;
+      key = describe(model_lost[index]);
+      if (!counts.exists(key) || counts[key] == 0) fail({"refused fork lost unexpected ", key});
+      else counts[key]--;
+    end
     foreach (accepted[index]) begin
       string key;
       key = describe(accepted[index]);
       if (!counts.exists(key) || counts[key] == 0) fail({"unexpected candidate ", key});
       else counts[key]--;
     end
-    if (exact) begin
-      foreach (counts[key]) begin
-        if (counts[key] != 0) fail({"missing candidate ", key});
-      end
-      if (dut_operations != model_operations) begin
-        fail($sformatf("operations %0d, model %0d", dut_operations, model_operations));
-      end
+    foreach (counts[key]) begin
+      if (counts[key] != 0) fail({"missing candidate ", key});
+    end
+    if (dut_operations != model_operations - model_lost_operations) begin
+      fail($sformatf(
+           "operations %0d, model %0d less %0d lost",
+           dut_operations,
+           model_operations,
+           model_lost_operations
+           ));
+    end
+    if (refused_pushes != event_total[EV_START_FULL]) begin
+      fail($sformatf(
+           "%0d pushes refused, EV_START_FULL %0d", refused_pushes, event_total[EV_START_FULL]));
     end
     if (model_max_trigger_operations > CHAIN_BUDGET) begin
       fail($sformatf("model trigger ran %0d operations", model_max_trigger_operations));
@@ -401,7 +439,7 @@ module tb_executor;
         end
       end
     end
-    compare(1'b1);
+    compare();
     $display("  %0d operand combinations", checks);
     finish_test("alu_extremes");
   endtask
@@ -479,10 +517,8 @@ module tb_executor;
       if (gap > 0) wait_drain(test_cycle + 5000);
     end
     wait_drain(test_cycle + 100000);
-    compare(event_total[EV_START_FULL] == 0);
-    if (event_total[EV_START_FULL] != 0 && accepted.size() >= model_expected.size()) begin
-      fail("start queue dropped forks but no candidate is missing");
-    end
+    compare();
+    $display("  fork drops %0d, candidates lost %0d", refused_pushes, model_lost.size());
     finish_test(
         $sformatf(
         "random_forks seed=%0d ready=%0d%% %s", seed, ready, gap > 0 ? "serial" : "back_to_back"));
@@ -512,7 +548,7 @@ module tb_executor;
       end
       hops++;
     end
-    compare(1'b1);
+    compare();
     if (accepted.size() != CHAIN_BUDGET) begin
       fail($sformatf(
            "self-feeding chain issued %0d requests, budget %0d", accepted.size(), CHAIN_BUDGET));
@@ -542,7 +578,7 @@ module tb_executor;
       send(make_start(rng_next(), 0, CHAIN_BUDGET));
     end
     wait_drain(test_cycle + 100000);
-    compare(event_total[EV_START_FULL] == 0);
+    compare();
     if (max_queue < START_QUEUE_ENTRIES - 2)
       fail($sformatf("start queue peaked at %0d", max_queue));
     if (all_busy_cycles == 0) fail("never had all four contexts busy");
@@ -588,13 +624,16 @@ module tb_executor;
     accepted.delete();
     model_expected.delete();
     model_operations = 0;
+    model_lost.delete();
+    model_lost_operations = 0;
+    refused_pushes = 0;
     dut_operations = 0;
     event_total[EV_START_FULL] = 0;
     build_random_table(16, control.ctx, 30);
     ready_percent = 100;
     for (int count = 0; count < 20; count++) send(make_start(rng_next(), rng_below(16), 7));
     wait_drain(test_cycle + 20000);
-    compare(event_total[EV_START_FULL] == 0);
+    compare();
     finish_test($sformatf("%s seed=%0d", switch_context ? "context_switch" : "flush", seed));
   endtask
 
@@ -616,7 +655,7 @@ module tb_executor;
     @(posedge clk);
     for (int count = 0; count < 20; count++) send(make_start(rng_next(), rng_below(16), 9));
     wait_drain(test_cycle + 20000);
-    compare(event_total[EV_START_FULL] == 0);
+    compare();
     finish_test($sformatf("reset_midflight seed=%0d", seed));
   endtask
 
@@ -669,7 +708,7 @@ module tb_executor;
                carried ? "carried-slot" : "re-read", taken);
       wait_drain(test_cycle + 200);
     end
-    compare(1'b1);
+    compare();
     finish_test("latency");
   endtask
 
@@ -735,7 +774,7 @@ module tb_executor;
       start_list.push_back(value_start);
       wait_drain(test_cycle + 400);
     end
-    compare(1'b1);
+    compare();
     if (accepted.size() != 4) begin
       fail($sformatf("%0d candidates, expected 4 from the owning consumer", accepted.size()));
     end
@@ -775,7 +814,7 @@ module tb_executor;
              ));
       end
     end
-    compare(1'b1);
+    compare();
     foreach (accepted[index]) begin
       if (accepted[index].hop_valid || accepted[index].level != LEVEL_L2) begin
         fail({"L2 candidate with a continuation: ", describe(accepted[index])});
@@ -783,6 +822,68 @@ module tb_executor;
     end
     if (accepted.size() != 2) fail($sformatf("%0d candidates, expected 2", accepted.size()));
     finish_test("l2_no_hop");
+  endtask
+
+  // a start of the new context arrives in the cycle the queue is cleared of the old one
+  task automatic test_clear_with_start();
+    cpf_start_t old_start;
+    cpf_start_t new_start;
+    bit met;
+    reset_dut();
+    clear_table();
+    control.ctx  = 3'd4;
+    control.priv = 2'd2;
+    set_entry(0, make_key(50, 3'd4, 2'd2), 1'b1);
+    set_entry(1, make_key(51, 3'd4, 2'd2), 1'b0);
+    set_slot(0, 0, make_succ(make_key(51, 3'd4, 2'd2), OP_ADD, 1'b0, OPERAND_IMM, 1'b0, 12'h010, 0),
+             2);
+    set_slot(0, 1, make_succ(make_key(54, 3'd4, 2'd2), OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h020, 0
+             ), 1);
+    set_slot(1, 0, make_succ(make_key(54, 3'd4, 2'd2), OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h008, 0
+             ), 1);
+    set_entry(2, make_key(52, 3'd0, PRIV_U), 1'b1);
+    set_entry(3, make_key(53, 3'd0, PRIV_U), 1'b0);
+    set_slot(2, 0, make_succ(make_key(53, 3'd0, PRIV_U), OP_XOR, 1'b0, OPERAND_IMM, 1'b0, 12'h0f0, 0
+             ), 1);
+    set_slot(3, 0, make_succ(
+             make_key(55, 3'd0, PRIV_U), OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h018, 0), 1);
+
+    // the old start runs in context 0 and forks half its budget into the queue
+    old_start = with_slots(make_start(64'h0000_0020_0000_0000, 0, 8));
+    start_list.push_back(old_start);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!dut.queue_valid_s3 && test_cycle < 20);
+    if (dut.queue_count_s3 != 1 || dut.queue_head_s3.ctx != 3'd4 || start_list.size() != 0) begin
+      fail($sformatf("old start left %0d queue entries", dut.queue_count_s3));
+    end
+    dut_operations = 0;
+
+    // switch to context 0 and offer its start in the same cycle
+    control.ctx = 3'd0;
+    control.priv = PRIV_U;
+    control.context_switch = 1'b1;
+    new_start = make_start(64'h0000_0030_0000_0000, 2, 8);
+    void'(model_start(new_start));
+    start_list.push_back(new_start);
+    @(negedge clk);
+    #1;
+    met = dut.start_accept_s3 && dut.queue_clear_s3;
+    @(posedge clk);
+    #1;
+    control.context_switch = 1'b0;
+    if (!met) fail("start and queue clear did not meet");
+    if (dut.queue_count_s3 != 1 || dut.queue_head_s3.ctx != 3'd0) begin
+      fail($sformatf("start lost in the queue clear, %0d entries left", dut.queue_count_s3));
+    end
+    wait_drain(test_cycle + 400);
+    compare();
+    if (accepted.size() != 1) fail($sformatf("%0d candidates, expected 1", accepted.size()));
+    if (event_total[EV_FLUSHED] != 2) begin
+      fail($sformatf("EV_FLUSHED %0d, expected 2", event_total[EV_FLUSHED]));
+    end
+    finish_test("clear_with_start");
   endtask
 
   int seed;
@@ -813,6 +914,7 @@ module tb_executor;
     test_flush(seed * 11 + 6, 1'b0);
     test_flush(seed * 11 + 7, 1'b1);
     test_reset_midflight(seed * 11 + 8);
+    test_clear_with_start();
     $display("unit_executor: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit_executor failed");
     $finish;
