@@ -57,9 +57,14 @@ lint:
 	done
 	@echo "lint: passed"
 
+# fails on a latch, a combinational loop, or an undriven or multiply driven net
+ELAB_SCRIPT = read_slang -f $(RTL_F) --top cpf_top; hierarchy -check -top cpf_top; proc; flatten; \
+  opt_clean; tee -o $(BUILD)/elab/check.txt check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; tee -o $(BUILD)/elab/stat.txt stat
+
 elab:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_SCRIPT)'
 	@echo "elab: passed"
 
 formal: formal-run

@@ -62,7 +62,7 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `dv/tests/cases/` | the C kernels with their start-up code and linker script |
 | `formal/` | SymbiYosys proofs |
 | `sw/include/` | register header |
-| `syn/` | OpenROAD flow configuration, SDC and the Yosys elaboration script |
+| `syn/` | OpenROAD flow configuration and SDC |
 | `mk/` | make fragments included by the `Makefile` |
 
 ## Commands
