@@ -40,6 +40,8 @@ module cpf_arbiter
   localparam int unsigned WINDOW_W = 8;
   localparam int unsigned USED_W = WINDOW_W + 1;
   localparam int unsigned PRIORITY_LEVELS = 1 << PRIORITY_W;
+  localparam int unsigned SAMPLE_W = 6;
+  localparam int unsigned SAMPLE_INC_W = $clog2(REQUESTERS + 1);
 
   typedef enum logic [1:0] {
     CLASS_LOW  = 2'd0,
@@ -47,10 +49,12 @@ module cpf_arbiter
     CLASS_HIGH = 2'd2
   } accuracy_class_e;
 
-  typedef enum logic [1:0] {
-    ACTION_NONE     = 2'd0,
-    ACTION_DEMOTE   = 2'd1,
-    ACTION_THROTTLE = 2'd2
+  typedef enum logic [2:0] {
+    ACTION_NONE          = 3'd0,
+    ACTION_DEMOTE        = 3'd1,
+    ACTION_THROTTLE      = 3'd2,
+    ACTION_SAMPLE        = 3'd3,
+    ACTION_SAMPLE_DEMOTE = 3'd4
   } pressure_action_e;
 
   // input registers
@@ -139,8 +143,11 @@ module cpf_arbiter
     for (int e = 0; e < NUM_ENGINES; e++) begin
       engine_action[e] = ACTION_NONE;
       case (pressure_q)
+        2'd0: begin
+          if (class_q[e] == CLASS_LOW) engine_action[e] = ACTION_SAMPLE;
+        end
         2'd1: begin
-          if (class_q[e] == CLASS_LOW) engine_action[e] = ACTION_DEMOTE;
+          if (class_q[e] == CLASS_LOW) engine_action[e] = ACTION_SAMPLE_DEMOTE;
         end
         2'd2: begin
           if (class_q[e] == CLASS_LOW) engine_action[e] = ACTION_THROTTLE;
@@ -177,9 +184,23 @@ module cpf_arbiter
     request_engine[REQUESTER_SPATIAL] = ENGINE_SPATIAL;
   end
 
+  // low accuracy sampling
+  // A LOW engine keeps one candidate in 64 at pressure 0 and 1, so that a garbage stream is
+  // held near zero while its window can still close and lift the class again.
+  logic [NUM_ENGINES-1:0][SAMPLE_W-1:0] sample_count_q;
+  logic [NUM_ENGINES-1:0] engine_sampled;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      engine_sampled[e] = (engine_action[e] == ACTION_SAMPLE) ||
+          (engine_action[e] == ACTION_SAMPLE_DEMOTE);
+    end
+  end
+
   // classify candidates
   logic [REQUESTERS-1:0] request_stale;
   logic [REQUESTERS-1:0] request_disabled;
+  logic [REQUESTERS-1:0] request_sampled;
   logic [REQUESTERS-1:0] request_throttled;
   logic [REQUESTERS-1:0] request_compete;
   logic [REQUESTERS-1:0][PRIORITY_W-1:0] request_priority;
@@ -193,8 +214,10 @@ module cpf_arbiter
            (request_candidate[r].ctx == ingest_all_control_s2.invalidate_ctx));
       request_disabled[r] = request_valid[r] && !request_stale[r] &&
           (!regs_all_cfg.enable || !regs_all_cfg.engine_enable[request_engine[r]]);
+      request_sampled[r] = engine_sampled[request_engine[r]];
       request_throttled[r] = request_valid[r] && !request_stale[r] && !request_disabled[r] &&
-          (engine_action[request_engine[r]] == ACTION_THROTTLE);
+          ((engine_action[request_engine[r]] == ACTION_THROTTLE) ||
+           (request_sampled[r] && (sample_count_q[request_engine[r]] != '0)));
       request_compete[r] = request_valid[r] && !request_stale[r] && !request_disabled[r] &&
           !request_throttled[r];
       request_priority[r] = regs_all_cfg.engine_priority[request_engine[r]];
@@ -268,6 +291,37 @@ module cpf_arbiter
   assign arbiter_stream_ready_s8  = request_ready[REQUESTER_STREAM];
   assign arbiter_spatial_ready_s8 = request_ready[REQUESTER_SPATIAL];
 
+  logic [REQUESTERS-1:0] request_consumed;
+  logic [NUM_ENGINES-1:0][SAMPLE_INC_W-1:0] sample_increment;
+
+  assign request_consumed = grant | request_throttled;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      sample_increment[e] = '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (request_consumed[r] && request_sampled[r] && (request_engine[r] == cpf_engine_e'(e)))
+        begin
+          sample_increment[e] = sample_increment[e] + SAMPLE_INC_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_count_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (!engine_sampled[e]) begin
+          sample_count_q[e] <= '0;
+        end else if (sample_increment[e] != '0) begin
+          sample_count_q[e] <= sample_count_q[e] + SAMPLE_W'(sample_increment[e]);
+        end
+      end
+    end
+  end
+
   // demotion of the granted candidate
   cpf_candidate_t grant_candidate;
   logic grant_hop_demoted;
@@ -275,7 +329,8 @@ module cpf_arbiter
   always_comb begin
     grant_candidate   = request_candidate[grant_index];
     grant_hop_demoted = 1'b0;
-    if (engine_action[request_engine[grant_index]] == ACTION_DEMOTE) begin
+    if ((engine_action[request_engine[grant_index]] == ACTION_DEMOTE) ||
+        (engine_action[request_engine[grant_index]] == ACTION_SAMPLE_DEMOTE)) begin
       grant_candidate.level = LEVEL_L2;
       grant_hop_demoted = grant_candidate.hop_valid;
       grant_candidate.hop_valid = 1'b0;

@@ -108,7 +108,7 @@ module cpf_regs
     value.accuracy_high = ACCURACY_W'(154);
     value.accuracy_low = ACCURACY_W'(64);
     value.stride_degree = DEGREE_W'(2);
-    value.stride_distance = DISTANCE_W'(4);
+    value.stride_distance = DISTANCE_W'(12);
     value.stream_degree = DEGREE_W'(2);
     value.stream_distance = DISTANCE_W'(4);
     value.window[0].enable = 1'b1;

@@ -24,9 +24,10 @@ module cpf_sample_select
 
   localparam int unsigned CATEGORIES = 4;
   localparam int unsigned CATEGORY_W = $clog2(CATEGORIES);
-  localparam int unsigned LIST_DEPTH = TARGETS_PER_LEVEL;
+  localparam int unsigned LIST_DEPTH = CAND_ENTRIES;
   localparam int unsigned LIST_IDX_W = $clog2(LIST_DEPTH);
-  localparam int unsigned POSITION_W = SAMPLE_IDX_W;
+  localparam int unsigned MERGE_W = CATEGORY_W + LIST_IDX_W;
+  localparam int unsigned POSITION_W = (MERGE_W > SAMPLE_IDX_W) ? MERGE_W : SAMPLE_IDX_W;
   localparam int unsigned BUILD_COUNT_W = CAND_IDX_W + 1;
   localparam int unsigned COVER_W = SAMPLE_CNT_W + 1 + THETA_COV_W;
 
@@ -62,7 +63,8 @@ module cpf_sample_select
   select_state_e state_d;
   logic [POSITION_W-1:0] position_q;
   logic [POSITION_W-1:0] position_d;
-  logic position_last;
+  logic scan_last;
+  logic merge_last;
 
   logic snap_valid_q;
   logic snap_entry_valid_q;
@@ -114,7 +116,8 @@ module cpf_sample_select
   endfunction
 
   // sequencing
-  assign position_last = position_q == '1;
+  assign scan_last  = position_q == POSITION_W'(SAMPLE_ENTRIES - 1);
+  assign merge_last = position_q == POSITION_W'(CATEGORIES * LIST_DEPTH - 1);
 
   always_comb begin
     state_d = state_q;
@@ -128,7 +131,7 @@ module cpf_sample_select
       end
       SELECT_SCAN: begin
         position_d = position_q + POSITION_W'(1);
-        if (position_last) begin
+        if (scan_last) begin
           state_d = SELECT_DRAIN;
         end
       end
@@ -138,7 +141,7 @@ module cpf_sample_select
       end
       SELECT_MERGE: begin
         position_d = position_q + POSITION_W'(1);
-        if (position_last) begin
+        if (merge_last) begin
           state_d = SELECT_COMMIT;
         end
       end
@@ -163,7 +166,7 @@ module cpf_sample_select
 
   assign select_table_busy_s1 = state_q != SELECT_IDLE;
   assign select_table_scan_valid_s1 = state_q == SELECT_SCAN;
-  assign select_table_scan_index_s1 = position_q;
+  assign select_table_scan_index_s1 = SAMPLE_IDX_W'(position_q);
 
   // scan snapshot
   always_ff @(posedge clk or negedge rst_n) begin

@@ -60,18 +60,26 @@ Pressure actions
 The DRAM pressure level (``mem_arbiter_pressure_s0``, registered once) and the class of the
 candidate's engine select the action:
 
-=========  ================  ================  ================
-Pressure   LOW               MID               HIGH
-=========  ================  ================  ================
-0          none              none              none
-1          demoted to L2     none              none
-2          throttled         demoted to L2     none
-3          throttled         throttled         demoted to L2
-=========  ================  ================  ================
+=========  ========================  ================  ================
+Pressure   LOW                       MID               HIGH
+=========  ========================  ================  ================
+0          sampled                   none              none
+1          sampled, demoted to L2    none              none
+2          throttled                 demoted to L2     none
+3          throttled                 throttled         demoted to L2
+=========  ========================  ================  ================
 
 A throttled candidate is dropped and counted ``EV_THROTTLED``. Demotion forces the level to
 ``LEVEL_L2``. A demoted hop loses its continuation (``hop_valid`` is cleared), is counted
 ``EV_HOP_DEMOTED`` and still issues to L2.
+
+A sampled engine passes one candidate in 64. Each engine has a 6-bit sample count, which is
+cleared in every cycle in which the engine's action is not sampled. While the action is
+sampled, the engine's candidates compete normally when the count is zero and are throttled
+otherwise, and the count advances by the number of the engine's candidates that were granted
+or throttled in the cycle, wrapping at 64. A LOW engine therefore issues about one request per
+64 candidates, which holds a stream of garbage addresses near zero, while its window of 256
+issued prefetches still closes and can raise the class again.
 
 Storage
 -------
@@ -82,12 +90,13 @@ Register                    Bits        Count
 issued count per engine     8           4
 used count per engine       9           4
 class per engine            2           4
+sample count per engine     6           4
 round-robin pointer         3           1
 pressure, used feedback     2 + 2 x 3   1
 output candidate and valid  165 + 1     1
 ==========================  ==========  =====
 
-The state outside the output register is 87 bits (11 bytes). The output register is a pipeline
+The state outside the output register is 111 bits (14 bytes). The output register is a pipeline
 register.
 
 Pipeline

@@ -113,7 +113,7 @@ read as zero and ignore writes.
    * - 0x020
      - BASELINE
      - RW
-     - 0x00004242
+     - 0x000042C2
    * - 0x024
      - COUNTER_CLEAR
      - WO
@@ -220,7 +220,7 @@ Fields
    * - BASELINE
      - [7:4]
      - stride_distance
-     - 4
+     - 12
    * - BASELINE
      - [10:8]
      - stream_degree

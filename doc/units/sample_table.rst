@@ -83,10 +83,10 @@ Storage
    * - epoch counter
      - 16
      - 2
-   * - selection state (scan snapshot 36, four sorted lists 272, build buffer 144,
-       sequencer 7, counter 4)
-     - 463
-     - 58
+   * - selection state (scan snapshot 36, four sorted lists 544, build buffer 144,
+       sequencer 8, counter 4)
+     - 736
+     - 92
    * - alias pulse queue (8 x 11) and output flops
      - 100
      - 13
@@ -154,15 +154,15 @@ Selection then runs as a fixed sequence while counting continues:
      - scan: entry k is read in cycle E+1+k and halved at the end of that cycle
    * - E+2 to E+17
      - qualify entry k and insert it into the four sorted lists
-   * - E+18 to E+33
+   * - E+18 to E+49
      - merge one list position a cycle into the build buffer
-   * - E+34
+   * - E+50
      - write the candidate table
-   * - E+35
+   * - E+51
      - ``sample_table_epoch_end_s1`` pulses, the new candidates are visible
 
-The bound is therefore exactly 35 cycles from the epoch end to the pulse, and the next epoch
-can end at E+35 at the earliest. Seen at the ports, cycle E is the cycle after the one in
+The bound is therefore exactly 51 cycles from the epoch end to the pulse, and the next epoch
+can end at E+51 at the earliest. Seen at the ports, cycle E is the cycle after the one in
 which the demand lane that completes the epoch is presented.
 
 An entry is read just before it is halved, so it is judged on everything counted up to its
@@ -185,16 +185,19 @@ An entry qualifies in a category as follows (per level, with the counters of tha
      - hits >= 1 and hits x 256 >= theta_cov x (hits + misses)
      - prefetch hits
 
-Each category keeps its four best entries, highest key first. An equal key keeps the entry
+Each category keeps its eight best entries, highest key first. An equal key keeps the entry
 scanned first, that is the lower index. The coverage test uses a multiplier and never
 divides.
 
 The eight candidate slots are shared in rank order. The merge visits rank 0 of the four
 lists in the order L1 target, L1 friendly, L2 target, L2 friendly, then rank 1 in the same
-order, and so on. A cPC that is already in the build buffer only gains the type bit of the
-new category and keeps the level of its first category. Otherwise it is appended while
-fewer than eight are built. When every list is full, each category therefore gets two slots,
-and a category with fewer entries leaves its share to the others.
+order, and so on up to rank 7. A cPC that is already in the build buffer only gains the type
+bit of the new category and keeps the level of its first category. Otherwise it is appended
+while fewer than eight are built. When every list is full, each category therefore gets two
+slots, and a category with fewer entries leaves its share to the others. The lists are eight
+deep because the L1 and L2 target lists often name the same loads: several loads of one
+missing line tie on their miss counts, and with four ranks the load that produces the next
+address could be left out while four of the eight slots stayed empty.
 
 At the write, a candidate whose cPC is already in the candidate table stays in its slot and
 keeps its learned PC tag (including a tag learned in the write cycle). New candidates take

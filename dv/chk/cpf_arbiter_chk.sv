@@ -1,7 +1,8 @@
 module cpf_arbiter_chk
   import cpf_pkg::*;
 #(
-    parameter int unsigned REQUESTERS = CHAIN_CONTEXTS + 3
+    parameter int unsigned REQUESTERS = CHAIN_CONTEXTS + 3,
+    parameter int unsigned SAMPLE_W   = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,8 +15,8 @@ module cpf_arbiter_chk
     input logic grant_valid,
     input logic arbiter_queue_valid_s9,
     input cpf_engine_e [REQUESTERS-1:0] request_engine,
-    input logic [NUM_ENGINES-1:0] engine_sampled,
-    input logic [NUM_ENGINES-1:0][5:0] sample_count_q
+    input logic [REQUESTERS-1:0] request_sampled,
+    input logic [NUM_ENGINES-1:0][SAMPLE_W-1:0] sample_count_q
 );
 
   localparam int unsigned WAIT_W = $clog2(REQUESTERS + 2);
@@ -56,10 +57,10 @@ module cpf_arbiter_chk
       grant_valid
   ));
 
-  // a sampled engine competes only at count zero
+  // a sampled candidate competes only at count zero
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_sample
     assert property (@(posedge clk) disable iff (!rst_n)
-                     (request_eligible[r] && engine_sampled[request_engine[r]]) |->
+                     (request_eligible[r] && request_sampled[r]) |->
                      (sample_count_q[request_engine[r]] == '0));
   end
 
@@ -70,7 +71,9 @@ module cpf_arbiter_chk
 
 endmodule
 
-bind cpf_arbiter cpf_arbiter_chk u_arbiter_chk (
+bind cpf_arbiter cpf_arbiter_chk #(
+    .SAMPLE_W(SAMPLE_W)
+) u_arbiter_chk (
     .clk(clk),
     .rst_n(rst_n),
     .request_valid(request_valid),
@@ -82,6 +85,6 @@ bind cpf_arbiter cpf_arbiter_chk u_arbiter_chk (
     .grant_valid(grant_valid),
     .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
     .request_engine(request_engine),
-    .engine_sampled(engine_sampled),
+    .request_sampled(request_sampled),
     .sample_count_q(sample_count_q)
 );

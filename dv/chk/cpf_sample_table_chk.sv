@@ -1,7 +1,7 @@
 module cpf_sample_table_chk
   import cpf_pkg::*;
 #(
-    parameter int unsigned SELECT_BOUND = 35
+    parameter int unsigned SELECT_BOUND = 51
 ) (
     input logic clk,
     input logic rst_n,
