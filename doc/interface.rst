@@ -475,7 +475,7 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x180 to 0xFFC are unmapped.
    * - 0x020
      - ``BASELINE``
      - RW
-     - [2:0] stride_degree (2), [7:4] stride_distance (4), [10:8] stream_degree (2), [15:12] stream_distance (4)
+     - [2:0] stride_degree (2), [7:4] stride_distance (12), [10:8] stream_degree (2), [15:12] stream_distance (4)
    * - 0x024
      - ``COUNTER_CLEAR``
      - WO
@@ -701,8 +701,8 @@ Events that hit an entry in its halving cycle are added to the halved value, so 
      - hits >= 1 and hits x 256 >= theta_cov x (hits + misses)
      - prefetch hits
 
-Each of the four categories (L1 target, L1 friendly, L2 target, L2 friendly) keeps its four best entries, and an equal key keeps the lower index.
-The eight candidate slots are filled by visiting rank 0 of the categories in the order L1 target, L1 friendly, L2 target, L2 friendly, then rank 1 in the same order, and so on.
+Each of the four categories (L1 target, L1 friendly, L2 target, L2 friendly) keeps its eight best entries, and an equal key keeps the lower index.
+The eight candidate slots are filled by visiting rank 0 of the categories in the order L1 target, L1 friendly, L2 target, L2 friendly, then rank 1 in the same order, and so on up to rank 7.
 A cPC already taken gains the type of the new category and keeps the level of its first one, otherwise it is appended while fewer than eight are taken.
 With every category full, each category therefore gets two slots, and a short category leaves its share to the others.
 
@@ -1013,7 +1013,7 @@ Every cycle each valid candidate is placed in one group, in this order:
      - ``CTRL.enable`` or the engine's enable is 0
      - dropped, ``EV_DISABLED``
    * - throttled
-     - the pressure action of its engine is drop
+     - the pressure action of its engine is drop, or it is sampled and its sample count is not zero
      - dropped, ``EV_THROTTLED``
    * - competing
      - every other candidate
@@ -1041,11 +1041,11 @@ Every class is HIGH after reset.
    * - 0
      - issue
      - issue
-     - issue
+     - sampled
    * - 1
      - issue
      - issue
-     - demote to L2
+     - sampled, demoted to L2
    * - 2
      - issue
      - demote to L2
@@ -1056,6 +1056,11 @@ Every class is HIGH after reset.
      - drop
 
 A demoted hop loses its continuation (``EV_HOP_DEMOTED``) and still issues to L2.
+
+A sampled engine passes one candidate in 64, so a stream of useless requests is throttled while its accuracy can still be measured.
+Each engine has a 6-bit sample count, cleared in every cycle in which the engine's action is not sampled.
+While the action is sampled, the engine's candidates compete normally when the count is zero and are throttled (``EV_THROTTLED``) otherwise.
+The count advances by the number of the engine's candidates granted or throttled in the cycle, wrapping at 64.
 
 Queue, translation and issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1214,7 +1219,7 @@ Settle delays
    * - committed write that changes a predicted base register
      - the source-predictor entry loses confidence at edge t+2, so chains of fill beats sampled at edge t+1 or later never use the old value, while chains of earlier beats can still produce requests with it
    * - demand access that ends an epoch
-     - commit records sampled from edge t+35 are matched against the new candidates, and fill beats sampled from edge t+36 see the alias marks of the new epoch
+     - commit records sampled from edge t+51 are matched against the new candidates, and fill beats sampled from edge t+52 see the alias marks of the new epoch
    * - committed load that aliases a candidate
      - the correlation table marks come from a queue that sends one a cycle, the earliest at edge t+4, so fill beats sampled from edge t+4 can see it
    * - APB write completed in cycle t
