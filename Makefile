@@ -71,7 +71,10 @@ formal: formal-run
 
 coverage: coverage-run
 
-sweep synth pnr:
+synth:
+	syn/synth.sh $(or $(SYNTH_DIR),$(or $(TMPDIR),/tmp)/cpf-synth)
+
+sweep pnr:
 	@echo "$@: not built yet"; exit 1
 
 mutants:

@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# usage: syn/synth.sh WORK_DIR
+# synthesizes cpf_top with the OpenROAD flow and times the netlist's data pins at the slow corner
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=$(mkdir -p "$1" && cd "$1" && pwd)
+: "${FLOW_HOME:?synth: FLOW_HOME is not set}"
+
+cat > "$work/config.mk" <<CONFIG
+export CPF_ROOT = $root
+include $root/syn/config.mk
+export SYNTH_HIERARCHICAL = 1
+CONFIG
+
+cd "$work"
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/config.mk" synth > synth.log 2>&1 ||
+  { tail -n 30 synth.log; echo "synth: flow failed"; exit 1; }
+
+results=results/asap7/cpf_top/base
+libs=$FLOW_HOME/platforms/asap7/lib/NLDM
+cat > sta.tcl <<STA
+foreach lib [glob $libs/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz $libs/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib] {
+  read_liberty \$lib
+}
+read_verilog $results/1_2_yosys.v
+link_design cpf_top
+read_sdc $results/1_synth.sdc
+# resets are unbuffered before placement, so only data pins are timed here
+set_false_path -to [get_pins -hierarchical */SETN]
+set_false_path -to [get_pins -hierarchical */RESETN]
+report_checks -path_delay max -format full
+report_wns
+report_tns
+STA
+sta -no_splash -exit sta.tcl > sta.log 2>&1 || { tail -n 20 sta.log; echo "synth: sta failed"; exit 1; }
+
+cells=$(awk '/cells$/ {n = $1} END {print n}' reports/asap7/cpf_top/base/synth_stat.txt)
+area=$(awk -F: '/Chip area for top module/ {print $2}' reports/asap7/cpf_top/base/synth_stat.txt | tr -d ' ')
+wns=$(awk '/^wns/ {print $NF}' sta.log)
+tns=$(awk '/^tns/ {print $NF}' sta.log)
+if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ] || [ -z "$tns" ]; then
+  echo "synth: a report section is missing"
+  exit 1
+fi
+echo "synth: cells $cells, area $area um2, worst setup slack $wns ps, total negative slack $tns ps (slow corner, before placement)"
+awk '$1 + 0 < 0 {bad = 1} END {exit bad}' <<< "$wns" || { echo "synth: negative slack at 533 MHz"; exit 1; }
