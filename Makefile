@@ -74,7 +74,9 @@ coverage: coverage-run
 synth:
 	syn/synth.sh $(or $(SYNTH_DIR),$(or $(TMPDIR),/tmp)/cpf-synth)
 
-sweep pnr:
+sweep: sweep-run
+
+pnr:
 	@echo "$@: not built yet"; exit 1
 
 mutants:

@@ -277,10 +277,19 @@ A run prints one ``CPF_TARGET`` line per target load, one ``CPF_EVENTS`` line wi
      - requests and uses of the baseline engines in the measured region
    * - ``cancelled``, ``dram_lines``, ``branches``, ``mispredicts``, ``tlb_probes``, ``errors``
      - environment counts
+   * - ``monitor_errors``, ``refmodel_unpredicted``, ``refmodel_mismatches``
+     - errors of the port monitor, requests the reference model did not predict, and drop-count and register mismatches
 
-The directed latency test reports its figure on a line ``CPF_RESULT test=latency ... latency=N``, which the summary reads when its log is given with ``--latency``.
+The directed latency tests report their figures on lines ``CPF_RESULT test=latency trigger=<demand|hop|baseline> latency=N``, which the summary reads from the logs given with ``--latency``.
+``make test`` ends with ``scripts/targets.sh``, which prints the summary with the logs of ``latency_demand``, ``latency_baseline`` and ``latency_hop``.
+A latency figure that is missing prints as FAILED, and a missed target as MISSED, and neither fails ``make test``.
 
-A run fails on a watchdog, on an error of the environment's own checks (a request withdrawn or changed before it is accepted, cancel without valid, a request whose page no DTLB probe hit, a request of another ASID), or when it prints no result line.
+The passive port monitor and the C reference model of the directed testbench are part of every run.
+The event counters are read over APB after a drain of 2,000 cycles, and the model then compares its drop counts with them.
+``monitor_errors``, ``refmodel_unpredicted`` and ``refmodel_mismatches`` in the result line give their counts.
+
+A run fails on a watchdog, on an error of the environment's own checks (a request withdrawn or changed before it is accepted, cancel without valid, a request whose page no DTLB probe hit, a request of another ASID), on a monitor error, on a request that the reference model did not predict, on a drop count or register read that disagrees with the model, or when it prints no result line.
+The result line is printed before the run fails, so the summary still has its figures.
 A missed target does not fail it.
 
 Running
@@ -295,8 +304,8 @@ Running
    make test TEST=top_trace                             # 18 runs and the summary
    make top_trace-summary                               # the summary of the last runs
 
-The testbench is built by Verilator into ``build/tb/cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>/`` and run logs go to ``build/tb/run/<kernel>-<off|on|noise>-s<SEED>.log``.
+The testbench is built by Verilator into ``build/tb/cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>/`` and run logs go to ``run/<kernel>-<off|on|noise>-s<SEED>.log`` in that folder.
 ``+pf_log=<file>`` writes every accepted request with its fate.
-``MONITOR=1`` builds the testbench with the passive port monitor and the reference model (in its own build folder, suffix ``_mon``).
+``make test TEST=top_trace`` runs all 18 and prints the summary even when some of them fail.
 The summary, ``dv/scripts/trace_summary.py``, prints each kernel's figures and the four targets against their figures, and fails only when a run gave no figure.
 Beside the coverage it prints, for information, the coverage that counts a target miss merged into a prefetch's MSHR as covered, and the speedup of the measured region.

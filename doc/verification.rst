@@ -3,7 +3,8 @@ Chios-PF directed verification
 
 The directed testbench drives ``cpf_top`` through its ports only.
 Every expected value is computed by the test from the rules of the Chios-PF interface specification, and nothing is read from inside the design.
-A passive port monitor checks the correctness rules of the specification in every test, and the same monitor is instantiated by the trace-driven testbench.
+A passive port monitor checks the correctness rules of the specification in every test, and the C reference model predicts every request and checks the drop counts.
+The trace-driven testbench instantiates the same monitor and model.
 
 Environment
 -----------
@@ -15,8 +16,12 @@ Environment
      - content
    * - ``dv/tb/cpf_tb_monitor.sv``
      - passive port monitor, one input per ``cpf_top`` port, parameter ``COMMIT_WIDTH``
+   * - ``dv/tb/cpf_tb_refmodel.sv``
+     - reference model scoreboard over DPI, parameters ``COMMIT_WIDTH``, ``CT_ENTRIES`` and ``NODE_ENTRIES``
+   * - ``dv/model/cpf_model*.c``
+     - the transaction-level reference model
    * - ``dv/tb/cpf_tb_directed.sv``
-     - top module: DUT, monitor, models, clock, reset, watchdog, program and trigger helpers
+     - top module: DUT, monitor, reference model, environment models, clock, reset, watchdog, program and trigger helpers
    * - ``dv/tb/cpf_tb_directed_tests.svh``
      - the directed tests, included in the top module and selected by ``+TEST=<name>``
    * - ``dv/tb/cpf_tb_directed_core.sv``
@@ -39,10 +44,14 @@ The watchdog ends a test after 400,000 cycles (``+WATCHDOG=<cycles>`` changes it
 Running
 -------
 
-``make test TEST=<name> SEED=<n>`` builds ``build/directed/Vcpf_tb_directed`` and runs one test.
-Each test prints ``<name>: PASS`` or ``<name>: FAIL <reason>`` and exits non-zero on failure, and its full log is kept in ``build/directed/<name>.log``.
+``make test TEST=<name> SEED=<n>`` builds ``build/directed/cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>/Vcpf_tb_directed`` and runs one test.
+Each test prints ``<name>: PASS`` or ``<name>: FAIL <reason>`` and exits non-zero on failure, and its full log is kept in the same folder as ``<name>.log``.
 The build adds the bound checkers listed in ``dv/chk/cpf_chk.f`` when that file exists.
 Tests that measure a figure also print a line ``<name> measured ...``.
+The three latency tests also print ``CPF_RESULT test=latency trigger=<demand|hop|baseline> latency=<N>``, which ``make test`` reads for the latency target.
+
+At the end of every test that has not already failed, the testbench waits 100 cycles and reads all 32 event counters over APB.
+The test then fails when the monitor counted an error, or when the reference model saw an unpredicted request, a register read that disagrees with the map, or a drop count that does not match.
 
 Port monitor
 ------------
@@ -69,7 +78,7 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
    * - flush and context events
      - a request presented before an event took effect must carry cancel when it is accepted later
    * - DTLB
-     - every issued line must come from a hit with its page, taken in probe order, at most two probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
+     - every issued line must come from a hit with its page, taken in probe order, at most four probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
    * - duplicates
      - a line issued after another entry of the same line was translated means the queue held the line twice
    * - APB master
@@ -79,6 +88,93 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
 
 The commit port has no ready signal, so there is nothing to check there for back-pressure, and the monitor only records the context it carries.
 Poison, the Sv48 canonical form and the virtual address of a request cannot be seen at the request port, so those rules are checked by the tests that create the case.
+
+Reference model
+---------------
+
+The reference model is written in C from the interface specification and is stepped by ``cpf_tb_refmodel`` on the port transactions of every cycle in which the block is out of reset, in the order commit, demand, fill, feedback, pressure, APB, DTLB response, DTLB probe and request.
+It predicts the candidates of every engine with the virtual line, engine, ASID and privilege that the queue would insert, applies the insertion checks in the specified order, and records each DTLB response against the predictions of its page.
+Each request accepted with cancel low must match a live prediction through a DTLB hit of its ASID, and a cancelled request must follow a flush, context or privilege event.
+A reset of the block resets the model and keeps its error counts.
+
+The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
+A prediction stays live for 64 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
+A confidence decrement for a non-canonical candidate of the model is not seen at any port, because the block judges only the chains it had room to start.
+An entry that such a decrement brings to zero therefore still starts chains in the model, and their predictions are accepted but not required and send no verdict.
+At the end of a test the model compares its counts with the 32 event counters read over APB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - fails when
+   * - unpredicted request
+     - an issued line matches no live prediction of its engine and ASID, or matches one of a probation chain, one discarded by a flush or context event, or one whose level does not follow from the pressure and accuracy class
+   * - window and enable
+     - an issued line lies outside every enabled window, or its engine was disabled, under the registers of its cycle
+   * - cancel
+     - a cancelled transfer follows no flush, context or privilege event
+   * - registers
+     - an APB access ends with PRDATA or PSLVERR other than the register map gives
+   * - counters read
+     - any of the 32 counters was not read after the last reset
+   * - ``EV_ISSUED``
+     - the counter differs from the issued transfers at the port, allowing for the report delay
+   * - ``EV_TLB_MISS``, ``EV_TLB_FAULT``
+     - the counter exceeds the miss or fault responses, or trails them by more than the responses that met a discard event
+   * - ``EV_TREE_RECORDED``
+     - the block recorded more trees than the model
+   * - capacity
+     - predictions that were neither issued nor explained by a check exceed 13 for each ``EV_START_FULL``, ``EV_TRACKER_FULL`` and ``EV_QUEUE_FULL`` plus 32 for each ``EV_ENGINE_FULL``
+
+The other counters are printed beside the model's counts for information, because their values depend on the timing of the FIFOs and buffers.
+
+Parameter sweep
+---------------
+
+``make sweep`` repeats the directed suite and the six trace runs with the correlation engine on at nine parameter sets.
+Each parameter is swept around the default with the others at their defaults, and two corners are added, so every supported value is run once and the smallest and largest tables meet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``COMMIT_WIDTH``
+     - ``CT_ENTRIES``
+     - ``NODE_ENTRIES``
+     - reason
+   * - 8
+     - 64
+     - 16
+     - default
+   * - 8
+     - 8, 32, 128
+     - 16
+     - correlation table size
+   * - 8
+     - 64
+     - 8, 32
+     - tree size
+   * - 4
+     - 64
+     - 16
+     - commit width
+   * - 4
+     - 8
+     - 8
+     - smallest set
+   * - 8
+     - 128
+     - 32
+     - largest set
+
+The full cross of 24 sets and the 18 trace runs would take about two hours on 8 cores.
+With the correlation engine off, ``CT_ENTRIES`` and ``NODE_ENTRIES`` do not reach a trace run, and the noise runs double the run time, so both are left to ``make test``.
+``SWEEP_SETS`` and ``SWEEP_TRACE_MODES`` on the command line change the sets and the modes.
+
+Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status and log of each test go to ``build/sweep/<set>/``.
+The sweep prints one line per set with its passed and failed tests, and a closing line ``sweep: N passed, M failed`` that counts the sets.
+It exits non-zero when a set fails.
+So far the sweep has been run with the directed suite alone (``SWEEP_TRACE_MODES=`` on the command line), and its trace runs have not been run.
 
 Synthetic programs
 ------------------

@@ -1,20 +1,32 @@
 # directed top-level testbench
 
-DIRECTED_BUILD := $(BUILD)/directed
-DIRECTED_BIN := $(DIRECTED_BUILD)/Vcpf_tb_directed
+include mk/refmodel.mk
+
+# one build folder per parameter set
+DIRECTED_ROOT ?= $(BUILD)/directed
+DIRECTED_BUILD = $(DIRECTED_ROOT)/cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES)
+DIRECTED_BIN = $(DIRECTED_BUILD)/Vcpf_tb_directed
 DIRECTED_CHK_F := $(wildcard $(CHK_F))
-DIRECTED_TB := \
+DIRECTED_TB = \
   dv/tb/cpf_tb_directed_pkg.sv \
   dv/tb/cpf_tb_monitor.sv \
+  $(REFMODEL_SV) \
   dv/tb/cpf_tb_directed_core.sv \
   dv/tb/cpf_tb_directed_dtlb.sv \
   dv/tb/cpf_tb_directed_l1.sv \
   dv/tb/cpf_tb_directed_apb.sv \
   dv/tb/cpf_tb_directed.sv
-DIRECTED_C := dv/tb/cpf_tb_directed_regs.c
-DIRECTED_DEPS := $(DIRECTED_TB) $(DIRECTED_C) dv/tb/cpf_tb_directed_tests.svh sw/include/cpf_regs.h \
+
+# The build names the C files as $(CURDIR)/$(DIRECTED_C), so only the first
+# one is relative.
+DIRECTED_C = dv/tb/cpf_tb_directed_regs.c $(abspath $(REFMODEL_SRC))
+DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(REFMODEL_HDR) \
+  dv/tb/cpf_tb_directed_tests.svh dv/tb/cpf_tb_directed_coverage.svh sw/include/cpf_regs.h \
   $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
   $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
+
+# the figures that make test prints beside the trace targets
+DIRECTED_LATENCY_LOGS = $(foreach t,demand baseline hop,$(DIRECTED_BUILD)/latency_$(t).log)
 
 DIRECTED_TEST_NAMES := \
   reset_alone reset_mid_traffic first_access_after_reset \
@@ -23,14 +35,18 @@ DIRECTED_TEST_NAMES := \
   dr1_asid dr2_window_hold dr3_phys_dup dr5_confidence dr7_merged_target dr8_tracker \
   dr10_latency dr12_demotion \
   corner_overwrite corner_self_feeding corner_abort corner_base_change corner_alias \
-  flush_ctx_inflight priv_change hop_duplicate dtlb_miss_fault queue_full_ready_low noise
+  flush_ctx_inflight priv_change hop_duplicate dtlb_miss_fault queue_full_ready_low noise \
+  decode_classes table_full_set sp_replacement asid_map_full window_at_response
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)
 
-.PHONY: directed-build $(addprefix test-,$(DIRECTED_TEST_NAMES))
+.PHONY: directed-build directed-latency-logs $(addprefix test-,$(DIRECTED_TEST_NAMES))
 
 directed-build: $(DIRECTED_BIN)
+
+directed-latency-logs:
+	@echo $(DIRECTED_LATENCY_LOGS)
 
 # random initial state: unique X values at build time, seeded at run time
 $(DIRECTED_BIN): $(DIRECTED_DEPS)
@@ -38,7 +54,7 @@ $(DIRECTED_BIN): $(DIRECTED_DEPS)
 	$(VERILATOR) --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique --timescale 1ns/1ps \
 	  -GCOMMIT_WIDTH=$(COMMIT_WIDTH) -GCT_ENTRIES=$(CT_ENTRIES) -GNODE_ENTRIES=$(NODE_ENTRIES) \
-	  -Idv/tb -y rtl -CFLAGS -I$(CURDIR)/sw/include -CFLAGS -O0 \
+	  -Idv/tb -y rtl -CFLAGS -I$(CURDIR)/sw/include -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O0 \
 	  -f $(RTL_F) $(if $(DIRECTED_CHK_F),-f $(DIRECTED_CHK_F)) $(DIRECTED_TB) \
 	  $(CURDIR)/$(DIRECTED_C) --top-module cpf_tb_directed \
 	  --Mdir $(DIRECTED_BUILD)/obj -o $(CURDIR)/$(DIRECTED_BIN) > $(DIRECTED_BUILD)/build.log 2>&1 \

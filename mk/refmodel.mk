@@ -1,5 +1,9 @@
 # transaction-level reference model and its self-test
 
+# the testbench fragments include this one too
+ifndef REFMODEL_MK
+REFMODEL_MK := 1
+
 REFMODEL_SRC := dv/model/cpf_model.c dv/model/cpf_model_score.c dv/model/cpf_model_dpi.c
 REFMODEL_SV := dv/tb/cpf_tb_refmodel.sv
 REFMODEL_HDR := dv/model/cpf_model.h dv/model/cpf_model_state.h sw/include/cpf_regs.h
@@ -21,3 +25,5 @@ $(REFMODEL_BUILD)/model_selftest: dv/model/cpf_model_selftest.c dv/model/cpf_mod
 
 test-model_selftest: $(REFMODEL_BUILD)/model_selftest
 	@$(REFMODEL_BUILD)/model_selftest
+
+endif

@@ -3,9 +3,10 @@
 include mk/trace.mk
 
 TB_DIR := dv/tb
-TB_BUILD = build/tb/cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES)$(if $(filter 1,$(MONITOR)),_mon)
+TB_ROOT ?= build/tb
+TB_SET = cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES)
+TB_BUILD = $(TB_ROOT)/$(TB_SET)
 TB_BIN = $(TB_BUILD)/Vcpf_tb_top
-TB_RUN_DIR := build/tb/run
 TB_SUMMARY := dv/scripts/trace_summary.py
 
 VERILATOR ?= verilator
@@ -19,19 +20,21 @@ CORR ?= 1
 NOISE ?=
 CHK_F ?= dv/chk/cpf_chk.f
 
-# MONITOR=1 adds the passive port monitor and the reference model, until
-# they build cleanly and join every run
-MONITOR ?= 0
-TB_MONITOR = $(if $(filter 1,$(MONITOR)),$(TB_DIR)/cpf_tb_monitor.sv $(REFMODEL_SV))
-TB_MONITOR_C = $(if $(filter 1,$(MONITOR)),$(REFMODEL_SRC))
-TB_MONITOR_FLAGS = $(if $(filter 1,$(MONITOR)),+define+CPF_TB_MONITOR $(REFMODEL_VFLAGS))
+TB_RUN_DIR = $(TB_BUILD)/run
+
+# latency logs of the directed tests, for the summary
+TOP_TRACE_LATENCY_LOGS ?=
+
+# the port monitor and the reference model are in every run
+TB_MONITOR = $(TB_DIR)/cpf_tb_monitor.sv $(REFMODEL_SV)
+TB_MONITOR_C = $(abspath $(REFMODEL_SRC))
+TB_MONITOR_FLAGS = $(REFMODEL_VFLAGS)
 TB_SOURCES = $(TB_DIR)/cpf_tb_pkg.sv $(TB_MONITOR) $(TB_DIR)/cpf_tb_top.sv
-TB_DEPS = $(TB_SOURCES) $(wildcard $(TB_DIR)/cpf_tb_*.svh) $(TB_MONITOR_C) \
+TB_DEPS = $(TB_SOURCES) $(wildcard $(TB_DIR)/cpf_tb_*.svh) $(REFMODEL_SRC) $(REFMODEL_HDR) \
   $(shell cat rtl/cpf_top.f 2>/dev/null) $(wildcard $(CHK_F))
 
-# Warnings of the RTL, the checkers and the monitor do not stop this build,
-# because their owners lint them; a warning in this testbench's own files
-# fails it below.
+# Warnings of the RTL and the checkers do not stop this build, because their
+# owners lint them; a warning in this testbench's own files fails it below.
 TB_VFLAGS = --binary --timing --assert -O3 --x-assign unique --x-initial unique -Wno-fatal \
   --timescale 1ps/1ps --top-module cpf_tb_top -I$(TB_DIR) --build-jobs $(JOBS) \
   -GCOMMIT_WIDTH=$(COMMIT_WIDTH) -GCT_ENTRIES=$(CT_ENTRIES) -GNODE_ENTRIES=$(NODE_ENTRIES) \
@@ -60,11 +63,11 @@ $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(TB_VFLAGS) $(TB_SOURCES) $(TB_MONITOR_C) --Mdir $(TB_BUILD) -o Vcpf_tb_top \
 	  > $(TB_BUILD)/build.log 2>&1 || { tail -n 40 $(TB_BUILD)/build.log; exit 1; }
-	@! grep -E -A4 '^%Warning[^ ]*: $(TB_DIR)/cpf_tb_(top\.sv|pkg\.sv|[a-z]+\.svh)' $(TB_BUILD)/build.log || \
+	@! grep -E -A4 '^%Warning[^ ]*: $(TB_DIR)/cpf_tb_(top\.sv|pkg\.sv|monitor\.sv|refmodel\.sv|[a-z]+\.svh)' $(TB_BUILD)/build.log || \
 	  { rm -f $@; exit 1; }
 
-# a run fails on a watchdog, an error or a missing result line, never on a
-# missed target
+# a run fails on a watchdog, an error of the environment, the monitor or the
+# reference model, or a missing result line, never on a missed target
 define top_trace_run
 	@mkdir -p $(TB_RUN_DIR)
 	@$(TB_BIN) +trace=$(TRACE_DIR)/$(1).trace +kernel=$(1) +corr=$(call mode_corr,$(2)) \
@@ -78,7 +81,8 @@ $(foreach k,$(TRACE_KERNELS),$(foreach m,$(TRACE_MODES),$(eval \
 top_trace-$(k)-$(m): $(TB_BIN) $(TRACE_DIR)/$(k).trace ; $$(call top_trace_run,$(k),$(m)))))
 
 top_trace-summary:
-	@$(PYTHON) $(TB_SUMMARY) $(foreach k,$(TRACE_KERNELS),$(foreach m,$(TRACE_MODES),$(call run_log,$(k),$(m))))
+	@$(PYTHON) $(TB_SUMMARY) $(foreach k,$(TRACE_KERNELS),$(foreach m,$(TRACE_MODES),$(call run_log,$(k),$(m)))) \
+	  $(if $(strip $(TOP_TRACE_LATENCY_LOGS)),--latency $(TOP_TRACE_LATENCY_LOGS))
 
 # KERNEL on the command line replays that one trace (CORR=0 and
 # NOISE=random_values select the mode); without it every run and the summary
@@ -87,6 +91,7 @@ TOP_TRACE_ONE := top_trace-$(KERNEL)-$(if $(filter random_values,$(NOISE)),noise
 test-top_trace: $(TOP_TRACE_ONE)
 else
 test-top_trace: $(TB_BIN) traces
-	@$(MAKE) --no-print-directory -j$(JOBS) $(TOP_TRACE_RUNS)
-	@$(MAKE) --no-print-directory top_trace-summary
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_TRACE_RUNS); runs=$$?; \
+	$(MAKE) --no-print-directory top_trace-summary; \
+	exit $$runs
 endif

@@ -235,8 +235,8 @@ int cpf_model_fork_budget(int remaining) { return remaining / 2; }
 
 int cpf_model_action(int pressure, int accuracy_class) {
   static const int table[4][3] = {
-      {ACTION_ISSUE, ACTION_ISSUE, ACTION_ISSUE},
-      {ACTION_ISSUE, ACTION_ISSUE, ACTION_DEMOTE},
+      {ACTION_ISSUE, ACTION_ISSUE, ACTION_SAMPLE},
+      {ACTION_ISSUE, ACTION_ISSUE, ACTION_SAMPLE_DEMOTE},
       {ACTION_ISSUE, ACTION_DEMOTE, ACTION_DROP},
       {ACTION_DEMOTE, ACTION_DROP, ACTION_DROP},
   };
@@ -529,8 +529,9 @@ void cpf_m_confidence(cpf_model_t *m, int root, int change) {
   } else if (change < 0) {
     next = e->conf > 0 ? e->conf - 1 : 0;
   } else {
-    next = e->conf == 0 ? 1 : e->conf;
+    next = 1;
   }
+  e->conf_guess = 0;
   if (next != e->conf) {
     e->conf_prev = e->conf;
     e->conf = next;
@@ -819,6 +820,9 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
     }
   }
 
+  /* a trigger of a disabled engine is neither opened nor counted */
+  if (!cpf_m_engine_enabled(m, ENGINE_CORR)) return;
+
   if (cand != NULL && !cand->alias && cand->pctag == pctag && cand->use > 0) {
     if (m->tree.open) {
       cpf_m_event(m, CPF_EV_TRIGGER_BUSY, 1);
@@ -834,6 +838,79 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   }
 }
 
+/* offset histogram of friendly producer loads */
+static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+  int word = (int)((addr >> 3) & 7);
+  int slot = -1;
+  int i;
+  int k;
+  for (i = 0; i < CPF_M_HISTOGRAM && slot < 0; i++)
+    if (m->histogram[i].valid && m->histogram[i].cpc == cpc && m->histogram[i].ctx == m->ctx)
+      slot = i;
+  for (i = 0; i < CPF_M_HISTOGRAM && slot < 0; i++)
+    if (!m->histogram[i].valid) slot = i;
+  if (slot < 0) {
+    uint32_t lowest = 0xFFFFFFFF;
+    for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+      uint32_t total = 0;
+      for (k = 0; k < 8; k++) total += m->histogram[i].count[k];
+      if (total < lowest) {
+        lowest = total;
+        slot = i;
+      }
+    }
+  }
+  if (!m->histogram[slot].valid || m->histogram[slot].cpc != cpc ||
+      m->histogram[slot].ctx != m->ctx) {
+    memset(&m->histogram[slot], 0, sizeof(m->histogram[slot]));
+    m->histogram[slot].valid = 1;
+    m->histogram[slot].cpc = cpc;
+    m->histogram[slot].ctx = m->ctx;
+  }
+  if (m->histogram[slot].count[word] == 15)
+    for (k = 0; k < 8; k++) m->histogram[slot].count[k] >>= 1;
+  m->histogram[slot].count[word]++;
+}
+
+/* friendly-producer trigger of a baseline candidate, zero when none is recorded */
+int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
+                           cpf_m_hop_t *trigger) {
+  uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
+  int set = (int)(cpc % (uint32_t)m->ct_sets);
+  int found = -1;
+  int matches = 0;
+  int way;
+  int i;
+  for (way = 0; way < CPF_M_CT_WAYS; way++) {
+    const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
+    if (e->valid && e->is_load && e->friendly && e->cpc == cpc && e->ctx == ctx &&
+        e->priv == priv) {
+      matches++;
+      found = set * CPF_M_CT_WAYS + way;
+    }
+  }
+  if (matches != 1 || m->ct[found].alias) return 0;
+  memset(trigger, 0, sizeof(*trigger));
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    const cpf_m_histogram_t *h = &m->histogram[i];
+    uint32_t total = 0;
+    int k;
+    if (!h->valid || h->cpc != cpc || h->ctx != ctx) continue;
+    for (k = 0; k < 8; k++) total += h->count[k];
+    for (k = 0; k < 8; k++)
+      if (h->count[k] * divisor > total) trigger->mask |= 1u << k;
+  }
+  if (trigger->mask == 0) return 0;
+  trigger->friendly = 1;
+  trigger->index = found;
+  trigger->cpc = m->ct[found].cpc;
+  trigger->pctag = m->ct[found].pctag;
+  trigger->width = m->ct[found].width;
+  trigger->sign = m->ct[found].sign;
+  trigger->budget = CPF_M_BUDGET;
+  return 1;
+}
+
 void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int rd, int rs1,
                       int rs2, uint64_t value, uint64_t addr, int priv, int asid) {
   cpf_model_decode_t d;
@@ -841,7 +918,6 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   uint32_t pctag;
   int i;
 
-  (void)addr;
   rd &= 31;
   rs1 &= 31;
   rs2 &= 31;
@@ -856,7 +932,9 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   }
   if (kind == REC_FLUSH) {
     tree_abort(m);
-    for (i = 0; i < CPF_M_MODEL_TRACKER; i++) m->track[i].valid = 0;
+    /* entries with a friendly trigger survive a flush */
+    for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+      if (!m->track[i].hop.friendly) m->track[i].valid = 0;
     cpf_m_discard_event(m);
     return;
   }
@@ -885,7 +963,11 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   /* detector sees the record before the root check of the same record */
   if (m->tree.open) tree_step(m, &d, cpc, pctag, rd, rs1, rs2);
 
-  if (d.op == CPF_OP_LOAD) load_lookup(m, &d, cpc, pctag, rd);
+  if (d.op == CPF_OP_LOAD) {
+    const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
+    if (cand != NULL && cand->friendly) histogram_count(m, cpc, addr);
+    load_lookup(m, &d, cpc, pctag, rd);
+  }
 
   /* committed register file and source-predictor invalidation */
   if (d.writes_rd && d.op != CPF_OP_FP_LOAD) {
@@ -925,71 +1007,103 @@ static void sample_count(cpf_model_t *m, uint32_t cpc, int which) {
   if (m->sample[hit].count[which] < CPF_M_SAMPLE_MAX) m->sample[hit].count[which]++;
 }
 
-static int cand_add(cpf_m_cand_t *table, int *used, uint32_t cpc, int target, int friendly,
-                    int level) {
+/* the four best entries of one category, higher key first, lower index on a tie */
+static int category_rank(const cpf_model_t *m, int target, int level, uint32_t theta_miss,
+                         uint32_t theta_cov, int *rank) {
+  int count = 0;
   int i;
-  for (i = 0; i < *used; i++) {
-    if (table[i].cpc == cpc) {
-      table[i].target |= target;
-      table[i].friendly |= friendly;
-      return 1;
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    const cpf_m_sample_t *s = &m->judged[i];
+    uint32_t misses = s->count[level ? SAMPLE_L2_MISS : SAMPLE_L1_MISS];
+    uint32_t hits = s->count[level ? SAMPLE_L2_PF_HIT : SAMPLE_L1_PF_HIT];
+    uint32_t key = target ? misses : hits;
+    int k;
+    if (!s->valid) continue;
+    if (target && (misses == 0 || misses < theta_miss)) continue;
+    if (!target && (hits == 0 || hits * 256 < theta_cov * (hits + misses))) continue;
+    for (k = count; k > 0; k--) {
+      const cpf_m_sample_t *other = &m->judged[rank[k - 1]];
+      uint32_t other_misses = other->count[level ? SAMPLE_L2_MISS : SAMPLE_L1_MISS];
+      uint32_t other_hits = other->count[level ? SAMPLE_L2_PF_HIT : SAMPLE_L1_PF_HIT];
+      if ((target ? other_misses : other_hits) >= key) break;
+      if (k < CPF_M_TARGETS_PER_LEVEL) rank[k] = rank[k - 1];
     }
+    if (k < CPF_M_TARGETS_PER_LEVEL) rank[k] = i;
+    if (count < CPF_M_TARGETS_PER_LEVEL) count++;
   }
-  if (*used >= CPF_M_CAND) return 0;
-  memset(&table[*used], 0, sizeof(table[*used]));
-  table[*used].valid = 1;
-  table[*used].cpc = cpc;
-  table[*used].target = target;
-  table[*used].friendly = friendly;
-  table[*used].level = level;
-  (*used)++;
-  return 1;
+  return count;
 }
 
-static void select_targets(cpf_model_t *m, cpf_m_cand_t *table, int *used, int which,
-                           uint32_t theta, int level) {
-  int picked[CPF_M_SAMPLE];
-  int n;
-  memset(picked, 0, sizeof(picked));
-  for (n = 0; n < CPF_M_TARGETS_PER_LEVEL; n++) {
-    int best = -1;
-    int i;
-    for (i = 0; i < CPF_M_SAMPLE; i++) {
-      const cpf_m_sample_t *s = &m->sample[i];
-      if (!s->valid || picked[i] || s->count[which] < theta || s->count[which] == 0) continue;
-      if (best < 0 || s->count[which] > m->sample[best].count[which]) best = i;
-    }
-    if (best < 0) break;
-    picked[best] = 1;
-    cand_add(table, used, m->sample[best].cpc, 1, 0, level);
-  }
-}
-
-static void epoch_end(cpf_model_t *m) {
+/* ranks the entries as judged at their scan cycles and installs the new candidates */
+static void selection_finish(cpf_model_t *m) {
   cpf_m_cand_t next[CPF_M_CAND];
+  uint32_t taken_cpc[CPF_M_CAND];
+  int taken_target[CPF_M_CAND];
+  int taken_friendly[CPF_M_CAND];
+  int taken_level[CPF_M_CAND];
+  int taken_slot[CPF_M_CAND];
+  int rank[4][CPF_M_TARGETS_PER_LEVEL];
+  int ranked[4];
   int used = 0;
+  int category;
+  int r;
   int i;
-  int level;
   uint32_t theta_cov = CPF_M_FIELD(m->regs.theta, CPF_THETA_COV);
+  uint32_t theta_l1 = CPF_M_FIELD(m->regs.theta, CPF_THETA_MISS_L1);
+  uint32_t theta_l2 = CPF_M_FIELD(m->regs.theta, CPF_THETA_MISS_L2);
 
-  memset(next, 0, sizeof(next));
-  select_targets(m, next, &used, SAMPLE_L1_MISS, CPF_M_FIELD(m->regs.theta, CPF_THETA_MISS_L1),
-                 LEVEL_L1);
-  select_targets(m, next, &used, SAMPLE_L2_MISS, CPF_M_FIELD(m->regs.theta, CPF_THETA_MISS_L2),
-                 LEVEL_L2);
-  for (level = 0; level < 2; level++) {
-    for (i = 0; i < CPF_M_SAMPLE; i++) {
-      const cpf_m_sample_t *s = &m->sample[i];
-      uint32_t hits = s->count[level ? SAMPLE_L2_PF_HIT : SAMPLE_L1_PF_HIT];
-      uint32_t misses = s->count[level ? SAMPLE_L2_MISS : SAMPLE_L1_MISS];
-      if (s->valid && hits > 0 && hits * 256 >= theta_cov * (hits + misses))
-        cand_add(next, &used, s->cpc, 0, 1, level);
+  /* categories in visiting order: L1 target, L1 friendly, L2 target, L2 friendly */
+  ranked[0] = category_rank(m, 1, LEVEL_L1, theta_l1, theta_cov, rank[0]);
+  ranked[1] = category_rank(m, 0, LEVEL_L1, theta_l1, theta_cov, rank[1]);
+  ranked[2] = category_rank(m, 1, LEVEL_L2, theta_l2, theta_cov, rank[2]);
+  ranked[3] = category_rank(m, 0, LEVEL_L2, theta_l2, theta_cov, rank[3]);
+
+  for (r = 0; r < CPF_M_TARGETS_PER_LEVEL; r++) {
+    for (category = 0; category < 4; category++) {
+      uint32_t cpc;
+      int found = -1;
+      if (r >= ranked[category]) continue;
+      cpc = m->judged[rank[category][r]].cpc;
+      for (i = 0; i < used && found < 0; i++)
+        if (taken_cpc[i] == cpc) found = i;
+      if (found < 0 && used < CPF_M_CAND) {
+        found = used++;
+        taken_cpc[found] = cpc;
+        taken_target[found] = 0;
+        taken_friendly[found] = 0;
+        taken_level[found] = category >= 2 ? LEVEL_L2 : LEVEL_L1;
+      }
+      if (found < 0) continue;
+      if (category == 0 || category == 2) taken_target[found] = 1;
+      if (category == 1 || category == 3) taken_friendly[found] = 1;
     }
+  }
+
+  /* a candidate already held keeps its slot, new ones take free slots in ascending order */
+  memset(next, 0, sizeof(next));
+  for (i = 0; i < used; i++) {
+    int slot;
+    taken_slot[i] = -1;
+    for (slot = 0; slot < CPF_M_CAND && taken_slot[i] < 0; slot++)
+      if (m->cand[slot].valid && m->cand[slot].cpc == taken_cpc[i]) taken_slot[i] = slot;
+    if (taken_slot[i] >= 0) next[taken_slot[i]].valid = 1;
+  }
+  for (i = 0; i < used; i++) {
+    int slot;
+    for (slot = 0; slot < CPF_M_CAND && taken_slot[i] < 0; slot++)
+      if (!next[slot].valid) taken_slot[i] = slot;
+    next[taken_slot[i]].valid = 1;
+    next[taken_slot[i]].cpc = taken_cpc[i];
+    next[taken_slot[i]].target = taken_target[i];
+    next[taken_slot[i]].friendly = taken_friendly[i];
+    next[taken_slot[i]].level = taken_level[i];
   }
 
   /* surviving candidates keep their learned tag */
-  for (i = 0; i < used; i++) {
-    const cpf_m_cand_t *old = cand_lookup(m->cand, next[i].cpc);
+  for (i = 0; i < CPF_M_CAND; i++) {
+    const cpf_m_cand_t *old;
+    if (!next[i].valid) continue;
+    old = cand_lookup(m->cand, next[i].cpc);
     if (old != NULL && old->tag_valid) {
       next[i].tag_valid = 1;
       next[i].pctag = old->pctag;
@@ -998,23 +1112,49 @@ static void epoch_end(cpf_model_t *m) {
   }
   memcpy(m->cand_old, m->cand, sizeof(m->cand));
   memcpy(m->cand, next, sizeof(next));
+}
 
+/* The epoch ends at the end of the cycle whose lanes reach the length. */
+static void epoch_close(cpf_model_t *m) {
+  int i;
   for (i = 0; i < m->ct_entries; i++)
     if (m->ct[i].valid && m->ct[i].alias && !m->alias_epoch[m->ct[i].cpc]) m->ct[i].alias = 0;
   memset(m->alias_epoch, 0, sizeof(m->alias_epoch));
-
-  for (i = 0; i < CPF_M_SAMPLE; i++) {
-    int k;
-    for (k = 0; k < 4; k++) m->sample[i].count[k] >>= 1;
-  }
   m->epoch_end = m->cycle;
   m->epoch_seen = 1;
+  m->selecting = 1;
+  m->scan_start = m->cycle + 1;
+}
+
+void cpf_m_epoch_cycle_end(cpf_model_t *m) {
+  uint32_t length = CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_LENGTH);
+  if (length == 0) length = 1;
+  if (!m->selecting && m->epoch_count >= length) {
+    m->epoch_count = 0;
+    epoch_close(m);
+  }
+}
+
+/* Selection judges one entry a cycle on the counts before that cycle's events, then halves it. */
+void cpf_m_selection_cycle(cpf_model_t *m) {
+  uint64_t index;
+  int k;
+  if (!m->selecting || m->cycle < m->scan_start) return;
+  index = m->cycle - m->scan_start;
+  m->judged[index] = m->sample[index];
+  for (k = 0; k < 4; k++) m->sample[index].count[k] >>= 1;
+  if (index + 1 == CPF_M_SAMPLE) {
+    selection_finish(m);
+    m->selecting = 0;
+  }
 }
 
 /* baseline engines */
 
-static void baseline_origin(cpf_model_t *m, cpf_m_origin_t *o, int engine, uint64_t addr) {
+static void baseline_origin(cpf_model_t *m, cpf_m_origin_t *o, int engine, uint64_t addr,
+                            uint32_t cpc) {
   memset(o, 0, sizeof(*o));
+  o->cpc = cpc;
   o->created = m->cycle;
   o->asid = m->asid;
   o->ctx = m->ctx;
@@ -1071,7 +1211,7 @@ static void stride_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
       int cross_ok = (int)CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW);
       cpf_m_origin_t origin;
       int k;
-      baseline_origin(m, &origin, ENGINE_STRIDE, addr);
+      baseline_origin(m, &origin, ENGINE_STRIDE, addr, cpc);
       for (k = 0; k < degree; k++) {
         uint64_t candidate = addr + (uint64_t)(step * (int64_t)(distance + k));
         if (!cross_ok && (candidate >> 12) != (addr >> 12)) {
@@ -1095,7 +1235,7 @@ static void stride_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
   }
 }
 
-static void stream_access(cpf_model_t *m, uint64_t addr, int outcome) {
+static void stream_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outcome) {
   uint64_t page = (addr >> 12) & 0xFFFFFFFFFull;
   int line = (int)((addr >> 6) & 63);
   int i;
@@ -1127,7 +1267,7 @@ static void stream_access(cpf_model_t *m, uint64_t addr, int outcome) {
       int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STREAM_DISTANCE);
       cpf_m_origin_t origin;
       int k;
-      baseline_origin(m, &origin, ENGINE_STREAM, addr);
+      baseline_origin(m, &origin, ENGINE_STREAM, addr, cpc);
       for (k = 0; k < degree; k++) {
         int target = s->direction ? line - (distance + k) : line + distance + k;
         if (target < 0 || target > 63) continue;
@@ -1201,7 +1341,7 @@ static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outc
         uint32_t lines = p->footprint & ~(1u << line);
         cpf_m_origin_t origin;
         int bit;
-        baseline_origin(m, &origin, ENGINE_SPATIAL, addr);
+        baseline_origin(m, &origin, ENGINE_SPATIAL, addr, cpc);
         for (bit = 0; bit < CPF_M_REGION_LINES; bit++)
           if ((lines >> bit) & 1)
             cpf_m_predict(m, &origin, (addr & ~0x7FFull) | ((uint64_t)bit << 6), 0, NULL);
@@ -1234,22 +1374,33 @@ static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outc
   }
 }
 
+/* Entries that the lane 1 access will hit are kept from a lane 0 allocation,
+   because an allocation never takes an entry hit by the other lane. */
+void cpf_model_demand_peer(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
+  uint64_t page = (addr >> 12) & 0xFFFFFFFFFull;
+  uint32_t tag = (uint32_t)(((addr >> 11) & 0x1FFFFFF) ^ ((addr >> 36) & 0xFFF));
+  int i;
+  cpc &= 0x3FF;
+  for (i = 0; i < CPF_M_STRIDE; i++)
+    if (m->stride[i].valid && m->stride[i].cpc == (uint32_t)cpc) m->stride_hit_mask |= 1 << i;
+  if (outcome == DEMAND_MISS || outcome == DEMAND_PREFETCH_HIT)
+    for (i = 0; i < CPF_M_STREAM; i++)
+      if (m->stream[i].valid && m->stream[i].page == page) m->stream_hit_mask |= 1 << i;
+  for (i = 0; i < CPF_M_SPATIAL_GEN; i++)
+    if (m->generation[i].valid && m->generation[i].tag == tag) m->generation_hit_mask |= 1 << i;
+}
+
 void cpf_model_demand(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
-  uint32_t length = CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_LENGTH);
   cpc &= 0x3FF;
 
   if (outcome == DEMAND_MISS) sample_count(m, (uint32_t)cpc, SAMPLE_L1_MISS);
   if (outcome == DEMAND_PREFETCH_HIT) sample_count(m, (uint32_t)cpc, SAMPLE_L1_PF_HIT);
 
   stride_access(m, (uint32_t)cpc, addr, outcome);
-  stream_access(m, addr, outcome);
+  stream_access(m, (uint32_t)cpc, addr, outcome);
   spatial_access(m, (uint32_t)cpc, addr, outcome);
 
   m->epoch_count++;
-  if (length != 0 && m->epoch_count >= length) {
-    m->epoch_count = 0;
-    epoch_end(m);
-  }
 }
 
 /* chain execution */
@@ -1447,6 +1598,7 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   origin.probation = probation;
   origin.root = entry;
   origin.ambiguous = ambiguous;
+  origin.guess = m->start_guess;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
   exec_entry(m, &origin, value, entry, budget, -1, 1);
 }
@@ -1456,6 +1608,29 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
   if (!cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag) ||
       m->ct[hop->index].ctx != entry->ctx || m->ct[hop->index].priv != entry->priv) {
     cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
+    return;
+  }
+
+  /* one chain per qualifying word, and per 32-bit half for a 4-byte producer */
+  if (hop->friendly) {
+    const cpf_m_ct_t *e = &m->ct[hop->index];
+    int word;
+    if (e->alias) {
+      cpf_m_event(m, CPF_EV_ALIAS, 1);
+      return;
+    }
+    if (e->conf == 0) {
+      cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
+      return;
+    }
+    for (word = 0; word < 8; word++) {
+      if (!((hop->mask >> word) & 1)) continue;
+      chain_start(m, hop->index, cpf_model_extract(data, word * 8, hop->width, hop->sign),
+                  CPF_M_BUDGET, 0, 0);
+      if (hop->width == 4)
+        chain_start(m, hop->index, cpf_model_extract(data, word * 8 + 4, hop->width, hop->sign),
+                    CPF_M_BUDGET, 0, 0);
+    }
     return;
   }
   chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
@@ -1517,7 +1692,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       cpf_m_event(m, CPF_EV_POISON, 1);
     } else if (entry.ctx != m->ctx || entry.priv != m->priv) {
       cpf_m_event(m, CPF_EV_CONTEXT, 1);
-    } else if (track_ambiguous) {
+    } else if (track_ambiguous && !entry.hop.friendly) {
       const cpf_m_hop_t *hop = &entry.hop;
       if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
         chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
@@ -1568,7 +1743,13 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
         m->probation_count++;
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
       }
-      if (recent && e->conf_prev != 0) chain_start(m, found, value, CPF_M_BUDGET, 0, 1);
+      if (recent && e->conf_prev != 0) {
+        chain_start(m, found, value, CPF_M_BUDGET, 0, 1);
+      } else if (e->conf_guess) {
+        m->start_guess = 1;
+        chain_start(m, found, value, CPF_M_BUDGET, 0, 1);
+        m->start_guess = 0;
+      }
       return;
     }
     chain_start(m, found, value, CPF_M_BUDGET, 0, recent && e->conf_prev == 0);
@@ -1579,7 +1760,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 
 void cpf_model_feedback(cpf_model_t *m, int level, int kind, int engine) {
   (void)level;
-  if (kind == 0) m->accuracy_used[engine & 3]++;
+  if (kind == 0 && m->accuracy_used[engine & 3] < 511) m->accuracy_used[engine & 3]++;
 }
 
 void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }

@@ -61,6 +61,8 @@ void cpf_model_cycle(cpf_model_t *model, uint64_t cycle);
 void cpf_model_commit(cpf_model_t *model, int kind, uint64_t pc, uint32_t insn, int rd, int rs1,
                       int rs2, uint64_t value, uint64_t addr, int priv, int asid);
 void cpf_model_demand(cpf_model_t *model, int cpc, uint64_t addr, int outcome);
+/* lane 1 of a cycle, announced before lane 0 is stepped */
+void cpf_model_demand_peer(cpf_model_t *model, int cpc, uint64_t addr, int outcome);
 void cpf_model_fill(cpf_model_t *model, const uint32_t *data, uint64_t pline, int demand,
                     int prefetched, int engine, int poison, int source, int offset, int cpc,
                     int asid, int priv);

@@ -36,6 +36,10 @@ void cpf_refmodel_fill(void *handle, const svBitVecVal *data, long long pline, i
                  prefetched, engine, poison, source, offset, cpc, asid, priv);
 }
 
+void cpf_refmodel_demand_peer(void *handle, int cpc, long long addr, int outcome) {
+  cpf_model_demand_peer((cpf_model_t *)handle, cpc, (uint64_t)addr, outcome);
+}
+
 void cpf_refmodel_feedback(void *handle, int level, int kind, int engine) {
   cpf_model_feedback((cpf_model_t *)handle, level, kind, engine);
 }

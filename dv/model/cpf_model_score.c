@@ -142,9 +142,13 @@ static int history_allows(const cpf_model_t *m, const cpf_m_pred_t *p, int level
     int pressure = k == m->cycle ? m->pressure : (h & 3);
     int accuracy = k == m->cycle ? m->accuracy_class[p->engine] : ((h >> (2 + 2 * p->engine)) & 3);
     int action = cpf_model_action(pressure, accuracy);
-    if (action == ACTION_ISSUE && level == p->level) allowed = 1;
-    if (action == ACTION_DEMOTE && level == LEVEL_L2) allowed = 1;
-    if (action == ACTION_DROP && throttled != NULL) *throttled = 1;
+    /* a sampled engine passes one candidate in 64 and throttles the others */
+    if ((action == ACTION_ISSUE || action == ACTION_SAMPLE) && level == p->level) allowed = 1;
+    if ((action == ACTION_DEMOTE || action == ACTION_SAMPLE_DEMOTE) && level == LEVEL_L2)
+      allowed = 1;
+    if ((action == ACTION_DROP || action == ACTION_SAMPLE || action == ACTION_SAMPLE_DEMOTE) &&
+        throttled != NULL)
+      *throttled = 1;
   }
   return allowed;
 }
@@ -193,7 +197,12 @@ static void pred_retire_oldest(cpf_model_t *m) {
   cpf_m_pred_t *p = &m->pred[index];
   m->order_head = (m->order_head + 1) % CPF_M_PRED_POOL;
   m->order_count--;
-  if (p->state == PRED_LIVE) pred_account(m, p);
+  if (p->state == PRED_LIVE) {
+    pred_account(m, p);
+    /* the line field of a retired entry keeps the cycle the prediction was made */
+    issue_record(m->retired_vline, vline_key(p->vline, p->asid) ^ ((uint64_t)p->engine << 58),
+                 m->cycle, p->created);
+  }
   pred_unlink(m, index);
 }
 
@@ -218,7 +227,12 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   }
   if (!cpf_model_canonical(addr)) {
     cpf_m_event(m, CPF_EV_NONCANONICAL, 1);
-    if (origin->root >= 0) cpf_m_confidence(m, origin->root, -1);
+    /* The block judges only the chains it had room to start, so a decrement
+       that no port shows leaves the confidence a guess. */
+    if (origin->root >= 0 && !origin->guess) {
+      cpf_m_confidence(m, origin->root, -1);
+      m->ct[origin->root].conf_guess = 1;
+    }
     return;
   }
   if (cpf_model_first_page(addr)) {
@@ -247,9 +261,15 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   p->level = origin->level;
   p->probation = origin->probation;
   p->ambiguous = origin->ambiguous;
+  p->guess = origin->guess;
   p->root = origin->root;
   p->hop_valid = hop_valid;
   if (hop_valid) p->hop = *hop;
+
+  /* a baseline candidate at L1 records the friendly producer of its trigger */
+  if (origin->engine != ENGINE_CORR && origin->level == LEVEL_L1)
+    p->friendly_valid = cpf_m_friendly_capture(m, origin->cpc, origin->ctx, origin->priv,
+                                               &p->friendly);
   bucket = pred_bucket(p->vline);
   p->next = m->pred_hash[bucket];
   m->pred_hash[bucket] = index;
@@ -289,6 +309,7 @@ void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
   m->stream_hit_mask = 0;
   m->generation_hit_mask = 0;
   memcpy(m->pattern, m->pattern_next, sizeof(m->pattern));
+  cpf_m_selection_cycle(m);
 
   while (m->order_count > 0) {
     const cpf_m_pred_t *p = &m->pred[m->pred_order[m->order_head]];
@@ -302,6 +323,8 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
                           int probes_outstanding) {
   int e;
   uint16_t h = (uint16_t)m->pressure;
+
+  cpf_m_epoch_cycle_end(m);
 
   /* the match window only runs while the queue side is idle */
   if (request_valid || probe_valid || probes_outstanding > 0) m->slack++;
@@ -376,7 +399,8 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       p->tlb_status = status;
       p->ppn = ppn;
       p->window_bad = status == TLB_HIT && !cpf_m_window_ok(&m->regs, ppn);
-      if (!p->resolved && (oldest < 0 || p->created < m->pred[oldest].created)) oldest = i;
+      if (!p->resolved && !p->guess && (oldest < 0 || p->created < m->pred[oldest].created))
+        oldest = i;
     }
   }
 
@@ -438,6 +462,8 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
   } else if (p->hop_valid) {
     cpf_m_event(m, CPF_EV_HOP_DEMOTED, 1);
+  } else if (p->friendly_valid && level == LEVEL_L1) {
+    tracker_allocate(m, pline, &p->friendly, p->ctx, p->priv);
   }
 }
 
@@ -506,6 +532,20 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int engine, int
   if (known_vline != NEVER) issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);
   issue_record(m->issue_pline, pline, m->cycle, pline);
   if (result != CPF_CHECK_PREDICTED) m->unpredicted++;
+
+  /* name a prediction that left the match window unmatched, the usual cause */
+  if (result == CPF_CHECK_NO_PREDICTION && known_vline != NEVER) {
+    const cpf_m_issue_t *gone =
+        issue_find(m->retired_vline, vline_key(known_vline, asid) ^ ((uint64_t)engine << 58));
+    if (gone != NULL)
+      printf("refmodel: virtual line 0x%llx of engine %d was predicted at cycle %llu and left "
+             "the match window at cycle %llu\n",
+             (unsigned long long)known_vline, engine, (unsigned long long)gone->pline,
+             (unsigned long long)gone->cycle);
+    else
+      printf("refmodel: virtual line 0x%llx of engine %d was never predicted\n",
+             (unsigned long long)known_vline, engine);
+  }
   return result;
 }
 

@@ -140,9 +140,9 @@ static void test_budget_and_arbiter(tally_t *t) {
   EXPECT(t, "fork of 13", cpf_model_fork_budget(13), 6);
   EXPECT(t, "fork of 2", cpf_model_fork_budget(2), 1);
   EXPECT(t, "no fork of 1", cpf_model_fork_budget(1), 0);
-  EXPECT(t, "pressure 0 low issues", cpf_model_action(0, CLASS_LOW), ACTION_ISSUE);
+  EXPECT(t, "pressure 0 low samples", cpf_model_action(0, CLASS_LOW), ACTION_SAMPLE);
   EXPECT(t, "pressure 1 mid issues", cpf_model_action(1, CLASS_MID), ACTION_ISSUE);
-  EXPECT(t, "pressure 1 low demotes", cpf_model_action(1, CLASS_LOW), ACTION_DEMOTE);
+  EXPECT(t, "pressure 1 low samples at L2", cpf_model_action(1, CLASS_LOW), ACTION_SAMPLE_DEMOTE);
   EXPECT(t, "pressure 2 mid demotes", cpf_model_action(2, CLASS_MID), ACTION_DEMOTE);
   EXPECT(t, "pressure 2 low drops", cpf_model_action(2, CLASS_LOW), ACTION_DROP);
   EXPECT(t, "pressure 3 high demotes", cpf_model_action(3, CLASS_HIGH), ACTION_DEMOTE);
@@ -209,6 +209,9 @@ static cpf_model_t *walk_model(void) {
   cpf_model_apb(m, 1, CPF_REG_EPOCH, (4u << CPF_EPOCH_USE_COUNT_SHIFT) | 4u, 0, 0);
   for (i = 0; i < 4; i++) cpf_model_demand(m, WALK_CPC, node + 64 * (uint64_t)i, 1);
   step(m);
+
+  /* selection scans the sixteen sample entries, one a cycle */
+  for (i = 0; i < 18; i++) step(m);
 
   /* the first load opens the tree, the next fifteen are its chain of children */
   for (i = 0; i < 16; i++) {
@@ -443,9 +446,9 @@ static void test_stride(tally_t *t) {
   }
   EXPECT(t, "stride trained", m->stride[0].stride, 128);
   EXPECT(t, "stride confidence", m->stride[0].conf, 2);
-  /* distance 4, degree 2: lines at +512 and +640 from the last access */
-  EXPECT(t, "stride candidate k=0", cpf_model_predictions(m, (base + 384 + 512) >> 6, ENGINE_STRIDE), 1);
-  EXPECT(t, "stride candidate k=1", cpf_model_predictions(m, (base + 384 + 640) >> 6, ENGINE_STRIDE), 1);
+  /* distance 12, degree 2: lines at +1536 and +1664 from the last access */
+  EXPECT(t, "stride candidate k=0", cpf_model_predictions(m, (base + 384 + 1536) >> 6, ENGINE_STRIDE), 1);
+  EXPECT(t, "stride candidate k=1", cpf_model_predictions(m, (base + 384 + 1664) >> 6, ENGINE_STRIDE), 1);
   cpf_model_destroy(m);
 }
 

@@ -16,7 +16,7 @@
 #define CPF_M_SAMPLE 16
 #define CPF_M_SAMPLE_MAX 63
 #define CPF_M_CAND 8
-#define CPF_M_TARGETS_PER_LEVEL 4
+#define CPF_M_TARGETS_PER_LEVEL 8
 #define CPF_M_SP 8
 #define CPF_M_TREE_WINDOW 128
 #define CPF_M_DETECT_FIFO 64
@@ -33,6 +33,7 @@
 #define CPF_M_SPATIAL_PATTERN 32
 #define CPF_M_REGION_LINES 32
 #define CPF_M_CONTEXT_SETTLE 4
+#define CPF_M_HISTOGRAM 16
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 64
@@ -58,7 +59,7 @@
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
 enum { CLASS_HIGH = 0, CLASS_MID = 1, CLASS_LOW = 2 };
-enum { ACTION_ISSUE = 0, ACTION_DEMOTE = 1, ACTION_DROP = 2 };
+enum { ACTION_ISSUE = 0, ACTION_DEMOTE = 1, ACTION_DROP = 2, ACTION_SAMPLE = 3, ACTION_SAMPLE_DEMOTE = 4 };
 enum { OPERAND_IMM = 0, OPERAND_CHAIN = 1, OPERAND_PREDICTED = 2 };
 enum { REC_INSN = 0, REC_TRAP = 1, REC_FLUSH = 2, REC_CONTEXT_SWITCH = 3 };
 enum { DEMAND_HIT = 0, DEMAND_MISS = 1, DEMAND_PREFETCH_HIT = 2 };
@@ -130,6 +131,7 @@ typedef struct {
   int alias;
   int conf;
   int conf_prev;
+  int conf_guess;
   uint64_t conf_changed;
   uint64_t written;
   uint64_t allocated;
@@ -209,7 +211,17 @@ typedef struct {
   int width;
   int sign;
   int budget;
+  int friendly;
+  uint32_t mask;
 } cpf_m_hop_t;
+
+/* offset histogram of a friendly producer */
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  int ctx;
+  uint32_t count[8];
+} cpf_m_histogram_t;
 
 /* what every candidate of one trigger shares */
 typedef struct {
@@ -222,8 +234,10 @@ typedef struct {
   int probation;
   int root;
   int ambiguous;
+  int guess;
   int predictions;
   uint64_t page;
+  uint32_t cpc;
 } cpf_m_origin_t;
 
 typedef struct {
@@ -239,9 +253,12 @@ typedef struct {
   int level;
   int probation;
   int ambiguous;
+  int guess;
   int root;
   int hop_valid;
   cpf_m_hop_t hop;
+  int friendly_valid;
+  cpf_m_hop_t friendly;
   int tlb_seen;
   int tlb_status;
   uint64_t ppn;
@@ -348,7 +365,12 @@ struct cpf_model {
   uint32_t epoch_count;
   uint64_t epoch_end;
   int epoch_seen;
+  int selecting;
+  int start_guess;
+  uint64_t scan_start;
+  cpf_m_sample_t judged[CPF_M_SAMPLE];
   uint8_t alias_epoch[1024];
+  cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
 
   /* detector */
   cpf_m_tree_t tree;
@@ -409,6 +431,7 @@ struct cpf_model {
   int xlate_by_ppn[CPF_M_XLATE_HASH];
   cpf_m_issue_t issue_vline[CPF_M_ISSUE_HASH];
   cpf_m_issue_t issue_pline[CPF_M_ISSUE_HASH];
+  cpf_m_issue_t retired_vline[CPF_M_ISSUE_HASH];
   uint64_t discard[CPF_M_DISCARD_RING];
   int discard_head;
   int discard_count;
@@ -436,6 +459,10 @@ struct cpf_model {
 
 /* shared between the unit model and the scoreboard */
 void cpf_m_event(cpf_model_t *m, int code, int count);
+void cpf_m_epoch_cycle_end(cpf_model_t *m);
+int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
+                           cpf_m_hop_t *trigger);
+void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);

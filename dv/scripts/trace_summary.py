@@ -8,6 +8,7 @@ COVERAGE_MIN = 40.0
 ACCURACY_MIN = 60.0
 NOISE_MAX = 1.0
 LATENCY_MAX = 12
+LATENCY_TRIGGERS = ("demand", "baseline", "hop")
 
 
 def result_lines(path):
@@ -30,8 +31,8 @@ def verdict(met):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("logs", nargs="+", help="top_trace run logs")
-    parser.add_argument("--latency", nargs="*", default=[],
-                        help="logs holding a 'CPF_RESULT test=latency ... latency=N' line")
+    parser.add_argument("--latency", nargs="*", default=None,
+                        help="logs holding 'CPF_RESULT test=latency trigger=KIND ... latency=N' lines")
     args = parser.parse_args()
 
     runs = {}
@@ -99,16 +100,24 @@ def main():
     else:
         print(f"{'noise':<10} {'< 1 per 1,000 (worst)':<22} {'no figure':<28} FAILED")
 
-    latencies = []
-    for path in args.latency:
-        try:
-            latencies += [int(r["latency"]) for r in result_lines(path)
-                          if r.get("test") == "latency" and "latency" in r]
-        except OSError:
-            pass
-    if latencies:
-        print(f"{'latency':<10} {'<= 12 cycles (worst)':<22} {f'{max(latencies)} cycles':<28} "
-              f"{verdict(max(latencies) <= LATENCY_MAX)}")
+    # one figure per trigger kind, the worst of them against the target
+    if args.latency is not None:
+        latency = {}
+        for path in args.latency:
+            try:
+                for r in result_lines(path):
+                    if r.get("test") == "latency" and "latency" in r and "trigger" in r:
+                        latency[r["trigger"]] = int(r["latency"])
+            except OSError:
+                pass
+        figures = ", ".join(f"{kind} {latency[kind]}" if kind in latency else f"{kind} -"
+                            for kind in LATENCY_TRIGGERS)
+        if all(kind in latency for kind in LATENCY_TRIGGERS):
+            worst = max(latency[kind] for kind in LATENCY_TRIGGERS)
+            result = verdict(worst <= LATENCY_MAX)
+        else:
+            result = "FAILED"
+        print(f"{'latency':<10} {'<= 12 cycles (worst)':<22} {figures:<28} {result}")
     else:
         print(f"{'latency':<10} {'<= 12 cycles (worst)':<22} {'measured by the directed tests':<28} -")
 

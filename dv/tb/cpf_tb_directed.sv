@@ -157,6 +157,14 @@ module cpf_tb_directed
       .cpf_apb_pslverr_s0(cpf_apb_pslverr_s0)
   );
 
+  cpf_tb_refmodel #(
+      .COMMIT_WIDTH(COMMIT_WIDTH),
+      .CT_ENTRIES  (CT_ENTRIES),
+      .NODE_ENTRIES(NODE_ENTRIES)
+  ) u_refmodel (
+      .*
+  );
+
   cpf_tb_directed_core #(
       .COMMIT_WIDTH(COMMIT_WIDTH)
   ) u_core (
@@ -224,10 +232,28 @@ module cpf_tb_directed
     if (!condition) fail(reason);
   endfunction
 
+  // The model checks its drop counts against all 32 counters, read once the
+  // block has gone quiet. A test that has already failed skips the reads,
+  // because the watchdog can end it in the middle of an APB access.
   task automatic finish_test();
+    logic [31:0] data;
+    if (fail_reason == "") begin
+      cycles(QUIET_CYCLES);
+      for (int code = 0; code < NUM_EVENTS; code++) begin
+        reg_read(reg_event(cpf_event_e'(code)), data);
+      end
+    end
+    u_refmodel.finish_check();
     if ((fail_reason == "") && (u_monitor.error_count != 0)) begin
       fail($sformatf(
            "monitor reported %0d errors, first: %s", u_monitor.error_count, u_monitor.first_error));
+    end
+    if ((fail_reason == "") && (u_refmodel.error_count != 0)) begin
+      fail($sformatf(
+           "reference model reported %0d errors, first: %s",
+           u_refmodel.error_count,
+           u_refmodel.first_error
+           ));
     end
     if (fail_reason == "") begin
       $display("%s: PASS", test_name);
@@ -618,6 +644,7 @@ module cpf_tb_directed
     cycles(2 * QUIET_CYCLES);
   endtask
 
+  `include "cpf_tb_directed_coverage.svh"
   `include "cpf_tb_directed_tests.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start

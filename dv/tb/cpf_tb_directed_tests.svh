@@ -236,6 +236,7 @@ task automatic measure_latency_demand(output int latency);
   end else begin
     latency = fill_to_request(present_edge);
     $display("%s measured demand fill-to-request latency %0d cycles", test_name, latency);
+    $display("CPF_RESULT test=latency name=%s trigger=demand latency=%0d", test_name, latency);
   end
 endtask
 
@@ -273,6 +274,7 @@ task automatic measure_latency_hop(output int latency);
   end else begin
     latency = fill_to_request(present_edge);
     $display("%s measured hop fill-to-request latency %0d cycles", test_name, latency);
+    $display("CPF_RESULT test=latency name=%s trigger=hop latency=%0d", test_name, latency);
   end
 endtask
 
@@ -320,6 +322,7 @@ task automatic measure_latency_baseline(output int latency);
   end else begin
     latency = fill_to_request(present_edge);
     $display("%s measured baseline fill-to-request latency %0d cycles", test_name, latency);
+    $display("CPF_RESULT test=latency name=%s trigger=baseline latency=%0d", test_name, latency);
   end
 endtask
 
@@ -1103,6 +1106,11 @@ task automatic run_test(input string name);
     "dtlb_miss_fault": test_dtlb_miss_fault();
     "queue_full_ready_low": test_queue_full_ready_low();
     "noise": test_noise();
+    "decode_classes": test_decode_classes();
+    "table_full_set": test_table_full_set();
+    "sp_replacement": test_sp_replacement();
+    "asid_map_full": test_asid_map_full();
+    "window_at_response": test_window_at_response();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -51,7 +51,7 @@ module cpf_tb_monitor
 
   localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
   localparam logic [APB_ADDR_W-1:0] REG_WIN_FIRST = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_WIN_LAST = 12'h04C + 12'h010 * (NUM_WINDOWS - 1);
+  localparam logic [APB_ADDR_W-1:0] REG_WIN_LAST = APB_ADDR_W'(32'h04C + 32'h010 * (NUM_WINDOWS - 1));
 
   // a context event sampled at edge t governs the request port from edge t + CONTEXT_SETTLE
   localparam int unsigned CONTEXT_SETTLE = 4;
@@ -156,7 +156,7 @@ module cpf_tb_monitor
       next.enable = data[0];
       next.engine_enable = data[4:1];
     end else if (held_offset(offset)) begin
-      window = int'((offset - REG_WIN_FIRST) >> 4);
+      window = 32'(offset - REG_WIN_FIRST) >> 4;
       case (offset[3:2])
         2'd0: next.base[window][31:0] = data;
         2'd1: next.base[window][PPN_W-1:32] = data[PPN_W-33:0];
@@ -393,11 +393,11 @@ module cpf_tb_monitor
 
           kill_settled = 0;
           foreach (kill_edges[i]) begin
-            if (kill_edges[i] + CONTEXT_SETTLE <= edge_index) begin
+            if (kill_edges[i] + 64'(CONTEXT_SETTLE) <= edge_index) begin
               kill_settled = kill_edges[i];
             end
           end
-          if ((kill_settled != 0) && (start_edge < kill_settled + CONTEXT_SETTLE)) begin
+          if ((kill_settled != 0) && (start_edge < kill_settled + 64'(CONTEXT_SETTLE))) begin
             report_error($sformatf(
                          "request for line 0x%013h presented before the event at edge %0d issued without cancel",
                          cpf_l1_req_s12.pline,

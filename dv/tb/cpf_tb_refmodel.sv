@@ -81,6 +81,12 @@ module cpf_tb_refmodel
     input longint addr,
     input int outcome
   );
+  import "DPI-C" function void cpf_refmodel_demand_peer(
+    input chandle handle,
+    input int cpc,
+    input longint addr,
+    input int outcome
+  );
   import "DPI-C" function void cpf_refmodel_fill(
     input chandle handle,
     input bit [LINE_W-1:0] data,
@@ -145,10 +151,21 @@ module cpf_tb_refmodel
     output longint mismatches
   );
 
+  localparam int unsigned MESSAGE_LIMIT = 20;
+
   chandle model;
   longint unsigned cycle;
   int probes_outstanding;
   logic in_reset;
+
+  // the testbench fails the test on these, read after finish_check
+  int unsigned error_count;
+  int unsigned unpredicted_count;
+  int unsigned register_count;
+  longint drop_mismatch_count;
+  longint checked_count;
+  string first_error;
+  bit finished;
 
   // synchronized reset as the block sees it
   logic reset_meta_q;
@@ -169,7 +186,20 @@ module cpf_tb_refmodel
     cycle = 0;
     probes_outstanding = 0;
     in_reset = 1'b1;
+    error_count = 0;
+    unpredicted_count = 0;
+    register_count = 0;
+    drop_mismatch_count = 0;
+    checked_count = 0;
+    first_error = "";
+    finished = 1'b0;
   end
+
+  function automatic void report_error(input string message);
+    if (error_count < MESSAGE_LIMIT) $display("refmodel: error at %0t: %s", $time, message);
+    if (error_count == 0) first_error = message;
+    error_count++;
+  endfunction
 
   function automatic string check_text(input int code);
     case (code)
@@ -209,6 +239,11 @@ module cpf_tb_refmodel
         end
       end
 
+      if (&l1_cpf_demand_valid_s0) begin
+        cpf_refmodel_demand_peer(model, int'(l1_cpf_demand_s0[1].cpc),
+                                 longint'(l1_cpf_demand_s0[1].addr),
+                                 int'(l1_cpf_demand_s0[1].outcome));
+      end
       for (int lane = 0; lane < 2; lane++) begin
         if (l1_cpf_demand_valid_s0[lane]) begin
           cpf_refmodel_demand(model, int'(l1_cpf_demand_s0[lane].cpc),
@@ -245,9 +280,14 @@ module cpf_tb_refmodel
           int'(cpf_apb_pslverr_s0)
         );
         if (result != 0) begin
-          $error("refmodel: APB %s of offset 0x%03x gave 0x%08x, PSLVERR %0b, not per the map",
-                 apb_cpf_pwrite_s0 ? "write" : "read", apb_cpf_paddr_s0, cpf_apb_prdata_s0,
-                 cpf_apb_pslverr_s0);
+          register_count++;
+          report_error($sformatf(
+                       "APB %s of offset 0x%03x gave 0x%08x, PSLVERR %0b, not per the map",
+                       apb_cpf_pwrite_s0 ? "write" : "read",
+                       apb_cpf_paddr_s0,
+                       cpf_apb_prdata_s0,
+                       cpf_apb_pslverr_s0
+                       ));
         end
       end
 
@@ -272,9 +312,18 @@ module cpf_tb_refmodel
           int'(cpf_l1_req_cancel_s12)
         );
         if (result != 0) begin
-          $error("refmodel: cycle %0d: unpredicted request 0x%0x level %0d engine %0d ASID %0h: %s",
-                 cycle, cpf_l1_req_s12.pline, cpf_l1_req_s12.level, cpf_l1_req_s12.engine,
-                 cpf_l1_req_s12.asid, check_text(result));
+          unpredicted_count++;
+          report_error($sformatf(
+                       "cycle %0d: unpredicted request 0x%0x level %0d engine %0d ASID %0h: %s",
+                       cycle,
+                       cpf_l1_req_s12.pline,
+                       cpf_l1_req_s12.level,
+                       cpf_l1_req_s12.engine,
+                       cpf_l1_req_s12.asid,
+                       check_text(
+                           result
+                       )
+                       ));
         end
       end
 
@@ -283,17 +332,28 @@ module cpf_tb_refmodel
     end
   end
 
-  final begin
+  // call once the 32 event counters have been read over APB with the block idle
+  function automatic void finish_check();
     longint requests;
     longint unpredicted;
     longint mismatches;
+    if (finished) return;
+    finished = 1'b1;
     cpf_refmodel_finish(model, requests, unpredicted, mismatches);
-    $display("refmodel: %0d requests checked, %0d unpredicted, %0d drop-count mismatches",
-             requests, unpredicted, mismatches);
-    if (unpredicted != 0 || mismatches != 0) begin
-      $error("refmodel: %0d unpredicted requests and %0d drop-count mismatches", unpredicted,
-             mismatches);
+    checked_count = requests;
+    drop_mismatch_count = mismatches;
+    $display(
+        "refmodel: %0d requests checked, %0d unpredicted, %0d drop-count mismatches, %0d register mismatches",
+        requests, unpredicted, mismatches, register_count);
+    if (mismatches != 0) begin
+      if (error_count == 0) first_error = $sformatf("%0d drop-count mismatches", mismatches);
+      error_count += int'(mismatches);
     end
+  endfunction
+
+  // a run that ends without a check still prints the summary
+  final begin
+    finish_check();
     cpf_refmodel_destroy(model);
   end
 

@@ -81,7 +81,6 @@ module cpf_tb_top
       .cpf_apb_pslverr_s0(cpf_apb_pslverr_s0)
   );
 
-`ifdef CPF_TB_MONITOR
   cpf_tb_monitor #(
       .COMMIT_WIDTH(COMMIT_WIDTH)
   ) u_monitor (
@@ -116,7 +115,12 @@ module cpf_tb_top
       .cpf_apb_pready_s0(cpf_apb_pready_s0),
       .cpf_apb_pslverr_s0(cpf_apb_pslverr_s0)
   );
-`endif
+
+  cpf_tb_refmodel #(
+      .COMMIT_WIDTH(COMMIT_WIDTH),
+      .CT_ENTRIES  (CT_ENTRIES),
+      .NODE_ENTRIES(NODE_ENTRIES)
+  ) u_refmodel (.*);
 
   // environment
   cpf_tb_trace trace;
@@ -422,6 +426,9 @@ module cpf_tb_top
                             hier.dram_lines)};
     line = {line, $sformatf(" branches=%0d mispredicts=%0d tlb_probes=%0d errors=%0d", core.branches,
                             core.mispredicts, dtlb.probes, errors)};
+    line = {line, $sformatf(" monitor_errors=%0d refmodel_unpredicted=%0d refmodel_mismatches=%0d",
+                            u_monitor.error_count, u_refmodel.unpredicted_count,
+                            u_refmodel.drop_mismatch_count + longint'(u_refmodel.register_count))};
     $display("%s", line);
   endfunction
 
@@ -492,9 +499,16 @@ module cpf_tb_top
     repeat (drain_cycles) @(posedge clk);
 
     foreach (event_count[e]) apb_read(CPF_REG_EVENT + 4 * e, event_count[e]);
+    u_refmodel.finish_check();
     report();
     if (pf_log != "") write_pf_log();
     if (errors > 0) $fatal(1, "top_trace: %0d errors", errors);
+    if (u_monitor.error_count > 0)
+      $fatal(1, "top_trace: monitor reported %0d errors, first: %s", u_monitor.error_count,
+             u_monitor.first_error);
+    if (u_refmodel.error_count > 0)
+      $fatal(1, "top_trace: reference model reported %0d errors, first: %s",
+             u_refmodel.error_count, u_refmodel.first_error);
     if (core.marker_commit[CPF_TB_MARK_END] <= core.marker_commit[CPF_TB_MARK_MEASURE])
       $fatal(1, "top_trace: no measured region");
     $finish;

@@ -1,0 +1,69 @@
+# parameter sweep of the top-level tests, run outside CI
+
+SWEEP_DIR := $(BUILD)/sweep
+
+# Each parameter is swept around the default with the others at their
+# defaults, and the two corners of the lint sets are added. The full cross of
+# 24 sets with all 18 trace runs would take about two hours on 8 cores.
+SWEEP_SETS ?= \
+  8,64,16 \
+  8,8,16 8,32,16 8,128,16 \
+  8,64,8 8,64,32 \
+  4,64,16 \
+  4,8,8 8,128,32
+
+comma := ,
+sweep_name = cw$(word 1,$(subst $(comma), ,$(1)))_ct$(word 2,$(subst $(comma), ,$(1)))_ne$(word 3,$(subst $(comma), ,$(1)))
+sweep_vars = COMMIT_WIDTH=$(word 1,$(subst $(comma), ,$(1))) \
+  CT_ENTRIES=$(word 2,$(subst $(comma), ,$(1))) NODE_ENTRIES=$(word 3,$(subst $(comma), ,$(1)))
+
+SWEEP_NAMES := $(foreach set,$(SWEEP_SETS),$(call sweep_name,$(set)))
+
+# The trace runs of a set are the six with the correlation engine on. With it
+# off, CT_ENTRIES and NODE_ENTRIES do not reach the run, and the noise runs
+# would take the sweep past half an hour on 8 cores.
+SWEEP_TRACE_MODES ?= on
+SWEEP_TRACE_RUNS = $(foreach k,$(TRACE_ORDER),$(foreach m,$(SWEEP_TRACE_MODES),top_trace-$(k)-$(m)))
+
+# tests of one set, each leaving its exit status in the set's folder
+SWEEP_SET_DIR = $(SWEEP_DIR)/cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES)
+SWEEP_TESTS = $(addprefix test-,$(DIRECTED_TEST_NAMES)) $(SWEEP_TRACE_RUNS)
+SWEEP_RESULTS = $(SWEEP_TESTS:%=$(SWEEP_SET_DIR)/%.rc)
+
+.PHONY: sweep-run sweep-set $(SWEEP_NAMES:%=sweep-%)
+
+sweep-run:
+	@start=$$(date +%s); rm -rf $(SWEEP_DIR); mkdir -p $(SWEEP_DIR); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(SWEEP_NAMES:%=sweep-%); \
+	passed=0; failed=0; \
+	for name in $(SWEEP_NAMES); do \
+	  if [ "$$(cat $(SWEEP_DIR)/$$name/result 2>/dev/null)" = PASS ]; then \
+	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "sweep: run time $$(( $$(date +%s) - start )) s"; \
+	echo "sweep: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Builds of different sets run side by side under the job server, so each
+# Verilator build compiles with two jobs of its own.
+$(foreach set,$(SWEEP_SETS),$(eval sweep-$(call sweep_name,$(set)): ; \
+	@$$(MAKE) --no-print-directory JOBS=2 $(call sweep_vars,$(set)) sweep-set))
+
+# the builds come first, so that parallel runs never build one binary twice
+sweep-set:
+	@mkdir -p $(SWEEP_SET_DIR)
+	@if $(MAKE) --no-print-directory $(DIRECTED_BIN) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
+	  > $(SWEEP_SET_DIR)/build.log 2>&1; \
+	then $(MAKE) --no-print-directory -k $(SWEEP_RESULTS) > $(SWEEP_SET_DIR)/make.log 2>&1; \
+	else echo "sweep: build failed, log $(SWEEP_SET_DIR)/build.log"; fi; \
+	pass=0; fail=0; failing=""; \
+	for test in $(SWEEP_TESTS); do \
+	  if [ "$$(cat $(SWEEP_SET_DIR)/$$test.rc 2>/dev/null)" = 0 ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); failing="$$failing $${test#test-}"; fi; \
+	done; \
+	if [ $$fail -eq 0 ]; then echo PASS; else echo FAIL; fi > $(SWEEP_SET_DIR)/result; \
+	echo "sweep: COMMIT_WIDTH=$(COMMIT_WIDTH) CT_ENTRIES=$(CT_ENTRIES) NODE_ENTRIES=$(NODE_ENTRIES):" \
+	  "$$pass passed, $$fail failed$${failing:+ (}$${failing# }$${failing:+)}"
+
+$(SWEEP_SET_DIR)/%.rc:
+	@$(MAKE) --no-print-directory $* > $(SWEEP_SET_DIR)/$*.log 2>&1; echo $$? > $@
