@@ -387,3 +387,146 @@ Design review findings
      - ``dr12_demotion``, ``dr8_tracker``
    * - 13, alias protection lapses
      - ``corner_alias`` covers the candidate-table case only
+
+Coverage-hole tests
+-------------------
+
+Five further tests reach the classifier, the replacement rules and the late window check.
+``decode_classes`` trains one group of instruction classes after each reset and learns each root until it has recorded two trees.
+For each supported class (the immediate, register and W forms and the floating-point loads), two loaded values are chosen so that only the right shift width and sign rule give a valid address, and the expected address comes from an RV64 evaluator in the test.
+For AMO, LR/SC, CSR, floating-point compare and floating-point-to-integer instructions, the test checks that no edge is written and no request leaves.
+``table_full_set`` fills one correlation set with four list producers, lowers one of them with a DTLB fault, and shows at the port that a fifth producer replaces the lowest-confidence entry and that a producer learned again at equal confidence replaces the oldest.
+``sp_replacement`` trains nine consumers with predicted operands under three roots, and the root whose source-predictor entry was replaced ends its chain with ``EV_SOURCE_UNCONFIDENT`` while the other two still issue.
+``asid_map_full`` runs eleven ASIDs through the eight-entry map: a recently used context keeps its entries, and a context whose tag was reallocated starts no chain after it returns.
+``window_at_response`` maps DTLB hits to pages at, above and between enabled windows, and checks that base and limit are inclusive and that each hit outside every enabled window is dropped and counted ``EV_WINDOW``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+     - specification section
+   * - ``decode_classes``
+     - request addresses follow RV64 semantics, unsupported classes write no edge and issue nothing
+     - Commit port, Detection, Execution
+   * - ``table_full_set``
+     - lowest confidence is replaced first, then the oldest allocation
+     - Correlation table
+   * - ``sp_replacement``
+     - the replaced consumer ends its path with ``EV_SOURCE_UNCONFIDENT``
+     - Source predictor
+   * - ``asid_map_full``
+     - least-recently-used victim, and the evicted context starts no chain
+     - Commit port
+   * - ``window_at_response``
+     - outside pages dropped and counted ``EV_WINDOW``, base and limit inclusive
+     - Queue, translation and issue
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on one small harness per unit (``formal/cpf_formal_<unit>.sv`` with its ``.sby`` file).
+The harness instantiates the unit, constrains its inputs with assumptions and states every property as a one-expression assertion.
+Proofs use k-induction (smtbmc with yices or bitwuzla) or PDR (abc), and a bounded check states its depth.
+A proof that ends undecided or runs past its time limit is a failure.
+The target prints ``formal <name>: PASS (prove)``, ``PASS (bmc depth N)`` or ``FAIL`` for each proof and closes with the totals.
+
+The FIFOs and the start queue never look at their payload, so the harness pushes a running sequence number that tells every stored entry apart.
+Order, loss and duplication then reduce to one comparison at the head and one at the occupancy.
+The executor proofs replace the ALU result by a free value, which can only add behaviour.
+
+Every trace starts in reset, and reset can be asserted again in any later cycle.
+The harnesses assume the following of the neighbouring units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - assumption
+   * - regs
+     - the APB master follows APB3 and holds address, direction and data until PREADY
+   * - prefetch queue
+     - the DTLB answers only an outstanding probe, one or more cycles after accepting it, and a control or window write reaches the configuration only when the queue acknowledges the hold
+   * - executor, executor context
+     - one trigger is followed, its start budget is at most 13, and only an idle context is loaded
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit
+     - properties
+     - size proved
+     - engine
+     - result
+   * - fifo_depth3, fifo_depth4
+     - ``cpf_fifo``
+     - pops in push order, occupancy equals accepted pushes minus pops, occupancy at most the depth, empty after clear
+     - DEPTH 3 and 4, 4-bit payload
+     - abc pdr
+     - proved
+   * - reset_sync
+     - ``cpf_reset_sync``
+     - output low whenever ``rst_n`` is low, released exactly at the second rising edge with ``rst_n`` high
+     - full
+     - smtbmc yices
+     - proved
+   * - regs
+     - ``cpf_regs``
+     - PREADY only in the access phase, PSLVERR only with PREADY and exactly for unmapped offsets and writes to read-only registers, no wait state outside the write hold, PRDATA zero on writes and errors, ID value, outputs idle in reset; hold request only in the access phase of a CTRL or window write, PREADY low until the acknowledge and high without error with it, ``cfg_changed`` exactly one cycle later, configuration changed only by a completed write, CTRL fields applied, counter clear wins over an increment, every increment added
+     - full
+     - smtbmc yices
+     - proved
+   * - executor_start_queue
+     - ``cpf_executor_start_queue``
+     - head in push order, nothing lost or duplicated, accepted pushes are the first min(requests, free) ports, room only with RESERVE slots free, empty after clear
+     - 8 entries, 5 push ports, RESERVE 3 (as instantiated), 5-bit payload
+     - smtbmc yices
+     - proved
+   * - executor_context
+     - ``cpf_executor_context``
+     - operations plus fork and hop budgets given away plus budget still held never exceed the loaded budget (at most 13), no live path with zero budget, forks and hop continuations carry budget
+     - full, ALU cut
+     - smtbmc bitwuzla
+     - proved
+   * - chain_executor_bmc
+     - ``cpf_chain_executor``
+     - operations of all four contexts for one trigger, forks through the start queue included, plus hop budgets never exceed the trigger budget
+     - full, ALU cut
+     - smtbmc yices
+     - bmc depth 8
+   * - source_predictor
+     - ``cpf_source_predictor``
+     - valid entries hold distinct keys; allocation finds a held key, else an invalid entry, else the oldest; a new entry is the newest; allocation age is a strict total order; invalidate removes every entry of its tag; a confident read comes from a valid entry owned by the consumer
+     - COMMIT_WIDTH 1, 8 entries
+     - smtbmc bitwuzla
+     - proved
+   * - arbiter
+     - ``cpf_arbiter``
+     - at most one grant a cycle, only to an eligible requester, a grant whenever one is eligible, no ready without valid, queue valid one cycle after a grant, no requester stays eligible without a grant for 7 cycles (the number of requesters)
+     - full (4 contexts and 3 engines)
+     - smtbmc bitwuzla
+     - proved
+   * - pf_tracker
+     - ``cpf_pf_tracker``
+     - no two valid entries hold one physical line, fill and duplicate-check hits exact, allocation refused only when every entry is live, an accepted allocation leaves its line live
+     - 16 entries
+     - smtbmc bitwuzla
+     - proved
+   * - detector_fifo_small, detector_fifo_lanes
+     - ``cpf_detector_fifo``
+     - head window in push order, nothing lost or duplicated, accepted lanes are the first min(offered, space), ready count is min(count, read width), empty after flush
+     - depth 8 with 4 write and 2 read lanes; depth 16 with 8 and 4 (the block uses 64 with 8 and 4)
+     - smtbmc bitwuzla
+     - proved
+   * - prefetch_queue_bmc
+     - ``cpf_prefetch_queue``
+     - valid held with a stable payload until ready, cancel only with valid and held until the handshake, probe held with a stable payload, at most four probes outstanding, an issued request is enabled and inside an enabled window under the current setting, an issued physical page came from a DTLB hit, translated entries hold distinct physical lines
+     - 16 entries
+     - smtbmc bitwuzla
+     - bmc depth 10
+
+The 13-operation budget rests on three results.
+``executor_context`` proves the budget of one path, ``executor_start_queue`` proves that the queue neither loses, duplicates nor invents a start, and ``chain_executor_bmc`` checks the whole executor for one trigger over 8 cycles.
+k-induction on the whole executor did not finish within 10 minutes, so the whole-executor bound is bounded at depth 8 only.
+The commit ingest, sample table, correlation table, data extractor, baseline engines and the detector outside its FIFO have no proofs.
