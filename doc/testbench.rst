@@ -1,5 +1,5 @@
 Chios-PF trace-driven testbench
-==============================
+===============================
 
 The top-level testbench replays the committed instruction stream of a real program through ``cpf_top``.
 A core model issues the program's loads to models of the L1, L2, L3 and LPDDR5 memory in dataflow order, so a prefetch is useful only if it arrives before the load that needs it.
