@@ -1,5 +1,5 @@
-Chios-PF directed verification
-==============================
+Chios-PF verification
+======================
 
 The directed testbench drives ``cpf_top`` through its ports only.
 Every expected value is computed by the test from the rules of the Chios-PF interface specification, and nothing is read from inside the design.
