@@ -137,12 +137,24 @@ def apply(row, root):
     return None
 
 
-def run_one(row, tree):
-    root = os.path.join("build", "mutants", row["id"])
+def copy_tree(tree, root):
     shutil.rmtree(root, ignore_errors=True)
     for path in tree:
         os.makedirs(os.path.join(root, os.path.dirname(path)), exist_ok=True)
         shutil.copy2(path, os.path.join(root, path))
+
+
+def run_baseline(test, tree):
+    root = os.path.join("build", "mutants", "baseline-" + test)
+    copy_tree(tree, root)
+    done = subprocess.run(["make", "--no-print-directory", test], cwd=root,
+                          capture_output=True, text=True, timeout=1800)
+    return done.returncode == 0
+
+
+def run_one(row, tree):
+    root = os.path.join("build", "mutants", row["id"])
+    copy_tree(tree, root)
     problem = apply(row, root)
     if problem:
         return problem
@@ -173,6 +185,14 @@ def run(selected):
     else:
         chosen = [row for row in rows if row["unit"] in units]
     workers = max(1, (os.cpu_count() or 2) // 2)
+    tests = sorted({row["test"] for row in chosen})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        baseline = dict(zip(tests, pool.map(lambda test: run_baseline(test, tree), tests)))
+    broken = [test for test in tests if not baseline[test]]
+    if broken:
+        print("mutants: these tests fail on the unmodified design, so no mutant can be judged: " +
+              " ".join(broken))
+        return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         verdicts = list(pool.map(lambda row: run_one(row, tree), chosen))
     counts = {}
