@@ -109,7 +109,7 @@ void cpf_model_decode(uint32_t insn, cpf_model_decode_t *decode) {
       }
       break;
     case 0x07:
-      if (funct3 == 2 || funct3 == 3) {
+      if (funct3 >= 1 && funct3 <= 3) {
         op = CPF_OP_FP_LOAD;
         decode->width = (int)funct3;
         decode->imm = (int32_t)imm_i;
@@ -324,6 +324,7 @@ void cpf_model_reset(cpf_model_t *m) {
   regs_reset(&m->regs);
   m->priv = 3;
   m->asid_valid[0] = 1;
+  m->asid_allocated = -1;
   m->busy_until = 0;
   m->epoch_seen = 0;
   cpf_m_scoreboard_reset(m);
@@ -458,6 +459,8 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
     if (m->sp[i].valid && m->sp[i].ctx == ctx) m->sp[i].valid = 0;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
     if (m->track[i].valid && m->track[i].ctx == ctx) m->track[i].valid = 0;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++)
+    if (m->histogram[i].valid && m->histogram[i].ctx == ctx) m->histogram[i].valid = 0;
 }
 
 static void tree_abort(cpf_model_t *m) {
@@ -467,28 +470,61 @@ static void tree_abort(cpf_model_t *m) {
   }
 }
 
-static void context_change(cpf_model_t *m, int asid, int priv) {
+/* Ages are those of the start of the cycle, and the switches of a cycle update them at the
+   start of the next one. */
+void cpf_m_asid_cycle(cpf_model_t *m) {
+  if (m->asid_allocated >= 0) m->asid_age[m->asid_allocated] = ++m->asid_clock;
+  if (m->asid_switched) m->asid_age[m->ctx] = ++m->asid_clock;
+  m->asid_allocated = -1;
+  m->asid_switched = 0;
+  m->asid_hits = 0;
+  m->asid_start_ctx = m->ctx;
+}
+
+static int asid_lru(const cpf_model_t *m, int skip) {
+  int victim = -1;
+  int i;
+  for (i = 0; i < CPF_M_ASID_MAP; i++) {
+    if (i == m->asid_start_ctx || ((skip >> i) & 1)) continue;
+    if (victim < 0 || m->asid_age[i] < m->asid_age[victim]) victim = i;
+  }
+  return victim;
+}
+
+static int asid_allocate(cpf_model_t *m) {
+  int ctx = -1;
+  int i;
+
+  /* every missing record of a cycle shares one tag */
+  if (m->asid_allocated >= 0) return m->asid_allocated;
+  for (i = 0; i < CPF_M_ASID_MAP && ctx < 0; i++)
+    if (!m->asid_valid[i]) ctx = i;
+  if (ctx < 0) ctx = asid_lru(m, m->asid_hits);
+  if (ctx < 0) ctx = asid_lru(m, 0);
+  if (m->asid_valid[ctx]) invalidate_ctx(m, ctx);
+  m->asid_allocated = ctx;
+  return ctx;
+}
+
+static void context_change(cpf_model_t *m, int asid, int priv, int switch_record) {
   int i;
   int ctx = -1;
 
   tree_abort(m);
-  if (asid != m->asid) {
+  if (switch_record) {
     for (i = 0; i < CPF_M_ASID_MAP; i++)
-      if (m->asid_valid[i] && m->asid_value[i] == asid) ctx = i;
-    if (ctx < 0) {
-      for (i = 0; i < CPF_M_ASID_MAP && ctx < 0; i++)
-        if (!m->asid_valid[i]) ctx = i;
-      if (ctx < 0) {
-        ctx = m->asid_pointer;
-        m->asid_pointer = (m->asid_pointer + 1) % CPF_M_ASID_MAP;
-        invalidate_ctx(m, ctx);
-      }
+      if (m->asid_valid[i] && m->asid_value[i] == asid && i != m->asid_allocated) ctx = i;
+    if (ctx >= 0) {
+      m->asid_hits |= 1 << ctx;
+    } else {
+      ctx = asid_allocate(m);
       m->asid_valid[ctx] = 1;
       m->asid_value[ctx] = asid;
     }
     m->ctx = ctx;
+    m->asid = asid;
+    m->asid_switched = 1;
   }
-  m->asid = asid;
   m->priv = priv;
 
   /* old-context tracker entries can only end as context drops */
@@ -532,6 +568,7 @@ void cpf_m_confidence(cpf_model_t *m, int root, int change) {
     next = 1;
   }
   e->conf_guess = 0;
+  if (next != 0) e->probation = 0;
   if (next != e->conf) {
     e->conf_prev = e->conf;
     e->conf = next;
@@ -623,8 +660,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   e->is_load = parent->is_load;
   e->width = parent->width;
   e->sign = parent->sign;
-  e->friendly = parent->parent < 0 ? t->friendly : 0;
-  e->level = t->level;
+  e->friendly = parent->friendly;
+  e->level = parent->level;
   e->written = m->cycle;
   e->uncertain |= t->uncertain;
   if (m->alias_epoch[e->cpc]) e->alias = 1;
@@ -711,6 +748,8 @@ static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, ui
   t->node[0].width = d->width;
   t->node[0].sign = d->sign;
   t->node[0].parent = -1;
+  t->node[0].friendly = cand->friendly;
+  t->node[0].level = cand->level;
   t->nodes = 1;
   if (rd != 0) t->map[rd] = 0;
   m->fifo_level = 0;
@@ -771,6 +810,8 @@ static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc,
     n->fp = d->op == CPF_OP_FP_LOAD;
     n->parent = parent;
     n->target = is_load && cand != NULL && cand->target && !cand->alias;
+    n->friendly = is_load && cand != NULL && cand->friendly;
+    n->level = is_load && cand != NULL ? cand->level : LEVEL_L1;
     if (d->writes_rd && d->op != CPF_OP_FP_LOAD) t->map[rd] = t->nodes;
     t->nodes++;
   } else if (d->writes_rd) {
@@ -924,7 +965,13 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   priv &= 3;
   asid &= 0xFFFF;
 
-  if (asid != m->asid || priv != m->priv) context_change(m, asid, priv);
+  if (kind == REC_CONTEXT_SWITCH && asid != m->asid) {
+    context_change(m, asid, priv, 1);
+  } else if (priv != m->priv) {
+    context_change(m, m->asid, priv, 0);
+  } else if (kind == REC_CONTEXT_SWITCH) {
+    m->asid_switched = 1;
+  }
 
   if (kind == REC_TRAP) {
     tree_abort(m);
@@ -1312,6 +1359,11 @@ static void pattern_store(cpf_model_t *m, const cpf_m_generation_t *g) {
     slot = m->pattern_pointer;
     m->pattern_pointer = (m->pattern_pointer + 1) % CPF_M_SPATIAL_PATTERN;
   }
+  m->pattern_next[slot].prev_valid = m->pattern_next[slot].valid;
+  m->pattern_next[slot].prev_cpc = m->pattern_next[slot].cpc;
+  m->pattern_next[slot].prev_offset = m->pattern_next[slot].offset;
+  m->pattern_next[slot].prev_footprint = m->pattern_next[slot].footprint;
+  m->pattern_next[slot].stored = m->cycle;
   m->pattern_next[slot].valid = 1;
   m->pattern_next[slot].cpc = g->cpc;
   m->pattern_next[slot].offset = g->offset;
@@ -1335,19 +1387,33 @@ static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outc
 
   /* trigger: replay a learned footprint */
   if (cpf_m_engine_enabled(m, ENGINE_SPATIAL)) {
+    uint32_t lines = 0;
+    uint32_t other = 0;
+    cpf_m_origin_t origin;
+    int bit;
     for (i = 0; i < CPF_M_SPATIAL_PATTERN; i++) {
       const cpf_m_pattern_t *p = &m->pattern[i];
-      if (p->valid && p->cpc == cpc && p->offset == line) {
-        uint32_t lines = p->footprint & ~(1u << line);
-        cpf_m_origin_t origin;
-        int bit;
-        baseline_origin(m, &origin, ENGINE_SPATIAL, addr, cpc);
-        for (bit = 0; bit < CPF_M_REGION_LINES; bit++)
-          if ((lines >> bit) & 1)
-            cpf_m_predict(m, &origin, (addr & ~0x7FFull) | ((uint64_t)bit << 6), 0, NULL);
-        break;
-      }
+      const cpf_m_pattern_t *n = &m->pattern_next[i];
+      int recent = m->cycle - p->stored <= CPF_M_PATTERN_SETTLE;
+      if (p->valid && p->cpc == cpc && p->offset == line) lines |= p->footprint;
+      if (recent && p->prev_valid && p->prev_cpc == cpc && p->prev_offset == line)
+        other |= p->prev_footprint;
+      if (n->stored == m->cycle && n->valid && n->cpc == cpc && n->offset == line)
+        other |= n->footprint;
     }
+    lines &= ~(1u << line);
+    other &= ~(lines | (1u << line));
+    baseline_origin(m, &origin, ENGINE_SPATIAL, addr, cpc);
+    for (bit = 0; bit < CPF_M_REGION_LINES; bit++)
+      if ((lines >> bit) & 1)
+        cpf_m_predict(m, &origin, (addr & ~0x7FFull) | ((uint64_t)bit << 6), 0, NULL);
+
+    /* A pattern written a few cycles before or in the cycle of the lookup may or may not be
+       seen by the block, so the lines of either version are offered as unsure. */
+    origin.ambiguous = 1;
+    for (bit = 0; bit < CPF_M_REGION_LINES; bit++)
+      if ((other >> bit) & 1)
+        cpf_m_predict(m, &origin, (addr & ~0x7FFull) | ((uint64_t)bit << 6), 0, NULL);
   }
 
   if (!m->generation_alloc_done) {
@@ -1603,6 +1669,18 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   exec_entry(m, &origin, value, entry, budget, -1, 1);
 }
 
+/* counts a lookup of a zero-confidence entry and tells whether it is its probation turn */
+static int probation_turn(cpf_model_t *m, cpf_m_ct_t *e) {
+  int period = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_PROBATION_PERIOD);
+  if (e->conf != 0) return 0;
+  if (e->probation >= period) {
+    e->probation = 0;
+    return 1;
+  }
+  if (e->probation < 15) e->probation++;
+  return 0;
+}
+
 void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry) {
   const cpf_m_hop_t *hop = &entry->hop;
   if (!cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag) ||
@@ -1611,30 +1689,35 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     return;
   }
 
-  /* one chain per qualifying word, and per 32-bit half for a 4-byte producer */
-  if (hop->friendly) {
-    const cpf_m_ct_t *e = &m->ct[hop->index];
+  {
+    cpf_m_ct_t *e = &m->ct[hop->index];
+    int turn = probation_turn(m, e);
     int word;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
-    if (e->conf == 0) {
+    if (e->conf == 0 && !turn) {
       cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
       return;
     }
-    for (word = 0; word < 8; word++) {
-      if (!((hop->mask >> word) & 1)) continue;
-      chain_start(m, hop->index, cpf_model_extract(data, word * 8, hop->width, hop->sign),
-                  CPF_M_BUDGET, 0, 0);
-      if (hop->width == 4)
-        chain_start(m, hop->index, cpf_model_extract(data, word * 8 + 4, hop->width, hop->sign),
-                    CPF_M_BUDGET, 0, 0);
+
+    /* one chain per qualifying word, and per 32-bit half for a 4-byte producer */
+    if (hop->friendly) {
+      for (word = 0; word < 8; word++) {
+        if (!((hop->mask >> word) & 1)) continue;
+        chain_start(m, hop->index, cpf_model_extract(data, word * 8, hop->width, hop->sign),
+                    CPF_M_BUDGET, turn, 0);
+        if (hop->width == 2)
+          chain_start(m, hop->index,
+                      cpf_model_extract(data, word * 8 + 4, hop->width, hop->sign), CPF_M_BUDGET,
+                      turn, 0);
+      }
+      return;
     }
-    return;
+    chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
+                hop->budget, turn, 0);
   }
-  chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
-              hop->budget, 0, 0);
 }
 
 /* fill snoop */
@@ -1685,6 +1768,9 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     }
   }
 
+  /* the demand lookup is counted before the tracker lookup of the same beat */
+  if (track >= 0 && matches == 1 && !poison) (void)probation_turn(m, &m->ct[found]);
+
   if (track >= 0) {
     cpf_m_track_t entry = m->track[track];
     m->track[track].valid = 0;
@@ -1701,12 +1787,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     } else {
       cpf_m_continue(m, data, &entry);
     }
-    if (matches >= 2) {
-      alias_mark(m, (uint32_t)cpc);
-    } else if (matches == 1 && !m->ct[found].alias && m->ct[found].conf == 0) {
-      int period = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_PROBATION_PERIOD);
-      m->probation_count = m->probation_count >= period ? 0 : m->probation_count + 1;
-    }
+    if (matches >= 2) alias_mark(m, (uint32_t)cpc);
     return;
   }
 
@@ -1730,17 +1811,15 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     cpf_m_ct_t *e = &m->ct[found];
     uint64_t value = cpf_model_extract(data, offset & 63, e->width, e->sign);
     int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
+    int turn = probation_turn(m, e);
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
     if (e->conf == 0) {
-      int period = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_PROBATION_PERIOD);
-      if (m->probation_count >= period) {
-        m->probation_count = 0;
+      if (turn) {
         chain_start(m, found, value, CPF_M_BUDGET, 1, recent);
       } else {
-        m->probation_count++;
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
       }
       if (recent && e->conf_prev != 0) {

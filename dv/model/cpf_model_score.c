@@ -302,6 +302,7 @@ int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int engine) 
 void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
   m->cycle = cycle;
   m->regs_cycle = m->regs;
+  cpf_m_asid_cycle(m);
   m->stride_alloc_done = 0;
   m->stream_alloc_done = 0;
   m->generation_alloc_done = 0;

@@ -42,6 +42,7 @@
 #define CPF_M_TRACKER_SLACK 16
 #define CPF_M_DUP_LIFE 4096
 #define CPF_M_TRIGGER_LIMIT 256
+#define CPF_M_PATTERN_SETTLE 4
 
 /* model-side storage, larger than the hardware where the model keeps a superset */
 #define CPF_M_MODEL_TRACKER 64
@@ -132,6 +133,7 @@ typedef struct {
   int conf;
   int conf_prev;
   int conf_guess;
+  int probation;
   uint64_t conf_changed;
   uint64_t written;
   uint64_t allocated;
@@ -174,6 +176,8 @@ typedef struct {
   int fp;
   int parent;
   int target;
+  int friendly;
+  int level;
   int on_path;
 } cpf_m_node_t;
 
@@ -321,6 +325,11 @@ typedef struct {
   uint32_t cpc;
   int offset;
   uint32_t footprint;
+  int prev_valid;
+  uint32_t prev_cpc;
+  int prev_offset;
+  uint32_t prev_footprint;
+  uint64_t stored;
 } cpf_m_pattern_t;
 
 typedef struct {
@@ -355,7 +364,12 @@ struct cpf_model {
   int ctx;
   int asid_valid[CPF_M_ASID_MAP];
   int asid_value[CPF_M_ASID_MAP];
-  int asid_pointer;
+  uint64_t asid_age[CPF_M_ASID_MAP];
+  uint64_t asid_clock;
+  int asid_start_ctx;
+  int asid_allocated;
+  int asid_switched;
+  int asid_hits;
   uint64_t regfile[CPF_M_REGS];
 
   /* sample table and candidates */
@@ -383,7 +397,6 @@ struct cpf_model {
   uint64_t ct_order;
   cpf_m_sp_t sp[CPF_M_SP];
   int sp_pointer;
-  int probation_count;
   cpf_m_reeval_t reeval[CPF_M_REEVAL];
   int reeval_head;
   cpf_m_track_t track[CPF_M_MODEL_TRACKER];
@@ -463,6 +476,7 @@ void cpf_m_epoch_cycle_end(cpf_model_t *m);
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger);
 void cpf_m_selection_cycle(cpf_model_t *m);
+void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);
