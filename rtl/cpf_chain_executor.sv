@@ -106,6 +106,8 @@ module cpf_chain_executor
   logic intake_from_queue_s3;
   logic intake_bypass_s3;
   logic intake_direct_s3;
+  logic intake_offered_s3;
+  logic intake_live_s3;
   cpf_start_t intake_start_s3;
   logic intake_forced_s3;
   logic intake_forced_slot_s3;
@@ -172,12 +174,17 @@ module cpf_chain_executor
   assign intake_from_queue_s3 = queue_valid_s3 && !queue_clear_s3;
   assign intake_bypass_s3 = !queue_valid_s3 && start_accept_s3;
 
+  // The intake asks for a port before the context check, which then only gates the load itself,
+  // so the broadcast compare stays off the grant. A dying start can hold a port for one cycle.
+  assign intake_offered_s3 = queue_valid_s3 || (extractor_executor_start_valid_s2 && queue_room_s3);
+  assign intake_live_s3 = intake_from_queue_s3 || intake_bypass_s3;
+
   always_comb begin
     intake_start_s3 = dequeue(queue_head_s3);
     intake_forced_s3 = queue_head_s3.forced;
     intake_forced_slot_s3 = queue_head_s3.forced_slot;
     intake_root_cpc_s3 = queue_head_s3.root_cpc;
-    if (!intake_from_queue_s3) begin
+    if (!queue_valid_s3) begin
       intake_start_s3 = extractor_executor_start_s2;
       intake_forced_s3 = 1'b0;
       intake_forced_slot_s3 = 1'b0;
@@ -187,7 +194,7 @@ module cpf_chain_executor
 
   // A start that brings its slots skips the root read: the intake port looks up the chosen
   // successor's own entry instead, and the context runs its first operation in this cycle.
-  assign intake_direct_s3 = intake_bypass_s3 && extractor_executor_start_s2.slot_valid;
+  assign intake_direct_s3 = !queue_valid_s3 && extractor_executor_start_s2.slot_valid;
   assign intake_second_s3 = extractor_executor_start_s2.slot[1].valid &&
       (!extractor_executor_start_s2.slot[0].valid ||
        (extractor_executor_start_s2.slot[1].count > extractor_executor_start_s2.slot[0].count));
@@ -210,9 +217,7 @@ module cpf_chain_executor
   end
 
   // round-robin over the two lookup ports
-  assign request_s3 = {
-    idle_any_s3 && (intake_from_queue_s3 || intake_bypass_s3), context_request_s3
-  };
+  assign request_s3 = {idle_any_s3 && intake_offered_s3, context_request_s3};
 
   always_comb begin
     int candidate;
@@ -287,7 +292,8 @@ module cpf_chain_executor
 
   // chain contexts
   for (genvar index = 0; index < CHAIN_CONTEXTS; index++) begin : g_context
-    assign context_load_s3[index] = grant_s3[INTAKE] && (idle_index_s3 == CTX_IDX_W'(index));
+    assign context_load_s3[index] = grant_s3[INTAKE] && intake_live_s3 &&
+        (idle_index_s3 == CTX_IDX_W'(index));
     assign context_port_s3[index] = context_load_s3[index] ? grant_port_s3[INTAKE] :
         grant_port_s3[index];
 
@@ -326,6 +332,7 @@ module cpf_chain_executor
 
   // event counts, with overflow carried into later cycles
   logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s3;
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_q;
   logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_pending_q;
   logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_total_s3;
   cpf_events_t event_emit_s3;
@@ -345,8 +352,21 @@ module cpf_chain_executor
       event_new_s3[EV_BUDGET] += PENDING_W'(context_budget_s3[index]);
       event_new_s3[EV_SOURCE_UNCONFIDENT] += PENDING_W'(context_unconfident_s3[index]);
     end
+  end
+
+  // The cycle's counts are registered before the carry adds, to keep the table response and
+  // the context checks off the pending counters. The events reach the registers a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_new_q <= '0;
+    end else begin
+      event_new_q <= event_new_s3;
+    end
+  end
+
+  always_comb begin
     for (int code = 0; code < NUM_EVENTS; code++) begin
-      event_total_s3[code] = event_pending_q[code] + event_new_s3[code];
+      event_total_s3[code] = event_pending_q[code] + event_new_q[code];
       event_emit_s3[code] = (event_total_s3[code] > PENDING_W'({EVENT_INC_W{1'b1}})) ?
           {EVENT_INC_W{1'b1}} : event_total_s3[code][EVENT_INC_W-1:0];
     end

@@ -61,11 +61,10 @@ module cpf_corr_table
   logic [FILL_PORTS-1:0][CT_ENTRIES-1:0] fill_match_s1;
   logic [FILL_PORTS-1:0] fill_counted_s1;
   logic [FILL_PORTS-1:0] fill_turn_s1;
-  logic [FILL_PORTS-1:0][PROBATION_W-1:0] fill_probation_s1;
-  logic [FILL_PORTS-1:0][PROBATION_W-1:0] fill_probation_next_s1;
   logic fill_same_entry_s1;
   logic [CT_ENTRIES-1:0] entry_due_s1;
   logic [CT_ENTRIES-1:0] entry_due_after_s1;
+  logic [FILL_PORTS-1:0][CT_ENTRIES-1:0] fill_select_s1;
 
   logic [CT_LOOKUP_PORTS-1:0][CT_ENTRIES-1:0] chain_match_unused_s3;
   logic [CT_LOOKUP_PORTS-1:0] chain_multiple_unused_s3;
@@ -224,24 +223,30 @@ module cpf_corr_table
     end
   end
 
+  // Each entry finds its own lookups from the match vector or the index, so its count update
+  // does not wait for the encoded index and the entry mux.
+  always_comb begin
+    for (int port = 0; port < FILL_PORTS; port++) begin
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        fill_select_s1[port][i] = fill_hit_s1[port] & (extractor_table_lookup_s1[port].by_index ?
+            (extractor_table_lookup_s1[port].index == CT_IDX_W'(i)) : fill_match_s1[port][i]);
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < FILL_PORTS; port++) begin
       fill_counted_s1[port] = fill_hit_s1[port] & (fill_entry_s1[port].conf == '0);
     end
     fill_same_entry_s1 = fill_counted_s1[0] & fill_counted_s1[1] &
         (fill_index_s1[0] == fill_index_s1[1]);
-    fill_probation_s1[0] = entry_probation_q[fill_index_s1[0][IDX_W-1:0]];
     fill_turn_s1[0] = fill_counted_s1[0] & entry_due_s1[fill_index_s1[0][IDX_W-1:0]];
-    fill_probation_next_s1[0] = fill_turn_s1[0] ? '0 : fill_probation_s1[0] + PROBATION_W'(1);
-    fill_probation_s1[1] = fill_same_entry_s1 ? fill_probation_next_s1[0] :
-        entry_probation_q[fill_index_s1[1][IDX_W-1:0]];
     if (fill_same_entry_s1) begin
       fill_turn_s1[1] = fill_turn_s1[0] ? (regs_all_cfg.probation_period == '0) :
           entry_due_after_s1[fill_index_s1[0][IDX_W-1:0]];
     end else begin
       fill_turn_s1[1] = fill_counted_s1[1] & entry_due_s1[fill_index_s1[1][IDX_W-1:0]];
     end
-    fill_probation_next_s1[1] = fill_turn_s1[1] ? '0 : fill_probation_s1[1] + PROBATION_W'(1);
 
     for (int port = 0; port < FILL_PORTS; port++) begin
       table_extractor_result_s1[port].hit = fill_hit_s1[port];
@@ -372,6 +377,10 @@ module cpf_corr_table
     logic entry_store_write;
     ct_store_t entry_store_d;
     logic [PROBATION_W-1:0] entry_probation_d;
+    logic [FILL_PORTS-1:0] entry_counted;
+    logic entry_first_turn;
+    logic entry_second_turn;
+    logic [PROBATION_W-1:0] entry_after_first;
 
     always_comb begin
       entry_alloc = edge_alloc_s4 & (edge_set_s4 == SET_W'(ENTRY_SET)) &
@@ -410,12 +419,18 @@ module cpf_corr_table
 
       // The count restarts whenever confidence is nonzero, so every stay at zero starts
       // a fresh probation period.
-      entry_probation_d = entry_probation_q[i];
-      if (fill_counted_s1[0] && fill_index_s1[0] == CT_IDX_W'(i)) begin
-        entry_probation_d = fill_probation_next_s1[0];
+      for (int port = 0; port < FILL_PORTS; port++) begin
+        entry_counted[port] = fill_select_s1[port][i] & (entry_store_q[i].conf == '0);
       end
-      if (fill_counted_s1[1] && fill_index_s1[1] == CT_IDX_W'(i)) begin
-        entry_probation_d = fill_probation_next_s1[1];
+      entry_first_turn = entry_due_s1[i];
+      entry_after_first = entry_first_turn ? '0 : entry_probation_q[i] + PROBATION_W'(1);
+      entry_second_turn = entry_first_turn ? (regs_all_cfg.probation_period == '0) :
+          entry_due_after_s1[i];
+      entry_probation_d = entry_probation_q[i];
+      if (&entry_counted) begin
+        entry_probation_d = entry_second_turn ? '0 : entry_after_first + PROBATION_W'(1);
+      end else if (|entry_counted) begin
+        entry_probation_d = entry_after_first;
       end
       if (entry_alloc || entry_store_q[i].conf != '0) begin
         entry_probation_d = '0;

@@ -120,6 +120,9 @@ module cpf_executor_context
   logic [BUDGET_W-1:0] split_budget_s3;
   logic [BUDGET_W-1:0] keep_budget_s3;
   logic load_direct_s3;
+  choice_t direct_choice_s3;
+  logic [BUDGET_W-1:0] direct_budget_s3;
+  logic alu_enable_s3;
   logic load_hit_s3;
   cpf_slot_t [SLOTS-1:0] load_slot_s3;
   choice_t load_choice_s3;
@@ -156,13 +159,17 @@ module cpf_executor_context
 
   // intake of a new path
   assign load_direct_s3 = executor_context_load_s3 && executor_context_start_s3.slot_valid;
-  assign load_slot_s3 = executor_context_start_s3.slot_valid ? executor_context_start_s3.slot :
-      executor_context_result_s3.entry.slot;
+  assign load_slot_s3 = executor_context_result_s3.entry.slot;
   assign load_hit_s3 = executor_context_start_s3.slot_valid || executor_context_result_s3.hit;
-  assign load_choice_s3 = choose_slot(
+  assign direct_choice_s3 = choose_slot(
+      executor_context_start_s3.slot, executor_context_forced_s3, executor_context_forced_slot_s3
+  );
+  assign load_choice_s3 = executor_context_start_s3.slot_valid ? direct_choice_s3 : choose_slot(
       load_slot_s3, executor_context_forced_s3, executor_context_forced_slot_s3
   );
   assign load_split_s3 = executor_context_start_s3.budget >> 1;
+  assign direct_budget_s3 = executor_context_start_s3.budget -
+      ((direct_choice_s3.split && (load_split_s3 != '0)) ? load_split_s3 : '0);
   assign load_fork_s3 = load_choice_s3.split && (load_split_s3 != '0);
   assign load_budget_s3 = executor_context_start_s3.budget - (load_fork_s3 ? load_split_s3 : '0);
   assign load_go_s3 = executor_context_load_s3 && load_hit_s3 && load_choice_s3.live &&
@@ -170,12 +177,14 @@ module cpf_executor_context
   assign load_exec_s3 = load_direct_s3 && load_choice_s3.live &&
       (executor_context_start_s3.budget != '0);
 
-  // stage 1 works on the path registers, or on the start itself when it carried its slots
-  assign op_succ_s3 = load_direct_s3 ? load_choice_s3.succ : succ_q;
-  assign op_value_s3 = load_direct_s3 ? executor_context_start_s3.value : value_q;
-  assign op_budget_s3 = load_direct_s3 ? load_budget_s3 : budget_q;
-  assign op_ctx_s3 = load_direct_s3 ? executor_context_start_s3.ctx : ctx_q;
-  assign op_level_s3 = load_direct_s3 ? executor_context_start_s3.level : level_q;
+  // Stage 1 works on the path registers, or in IDLE on the start itself. The operand select
+  // reads the state flop and the carried slots only, which keeps the grant and the table
+  // response off the operand path. Outside a direct load nothing reads the IDLE operands.
+  assign op_succ_s3 = (state_q == STATE_IDLE) ? direct_choice_s3.succ : succ_q;
+  assign op_value_s3 = (state_q == STATE_IDLE) ? executor_context_start_s3.value : value_q;
+  assign op_budget_s3 = (state_q == STATE_IDLE) ? direct_budget_s3 : budget_q;
+  assign op_ctx_s3 = (state_q == STATE_IDLE) ? executor_context_start_s3.ctx : ctx_q;
+  assign op_level_s3 = (state_q == STATE_IDLE) ? executor_context_start_s3.level : level_q;
   assign exec1_active_s3 = load_exec_s3 || ((state_q == STATE_EXEC1) && context_match_s3);
 
   // stage 1 operands
@@ -198,8 +207,9 @@ module cpf_executor_context
   // the port request reads the path registers only, since the intake grant selects the operands
   assign lookup_wanted_s3 = (budget_q != BUDGET_W'(1)) && (succ_q.op != OP_FP_LOAD) &&
       ((succ_q.op != OP_LOAD) || (level_q == LEVEL_L1));
-  assign context_executor_lookup_request_s3 = (state_q == STATE_EXEC1) && lookup_wanted_s3 &&
-      context_match_s3;
+  // The request leaves out the context check, so the broadcast compare stays off the grant.
+  // A path that dies in this cycle can hold a port for that cycle only.
+  assign context_executor_lookup_request_s3 = (state_q == STATE_EXEC1) && lookup_wanted_s3;
   always_comb begin
     context_executor_lookup_s3 = '0;
     context_executor_lookup_s3.key.cpc = succ_q.cpc;
@@ -234,9 +244,13 @@ module cpf_executor_context
     end
   end
 
+  // The stage register loads on state alone, off the grant and context compare. Stage 2 reads it
+  // only after a stage-1 step, and no step can follow a load without it.
+  assign alu_enable_s3 = (state_q != STATE_EXEC2);
+
   cpf_executor_alu u_alu (
       .clk(clk),
-      .context_alu_enable_s1(stage1_go_s3),
+      .context_alu_enable_s1(alu_enable_s3),
       .context_alu_op_s1(alu_op_s3),
       .context_alu_word_s1(op_succ_s3.word_form && !successor_any_load_s3),
       .context_alu_first_s1(first_s3),

@@ -19,6 +19,7 @@ module cpf_extractor_histogram
   localparam int unsigned ENTRY_IDX_W = $clog2(HIST_ENTRIES);
   localparam int unsigned LANE_IDX_W = $clog2(COMMIT_WIDTH);
   localparam int unsigned PRODUCT_W = HIST_CNT_W + OFFSET_DIV_W;
+  localparam int unsigned RANK_W = TOTAL_W + 1;
   localparam logic [HIST_CNT_W-1:0] COUNT_MAX = '1;
 
   typedef struct packed {
@@ -40,11 +41,18 @@ module cpf_extractor_histogram
   logic [COMMIT_WIDTH-1:0] lane_sample_s2;
   logic [COMMIT_WIDTH-1:0][HIST_ENTRIES-1:0] lane_match_s2;
   logic [COMMIT_WIDTH-1:0] lane_miss_s2;
+  logic [COMMIT_WIDTH-1:0] lane_pending_s2;
+  logic [WORDS_PER_LINE-1:0][INC_W-1:0] pending_increment_s2;
+  logic pending_valid_q;
+  entry_t pending_q;
+  logic pending_commit_s2;
+  entry_t pending_entry_s2;
   logic [HIST_ENTRIES-1:0][WORDS_PER_LINE-1:0][INC_W-1:0] increment_s2;
   logic [HIST_ENTRIES-1:0][TOTAL_W-1:0] total_s2;
   logic allocate_s2;
   logic [LANE_IDX_W-1:0] allocate_lane_s2;
   logic [ENTRY_IDX_W-1:0] victim_s2;
+  logic [ENTRY_IDX_W-1:0] victim_q;
   logic [WORDS_PER_LINE-1:0][INC_W-1:0] allocate_count_s2;
 
   // committed loads of friendly producer candidates
@@ -60,7 +68,11 @@ module cpf_extractor_histogram
             (entry_q[index].cpc == ingest_all_lane_s2[lane].cpc) &&
             (entry_q[index].ctx == ingest_all_lane_s2[lane].ctx);
       end
-      lane_miss_s2[lane] = lane_sample_s2[lane] && !(|lane_match_s2[lane]);
+      lane_pending_s2[lane] = lane_sample_s2[lane] && pending_valid_q &&
+          (pending_q.cpc == ingest_all_lane_s2[lane].cpc) &&
+          (pending_q.ctx == ingest_all_lane_s2[lane].ctx);
+      lane_miss_s2[lane] = lane_sample_s2[lane] && !(|lane_match_s2[lane]) &&
+          !lane_pending_s2[lane];
     end
   end
 
@@ -84,7 +96,9 @@ module cpf_extractor_histogram
     end
   end
 
-  // one new entry a cycle, for the first missing lane and the lanes that share its key
+  // New entries take two cycles. The first missing lane and the lanes that share its key are
+  // gathered into the pending entry, and it is written into its victim in the next cycle.
+  // Lanes of that next cycle with the pending key count into it, so no key is allocated twice.
   always_comb begin
     allocate_s2 = 1'b0;
     allocate_lane_s2 = '0;
@@ -109,24 +123,74 @@ module cpf_extractor_histogram
     end
   end
 
-  // victim: an invalid entry, else the lowest total
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+    end else begin
+      pending_valid_q <= allocate_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (allocate_s2) begin
+      victim_q <= victim_s2;
+      pending_q.cpc <= ingest_all_lane_s2[allocate_lane_s2].cpc;
+      pending_q.ctx <= ingest_all_lane_s2[allocate_lane_s2].ctx;
+      pending_q.count <= allocate_count_s2;
+    end
+  end
+
+  // pending entry write
   always_comb begin
-    logic found_invalid;
-    logic [TOTAL_W-1:0] lowest;
-    found_invalid = 1'b0;
-    victim_s2 = '0;
-    lowest = '1;
+    logic overflow;
+    pending_increment_s2 = '0;
+    for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
+      pending_increment_s2[ingest_all_lane_s2[lane].addr_offset[LINE_OFF_W-1:LINE_OFF_W-WORD_IDX_W]] +=
+          INC_W'(lane_pending_s2[lane]);
+    end
+    overflow = 1'b0;
+    for (int word = 0; word < WORDS_PER_LINE; word++) begin
+      if ({1'b0, pending_q.count[word]} + (HIST_CNT_W + 1)'(pending_increment_s2[word]) >
+          {1'b0, COUNT_MAX}) begin
+        overflow = 1'b1;
+      end
+    end
+    pending_entry_s2 = pending_q;
+    for (int word = 0; word < WORDS_PER_LINE; word++) begin
+      pending_entry_s2.count[word] = (overflow ? (pending_q.count[word] >> 1) :
+          pending_q.count[word]) + pending_increment_s2[word];
+    end
+    pending_commit_s2 = pending_valid_q && !(ingest_all_control_s2.invalidate &&
+        (pending_q.ctx == ingest_all_control_s2.invalidate_ctx));
+  end
+
+  // victim: an invalid entry, else the lowest total
+  // The victim is chosen with the key, from the table as it stands then, so the search runs from
+  // the flops. It skips the entry that the previous pending key is written into in that cycle.
+  // A tree of pairwise minimums keeps the lower index on a tie, and an invalid entry ranks
+  // below every valid one.
+  always_comb begin
+    logic [HIST_ENTRIES-1:0][RANK_W-1:0] rank;
+    logic [HIST_ENTRIES-1:0][ENTRY_IDX_W-1:0] rank_index;
     for (int index = 0; index < HIST_ENTRIES; index++) begin
-      if (!found_invalid) begin
-        if (!valid_q[index]) begin
-          found_invalid = 1'b1;
-          victim_s2 = ENTRY_IDX_W'(index);
-        end else if (total_s2[index] < lowest) begin
-          lowest = total_s2[index];
-          victim_s2 = ENTRY_IDX_W'(index);
+      rank[index] = valid_q[index] ? {1'b1, total_s2[index]} : '0;
+      if (pending_valid_q && (victim_q == ENTRY_IDX_W'(index))) begin
+        rank[index] = '1;
+      end
+      rank_index[index] = ENTRY_IDX_W'(index);
+    end
+    for (int width = HIST_ENTRIES / 2; width > 0; width = width / 2) begin
+      for (int pair = 0; pair < width; pair++) begin
+        if (rank[2*pair+1] < rank[2*pair]) begin
+          rank[pair] = rank[2*pair+1];
+          rank_index[pair] = rank_index[2*pair+1];
+        end else begin
+          rank[pair] = rank[2*pair];
+          rank_index[pair] = rank_index[2*pair];
         end
       end
     end
+    victim_s2 = rank_index[0];
   end
 
   // counts halve together before one would overflow
@@ -146,13 +210,9 @@ module cpf_extractor_histogram
         entry_d[index].count[word] = (overflow ? (entry_q[index].count[word] >> 1) :
             entry_q[index].count[word]) + increment_s2[index][word];
       end
-      if (allocate_s2 && (victim_s2 == ENTRY_IDX_W'(index))) begin
+      if (pending_commit_s2 && (victim_q == ENTRY_IDX_W'(index))) begin
         valid_d[index] = 1'b1;
-        entry_d[index].cpc = ingest_all_lane_s2[allocate_lane_s2].cpc;
-        entry_d[index].ctx = ingest_all_lane_s2[allocate_lane_s2].ctx;
-        for (int word = 0; word < WORDS_PER_LINE; word++) begin
-          entry_d[index].count[word] = allocate_count_s2[word];
-        end
+        entry_d[index] = pending_entry_s2;
       end
       if (ingest_all_control_s2.invalidate &&
           (entry_q[index].ctx == ingest_all_control_s2.invalidate_ctx)) begin
@@ -184,7 +244,7 @@ module cpf_extractor_histogram
 
   always_comb begin
     for (int index = 0; index < HIST_ENTRIES; index++) begin
-      allocate_onehot_s2[index] = allocate_s2 && (victim_s2 == ENTRY_IDX_W'(index));
+      allocate_onehot_s2[index] = pending_commit_s2 && (victim_q == ENTRY_IDX_W'(index));
     end
   end
 

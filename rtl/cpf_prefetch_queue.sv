@@ -109,6 +109,12 @@ module cpf_prefetch_queue
   assign control = ingest_all_control_s2;
 
   // context and flush kill
+  // Every live entry carries the context and privilege of the cycle before, because insertion
+  // checks the candidate against the broadcast and a change kills the rest. One compare with the
+  // registered broadcast therefore kills every live entry at once, off the per-entry tags.
+  logic [CTX_W-1:0] control_ctx_q;
+  logic [PRIV_W-1:0] control_priv_q;
+  logic context_kill;
   logic [QUEUE_ENTRIES-1:0] entry_live;
   logic [QUEUE_ENTRIES-1:0] entry_killed;
   logic [QUEUE_ENTRIES-1:0] entry_ready;
@@ -119,11 +125,23 @@ module cpf_prefetch_queue
       entry_live[i] = state_q[i] != ENTRY_FREE;
       entry_ready[i] = state_q[i] == ENTRY_READY;
       entry_hop[i] = entry_q[i].trigger_valid && (entry_q[i].trigger.kind == TRACK_HOP);
-      entry_killed[i] = entry_live[i] && (control.flush || (entry_q[i].ctx != control.ctx) ||
-          (entry_q[i].priv != control.priv) ||
-          (control.invalidate && (entry_q[i].ctx == control.invalidate_ctx)));
+      entry_killed[i] = entry_live[i] && context_kill;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_ctx_q  <= '0;
+      control_priv_q <= '0;
+    end else begin
+      control_ctx_q  <= control.ctx;
+      control_priv_q <= control.priv;
+    end
+  end
+
+  assign context_kill = control.flush || (control.ctx != control_ctx_q) ||
+      (control.priv != control_priv_q) ||
+      (control.invalidate && (control.invalidate_ctx == control_ctx_q));
 
   // insertion checks
   logic [LINE_TAG_W-1:0] candidate_line;
@@ -237,16 +255,22 @@ module cpf_prefetch_queue
   end
 
   // entry selection by age
+  // The masks leave out the kill, which is applied to each selection's fire instead, so the age
+  // choice runs from the flops. A kill takes every live entry, so no choice is lost.
   logic [SELECTS-1:0][QUEUE_ENTRIES-1:0] select_mask;
+  logic [SELECTS-1:0] select_any;
   logic [SELECTS-1:0][QUEUE_ENTRIES-1:0] select_onehot;
 
   always_comb begin
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
-      select_mask[SELECT_PROBE][i] = (state_q[i] == ENTRY_PENDING) && !entry_killed[i];
+      select_mask[SELECT_PROBE][i] = (state_q[i] == ENTRY_PENDING);
       select_mask[SELECT_PRESENT][i] = entry_ready[i] && !entry_q[i].track_only &&
-          !recheck_q[i] && !presented_q[i] && !entry_killed[i];
-      select_mask[SELECT_TRACK][i] = entry_ready[i] && entry_q[i].track_only && !entry_killed[i];
-      select_mask[SELECT_RECHECK][i] = entry_ready[i] && recheck_q[i] && !entry_killed[i];
+          !recheck_q[i] && !presented_q[i];
+      select_mask[SELECT_TRACK][i] = entry_ready[i] && entry_q[i].track_only;
+      select_mask[SELECT_RECHECK][i] = entry_ready[i] && recheck_q[i];
+    end
+    for (int select = 0; select < SELECTS; select++) begin
+      select_any[select] = (|select_mask[select]) && !context_kill;
     end
   end
 
@@ -274,7 +298,7 @@ module cpf_prefetch_queue
   logic [ENTRY_IDX_W-1:0] response_index;
   logic response_live;
 
-  assign probe_pending = |select_mask[SELECT_PROBE];
+  assign probe_pending = select_any[SELECT_PROBE];
   assign probe_load_entry = probe_room && probe_pending;
   assign probe_load_bypass = probe_room && !probe_pending && insert_allocate;
   assign probe_select_index = onehot_index(select_onehot[SELECT_PROBE]);
@@ -413,8 +437,8 @@ module cpf_prefetch_queue
   // cycle its new setting first applies, when the recheck flags are still being set
   assign port_room = (!port_valid_q || port_accept) && !regs_queue_hold_req &&
       !regs_queue_cfg_changed;
-  assign port_load_entry = port_room && (|select_mask[SELECT_PRESENT]);
-  assign port_load_bypass = port_room && !(|select_mask[SELECT_PRESENT]) && response_ready;
+  assign port_load_entry = port_room && select_any[SELECT_PRESENT];
+  assign port_load_bypass = port_room && !select_any[SELECT_PRESENT] && response_ready;
   assign present_index = onehot_index(select_onehot[SELECT_PRESENT]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -485,7 +509,7 @@ module cpf_prefetch_queue
   logic track_fire;
   logic [ENTRY_IDX_W-1:0] track_index;
 
-  assign track_fire  = !issue_track && (|select_mask[SELECT_TRACK]);
+  assign track_fire  = !issue_track && select_any[SELECT_TRACK];
   assign track_index = onehot_index(select_onehot[SELECT_TRACK]);
   assign track_entry = entry_q[track_index];
 
@@ -523,7 +547,7 @@ module cpf_prefetch_queue
   logic recheck_inside;
   logic recheck_drop;
 
-  assign recheck_fire  = |select_mask[SELECT_RECHECK];
+  assign recheck_fire  = select_any[SELECT_RECHECK];
   assign recheck_index = onehot_index(select_onehot[SELECT_RECHECK]);
   assign recheck_drop  = recheck_fire && !(recheck_enabled && recheck_inside);
 

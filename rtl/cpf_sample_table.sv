@@ -79,6 +79,7 @@ module cpf_sample_table
   logic [SAMPLE_ENTRIES-1:0] entry_write_s1;
   logic [SAMPLE_ENTRIES-1:0][CPC_W-1:0] entry_cpc_d;
   sample_counts_t [SAMPLE_ENTRIES-1:0] entry_count_d;
+  logic [EVENTS-1:0][COUNTERS-1:0][INC_W-1:0] alloc_increment_s1;
 
   logic [EPOCH_W-1:0] epoch_count_q;
   logic [EPOCH_W:0] epoch_sum_s1;
@@ -247,8 +248,24 @@ module cpf_sample_table
         (event2_dup1_s1 ? event_alloc_entry_s1[1] : '0);
   end
 
+  // counts of a new entry, per allocating event and its duplicates
+  always_comb begin
+    alloc_increment_s1 = '0;
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      alloc_increment_s1[0][counter] = INC_W'(event_s1[0].counter == count_sel_e'(counter)) +
+          INC_W'(event1_dup0_s1 && (event_s1[1].counter == count_sel_e'(counter))) +
+          INC_W'(event2_dup0_s1 && (event_s1[FILL_EVENT].counter == count_sel_e'(counter)));
+      alloc_increment_s1[1][counter] = INC_W'(event_s1[1].counter == count_sel_e'(counter)) +
+          INC_W'(event2_dup1_s1 && (event_s1[FILL_EVENT].counter == count_sel_e'(counter)));
+      alloc_increment_s1[FILL_EVENT][counter] =
+          INC_W'(event_s1[FILL_EVENT].counter == count_sel_e'(counter));
+    end
+  end
+
   // counter update
-  // A halved entry adds this cycle's events after the shift, so no event is lost.
+  // A halved entry adds this cycle's events after the shift, so no event is lost. An allocated
+  // entry is never hit in its cycle, so its counts come from the allocating event alone and
+  // the victim pick only drives the final select.
   always_comb begin
     for (int i = 0; i < SAMPLE_ENTRIES; i++) begin
       entry_halve_s1[i] = select_table_scan_valid_s1 &
@@ -256,31 +273,36 @@ module cpf_sample_table
       entry_write_s1[i] = entry_alloc_s1[i] | entry_halve_s1[i] | event_dest_s1[0][i] |
           event_dest_s1[1][i] | event_dest_s1[FILL_EVENT][i];
 
-      entry_cpc_d[i] = entry_cpc_q[i];
-      for (int ev = EVENTS - 1; ev >= 0; ev--) begin
-        if (event_alloc_entry_s1[ev][i]) begin
-          entry_cpc_d[i] = event_s1[ev].cpc;
-        end
+      // the events allocate distinct entries, so an and-or select is enough
+      entry_cpc_d[i] = '0;
+      for (int ev = 0; ev < EVENTS; ev++) begin
+        entry_cpc_d[i] = entry_cpc_d[i] | ({CPC_W{event_alloc_entry_s1[ev][i]}} & event_s1[ev].cpc);
       end
 
       for (int counter = 0; counter < COUNTERS; counter++) begin
         logic [SAMPLE_CNT_W-1:0] base;
         logic [INC_W-1:0] increment;
         logic [SAMPLE_CNT_W:0] sum;
+        logic [INC_W-1:0] alloc_count;
         base = entry_count_q[i][counter];
-        if (entry_alloc_s1[i]) begin
-          base = '0;
-        end else if (entry_halve_s1[i]) begin
+        if (entry_halve_s1[i]) begin
           base = base >> 1;
         end
-        increment = '0;
+        increment   = '0;
+        alloc_count = '0;
         for (int ev = 0; ev < EVENTS; ev++) begin
-          if (event_dest_s1[ev][i] && event_s1[ev].counter == count_sel_e'(counter)) begin
+          if (event_hit_s1[ev][i] && event_s1[ev].counter == count_sel_e'(counter)) begin
             increment = increment + INC_W'(1);
+          end
+          if (event_alloc_entry_s1[ev][i]) begin
+            alloc_count = alloc_count | alloc_increment_s1[ev][counter];
           end
         end
         sum = {1'b0, base} + (SAMPLE_CNT_W + 1)'(increment);
         entry_count_d[i][counter] = sum[SAMPLE_CNT_W] ? COUNT_MAX : sum[SAMPLE_CNT_W-1:0];
+        if (entry_alloc_s1[i]) begin
+          entry_count_d[i][counter] = SAMPLE_CNT_W'(alloc_count);
+        end
       end
     end
   end
@@ -295,8 +317,13 @@ module cpf_sample_table
     end
 
     always_ff @(posedge clk) begin
+      if (entry_alloc_s1[i]) begin
+        entry_cpc_q[i] <= entry_cpc_d[i];
+      end
+    end
+
+    always_ff @(posedge clk) begin
       if (entry_write_s1[i]) begin
-        entry_cpc_q[i]   <= entry_cpc_d[i];
         entry_count_q[i] <= entry_count_d[i];
       end
     end

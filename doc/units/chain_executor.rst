@@ -49,6 +49,10 @@ A context in EXEC1 that needs a lookup waits until a port is granted. The lookup
 floating-point load successor, for an integer load successor of an L2 path, and when no budget
 would remain after the operation.
 
+The ALU stage register loads in every cycle in which the context is not in EXEC2, from the path
+registers or, in IDLE, from the start and its carried slots. Its enable therefore depends on
+neither the port grant nor the context check, and EXEC2 reads it only after a stage-1 step.
+
 The slot with the higher counter continues, and slot 0 wins a tie. The operand fields follow the
 successor slot. ``OPERAND_IMM`` uses the sign-extended 12-bit immediate, or ``imm[5:0]`` as the
 shift amount for shifts (``imm[4:0]`` for W forms). ``OPERAND_CHAIN`` uses the chain value for both
@@ -187,11 +191,14 @@ Storage
    * - Candidate lane, 4 contexts
      - valid 1, candidate 165
      - 664
+   * - Event count register, 5 codes
+     - count 8
+     - 40
 
 The queue drops the 93 bits of ``slot_valid`` and slots of every start, so it keeps the size it
 had before the slots were added to the start record. The queue and path state come to 1,508 bits
-(189 bytes). The entry-read, fork, ALU and lane
-registers are pipeline registers and add 2,008 bits (251 bytes).
+(189 bytes). The entry-read, fork, ALU, lane and event count registers are pipeline registers and
+add 2,048 bits (256 bytes).
 
 Collisions and ordering
 -----------------------
@@ -211,6 +218,11 @@ Collisions and ordering
   start and every fork belong to the current context and privilege. A start accepted in that
   cycle therefore waits one cycle in the queue before the intake takes it.
 * Only one context is loaded per cycle.
+* The contexts and the intake ask for a lookup port before the context and privilege check, which
+  only gates what the grant starts. A path or start that is dropped in a cycle can therefore take a
+  port in that cycle, and the port's result is ignored. A live path carries the context and
+  privilege of the cycle before, so this happens only in the cycle of a flush or a change, when a
+  start of the new context may wait one cycle longer.
 * A lookup that meets a table write to the same entry sees the old contents, as the table defines.
 * A start with carried slots follows the slots as the extractor read them. An edge write to the
   root entry between the extractor's read and the intake is not seen by that start, while a
@@ -240,8 +252,10 @@ Drops
      - a fork that finds no queue entry
 
 A start presented with another context or privilege, or during a flush, is never accepted. The
-extractor drops it and counts it. Event counts are registered and carried into later cycles when a
-cycle has more than 15 of one code.
+extractor drops it and counts it. The counts of a cycle are registered, added to the carried
+counts in the next cycle and presented from a register after that, so an event reaches
+``executor_regs_events`` two cycles after it occurs. A code with more than 15 in one cycle carries
+the rest into later cycles.
 
 Unit testbench
 --------------

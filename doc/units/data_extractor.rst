@@ -76,10 +76,17 @@ carries a committed integer load of a friendly producer candidate (``cand_hit`` 
 set) and adds one to the counter of the word ``addr_offset[5:3]``. The lane's ``producer`` flag
 is not required, so the histogram keeps learning after the candidate's use count reaches zero. When one of an
 entry's counters would pass 15, all eight counters of that entry are halved before the new
-counts are added. The first missing lane of a cycle allocates an entry, together with later lanes
-of the same key. Allocation takes an invalid entry, else the entry with the lowest total, the
-lowest index on a tie. An invalidate of a context tag clears its entries and blocks an allocation
-of that tag in the same cycle.
+counts are added.
+
+A new key is allocated over two cycles. In the first cycle the first missing lane, together with
+the later lanes of the same key, is captured in a pending entry, and its victim is chosen from the
+table as it stands in that cycle. In the second cycle the pending entry is written into the victim,
+with the counts of that cycle's lanes that carry the pending key. Those lanes are not misses, so a
+key is never allocated twice, and one new key can still start in every cycle. The victim is an
+invalid entry, else the entry with the lowest total, the lowest index on a tie, leaving out the
+entry that the previous pending key is written into in the same cycle. An invalidate of a context tag clears its entries and drops a pending
+entry of that tag in either cycle. A mask lookup finds a new key from the cycle after its entry is
+written.
 
 A word qualifies when ``count * cfg.offset_div > total``, where the total is the sum of the entry's
 eight counters. The qualifying-word masks of all entries are registered one cycle after the
@@ -104,6 +111,9 @@ Storage
    * - Offset histogram, 16 entries
      - valid 1, cPC 10, context tag 3, eight counters of 4
      - 736
+   * - Pending histogram entry
+     - valid 1, cPC 10, context tag 3, eight counters of 4, victim index 4
+     - 50
    * - Qualifying-word masks, 16 entries
      - 8
      - 128
@@ -121,8 +131,8 @@ Storage
      - 201
 
 The start record is 107 bits of chain state plus ``slot_valid`` and two 46-bit slots. The
-histogram holds 736 bits (92 bytes). The masks, line buffers and pipeline registers add 3,100
-bits (387.5 bytes). Starts waiting in a line buffer keep their slots, so every start of a
+histogram holds 736 bits (92 bytes) and its pending entry 50 bits. The masks, line buffers and
+pipeline registers add 3,100 bits (387.5 bytes). Starts waiting in a line buffer keep their slots, so every start of a
 friendly line can bypass the executor's root read.
 
 Collisions and ordering
@@ -133,6 +143,8 @@ Collisions and ordering
   Its result is ignored.
 * A poisoned beat still presents its line, so it consumes a matching tracker entry.
 * A histogram entry chosen as the victim loses the increments of other lanes in that cycle.
+* A lane that carries the pending key counts into the pending entry, never into the table, and
+  its increments are lost when an invalidate drops the pending entry in that cycle.
 * A mask lookup sees the masks registered at the start of the cycle, so the counts of the lanes
   in that cycle and of the cycle before are not yet in its answer.
 * A tracker start from cycle 2 is older than a demand start from cycle 1 and takes the start

@@ -60,8 +60,8 @@ total                                                       2,685
 The queue and filter hold 2,685 bits (335.6 bytes). The probe register and outstanding probes
 (87 bits), the request port register (80 bits), the tracker allocation register (93 bits), the
 friendly lookup register (valid 1, entry index 4, cPC 10, context tag 3, privilege 2, 20 bits)
-and the verdict FIFO (20 entries of 9 bits with pointers and an output register, 205 bits) are
-pipeline state.
+the verdict FIFO (20 entries of 9 bits with pointers and an output register, 205 bits) and the
+copy of the previous context tag and privilege (5 bits) are pipeline state.
 
 Pipeline
 --------
@@ -245,6 +245,11 @@ Flush and context change
 
 In every cycle, every entry whose context tag or privilege differs from the current ones, or
 whose tag is invalidated, is dropped and counted ``EV_FLUSHED``. A flush drops every entry.
+Because an entry is inserted only with the current context tag and privilege, every live entry
+holds those of the previous cycle. The queue therefore compares the broadcast with a registered
+copy of the previous cycle's tag and privilege, and a difference, a flush or an invalidate of the
+previous tag drops all live entries at once. In that cycle no entry is probed, presented, posted
+as a track-only continuation or rechecked.
 A dropped entry whose probe is presented or outstanding leaves the probe in place, and its
 response is discarded. The presented request is cancelled as described above and counted when
 it is accepted.

@@ -149,6 +149,26 @@ module cpf_prefetch_queue_chk
   // the line field holds the virtual line until translation, and the hash is kept throughout
   assert property (@(posedge clk) disable iff (!rst_n) !hash_lost);
 
+  // The queue kills on a compare with the previous broadcast, which holds only while every live
+  // entry carries the context of the cycle before.
+  logic [CTX_W-1:0] control_ctx_past;
+  logic entry_context_stale;
+
+  always_ff @(posedge clk) begin
+    control_ctx_past <= ingest_all_control_s2.ctx;
+  end
+
+  always_comb begin
+    entry_context_stale = 1'b0;
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      if ((state_q[i] != STATE_FREE) && (entry_ctx[i] != control_ctx_past)) begin
+        entry_context_stale = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !entry_context_stale);
+
   // dtlb probe handshake
   assert property (@(posedge clk) disable iff (!rst_n)
                    queue_dtlb_req_valid_s10 && !dtlb_queue_req_ready_s10 |=>
