@@ -1,6 +1,6 @@
 UNIT_TESTS += test-unit_detector
 
-DETECTOR_BUILD_DIR := build/detector
+DETECTOR_BUILD_DIR := $(BUILD)/detector
 DETECTOR_RTL := rtl/cpf_pkg.sv rtl/cpf_detector_fifo.sv rtl/cpf_detector_build.sv \
 	rtl/cpf_detector_walk.sv rtl/cpf_corr_detector.sv
 DETECTOR_DV := dv/chk/cpf_corr_detector_chk.sv dv/unit/detector/tb_detector.sv \

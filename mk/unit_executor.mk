@@ -1,6 +1,6 @@
 # chain executor unit testbench
 
-UNIT_EXECUTOR_DIR := build/executor
+UNIT_EXECUTOR_DIR := $(BUILD)/executor
 UNIT_EXECUTOR_SEED ?= $(if $(SEED),$(SEED),1)
 UNIT_EXECUTOR_RTL := rtl/cpf_pkg.sv rtl/cpf_executor_alu.sv rtl/cpf_executor_start_queue.sv \
   rtl/cpf_executor_context.sv rtl/cpf_chain_executor.sv
