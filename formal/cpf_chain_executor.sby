@@ -6,12 +6,13 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang cpf_pkg.sv cpf_executor_alu.sv cpf_executor_start_queue.sv cpf_executor_context.sv cpf_chain_executor.sv cpf_formal_chain_executor.sv --top cpf_formal_chain_executor
+read_slang cpf_pkg.sv cpf_event_carry.sv cpf_executor_alu.sv cpf_executor_start_queue.sv cpf_executor_context.sv cpf_chain_executor.sv cpf_formal_chain_executor.sv --top cpf_formal_chain_executor
 prep -top cpf_formal_chain_executor
 cutpoint cpf_executor_alu
 
 [files]
 ../rtl/cpf_pkg.sv
+../rtl/cpf_event_carry.sv
 ../rtl/cpf_executor_alu.sv
 ../rtl/cpf_executor_start_queue.sv
 ../rtl/cpf_executor_context.sv

@@ -2,7 +2,7 @@
 
 UNIT_EXECUTOR_DIR := $(BUILD)/executor
 UNIT_EXECUTOR_SEED ?= $(if $(SEED),$(SEED),1)
-UNIT_EXECUTOR_RTL := rtl/cpf_pkg.sv rtl/cpf_executor_alu.sv rtl/cpf_executor_start_queue.sv \
+UNIT_EXECUTOR_RTL := rtl/cpf_pkg.sv rtl/cpf_event_carry.sv rtl/cpf_executor_alu.sv rtl/cpf_executor_start_queue.sv \
   rtl/cpf_executor_context.sv rtl/cpf_chain_executor.sv
 UNIT_EXECUTOR_DV := dv/chk/cpf_chain_executor_chk.sv dv/unit/executor/executor_model_pkg.sv \
   dv/unit/executor/tb_executor.sv

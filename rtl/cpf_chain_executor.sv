@@ -332,11 +332,6 @@ module cpf_chain_executor
 
   // event counts, with overflow carried into later cycles
   logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s3;
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_q;
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_pending_q;
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_total_s3;
-  cpf_events_t event_emit_s3;
-  cpf_events_t events_q;
 
   always_comb begin
     event_new_s3 = '0;
@@ -354,36 +349,13 @@ module cpf_chain_executor
     end
   end
 
-  // The cycle's counts are registered before the carry adds, to keep the table response and
-  // the context checks off the pending counters. The events reach the registers a cycle later.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_new_q <= '0;
-    end else begin
-      event_new_q <= event_new_s3;
-    end
-  end
-
-  always_comb begin
-    for (int code = 0; code < NUM_EVENTS; code++) begin
-      event_total_s3[code] = event_pending_q[code] + event_new_q[code];
-      event_emit_s3[code] = (event_total_s3[code] > PENDING_W'({EVENT_INC_W{1'b1}})) ?
-          {EVENT_INC_W{1'b1}} : event_total_s3[code][EVENT_INC_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_pending_q <= '0;
-      events_q <= '0;
-    end else begin
-      for (int code = 0; code < NUM_EVENTS; code++) begin
-        event_pending_q[code] <= event_total_s3[code] - PENDING_W'(event_emit_s3[code]);
-      end
-      events_q <= event_emit_s3;
-    end
-  end
-
-  assign executor_regs_events = events_q;
+  cpf_event_carry #(
+      .PENDING_W(PENDING_W)
+  ) u_event_carry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit_carry_count(event_new_s3),
+      .carry_regs_events(executor_regs_events)
+  );
 
 endmodule

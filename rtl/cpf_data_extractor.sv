@@ -438,10 +438,6 @@ module cpf_data_extractor
 
   // events, with overflow carried into later cycles
   logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s2;
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_pending_q;
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_total_s2;
-  cpf_events_t event_emit_s2;
-  cpf_events_t events_q;
 
   always_comb begin
     event_new_s2 = '0;
@@ -488,25 +484,15 @@ module cpf_data_extractor
       event_new_s2[EV_START_FULL] += PENDING_W'(1);
     end
     event_new_s2[EV_CHAIN_START] = PENDING_W'(start_taken_s2);
-    for (int code = 0; code < NUM_EVENTS; code++) begin
-      event_total_s2[code] = event_pending_q[code] + event_new_s2[code];
-      event_emit_s2[code] = (event_total_s2[code] > PENDING_W'({EVENT_INC_W{1'b1}})) ?
-          {EVENT_INC_W{1'b1}} : event_total_s2[code][EVENT_INC_W-1:0];
-    end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_pending_q <= '0;
-      events_q <= '0;
-    end else begin
-      for (int code = 0; code < NUM_EVENTS; code++) begin
-        event_pending_q[code] <= event_total_s2[code] - PENDING_W'(event_emit_s2[code]);
-      end
-      events_q <= event_emit_s2;
-    end
-  end
-
-  assign extractor_regs_events = events_q;
+  cpf_event_carry #(
+      .PENDING_W(PENDING_W)
+  ) u_event_carry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .unit_carry_count(event_new_s2),
+      .carry_regs_events(extractor_regs_events)
+  );
 
 endmodule

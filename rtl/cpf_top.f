@@ -1,6 +1,7 @@
 rtl/cpf_pkg.sv
 rtl/cpf_fifo.sv
 rtl/cpf_reset_sync.sv
+rtl/cpf_event_carry.sv
 rtl/cpf_regs.sv
 rtl/cpf_ingest_decode.sv
 rtl/cpf_ingest_cand_match.sv
