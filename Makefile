@@ -52,8 +52,9 @@ lint:
 	  echo "lint: COMMIT_WIDTH=$$cw CT_ENTRIES=$$ct NODE_ENTRIES=$$ne"; \
 	  $(VERILATOR) --lint-only -Wall rtl/cpf_lint.vlt -f $(RTL_F) --top-module cpf_top \
 	    -GCOMMIT_WIDTH=$$cw -GCT_ENTRIES=$$ct -GNODE_ENTRIES=$$ne; \
-	  $(SLANG) -q --top cpf_top -f $(RTL_F) -Wextra \
-	    -G COMMIT_WIDTH=$$cw -G CT_ENTRIES=$$ct -G NODE_ENTRIES=$$ne; \
+	  report=$$($(SLANG) -q --top cpf_top -f $(RTL_F) -Wextra \
+	    -G COMMIT_WIDTH=$$cw -G CT_ENTRIES=$$ct -G NODE_ENTRIES=$$ne 2>&1); \
+	  if [ -n "$$report" ]; then echo "$$report"; exit 1; fi; \
 	done
 	@echo "lint: passed"
 
