@@ -1,9 +1,9 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan.
+The microarchitecture plan was reviewed against the requirements before design work.
 Each finding below was shown with a concrete failing case, and the plan was changed before the RTL was written.
-A second reading of the plan added findings 14 to 17.
+Findings 14 to 17 came from a second review of the plan, and the design was built with their fixes.
 The last column names the test or run that covers the finding; the tests are described in the verification plan.
 
 .. list-table::
