@@ -199,7 +199,9 @@ def run(selected):
     failed = False
     for row, verdict in zip(chosen, verdicts):
         counts[verdict] = counts.get(verdict, 0) + 1
-        excused = verdict == "survived" and row["note"].startswith(("waived:", "known:"))
+        # a row that does not build or whose line is gone leaves the table at the next draw
+        excused = verdict in ("no build", "line gone") or (
+            verdict == "survived" and row["note"].startswith(("waived:", "known:")))
         failed |= verdict != "killed" and not excused
         note = f" ({row['note']})" if row["note"] else ""
         print(f"mutant {row['id']:>3} {row['unit']:<20} {row['file']}:{row['line']} "
