@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Mutation runs: draw one-line RTL faults into dv/mutants.tsv, or run the rows of tested units.
 
-  mutants.py draw N SEED   add N rows (half control, half datapath) drawn with shuf
+  mutants.py draw N SEED [CLASS]   add N rows, half control and half datapath, or all of CLASS
   mutants.py run [ID...]   apply each row to a copy of the tree and run its test
 """
 import concurrent.futures
@@ -93,7 +93,7 @@ def candidates():
     return found
 
 
-def draw(count, seed):
+def draw(count, seed, only=None):
     rows = read_rows()
     taken = {(row["file"], row["line"]) for row in rows}
     found = candidates()
@@ -102,8 +102,9 @@ def draw(count, seed):
     with open(seed_file, "wb") as handle:
         handle.write((seed * 4096).encode())
     for kind in ("control", "datapath"):
+        share = count if only == kind else (0 if only else count // 2)
         pool = [item for item in found[kind] if tuple(item.split(":")) not in taken]
-        picked = subprocess.run(["shuf", "-n", str(count // 2), f"--random-source={seed_file}"],
+        picked = subprocess.run(["shuf", "-n", str(share), f"--random-source={seed_file}"],
                                 input="\n".join(pool), capture_output=True, text=True,
                                 check=True).stdout.split()
         for item in picked:
@@ -213,7 +214,7 @@ def run(selected):
 
 def main():
     if len(sys.argv) >= 4 and sys.argv[1] == "draw":
-        draw(int(sys.argv[2]), sys.argv[3])
+        draw(int(sys.argv[2]), sys.argv[3], sys.argv[4] if len(sys.argv) > 4 else None)
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(set(sys.argv[2:]))
