@@ -103,7 +103,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
 | SymbiYosys proofs (13, see `doc/verification.rst`) | `make formal` | 13 passed, two of them bounded |
 | line and branch coverage of `rtl/` | `make coverage` | 95.0% lines, 97.8% branches, 13 of 13 cover points, measured before the last retiming and reference-model changes and not rerun since |
-| synthesis and slow-corner timing of the netlist, before placement | `make synth` | 595,078 cells, 70,799 um2, 43,378 flops, worst setup slack -2,172 ps, measured before the retiming of the chain executor, extractor, correlation table, sample table and queue |
+| synthesis and slow-corner timing of the netlist, before placement | `make synth` | 599,392 cells, 71,140 um2, worst setup slack -1,341 ps (before the retiming attempt: 595,078 cells, 43,378 flops, -2,172 ps) |
 | mutants | `make mutants` | see known issues |
 
 ## Known issues
@@ -112,7 +112,7 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target and every missing feature is listed here.
 
 - The coverage, accuracy and noise targets are missed (figures above). Two rounds of design changes were measured: the low-accuracy sampling in the arbiter and the eight-rank classifier were kept. Most correlation requests are redundant because chains started by demand beats compute the address of a load that the core issues right after its producer, and the friendly-producer path, which would run ahead, is starved by a full queue in the pointer-array kernels. The arbiter knows one accuracy class per engine, so on hash_chain the sampled requests of a good engine also fall to the low class.
-- Timing at 533 MHz is not met. Before placement, `make synth` gave a worst setup slack at the slow corner of -2,172 ps, in the chain executor (the context check of the control broadcast gating the ALU stage), with the data extractor (histogram allocation over eight commit lanes) at about -1,775 ps, the correlation table at -409 ps, the sample table at -322 ps and the prefetch queue at -111 ps; every other unit met. One retiming attempt followed: unit-level runs of the same flow then met in the chain executor (+64 ps) and the queue (+256 ps), and still failed in the data extractor (-502 ps, its own event counting, since moved behind a register) and the sample table (-39 to -71 ps, the victim ranking); the correlation table was not rerun, and `make synth` has not been rerun on the retimed design. The flop count (43,378) is above the storage recount (38,496 bits with pipeline registers, line buffers, configuration and counters) because some pipeline registers are not counted in the unit sections. `make pnr` is not built.
+- Timing at 533 MHz is not met. Before placement, `make synth` first gave a worst setup slack at the slow corner of -2,172 ps, in the chain executor (the context check of the control broadcast gating the ALU stage), with the data extractor (histogram allocation over eight commit lanes) at about -1,775 ps, the correlation table at -409 ps, the sample table at -322 ps and the prefetch queue at -111 ps; every other unit met. After one retiming attempt `make synth` gives -1,341 ps. Unit-level runs of the same flow then met in the chain executor (+64 ps) and the queue (+256 ps) and still failed in the data extractor (-502 ps, its own event counting, moved behind a register afterwards and not rerun) and the sample table (-39 to -71 ps, the victim ranking). The flop count (43,378) is above the storage recount (38,496 bits with pipeline registers, line buffers, configuration and counters) because some pipeline registers are not counted in the unit sections. `make pnr` is not built.
 - Storage of tables and queues is 3,472 bytes against roughly 3 KB (the storage table of `doc/microarchitecture.rst`, counted from field widths). The prefetch queue and recent-line filter are 108 bytes over their share and the correlation table 104 bytes over.
 - The reference model does not predict every request of four trace replays (`dv/known_issues.txt`), and at `NODE_ENTRIES` 8 it cannot predict how a use count splits between two ASIDs, because tree-opening time is left open by the specification.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
