@@ -121,4 +121,4 @@ Every missed target and every missing feature is listed here.
 - Formal: k-induction on the whole chain executor did not finish within ten minutes, so the 13-operation budget is proved per path and bounded at depth 8 for the whole executor. The commit ingest, sample table, correlation table, data extractor, baseline engines and the detector outside its FIFO have no proofs.
 - The recent-line filter and the duplicate check of translated queue entries use a 16-bit hash, so a collision drops a prefetch, and for a hop candidate attaches its continuation to the other line.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
-- `make test` takes about 16 minutes on eight busy cores and `make mutants` adds more, against the aim of ten minutes for CI.
+- `make test` took 5.5 minutes on eight cores from a clean clone, and `make mutants` took 34 minutes on a busy machine, so CI runs well past its aim of ten minutes.
