@@ -101,7 +101,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| SymbiYosys proofs (13, see `doc/verification.rst`) | `make formal` | 13 passed, two of them bounded |
+| SymbiYosys proofs (13, see `doc/verification.rst`) | `make formal` | 13 passed, two of them bounded, in the last full run before the retiming attempt; after it the executor proofs passed again and the queue proof needed a longer time limit on a loaded machine |
 | line and branch coverage of `rtl/` | `make coverage` | 95.0% lines, 97.8% branches, 13 of 13 cover points, measured before the last retiming and reference-model changes and not rerun since |
 | synthesis and slow-corner timing of the netlist, before placement | `make synth` | 599,392 cells, 71,140 um2, worst setup slack -1,341 ps (before the retiming attempt: 595,078 cells, 43,378 flops, -2,172 ps) |
 | mutants (30 rows of `dv/mutants.tsv`, deliberate test bugs applied to copies) | `make mutants` | 20 killed, 2 waived as equivalent, 8 survived (see known issues) |
@@ -117,6 +117,7 @@ Every missed target and every missing feature is listed here.
 - The reference model does not predict every request of four trace replays (`dv/known_issues.txt`), and at `NODE_ENTRIES` 8 it cannot predict how a use count splits between two ASIDs, because tree-opening time is left open by the specification.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
 - Eight mutants survive their tests, each noted in `dv/mutants.tsv` with the test that would catch it and is not written yet: the spatial table held in reset, the spatial enable, the classifier's coverage threshold, the arbiter's L1 used count, two duplicate checks in the prefetch queue, the extractor's tracker start and its line-buffer order after reset. Mostly they show that no directed test checks the baseline engines and the classifier at the ports. Two more (out-of-range loop bounds) are waived as equivalent by argument, without an eqy proof. `make mutants` runs every row and fails only on a survivor that is not noted.
+- `make sweep` has run once, with the directed suite only and while the reference model was still changing, and ended with 2 of 9 parameter sets passing. It has not been rerun, so the results at parameter sets other than the default are unknown.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - Formal: k-induction on the whole chain executor did not finish within ten minutes, so the 13-operation budget is proved per path and bounded at depth 8 for the whole executor. The commit ingest, sample table, correlation table, data extractor, baseline engines and the detector outside its FIFO have no proofs.
 - The recent-line filter and the duplicate check of translated queue entries use a 16-bit hash, so a collision drops a prefetch, and for a hop candidate attaches its continuation to the other line.
