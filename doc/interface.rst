@@ -267,7 +267,7 @@ Fill snoop
 ~~~~~~~~~~
 
 The L1 presents one beat per MSHR target as it wakes the target, and one beat for a prefetch fill with no target.
-A prefetch fill with merged demand targets gives one demand beat per target, each with ``prefetched`` set and the engine of the prefetch.
+A prefetch fill with merged demand targets gives one demand beat per target, each with ``prefetched`` set and the requester ID of the prefetch.
 One beat is accepted every cycle.
 
 .. list-table:: ``cpf_fill_t``
@@ -288,9 +288,9 @@ One beat is accepted every cycle.
    * - ``prefetched``
      - 1
      - the line was fetched by a request of this block
-   * - ``engine``
-     - 2
-     - engine of that request, when ``prefetched`` (ignored otherwise)
+   * - ``requester``
+     - 3
+     - requester ID of that request, when ``prefetched`` (ignored otherwise)
    * - ``poison``
      - 1
      - the data is poisoned
@@ -363,9 +363,9 @@ Prefetch request
    * - ``level``
      - 1
      - ``LEVEL_L1`` (0) or ``LEVEL_L2`` (1), the cache the line is brought into
-   * - ``engine``
-     - 2
-     - ``ENGINE_CORR`` (0), ``ENGINE_STRIDE`` (1), ``ENGINE_STREAM`` (2), ``ENGINE_SPATIAL`` (3)
+   * - ``requester``
+     - 3
+     - requester ID (see Requester IDs)
    * - ``asid``
      - 16
      - current ASID when the request is loaded
@@ -390,12 +390,47 @@ Feedback
    * - ``kind``
      - 1
      - ``FEEDBACK_USED`` (0, a demand access hit a prefetched line for the first time) or ``FEEDBACK_UNUSED_EVICT`` (1, a prefetched line was evicted unused)
-   * - ``engine``
-     - 2
-     - engine of the prefetch that brought the line
+   * - ``requester``
+     - 3
+     - requester ID of the prefetch that brought the line
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
 Both are registered once, so an event sampled at edge t acts in cycle t+1.
+
+Requester IDs
+~~~~~~~~~~~~~
+
+Every request carries a 3-bit requester ID, and the L1 and L2 keep it with the prefetched line and return it in fill beats and feedback events.
+The baseline engines use their engine ID, and the correlation engine has one ID per trigger kind of the chain that computed the address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - name
+     - requester
+   * - 0
+     - ``REQ_CORR_DEMAND``
+     - correlation engine, chain started by a demand beat
+   * - 1
+     - ``REQ_STRIDE``
+     - stride engine
+   * - 2
+     - ``REQ_STREAM``
+     - stream engine
+   * - 3
+     - ``REQ_SPATIAL``
+     - spatial engine
+   * - 4
+     - ``REQ_CORR_FRIENDLY``
+     - correlation engine, chain started by the prefetch fill of a friendly producer
+   * - 5
+     - ``REQ_CORR_HOP``
+     - correlation engine, chain continued by a hop
+
+IDs 6 and 7 are not used.
+The engine of an ID is 0 when bit 2 is set and bits 1:0 otherwise.
+Enables and priorities are kept per engine.
 
 Hash functions
 --------------
@@ -431,7 +466,7 @@ An access completes with PSLVERR high when its offset is not in the map, when bi
 Such a write changes nothing.
 PRDATA is zero for every write and for every access that ends in an error.
 Unused bits read as zero and ignore writes.
-The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x180 to 0xFFC are unmapped.
+The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -636,6 +671,18 @@ The counters also count a few events that are not drops.
    * - 31
      - ``EV_HOP_ISSUED``
      - an issued request carried a hop continuation (not a drop)
+   * - 32
+     - ``EV_LATE``
+     - a correlation entry matched the demand-line filter
+   * - 33
+     - ``EV_LATE_HELD``
+     - a demand-beat trigger was held back by its entry's saturated late counter
+   * - 34
+     - ``EV_SHADOW``
+     - a candidate of a requester at the LOW accuracy class entered the shadow filter
+   * - 35
+     - ``EV_SHADOW_USE``
+     - a demand access matched a shadow-filter line (not a drop)
 
 Behaviour
 ---------

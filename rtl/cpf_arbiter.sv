@@ -25,15 +25,19 @@ module cpf_arbiter
     input logic l2_arbiter_feedback_valid_s0,
     input cpf_feedback_t l2_arbiter_feedback_s0,
     input logic [PRESSURE_W-1:0] mem_arbiter_pressure_s0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1:0] l1_arbiter_demand_valid_s0,
+    input cpf_demand_t [1:0] l1_arbiter_demand_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic queue_arbiter_issued_valid_s12,
-    input cpf_engine_e queue_arbiter_issued_engine_s12,
+    input cpf_requester_e queue_arbiter_issued_requester_s12,
     output logic arbiter_queue_valid_s9,
     output cpf_candidate_t arbiter_queue_candidate_s9,
     output cpf_events_t arbiter_regs_events
 );
 
   localparam int unsigned REQUESTERS = CHAIN_CONTEXTS + 3;
-  localparam int unsigned REQUESTER_W = $clog2(REQUESTERS);
+  localparam int unsigned INPUT_W = $clog2(REQUESTERS);
   localparam int unsigned REQUESTER_STRIDE = CHAIN_CONTEXTS;
   localparam int unsigned REQUESTER_STREAM = CHAIN_CONTEXTS + 1;
   localparam int unsigned REQUESTER_SPATIAL = CHAIN_CONTEXTS + 2;
@@ -75,10 +79,10 @@ module cpf_arbiter
       pressure_q <= mem_arbiter_pressure_s0;
       l1_used_valid_q <= l1_arbiter_feedback_valid_s0 &&
           (l1_arbiter_feedback_s0.kind == FEEDBACK_USED);
-      l1_used_engine_q <= l1_arbiter_feedback_s0.engine;
+      l1_used_engine_q <= cpf_requester_engine(l1_arbiter_feedback_s0.requester);
       l2_used_valid_q <= l2_arbiter_feedback_valid_s0 &&
           (l2_arbiter_feedback_s0.kind == FEEDBACK_USED);
-      l2_used_engine_q <= l2_arbiter_feedback_s0.engine;
+      l2_used_engine_q <= cpf_requester_engine(l2_arbiter_feedback_s0.requester);
     end
   end
 
@@ -99,7 +103,7 @@ module cpf_arbiter
       used_sum = {1'b0, used_count_q[e]} + {{(USED_W - 1) {1'b0}}, used_increment};
       used_total[e] = used_sum[USED_W] ? {USED_W{1'b1}} : used_sum[USED_W-1:0];
       window_end[e] = queue_arbiter_issued_valid_s12 &&
-          (queue_arbiter_issued_engine_s12 == cpf_engine_e'(e)) && (&issued_count_q[e]);
+          (cpf_requester_engine(queue_arbiter_issued_requester_s12) == cpf_engine_e'(e)) && (&issued_count_q[e]);
 
       // the window closes at exactly 256 issued, so used*256 >= threshold*issued
       // reduces to used >= threshold
@@ -122,7 +126,7 @@ module cpf_arbiter
       end
     end else begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (queue_arbiter_issued_valid_s12 && (queue_arbiter_issued_engine_s12 == cpf_engine_e'(e)))
+        if (queue_arbiter_issued_valid_s12 && (cpf_requester_engine(queue_arbiter_issued_requester_s12) == cpf_engine_e'(e)))
         begin
           issued_count_q[e] <= issued_count_q[e] + WINDOW_W'(1);
         end
@@ -243,26 +247,26 @@ module cpf_arbiter
   end
 
   // round robin among the top class
-  logic [REQUESTER_W-1:0] pointer_q;
+  logic [INPUT_W-1:0] pointer_q;
   logic [REQUESTERS-1:0] upper_eligible;
   logic [REQUESTERS-1:0] grant;
-  logic [REQUESTER_W-1:0] grant_index;
+  logic [INPUT_W-1:0] grant_index;
   logic grant_valid;
 
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      upper_eligible[r] = request_eligible[r] && (REQUESTER_W'(r) >= pointer_q);
+      upper_eligible[r] = request_eligible[r] && (INPUT_W'(r) >= pointer_q);
     end
     grant = '0;
     grant_index = '0;
     grant_valid = |request_eligible;
     if (|upper_eligible) begin
       for (int r = REQUESTERS - 1; r >= 0; r--) begin
-        if (upper_eligible[r]) grant_index = REQUESTER_W'(r);
+        if (upper_eligible[r]) grant_index = INPUT_W'(r);
       end
     end else begin
       for (int r = REQUESTERS - 1; r >= 0; r--) begin
-        if (request_eligible[r]) grant_index = REQUESTER_W'(r);
+        if (request_eligible[r]) grant_index = INPUT_W'(r);
       end
     end
     if (grant_valid) grant[grant_index] = 1'b1;
@@ -272,7 +276,7 @@ module cpf_arbiter
     if (!rst_n) begin
       pointer_q <= '0;
     end else if (grant_valid) begin
-      pointer_q <= (grant_index == REQUESTER_W'(REQUESTERS - 1)) ? '0 : grant_index + 1'b1;
+      pointer_q <= (grant_index == INPUT_W'(REQUESTERS - 1)) ? '0 : grant_index + 1'b1;
     end
   end
 

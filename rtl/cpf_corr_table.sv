@@ -23,6 +23,10 @@ module cpf_corr_table
     output cpf_ct_friendly_result_t table_queue_friendly_result_s10,
     input logic queue_table_verdict_valid_s12,
     input cpf_verdict_t queue_table_verdict_s12,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic queue_table_late_valid_s12,
+    input cpf_late_verdict_t queue_table_late_s12,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cpf_events_t table_regs_events
 );
 

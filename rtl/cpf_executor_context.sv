@@ -410,6 +410,7 @@ module cpf_executor_context
       candidate_q.root_valid <= 1'b1;
       candidate_q.root_index <= root_index_q;
       candidate_q.trigger <= trigger_q;
+      candidate_q.late_report <= 1'b0;
       candidate_q.hop_valid <= done_load_s3 && next_hit_q && next_is_load_q;
       candidate_q.hop.index <= next_index_q;
       candidate_q.hop.cpc <= succ_q.cpc;

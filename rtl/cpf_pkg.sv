@@ -85,6 +85,10 @@ package cpf_pkg;
   localparam int unsigned PRIORITY_W = 2;
   localparam int unsigned ACCURACY_W = 8;
   localparam int unsigned PRESSURE_W = 2;
+  localparam int unsigned REQUESTER_W = 3;
+  localparam int unsigned NUM_REQUESTERS = 6;
+  localparam int unsigned SHADOW_ENTRIES = 16;
+  localparam int unsigned SHADOW_SAMPLE_W = 4;
 
   // queue, filter and tracker
   localparam int unsigned QUEUE_ENTRIES = 16;
@@ -93,6 +97,10 @@ package cpf_pkg;
   localparam int unsigned TRACKER_ENTRIES = 16;
   localparam int unsigned TRACKER_AGE_W = 12;
   localparam int unsigned NUM_WINDOWS = 4;
+  localparam int unsigned DEMAND_FILTER_ENTRIES = 32;
+  localparam int unsigned LINE_HASH_W = 12;
+  localparam int unsigned LATE_CNT_W = 2;
+  localparam int unsigned LATE_TURN_W = 4;
 
   // baseline engines
   localparam int unsigned STRIDE_ENTRIES = 16;
@@ -104,7 +112,8 @@ package cpf_pkg;
   localparam int unsigned DISTANCE_W = 4;
 
   // event counters
-  localparam int unsigned NUM_EVENTS = 32;
+  localparam int unsigned NUM_EVENTS = 36;
+  localparam int unsigned EVENT_CODE_W = 6;
   localparam int unsigned EVENT_INC_W = 4;
   localparam int unsigned COUNTER_W = 32;
 
@@ -138,6 +147,16 @@ package cpf_pkg;
     ENGINE_STREAM = 2'd2,
     ENGINE_SPATIAL = 2'd3
   } cpf_engine_e;
+
+  // requester: the engine, and for the correlation engine its trigger kind
+  typedef enum logic [REQUESTER_W-1:0] {
+    REQ_CORR_DEMAND = 3'd0,
+    REQ_STRIDE = 3'd1,
+    REQ_STREAM = 3'd2,
+    REQ_SPATIAL = 3'd3,
+    REQ_CORR_FRIENDLY = 3'd4,
+    REQ_CORR_HOP = 3'd5
+  } cpf_requester_e;
 
   typedef enum logic [1:0] {
     TLB_HIT   = 2'd0,
@@ -198,39 +217,43 @@ package cpf_pkg;
   } cpf_verdict_e;
 
   // event and drop reason codes, also the counter index
-  typedef enum logic [4:0] {
-    EV_COMMIT_DROP = 5'd0,
-    EV_TREE_ABORT = 5'd1,
-    EV_TRIGGER_BUSY = 5'd2,
-    EV_POISON = 5'd3,
-    EV_START_FULL = 5'd4,
-    EV_SOURCE_UNCONFIDENT = 5'd5,
-    EV_TABLE_MISS = 5'd6,
-    EV_BUDGET = 5'd7,
-    EV_THROTTLED = 5'd8,
-    EV_NONCANONICAL = 5'd9,
-    EV_CONTEXT = 5'd10,
-    EV_PAGE_CROSS = 5'd11,
-    EV_DUP_QUEUE = 5'd12,
-    EV_DUP_FILTER = 5'd13,
-    EV_QUEUE_FULL = 5'd14,
-    EV_TLB_MISS = 5'd15,
-    EV_TLB_FAULT = 5'd16,
-    EV_WINDOW = 5'd17,
-    EV_TRACKER_FULL = 5'd18,
-    EV_HOP_DEMOTED = 5'd19,
-    EV_PROBATION = 5'd20,
-    EV_FLUSHED = 5'd21,
-    EV_FIRST_PAGE = 5'd22,
-    EV_ALIAS = 5'd23,
-    EV_ZERO_CONFIDENCE = 5'd24,
-    EV_DISABLED = 5'd25,
-    EV_ENGINE_FULL = 5'd26,
-    EV_ISSUED = 5'd27,
-    EV_CHAIN_START = 5'd28,
-    EV_TREE_RECORDED = 5'd29,
-    EV_EDGE_WRITTEN = 5'd30,
-    EV_HOP_ISSUED = 5'd31
+  typedef enum logic [EVENT_CODE_W-1:0] {
+    EV_COMMIT_DROP = 6'd0,
+    EV_TREE_ABORT = 6'd1,
+    EV_TRIGGER_BUSY = 6'd2,
+    EV_POISON = 6'd3,
+    EV_START_FULL = 6'd4,
+    EV_SOURCE_UNCONFIDENT = 6'd5,
+    EV_TABLE_MISS = 6'd6,
+    EV_BUDGET = 6'd7,
+    EV_THROTTLED = 6'd8,
+    EV_NONCANONICAL = 6'd9,
+    EV_CONTEXT = 6'd10,
+    EV_PAGE_CROSS = 6'd11,
+    EV_DUP_QUEUE = 6'd12,
+    EV_DUP_FILTER = 6'd13,
+    EV_QUEUE_FULL = 6'd14,
+    EV_TLB_MISS = 6'd15,
+    EV_TLB_FAULT = 6'd16,
+    EV_WINDOW = 6'd17,
+    EV_TRACKER_FULL = 6'd18,
+    EV_HOP_DEMOTED = 6'd19,
+    EV_PROBATION = 6'd20,
+    EV_FLUSHED = 6'd21,
+    EV_FIRST_PAGE = 6'd22,
+    EV_ALIAS = 6'd23,
+    EV_ZERO_CONFIDENCE = 6'd24,
+    EV_DISABLED = 6'd25,
+    EV_ENGINE_FULL = 6'd26,
+    EV_ISSUED = 6'd27,
+    EV_CHAIN_START = 6'd28,
+    EV_TREE_RECORDED = 6'd29,
+    EV_EDGE_WRITTEN = 6'd30,
+    EV_HOP_ISSUED = 6'd31,
+    EV_LATE = 6'd32,
+    EV_LATE_HELD = 6'd33,
+    EV_SHADOW = 6'd34,
+    EV_SHADOW_USE = 6'd35
   } cpf_event_e;
 
   typedef logic [NUM_EVENTS-1:0][EVENT_INC_W-1:0] cpf_events_t;
@@ -262,7 +285,7 @@ package cpf_pkg;
     logic [PLINE_W-1:0] pline;
     logic demand;
     logic prefetched;
-    cpf_engine_e engine;
+    cpf_requester_e requester;
     logic poison;
     cpf_fill_source_e source;
     logic [LINE_OFF_W-1:0] offset;
@@ -287,14 +310,14 @@ package cpf_pkg;
   typedef struct packed {
     logic [PLINE_W-1:0] pline;
     cpf_level_e level;
-    cpf_engine_e engine;
+    cpf_requester_e requester;
     logic [ASID_W-1:0] asid;
   } cpf_request_t;
 
   // feedback event
   typedef struct packed {
     cpf_feedback_kind_e kind;
-    cpf_engine_e engine;
+    cpf_requester_e requester;
   } cpf_feedback_t;
 
   // configuration
@@ -462,6 +485,12 @@ package cpf_pkg;
     logic [CT_IDX_W-1:0] index;
   } cpf_verdict_t;
 
+  // late-counter verdict of a demand-beat trigger's first request
+  typedef struct packed {
+    logic late;
+    logic [CT_IDX_W-1:0] index;
+  } cpf_late_verdict_t;
+
   // source predictor allocation
   typedef struct packed {
     logic [CPC_W-1:0]   cpc;
@@ -526,6 +555,7 @@ package cpf_pkg;
     logic probation;
     logic [CT_IDX_W-1:0] root_index;
     cpf_trigger_e trigger;
+    logic late_report;
     logic slot_valid;
     cpf_slot_t [SLOTS-1:0] slot;
   } cpf_start_t;
@@ -543,6 +573,7 @@ package cpf_pkg;
     logic root_valid;
     logic [CT_IDX_W-1:0] root_index;
     cpf_trigger_e trigger;
+    logic late_report;
     logic hop_valid;
     cpf_hop_t hop;
     logic friendly_valid;
@@ -634,6 +665,34 @@ package cpf_pkg;
     trigger.detail.friendly.spare = '0;
     trigger.detail.friendly.word_mask = friendly.word_mask;
     return trigger;
+  endfunction
+
+  // engine of a requester
+  function automatic cpf_engine_e cpf_requester_engine(input cpf_requester_e requester);
+    return requester[2] ? ENGINE_CORR : cpf_engine_e'(requester[ENGINE_W-1:0]);
+  endfunction
+
+  // requester of a candidate
+  function automatic cpf_requester_e cpf_candidate_requester(input cpf_engine_e engine,
+                                                             input cpf_trigger_e trigger);
+    cpf_requester_e requester;
+    if (engine != ENGINE_CORR) begin
+      requester = cpf_requester_e'({1'b0, engine});
+    end else if (trigger == TRIGGER_BASELINE) begin
+      requester = REQ_CORR_FRIENDLY;
+    end else if (trigger == TRIGGER_HOP) begin
+      requester = REQ_CORR_HOP;
+    end else begin
+      requester = REQ_CORR_DEMAND;
+    end
+    return requester;
+  endfunction
+
+  // demand-line and shadow filter hash of a virtual line
+  function automatic logic [LINE_HASH_W-1:0] cpf_line_hash(input logic [VLINE_W-1:0] vline);
+    logic [LINE_HASH_W-1:0] fold;
+    fold = vline[11:0] ^ vline[23:12] ^ vline[35:24] ^ {6'd0, vline[41:36]};
+    return fold;
   endfunction
 
   // recent-line filter hash of virtual line and context

@@ -9,6 +9,10 @@ module cpf_prefetch_queue
     input cpf_control_t ingest_all_control_s2,
     input logic arbiter_queue_valid_s9,
     input cpf_candidate_t arbiter_queue_candidate_s9,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [1:0] l1_queue_demand_valid_s0,
+    input cpf_demand_t [1:0] l1_queue_demand_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_on UNUSEDSIGNAL */
     output logic queue_dtlb_req_valid_s10,
     input logic dtlb_queue_req_ready_s10,
@@ -30,6 +34,8 @@ module cpf_prefetch_queue
     /* verilator lint_on UNUSEDSIGNAL */
     output logic queue_table_verdict_valid_s12,
     output cpf_verdict_t queue_table_verdict_s12,
+    output logic queue_table_late_valid_s12,
+    output cpf_late_verdict_t queue_table_late_s12,
     output logic queue_table_friendly_valid_s10,
     output cpf_friendly_key_t queue_table_friendly_key_s10,
     input cpf_ct_friendly_result_t table_queue_friendly_result_s10,
@@ -37,7 +43,7 @@ module cpf_prefetch_queue
     output cpf_friendly_key_t queue_extractor_friendly_key_s10,
     input logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10,
     output logic queue_arbiter_issued_valid_s12,
-    output cpf_engine_e queue_arbiter_issued_engine_s12,
+    output cpf_requester_e queue_arbiter_issued_requester_s12,
     input logic regs_queue_hold_req,
     output logic queue_regs_hold_ack,
     input logic regs_queue_cfg_changed,
@@ -71,7 +77,7 @@ module cpf_prefetch_queue
   typedef struct packed {
     logic [PLINE_W-1:0] line;
     logic [FILTER_HASH_W-1:0] hash;
-    cpf_engine_e engine;
+    cpf_requester_e requester;
     cpf_level_e level;
     logic [CTX_W-1:0] ctx;
     logic [PRIV_W-1:0] priv;
@@ -241,7 +247,7 @@ module cpf_prefetch_queue
 
     insert_entry.line = PLINE_W'(candidate_line);
     insert_entry.hash = candidate_hash;
-    insert_entry.engine = candidate.engine;
+    insert_entry.requester = cpf_candidate_requester(candidate.engine, candidate.trigger);
     insert_entry.level = candidate.level;
     insert_entry.ctx = candidate.ctx;
     insert_entry.priv = candidate.priv;
@@ -361,7 +367,7 @@ module cpf_prefetch_queue
   cpf_queue_window_check u_response_window (
       .regs_all_cfg(regs_all_cfg),
       .queue_window_ppn(dtlb_queue_rsp_s11.ppn),
-      .queue_window_engine(response_entry.engine),
+      .queue_window_engine(cpf_requester_engine(response_entry.requester)),
       .window_queue_enabled(response_enabled),
       .window_queue_inside(response_inside)
   );
@@ -466,12 +472,12 @@ module cpf_prefetch_queue
     if (port_load_entry) begin
       port_req_q.pline  <= entry_q[present_index].line;
       port_req_q.level  <= entry_q[present_index].level;
-      port_req_q.engine <= entry_q[present_index].engine;
+      port_req_q.requester <= entry_q[present_index].requester;
       port_req_q.asid   <= control.asid;
     end else if (port_load_bypass) begin
       port_req_q.pline  <= response_pline;
       port_req_q.level  <= response_entry.level;
-      port_req_q.engine <= response_entry.engine;
+      port_req_q.requester <= response_entry.requester;
       port_req_q.asid   <= control.asid;
     end
   end
@@ -536,7 +542,7 @@ module cpf_prefetch_queue
       queue_tracker_alloc_s12.trigger <= track_entry.trigger;
     end
     if (port_issue) begin
-      queue_arbiter_issued_engine_s12 <= port_req_q.engine;
+      queue_arbiter_issued_requester_s12 <= port_req_q.requester;
     end
   end
 
@@ -554,7 +560,7 @@ module cpf_prefetch_queue
   cpf_queue_window_check u_recheck_window (
       .regs_all_cfg(regs_all_cfg),
       .queue_window_ppn(entry_q[recheck_index].line[PLINE_W-1:PAGE_LINE_W]),
-      .queue_window_engine(entry_q[recheck_index].engine),
+      .queue_window_engine(cpf_requester_engine(entry_q[recheck_index].requester)),
       .window_queue_enabled(recheck_enabled),
       .window_queue_inside(recheck_inside)
   );
@@ -704,5 +710,8 @@ module cpf_prefetch_queue
       .queue_events_killed(entry_killed & ~presented_q),
       .events_regs_events(queue_regs_events)
   );
+
+  assign queue_table_late_valid_s12 = 1'b0;
+  assign queue_table_late_s12 = '0;
 
 endmodule

@@ -121,7 +121,7 @@ module cpf_regs
     result = '0;
     result.window = offset[5:4];
     result.window_word = window_word_e'(offset[3:2]);
-    result.event_index = offset[6:2];
+    result.event_index = offset[$clog2(NUM_EVENTS)+1:2];
     if (offset[1:0] != 2'b00) begin
       result.select = SELECT_NONE;
     end else if (offset >= OFFSET_EVENT && offset < OFFSET_EVENT_END) begin

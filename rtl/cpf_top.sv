@@ -122,7 +122,7 @@ module cpf_top
   logic arbiter_queue_valid_s9;
   cpf_candidate_t arbiter_queue_candidate_s9;
   logic queue_arbiter_issued_valid_s12;
-  cpf_engine_e queue_arbiter_issued_engine_s12;
+  cpf_requester_e queue_arbiter_issued_requester_s12;
 
   // queue side
   logic queue_tracker_check_valid_s11;
@@ -133,6 +133,8 @@ module cpf_top
   logic tracker_queue_alloc_ready_s12;
   logic queue_table_verdict_valid_s12;
   cpf_verdict_t queue_table_verdict_s12;
+  logic queue_table_late_valid_s12;
+  cpf_late_verdict_t queue_table_late_s12;
   logic queue_table_friendly_valid_s10;
   cpf_friendly_key_t queue_table_friendly_key_s10;
   cpf_ct_friendly_result_t table_queue_friendly_result_s10;
@@ -250,6 +252,8 @@ module cpf_top
       .table_queue_friendly_result_s10(table_queue_friendly_result_s10),
       .queue_table_verdict_valid_s12(queue_table_verdict_valid_s12),
       .queue_table_verdict_s12(queue_table_verdict_s12),
+      .queue_table_late_valid_s12(queue_table_late_valid_s12),
+      .queue_table_late_s12(queue_table_late_s12),
       .table_regs_events(table_regs_events)
   );
 
@@ -368,8 +372,10 @@ module cpf_top
       .l2_arbiter_feedback_valid_s0(l2_cpf_feedback_valid_s0),
       .l2_arbiter_feedback_s0(l2_cpf_feedback_s0),
       .mem_arbiter_pressure_s0(mem_cpf_pressure_s0),
+      .l1_arbiter_demand_valid_s0(l1_cpf_demand_valid_s0),
+      .l1_arbiter_demand_s0(l1_cpf_demand_s0),
       .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
-      .queue_arbiter_issued_engine_s12(queue_arbiter_issued_engine_s12),
+      .queue_arbiter_issued_requester_s12(queue_arbiter_issued_requester_s12),
       .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
       .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
       .arbiter_regs_events(arbiter_regs_events)
@@ -382,6 +388,8 @@ module cpf_top
       .ingest_all_control_s2(ingest_all_control_s2),
       .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
       .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
+      .l1_queue_demand_valid_s0(l1_cpf_demand_valid_s0),
+      .l1_queue_demand_s0(l1_cpf_demand_s0),
       .queue_dtlb_req_valid_s10(cpf_dtlb_req_valid_s10),
       .dtlb_queue_req_ready_s10(dtlb_cpf_req_ready_s10),
       .queue_dtlb_req_s10(cpf_dtlb_req_s10),
@@ -399,6 +407,8 @@ module cpf_top
       .tracker_queue_alloc_ready_s12(tracker_queue_alloc_ready_s12),
       .queue_table_verdict_valid_s12(queue_table_verdict_valid_s12),
       .queue_table_verdict_s12(queue_table_verdict_s12),
+      .queue_table_late_valid_s12(queue_table_late_valid_s12),
+      .queue_table_late_s12(queue_table_late_s12),
       .queue_table_friendly_valid_s10(queue_table_friendly_valid_s10),
       .queue_table_friendly_key_s10(queue_table_friendly_key_s10),
       .table_queue_friendly_result_s10(table_queue_friendly_result_s10),
@@ -406,7 +416,7 @@ module cpf_top
       .queue_extractor_friendly_key_s10(queue_extractor_friendly_key_s10),
       .extractor_queue_friendly_word_mask_s10(extractor_queue_friendly_word_mask_s10),
       .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
-      .queue_arbiter_issued_engine_s12(queue_arbiter_issued_engine_s12),
+      .queue_arbiter_issued_requester_s12(queue_arbiter_issued_requester_s12),
       .regs_queue_hold_req(regs_queue_hold_req),
       .queue_regs_hold_ack(queue_regs_hold_ack),
       .regs_queue_cfg_changed(regs_queue_cfg_changed),

@@ -114,7 +114,7 @@ module cpf_prefetch_queue_chk
   // nothing leaves outside the enabled windows or with the block disabled
   assert property (@(posedge clk) disable iff (!rst_n)
                    request_issue |-> window_inside && regs_all_cfg.enable &&
-                       regs_all_cfg.engine_enable[queue_l1_req_s12.engine]);
+                       regs_all_cfg.engine_enable[cpf_requester_engine(queue_l1_req_s12.requester)]);
 
   // nothing leaves for another context or privilege
   assert property (@(posedge clk) disable iff (!rst_n)

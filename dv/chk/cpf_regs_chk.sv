@@ -104,7 +104,7 @@ module cpf_regs_chk
 
   assign map_known = (apb_regs_paddr_s0[1:0] == 2'b00) && ((apb_regs_paddr_s0 <= 12'h024) ||
       ((apb_regs_paddr_s0 >= 12'h040) && (apb_regs_paddr_s0 <= 12'h07C)) ||
-      ((apb_regs_paddr_s0 >= 12'h100) && (apb_regs_paddr_s0 <= 12'h17C)));
+      ((apb_regs_paddr_s0 >= 12'h100) && (apb_regs_paddr_s0 < 12'(12'h100 + 4 * NUM_EVENTS))));
   assign map_read_only = (apb_regs_paddr_s0 == 12'h000) || (apb_regs_paddr_s0 >= 12'h100);
   assign map_error = !map_known || (apb_regs_pwrite_s0 && map_read_only);
   assign map_held = apb_regs_pwrite_s0 && !map_error && ((apb_regs_paddr_s0 == 12'h004) ||

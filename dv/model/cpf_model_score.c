@@ -15,7 +15,8 @@ static const char *const event_name[CPF_M_EVENTS] = {
     "EV_TLB_FAULT",    "EV_WINDOW",             "EV_TRACKER_FULL",  "EV_HOP_DEMOTED",
     "EV_PROBATION",    "EV_FLUSHED",            "EV_FIRST_PAGE",    "EV_ALIAS",
     "EV_ZERO_CONFIDENCE", "EV_DISABLED",        "EV_ENGINE_FULL",   "EV_ISSUED",
-    "EV_CHAIN_START",  "EV_TREE_RECORDED",      "EV_EDGE_WRITTEN",  "EV_HOP_ISSUED"};
+    "EV_CHAIN_START",  "EV_TREE_RECORDED",      "EV_EDGE_WRITTEN",  "EV_HOP_ISSUED",
+    "EV_LATE",         "EV_LATE_HELD",          "EV_SHADOW",        "EV_SHADOW_USE"};
 
 static const char *const why_name[WHY_COUNT] = {
     "capacity", "discarded", "tlb_miss", "tlb_fault", "window",

@@ -25,7 +25,7 @@
 #define CPF_M_TRACKER 16
 #define CPF_M_ENGINES 4
 #define CPF_M_WINDOWS 4
-#define CPF_M_EVENTS 32
+#define CPF_M_EVENTS 36
 #define CPF_M_ACCURACY_WINDOW 256
 #define CPF_M_STRIDE 16
 #define CPF_M_STREAM 8

@@ -71,13 +71,13 @@ module cpf_tb_directed_l1
   endfunction
 
   function automatic cpf_fill_t prefetch_beat(input logic [PLINE_W-1:0] pline,
-                                              input cpf_engine_e engine);
+                                              input cpf_requester_e requester);
     cpf_fill_t beat;
     beat = '0;
     beat.data = line_data(pline);
     beat.pline = pline;
     beat.prefetched = 1'b1;
-    beat.engine = engine;
+    beat.requester = requester;
     beat.source = FILL_FROM_MEMORY;
     return beat;
   endfunction
@@ -115,11 +115,11 @@ module cpf_tb_directed_l1
     if (cpf_l1_req_valid_s12 && !waiting) present_edge = edge_count + 1;
     if (cpf_l1_req_valid_s12 && l1_cpf_req_ready_s12) begin
       transfers.push_back('{pline: cpf_l1_req_s12.pline, level: cpf_l1_req_s12.level,
-                          engine: cpf_l1_req_s12.engine, asid: cpf_l1_req_s12.asid,
+                          requester: cpf_l1_req_s12.requester, asid: cpf_l1_req_s12.asid,
                           cancel: cpf_l1_req_cancel_s12, present_edge: present_edge,
                           accept_edge: edge_count + 1});
       if (auto_fill && !cpf_l1_req_cancel_s12 && (cpf_l1_req_s12.level == LEVEL_L1)) begin
-        push_fill(prefetch_beat(cpf_l1_req_s12.pline, cpf_l1_req_s12.engine), fill_delay);
+        push_fill(prefetch_beat(cpf_l1_req_s12.pline, cpf_l1_req_s12.requester), fill_delay);
       end
     end
     waiting = cpf_l1_req_valid_s12 && !l1_cpf_req_ready_s12;

@@ -151,7 +151,7 @@ package cpf_tb_directed_pkg;
   typedef struct packed {
     logic [PLINE_W-1:0] pline;
     cpf_level_e level;
-    cpf_engine_e engine;
+    cpf_requester_e requester;
     logic [ASID_W-1:0] asid;
     logic cancel;
     longint unsigned present_edge;

@@ -167,7 +167,7 @@ task automatic test_regs_reset();
   apply_reset(5);
   check_registers_at_reset();
 
-  unmapped = '{12'h028, 12'h03C, 12'h080, 12'h0FC, 12'h180, 12'hFFC};
+  unmapped = '{12'h028, 12'h03C, 12'h080, 12'h0FC, 12'h190, 12'hFFC};
   foreach (unmapped[i]) begin
     u_apb.read(APB_ADDR_W'(unmapped[i]), data, slverr);
     check(slverr, $sformatf("no PSLVERR reading unmapped offset 0x%03h", unmapped[i]));
@@ -267,7 +267,7 @@ task automatic measure_latency_hop(output int latency);
     return;
   end
   cycles(QUIET_CYCLES);
-  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(hop_entry(first)), ENGINE_CORR), 0);
+  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(hop_entry(first)), REQ_CORR_HOP), 0);
   wait_presented(u_dtlb.physical_line(hop_entry(second)), REQUEST_TIMEOUT, present_edge);
   if (present_edge == 0) begin
     fail("no request after the hop fill (continuation lost)");
@@ -299,7 +299,7 @@ task automatic measure_latency_baseline(output int latency);
   stride_index = -1;
   foreach (u_l1.transfers[i]) begin
     if ((stride_index < 0) && !u_l1.transfers[i].cancel &&
-        (u_l1.transfers[i].engine == ENGINE_STRIDE) && (u_l1.transfers[i].level == LEVEL_L1)) begin
+        (u_l1.transfers[i].requester == REQ_STRIDE) && (u_l1.transfers[i].level == LEVEL_L1)) begin
       stride_index = i;
     end
   end
@@ -313,7 +313,7 @@ task automatic measure_latency_baseline(output int latency);
   value = fresh_index();
   u_l1.write_word({stride_line, 6'd0}, value);
   expected = u_dtlb.physical_line(gather_base + (value << 3));
-  u_l1.push_fill(u_l1.prefetch_beat(stride_line, ENGINE_STRIDE), 0);
+  u_l1.push_fill(u_l1.prefetch_beat(stride_line, REQ_STRIDE), 0);
   wait_presented(expected, REQUEST_TIMEOUT, present_edge);
   if (present_edge == 0) begin
     fail("baseline-prefetch path: no correlation request after the stride prefetch fill");
@@ -408,7 +408,7 @@ task automatic test_dr1_asid();
   start_context(ASID_B, PRIV_U);
   switch_edge = sample_edge_of_push();
   u_core.drain();
-  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(list_nodes[1]), ENGINE_CORR), 0);
+  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(list_nodes[1]), REQ_CORR_HOP), 0);
 
   // a demand beat of A arriving after the switch
   pline = u_dtlb.physical_line(list_region(2));
@@ -721,7 +721,7 @@ task automatic test_dr12_demotion();
   check(u_l1.transfers[$].level == LEVEL_L2, "hop at pressure 3 not demoted to L2");
 
   // an l1 fill of the line must not continue the discarded chain
-  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(list_nodes[1]), ENGINE_CORR), 0);
+  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(list_nodes[1]), REQ_CORR_HOP), 0);
   cycles(QUIET_CYCLES);
   check(u_l1.transfers.size() == previous, "the demoted hop continued its chain");
   event_delta(EV_HOP_DEMOTED, demoted);
@@ -903,7 +903,7 @@ task automatic kill_inflight(input string what, input cpf_rec_kind_e kind,
   run_asid  = asid;
   run_priv  = priv;
   cycles(8);
-  u_l1.push_fill(u_l1.prefetch_beat(hop_line, ENGINE_CORR), 0);
+  u_l1.push_fill(u_l1.prefetch_beat(hop_line, REQ_CORR_HOP), 0);
   u_l1.ready_mode = u_l1.READY_ALWAYS;
   cycles(2 * QUIET_CYCLES);
   check(issued_after(kill_edge + 3) == 0, $sformatf(

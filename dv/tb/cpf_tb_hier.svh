@@ -65,6 +65,7 @@ typedef enum byte {
 
 typedef struct {
   cpf_engine_e engine;
+  cpf_requester_e requester;
   cpf_level_e level;
   longint unsigned pline;
   longint cycle;
@@ -156,7 +157,7 @@ class cpf_tb_hier;
   function void feedback(int id, cpf_feedback_kind_e kind);
     cpf_feedback_t event_out;
     event_out.kind = kind;
-    event_out.engine = pf[id].engine;
+    event_out.requester = pf[id].requester;
     if (pf[id].level == LEVEL_L1) l1_feedback.push_back(event_out);
     else l2_feedback.push_back(event_out);
   endfunction
@@ -266,7 +267,8 @@ class cpf_tb_hier;
     longint unsigned pline = longint'(req.pline);
     int id = pf.size();
     int m;
-    record.engine = req.engine;
+    record.engine = cpf_requester_engine(req.requester);
+    record.requester = req.requester;
     record.level = req.level;
     record.pline = pline;
     record.cycle = cycle;
@@ -392,7 +394,7 @@ class cpf_tb_hier;
     entry.beat.data = fill_data(m);
     entry.beat.pline = PLINE_W'(m.pline);
     entry.beat.prefetched = prefetched;
-    entry.beat.engine = prefetched ? pf[m.pf_id].engine : ENGINE_CORR;
+    entry.beat.requester = prefetched ? pf[m.pf_id].requester : REQ_CORR_DEMAND;
     entry.beat.poison = 1'b0;
     entry.beat.source = m.source;
     entry.index = -1;

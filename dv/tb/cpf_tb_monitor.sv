@@ -335,8 +335,8 @@ module cpf_tb_monitor
         end else begin
           issued_count++;
 
-          window_old_ok = shadow_permits(shadow_q, request_ppn, cpf_l1_req_s12.engine);
-          window_new_ok = shadow_permits(shadow_next, request_ppn, cpf_l1_req_s12.engine);
+          window_old_ok = shadow_permits(shadow_q, request_ppn, cpf_requester_engine(cpf_l1_req_s12.requester));
+          window_new_ok = shadow_permits(shadow_next, request_ppn, cpf_requester_engine(cpf_l1_req_s12.requester));
           if (apb_complete && apb_held_write && (start_edge > apb_access_edge)) begin
             window_ok = window_new_ok;
           end else begin
@@ -346,7 +346,7 @@ module cpf_tb_monitor
             report_error($sformatf(
                          "request for line 0x%013h (engine %0d) refused by the windows or enables",
                          cpf_l1_req_s12.pline,
-                         cpf_l1_req_s12.engine
+                         cpf_l1_req_s12.requester
                          ));
           end
 

@@ -255,18 +255,18 @@ module cpf_tb_refmodel
       if (l1_cpf_fill_valid_s0) begin
         cpf_refmodel_fill(
             model, l1_cpf_fill_s0.data, longint'(l1_cpf_fill_s0.pline), int'(l1_cpf_fill_s0.demand),
-            int'(l1_cpf_fill_s0.prefetched), int'(l1_cpf_fill_s0.engine),
+            int'(l1_cpf_fill_s0.prefetched), int'(cpf_requester_engine(l1_cpf_fill_s0.requester)),
             int'(l1_cpf_fill_s0.poison), int'(l1_cpf_fill_s0.source), int'(l1_cpf_fill_s0.offset),
             int'(l1_cpf_fill_s0.cpc), int'(l1_cpf_fill_s0.asid), int'(l1_cpf_fill_s0.priv));
       end
 
       if (l1_cpf_feedback_valid_s0) begin
         cpf_refmodel_feedback(model, 0, int'(l1_cpf_feedback_s0.kind),
-                              int'(l1_cpf_feedback_s0.engine));
+                              int'(cpf_requester_engine(l1_cpf_feedback_s0.requester)));
       end
       if (l2_cpf_feedback_valid_s0) begin
         cpf_refmodel_feedback(model, 1, int'(l2_cpf_feedback_s0.kind),
-                              int'(l2_cpf_feedback_s0.engine));
+                              int'(cpf_requester_engine(l2_cpf_feedback_s0.requester)));
       end
       cpf_refmodel_pressure(model, int'(mem_cpf_pressure_s0));
 
@@ -307,7 +307,7 @@ module cpf_tb_refmodel
           model,
           longint'(cpf_l1_req_s12.pline),
           int'(cpf_l1_req_s12.level),
-          int'(cpf_l1_req_s12.engine),
+          int'(cpf_requester_engine(cpf_l1_req_s12.requester)),
           int'(cpf_l1_req_s12.asid),
           int'(cpf_l1_req_cancel_s12)
         );
@@ -318,7 +318,7 @@ module cpf_tb_refmodel
                        cycle,
                        cpf_l1_req_s12.pline,
                        cpf_l1_req_s12.level,
-                       cpf_l1_req_s12.engine,
+                       cpf_l1_req_s12.requester,
                        cpf_l1_req_s12.asid,
                        check_text(
                            result

@@ -261,7 +261,7 @@ module cpf_tb_top
       errors++;
       $error("cycle %0d: request of ASID 0x%0x, current is 0", cycle, req.asid);
     end
-    if (req.engine == ENGINE_CORR) begin
+    if (cpf_requester_engine(req.requester) == ENGINE_CORR) begin
       vline = hier.reverse_line(longint'(req.pline));
       scored = trace.target_lines.ahead(vline, core.head, score_window);
       any_load = trace.load_lines.ahead(vline, core.head, score_window);

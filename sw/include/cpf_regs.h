@@ -21,7 +21,7 @@
 #define CPF_REG_EVENT(e)           (0x100u + 0x4u * (uint32_t)(e))
 
 #define CPF_NUM_WINDOWS            4u
-#define CPF_NUM_EVENTS             32u
+#define CPF_NUM_EVENTS             36u
 
 /* ID */
 #define CPF_ID_VALUE               0x43504601u
@@ -130,6 +130,14 @@
 #define CPF_ENGINE_STREAM          2u
 #define CPF_ENGINE_SPATIAL         3u
 
+/* requester identifiers of requests, fill beats and feedback */
+#define CPF_REQ_CORR_DEMAND        0u
+#define CPF_REQ_STRIDE             1u
+#define CPF_REQ_STREAM             2u
+#define CPF_REQ_SPATIAL            3u
+#define CPF_REQ_CORR_FRIENDLY      4u
+#define CPF_REQ_CORR_HOP           5u
+
 /* event codes, the index e of EVENT<e> */
 #define CPF_EV_COMMIT_DROP         0u
 #define CPF_EV_TREE_ABORT          1u
@@ -163,5 +171,9 @@
 #define CPF_EV_TREE_RECORDED       29u
 #define CPF_EV_EDGE_WRITTEN        30u
 #define CPF_EV_HOP_ISSUED          31u
+#define CPF_EV_LATE                32u
+#define CPF_EV_LATE_HELD           33u
+#define CPF_EV_SHADOW              34u
+#define CPF_EV_SHADOW_USE          35u
 
 #endif /* CPF_REGS_H */
