@@ -19,6 +19,16 @@ SLANG ?= slang
 
 KERNELS := csr_spmv bfs linked_list ptr_array hash_chain cond_gather
 
+# Verilator builds share one compiler cache when ccache is installed, so the
+# mutant copies recompile only the C++ that their change touched.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_MAXSIZE ?= 8G
+endif
+
 # test fragments append to these
 TEST_BUILDS :=
 UNIT_TESTS :=
@@ -81,4 +91,4 @@ pnr:
 	@echo "$@: not built yet"; exit 1
 
 mutants:
-	python3 scripts/mutants.py run
+	MUTANT_JOBS=$(JOBS) python3 scripts/mutants.py run

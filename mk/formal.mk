@@ -3,7 +3,10 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS ?= 4
 
-# name:file[:task], in rough order of run time so the long ones start first
+# name:file[:task], in rough order of run time so the long ones start first.
+# The whole-executor check is bounded at depth 8 (cpf_chain_executor.sby), because
+# k-induction on it did not finish within ten minutes, and the per-context and
+# start-queue proofs carry the unbounded part of the budget argument.
 FORMAL_PROOFS := \
   detector_fifo_lanes:cpf_detector_fifo.sby:lanes \
   prefetch_queue_bmc:cpf_prefetch_queue.sby \
@@ -17,7 +20,11 @@ FORMAL_PROOFS := \
   detector_fifo_small:cpf_detector_fifo.sby:small \
   fifo_depth3:cpf_fifo.sby:depth3 \
   fifo_depth4:cpf_fifo.sby:depth4 \
-  reset_sync:cpf_reset_sync.sby
+  reset_sync:cpf_reset_sync.sby \
+  corr_table:cpf_corr_table.sby \
+  data_extractor:cpf_data_extractor.sby \
+  commit_ingest:cpf_commit_ingest.sby \
+  stride_generator:cpf_stride_generator.sby
 
 .PHONY: formal-run
 

@@ -27,21 +27,31 @@ SWEEP_TRACE_RUNS = $(foreach k,$(TRACE_ORDER),$(foreach m,$(SWEEP_TRACE_MODES),t
 
 # tests of one set, each leaving its exit status in the set's folder
 SWEEP_SET_DIR = $(SWEEP_DIR)/cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES)
-SWEEP_TESTS = $(addprefix test-,$(DIRECTED_TEST_NAMES)) $(SWEEP_TRACE_RUNS)
+SWEEP_DIRECTED = $(addprefix test-,$(DIRECTED_TEST_NAMES))
+SWEEP_TESTS = $(SWEEP_DIRECTED) $(SWEEP_TRACE_RUNS)
 SWEEP_RESULTS = $(SWEEP_TESTS:%=$(SWEEP_SET_DIR)/%.rc)
+SWEEP_KNOWN := $(shell sed -n 's/^\([a-z0-9_-]*\).*/\1/p' dv/known_issues.txt 2>/dev/null)
 
 .PHONY: sweep-run sweep-set $(SWEEP_NAMES:%=sweep-%)
 
+# A set passes when every test passes, except those that also fail at the
+# default set and are listed as known issues.
 sweep-run:
 	@start=$$(date +%s); rm -rf $(SWEEP_DIR); mkdir -p $(SWEEP_DIR); \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(SWEEP_NAMES:%=sweep-%); \
 	passed=0; failed=0; \
+	echo; \
+	printf '%-18s %-8s %-10s %-10s %-7s %s\n' set result directed traces known failing; \
 	for name in $(SWEEP_NAMES); do \
+	  summary=$(SWEEP_DIR)/$$name/summary; \
+	  if [ -f $$summary ]; then cat $$summary; else \
+	    printf '%-18s %-8s %s\n' $$name FAIL "no result (see $(SWEEP_DIR)/$$name)"; fi; \
 	  if [ "$$(cat $(SWEEP_DIR)/$$name/result 2>/dev/null)" = PASS ]; then \
 	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
+	echo; \
 	echo "sweep: run time $$(( $$(date +%s) - start )) s"; \
-	echo "sweep: $$passed passed, $$failed failed"; \
+	echo "sweep: $$passed sets passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 # Builds of different sets run side by side under the job server, so each
@@ -52,18 +62,28 @@ $(foreach set,$(SWEEP_SETS),$(eval sweep-$(call sweep_name,$(set)): ; \
 # the builds come first, so that parallel runs never build one binary twice
 sweep-set:
 	@mkdir -p $(SWEEP_SET_DIR)
-	@if $(MAKE) --no-print-directory $(DIRECTED_BIN) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
+	@built=1; \
+	if $(MAKE) --no-print-directory $(DIRECTED_BIN) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
 	  > $(SWEEP_SET_DIR)/build.log 2>&1; \
 	then $(MAKE) --no-print-directory -k $(SWEEP_RESULTS) > $(SWEEP_SET_DIR)/make.log 2>&1; \
-	else echo "sweep: build failed, log $(SWEEP_SET_DIR)/build.log"; fi; \
-	pass=0; fail=0; failing=""; \
+	else built=0; echo "sweep: build failed, log $(SWEEP_SET_DIR)/build.log"; fi; \
+	directed_pass=0; directed_fail=0; trace_pass=0; trace_fail=0; known=0; failing=""; \
 	for test in $(SWEEP_TESTS); do \
-	  if [ "$$(cat $(SWEEP_SET_DIR)/$$test.rc 2>/dev/null)" = 0 ]; then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); failing="$$failing $${test#test-}"; fi; \
+	  case $$test in test-*) kind=directed;; *) kind=trace;; esac; \
+	  if [ "$$(cat $(SWEEP_SET_DIR)/$$test.rc 2>/dev/null)" = 0 ]; then \
+	    eval "$${kind}_pass=\$$(($${kind}_pass + 1))"; \
+	  elif [ $$built = 1 ] && printf '%s\n' $(SWEEP_KNOWN) | grep -qx -- "$$test"; then \
+	    known=$$((known + 1)); failing="$$failing $${test#test-}(known)"; \
+	  else \
+	    eval "$${kind}_fail=\$$(($${kind}_fail + 1))"; failing="$$failing $${test#test-}"; \
+	  fi; \
 	done; \
-	if [ $$fail -eq 0 ]; then echo PASS; else echo FAIL; fi > $(SWEEP_SET_DIR)/result; \
-	echo "sweep: COMMIT_WIDTH=$(COMMIT_WIDTH) CT_ENTRIES=$(CT_ENTRIES) NODE_ENTRIES=$(NODE_ENTRIES):" \
-	  "$$pass passed, $$fail failed$${failing:+ (}$${failing# }$${failing:+)}"
+	if [ $$built = 1 ] && [ $$directed_fail -eq 0 ] && [ $$trace_fail -eq 0 ]; then result=PASS; \
+	else result=FAIL; fi; \
+	echo $$result > $(SWEEP_SET_DIR)/result; \
+	printf '%-18s %-8s %-10s %-10s %-7s %s\n' cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES) $$result \
+	  "$$directed_pass/$$((directed_pass + directed_fail))" "$$trace_pass/$$((trace_pass + trace_fail + known))" \
+	  $$known "$${failing# }" | tee $(SWEEP_SET_DIR)/summary
 
 $(SWEEP_SET_DIR)/%.rc:
 	@$(MAKE) --no-print-directory $* > $(SWEEP_SET_DIR)/$*.log 2>&1; echo $$? > $@

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
-"""Mutation runs: draw one-line RTL faults into dv/mutants.tsv, or run the rows of tested units.
+"""Mutation runs on dv/mutants.tsv.
 
   mutants.py draw N SEED [CLASS]   add N rows, half control and half datapath, or all of CLASS
-  mutants.py run [ID...]   apply each row to a copy of the tree and run its test
+  mutants.py locate                move each row to the line that now holds its old text
+  mutants.py pick [ID...]          give rows the shortest passing test that kills them
+  mutants.py run [ID...]           apply each row to a copy of the tree and run its test
 """
 import concurrent.futures
 import os
@@ -10,11 +12,18 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants.tsv"
 CI_UNITS = "dv/mutants_units.txt"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
 EXCLUDED = {"rtl/cpf_pkg.sv", "rtl/cpf_top.sv"}
+WORK = os.path.join("build", "mutants")
+SUITE_TESTS = ("test-mutant_top", "test-unit_detector")
+
+# a build error or a wall-clock time-out is never a kill
+BUILD_LIMIT = int(os.environ.get("MUTANT_BUILD_LIMIT", "1800"))
+RUN_LIMIT = int(os.environ.get("MUTANT_RUN_LIMIT", "1200"))
 
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -53,22 +62,35 @@ def test_of(unit):
     return "test-mutant_top"
 
 
-def read_rows():
+def read_table():
+    """Rows, and the comment lines that record rows taken out."""
     if not os.path.exists(TABLE):
-        return []
+        return [], []
     with open(TABLE) as handle:
         lines = [line.rstrip("\n") for line in handle if line.strip()]
-    rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
-    for row in rows:
+    rows = []
+    removed = []
+    for line in lines[1:]:
+        if line.startswith("#"):
+            removed.append(line)
+            continue
+        row = dict(zip(COLUMNS, line.split("\t")))
         row.setdefault("note", "")
-    return rows
+        rows.append(row)
+    return rows, removed
 
 
-def write_rows(rows):
+def read_rows():
+    return read_table()[0]
+
+
+def write_table(rows, removed):
     with open(TABLE, "w") as handle:
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+        for line in removed:
+            handle.write(line + "\n")
 
 
 def mutate(text):
@@ -94,10 +116,14 @@ def candidates():
 
 
 def draw(count, seed, only=None):
-    rows = read_rows()
+    rows, removed = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     found = candidates()
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for line in removed:
+        number = re.match(r"#\s*(\d+)", line)
+        if number:
+            next_id = max(next_id, int(number.group(1)) + 1)
     seed_file = f"/tmp/cpf_mutant_seed_{os.getpid()}"
     with open(seed_file, "wb") as handle:
         handle.write((seed * 4096).encode())
@@ -116,21 +142,36 @@ def draw(count, seed, only=None):
                          "test": test_of(unit_of(path)), "note": ""})
             next_id += 1
     os.remove(seed_file)
-    write_rows(rows)
+    write_table(rows, removed)
 
 
-def apply(row, root):
+def find_line(row, root="."):
+    """Index of the row's old text, at its line or moved; None when gone or ambiguous."""
     path = os.path.join(root, row["file"])
     if not os.path.exists(path):
-        return "line gone"
+        return None, "file gone"
     with open(path) as handle:
         lines = handle.readlines()
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        index = matches[0]
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index, None
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0], None
+    if not matches:
+        return None, "old text gone"
+    # several copies: the one nearest the recorded line
+    nearest = min(matches, key=lambda i: abs(i - index))
+    return nearest, None
+
+
+def apply(row, root):
+    index, problem = find_line(row, root)
+    if index is None:
+        return "line gone"
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -138,38 +179,140 @@ def apply(row, root):
     return None
 
 
+def locate():
+    """Move rows to the line of their old text; rows whose text is gone leave with a note."""
+    rows, removed = read_table()
+    kept = []
+    for row in rows:
+        index, problem = find_line(row)
+        if index is None:
+            removed.append(f"# {row['id']} removed, {problem}: {row['file']}:{row['line']} "
+                           f"{row['old']}")
+            print(f"mutant {row['id']}: {problem} in {row['file']}, row removed")
+            continue
+        if index + 1 != int(row["line"]):
+            print(f"mutant {row['id']}: {row['file']} line {row['line']} moved to {index + 1}")
+            row["line"] = str(index + 1)
+        kept.append(row)
+    write_table(kept, removed)
+    return 0
+
+
 def copy_tree(tree, root):
     shutil.rmtree(root, ignore_errors=True)
     for path in tree:
+        if not os.path.isfile(path):
+            continue
         os.makedirs(os.path.join(root, os.path.dirname(path)), exist_ok=True)
         shutil.copy2(path, os.path.join(root, path))
 
 
-def run_baseline(test, tree):
-    root = os.path.join("build", "mutants", "baseline-" + test)
-    copy_tree(tree, root)
-    done = subprocess.run(["make", "--no-print-directory", test], cwd=root,
-                          capture_output=True, text=True, timeout=1800)
-    return done.returncode == 0
+def environment():
+    # Mutant copies share one compiler cache, so a copy recompiles only the
+    # C++ that its mutant changed.
+    # The cache is the one of the tree's own builds, and paths are taken relative
+    # to the tree, so the unmodified build of make test warms it.
+    env = dict(os.environ)
+    root = os.getcwd()
+    env.update(OBJCACHE="ccache" if shutil.which("ccache") else "",
+               CCACHE_DIR=os.path.join(root, "build", "ccache"), CCACHE_BASEDIR=root,
+               CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G")
+    env.pop("MAKEFLAGS", None)
+    env.pop("MFLAGS", None)
+    env.pop("MAKELEVEL", None)
+    return env
 
 
-def run_one(row, tree):
-    root = os.path.join("build", "mutants", row["id"])
-    copy_tree(tree, root)
-    problem = apply(row, root)
-    if problem:
-        return problem
+def build_targets(test):
+    """Make targets that build what a test runs, so a build error is told from a kill."""
+    if test.startswith("test-detector-"):
+        config = test[len("test-detector-"):].split("-")[0]
+        return [f"build/detector/{config}/Vtb_detector"]
+    if test == "test-unit_detector":
+        return [f"build/detector/{config}/Vtb_detector" for config in detector_configs()]
+    if test == "test-unit_executor":
+        return ["build/executor/Vtb_executor"]
+    return ["directed-build"]
+
+
+def make(root, targets, limit, log):
+    start = time.time()
     try:
-        done = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=root,
-                              capture_output=True, text=True, timeout=1800)
-    except subprocess.TimeoutExpired:
-        return "time-out"
-    log = done.stdout + done.stderr
-    with open(os.path.join(root, "mutant.log"), "w") as handle:
-        handle.write(log)
-    if "Exiting due to" in log or "Build failed" in log or "did not build" in log:
-        return "no build"
-    return "killed" if done.returncode != 0 else "survived"
+        done = subprocess.run(["make", "--no-print-directory", "BUILD=build"] + targets, cwd=root,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=limit, env=environment())
+        output, code = done.stdout, done.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        code = None
+    with open(os.path.join(root, log), "w") as handle:
+        handle.write(output)
+    return code, time.time() - start
+
+
+def query(variable):
+    done = subprocess.run(["make", "--no-print-directory", "-s", "mutant-list", f"LIST={variable}"],
+                          capture_output=True, text=True, check=True)
+    return done.stdout.split()
+
+
+def detector_configs():
+    return query("DETECTOR_CONFIGS")
+
+
+def judge(root, test):
+    """Build, then run: killed, survived, no build or time-out."""
+    code, _ = make(root, build_targets(test), BUILD_LIMIT, "mutant-build.log")
+    if code is None:
+        return "time-out", 0.0
+    if code != 0:
+        return "no build", 0.0
+    code, took = make(root, [test], RUN_LIMIT, "mutant.log")
+    if code is None:
+        return "time-out", took
+    return ("killed" if code != 0 else "survived"), took
+
+
+def git_tree():
+    return subprocess.run(["git", "ls-files"], capture_output=True, text=True,
+                          check=True).stdout.split()
+
+
+def baselines(tests, tree, workers):
+    """Each test on the unmodified design, with its run time, built once per build target."""
+    groups = {}
+    for test in tests:
+        groups.setdefault(tuple(build_targets(test)), []).append(test)
+    roots = {targets: os.path.join(WORK, "baseline-" + "-".join(
+        target.replace("/", "_") for target in targets)) for targets in groups}
+
+    def build_group(targets):
+        copy_tree(tree, roots[targets])
+        code, _ = make(roots[targets], list(targets), BUILD_LIMIT, "baseline-build.log")
+        return targets, code == 0
+
+    def run_test(item):
+        targets, test = item
+        status, took = make(roots[targets], [test], RUN_LIMIT, f"baseline-{test}.log")
+        return test, (status == 0, took)
+
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        built = dict(pool.map(build_group, groups))
+        runs = [(targets, test) for targets, members in groups.items() if built[targets]
+                for test in members]
+        outcome.update(pool.map(run_test, runs))
+    for targets, members in groups.items():
+        if not built[targets]:
+            outcome.update({test: (False, 0.0) for test in members})
+    return outcome
+
+
+def workers_wanted():
+    jobs = os.environ.get("MUTANT_JOBS") or str(max(1, (os.cpu_count() or 2) // 2))
+    return max(1, int(jobs))
 
 
 def run(selected):
@@ -179,28 +322,41 @@ def run(selected):
         return 1
     with open(CI_UNITS) as handle:
         units = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    tree = subprocess.run(["git", "ls-files"], capture_output=True, text=True,
-                          check=True).stdout.split()
+    tree = git_tree()
     if selected:
         chosen = [row for row in rows if row["id"] in selected]
     else:
         chosen = [row for row in rows if row["unit"] in units]
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = workers_wanted()
+    start = time.time()
     tests = sorted({row["test"] for row in chosen})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        baseline = dict(zip(tests, pool.map(lambda test: run_baseline(test, tree), tests)))
-    broken = [test for test in tests if not baseline[test]]
+    baseline = baselines(tests, tree, workers)
+    broken = [test for test in tests if not baseline[test][0]]
     if broken:
         print("mutants: these tests fail on the unmodified design, so no mutant can be judged: " +
               " ".join(broken))
         return 1
+    print(f"mutants: {len(tests)} tests pass on the unmodified design "
+          f"({time.time() - start:.0f} s)")
+
+    def run_one(row):
+        root = os.path.join(WORK, row["id"])
+        copy_tree(tree, root)
+        problem = apply(row, root)
+        if problem:
+            return problem, 0.0
+        return judge(root, row["test"])
+
+    # the suite rows are the longest, so they start first
+    order = sorted(chosen, key=lambda row: -baseline[row["test"]][1])
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, tree), chosen))
+        verdicts = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
     counts = {}
     failed = False
-    for row, verdict in zip(chosen, verdicts):
+    for row in chosen:
+        verdict, took = verdicts[row["id"]]
         counts[verdict] = counts.get(verdict, 0) + 1
-        # a row that does not build or whose line is gone leaves the table at the next draw
+        # a row that does not build or whose line is gone leaves the table with a note
         excused = verdict in ("no build", "line gone") or (
             verdict == "survived" and row["note"].startswith(("waived:", "known:")))
         failed |= verdict != "killed" and not excused
@@ -209,13 +365,70 @@ def run(selected):
               f"{row['test']}: {verdict}{note}")
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
     print(f"mutants: {len(chosen)} run: {summary}")
+    print(f"mutants: run time {time.time() - start:.0f} s with {workers} jobs")
     return 1 if failed else 0
+
+
+def pick(selected):
+    """Give each row the shortest test that passes unmodified and kills it.
+
+    Rows that no single test kills keep their suite test when noted as known
+    survivors, since a new test in the suite may kill them later, and take the
+    shortest test otherwise.
+    """
+    rows, removed = read_table()
+    tree = git_tree()
+    if selected:
+        chosen = [row for row in rows if row["id"] in selected]
+    else:
+        chosen = [row for row in rows if row["test"] in SUITE_TESTS]
+    workers = workers_wanted()
+    directed = [f"test-{name}" for name in query("MUTANT_DIRECTED")]
+    detector = [f"test-detector-{config}-{test.replace(':', '-')}"
+                for config in detector_configs() for test in query("DETECTOR_TESTS")]
+    pool_of = {"test-mutant_top": directed, "test-unit_detector": detector}
+    wanted = sorted({test for row in chosen for test in pool_of.get(row["test"], [])})
+    baseline = baselines(wanted, tree, workers)
+    for test in wanted:
+        print(f"pick: baseline {test}: {'pass' if baseline[test][0] else 'FAIL'} "
+              f"{baseline[test][1]:.0f} s")
+
+    def pick_one(row):
+        suite = row["test"]
+        tests = sorted((test for test in pool_of.get(suite, []) if baseline[test][0]),
+                       key=lambda test: baseline[test][1])
+        root = os.path.join(WORK, "pick-" + row["id"])
+        copy_tree(tree, root)
+        if apply(row, root):
+            return suite, "line gone"
+        for test in tests:
+            verdict, _ = judge(root, test)
+            if verdict == "killed":
+                return test, verdict
+            if verdict in ("no build", "time-out"):
+                return suite, verdict
+        if row["note"].startswith("known:") or not tests:
+            return suite, "survived"
+        return tests[0], "survived"
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        picked = list(pool.map(pick_one, chosen))
+    for row, (test, verdict) in zip(chosen, picked):
+        print(f"pick: mutant {row['id']:>3} {row['file']}:{row['line']}: {row['test']} -> {test} "
+              f"({verdict})")
+        row["test"] = test
+    write_table(rows, removed)
+    return 0
 
 
 def main():
     if len(sys.argv) >= 4 and sys.argv[1] == "draw":
         draw(int(sys.argv[2]), sys.argv[3], sys.argv[4] if len(sys.argv) > 4 else None)
         return 0
+    if len(sys.argv) == 2 and sys.argv[1] == "locate":
+        return locate()
+    if len(sys.argv) >= 2 and sys.argv[1] == "pick":
+        return pick(set(sys.argv[2:]))
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(set(sys.argv[2:]))
     print(__doc__)

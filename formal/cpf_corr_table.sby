@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang cpf_pkg.sv cpf_ct_lookup.sv cpf_corr_table.sv cpf_formal_corr_table.sv --top cpf_formal_corr_table
+prep -top cpf_formal_corr_table
+
+[files]
+../rtl/cpf_pkg.sv
+../rtl/cpf_ct_lookup.sv
+../rtl/cpf_corr_table.sv
+cpf_formal_corr_table.sv

@@ -1,0 +1,122 @@
+module cpf_formal_stride_generator
+  import cpf_pkg::*;
+#(
+    parameter int unsigned STEP_W = 16,
+    parameter int unsigned LANES  = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic control_generator_flush_s2,
+    input logic [CTX_W-1:0] control_generator_ctx_s2,
+    input logic [PRIV_W-1:0] control_generator_priv_s2,
+    input logic [LANES-1:0] trigger_generator_valid_s4,
+    input logic [LANES-1:0][VA_W-1:0] trigger_generator_addr_s4,
+    input logic [LANES-1:0][STEP_W-1:0] trigger_generator_step_s4,
+    input logic [LANES-1:0][CPC_W-1:0] trigger_generator_cpc_s4,
+    input logic [LANES-1:0] trigger_generator_crossed_s4,
+    input logic arbiter_generator_ready_s8
+);
+
+  localparam int unsigned LEDGER_W = 6;
+
+  logic generator_arbiter_valid_s8;
+  cpf_candidate_t generator_arbiter_candidate_s8;
+  cpf_events_t generator_parent_events;
+  logic [LANES-1:0][DEGREE_W-1:0] trigger_generator_count_s4;
+
+  // one candidate a trigger, so the ledger counts triggers and candidates alike
+  assign trigger_generator_count_s4 = {LANES{DEGREE_W'(1)}};
+
+  cpf_stride_generator #(
+      .ENGINE(ENGINE_STRIDE),
+      .STEP_W(STEP_W),
+      .LANES (LANES)
+  ) u_generator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .control_generator_flush_s2(control_generator_flush_s2),
+      .control_generator_ctx_s2(control_generator_ctx_s2),
+      .control_generator_priv_s2(control_generator_priv_s2),
+      .trigger_generator_valid_s4(trigger_generator_valid_s4),
+      .trigger_generator_addr_s4(trigger_generator_addr_s4),
+      .trigger_generator_step_s4(trigger_generator_step_s4),
+      .trigger_generator_count_s4(trigger_generator_count_s4),
+      .trigger_generator_cpc_s4(trigger_generator_cpc_s4),
+      .trigger_generator_crossed_s4(trigger_generator_crossed_s4),
+      .generator_arbiter_valid_s8(generator_arbiter_valid_s8),
+      .generator_arbiter_candidate_s8(generator_arbiter_candidate_s8),
+      .arbiter_generator_ready_s8(arbiter_generator_ready_s8),
+      .generator_parent_events(generator_parent_events)
+  );
+
+  // candidates offered, granted and counted as dropped
+  logic [LEDGER_W-1:0] offered;
+  logic [LEDGER_W-1:0] counted;
+  logic granted;
+  logic [LEDGER_W-1:0] outstanding_q;
+  logic [LEDGER_W-1:0] outstanding_next;
+  logic [LEDGER_W-1:0] held;
+
+  always_comb begin
+    offered = '0;
+    held = LEDGER_W'(u_generator.work_valid_q) + LEDGER_W'(generator_arbiter_valid_s8);
+    for (int lane = 0; lane < LANES; lane++) begin
+      offered += LEDGER_W'(trigger_generator_valid_s4[lane]);
+      held += LEDGER_W'(u_generator.fifo_count[lane]);
+    end
+    counted = LEDGER_W'(generator_parent_events[EV_ENGINE_FULL]) +
+        LEDGER_W'(generator_parent_events[EV_FLUSHED]);
+    granted = generator_arbiter_valid_s8 && arbiter_generator_ready_s8;
+    outstanding_next = outstanding_q + offered - counted - LEDGER_W'(granted);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_next;
+    end
+  end
+
+  // induction strengthening, every stored trigger has one candidate left
+  logic stored_single;
+
+  always_comb begin
+    stored_single = !u_generator.work_valid_q || (u_generator.work_q.count == DEGREE_W'(1));
+    for (int lane = 0; lane < LANES; lane++) begin
+      stored_single = stored_single && (!u_generator.pop_valid[lane] ||
+                                        (u_generator.pop_entry[lane].count == DEGREE_W'(1)));
+    end
+  end
+
+  // depth-one buffers keep both pointers at zero
+  logic [LANES-1:0] pointers_home;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pointer
+    assign pointers_home[lane] = (u_generator.g_lane[lane].u_trigger_fifo.read_ptr_q == '0) &&
+        (u_generator.g_lane[lane].u_trigger_fifo.write_ptr_q == '0);
+  end
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      reset_first_m : assume (!rst_n);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      granted_or_counted_a : assert (outstanding_q == held);
+      no_extra_grant_a : assert (outstanding_q + offered >= counted + LEDGER_W'(granted));
+      capacity_a : assert (outstanding_q <= LEDGER_W'(LANES + 2));
+      stored_single_a : assert (stored_single);
+      pointers_home_a : assert (&pointers_home);
+    end
+  end
+
+endmodule
