@@ -67,7 +67,8 @@ module cpf_formal_regs
   assign map_plain = (apb_regs_paddr_s0 <= 12'h024) && (apb_regs_paddr_s0[1:0] == 2'b00);
   assign map_window = (apb_regs_paddr_s0 >= 12'h040) && (apb_regs_paddr_s0 <= 12'h07C) &&
       (apb_regs_paddr_s0[1:0] == 2'b00);
-  assign map_event = (apb_regs_paddr_s0 >= 12'h100) && (apb_regs_paddr_s0 <= 12'h17C) &&
+  assign map_event = (apb_regs_paddr_s0 >= 12'h100) &&
+      (apb_regs_paddr_s0 <= 12'h100 + 12'(4 * (NUM_EVENTS - 1))) &&
       (apb_regs_paddr_s0[1:0] == 2'b00);
   assign map_read_only = (apb_regs_paddr_s0 == 12'h000) || map_event;
   assign expect_error = !(map_plain || map_window || map_event) ||

@@ -24,7 +24,8 @@ FORMAL_PROOFS := \
   corr_table:cpf_corr_table.sby \
   data_extractor:cpf_data_extractor.sby \
   commit_ingest:cpf_commit_ingest.sby \
-  stride_generator:cpf_stride_generator.sby
+  stride_generator:cpf_stride_generator.sby \
+  spatial_replay:cpf_spatial_replay.sby
 
 .PHONY: formal-run
 

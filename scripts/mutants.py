@@ -21,6 +21,10 @@ EXCLUDED = {"rtl/cpf_pkg.sv", "rtl/cpf_top.sv"}
 WORK = os.path.join("build", "mutants")
 SUITE_TESTS = ("test-mutant_top", "test-unit_detector")
 
+# Copies verilate without optimization, which takes a tenth of the time, and
+# the baseline of every test is built the same way.
+MAKE_ARGS = ["BUILD=build", "VERILATOR=verilator -O0"]
+
 # a build error or a wall-clock time-out is never a kill
 BUILD_LIMIT = int(os.environ.get("MUTANT_BUILD_LIMIT", "1800"))
 RUN_LIMIT = int(os.environ.get("MUTANT_RUN_LIMIT", "1200"))
@@ -238,7 +242,7 @@ def build_targets(test):
 def make(root, targets, limit, log):
     start = time.time()
     try:
-        done = subprocess.run(["make", "--no-print-directory", "BUILD=build"] + targets, cwd=root,
+        done = subprocess.run(["make", "--no-print-directory"] + MAKE_ARGS + targets, cwd=root,
                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                               timeout=limit, env=environment())
         output, code = done.stdout, done.returncode

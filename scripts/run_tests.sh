@@ -7,6 +7,7 @@ shift
 logs=build/logs
 mkdir -p "$logs"
 known=dv/known_issues.txt
+start=$SECONDS
 
 if [ $# -eq 0 ]; then
   echo "test: no test targets defined"
@@ -44,5 +45,5 @@ if [ -x scripts/targets.sh ]; then
 fi
 
 echo "known issues failing as listed: $known_fail"
-echo "test: $pass passed, $fail failed"
+echo "test: $pass passed, $fail failed, run time $((SECONDS - start)) s"
 [ "$fail" -eq 0 ]

@@ -18,3 +18,4 @@ dv/chk/cpf_commit_ingest_formal_chk.sv
 dv/chk/cpf_corr_table_formal_chk.sv
 dv/chk/cpf_data_extractor_formal_chk.sv
 dv/chk/cpf_stride_generator_formal_chk.sv
+dv/chk/cpf_spatial_replay_formal_chk.sv
