@@ -1,7 +1,18 @@
 # Tests that judge mutants. A test that fails on the unmodified design cannot
 # judge a mutant, so the directed tests listed as known issues are left out.
 MUTANT_KNOWN := $(shell sed -n 's/^test-\([a-z0-9_]*\).*/\1/p' dv/known_issues.txt 2>/dev/null)
-MUTANT_DIRECTED = $(filter-out $(MUTANT_KNOWN),$(DIRECTED_TEST_NAMES))
+
+# shortest first, as measured on the default build, so that a killed mutant
+# ends at the shortest test that fails
+MUTANT_ORDER := \
+  regs_reset latency_hop dr1_asid latency_demand regs_rw reset_alone corner_abort \
+  corner_overwrite dr12_demotion latency_baseline priv_change asid_map_full corner_alias \
+  dr2_window_hold dr3_phys_dup dr7_merged_target first_access_after_reset hop_duplicate \
+  reset_mid_traffic corner_base_change flush_ctx_inflight corner_self_feeding \
+  window_at_response dtlb_miss_fault dr8_tracker queue_full_ready_low dr10_latency \
+  dr5_confidence table_full_set sp_replacement noise decode_classes
+MUTANT_DIRECTED = $(filter-out $(MUTANT_KNOWN),$(filter $(DIRECTED_TEST_NAMES),$(MUTANT_ORDER)) \
+  $(filter-out $(MUTANT_ORDER),$(DIRECTED_TEST_NAMES)))
 
 .PHONY: test-mutant_top mutant-list
 

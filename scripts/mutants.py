@@ -4,7 +4,9 @@
   mutants.py draw N SEED [CLASS]   add N rows, half control and half datapath, or all of CLASS
   mutants.py locate                move each row to the line that now holds its old text
   mutants.py pick [ID...]          give rows the shortest passing test that kills them
-  mutants.py run [ID...]           apply each row to a copy of the tree and run its test
+  mutants.py run [--record] [ID...] apply each row to a copy of the tree and run its test,
+                                   and with --record name the failing test of a killed
+                                   suite row in its test column
 """
 import concurrent.futures
 import os
@@ -279,6 +281,19 @@ def judge(root, test):
     return ("killed" if code != 0 else "survived"), took
 
 
+def failing_test(root, suite):
+    """The single test of a suite that killed a mutant, from the suite's log."""
+    with open(os.path.join(root, "mutant.log")) as handle:
+        log = handle.read()
+    if suite == "test-mutant_top":
+        found = re.search(r"^mutant_top: (\w+) failed", log, re.M)
+        return f"test-{found.group(1)}" if found else None
+    if suite == "test-unit_detector":
+        found = re.search(r"^unit_detector: (\w+) (\w+) seed (\d+) failed", log, re.M)
+        return f"test-detector-{found.group(1)}-{found.group(2)}-{found.group(3)}" if found else None
+    return None
+
+
 def git_tree():
     return subprocess.run(["git", "ls-files"], capture_output=True, text=True,
                           check=True).stdout.split()
@@ -319,8 +334,8 @@ def workers_wanted():
     return max(1, int(jobs))
 
 
-def run(selected):
-    rows = read_rows()
+def run(selected, record=False):
+    rows, removed = read_table()
     if not rows:
         print("mutants: table is empty")
         return 1
@@ -357,8 +372,15 @@ def run(selected):
         verdicts = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
     counts = {}
     failed = False
+    recorded = 0
     for row in chosen:
         verdict, took = verdicts[row["id"]]
+        if record and verdict == "killed" and row["test"] in SUITE_TESTS:
+            single = failing_test(os.path.join(WORK, row["id"]), row["test"])
+            if single:
+                print(f"mutant {row['id']:>3}: killed by {single}, recorded as its test")
+                row["test"] = single
+                recorded += 1
         counts[verdict] = counts.get(verdict, 0) + 1
         # a row that does not build or whose line is gone leaves the table with a note
         excused = verdict in ("no build", "line gone") or (
@@ -370,6 +392,8 @@ def run(selected):
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
     print(f"mutants: {len(chosen)} run: {summary}")
     print(f"mutants: run time {time.time() - start:.0f} s with {workers} jobs")
+    if recorded:
+        write_table(rows, removed)
     return 1 if failed else 0
 
 
@@ -434,7 +458,8 @@ def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "pick":
         return pick(set(sys.argv[2:]))
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
-        return run(set(sys.argv[2:]))
+        record = "--record" in sys.argv[2:]
+        return run({arg for arg in sys.argv[2:] if arg != "--record"}, record)
     print(__doc__)
     return 2
 
