@@ -23,9 +23,7 @@ EXCLUDED = {"rtl/cpf_pkg.sv", "rtl/cpf_top.sv"}
 WORK = os.path.join("build", "mutants")
 SUITE_TESTS = ("test-mutant_top", "test-unit_detector")
 
-# Copies verilate without optimization, which takes a tenth of the time, and
-# the baseline of every test is built the same way.
-MAKE_ARGS = ["BUILD=build", "VERILATOR=verilator -O0"]
+MAKE_ARGS = ["BUILD=build"]
 
 # a build error or a wall-clock time-out is never a kill
 BUILD_LIMIT = int(os.environ.get("MUTANT_BUILD_LIMIT", "1800"))
