@@ -77,8 +77,13 @@ synth:
 
 sweep: sweep-run
 
+# units laid out one by one, each from syn/config.mk and syn/constraint.sdc
+PNR_UNITS ?= cpf_arbiter cpf_pf_tracker cpf_regs cpf_spatial cpf_stride_stream cpf_sample_table \
+  cpf_prefetch_queue cpf_source_predictor cpf_chain_executor cpf_commit_ingest cpf_data_extractor \
+  cpf_corr_detector cpf_corr_table
+
 pnr:
-	@echo "$@: not built yet"; exit 1
+	syn/pnr.sh $(or $(PNR_DIR),$(or $(TMPDIR),/tmp)/cpf-pnr) $(PNR_UNITS)
 
 mutants:
 	python3 scripts/mutants.py run
