@@ -1113,6 +1113,7 @@ Queue, translation and issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The queue holds 16 entries and takes the granted candidate in the next cycle.
+An entry is untranslated from insertion until its DTLB response passes the response checks, and translated (ready) after.
 It checks the candidate in this order, and the first failing check names its drop:
 
 .. list-table:: Insertion checks
@@ -1136,30 +1137,50 @@ It checks the candidate in this order, and the first failing check names its dro
    * - ``page_cross`` set, baseline engine, page_cross_allow 0
      - ``EV_PAGE_CROSS``
      - none
-   * - same context tag as a live entry, and the same virtual line as an entry not yet translated or the same recent-line filter hash as a translated one
+   * - same context tag as a live entry, and the same virtual line VL = VA[47:6] as an untranslated entry or the same recent-line filter hash as a translated one
      - ``EV_DUP_QUEUE``
-     - none
-   * - recent-line filter hit
-     - ``EV_DUP_FILTER``
      - none
    * - no free entry
      - ``EV_QUEUE_FULL``
      - none
 
-Probation candidates skip both duplicate checks, are never matched by them and never enter the filter.
-Insertion sees the entries and the filter as they were at the start of the cycle, so a candidate that matches an entry issued or dropped in that cycle is still a duplicate.
+Probation candidates skip the duplicate check, and probation entries are never matched by it.
+Insertion sees the entries as they were at the start of the cycle, so a candidate that matches an entry issued or dropped in that cycle is still a duplicate.
 A new entry takes the lowest-numbered free entry.
 The queue takes one candidate a cycle, so two candidates never meet at insertion.
 
-Two hop rules keep a continuation that meets a duplicate.
-A hop candidate counted ``EV_DUP_QUEUE`` hands its continuation to the matching entry when that entry holds none, replacing a friendly-producer trigger the entry holds, unless the entry is presented at L2.
-The entry's level is raised to L1 unless it is already presented.
-A hop candidate at L1 counted ``EV_DUP_FILTER`` is inserted as a track-only entry when an entry is free.
-A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.
-A track-only entry that fails a check is not counted again.
-
 The oldest pending entry is loaded into the probe register, or the inserted candidate directly when no entry is pending.
 A probe is loaded only when an outstanding slot is sure to be free once the DTLB accepts it.
+In the cycle after an entry is loaded into the probe register, which is the first cycle its probe is presented, the entry is matched against the two line filters, in this order:
+
+.. list-table:: Probe-cycle checks
+   :header-rows: 1
+
+   * - check
+     - event
+     - verdict
+   * - the recent-line filter holds the entry's hash
+     - ``EV_DUP_FILTER``
+     - none
+   * - correlation entry (requester 0, 4 or 5), and the demand-line filter holds the line hash of its virtual line
+     - ``EV_LATE``
+     - late = 1 when ``late_report``
+
+Probation entries and track-only entries skip both checks.
+An entry that fails a check is dropped and never presented, but its probe stays presented and its response is discarded.
+The filters are matched as they were at the start of that cycle.
+A request accepted at edge a is in the recent-line filter for probe-cycle checks from cycle a, and a demand access sampled at edge t is in the demand-line filter from cycle t+1.
+An entry dropped in that cycle by the flush and context rule is counted ``EV_FLUSHED`` only.
+The probe-cycle checks see the entry as it was at the start of the cycle, so a continuation attached to it in that cycle is dropped with it.
+
+The demand-line filter holds the line hash of the virtual line of every demand access, of both lanes and any outcome.
+It has 32 entries replaced in FIFO order, lane 0 written before lane 1, and nothing clears it.
+The line hash is 12 bits wide.
+
+.. code-block:: text
+
+   line_hash[11:0] = VL[11:0] ^ VL[23:12] ^ VL[35:24] ^ {6'd0, VL[41:36]}
+
 Each response is checked in this order:
 
 .. list-table:: Response checks
@@ -1189,7 +1210,7 @@ Each response is checked in this order:
 
 An entry that passes becomes ready.
 The oldest ready entry that is neither presented nor waiting for a recheck is loaded into the request register, or the entry that passes its response checks in that cycle when there is none.
-The request carries the ASID current when it is loaded.
+The request carries the requester ID of its candidate and the ASID current when it is loaded.
 
 When a request is accepted with cancel low, the queue frees its entry, writes its hash into the recent-line filter, sends an increment verdict for a correlation request, counts ``EV_ISSUED`` (and ``EV_HOP_ISSUED`` when it carries a continuation) and counts the issue for the arbiter's accuracy window in the next cycle.
 A request at L1 that carries a continuation or a friendly trigger also allocates a tracker entry in the next cycle.
@@ -1202,6 +1223,39 @@ An issued line with no tracker entry can be requested again, from another virtua
 
 In every cycle, every entry of another context tag or privilege than the current, or of a tag being invalidated, is dropped and counted ``EV_FLUSHED``, and a flush drops every entry.
 The presented request of such an entry is cancelled and counted ``EV_FLUSHED`` when it is accepted.
+
+Hop continuations
+^^^^^^^^^^^^^^^^^
+
+Three rules keep a continuation whose line is already queued or issued.
+A continuation attaches to a queued entry only on a match of the full virtual line and context tag, never on a hash match.
+
+* A hop candidate counted ``EV_DUP_QUEUE`` that has the virtual line of an untranslated entry hands its continuation to that entry when the entry holds none, replacing a friendly-producer trigger the entry holds, and the entry's level is raised to L1.
+* A hop candidate at L1 counted ``EV_DUP_QUEUE`` that matches no untranslated entry, only translated entries by hash, is inserted as a track-only entry when an entry is free.
+* A hop entry at L1 that hits the recent-line filter in its probe cycle is counted ``EV_DUP_FILTER`` and becomes a track-only entry instead of being dropped.
+
+A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.
+A track-only entry that fails a check is not counted again.
+
+Late verdicts
+^^^^^^^^^^^^^
+
+An entry whose candidate has ``late_report`` set sends one late verdict (``cpf_late_verdict_t``) for its root index: late = 1 when it is dropped ``EV_LATE``, and late = 0 when its request is accepted with cancel low.
+No other outcome sends one.
+The verdicts pass through a FIFO of 18 entries, which the queue never overflows, and reach the correlation table on ``queue_table_late_valid_s12`` one a cycle.
+The verdict of a drop in cycle c, or of an acceptance at edge c+1, is presented in cycle c+2 at the earliest.
+When an issue and an ``EV_LATE`` drop send verdicts in one cycle, the issue's verdict goes first.
+
+Same-cycle order
+^^^^^^^^^^^^^^^^
+
+In one cycle the queue can insert one candidate, run the probe-cycle checks of one entry, check one response, recheck one entry and accept one request, each on a different entry.
+
+* A drop by the flush and context rule wins over every other action on the entry.
+* Insertion, the probe-cycle checks and the response checks see the entries and both filters as they were at the start of the cycle.
+* An issued request allocates the tracker before a track-only entry.
+* A friendly-producer trigger captured in the cycle of an attach, or for an entry that already holds a continuation, is discarded.
+* Confidence verdicts of one cycle enter their FIFO in the order issue, response, insertion, and late verdicts in the order issue, probe-cycle drop.
 
 Issued-prefetch tracker
 ~~~~~~~~~~~~~~~~~~~~~~~

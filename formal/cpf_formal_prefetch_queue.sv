@@ -8,6 +8,8 @@ module cpf_formal_prefetch_queue
     input cpf_control_t ingest_all_control_s2,
     input logic arbiter_queue_valid_s9,
     input cpf_candidate_t arbiter_queue_candidate_s9,
+    input logic [1:0] l1_queue_demand_valid_s0,
+    input cpf_demand_t [1:0] l1_queue_demand_s0,
     input logic dtlb_queue_req_ready_s10,
     input logic dtlb_queue_rsp_valid_s11,
     input cpf_tlb_rsp_t dtlb_queue_rsp_s11,
@@ -36,12 +38,14 @@ module cpf_formal_prefetch_queue
   cpf_track_t queue_tracker_alloc_s12;
   logic queue_table_verdict_valid_s12;
   cpf_verdict_t queue_table_verdict_s12;
+  logic queue_table_late_valid_s12;
+  cpf_late_verdict_t queue_table_late_s12;
   logic queue_table_friendly_valid_s10;
   cpf_friendly_key_t queue_table_friendly_key_s10;
   logic queue_extractor_friendly_valid_s10;
   cpf_friendly_key_t queue_extractor_friendly_key_s10;
   logic queue_arbiter_issued_valid_s12;
-  cpf_engine_e queue_arbiter_issued_engine_s12;
+  cpf_requester_e queue_arbiter_issued_requester_s12;
   logic queue_regs_hold_ack;
   cpf_events_t queue_regs_events;
 
@@ -52,6 +56,8 @@ module cpf_formal_prefetch_queue
       .ingest_all_control_s2(ingest_all_control_s2),
       .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
       .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
+      .l1_queue_demand_valid_s0(l1_queue_demand_valid_s0),
+      .l1_queue_demand_s0(l1_queue_demand_s0),
       .queue_dtlb_req_valid_s10(queue_dtlb_req_valid_s10),
       .dtlb_queue_req_ready_s10(dtlb_queue_req_ready_s10),
       .queue_dtlb_req_s10(queue_dtlb_req_s10),
@@ -69,6 +75,8 @@ module cpf_formal_prefetch_queue
       .tracker_queue_alloc_ready_s12(tracker_queue_alloc_ready_s12),
       .queue_table_verdict_valid_s12(queue_table_verdict_valid_s12),
       .queue_table_verdict_s12(queue_table_verdict_s12),
+      .queue_table_late_valid_s12(queue_table_late_valid_s12),
+      .queue_table_late_s12(queue_table_late_s12),
       .queue_table_friendly_valid_s10(queue_table_friendly_valid_s10),
       .queue_table_friendly_key_s10(queue_table_friendly_key_s10),
       .table_queue_friendly_result_s10(table_queue_friendly_result_s10),
@@ -76,7 +84,7 @@ module cpf_formal_prefetch_queue
       .queue_extractor_friendly_key_s10(queue_extractor_friendly_key_s10),
       .extractor_queue_friendly_word_mask_s10(extractor_queue_friendly_word_mask_s10),
       .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
-      .queue_arbiter_issued_engine_s12(queue_arbiter_issued_engine_s12),
+      .queue_arbiter_issued_requester_s12(queue_arbiter_issued_requester_s12),
       .regs_queue_hold_req(regs_queue_hold_req),
       .queue_regs_hold_ack(queue_regs_hold_ack),
       .regs_queue_cfg_changed(regs_queue_cfg_changed),
@@ -143,8 +151,9 @@ module cpf_formal_prefetch_queue
   logic [PPN_W-1:0] issue_ppn;
 
   assign issue_ppn = queue_l1_req_s12.pline[PLINE_W-1:PAGE_LINE_W];
-  assign issue_enabled = regs_all_cfg.enable &&
-      regs_all_cfg.engine_enable[queue_l1_req_s12.engine];
+  assign issue_enabled = regs_all_cfg.enable && regs_all_cfg.engine_enable[cpf_requester_engine(
+      queue_l1_req_s12.requester
+  )];
 
   always_comb begin
     issue_inside = 1'b0;
@@ -175,6 +184,12 @@ module cpf_formal_prefetch_queue
       probe_limit_a : assert (outstanding_q <= OUTSTANDING_W'(PROBE_LIMIT));
       issue_window_a : assert (!issue || (issue_enabled && issue_inside));
       issue_after_hit_a : assert (!(issue && issue_ppn == watched_ppn) || watched_hit_q);
+      verdict_kept_a : assert (!u_queue.verdict_overflow);
+      late_kept_a : assert (!u_queue.late_overflow);
+      filter_drop_probing_a :
+      assert (!u_queue.check_drop ||
+              (u_queue.state_q[u_queue.check_index] == 2'd2 &&
+               !u_queue.check_entry.probation && !u_queue.check_entry.track_only));
     end
   end
 
@@ -184,7 +199,7 @@ module cpf_formal_prefetch_queue
 
   always_comb begin
     for (int index = 0; index < QUEUE_ENTRIES; index++) begin
-      translated[index] = u_queue.entry_ready[index] && !u_queue.entry_q[index].track_only;
+      translated[index]  = u_queue.entry_ready[index] && !u_queue.entry_q[index].track_only;
       entry_pline[index] = u_queue.entry_q[index].line;
     end
   end

@@ -9,11 +9,9 @@ module cpf_prefetch_queue
     input cpf_control_t ingest_all_control_s2,
     input logic arbiter_queue_valid_s9,
     input cpf_candidate_t arbiter_queue_candidate_s9,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] l1_queue_demand_valid_s0,
     input cpf_demand_t [1:0] l1_queue_demand_s0,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic queue_dtlb_req_valid_s10,
     input logic dtlb_queue_req_ready_s10,
     output cpf_tlb_req_t queue_dtlb_req_s10,
@@ -63,6 +61,9 @@ module cpf_prefetch_queue
   localparam int unsigned VERDICT_ISSUE = 0;
   localparam int unsigned VERDICT_RESPONSE = 1;
   localparam int unsigned VERDICT_INSERT = 2;
+  localparam int unsigned LATE_LANES = 2;
+  localparam int unsigned LATE_ISSUE = 0;
+  localparam int unsigned LATE_PROBE = 1;
 
   typedef enum logic [1:0] {
     ENTRY_FREE    = 2'd0,
@@ -73,17 +74,17 @@ module cpf_prefetch_queue
 
   // Line holds va[47:6] until the DTLB answers and the physical line after. va[47:6] fixes
   // every upper bit of a canonical address, and the filter hash stands in for the virtual
-  // line once it is gone.
+  // line once it is gone. Context and privilege are not stored, because every live entry
+  // carries the registered broadcast (control_ctx_q, control_priv_q).
   typedef struct packed {
     logic [PLINE_W-1:0] line;
     logic [FILTER_HASH_W-1:0] hash;
     cpf_requester_e requester;
     cpf_level_e level;
-    logic [CTX_W-1:0] ctx;
-    logic [PRIV_W-1:0] priv;
     logic probation;
     logic root_valid;
     logic [CT_IDX_W-1:0] root_index;
+    logic late_report;
     logic trigger_valid;
     cpf_track_trigger_t trigger;
     logic track_only;
@@ -110,6 +111,7 @@ module cpf_prefetch_queue
   queue_entry_t response_entry;
   queue_entry_t issue_entry;
   queue_entry_t track_entry;
+  queue_entry_t check_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign control = ingest_all_control_s2;
@@ -153,7 +155,9 @@ module cpf_prefetch_queue
   logic [LINE_TAG_W-1:0] candidate_line;
   logic [VPN_W-1:0] candidate_vpn;
   logic [FILTER_HASH_W-1:0] candidate_hash;
-  logic filter_hit;
+  logic candidate_context_match;
+  logic [QUEUE_ENTRIES-1:0] line_match;
+  logic [QUEUE_ENTRIES-1:0] hash_match;
   logic [QUEUE_ENTRIES-1:0] duplicate_match;
   logic [QUEUE_ENTRIES-1:0] attach_target;
   logic [QUEUE_ENTRIES-1:0] free_onehot;
@@ -164,15 +168,18 @@ module cpf_prefetch_queue
   assign candidate_vpn = candidate.addr[SV48_VA_W-1:PAGE_OFF_W];
   assign candidate_hash = cpf_filter_hash(candidate.addr[VA_W-1:LINE_OFF_W], candidate.ctx);
 
-  // a translated entry keeps only the filter hash of its virtual line, and is matched by it
+  assign candidate_context_match = candidate.ctx == control_ctx_q;
+
+  // A translated entry keeps only the filter hash of its virtual line and is matched by it,
+  // so a continuation attaches to untranslated entries only, on the full line.
   always_comb begin
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
-      duplicate_match[i] = entry_live[i] && !entry_q[i].probation &&
-          (entry_q[i].ctx == candidate.ctx) &&
-          (entry_ready[i] ? (entry_q[i].hash == candidate_hash) :
-                            (entry_q[i].line[LINE_TAG_W-1:0] == candidate_line));
-      attach_target[i] = duplicate_match[i] && !entry_hop[i] &&
-          ((entry_q[i].level == LEVEL_L1) || !presented_q[i]);
+      line_match[i] = entry_live[i] && !entry_ready[i] && !entry_q[i].probation &&
+          (entry_q[i].line[LINE_TAG_W-1:0] == candidate_line);
+      hash_match[i] = entry_ready[i] && !entry_q[i].probation &&
+          (entry_q[i].hash == candidate_hash);
+      duplicate_match[i] = candidate_context_match && (line_match[i] || hash_match[i]);
+      attach_target[i] = candidate_context_match && line_match[i] && !entry_hop[i];
     end
     free_onehot = '0;
     for (int i = QUEUE_ENTRIES - 1; i >= 0; i--) begin
@@ -191,14 +198,13 @@ module cpf_prefetch_queue
   logic insert_first_page;
   logic insert_page_cross;
   logic insert_duplicate_queue;
-  logic insert_duplicate_filter;
+  logic insert_duplicate_line;
   logic insert_checked;
   logic insert_new;
   logic insert_track_only;
   logic insert_allocate;
   logic [QUEUE_ENTRIES-1:0] allocate_onehot;
   logic attach_hop;
-  logic attach_upgrade;
   logic [QUEUE_ENTRIES-1:0] attach_onehot;
   cpf_event_e insert_event;
   queue_entry_t insert_entry;
@@ -212,22 +218,22 @@ module cpf_prefetch_queue
     insert_page_cross = (candidate.engine != ENGINE_CORR) && !regs_all_cfg.page_cross_allow &&
         candidate.page_cross;
     insert_duplicate_queue = !candidate.probation && (|duplicate_match);
-    insert_duplicate_filter = !candidate.probation && filter_hit;
+    insert_duplicate_line = candidate_context_match && (|line_match);
 
     insert_checked = arbiter_queue_valid_s9 && !insert_flushed && !insert_context &&
         !insert_noncanonical && !insert_first_page && !insert_page_cross;
-    insert_new = insert_checked && !insert_duplicate_queue && !insert_duplicate_filter &&
-        !queue_full;
-    insert_track_only = insert_checked && !insert_duplicate_queue && insert_duplicate_filter &&
+    insert_new = insert_checked && !insert_duplicate_queue && !queue_full;
+
+    // a hop at l1 that meets only translated entries by hash keeps its continuation in a
+    // track-only entry, since the hash cannot tell whether the line is its own
+    insert_track_only = insert_checked && insert_duplicate_queue && !insert_duplicate_line &&
         candidate.hop_valid && (candidate.level == LEVEL_L1) && !queue_full;
     insert_allocate = insert_new || insert_track_only;
     allocate_onehot = insert_allocate ? free_onehot : '0;
 
-    // a hop that duplicates a queued line hands its continuation to that entry
-    attach_hop = insert_checked && insert_duplicate_queue && candidate.hop_valid &&
-        (|attach_target);
+    // a hop that duplicates an untranslated line hands its continuation to that entry
+    attach_hop = insert_checked && !candidate.probation && candidate.hop_valid && (|attach_target);
     attach_onehot = attach_hop ? attach_target : '0;
-    attach_upgrade = |(attach_onehot & ~presented_q);
 
     if (insert_context) begin
       insert_event = EV_CONTEXT;
@@ -239,8 +245,6 @@ module cpf_prefetch_queue
       insert_event = EV_PAGE_CROSS;
     end else if (insert_duplicate_queue) begin
       insert_event = EV_DUP_QUEUE;
-    end else if (insert_duplicate_filter) begin
-      insert_event = EV_DUP_FILTER;
     end else begin
       insert_event = EV_QUEUE_FULL;
     end
@@ -249,11 +253,10 @@ module cpf_prefetch_queue
     insert_entry.hash = candidate_hash;
     insert_entry.requester = cpf_candidate_requester(candidate.engine, candidate.trigger);
     insert_entry.level = candidate.level;
-    insert_entry.ctx = candidate.ctx;
-    insert_entry.priv = candidate.priv;
     insert_entry.probation = candidate.probation;
     insert_entry.root_valid = candidate.root_valid;
     insert_entry.root_index = candidate.root_index;
+    insert_entry.late_report = candidate.late_report;
     insert_entry.trigger_valid = candidate.hop_valid || candidate.friendly_valid;
     insert_entry.trigger = candidate.hop_valid ? cpf_track_hop(candidate.hop) :
         cpf_track_friendly(candidate.friendly);
@@ -311,16 +314,25 @@ module cpf_prefetch_queue
   assign allocate_index = onehot_index(free_onehot);
   assign probe_index = probe_pending ? probe_select_index : allocate_index;
 
+  logic [PAGE_LINE_W-1:0] probe_line;
+
   always_comb begin
     probe_req.asid = control.asid;
     if (probe_pending) begin
-      probe_req.vpn  = entry_q[probe_select_index].line[LINE_TAG_W-1:PAGE_LINE_W];
-      probe_req.priv = entry_q[probe_select_index].priv;
+      probe_req.vpn = entry_q[probe_select_index].line[LINE_TAG_W-1:PAGE_LINE_W];
+      probe_req.priv = control_priv_q;
+      probe_line = entry_q[probe_select_index].line[PAGE_LINE_W-1:0];
     end else begin
-      probe_req.vpn  = candidate_vpn;
+      probe_req.vpn = candidate_vpn;
       probe_req.priv = candidate.priv;
+      probe_line = candidate_line[PAGE_LINE_W-1:0];
     end
   end
+
+  logic probe_check;
+  logic [ENTRY_IDX_W-1:0] check_index;
+  logic [PAGE_LINE_W-1:0] check_line;
+  logic [QUEUE_ENTRIES-1:0] check_drop_onehot;
 
   cpf_queue_probe #(
       .ENTRIES(QUEUE_ENTRIES),
@@ -328,11 +340,15 @@ module cpf_prefetch_queue
   ) u_probe (
       .clk(clk),
       .rst_n(rst_n),
-      .queue_probe_killed(entry_killed),
+      .queue_probe_killed(entry_killed | check_drop_onehot),
       .queue_probe_load(probe_pending || insert_allocate),
       .queue_probe_index(probe_index),
       .queue_probe_req(probe_req),
+      .queue_probe_line(probe_line),
       .probe_queue_room(probe_room),
+      .probe_queue_check_s10(probe_check),
+      .probe_queue_index_s10(check_index),
+      .probe_queue_line_s10(check_line),
       .probe_dtlb_req_valid_s10(queue_dtlb_req_valid_s10),
       .dtlb_probe_req_ready_s10(dtlb_queue_req_ready_s10),
       .probe_dtlb_req_s10(queue_dtlb_req_s10),
@@ -340,6 +356,49 @@ module cpf_prefetch_queue
       .probe_queue_response_index_s11(response_index),
       .probe_queue_response_live_s11(response_live)
   );
+
+  // line filters, matched in the first cycle of each probe
+  // The hashes are formed from the probe register, and the context is the registered broadcast,
+  // since an entry of another context has been killed by then.
+  logic [VLINE_W-1:0] check_vline;
+  logic check_active;
+  logic check_skip;
+  logic check_hop_l1;
+  logic check_correlation;
+  logic recent_hit;
+  logic demand_hit;
+  logic check_recent_drop;
+  logic check_recent_track;
+  logic check_late_drop;
+  logic check_drop;
+  logic [QUEUE_ENTRIES-1:0] check_track_onehot;
+
+  assign check_entry = entry_q[check_index];
+  assign check_vline = VLINE_W'({queue_dtlb_req_s10.vpn, check_line});
+  assign check_active = probe_check && !entry_killed[check_index];
+  assign check_skip = check_entry.probation || check_entry.track_only;
+  assign check_hop_l1 = entry_hop[check_index] && (check_entry.level == LEVEL_L1);
+  assign check_correlation = cpf_requester_engine(check_entry.requester) == ENGINE_CORR;
+
+  cpf_queue_demand_filter u_demand_filter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_filter_demand_valid_s0(l1_queue_demand_valid_s0),
+      .l1_filter_demand_s0(l1_queue_demand_s0),
+      .queue_filter_check_hash_s10(cpf_line_hash(check_vline)),
+      .filter_queue_check_hit_s10(demand_hit)
+  );
+
+  always_comb begin
+    check_recent_drop = check_active && !check_skip && recent_hit && !check_hop_l1;
+    check_recent_track = check_active && !check_skip && recent_hit && check_hop_l1;
+    check_late_drop = check_active && !check_skip && !recent_hit && demand_hit && check_correlation;
+    check_drop = check_recent_drop || check_late_drop;
+    check_drop_onehot = '0;
+    check_drop_onehot[check_index] = check_drop;
+    check_track_onehot = '0;
+    check_track_onehot[check_index] = check_recent_track;
+  end
 
   // dtlb response checks
   logic [PLINE_W-1:0] response_pline;
@@ -458,8 +517,8 @@ module cpf_prefetch_queue
       port_valid_q <= 1'b1;
       port_cancel_q <= 1'b0;
       port_index_q <= port_load_entry ? present_index : response_index;
-      port_ctx_q <= port_load_entry ? entry_q[present_index].ctx : response_entry.ctx;
-      port_priv_q <= port_load_entry ? entry_q[present_index].priv : response_entry.priv;
+      port_ctx_q <= control_ctx_q;
+      port_priv_q <= control_priv_q;
     end else if (port_accept) begin
       port_valid_q  <= 1'b0;
       port_cancel_q <= 1'b0;
@@ -470,15 +529,15 @@ module cpf_prefetch_queue
 
   always_ff @(posedge clk) begin
     if (port_load_entry) begin
-      port_req_q.pline  <= entry_q[present_index].line;
-      port_req_q.level  <= entry_q[present_index].level;
+      port_req_q.pline <= entry_q[present_index].line;
+      port_req_q.level <= entry_q[present_index].level;
       port_req_q.requester <= entry_q[present_index].requester;
-      port_req_q.asid   <= control.asid;
+      port_req_q.asid <= control.asid;
     end else if (port_load_bypass) begin
-      port_req_q.pline  <= response_pline;
-      port_req_q.level  <= response_entry.level;
+      port_req_q.pline <= response_pline;
+      port_req_q.level <= response_entry.level;
       port_req_q.requester <= response_entry.requester;
-      port_req_q.asid   <= control.asid;
+      port_req_q.asid <= control.asid;
     end
   end
 
@@ -489,24 +548,19 @@ module cpf_prefetch_queue
 
   // issue
   logic [FILTER_HASH_W-1:0] issue_hash;
-  logic issue_attach;
   logic issue_hop_valid;
-  cpf_track_trigger_t issue_trigger;
   logic issue_track;
 
   assign issue_entry = entry_q[port_index_q];
   assign issue_hash = issue_entry.hash;
-  assign issue_attach = attach_onehot[port_index_q];
-  assign issue_hop_valid = entry_hop[port_index_q] || issue_attach;
-  assign issue_trigger = issue_attach ? cpf_track_hop(candidate.hop) : issue_entry.trigger;
-  assign issue_track = port_issue && (port_req_q.level == LEVEL_L1) &&
-      (issue_entry.trigger_valid || issue_attach);
+  assign issue_hop_valid = entry_hop[port_index_q];
+  assign issue_track = port_issue && (port_req_q.level == LEVEL_L1) && issue_entry.trigger_valid;
 
   cpf_queue_filter u_filter (
       .clk(clk),
       .rst_n(rst_n),
-      .queue_filter_check_hash_s9(candidate_hash),
-      .filter_queue_check_hit_s9(filter_hit),
+      .queue_filter_check_hash_s10(cpf_filter_hash(check_vline, control_ctx_q)),
+      .filter_queue_check_hit_s10(recent_hit),
       .queue_filter_insert_valid_s12(port_issue),
       .queue_filter_insert_hash_s12(issue_hash)
   );
@@ -532,13 +586,13 @@ module cpf_prefetch_queue
   always_ff @(posedge clk) begin
     if (issue_track) begin
       queue_tracker_alloc_s12.pline <= port_req_q.pline;
-      queue_tracker_alloc_s12.ctx <= issue_entry.ctx;
-      queue_tracker_alloc_s12.priv <= issue_entry.priv;
-      queue_tracker_alloc_s12.trigger <= issue_trigger;
+      queue_tracker_alloc_s12.ctx <= port_ctx_q;
+      queue_tracker_alloc_s12.priv <= port_priv_q;
+      queue_tracker_alloc_s12.trigger <= issue_entry.trigger;
     end else if (track_fire) begin
       queue_tracker_alloc_s12.pline <= track_entry.line;
-      queue_tracker_alloc_s12.ctx <= track_entry.ctx;
-      queue_tracker_alloc_s12.priv <= track_entry.priv;
+      queue_tracker_alloc_s12.ctx <= control_ctx_q;
+      queue_tracker_alloc_s12.priv <= control_priv_q;
       queue_tracker_alloc_s12.trigger <= track_entry.trigger;
     end
     if (port_issue) begin
@@ -608,6 +662,8 @@ module cpf_prefetch_queue
           recheck_q[i] <= 1'b0;
         end else if (probe_load_entry && select_onehot[SELECT_PROBE][i]) begin
           state_q[i] <= ENTRY_PROBING;
+        end else if (check_drop_onehot[i]) begin
+          state_q[i] <= ENTRY_FREE;
         end else if (response_active && (response_index == ENTRY_IDX_W'(i))) begin
           state_q[i] <= (response_ready || response_track) ? ENTRY_READY : ENTRY_FREE;
           presented_q[i] <= port_load_bypass;
@@ -641,13 +697,15 @@ module cpf_prefetch_queue
           entry_q[i].line <= response_pline;
         end
 
+        if (check_track_onehot[i]) begin
+          entry_q[i].track_only <= 1'b1;
+        end
+
         // a continuation replaces a friendly trigger, since the fill would follow the hop only
         if (attach_onehot[i]) begin
           entry_q[i].trigger_valid <= 1'b1;
           entry_q[i].trigger <= cpf_track_hop(candidate.hop);
-          if (attach_upgrade) begin
-            entry_q[i].level <= LEVEL_L1;
-          end
+          entry_q[i].level <= LEVEL_L1;
         end else if (friendly_capture_onehot[i] && !entry_hop[i]) begin
           entry_q[i].trigger_valid <= 1'b1;
           entry_q[i].trigger <= friendly_capture_trigger;
@@ -680,7 +738,8 @@ module cpf_prefetch_queue
 
   cpf_queue_verdict_fifo #(
       .DEPTH(QUEUE_ENTRIES + 4),
-      .LANES(VERDICT_LANES)
+      .LANES(VERDICT_LANES),
+      .WIDTH($bits(cpf_verdict_t))
   ) u_verdict_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -689,6 +748,37 @@ module cpf_prefetch_queue
       .fifo_queue_overflow(verdict_overflow),
       .fifo_table_verdict_valid(queue_table_verdict_valid_s12),
       .fifo_table_verdict(queue_table_verdict_s12)
+  );
+
+  // late verdicts, the issue ahead of the probe-cycle drop
+  logic [LATE_LANES-1:0] late_valid;
+  cpf_late_verdict_t [LATE_LANES-1:0] late_verdict;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic late_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    late_valid[LATE_ISSUE] = port_issue && issue_entry.late_report;
+    late_verdict[LATE_ISSUE].late = 1'b0;
+    late_verdict[LATE_ISSUE].index = issue_entry.root_index;
+    late_valid[LATE_PROBE] = check_late_drop && check_entry.late_report;
+    late_verdict[LATE_PROBE].late = 1'b1;
+    late_verdict[LATE_PROBE].index = check_entry.root_index;
+  end
+
+  cpf_queue_verdict_fifo #(
+      .DEPTH(QUEUE_ENTRIES + 2),
+      .LANES(LATE_LANES),
+      .WIDTH($bits(cpf_late_verdict_t))
+  ) u_late_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_fifo_push_valid(late_valid),
+      .queue_fifo_push_verdict(late_verdict),
+      .fifo_queue_overflow(late_overflow),
+      .fifo_table_verdict_valid(queue_table_late_valid_s12),
+      .fifo_table_verdict(queue_table_late_s12)
   );
 
   // events
@@ -700,6 +790,8 @@ module cpf_prefetch_queue
       .queue_events_insert_drop_s9(arbiter_queue_valid_s9 && !insert_flushed && !insert_new),
       .queue_events_insert_event_s9(insert_event),
       .queue_events_insert_flushed_s9(arbiter_queue_valid_s9 && insert_flushed),
+      .queue_events_check_drop_s10(check_drop || check_recent_track),
+      .queue_events_check_late_s10(check_late_drop),
       .queue_events_response_drop_s11(response_active && !response_ready && !response_track),
       .queue_events_response_event_s11(response_event),
       .queue_events_recheck_drop_s12(recheck_drop),
@@ -710,8 +802,5 @@ module cpf_prefetch_queue
       .queue_events_killed(entry_killed & ~presented_q),
       .events_regs_events(queue_regs_events)
   );
-
-  assign queue_table_late_valid_s12 = 1'b0;
-  assign queue_table_late_s12 = '0;
 
 endmodule

@@ -8,6 +8,8 @@ module cpf_queue_events
     input logic queue_events_insert_drop_s9,
     input cpf_event_e queue_events_insert_event_s9,
     input logic queue_events_insert_flushed_s9,
+    input logic queue_events_check_drop_s10,
+    input logic queue_events_check_late_s10,
     input logic queue_events_response_drop_s11,
     input cpf_event_e queue_events_response_event_s11,
     input logic queue_events_recheck_drop_s12,
@@ -31,6 +33,13 @@ module cpf_queue_events
     events_next = '0;
     if (queue_events_insert_drop_s9) begin
       events_next[queue_events_insert_event_s9] = events_next[queue_events_insert_event_s9] + 1'b1;
+    end
+    if (queue_events_check_drop_s10) begin
+      if (queue_events_check_late_s10) begin
+        events_next[EV_LATE] = events_next[EV_LATE] + 1'b1;
+      end else begin
+        events_next[EV_DUP_FILTER] = events_next[EV_DUP_FILTER] + 1'b1;
+      end
     end
     if (queue_events_response_drop_s11) begin
       events_next[queue_events_response_event_s11] =

@@ -10,7 +10,11 @@ module cpf_queue_probe
     input logic queue_probe_load,
     input logic [$clog2(ENTRIES)-1:0] queue_probe_index,
     input cpf_tlb_req_t queue_probe_req,
+    input logic [PAGE_OFF_W-LINE_OFF_W-1:0] queue_probe_line,
     output logic probe_queue_room,
+    output logic probe_queue_check_s10,
+    output logic [$clog2(ENTRIES)-1:0] probe_queue_index_s10,
+    output logic [PAGE_OFF_W-LINE_OFF_W-1:0] probe_queue_line_s10,
     output logic probe_dtlb_req_valid_s10,
     input logic dtlb_probe_req_ready_s10,
     output cpf_tlb_req_t probe_dtlb_req_s10,
@@ -22,9 +26,12 @@ module cpf_queue_probe
   localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES);
   localparam int unsigned SLOT_PTR_W = $clog2(PROBE_SLOTS);
   localparam int unsigned SLOT_COUNT_W = $clog2(PROBE_SLOTS + 1);
+  localparam int unsigned PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W;
 
   logic probe_valid_q;
   logic probe_live_q;
+  logic probe_first_q;
+  logic [PAGE_LINE_W-1:0] probe_line_q;
   logic [ENTRY_IDX_W-1:0] probe_index_q;
   cpf_tlb_req_t probe_req_q;
   logic [PROBE_SLOTS-1:0][ENTRY_IDX_W-1:0] slot_index_q;
@@ -47,6 +54,7 @@ module cpf_queue_probe
     if (!rst_n) begin
       probe_valid_q <= 1'b0;
       probe_live_q  <= 1'b0;
+      probe_first_q <= 1'b0;
       probe_index_q <= '0;
       slot_index_q  <= '0;
       slot_live_q   <= '0;
@@ -70,8 +78,10 @@ module cpf_queue_probe
       if (queue_probe_load && probe_queue_room) begin
         probe_valid_q <= 1'b1;
         probe_live_q  <= 1'b1;
+        probe_first_q <= 1'b1;
         probe_index_q <= queue_probe_index;
       end else begin
+        probe_first_q <= 1'b0;
         if (probe_accept) begin
           probe_valid_q <= 1'b0;
         end
@@ -84,12 +94,19 @@ module cpf_queue_probe
 
   always_ff @(posedge clk) begin
     if (queue_probe_load && probe_queue_room) begin
-      probe_req_q <= queue_probe_req;
+      probe_req_q  <= queue_probe_req;
+      probe_line_q <= queue_probe_line;
     end
   end
 
   assign probe_dtlb_req_valid_s10 = probe_valid_q;
   assign probe_dtlb_req_s10 = probe_req_q;
+
+  // the line filters are matched once, in the first cycle of the probe
+  assign probe_queue_check_s10 = probe_first_q && probe_live_q;
+  assign probe_queue_index_s10 = probe_index_q;
+  assign probe_queue_line_s10 = probe_line_q;
+
   assign probe_queue_response_index_s11 = slot_index_q[slot_head_q];
   assign probe_queue_response_live_s11 = slot_live_q[slot_head_q];
 

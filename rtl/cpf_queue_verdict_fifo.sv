@@ -2,15 +2,16 @@ module cpf_queue_verdict_fifo
   import cpf_pkg::*;
 #(
     parameter int unsigned DEPTH = QUEUE_ENTRIES + 4,
-    parameter int unsigned LANES = 3
+    parameter int unsigned LANES = 3,
+    parameter int unsigned WIDTH = $bits(cpf_verdict_t)
 ) (
     input logic clk,
     input logic rst_n,
     input logic [LANES-1:0] queue_fifo_push_valid,
-    input cpf_verdict_t [LANES-1:0] queue_fifo_push_verdict,
+    input logic [LANES-1:0][WIDTH-1:0] queue_fifo_push_verdict,
     output logic fifo_queue_overflow,
     output logic fifo_table_verdict_valid,
-    output cpf_verdict_t fifo_table_verdict
+    output logic [WIDTH-1:0] fifo_table_verdict
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -26,7 +27,7 @@ module cpf_queue_verdict_fifo
     return sum[PTR_W-1:0];
   endfunction
 
-  logic [DEPTH-1:0][$bits(cpf_verdict_t)-1:0] storage_q;
+  logic [DEPTH-1:0][WIDTH-1:0] storage_q;
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;

@@ -35,6 +35,7 @@ rtl/cpf_spatial_replay.sv
 rtl/cpf_spatial.sv
 rtl/cpf_queue_age.sv
 rtl/cpf_queue_filter.sv
+rtl/cpf_queue_demand_filter.sv
 rtl/cpf_queue_window_check.sv
 rtl/cpf_queue_verdict_fifo.sv
 rtl/cpf_queue_probe.sv

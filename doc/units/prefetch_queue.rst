@@ -3,12 +3,14 @@ Prefetch queue and filter
 
 The prefetch queue (``cpf_prefetch_queue``) takes the candidate granted by the arbiter, checks
 it, translates it with a DTLB probe, checks the physical line and presents it on the prefetch
-request port. It holds 16 entries, a 32-entry recent-line filter and a small FIFO of confidence
-verdicts for the correlation table. Entries leave in age order at each stage. Submodules are
-``cpf_queue_age`` (age matrix), ``cpf_queue_filter`` (recent-line filter), ``cpf_queue_probe``
-(DTLB probe register and outstanding probes), ``cpf_queue_window_check`` (enable and window
-check), ``cpf_queue_friendly`` (friendly lookup register and capture), ``cpf_queue_events``
-(event counts and the ``EV_FLUSHED`` carry) and ``cpf_queue_verdict_fifo``.
+request port. It holds 16 entries, a 32-entry recent-line filter, a 32-entry demand-line filter
+and two small FIFOs of verdicts for the correlation table, one for confidence and one for the
+late counters. Entries leave in age order at each stage. Submodules are ``cpf_queue_age`` (age
+matrix), ``cpf_queue_filter`` (recent-line filter), ``cpf_queue_demand_filter`` (demand-line
+filter and its port register), ``cpf_queue_probe`` (DTLB probe register and outstanding
+probes), ``cpf_queue_window_check`` (enable and window check), ``cpf_queue_friendly`` (friendly
+lookup register and capture), ``cpf_queue_events`` (event counts and the ``EV_FLUSHED`` carry)
+and ``cpf_queue_verdict_fifo`` (both verdict FIFOs).
 
 Entries
 -------
@@ -26,42 +28,52 @@ recheck             1      the entry must be checked again after a control or wi
 line                50     virtual line (address bits 47 to 6) until the entry is ready,
                            then the physical line
 hash                16     recent-line filter hash of the virtual line and context tag
-engine              2      originating engine
+requester           3      requester ID of the candidate
 level               1      L1 or L2 target
-ctx, priv           3, 2   context tag and privilege
 probation           1      probation candidate
 root_valid, index   1, 7   correlation root entry for verdicts
+late_report         1      the entry sends a late verdict
 trigger_valid       1      the entry carries a fill trigger
 trigger             37     ``cpf_track_trigger_t``, a hop continuation or a friendly-producer
                            trigger
 track_only          1      the entry only carries a continuation to the tracker
 ==================  =====  ================================================================
 
+An entry holds no context tag or privilege. A change of either drops every live entry (see
+Flush and context change), so every live entry belongs to the tag and privilege registered from
+the previous cycle, and the queue reads those instead.
+
 Only canonical addresses are queued, so bits 47 to 6 identify the virtual line. The virtual
 line is needed only until the DTLB answers and the physical line only after, so one field
 holds each in turn. The physical line is the DTLB page followed by address bits 11 to 6, which
 the virtual line already holds. The filter hash is computed at insertion and kept, because the
-filter is written at issue.
+filter is written at issue and a translated entry is matched by it.
 
 The trigger is the same 37-bit record the tracker keeps. A kind bit tells a hop continuation
 from a friendly-producer trigger. Both carry the correlation-table index, the producer's cPC and
 PC tag, width and sign. A hop adds its byte offset and remaining budget (10 bits), and a
 friendly trigger adds its 8-bit qualifying-word mask in the same bits.
 
-======================  ==================================  ===========
-Structure               Count                               Bits
-======================  ==================================  ===========
-entries                 16 x 126                            2,016
-age matrix              one bit per pair of entries         120
-recent-line filter      32 x (16-bit hash, valid), pointer  549
-total                                                       2,685
-======================  ==================================  ===========
+==================  =======================================  ===========  =======
+Structure           Count                                    Bits         Bytes
+==================  =======================================  ===========  =======
+entries             16 x 123                                 1,968        246
+age matrix          one bit per pair of entries              120          15
+recent-line filter  32 x 16-bit hash, pointer 5, wrap 1      518          64.75
+demand-line filter  32 x 12-bit hash, pointer 5, wrap 1      390          48.75
+total                                                        2,996        374.5
+==================  =======================================  ===========  =======
 
-The queue and filter hold 2,685 bits (335.6 bytes). The probe register and outstanding probes
-(87 bits), the request port register (80 bits), the tracker allocation register (93 bits), the
-friendly lookup register (valid 1, entry index 4, cPC 10, context tag 3, privilege 2, 20 bits)
-the verdict FIFO (20 entries of 9 bits with pointers and an output register, 205 bits) and the
-copy of the previous context tag and privilege (5 bits) are pipeline state.
+Both filters are written in order from entry 0 after reset and never cleared, so an entry is
+valid once the pointer has passed it or the pointer has wrapped, and no valid bits are kept.
+
+The probe register and outstanding probes (94 bits, with the line bits and first-cycle flag of
+the probe-cycle checks), the request port register (80 bits), the tracker allocation register
+(93 bits), the friendly lookup register (valid 1, entry index 4, cPC 10, context tag 3,
+privilege 2, 20 bits), the demand port register (2 x 13 bits), the confidence verdict FIFO (20
+entries of 9 bits with pointers and an output register, 205 bits), the late verdict FIFO (18
+entries of 8 bits with pointers and an output register, 168 bits) and the copy of the previous
+context tag and privilege (5 bits) are pipeline state.
 
 Pipeline
 --------
@@ -71,7 +83,8 @@ Cycle  Work
 =====  ===========================================================================
 s9     insertion checks, entry write, probe register loaded directly when no entry
        is pending, friendly lookup register loaded for a baseline L1 candidate
-s10    DTLB probe presented (valid/ready), friendly lookup answered and captured
+s10    DTLB probe presented (valid/ready), recent-line and demand-line filters matched in
+       the first cycle of the probe, friendly lookup answered and captured
 s11    DTLB response, enable and window check, physical duplicate check, tracker
        check, request register loaded directly when no older entry is waiting
 s12    request presented (valid/ready with cancel)
@@ -96,7 +109,6 @@ address not Sv48 canonical                              ``EV_NONCANONICAL``  dec
 address in the first 4 KB page (bits 63 to 12 zero)     ``EV_FIRST_PAGE``    none
 baseline candidate in another page than its trigger     ``EV_PAGE_CROSS``    none
 duplicate of a queue entry (see below)                  ``EV_DUP_QUEUE``     none
-recent-line filter hit                                  ``EV_DUP_FILTER``    none
 no free entry                                           ``EV_QUEUE_FULL``    none
 ======================================================  ===================  ===========
 
@@ -108,13 +120,13 @@ A candidate duplicates a queue entry of its context tag when the entry is not ye
 holds the same virtual line, or when the entry is ready and holds the same filter hash. A
 candidate of the virtual line of a translated entry is therefore always caught, because both
 have the same hash. A different line with the same hash is also taken for a duplicate and loses
-its prefetch, as it would at the filter. A hop continuation it carries is then attached to the
-other line, whose fill continues the chain from a word that is not the producer's. Such a chain
-only costs accuracy, because its addresses go through the same checks as those of any other
-chain.
+its prefetch, as it would at the filter, but a continuation is never attached on a hash match
+(see Hop continuations). The context compare is made once, between the candidate and the
+registered tag, and each entry needs one compare of either its line or its hash, so the
+insertion cycle holds a single 16-entry match.
 
-Probation candidates skip both duplicate checks, are never matched by them and never enter the
-filter, because they are never issued. Insertion sees the entries as they were at the start of
+Probation candidates skip the duplicate check and both line filters, are never matched by the
+duplicate check and never enter the recent-line filter, because they are never issued. Insertion sees the entries as they were at the start of
 the cycle, so a candidate that matches an entry being issued or dropped in the
 same cycle is still a duplicate. Only one candidate arrives a cycle. Where two inserts of one
 line meet in one cycle, the lower lane is kept.
@@ -122,13 +134,35 @@ line meet in one cycle, the lower lane is kept.
 A new entry takes the lowest-numbered free entry. Entries freed in a cycle can be taken from
 the next cycle.
 
-DTLB probe
-----------
+DTLB probe and line filters
+---------------------------
 
 The oldest pending entry is loaded into the probe register, which presents the virtual page,
-the current ASID and the entry's privilege. When no entry is pending, the candidate being
+the current ASID and the current privilege. When no entry is pending, the candidate being
 inserted is loaded directly. Up to four probes can be outstanding, and a probe is loaded only
 when a slot is sure to be free once the DTLB accepts it. Responses return in probe order.
+
+The two hash filters are matched in the first cycle of each probe, beside it, which keeps them
+out of the insertion cycle. The probe register also holds address bits 11 to 6, so both hashes
+are formed from its flops and the registered context tag. The entry is checked in this order:
+
+==========================================================  ==================  ============
+Check                                                       Event               Late verdict
+==========================================================  ==================  ============
+recent-line filter holds the entry's filter hash            ``EV_DUP_FILTER``   none
+correlation entry, demand-line filter holds its line hash   ``EV_LATE``         late = 1
+==========================================================  ==================  ============
+
+Probation and track-only entries skip both checks. An L1 entry that carries a hop continuation
+and hits the recent-line filter is counted ``EV_DUP_FILTER`` and turned into a track-only entry.
+Any other entry that fails a check is freed at the end of the cycle. Its probe stays presented,
+and the entry's outstanding slot is marked dead so that the response is discarded. The late
+verdict is sent only when the entry has ``late_report``.
+
+The demand-line filter takes both lanes of the demand port into a register, with their 12-bit
+line hashes, and writes the valid lanes at the next edge, lane 0 first, so an access sampled at
+edge t can be matched from cycle t+1. The recent-line filter is written at the edge that accepts
+a request, so a request accepted at edge a can be matched from cycle a.
 
 The response is checked in this order:
 
@@ -155,8 +189,8 @@ Request port
 
 The oldest ready entry that is not presented and not waiting for a recheck is loaded into the
 request register. When no such entry exists, the entry that passes its response checks in the
-same cycle is loaded directly. The request carries the physical line, level, engine and the
-current ASID at the time it is loaded. Valid is never withdrawn and the payload is stable until
+same cycle is loaded directly. The request carries the physical line, level, requester ID
+and the current ASID at the time it is loaded. Valid is never withdrawn and the payload is stable until
 the L1 accepts it.
 
 ``cpf_l1_req_cancel_s12`` is raised, with valid held, from the first cycle in which the presented
@@ -171,8 +205,9 @@ On acceptance without cancel the queue:
 * allocates a tracker entry when the request targets L1 and carries a hop continuation or a
   friendly-producer trigger,
 * sends ``VERDICT_INCREMENT`` when the entry has ``root_valid``,
+* sends a late verdict with late = 0 when the entry has ``late_report``,
 * counts ``EV_ISSUED``, and ``EV_HOP_ISSUED`` when it carries a continuation,
-* reports ``queue_arbiter_issued_valid_s12`` and the engine in the next cycle.
+* reports ``queue_arbiter_issued_valid_s12`` and the requester ID in the next cycle.
 
 The tracker allocation is presented in the cycle after acceptance. A physical line in that
 allocation counts as held by the tracker for the duplicate check of that cycle.
@@ -212,18 +247,26 @@ Hop continuations
 -----------------
 
 In a list walk the value field and the next pointer often share one line, and the first
-request for the line carries no continuation. Two rules keep the continuation of the second:
+request for the line carries no continuation. A continuation is attached to another entry only
+when the full virtual line matches, because a 16-bit hash match may be another line, whose fill
+would continue the chain from a word that is not the producer's. Three rules keep the
+continuation of the second request:
 
-* A hop candidate that duplicates a queue entry (``EV_DUP_QUEUE``) attaches its continuation
-  to that entry when the entry holds none. A friendly-producer trigger held by the entry is
-  replaced, because a fill that finds both continues the hop only. The entry's level is raised
-  to L1 unless it is already presented. An entry presented at L2 does not take the
-  continuation.
-* A hop candidate at L1 that hits the recent-line filter (``EV_DUP_FILTER``) is inserted as a
-  track-only entry when an entry is free. It is probed and checked like any entry but no
-  request is sent. A track-only entry that passes the DTLB, enable and window checks hands its
-  continuation to the tracker in a cycle in which no issued request allocates, and is then
-  freed. The tracker merges it into a live entry of the same line or allocates one.
+* A hop candidate that duplicates an untranslated entry of its virtual line (``EV_DUP_QUEUE``)
+  attaches its continuation to that entry when the entry holds none. A friendly-producer
+  trigger held by the entry is replaced, because a fill that finds both continues the hop only.
+  The entry's level is raised to L1. An untranslated entry is never presented, so the level can
+  always be raised.
+* A hop candidate at L1 that duplicates only translated entries, by hash, is counted
+  ``EV_DUP_QUEUE`` and inserted as a track-only entry when an entry is free.
+* A hop entry at L1 that hits the recent-line filter in its probe cycle is counted
+  ``EV_DUP_FILTER`` and becomes a track-only entry.
+
+A track-only entry is probed and checked like any entry but no request is sent. When it passes
+the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which
+no issued request allocates, and is then freed. The tracker merges it into a live entry of the
+same line or allocates one, so a continuation kept this way always waits for the fill of its own
+line.
 
 Control and window writes
 -------------------------
@@ -258,14 +301,19 @@ Same-cycle rules
 ----------------
 
 * A drop by flush or context wins over every other action on the entry.
-* An insertion that matches an entry issued in the same cycle is a duplicate. A continuation
-  attached to that entry in that cycle goes with its tracker allocation.
+* An insertion that matches an entry issued in the same cycle is a duplicate. Only untranslated
+  entries take a continuation, so none is attached to an issued entry.
+* The probe-cycle checks see the entry as it was at the start of the cycle, so a continuation
+  attached in that cycle is dropped with the entry.
 * An issued request allocates the tracker before a waiting track-only entry.
 * A hop continuation attached to a baseline entry replaces its friendly trigger. A friendly
   capture in the same cycle as an attach, or for an entry that already holds a continuation,
   is discarded.
-* Verdicts of one cycle enter the verdict FIFO in the order issue, response, insertion, and
+* Confidence verdicts of one cycle enter their FIFO in the order issue, response, insertion, and
   leave one a cycle.
+* Late verdicts of one cycle enter their FIFO in the order issue, probe-cycle drop. The FIFO
+  holds 18, because every late verdict ends the life of a distinct entry and one leaves each
+  cycle, so at most 17 can wait.
 
 Events
 ------

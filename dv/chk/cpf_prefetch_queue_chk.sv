@@ -24,7 +24,6 @@ module cpf_prefetch_queue_chk
     input logic [QUEUE_ENTRIES-1:0] presented_q,
     input logic [QUEUE_ENTRIES-1:0][PLINE_W-1:0] entry_line,
     input logic [QUEUE_ENTRIES-1:0][FILTER_HASH_W-1:0] entry_hash,
-    input logic [QUEUE_ENTRIES-1:0][CTX_W-1:0] entry_ctx,
     input logic [QUEUE_ENTRIES-1:0] entry_probation,
     input logic [QUEUE_ENTRIES-1:0] entry_track_only,
     input logic [$clog2(QUEUE_ENTRIES)-1:0] port_index_q,
@@ -36,6 +35,13 @@ module cpf_prefetch_queue_chk
     input logic [$clog2(QUEUE_ENTRIES)-1:0] response_index,
     input logic [2:0] probe_outstanding,
     input logic verdict_overflow,
+    input logic late_overflow,
+    input logic queue_table_late_valid_s12,
+    input cpf_late_verdict_t queue_table_late_s12,
+    input logic check_drop,
+    input logic check_late_drop,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] check_index,
+    input logic [QUEUE_ENTRIES-1:0] entry_late_report,
     input logic [5:0] flushed_backlog_q,
     input logic queue_tracker_alloc_valid_s12,
     input cpf_track_t queue_tracker_alloc_s12,
@@ -56,6 +62,11 @@ module cpf_prefetch_queue_chk
 
   // virtual line of every entry, kept here because the entry drops it at translation
   logic [QUEUE_ENTRIES-1:0][LINE_TAG_W-1:0] shadow_line;
+  logic [CTX_W-1:0] control_ctx_past;
+
+  always_ff @(posedge clk) begin
+    control_ctx_past <= ingest_all_control_s2.ctx;
+  end
 
   always @(posedge clk) begin
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
@@ -81,7 +92,7 @@ module cpf_prefetch_queue_chk
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
       hash_lost = hash_lost |
           ((state_q[i] != STATE_FREE) &&
-           (entry_hash[i] != cpf_filter_hash(VLINE_W'(shadow_line[i]), entry_ctx[i])));
+           (entry_hash[i] != cpf_filter_hash(VLINE_W'(shadow_line[i]), control_ctx_past)));
       hash_lost = hash_lost | ((state_q[i] != STATE_FREE) && (state_q[i] != STATE_READY) &&
           (entry_line[i] != PLINE_W'(shadow_line[i])));
       for (int j = i + 1; j < QUEUE_ENTRIES; j++) begin
@@ -89,8 +100,8 @@ module cpf_prefetch_queue_chk
             (state_q[j] == STATE_READY) && !entry_track_only[j] &&
             (entry_line[i] == entry_line[j]));
         line_twice = line_twice | ((state_q[i] != STATE_FREE) && !entry_probation[i] &&
-            (state_q[j] != STATE_FREE) && !entry_probation[j] &&
-            (shadow_line[i] == shadow_line[j]) && (entry_ctx[i] == entry_ctx[j]));
+            !entry_track_only[i] && (state_q[j] != STATE_FREE) && !entry_probation[j] &&
+            !entry_track_only[j] && (shadow_line[i] == shadow_line[j]));
       end
     end
   end
@@ -114,7 +125,9 @@ module cpf_prefetch_queue_chk
   // nothing leaves outside the enabled windows or with the block disabled
   assert property (@(posedge clk) disable iff (!rst_n)
                    request_issue |-> window_inside && regs_all_cfg.enable &&
-                       regs_all_cfg.engine_enable[cpf_requester_engine(queue_l1_req_s12.requester)]);
+                       regs_all_cfg.engine_enable[cpf_requester_engine(
+      queue_l1_req_s12.requester
+  )]);
 
   // nothing leaves for another context or privilege
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,25 +162,33 @@ module cpf_prefetch_queue_chk
   // the line field holds the virtual line until translation, and the hash is kept throughout
   assert property (@(posedge clk) disable iff (!rst_n) !hash_lost);
 
-  // The queue kills on a compare with the previous broadcast, which holds only while every live
-  // entry carries the context of the cycle before.
-  logic [CTX_W-1:0] control_ctx_past;
-  logic entry_context_stale;
+  // late verdicts: none lost, and a late drop frees a probing correlation entry
+  assert property (@(posedge clk) disable iff (!rst_n) !late_overflow);
 
-  always_ff @(posedge clk) begin
-    control_ctx_past <= ingest_all_control_s2.ctx;
-  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_drop |-> (state_q[check_index] == 2'd2) &&
+                       !entry_probation[check_index] && !entry_track_only[check_index]);
 
-  always_comb begin
-    entry_context_stale = 1'b0;
-    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
-      if ((state_q[i] != STATE_FREE) && (entry_ctx[i] != control_ctx_past)) begin
-        entry_context_stale = 1'b1;
-      end
+  assert property (@(posedge clk) disable iff (!rst_n) check_drop |=> state_q[$past(
+      check_index
+  )] != STATE_READY);
+
+  logic [5:0] late_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_pending <= '0;
+    end else begin
+      late_pending <= late_pending + 6'(request_issue && entry_late_report[port_index_q]) +
+          6'(check_late_drop && entry_late_report[check_index]) -
+          6'(queue_table_late_valid_s12);
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !entry_context_stale);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_table_late_valid_s12 |-> late_pending != '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) late_pending <= 6'(QUEUE_ENTRIES + 4));
 
   // dtlb probe handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,24 +294,6 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
       entry_q[1].hash,
       entry_q[0].hash
     }),
-    .entry_ctx({
-      entry_q[15].ctx,
-      entry_q[14].ctx,
-      entry_q[13].ctx,
-      entry_q[12].ctx,
-      entry_q[11].ctx,
-      entry_q[10].ctx,
-      entry_q[9].ctx,
-      entry_q[8].ctx,
-      entry_q[7].ctx,
-      entry_q[6].ctx,
-      entry_q[5].ctx,
-      entry_q[4].ctx,
-      entry_q[3].ctx,
-      entry_q[2].ctx,
-      entry_q[1].ctx,
-      entry_q[0].ctx
-    }),
     .entry_probation({
       entry_q[15].probation,
       entry_q[14].probation,
@@ -336,6 +339,30 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .response_index(response_index),
     .probe_outstanding(u_probe.slot_count_q),
     .verdict_overflow(verdict_overflow),
+    .late_overflow(late_overflow),
+    .queue_table_late_valid_s12(queue_table_late_valid_s12),
+    .queue_table_late_s12(queue_table_late_s12),
+    .check_drop(check_drop),
+    .check_late_drop(check_late_drop),
+    .check_index(check_index),
+    .entry_late_report({
+      entry_q[15].late_report,
+      entry_q[14].late_report,
+      entry_q[13].late_report,
+      entry_q[12].late_report,
+      entry_q[11].late_report,
+      entry_q[10].late_report,
+      entry_q[9].late_report,
+      entry_q[8].late_report,
+      entry_q[7].late_report,
+      entry_q[6].late_report,
+      entry_q[5].late_report,
+      entry_q[4].late_report,
+      entry_q[3].late_report,
+      entry_q[2].late_report,
+      entry_q[1].late_report,
+      entry_q[0].late_report
+    }),
     .flushed_backlog_q(u_events.flushed_backlog_q),
     .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
     .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
