@@ -1151,14 +1151,15 @@ The queue takes one candidate a cycle, so two candidates never meet at insertion
 
 The oldest pending entry is loaded into the probe register, or the inserted candidate directly when no entry is pending.
 A probe is loaded only when an outstanding slot is sure to be free once the DTLB accepts it.
-In the cycle after an entry is loaded into the probe register, which is the first cycle its probe is presented, the entry is matched against the two line filters, in this order:
+An entry is matched against the two line filters in the first cycle in which its probe is presented, which is the cycle after the one in which it is chosen for the probe register.
+The first failing check names the drop:
 
 .. list-table:: Probe-cycle checks
    :header-rows: 1
 
    * - check
      - event
-     - verdict
+     - late verdict
    * - the recent-line filter holds the entry's hash
      - ``EV_DUP_FILTER``
      - none
@@ -1166,8 +1167,10 @@ In the cycle after an entry is loaded into the probe register, which is the firs
      - ``EV_LATE``
      - late = 1 when ``late_report``
 
+Neither check sends a confidence verdict.
 Probation entries and track-only entries skip both checks.
-An entry that fails a check is dropped and never presented, but its probe stays presented and its response is discarded.
+An L1 entry that carries a hop continuation and hits the recent-line filter is counted ``EV_DUP_FILTER`` and becomes a track-only entry instead of being dropped (see Hop continuations).
+Any other entry that fails a check is dropped and never presented, but its probe stays presented and its response is discarded.
 The filters are matched as they were at the start of that cycle.
 A request accepted at edge a is in the recent-line filter for probe-cycle checks from cycle a, and a demand access sampled at edge t is in the demand-line filter from cycle t+1.
 An entry dropped in that cycle by the flush and context rule is counted ``EV_FLUSHED`` only.
@@ -1230,9 +1233,9 @@ Hop continuations
 Three rules keep a continuation whose line is already queued or issued.
 A continuation attaches to a queued entry only on a match of the full virtual line and context tag, never on a hash match.
 
-* A hop candidate counted ``EV_DUP_QUEUE`` that has the virtual line of an untranslated entry hands its continuation to that entry when the entry holds none, replacing a friendly-producer trigger the entry holds, and the entry's level is raised to L1.
+* A hop candidate counted ``EV_DUP_QUEUE`` that has the virtual line of an untranslated entry hands its continuation to that entry when the entry holds none, replacing a friendly-producer trigger the entry holds, and the entry's level is raised to L1. When that entry already holds a continuation, the candidate's continuation is lost.
 * A hop candidate at L1 counted ``EV_DUP_QUEUE`` that matches no untranslated entry, only translated entries by hash, is inserted as a track-only entry when an entry is free.
-* A hop entry at L1 that hits the recent-line filter in its probe cycle is counted ``EV_DUP_FILTER`` and becomes a track-only entry instead of being dropped.
+* An L1 entry that carries a hop continuation and hits the recent-line filter in its probe cycle is counted ``EV_DUP_FILTER`` and becomes a track-only entry instead of being dropped.
 
 A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.
 A track-only entry that fails a check is not counted again.
