@@ -126,10 +126,10 @@ registered tag, and each entry needs one compare of either its line or its hash,
 insertion cycle holds a single 16-entry match.
 
 Probation candidates skip the duplicate check and both line filters, are never matched by the
-duplicate check and never enter the recent-line filter, because they are never issued. Insertion sees the entries as they were at the start of
-the cycle, so a candidate that matches an entry being issued or dropped in the
-same cycle is still a duplicate. Only one candidate arrives a cycle. Where two inserts of one
-line meet in one cycle, the lower lane is kept.
+duplicate check and never enter the recent-line filter, because they are never issued.
+Insertion sees the entries as they were at the start of the cycle, so a candidate that matches
+an entry being issued or dropped in the same cycle is still a duplicate. Only one candidate
+arrives a cycle, so two inserts never meet.
 
 A new entry takes the lowest-numbered free entry. Entries freed in a cycle can be taken from
 the next cycle.
