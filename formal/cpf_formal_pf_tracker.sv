@@ -38,7 +38,7 @@ module cpf_formal_pf_tracker
   );
 
   logic [TRACKER_ENTRIES-1:0] valid;
-  cpf_track_t [TRACKER_ENTRIES-1:0] entry;
+  logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] entry_pline;
   logic [TRACKER_ENTRIES-1:0] line_live;
   logic [TRACKER_ENTRIES-1:0] check_live;
   logic [TRACKER_ENTRIES-1:0] stored_live;
@@ -46,13 +46,13 @@ module cpf_formal_pf_tracker
   logic [PLINE_W-1:0] alloc_pline_q;
 
   assign valid = u_tracker.valid_q;
-  assign entry = u_tracker.entry_q;
 
   always_comb begin
     for (int index = 0; index < TRACKER_ENTRIES; index++) begin
-      line_live[index] = valid[index] && (entry[index].pline == extractor_tracker_pline_s1);
-      check_live[index] = valid[index] && (entry[index].pline == queue_tracker_check_pline_s11);
-      stored_live[index] = valid[index] && (entry[index].pline == alloc_pline_q);
+      entry_pline[index] = u_tracker.entry_q[index].pline;
+      line_live[index]   = valid[index] && (entry_pline[index] == extractor_tracker_pline_s1);
+      check_live[index]  = valid[index] && (entry_pline[index] == queue_tracker_check_pline_s11);
+      stored_live[index] = valid[index] && (entry_pline[index] == alloc_pline_q);
     end
   end
 
@@ -99,7 +99,7 @@ module cpf_formal_pf_tracker
       always_comb begin
         if (rst_n) begin
           line_once_a :
-          assert (!(valid[first] && valid[second]) || entry[first].pline != entry[second].pline);
+          assert (!(valid[first] && valid[second]) || entry_pline[first] != entry_pline[second]);
         end
       end
     end

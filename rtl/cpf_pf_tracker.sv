@@ -28,8 +28,16 @@ module cpf_pf_tracker
   localparam int unsigned AGE_UNIT_W = 4;
   localparam int unsigned AGE_W = TRACKER_AGE_W - AGE_UNIT_W;
 
+  // An entry keeps no context tag or privilege. Every live entry belongs to the tag and
+  // privilege of the cycle before, since a change drops all of them, so the registered copies
+  // stand in for both.
+  typedef struct packed {
+    logic [PLINE_W-1:0] pline;
+    cpf_track_trigger_t trigger;
+  } tracker_entry_t;
+
   logic [TRACKER_ENTRIES-1:0] valid_q;
-  cpf_track_t [TRACKER_ENTRIES-1:0] entry_q;
+  tracker_entry_t [TRACKER_ENTRIES-1:0] entry_q;
   logic [TRACKER_ENTRIES-1:0][AGE_W-1:0] age_q;
   logic [AGE_UNIT_W-1:0] age_timer_q;
   logic age_tick;
@@ -43,16 +51,40 @@ module cpf_pf_tracker
   assign control = ingest_all_control_s2;
   assign alloc   = queue_tracker_alloc_s12;
 
+  // previous context tag and privilege
+  logic [CTX_W-1:0] control_ctx_q;
+  logic [PRIV_W-1:0] control_priv_q;
+  logic context_change;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_ctx_q  <= '0;
+      control_priv_q <= '0;
+    end else begin
+      control_ctx_q  <= control.ctx;
+      control_priv_q <= control.priv;
+    end
+  end
+
+  assign context_change = (control_ctx_q != control.ctx) || (control_priv_q != control.priv) ||
+      (control.invalidate && (control_ctx_q == control.invalidate_ctx));
+
   // fill lookup
   logic [TRACKER_ENTRIES-1:0] fill_match;
 
+  tracker_entry_t fill_entry;
+
   always_comb begin
-    tracker_extractor_entry_s1 = '0;
+    fill_entry = '0;
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
       fill_match[i] = extractor_tracker_lookup_valid_s1 && valid_q[i] &&
           (entry_q[i].pline == extractor_tracker_pline_s1);
-      tracker_extractor_entry_s1 = tracker_extractor_entry_s1 | (fill_match[i] ? entry_q[i] : '0);
+      fill_entry = fill_entry | (fill_match[i] ? entry_q[i] : '0);
     end
+    tracker_extractor_entry_s1.pline = fill_entry.pline;
+    tracker_extractor_entry_s1.ctx = control_ctx_q;
+    tracker_extractor_entry_s1.priv = control_priv_q;
+    tracker_extractor_entry_s1.trigger = fill_entry.trigger;
   end
 
   assign tracker_extractor_hit_s1 = |fill_match;
@@ -88,10 +120,7 @@ module cpf_pf_tracker
       entry_expired[i] = valid_q[i] && age_tick &&
           (age_q[i] >= regs_all_cfg.tracker_age[TRACKER_AGE_W-1:AGE_UNIT_W]);
       entry_dropped[i] = valid_q[i] && !fill_match[i] &&
-          ((control.flush && (entry_q[i].trigger.kind == TRACK_HOP)) ||
-           (entry_q[i].ctx != control.ctx) ||
-           (entry_q[i].priv != control.priv) ||
-           (control.invalidate && (entry_q[i].ctx == control.invalidate_ctx)));
+          ((control.flush && (entry_q[i].trigger.kind == TRACK_HOP)) || context_change);
       entry_freed[i] = fill_match[i] || entry_expired[i] || entry_dropped[i];
     end
   end
@@ -152,7 +181,8 @@ module cpf_pf_tracker
   always_ff @(posedge clk) begin
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
       if (alloc_write && free_onehot[i]) begin
-        entry_q[i] <= alloc;
+        entry_q[i].pline   <= alloc.pline;
+        entry_q[i].trigger <= alloc.trigger;
       end else if (alloc_merge && merge_match[i] && (entry_q[i].trigger.kind == TRACK_FRIENDLY) &&
                    (alloc.trigger.kind == TRACK_HOP)) begin
         entry_q[i].trigger <= alloc.trigger;

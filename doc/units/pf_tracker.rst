@@ -13,7 +13,6 @@ Field                Bits   Content
 ===================  =====  ==========================================================
 valid                1      entry is live
 pline                50     physical line
-ctx, priv            3, 2   context tag and privilege of the request
 trigger.kind         1      hop continuation or friendly-producer trigger
 trigger.index        7      correlation-table entry to read at the fill
 trigger.cpc, pctag   10, 6  key checked when that entry is read
@@ -23,7 +22,13 @@ trigger.detail       10     hop: byte offset 6 and remaining budget 4, friendly:
 age                  8      ticks of the age timer since allocation or the last merge
 ===================  =====  ==========================================================
 
-An entry is 101 bits. With the age timer the tracker holds 1,620 bits (202.5 bytes).
+An entry is 96 bits. With the age timer the tracker holds 1,540 bits (192.5 bytes). The
+registered copy of the previous context tag and privilege (5 bits) is pipeline state.
+
+An entry keeps no context tag or privilege. An allocation is taken only under the current ones,
+and a change of either drops every live entry, so every live entry belongs to the tag and
+privilege registered from the previous cycle. The tracker compares the broadcast with that copy
+to drop its entries, and returns the copy with the entry found by a fill lookup.
 
 An entry carries exactly one trigger. Every allocation brings one, and a fill that finds a hop
 continuation never uses a friendly trigger, so the two share one field. The engine of the

@@ -4,7 +4,7 @@ module cpf_pf_tracker_chk
     input logic clk,
     input logic rst_n,
     input logic [TRACKER_ENTRIES-1:0] valid_q,
-    input cpf_track_t [TRACKER_ENTRIES-1:0] entry_q,
+    input logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] entry_pline,
     input logic [TRACKER_ENTRIES-1:0][TRACKER_AGE_W-5:0] age_q,
     input logic [TRACKER_AGE_W-1:0] tracker_age,
     input logic [TRACKER_ENTRIES-1:0] fill_match,
@@ -16,7 +16,10 @@ module cpf_pf_tracker_chk
     input logic alloc_refused,
     input logic alloc_write,
     input logic alloc_merge,
-    input logic [5:0] flushed_backlog_q
+    input logic [5:0] flushed_backlog_q,
+    input cpf_control_t control,
+    input logic [CTX_W-1:0] control_ctx_q,
+    input logic [PRIV_W-1:0] control_priv_q
 );
 
   logic line_twice;
@@ -25,11 +28,35 @@ module cpf_pf_tracker_chk
     line_twice = 1'b0;
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
       for (int j = i + 1; j < TRACKER_ENTRIES; j++) begin
-        line_twice = line_twice |
-            (valid_q[i] && valid_q[j] && (entry_q[i].pline == entry_q[j].pline));
+        line_twice = line_twice | (valid_q[i] && valid_q[j] && (entry_pline[i] == entry_pline[j]));
       end
     end
   end
+
+  // Entries keep no context, which holds only while every live entry was allocated under the
+  // tag and privilege registered from the cycle before.
+  logic [TRACKER_ENTRIES-1:0][CTX_W-1:0] shadow_ctx;
+  logic [TRACKER_ENTRIES-1:0][PRIV_W-1:0] shadow_priv;
+  logic context_stale;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      if (alloc_write && free_onehot[i]) begin
+        shadow_ctx[i]  <= queue_tracker_alloc_s12.ctx;
+        shadow_priv[i] <= queue_tracker_alloc_s12.priv;
+      end
+    end
+  end
+
+  always_comb begin
+    context_stale = 1'b0;
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      context_stale = context_stale | (valid_q[i] &&
+          ((shadow_ctx[i] != control_ctx_q) || (shadow_priv[i] != control_priv_q)));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !context_stale);
 
   // one live entry per physical line
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
@@ -100,7 +127,27 @@ bind cpf_pf_tracker cpf_pf_tracker_chk u_pf_tracker_chk (
     .clk(clk),
     .rst_n(rst_n),
     .valid_q(valid_q),
-    .entry_q(entry_q),
+    .entry_pline({
+      entry_q[15].pline,
+      entry_q[14].pline,
+      entry_q[13].pline,
+      entry_q[12].pline,
+      entry_q[11].pline,
+      entry_q[10].pline,
+      entry_q[9].pline,
+      entry_q[8].pline,
+      entry_q[7].pline,
+      entry_q[6].pline,
+      entry_q[5].pline,
+      entry_q[4].pline,
+      entry_q[3].pline,
+      entry_q[2].pline,
+      entry_q[1].pline,
+      entry_q[0].pline
+    }),
+    .control(ingest_all_control_s2),
+    .control_ctx_q(control_ctx_q),
+    .control_priv_q(control_priv_q),
     .age_q(age_q),
     .tracker_age(regs_all_cfg.tracker_age),
     .fill_match(fill_match),
