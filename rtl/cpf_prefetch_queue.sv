@@ -9,7 +9,6 @@ module cpf_prefetch_queue
     input cpf_control_t ingest_all_control_s2,
     input logic arbiter_queue_valid_s9,
     input cpf_candidate_t arbiter_queue_candidate_s9,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] l1_queue_demand_valid_s0,
     input cpf_demand_t [1:0] l1_queue_demand_s0,
     output logic queue_dtlb_req_valid_s10,
