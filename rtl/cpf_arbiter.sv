@@ -25,10 +25,8 @@ module cpf_arbiter
     input logic l2_arbiter_feedback_valid_s0,
     input cpf_feedback_t l2_arbiter_feedback_s0,
     input logic [PRESSURE_W-1:0] mem_arbiter_pressure_s0,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [1:0] l1_arbiter_demand_valid_s0,
     input cpf_demand_t [1:0] l1_arbiter_demand_s0,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic queue_arbiter_issued_valid_s12,
     input cpf_requester_e queue_arbiter_issued_requester_s12,
     output logic arbiter_queue_valid_s9,
@@ -36,237 +34,267 @@ module cpf_arbiter
     output cpf_events_t arbiter_regs_events
 );
 
-  localparam int unsigned REQUESTERS = CHAIN_CONTEXTS + 3;
-  localparam int unsigned INPUT_W = $clog2(REQUESTERS);
-  localparam int unsigned REQUESTER_STRIDE = CHAIN_CONTEXTS;
-  localparam int unsigned REQUESTER_STREAM = CHAIN_CONTEXTS + 1;
-  localparam int unsigned REQUESTER_SPATIAL = CHAIN_CONTEXTS + 2;
-  localparam int unsigned WINDOW_W = 8;
-  localparam int unsigned USED_W = WINDOW_W + 1;
+
+  localparam int unsigned INPUTS = CHAIN_CONTEXTS + 3;
+  localparam int unsigned INPUT_W = $clog2(INPUTS);
+  localparam int unsigned INPUT_STRIDE = CHAIN_CONTEXTS;
+  localparam int unsigned INPUT_STREAM = CHAIN_CONTEXTS + 1;
+  localparam int unsigned INPUT_SPATIAL = CHAIN_CONTEXTS + 2;
   localparam int unsigned PRIORITY_LEVELS = 1 << PRIORITY_W;
-  localparam int unsigned SAMPLE_W = 6;
-  localparam int unsigned SAMPLE_INC_W = $clog2(REQUESTERS + 1);
+  localparam int unsigned SAMPLE_STEP_W = $clog2(CHAIN_CONTEXTS + 1);
+  localparam int unsigned USE_STEP_W = $clog2(SHADOW_ENTRIES + 1);
 
   typedef enum logic [1:0] {
-    CLASS_LOW  = 2'd0,
-    CLASS_MID  = 2'd1,
-    CLASS_HIGH = 2'd2
-  } accuracy_class_e;
-
-  typedef enum logic [2:0] {
-    ACTION_NONE          = 3'd0,
-    ACTION_DEMOTE        = 3'd1,
-    ACTION_THROTTLE      = 3'd2,
-    ACTION_SAMPLE        = 3'd3,
-    ACTION_SAMPLE_DEMOTE = 3'd4
+    ACTION_ISSUE  = 2'd0,
+    ACTION_DEMOTE = 2'd1,
+    ACTION_DROP   = 2'd2,
+    ACTION_SHADOW = 2'd3
   } pressure_action_e;
 
   // input registers
   logic [PRESSURE_W-1:0] pressure_q;
   logic l1_used_valid_q;
-  cpf_engine_e l1_used_engine_q;
+  cpf_requester_e l1_used_requester_q;
   logic l2_used_valid_q;
-  cpf_engine_e l2_used_engine_q;
+  cpf_requester_e l2_used_requester_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pressure_q <= '0;
       l1_used_valid_q <= 1'b0;
-      l1_used_engine_q <= ENGINE_CORR;
+      l1_used_requester_q <= REQ_CORR_DEMAND;
       l2_used_valid_q <= 1'b0;
-      l2_used_engine_q <= ENGINE_CORR;
+      l2_used_requester_q <= REQ_CORR_DEMAND;
     end else begin
       pressure_q <= mem_arbiter_pressure_s0;
       l1_used_valid_q <= l1_arbiter_feedback_valid_s0 &&
           (l1_arbiter_feedback_s0.kind == FEEDBACK_USED);
-      l1_used_engine_q <= cpf_requester_engine(l1_arbiter_feedback_s0.requester);
+      l1_used_requester_q <= l1_arbiter_feedback_s0.requester;
       l2_used_valid_q <= l2_arbiter_feedback_valid_s0 &&
           (l2_arbiter_feedback_s0.kind == FEEDBACK_USED);
-      l2_used_engine_q <= cpf_requester_engine(l2_arbiter_feedback_s0.requester);
+      l2_used_requester_q <= l2_arbiter_feedback_s0.requester;
     end
   end
 
-  // accuracy windows
-  logic [NUM_ENGINES-1:0][WINDOW_W-1:0] issued_count_q;
-  logic [NUM_ENGINES-1:0][USED_W-1:0] used_count_q;
-  accuracy_class_e [NUM_ENGINES-1:0] class_q;
-  logic [NUM_ENGINES-1:0] window_end;
-  logic [NUM_ENGINES-1:0][USED_W-1:0] used_total;
-  accuracy_class_e [NUM_ENGINES-1:0] class_next;
+  // input view
+  logic [INPUTS-1:0] request_valid;
+  cpf_candidate_t [INPUTS-1:0] request_candidate;
+  cpf_engine_e [INPUTS-1:0] request_engine;
+  cpf_requester_e [INPUTS-1:0] request_requester;
 
   always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      logic [1:0] used_increment;
-      logic [USED_W:0] used_sum;
-      used_increment = {1'b0, l1_used_valid_q && (l1_used_engine_q == cpf_engine_e'(e))} +
-          {1'b0, l2_used_valid_q && (l2_used_engine_q == cpf_engine_e'(e))};
-      used_sum = {1'b0, used_count_q[e]} + {{(USED_W - 1) {1'b0}}, used_increment};
-      used_total[e] = used_sum[USED_W] ? {USED_W{1'b1}} : used_sum[USED_W-1:0];
-      window_end[e] = queue_arbiter_issued_valid_s12 &&
-          (cpf_requester_engine(queue_arbiter_issued_requester_s12) == cpf_engine_e'(e)) && (&issued_count_q[e]);
+    for (int i = 0; i < CHAIN_CONTEXTS; i++) begin
+      request_valid[i] = executor_arbiter_valid_s8[i];
+      request_candidate[i] = executor_arbiter_candidate_s8[i];
+      request_engine[i] = ENGINE_CORR;
+      request_requester[i] =
+          cpf_candidate_requester(ENGINE_CORR, executor_arbiter_candidate_s8[i].trigger);
+    end
+    request_valid[INPUT_STRIDE] = stride_arbiter_valid_s8;
+    request_candidate[INPUT_STRIDE] = stride_arbiter_candidate_s8;
+    request_engine[INPUT_STRIDE] = ENGINE_STRIDE;
+    request_requester[INPUT_STRIDE] = REQ_STRIDE;
+    request_valid[INPUT_STREAM] = stream_arbiter_valid_s8;
+    request_candidate[INPUT_STREAM] = stream_arbiter_candidate_s8;
+    request_engine[INPUT_STREAM] = ENGINE_STREAM;
+    request_requester[INPUT_STREAM] = REQ_STREAM;
+    request_valid[INPUT_SPATIAL] = spatial_arbiter_valid_s8;
+    request_candidate[INPUT_SPATIAL] = spatial_arbiter_candidate_s8;
+    request_engine[INPUT_SPATIAL] = ENGINE_SPATIAL;
+    request_requester[INPUT_SPATIAL] = REQ_SPATIAL;
+  end
 
-      // the window closes at exactly 256 issued, so used*256 >= threshold*issued
-      // reduces to used >= threshold
-      if (used_total[e] >= {1'b0, regs_all_cfg.accuracy_high}) begin
-        class_next[e] = CLASS_HIGH;
-      end else if (used_total[e] < {1'b0, regs_all_cfg.accuracy_low}) begin
-        class_next[e] = CLASS_LOW;
-      end else begin
-        class_next[e] = CLASS_MID;
-      end
+  // accuracy per requester
+  logic [NUM_REQUESTERS-1:0] requester_issued;
+  logic [NUM_REQUESTERS-1:0][1:0] requester_used;
+  logic [NUM_REQUESTERS-1:0] requester_insert;
+  logic [NUM_REQUESTERS-1:0][SAMPLE_STEP_W-1:0] requester_sample_step;
+  logic [NUM_REQUESTERS-1:0][USE_STEP_W-1:0] requester_uses_s3;
+  logic [NUM_REQUESTERS-1:0] requester_low;
+  logic [NUM_REQUESTERS-1:0] requester_high;
+  logic [NUM_REQUESTERS-1:0] requester_sample_turn;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker only
+  logic [NUM_REQUESTERS-1:0] requester_issue_end;
+  logic [NUM_REQUESTERS-1:0] requester_shadow_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic shadow_valid;
+  cpf_requester_e shadow_requester;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      requester_issued[r] = queue_arbiter_issued_valid_s12 &&
+          (queue_arbiter_issued_requester_s12 == cpf_requester_e'(r));
+      requester_used[r] = {1'b0, l1_used_valid_q && (l1_used_requester_q == cpf_requester_e'(r))} +
+          {1'b0, l2_used_valid_q && (l2_used_requester_q == cpf_requester_e'(r))};
+      requester_insert[r] = shadow_valid && (shadow_requester == cpf_requester_e'(r));
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issued_count_q <= '0;
-      used_count_q   <= '0;
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        class_q[e] <= CLASS_HIGH;
-      end
-    end else begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (queue_arbiter_issued_valid_s12 && (cpf_requester_engine(queue_arbiter_issued_requester_s12) == cpf_engine_e'(e)))
-        begin
-          issued_count_q[e] <= issued_count_q[e] + WINDOW_W'(1);
-        end
-        if (window_end[e]) begin
-          used_count_q[e] <= '0;
-          class_q[e] <= class_next[e];
-        end else begin
-          used_count_q[e] <= used_total[e];
-        end
-      end
-    end
+  for (genvar r = 0; r < NUM_REQUESTERS; r++) begin : g_accuracy
+    cpf_arbiter_accuracy #(
+        .SAMPLE_STEP_W(SAMPLE_STEP_W),
+        .USE_STEP_W(USE_STEP_W)
+    ) u_accuracy (
+        .clk(clk),
+        .rst_n(rst_n),
+        .regs_accuracy_high(regs_all_cfg.accuracy_high),
+        .regs_accuracy_low(regs_all_cfg.accuracy_low),
+        .queue_accuracy_issued_s12(requester_issued[r]),
+        .feedback_accuracy_used_s1(requester_used[r]),
+        .arbiter_accuracy_shadow_insert_s8(requester_insert[r]),
+        .arbiter_accuracy_sample_step_s8(requester_sample_step[r]),
+        .shadow_accuracy_uses_s3(requester_uses_s3[r]),
+        .accuracy_arbiter_low(requester_low[r]),
+        .accuracy_arbiter_high(requester_high[r]),
+        .accuracy_arbiter_sample_turn(requester_sample_turn[r]),
+        .accuracy_arbiter_issue_end(requester_issue_end[r]),
+        .accuracy_arbiter_shadow_end(requester_shadow_end[r])
+    );
   end
 
   // pressure actions
-  pressure_action_e [NUM_ENGINES-1:0] engine_action;
+  pressure_action_e [NUM_REQUESTERS-1:0] requester_action;
 
   always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      engine_action[e] = ACTION_NONE;
-      case (pressure_q)
-        2'd0: begin
-          if (class_q[e] == CLASS_LOW) engine_action[e] = ACTION_SAMPLE;
-        end
-        2'd1: begin
-          if (class_q[e] == CLASS_LOW) engine_action[e] = ACTION_SAMPLE_DEMOTE;
-        end
-        2'd2: begin
-          if (class_q[e] == CLASS_LOW) engine_action[e] = ACTION_THROTTLE;
-          else if (class_q[e] == CLASS_MID) engine_action[e] = ACTION_DEMOTE;
-        end
-        2'd3: begin
-          if (class_q[e] == CLASS_HIGH) engine_action[e] = ACTION_DEMOTE;
-          else engine_action[e] = ACTION_THROTTLE;
-        end
-        default: engine_action[e] = ACTION_NONE;
-      endcase
-    end
-  end
-
-  // requester view
-  logic [REQUESTERS-1:0] request_valid;
-  cpf_candidate_t [REQUESTERS-1:0] request_candidate;
-  cpf_engine_e [REQUESTERS-1:0] request_engine;
-
-  always_comb begin
-    for (int r = 0; r < CHAIN_CONTEXTS; r++) begin
-      request_valid[r] = executor_arbiter_valid_s8[r];
-      request_candidate[r] = executor_arbiter_candidate_s8[r];
-      request_engine[r] = ENGINE_CORR;
-    end
-    request_valid[REQUESTER_STRIDE] = stride_arbiter_valid_s8;
-    request_candidate[REQUESTER_STRIDE] = stride_arbiter_candidate_s8;
-    request_engine[REQUESTER_STRIDE] = ENGINE_STRIDE;
-    request_valid[REQUESTER_STREAM] = stream_arbiter_valid_s8;
-    request_candidate[REQUESTER_STREAM] = stream_arbiter_candidate_s8;
-    request_engine[REQUESTER_STREAM] = ENGINE_STREAM;
-    request_valid[REQUESTER_SPATIAL] = spatial_arbiter_valid_s8;
-    request_candidate[REQUESTER_SPATIAL] = spatial_arbiter_candidate_s8;
-    request_engine[REQUESTER_SPATIAL] = ENGINE_SPATIAL;
-  end
-
-  // low accuracy sampling
-  // A LOW engine keeps one candidate in 64 at pressure 0 and 1, so that a garbage stream is
-  // held near zero while its window can still close and lift the class again.
-  logic [NUM_ENGINES-1:0][SAMPLE_W-1:0] sample_count_q;
-  logic [NUM_ENGINES-1:0] engine_sampled;
-
-  always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      engine_sampled[e] = (engine_action[e] == ACTION_SAMPLE) ||
-          (engine_action[e] == ACTION_SAMPLE_DEMOTE);
+    for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      if (requester_low[r]) begin
+        requester_action[r] = ACTION_SHADOW;
+      end else begin
+        case (pressure_q)
+          2'd2: requester_action[r] = requester_high[r] ? ACTION_ISSUE : ACTION_DEMOTE;
+          2'd3: requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
+          default: requester_action[r] = ACTION_ISSUE;
+        endcase
+      end
     end
   end
 
   // classify candidates
-  logic [REQUESTERS-1:0] request_stale;
-  logic [REQUESTERS-1:0] request_disabled;
-  logic [REQUESTERS-1:0] request_sampled;
-  logic [REQUESTERS-1:0] request_throttled;
-  logic [REQUESTERS-1:0] request_compete;
-  logic [REQUESTERS-1:0][PRIORITY_W-1:0] request_priority;
+  logic [INPUTS-1:0] request_stale;
+  logic [INPUTS-1:0] request_disabled;
+  logic [INPUTS-1:0] request_live;
+  pressure_action_e [INPUTS-1:0] request_action;
+  logic [INPUTS-1:0] request_low;
+  logic [INPUTS-1:0] request_sample;
+  logic [INPUTS-1:0] request_compete;
+  logic [INPUTS-1:0][PRIORITY_W-1:0] request_priority;
 
   always_comb begin
-    for (int r = 0; r < REQUESTERS; r++) begin
-      request_stale[r] = ingest_all_control_s2.flush ||
-          (request_candidate[r].ctx != ingest_all_control_s2.ctx) ||
-          (request_candidate[r].priv != ingest_all_control_s2.priv) ||
+    for (int i = 0; i < INPUTS; i++) begin
+      request_stale[i] = ingest_all_control_s2.flush ||
+          (request_candidate[i].ctx != ingest_all_control_s2.ctx) ||
+          (request_candidate[i].priv != ingest_all_control_s2.priv) ||
           (ingest_all_control_s2.invalidate &&
-           (request_candidate[r].ctx == ingest_all_control_s2.invalidate_ctx));
-      request_disabled[r] = request_valid[r] && !request_stale[r] &&
-          (!regs_all_cfg.enable || !regs_all_cfg.engine_enable[request_engine[r]]);
-      request_sampled[r] = engine_sampled[request_engine[r]];
-      request_throttled[r] = request_valid[r] && !request_stale[r] && !request_disabled[r] &&
-          ((engine_action[request_engine[r]] == ACTION_THROTTLE) ||
-           (request_sampled[r] && (sample_count_q[request_engine[r]] != '0)));
-      request_compete[r] = request_valid[r] && !request_stale[r] && !request_disabled[r] &&
-          !request_throttled[r];
-      request_priority[r] = regs_all_cfg.engine_priority[request_engine[r]];
+           (request_candidate[i].ctx == ingest_all_control_s2.invalidate_ctx));
+      request_disabled[i] = request_valid[i] && !request_stale[i] &&
+          (!regs_all_cfg.enable || !regs_all_cfg.engine_enable[request_engine[i]]);
+      request_live[i] = request_valid[i] && !request_stale[i] && !request_disabled[i];
+      request_action[i] = requester_action[request_requester[i]];
+      request_low[i] = request_live[i] && (request_action[i] == ACTION_SHADOW);
+      request_sample[i] = request_low[i] && requester_sample_turn[request_requester[i]];
+      request_compete[i] = request_live[i] &&
+          ((request_action[i] == ACTION_ISSUE) || (request_action[i] == ACTION_DEMOTE));
+      request_priority[i] = regs_all_cfg.engine_priority[request_engine[i]];
     end
   end
 
+  // shadow sampling of low candidates, lowest input first
+  logic [INPUTS-1:0] shadow_pick;
+  logic [INPUTS-1:0] request_throttled;
+  logic [INPUTS-1:0][LINE_HASH_W-1:0] request_hash;
+  logic [LINE_HASH_W-1:0] shadow_hash;
+
+  always_comb begin
+    for (int i = 0; i < INPUTS; i++) begin
+      request_hash[i] = cpf_line_hash(request_candidate[i].addr[VA_W-1:LINE_OFF_W]);
+    end
+    shadow_pick = '0;
+    shadow_hash = '0;
+    shadow_requester = REQ_CORR_DEMAND;
+    for (int i = INPUTS - 1; i >= 0; i--) begin
+      if (request_sample[i]) begin
+        shadow_pick = '0;
+        shadow_pick[i] = 1'b1;
+        shadow_hash = request_hash[i];
+        shadow_requester = request_requester[i];
+      end
+    end
+    shadow_valid = |request_sample;
+    for (int i = 0; i < INPUTS; i++) begin
+      request_throttled[i] = (request_live[i] && (request_action[i] == ACTION_DROP)) ||
+          (request_low[i] && !shadow_pick[i]);
+    end
+  end
+
+  // every low candidate of a requester moves its sample count
+  always_comb begin
+    for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      requester_sample_step[r] = '0;
+      for (int i = 0; i < INPUTS; i++) begin
+        if (request_low[i] && (request_requester[i] == cpf_requester_e'(r))) begin
+          requester_sample_step[r] = requester_sample_step[r] + SAMPLE_STEP_W'(1);
+        end
+      end
+    end
+  end
+
+  logic [EVENT_INC_W-1:0] shadow_use_events;
+
+  cpf_arbiter_shadow #(
+      .USE_STEP_W(USE_STEP_W)
+  ) u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_shadow_demand_valid_s0(l1_arbiter_demand_valid_s0),
+      .l1_shadow_demand_s0(l1_arbiter_demand_s0),
+      .arbiter_shadow_insert_valid_s8(shadow_valid),
+      .arbiter_shadow_insert_hash_s8(shadow_hash),
+      .arbiter_shadow_insert_requester_s8(shadow_requester),
+      .accuracy_shadow_low(requester_low),
+      .shadow_accuracy_uses_s3(requester_uses_s3),
+      .shadow_arbiter_use_events(shadow_use_events)
+  );
+
   // top priority class
   logic [PRIORITY_W-1:0] top_priority;
-  logic [REQUESTERS-1:0] request_eligible;
+  logic [INPUTS-1:0] request_eligible;
 
   always_comb begin
     top_priority = '0;
     for (int p = 0; p < PRIORITY_LEVELS; p++) begin
-      for (int r = 0; r < REQUESTERS; r++) begin
-        if (request_compete[r] && (request_priority[r] == PRIORITY_W'(p))) begin
+      for (int i = 0; i < INPUTS; i++) begin
+        if (request_compete[i] && (request_priority[i] == PRIORITY_W'(p))) begin
           top_priority = PRIORITY_W'(p);
         end
       end
     end
-    for (int r = 0; r < REQUESTERS; r++) begin
-      request_eligible[r] = request_compete[r] && (request_priority[r] == top_priority);
+    for (int i = 0; i < INPUTS; i++) begin
+      request_eligible[i] = request_compete[i] && (request_priority[i] == top_priority);
     end
   end
 
   // round robin among the top class
   logic [INPUT_W-1:0] pointer_q;
-  logic [REQUESTERS-1:0] upper_eligible;
-  logic [REQUESTERS-1:0] grant;
+  logic [INPUTS-1:0] upper_eligible;
+  logic [INPUTS-1:0] grant;
   logic [INPUT_W-1:0] grant_index;
   logic grant_valid;
 
   always_comb begin
-    for (int r = 0; r < REQUESTERS; r++) begin
-      upper_eligible[r] = request_eligible[r] && (INPUT_W'(r) >= pointer_q);
+    for (int i = 0; i < INPUTS; i++) begin
+      upper_eligible[i] = request_eligible[i] && (INPUT_W'(i) >= pointer_q);
     end
     grant = '0;
     grant_index = '0;
     grant_valid = |request_eligible;
     if (|upper_eligible) begin
-      for (int r = REQUESTERS - 1; r >= 0; r--) begin
-        if (upper_eligible[r]) grant_index = INPUT_W'(r);
+      for (int i = INPUTS - 1; i >= 0; i--) begin
+        if (upper_eligible[i]) grant_index = INPUT_W'(i);
       end
     end else begin
-      for (int r = REQUESTERS - 1; r >= 0; r--) begin
-        if (request_eligible[r]) grant_index = INPUT_W'(r);
+      for (int i = INPUTS - 1; i >= 0; i--) begin
+        if (request_eligible[i]) grant_index = INPUT_W'(i);
       end
     end
     if (grant_valid) grant[grant_index] = 1'b1;
@@ -276,55 +304,24 @@ module cpf_arbiter
     if (!rst_n) begin
       pointer_q <= '0;
     end else if (grant_valid) begin
-      pointer_q <= (grant_index == INPUT_W'(REQUESTERS - 1)) ? '0 : grant_index + 1'b1;
+      pointer_q <= (grant_index == INPUT_W'(INPUTS - 1)) ? '0 : grant_index + 1'b1;
     end
   end
 
   // ready to every engine
-  logic [REQUESTERS-1:0] request_ready;
+  logic [INPUTS-1:0] request_ready;
 
-  assign request_ready = grant | request_disabled | request_throttled;
-
-  always_comb begin
-    for (int r = 0; r < CHAIN_CONTEXTS; r++) begin
-      arbiter_executor_ready_s8[r] = request_ready[r];
-    end
-  end
-
-  assign arbiter_stride_ready_s8  = request_ready[REQUESTER_STRIDE];
-  assign arbiter_stream_ready_s8  = request_ready[REQUESTER_STREAM];
-  assign arbiter_spatial_ready_s8 = request_ready[REQUESTER_SPATIAL];
-
-  logic [REQUESTERS-1:0] request_consumed;
-  logic [NUM_ENGINES-1:0][SAMPLE_INC_W-1:0] sample_increment;
-
-  assign request_consumed = grant | request_throttled;
+  assign request_ready = grant | request_disabled | request_throttled | shadow_pick;
 
   always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      sample_increment[e] = '0;
-      for (int r = 0; r < REQUESTERS; r++) begin
-        if (request_consumed[r] && request_sampled[r] && (request_engine[r] == cpf_engine_e'(e)))
-        begin
-          sample_increment[e] = sample_increment[e] + SAMPLE_INC_W'(1);
-        end
-      end
+    for (int i = 0; i < CHAIN_CONTEXTS; i++) begin
+      arbiter_executor_ready_s8[i] = request_ready[i];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sample_count_q <= '0;
-    end else begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (!engine_sampled[e]) begin
-          sample_count_q[e] <= '0;
-        end else if (sample_increment[e] != '0) begin
-          sample_count_q[e] <= sample_count_q[e] + SAMPLE_W'(sample_increment[e]);
-        end
-      end
-    end
-  end
+  assign arbiter_stride_ready_s8  = request_ready[INPUT_STRIDE];
+  assign arbiter_stream_ready_s8  = request_ready[INPUT_STREAM];
+  assign arbiter_spatial_ready_s8 = request_ready[INPUT_SPATIAL];
 
   // demotion of the granted candidate
   cpf_candidate_t grant_candidate;
@@ -333,8 +330,7 @@ module cpf_arbiter
   always_comb begin
     grant_candidate   = request_candidate[grant_index];
     grant_hop_demoted = 1'b0;
-    if ((engine_action[request_engine[grant_index]] == ACTION_DEMOTE) ||
-        (engine_action[request_engine[grant_index]] == ACTION_SAMPLE_DEMOTE)) begin
+    if (request_action[grant_index] == ACTION_DEMOTE) begin
       grant_candidate.level = LEVEL_L2;
       grant_hop_demoted = grant_candidate.hop_valid;
       grant_candidate.hop_valid = 1'b0;
@@ -357,20 +353,28 @@ module cpf_arbiter
 
   // events
   cpf_events_t events_next;
+  cpf_events_t events_q;
 
   always_comb begin
     events_next = '0;
     events_next[EV_DISABLED] = EVENT_INC_W'($countones(request_disabled));
     events_next[EV_THROTTLED] = EVENT_INC_W'($countones(request_throttled));
     events_next[EV_HOP_DEMOTED] = EVENT_INC_W'(grant_valid && grant_hop_demoted);
+    events_next[EV_SHADOW] = EVENT_INC_W'(shadow_valid);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arbiter_regs_events <= '0;
+      events_q <= '0;
     end else begin
-      arbiter_regs_events <= events_next;
+      events_q <= events_next;
     end
+  end
+
+  // shadow uses come registered from the filter
+  always_comb begin
+    arbiter_regs_events = events_q;
+    arbiter_regs_events[EV_SHADOW_USE] = shadow_use_events;
   end
 
 endmodule

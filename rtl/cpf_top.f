@@ -40,6 +40,8 @@ rtl/cpf_queue_verdict_fifo.sv
 rtl/cpf_queue_probe.sv
 rtl/cpf_queue_friendly.sv
 rtl/cpf_queue_events.sv
+rtl/cpf_arbiter_accuracy.sv
+rtl/cpf_arbiter_shadow.sv
 rtl/cpf_arbiter.sv
 rtl/cpf_prefetch_queue.sv
 rtl/cpf_pf_tracker.sv
