@@ -18,8 +18,10 @@ module cpf_formal_arbiter
     input logic l2_arbiter_feedback_valid_s0,
     input cpf_feedback_t l2_arbiter_feedback_s0,
     input logic [PRESSURE_W-1:0] mem_arbiter_pressure_s0,
+    input logic [1:0] l1_arbiter_demand_valid_s0,
+    input cpf_demand_t [1:0] l1_arbiter_demand_s0,
     input logic queue_arbiter_issued_valid_s12,
-    input cpf_engine_e queue_arbiter_issued_engine_s12
+    input cpf_requester_e queue_arbiter_issued_requester_s12
 );
 
   localparam int unsigned REQUESTERS = CHAIN_CONTEXTS + 3;
@@ -55,8 +57,10 @@ module cpf_formal_arbiter
       .l2_arbiter_feedback_valid_s0(l2_arbiter_feedback_valid_s0),
       .l2_arbiter_feedback_s0(l2_arbiter_feedback_s0),
       .mem_arbiter_pressure_s0(mem_arbiter_pressure_s0),
+      .l1_arbiter_demand_valid_s0(l1_arbiter_demand_valid_s0),
+      .l1_arbiter_demand_s0(l1_arbiter_demand_s0),
       .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
-      .queue_arbiter_issued_engine_s12(queue_arbiter_issued_engine_s12),
+      .queue_arbiter_issued_requester_s12(queue_arbiter_issued_requester_s12),
       .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
       .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
       .arbiter_regs_events(arbiter_regs_events)
@@ -68,25 +72,48 @@ module cpf_formal_arbiter
   logic [REQUESTERS-1:0] grant;
   logic [REQUESTERS-1:0][WAIT_W-1:0] wait_q;
   logic grant_any_q;
+  logic [REQUESTERS-1:0] shadow_pick;
+  cpf_requester_e [REQUESTERS-1:0] requester;
+  logic [NUM_REQUESTERS-1:0] low;
+  logic [NUM_REQUESTERS-1:0] high;
+  logic [NUM_REQUESTERS-1:0] window_end;
+  logic [NUM_REQUESTERS-1:0] low_q;
+  logic [NUM_REQUESTERS-1:0] high_q;
+  logic [NUM_REQUESTERS-1:0] window_end_q;
 
   assign valid = {
-    spatial_arbiter_valid_s8, stream_arbiter_valid_s8, stride_arbiter_valid_s8,
+    spatial_arbiter_valid_s8,
+    stream_arbiter_valid_s8,
+    stride_arbiter_valid_s8,
     executor_arbiter_valid_s8
   };
   assign ready = {
-    arbiter_spatial_ready_s8, arbiter_stream_ready_s8, arbiter_stride_ready_s8,
+    arbiter_spatial_ready_s8,
+    arbiter_stream_ready_s8,
+    arbiter_stride_ready_s8,
     arbiter_executor_ready_s8
   };
   assign eligible = u_arbiter.request_eligible;
   assign grant = u_arbiter.grant;
+  assign shadow_pick = u_arbiter.shadow_pick;
+  assign requester = u_arbiter.request_requester;
+  assign low = u_arbiter.requester_low;
+  assign high = u_arbiter.requester_high;
+  assign window_end = u_arbiter.requester_issue_end | u_arbiter.requester_shadow_end;
 
   // cycles each requester has stayed in the top class without a grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
       grant_any_q <= 1'b0;
+      low_q <= '0;
+      high_q <= '1;
+      window_end_q <= '0;
     end else begin
       grant_any_q <= grant != '0;
+      low_q <= low;
+      high_q <= high;
+      window_end_q <= window_end;
       for (int index = 0; index < REQUESTERS; index++) begin
         if (eligible[index] && !grant[index]) begin
           wait_q[index] <= (wait_q[index] == '1) ? wait_q[index] : wait_q[index] + 1'b1;
@@ -117,6 +144,30 @@ module cpf_formal_arbiter
       ready_valid_a : assert ((ready & ~valid) == '0);
       grant_progress_a : assert ((eligible == '0) || (grant != '0));
       queue_valid_a : assert (arbiter_queue_valid_s9 == grant_any_q);
+      shadow_single_a : assert ($countones(shadow_pick) <= 1);
+      shadow_ready_a : assert ((shadow_pick & ~ready) == '0);
+      shadow_grant_a : assert ((shadow_pick & grant) == '0);
+    end
+  end
+
+  // no grant to a low requester
+  for (genvar index = 0; index < REQUESTERS; index++) begin : g_low
+    always_comb begin
+      if (rst_n && grant[index]) begin
+        grant_low_a : assert (!low[requester[index]]);
+      end
+    end
+  end
+
+  // classes move only at window ends
+  for (genvar r = 0; r < NUM_REQUESTERS; r++) begin : g_class
+    always_comb begin
+      if (rst_n) begin
+        class_single_a : assert (!(low[r] && high[r]));
+        if (!window_end_q[r]) begin
+          class_stable_a : assert ((low[r] == low_q[r]) && (high[r] == high_q[r]));
+        end
+      end
     end
   end
 
