@@ -1044,7 +1044,10 @@ The first stride candidate is visible 6 cycles after its access is sampled, and 
 Arbitration
 ~~~~~~~~~~~
 
-The arbiter takes candidates from seven requesters: the four chain contexts (engine 0), then stride, stream and spatial.
+The arbiter takes candidates from seven inputs: the four chain contexts (engine 0), then stride, stream and spatial.
+The engine of an input is fixed by the input and selects the enable and the priority.
+The requester ID of a candidate selects its accuracy class.
+A baseline input uses its engine ID, and a chain context uses the trigger kind of the candidate: ``REQ_CORR_FRIENDLY`` for ``TRIGGER_BASELINE``, ``REQ_CORR_HOP`` for ``TRIGGER_HOP`` and ``REQ_CORR_DEMAND`` otherwise.
 Every cycle each valid candidate is placed in one group, in this order:
 
 .. list-table::
@@ -1054,29 +1057,39 @@ Every cycle each valid candidate is placed in one group, in this order:
      - condition
      - action
    * - stale
-     - a flush is in progress, or the candidate's context tag or privilege is not the current one
-     - not granted, and its requester withdraws and counts it
+     - a flush is in progress, the candidate's context tag or privilege is not the current one, or its context tag is being invalidated
+     - not taken, and its engine withdraws and counts it
    * - disabled
      - ``CTRL.enable`` or the engine's enable is 0
      - dropped, ``EV_DISABLED``
-   * - throttled
-     - the pressure action of its engine is drop, or it is sampled and its sample count is not zero
+   * - dropped
+     - the action of its requester is drop
      - dropped, ``EV_THROTTLED``
+   * - shadow
+     - the action of its requester is shadow (class LOW)
+     - one candidate a cycle enters the shadow filter (``EV_SHADOW``), the others are dropped (``EV_THROTTLED``)
    * - competing
      - every other candidate
      - arbitration
 
-Every disabled and throttled candidate of a cycle is dropped in that cycle without using the grant.
-Among the competing candidates, only those of the highest engine priority compete, and a round-robin pointer picks the first at or after it in requester order, then moves past the winner.
+Every disabled, dropped and shadow candidate of a cycle is taken in that cycle without using the grant.
+Among the competing candidates, only those of the highest engine priority compete, and a round-robin pointer picks the first at or after it in input order, then moves past the winner.
 The four chain contexts share the correlation priority.
-Priority between classes is strict: a requester waits as long as a class of higher priority keeps requesting.
-Among candidates of equal priority a requester that keeps requesting is granted within seven cycles.
+Priority between classes is strict: an input waits as long as a class of higher priority keeps requesting.
+Among candidates of equal priority an input that keeps requesting is granted within seven cycles.
 At most one candidate is granted a cycle, and the queue never refuses it.
 
-Per engine, issued prefetches are counted in windows of 256, and ``FEEDBACK_USED`` events of either level are counted as used (unused evictions are not counted, the used count saturates at 511).
-When the 256th issue of a window is counted, the engine's accuracy class is set from the used count of that window, including used events of that cycle, and the used count restarts.
+Accuracy classes
+^^^^^^^^^^^^^^^^
+
+Each of the six requester IDs has its own issued count, used count and accuracy class.
+Issued prefetches are counted in windows of 256, and ``FEEDBACK_USED`` events of either level that carry the requester are counted as used (unused evictions are not counted, the used count saturates at 511).
+When the 256th issue of a window is counted, the requester's class is set from the used count of that window, including used events of that cycle, and the used count restarts.
+The new class applies from the next cycle.
 Because issued is then 256, the class is HIGH when used >= accuracy_high, LOW when used < accuracy_low, and MID otherwise.
 Every class is HIGH after reset.
+While a requester is LOW its issued and used counts stay at zero, and issues and used events that carry it are not counted.
+It leaves LOW only through its shadow window, described below, and then starts a new issue window.
 
 .. list-table:: Action by DRAM pressure and accuracy class
    :header-rows: 1
@@ -1088,26 +1101,55 @@ Every class is HIGH after reset.
    * - 0
      - issue
      - issue
-     - sampled
+     - shadow
    * - 1
      - issue
      - issue
-     - sampled, demoted to L2
+     - shadow
    * - 2
      - issue
      - demote to L2
-     - drop (``EV_THROTTLED``)
+     - shadow
    * - 3
      - demote to L2
-     - drop
-     - drop
+     - drop (``EV_THROTTLED``)
+     - shadow
 
-A demoted hop loses its continuation (``EV_HOP_DEMOTED``) and still issues to L2.
+A demoted candidate competes like any other and issues to L2.
+A demoted hop loses its continuation (``EV_HOP_DEMOTED``).
+A LOW requester issues nothing at any pressure level, so a useless trigger kind of the correlation engine is silenced while its other trigger kinds keep issuing.
 
-A sampled engine passes one candidate in 64, so a stream of useless requests is throttled while its accuracy can still be measured.
-Each engine has a 6-bit sample count, cleared in every cycle in which the engine's action is not sampled.
-While the action is sampled, the engine's candidates compete normally when the count is zero and are throttled (``EV_THROTTLED``) otherwise.
-The count advances by the number of the engine's candidates granted or throttled in the cycle, wrapping at 64.
+Shadow sampling
+^^^^^^^^^^^^^^^
+
+Each requester has a 4-bit sample count, which is zero whenever the requester is not LOW.
+In a cycle, every shadow candidate whose requester's sample count is zero is eligible for the shadow filter.
+The eligible candidate of the lowest-numbered input enters the filter and is counted ``EV_SHADOW``.
+Every other shadow candidate of the cycle, eligible or not, is dropped and counted ``EV_THROTTLED``.
+Each requester's sample count then advances by the number of its shadow candidates in that cycle, wrapping at 16.
+Two chain contexts with the same requester in one cycle therefore advance its count by two, and a requester whose eligible candidate lost to a lower input loses its turn.
+
+The shadow filter has 16 entries, each with a valid bit, the 12-bit line hash of a virtual line (defined under Queue, translation and issue) and a requester ID.
+Every entry is invalid after reset, and flushes and context changes do not clear it.
+A candidate that enters the filter writes the line hash of VA[63:6] and its requester ID, valid, into the entry at a 4-bit pointer, whether that entry is valid or not, and the pointer moves to the next entry.
+An insert decided in cycle c is in the filter from cycle c+1.
+
+A demand access sampled at edge t, of either lane and any outcome, is compared in cycle t with every entry valid in cycle t.
+Every entry that a lane matches is invalid from cycle t+1, unless an insert writes that entry in cycle t, in which case the insert wins.
+An entry matched by both lanes is one match.
+In cycle t+1 every entry matched in cycle t whose requester is LOW in cycle t+1 is counted ``EV_SHADOW_USE`` (one count per entry) and gives its requester one shadow use.
+A match of another requester's entry invalidates it and counts nothing.
+
+Shadow window
+^^^^^^^^^^^^^
+
+A LOW requester counts its shadow inserts and its shadow uses, and both counts are zero when it enters LOW.
+A shadow use counted in cycle u enters the use count in cycle u+1, and is discarded when the requester is no longer LOW in that cycle.
+The use count saturates at 31.
+In the cycle in which a requester makes the 16th insert of its window, the uses that enter the count in that cycle are included, and the requester rises to MID when uses x 16 >= accuracy_low and otherwise stays LOW.
+Both counts then restart from zero, and the uses that would enter the count in the next cycle go to the new window.
+A requester that rises is MID from the next cycle with an empty issue window.
+A class changes only at the end of an issue window of a requester that is not LOW, or at the end of a shadow window of a LOW requester, and the two never meet.
 
 Queue, translation and issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

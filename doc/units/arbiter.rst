@@ -1,116 +1,143 @@
 Arbiter
 =======
 
-The arbiter (``cpf_arbiter``) takes prefetch candidates from seven requesters and passes at
-most one a cycle to the prefetch queue. Requesters 0 to 3 are the four chain contexts of the
-correlation engine (engine 0), requester 4 is the stride engine, 5 the stream engine and 6 the
-spatial engine. The engine of a requester is fixed by its lane, not by the candidate's
-``engine`` field. The queue never back-pressures the arbiter, so a granted candidate always
-reaches ``arbiter_queue_candidate_s9`` in the next cycle.
+The arbiter (``cpf_arbiter``) takes prefetch candidates from seven inputs and passes at most
+one a cycle to the prefetch queue. Inputs 0 to 3 are the four chain contexts of the
+correlation engine, input 4 is the stride engine, 5 the stream engine and 6 the spatial engine.
+The engine of an input is fixed by the input, not by the candidate's ``engine`` field, and
+selects the enable and the priority. The requester ID selects the accuracy class. It is the
+engine ID for inputs 4 to 6 and follows the candidate's ``trigger`` field for the chain
+contexts, so the three trigger kinds of the correlation engine are judged apart. The queue
+never back-pressures the arbiter, so a granted candidate always reaches
+``arbiter_queue_candidate_s9`` in the next cycle.
+
+The unit has three parts:
+
+==========================  =================================================================
+Module                      Function
+==========================  =================================================================
+``cpf_arbiter``             input registers, pressure actions, grouping, shadow pick,
+                            priority and round-robin grant, demotion, events
+``cpf_arbiter_accuracy``    one instance per requester ID: issue window, class, sample count
+                            and shadow window
+``cpf_arbiter_shadow``      shadow filter, demand match pipeline and shadow-use events
+==========================  =================================================================
 
 Selection
 ---------
 
-Every cycle each valid candidate falls into exactly one of four groups:
+Every cycle each valid candidate falls into exactly one group, in this order: stale, disabled,
+dropped, shadow or competing. The group rules and the action table are those of the
+specification (Arbitration). Stale candidates get no ready and their engine withdraws them
+under its own flush rule. Disabled, dropped and shadow candidates get ready in their cycle and
+never use the grant, so several of them can leave in one cycle.
 
-* Stale: a flush is signalled, or the candidate's context tag or privilege differs from the
-  current one in ``ingest_all_control_s2``, or its tag is being invalidated. Ready stays low and
-  the engine withdraws the candidate under its own flush rule. The arbiter counts nothing.
-* Disabled: ``cfg.enable`` is clear or the engine's bit in ``cfg.engine_enable`` is clear.
-  Ready is raised, the candidate is dropped and counted ``EV_DISABLED``.
-* Throttled: the pressure action of the engine is throttle (see below). Ready is raised, the
-  candidate is dropped and counted ``EV_THROTTLED``.
-* Competing: all other valid candidates.
+The action of each requester is decoded once a cycle from its class and the registered DRAM
+pressure, and each input then selects the action of its own requester. A chain context can
+carry any of the three correlation requester IDs, so its select is a three-way choice on the
+candidate's trigger kind, and the baseline inputs use a constant. Competing candidates go
+through the priority and round-robin logic unchanged from the per-engine design: only the
+highest ``cfg.engine_priority`` present competes, and a 3-bit pointer picks the first input at
+or after it and then moves past the winner. The granted candidate is demoted when its
+requester's action is demote, which forces ``LEVEL_L2`` and clears ``hop_valid``.
 
-Disabled and throttled candidates of several requesters are all dropped in the same cycle and
-do not use the grant. Among the competing candidates, only those whose engine has the highest
-``cfg.engine_priority`` present compete further (a higher value wins). Within that class a
-round-robin pointer picks the first requester at or after the pointer, in requester order with
-wrap-around, and the pointer then moves to the requester after the winner. The four chain
-contexts share one priority and are equals among themselves.
+Shadow candidates are handled beside the grant. A shadow candidate whose requester's sample
+count is zero is eligible, a priority encoder picks the lowest eligible input, and the line
+hash of every input is computed in parallel so that the pick only selects one of seven 12-bit
+values. Each requester's sample count advances by the number of its shadow candidates in the
+cycle, which is at most four for a correlation requester and one for a baseline requester.
 
-A requester that stays in the highest priority class is granted within seven cycles (the
-number of requesters). Strict priority means that a requester of a lower class can wait for as
-long as a higher class keeps requesting.
+Accuracy per requester
+----------------------
 
-Accuracy classes
-----------------
+Each ``cpf_arbiter_accuracy`` instance keeps the state of one requester ID:
 
-Each engine has its own window of 256 issued prefetches. ``queue_arbiter_issued_valid_s12``
-counts issued prefetches per engine, and ``FEEDBACK_USED`` events from the L1 and the L2
-feedback ports count used prefetches per engine (both ports can count for one engine in one
-cycle). Unused-eviction events are not counted. The feedback inputs are registered before they
-are counted, so an event takes effect one cycle after it is presented.
+* The issue window counts ``queue_arbiter_issued_valid_s12`` for its requester and the
+  registered ``FEEDBACK_USED`` events of both levels. At the 256th issue the used count is
+  compared with ``accuracy_high`` and ``accuracy_low`` directly, because the issued count is
+  then exactly 256.
+* The shadow window counts inserts in a 4-bit counter and uses in a 5-bit saturating counter.
+  At the 16th insert the use count, shifted left by four bits, is compared with
+  ``accuracy_low``, which is the threshold compare ``uses * 256 / 16 >= accuracy_low`` with no
+  multiplier and no divider.
+* The class register is written only at these two window ends. The issue counts are held at
+  zero while the class is LOW, and the sample, insert and use counts are held at zero while it
+  is not, so entering LOW and rising from it need no separate clear.
 
-When the 256th issued prefetch of a window is counted, the engine's class is set from the used
-count of that window, including used events counted in the same cycle, and the used count
-restarts at zero:
+Shadow filter
+-------------
 
-* HIGH if ``used * 256 >= accuracy_high * issued``,
-* LOW if ``used * 256 < accuracy_low * issued``,
-* MID otherwise.
+``cpf_arbiter_shadow`` holds 16 entries of a valid bit, a 12-bit line hash and a 3-bit
+requester ID, written in FIFO order by a 4-bit pointer. The demand side is a three-stage
+pipeline, separate from the grant path:
 
-Because ``issued`` is exactly 256 at the end of a window, the hardware compares ``used`` with
-the threshold directly, with no divider and no multiplier. The used count saturates at 511. The
-reset class of every engine is HIGH.
+=====  ========================================================================================
+Stage  Work
+=====  ========================================================================================
+s1     both demand lanes registered, line hash of each lane, compare with all 16 entries,
+       matched entries invalidated at the end of the cycle
+s2     matched entries and their requester IDs registered, a use counted for each entry whose
+       requester is LOW, per-requester use counts and the total
+s3     per-requester use counts added to the shadow windows, total added to the event carry
+=====  ========================================================================================
 
-Pressure actions
-----------------
-
-The DRAM pressure level (``mem_arbiter_pressure_s0``, registered once) and the class of the
-candidate's engine select the action:
-
-=========  ========================  ================  ================
-Pressure   LOW                       MID               HIGH
-=========  ========================  ================  ================
-0          sampled                   none              none
-1          sampled, demoted to L2    none              none
-2          throttled                 demoted to L2     none
-3          throttled                 throttled         demoted to L2
-=========  ========================  ================  ================
-
-A throttled candidate is dropped and counted ``EV_THROTTLED``. Demotion forces the level to
-``LEVEL_L2``. A demoted hop loses its continuation (``hop_valid`` is cleared), is counted
-``EV_HOP_DEMOTED`` and still issues to L2.
-
-A sampled engine passes one candidate in 64. Each engine has a 6-bit sample count, which is
-cleared in every cycle in which the engine's action is not sampled. While the action is
-sampled, the engine's candidates compete normally when the count is zero and are throttled
-otherwise, and the count advances by the number of the engine's candidates that were granted
-or throttled in the cycle, wrapping at 64. A LOW engine therefore issues about one request per
-64 candidates, which holds a stream of garbage addresses near zero, while its window of 256
-issued prefetches still closes and can raise the class again.
+The requester of a matched entry is registered with the match, so an insert that overwrites
+the entry at the end of s1 cannot change whose use it is. One cycle can count up to 16 uses,
+more than one event report can carry, so a 6-bit pending count carries the excess into the
+following cycles. Every valid entry needs an insert and only one insert is made a cycle, so the
+pending count stays small.
 
 Storage
 -------
 
-==========================  ==========  =====
-Register                    Bits        Count
-==========================  ==========  =====
-issued count per engine     8           4
-used count per engine       9           4
-class per engine            2           4
-sample count per engine     6           4
-round-robin pointer         3           1
-pressure, used feedback     2 + 2 x 3   1
-output candidate and valid  165 + 1     1
-==========================  ==========  =====
+=====================================  ==========  =====
+Register                               Bits        Count
+=====================================  ==========  =====
+issued count per requester             8           6
+used count per requester               9           6
+class per requester                    2           6
+sample count per requester             4           6
+shadow insert count per requester      4           6
+shadow use count per requester         5           6
+shadow filter entry                    1 + 12 + 3  16
+shadow filter pointer                  4           1
+round-robin pointer                    3           1
+pressure, used feedback                2 + 2 x 4   1
+=====================================  ==========  =====
 
-The state outside the output register is 111 bits (14 bytes). The output register is a pipeline
-register.
+The state is 465 bits (58.1 bytes), of which the shadow filter holds 260 bits. The pipeline
+registers are the output candidate and valid (167 + 1 bits), the demand lanes (2 x 43), the
+match stage (16 + 16 x 3), the use counts (6 x 5 + 5), the event carry (6) and the event
+reports.
 
 Pipeline
 --------
 
-=====  ======================================================================
+=====  ========================================================================================
 Cycle  Work
-=====  ======================================================================
-s8     classify candidates, priority and round-robin select, ready to engines
+=====  ========================================================================================
+s8     group candidates, priority and round-robin grant, shadow pick and insert, ready to the
+       engines
 s9     granted candidate presented to the queue
-=====  ======================================================================
+=====  ========================================================================================
+
+The shadow insert and the sample counts are written at the end of s8, so an insert is matched
+by demand accesses from the next cycle.
 
 Events
 ------
 
-``EV_DISABLED`` and ``EV_THROTTLED`` count every dropped candidate of the cycle, and
-``EV_HOP_DEMOTED`` counts a demoted hop. All three are reported one cycle after the drop.
+``EV_DISABLED``, ``EV_THROTTLED``, ``EV_SHADOW`` and ``EV_HOP_DEMOTED`` are reported one cycle
+after the cycle of the candidate. ``EV_THROTTLED`` counts both dropped candidates and shadow
+candidates that did not enter the filter. ``EV_SHADOW_USE`` is counted in s2 and reported two
+cycles later through the pending count.
+
+Checks
+------
+
+The bound checker (``cpf_arbiter_chk``) asserts one grant a cycle, grants to eligible inputs
+only, no grant to an input whose requester is LOW, ready for every shadow candidate in its
+cycle, at most one shadow insert a cycle and only on an eligible input, class changes only in
+the cycle after a window end, no rise above MID at a shadow window end, and the wait bound of
+seven cycles within the top priority class. The formal harness proves the grant, ready, shadow
+and class properties by induction.
