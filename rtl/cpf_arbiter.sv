@@ -34,7 +34,6 @@ module cpf_arbiter
     output cpf_events_t arbiter_regs_events
 );
 
-
   localparam int unsigned INPUTS = CHAIN_CONTEXTS + 3;
   localparam int unsigned INPUT_W = $clog2(INPUTS);
   localparam int unsigned INPUT_STRIDE = CHAIN_CONTEXTS;
