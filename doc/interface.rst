@@ -1146,7 +1146,7 @@ Shadow window
 A LOW requester counts its shadow inserts and its shadow uses, and both counts are zero when it enters LOW.
 A shadow use counted in cycle u enters the use count in cycle u+1, and is discarded when the requester is no longer LOW in that cycle.
 The use count saturates at 31.
-In the cycle in which a requester makes the 16th insert of its window, the uses that enter the count in that cycle are included, and the requester rises to MID when uses x 16 >= accuracy_low and otherwise stays LOW.
+In the cycle in which a requester makes the 16th insert of its window, the uses that enter the count in that cycle are included, and the requester rises to MID when uses x 16 >= accuracy_high and otherwise stays LOW.
 Both counts then restart from zero, and the uses that would enter the count in the next cycle go to the new window.
 A requester that rises is MID from the next cycle with an empty issue window.
 A class changes only at the end of an issue window of a requester that is not LOW, or at the end of a shadow window of a LOW requester, and the two never meet.
