@@ -8,6 +8,7 @@ shift 2
 here=$(cd "$(dirname "$0")" && pwd)
 build=$(mkdir -p "$build" && cd "$build" && pwd)
 limit=${FORMAL_TIMEOUT:-540}
+start=$SECONDS
 
 if [ $# -eq 0 ]; then
   echo "formal: no proofs defined"
@@ -49,5 +50,5 @@ for proof in "$@"; do
   fi
 done
 
-echo "formal: $pass passed, $fail failed"
+echo "formal: $pass passed, $fail failed, run time $((SECONDS - start)) s"
 [ $fail -eq 0 ]
