@@ -117,12 +117,18 @@ module cpf_formal_detector_fifo #(
     end
   end
 
+  localparam int unsigned BANK_W = $clog2((WRITE_WIDTH > READ_WIDTH) ? WRITE_WIDTH : READ_WIDTH);
+
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
+    logic [$clog2(DEPTH)-1:0] stored_slot;
+
+    assign stored_slot = u_fifo.read_ptr_q + $clog2(DEPTH)'(slot);
+
     always_comb begin
       if (rst_n) begin
         stored_a :
         assert (32'(count) <= slot ||
-                u_fifo.storage_q[u_fifo.read_ptr_q + $clog2(DEPTH)'(slot)] ==
+                u_fifo.storage_q[stored_slot[$clog2(DEPTH)-1:BANK_W]][stored_slot[BANK_W-1:0]] ==
                 pop_sequence_q + DATA_W'(slot));
       end
     end
