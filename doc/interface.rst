@@ -893,10 +893,11 @@ The source predictor has eight entries, each keyed by the consumer's cPC, PC tag
 An edge with a predicted operand finds its entry by full key or allocates the lowest invalid entry, otherwise the least recently allocated one.
 A new entry takes the register's committed value after every lane of that cycle (zero for ``x0``) with confident clear.
 
-Each entry is trained by every committed lane, in lane order.
-A lane whose cPC, PC tag and context tag equal the entry's is a consumer.
-It compares the register's committed value as of that lane with the prediction, and sets confident when they are equal, otherwise it takes the value as the new prediction and clears confident.
-A lane that writes the register with a value other than the prediction clears confident, in every context, and leaves the prediction.
+Each entry is trained by the committed lanes, in lane order.
+A lane whose cPC, PC tag and context tag equal those of a valid entry matches it.
+At most two matches a cycle are consumers, the first two in lane order, and the matches of one lane are taken in entry index order.
+A consumer compares the register's committed value as of its lane with the prediction, and sets confident when they are equal, otherwise it takes the value as the new prediction and clears confident.
+A lane that writes the register with a value other than the prediction clears confident, in every context, and leaves the prediction, whether or not the lane is a consumer.
 A consumer is compared before its own register write.
 After a base register changes, the second consumer commit with the new value restores confidence.
 The executor reads an entry by the index stored in the edge together with the consumer's cPC, PC tag and context tag, and the entry answers confident only when they equal its own, so an edge whose entry was reallocated to another consumer ends its path (``EV_SOURCE_UNCONFIDENT``).

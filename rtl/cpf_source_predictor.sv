@@ -37,9 +37,26 @@ module cpf_source_predictor
   logic [SP_ENTRIES-1:0] alloc_entry_s4;
   logic [XLEN-1:0] alloc_value_s4;
 
+  // consumer matches and learning ports
+  localparam int unsigned LEARN_PORTS = 2;
+  localparam int unsigned LANE_IDX_W = (COMMIT_WIDTH > 1) ? $clog2(COMMIT_WIDTH) : 1;
+
+  logic [COMMIT_WIDTH-1:0][SP_ENTRIES-1:0] lane_match_s2;
+  logic [COMMIT_WIDTH-1:0] lane_any_s2;
+  logic [COMMIT_WIDTH-1:0] lane_several_s2;
+  logic [COMMIT_WIDTH-1:0][SP_IDX_W-1:0] lane_first_s2;
+  logic [COMMIT_WIDTH-1:0][SP_IDX_W-1:0] lane_second_s2;
+  logic [LEARN_PORTS-1:0] learn_valid_s2;
+  logic [LEARN_PORTS-1:0][LANE_IDX_W-1:0] learn_lane_s2;
+  logic [LEARN_PORTS-1:0][SP_IDX_W-1:0] learn_entry_s2;
+  logic [LEARN_PORTS-1:0][REG_W-1:0] learn_reg_s2;
+  logic [LEARN_PORTS-1:0][XLEN-1:0] learn_value_s2;
+  logic [LEARN_PORTS-1:0][XLEN-1:0] learn_prior_s2;
+  logic [LEARN_PORTS-1:0] learn_equal_s2;
+  logic [SP_ENTRIES-1:0][LEARN_PORTS-1:0] entry_learn_s2;
+
   // commit-side update
   logic [COMMIT_WIDTH-1:0][COMMIT_WIDTH-1:0] lane_equal_s2;
-  logic [SP_ENTRIES-1:0][XLEN-1:0] base_value_s2;
   logic [SP_ENTRIES-1:0] update_change_s2;
   logic [SP_ENTRIES-1:0][XLEN-1:0] update_prediction_s2;
   logic [SP_ENTRIES-1:0] update_confident_s2;
@@ -136,19 +153,105 @@ module cpf_source_predictor
     end
   end
 
-  for (genvar e = 0; e < SP_ENTRIES; e++) begin : g_entry
-    assign base_value_s2[e] = read_register(ingest_sp_regfile_s2, key_q[e].reg_index);
+  // consumer match of every lane against every valid entry
+  always_comb begin
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      for (int e = 0; e < SP_ENTRIES; e++) begin
+        lane_match_s2[k][e] = valid_q[e] && ingest_all_lane_s2[k].valid &&
+            (ingest_all_lane_s2[k].kind == REC_INSN) &&
+            (ingest_all_lane_s2[k].cpc == key_q[e].cpc) &&
+            (ingest_all_lane_s2[k].pctag == key_q[e].pctag) &&
+            (ingest_all_lane_s2[k].ctx == key_q[e].ctx);
+      end
+    end
+  end
 
+  // lowest and second lowest matching entry of each lane
+  always_comb begin
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      lane_any_s2[k] = |lane_match_s2[k];
+      lane_first_s2[k] = '0;
+      lane_second_s2[k] = '0;
+      for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
+        if (lane_match_s2[k][e]) begin
+          lane_second_s2[k] = lane_first_s2[k];
+          lane_first_s2[k]  = SP_IDX_W'(e);
+        end
+      end
+      lane_several_s2[k] = (lane_match_s2[k] & (lane_match_s2[k] - 1'b1)) != '0;
+    end
+  end
+
+  // the first two matches in lane order, then entry order, are the learning ports
+  always_comb begin
+    logic [COMMIT_WIDTH-1:0] later;
+
+    learn_valid_s2 = '0;
+    learn_lane_s2  = '0;
+    learn_entry_s2 = '0;
+    for (int k = COMMIT_WIDTH - 1; k >= 0; k--) begin
+      if (lane_any_s2[k]) begin
+        learn_valid_s2[0] = 1'b1;
+        learn_lane_s2[0]  = LANE_IDX_W'(k);
+        learn_entry_s2[0] = lane_first_s2[k];
+      end
+    end
+    later = lane_any_s2 & ~((COMMIT_WIDTH'(2) << learn_lane_s2[0]) - 1'b1);
+    for (int k = COMMIT_WIDTH - 1; k >= 0; k--) begin
+      if (later[k]) begin
+        learn_valid_s2[1] = 1'b1;
+        learn_lane_s2[1]  = LANE_IDX_W'(k);
+        learn_entry_s2[1] = lane_first_s2[k];
+      end
+    end
+    if (learn_valid_s2[0] && lane_several_s2[learn_lane_s2[0]]) begin
+      learn_valid_s2[1] = 1'b1;
+      learn_lane_s2[1]  = learn_lane_s2[0];
+      learn_entry_s2[1] = lane_second_s2[learn_lane_s2[0]];
+    end
+  end
+
+  // register as each port's consumer reads it, before its own write
+  always_comb begin
+    for (int p = 0; p < LEARN_PORTS; p++) begin
+      learn_reg_s2[p]   = key_q[learn_entry_s2[p]].reg_index;
+      learn_value_s2[p] = read_register(ingest_sp_regfile_s2, learn_reg_s2[p]);
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        if ((LANE_IDX_W'(k) < learn_lane_s2[p]) && ingest_all_lane_s2[k].valid &&
+            ingest_all_lane_s2[k].rd_write && (ingest_all_lane_s2[k].rd == learn_reg_s2[p])) begin
+          learn_value_s2[p] = ingest_all_lane_s2[k].value;
+        end
+      end
+    end
+  end
+
+  // second port of the same entry compares with what the first one left
+  always_comb begin
+    learn_prior_s2[0] = prediction_q[learn_entry_s2[0]];
+    learn_prior_s2[1] = (learn_valid_s2[0] && (learn_entry_s2[0] == learn_entry_s2[1])) ?
+        learn_value_s2[0] : prediction_q[learn_entry_s2[1]];
+    for (int p = 0; p < LEARN_PORTS; p++) begin
+      learn_equal_s2[p] = (learn_value_s2[p] == learn_prior_s2[p]);
+    end
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      for (int p = 0; p < LEARN_PORTS; p++) begin
+        entry_learn_s2[e][p] = learn_valid_s2[p] && (learn_entry_s2[p] == SP_IDX_W'(e));
+      end
+    end
+  end
+
+  for (genvar e = 0; e < SP_ENTRIES; e++) begin : g_entry
     cpf_sp_entry_update #(
-        .COMMIT_WIDTH(COMMIT_WIDTH)
+        .COMMIT_WIDTH(COMMIT_WIDTH),
+        .LEARN_PORTS (LEARN_PORTS)
     ) u_update (
-        .sp_update_cpc_s2(key_q[e].cpc),
-        .sp_update_pctag_s2(key_q[e].pctag),
         .sp_update_reg_index_s2(key_q[e].reg_index),
-        .sp_update_ctx_s2(key_q[e].ctx),
         .sp_update_prediction_s2(prediction_q[e]),
         .sp_update_confident_s2(confident_q[e]),
-        .sp_update_base_value_s2(base_value_s2[e]),
+        .sp_update_learn_s2(entry_learn_s2[e]),
+        .sp_update_learn_lane_s2(learn_lane_s2),
+        .sp_update_learn_value_s2(learn_value_s2),
+        .sp_update_learn_equal_s2(learn_equal_s2),
         .sp_update_lane_equal_s2(lane_equal_s2),
         .ingest_all_lane_s2(ingest_all_lane_s2),
         .update_sp_change_s2(update_change_s2[e]),

@@ -1,15 +1,17 @@
 module cpf_sp_entry_update
   import cpf_pkg::*;
 #(
-    parameter int unsigned COMMIT_WIDTH = COMMIT_WIDTH_DEFAULT
+    parameter  int unsigned COMMIT_WIDTH = COMMIT_WIDTH_DEFAULT,
+    parameter  int unsigned LEARN_PORTS  = 2,
+    localparam int unsigned LANE_IDX_W   = (COMMIT_WIDTH > 1) ? $clog2(COMMIT_WIDTH) : 1
 ) (
-    input logic [CPC_W-1:0] sp_update_cpc_s2,
-    input logic [PCTAG_W-1:0] sp_update_pctag_s2,
     input logic [REG_W-1:0] sp_update_reg_index_s2,
-    input logic [CTX_W-1:0] sp_update_ctx_s2,
     input logic [XLEN-1:0] sp_update_prediction_s2,
     input logic sp_update_confident_s2,
-    input logic [XLEN-1:0] sp_update_base_value_s2,
+    input logic [LEARN_PORTS-1:0] sp_update_learn_s2,
+    input logic [LEARN_PORTS-1:0][LANE_IDX_W-1:0] sp_update_learn_lane_s2,
+    input logic [LEARN_PORTS-1:0][XLEN-1:0] sp_update_learn_value_s2,
+    input logic [LEARN_PORTS-1:0] sp_update_learn_equal_s2,
     input logic [COMMIT_WIDTH-1:0][COMMIT_WIDTH-1:0] sp_update_lane_equal_s2,
     input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     output logic update_sp_change_s2,
@@ -17,22 +19,12 @@ module cpf_sp_entry_update
     output logic update_sp_confident_s2
 );
 
-  localparam int unsigned LANE_IDX_W = (COMMIT_WIDTH > 1) ? $clog2(COMMIT_WIDTH) : 1;
-
   logic [COMMIT_WIDTH-1:0] lane_write_s2;
-  logic [COMMIT_WIDTH-1:0] lane_consume_s2;
 
-  // last and second-last consumer lanes
+  // last learning port of this entry
   logic last_valid_s2;
   logic [LANE_IDX_W-1:0] last_lane_s2;
-  logic previous_valid_s2;
-  logic [LANE_IDX_W-1:0] previous_lane_s2;
-
-  // value of the register as each consumer reads it
-  logic [XLEN-1:0] running_value_s2;
-  logic [COMMIT_WIDTH-1:0][XLEN-1:0] value_before_s2;
   logic [XLEN-1:0] reference_s2;
-  logic [XLEN-1:0] prior_prediction_s2;
   logic reference_confident_s2;
 
   // writes from the last consumer on
@@ -45,50 +37,22 @@ module cpf_sp_entry_update
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       lane_write_s2[k] = ingest_all_lane_s2[k].valid && ingest_all_lane_s2[k].rd_write &&
           (ingest_all_lane_s2[k].rd == sp_update_reg_index_s2);
-      lane_consume_s2[k] = ingest_all_lane_s2[k].valid &&
-          (ingest_all_lane_s2[k].kind == REC_INSN) &&
-          (ingest_all_lane_s2[k].cpc == sp_update_cpc_s2) &&
-          (ingest_all_lane_s2[k].pctag == sp_update_pctag_s2) &&
-          (ingest_all_lane_s2[k].ctx == sp_update_ctx_s2);
     end
   end
 
+  // ports are in lane order, so the highest learning port is the last consumer
   always_comb begin
     last_valid_s2 = 1'b0;
     last_lane_s2 = '0;
-    previous_valid_s2 = 1'b0;
-    previous_lane_s2 = '0;
-    for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      if (lane_consume_s2[k]) begin
-        previous_valid_s2 = last_valid_s2;
-        previous_lane_s2 = last_lane_s2;
+    reference_s2 = sp_update_prediction_s2;
+    reference_confident_s2 = sp_update_confident_s2;
+    for (int p = 0; p < LEARN_PORTS; p++) begin
+      if (sp_update_learn_s2[p]) begin
         last_valid_s2 = 1'b1;
-        last_lane_s2 = LANE_IDX_W'(k);
+        last_lane_s2 = sp_update_learn_lane_s2[p];
+        reference_s2 = sp_update_learn_value_s2[p];
+        reference_confident_s2 = sp_update_learn_equal_s2[p];
       end
-    end
-  end
-
-  // a lane reads its sources before its own write lands
-  always_comb begin
-    running_value_s2 = sp_update_base_value_s2;
-    for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      value_before_s2[k] = running_value_s2;
-      if (lane_write_s2[k]) begin
-        running_value_s2 = ingest_all_lane_s2[k].value;
-      end
-    end
-  end
-
-  // every consumer leaves the prediction equal to what it read
-  always_comb begin
-    prior_prediction_s2 = previous_valid_s2 ? value_before_s2[previous_lane_s2] :
-        sp_update_prediction_s2;
-    if (last_valid_s2) begin
-      reference_s2 = value_before_s2[last_lane_s2];
-      reference_confident_s2 = (reference_s2 == prior_prediction_s2);
-    end else begin
-      reference_s2 = sp_update_prediction_s2;
-      reference_confident_s2 = sp_update_confident_s2;
     end
   end
 

@@ -6,7 +6,7 @@ a chain operation whose other source register is written outside the chain,
 such as a base address loaded once before a loop. It holds eight entries, each
 keyed by the consuming instruction's cPC and PC tag, the register index and
 the context tag, with a 64-bit prediction and a confidence bit. The entries
-are allocated by the correlation detector, trained by every committed lane and
+are allocated by the correlation detector, trained by the committed lanes and
 read by the four chain contexts.
 
 Entries
@@ -86,22 +86,29 @@ order. Within one lane the consumer comparison comes before the lane's own
 register write, because an instruction reads its sources before it writes its
 destination.
 
-* A lane is a consumer of an entry when it is an instruction record whose cPC,
-  PC tag and context tag equal the entry's. The consumer reads the register's
-  committed value as of that lane, which is the value written by the last
-  earlier lane of the same cycle, or ``ingest_sp_regfile_s2`` when no earlier
-  lane wrote it. When the value equals the prediction, confident is set.
-  Otherwise the value becomes the prediction and confident is cleared.
+* A lane matches an entry when it is an instruction record whose cPC, PC tag
+  and context tag equal those of a valid entry at the start of the cycle.
+* Consumer learning takes at most two matches a cycle, the first two in lane
+  order, and within one lane in entry order. A learning consumer reads the
+  register's committed value as of its lane, which is the value written by
+  the last earlier lane of the same cycle, or ``ingest_sp_regfile_s2`` when no
+  earlier lane wrote it. When the value equals the prediction, confident is
+  set. Otherwise the value becomes the prediction and confident is cleared.
+  Later matches of the cycle are not consumers.
 * A lane with ``rd_write`` whose ``rd`` is the entry's register and whose value
   differs from the prediction clears confident. The prediction is not changed.
+  Every lane is checked for this, consumer or not.
 
 Register writes clear confidence in every context, because the register file
 is shared. Consumer matching requires the entry's own context tag.
 
-The hardware reaches the same result as the lane-by-lane sequence without a
-chain of eight comparisons. Only the last two consumer lanes of the cycle
-matter, and every later write must equal the final prediction. Lane values
-are compared in pairs once per cycle and shared by all entries.
+The two learning matches are the predictor's two learn ports. Each port
+selects its entry's register, reads it from ``ingest_sp_regfile_s2`` with the
+writes of earlier lanes forwarded, and compares it with the prediction. The
+second port compares with the first port's value when both learn the same
+entry. Each entry then only needs the last port that learned it, and every
+write of its register from that lane on must equal the final prediction.
+Lane values are compared in pairs once per cycle and shared by all entries.
 
 Allocation
 ----------
@@ -134,7 +141,8 @@ Collisions in one cycle
    * - read in the same cycle as training or allocation
      - the read returns the contents from before the edge
    * - several consumers of one entry in one cycle
-     - handled in lane order as described under training
+     - the first two matches of the cycle learn in lane order, later ones
+       only check their register writes
 
 Drops
 -----
