@@ -117,19 +117,22 @@ module cpf_formal_detector_fifo #(
     end
   end
 
-  localparam int unsigned BANK_W = $clog2((WRITE_WIDTH > READ_WIDTH) ? WRITE_WIDTH : READ_WIDTH);
+  localparam int unsigned BANKS = (WRITE_WIDTH > READ_WIDTH) ? WRITE_WIDTH : READ_WIDTH;
+  localparam int unsigned ROWS = DEPTH / BANKS;
 
-  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
-    logic [$clog2(DEPTH)-1:0] stored_slot;
+  // every stored record, by its distance from the read pointer
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic [$clog2(DEPTH)-1:0] distance;
 
-    assign stored_slot = u_fifo.read_ptr_q + $clog2(DEPTH)'(slot);
+      assign distance = $clog2(DEPTH)'(row * BANKS + bank) - u_fifo.read_ptr_q;
 
-    always_comb begin
-      if (rst_n) begin
-        stored_a :
-        assert (32'(count) <= slot ||
-                u_fifo.storage_q[stored_slot[$clog2(DEPTH)-1:BANK_W]][stored_slot[BANK_W-1:0]] ==
-                pop_sequence_q + DATA_W'(slot));
+      always_comb begin
+        if (rst_n) begin
+          stored_a :
+          assert (count <= COUNT_W'(distance) ||
+                  u_fifo.storage_q[row][bank] == pop_sequence_q + DATA_W'(distance));
+        end
       end
     end
   end

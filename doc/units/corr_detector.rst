@@ -103,6 +103,21 @@ recorded. Space is taken from the FIFO occupancy at the start of the cycle, so a
 of the tree are accepted before the first drop. A window of 128 records that all reach the FIFO at
 eight a cycle overflows by about twelve records.
 
+FIFO banks
+----------
+
+The FIFO is split into ``COMMIT_WIDTH`` banks of 64 / ``COMMIT_WIDTH`` rows (eight banks of eight
+rows by default). Slot s of the circular order is placed in bank s mod ``COMMIT_WIDTH`` at row
+s / ``COMMIT_WIDTH``. The records written in one cycle take consecutive slots, and the four records
+read at the head are consecutive too, so every bank sees at most one write and one read a cycle.
+
+A written lane goes to the bank given by the low pointer bits plus its rank among the offered
+lanes. A bank below the low bits of the write pointer writes the next row, and the others write the
+row of the pointer. The read side uses the same rule with the read pointer, and the four head
+records are rotated from the banks starting at the read pointer's bank. The write decode therefore
+grows with the number of banks instead of the number of slots, and each head record is one
+eight-way bank select after a row select.
+
 Recording
 ---------
 
@@ -155,7 +170,7 @@ Pipeline
      - lane classes, root pick, window membership and abort detection by prefix counts over the
        lanes
    * - s3
-     - FIFO slot of each written lane by its rank, accept or drop, FIFO write, candidate use,
+     - FIFO bank of each written lane by its rank, accept or drop, FIFO write, candidate use,
        root node registered
    * - d0
      - up to four records read from the FIFO head
@@ -257,5 +272,5 @@ Events
      - an edge is presented, counted one cycle later
 
 Counts are registered, so every event appears on ``detector_regs_events`` one cycle after its
-cause. A trigger that arrives while the detector is idle and disabled is neither opened nor
-counted.
+cause. A trigger that arrives while the engine is disabled is neither opened nor counted, also
+when the engine is disabled with a tree still open.
