@@ -55,12 +55,14 @@ module cpf_sample_table
   logic [SAMPLE_ENTRIES-1:0] entry_valid_q;
   logic [SAMPLE_ENTRIES-1:0][CPC_W-1:0] entry_cpc_q;
   sample_counts_t [SAMPLE_ENTRIES-1:0] entry_count_q;
+  logic [SAMPLE_ENTRIES-1:0][TOTAL_W-1:0] entry_total_q;
 
   logic [EVENTS-1:0][SAMPLE_ENTRIES-1:0] event_hit_s1;
   logic [EVENTS-1:0] event_hit_any_s1;
   logic [SAMPLE_ENTRIES-1:0] entry_touched_s1;
 
   logic [SAMPLE_ENTRIES-1:0][TOTAL_W:0] victim_key_s1;
+  logic [SAMPLE_ENTRIES-1:0][SAMPLE_ENTRIES-1:0] victim_before_s1;
   logic [SAMPLE_ENTRIES-1:0][SAMPLE_ENTRIES-1:0] victim_behind_s1;
   logic [SAMPLE_ENTRIES-1:0][RANK_W-1:0] victim_rank_s1;
   logic [VICTIM_RANKS-1:0][SAMPLE_ENTRIES-1:0] victim_rank_onehot_s1;
@@ -79,6 +81,7 @@ module cpf_sample_table
   logic [SAMPLE_ENTRIES-1:0] entry_write_s1;
   logic [SAMPLE_ENTRIES-1:0][CPC_W-1:0] entry_cpc_d;
   sample_counts_t [SAMPLE_ENTRIES-1:0] entry_count_d;
+  logic [SAMPLE_ENTRIES-1:0][TOTAL_W-1:0] entry_total_d;
   logic [EVENTS-1:0][COUNTERS-1:0][INC_W-1:0] alloc_increment_s1;
 
   logic [EPOCH_W-1:0] epoch_count_q;
@@ -158,26 +161,27 @@ module cpf_sample_table
   end
 
   // victim ranking
-  // The pairwise ranking uses the flops only, so it runs beside the cpc match.
+  // The ranking reads the stored totals only, so it runs beside the cpc match. Each pair of
+  // entries is compared once, and the lower index wins a tie.
   always_comb begin
     for (int i = 0; i < SAMPLE_ENTRIES; i++) begin
-      victim_key_s1[i] = {
-        entry_valid_q[i],
-        TOTAL_W'(entry_count_q[i][COUNT_L1_MISS]) +
-                          TOTAL_W'(entry_count_q[i][COUNT_L1_PF_HIT]) +
-                          TOTAL_W'(entry_count_q[i][COUNT_L2_MISS]) +
-                          TOTAL_W'(entry_count_q[i][COUNT_L2_PF_HIT])
-      };
-      if (!entry_valid_q[i]) begin
-        victim_key_s1[i] = '0;
+      victim_key_s1[i] = entry_valid_q[i] ? {1'b1, entry_total_q[i]} : '0;
+    end
+    for (int i = 0; i < SAMPLE_ENTRIES; i++) begin
+      for (int j = 0; j < SAMPLE_ENTRIES; j++) begin
+        if (j > i) begin
+          victim_before_s1[i][j] = victim_key_s1[i] <= victim_key_s1[j];
+        end else begin
+          victim_before_s1[i][j] = 1'b0;
+        end
       end
     end
     for (int i = 0; i < SAMPLE_ENTRIES; i++) begin
       for (int j = 0; j < SAMPLE_ENTRIES; j++) begin
         if (j < i) begin
-          victim_behind_s1[i][j] = victim_key_s1[j] <= victim_key_s1[i];
+          victim_behind_s1[i][j] = victim_before_s1[j][i];
         end else if (j > i) begin
-          victim_behind_s1[i][j] = victim_key_s1[j] < victim_key_s1[i];
+          victim_behind_s1[i][j] = !victim_before_s1[i][j];
         end else begin
           victim_behind_s1[i][j] = 1'b0;
         end
@@ -307,6 +311,51 @@ module cpf_sample_table
     end
   end
 
+  // ranking totals
+  // The total of an entry that stays is summed from the hit path, and the allocating events
+  // only pick the total of a new entry at the end, to keep the adders off the victim pick.
+  always_comb begin
+    for (int i = 0; i < SAMPLE_ENTRIES; i++) begin
+      logic [TOTAL_W-1:0] kept_total;
+      logic [TOTAL_W-1:0] new_total;
+
+      kept_total = '0;
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        logic [SAMPLE_CNT_W-1:0] base;
+        logic [INC_W-1:0] increment;
+        logic [SAMPLE_CNT_W:0] sum;
+
+        base = entry_count_q[i][counter];
+        if (entry_halve_s1[i]) begin
+          base = base >> 1;
+        end
+        increment = '0;
+        for (int ev = 0; ev < EVENTS; ev++) begin
+          if (event_hit_s1[ev][i] && event_s1[ev].counter == count_sel_e'(counter)) begin
+            increment = increment + INC_W'(1);
+          end
+        end
+        sum = {1'b0, base} + (SAMPLE_CNT_W + 1)'(increment);
+        kept_total = kept_total + TOTAL_W'(sum[SAMPLE_CNT_W] ? COUNT_MAX : sum[SAMPLE_CNT_W-1:0]);
+      end
+
+      new_total = '0;
+      for (int ev = 0; ev < EVENTS; ev++) begin
+        logic [TOTAL_W-1:0] event_total;
+
+        event_total = '0;
+        for (int counter = 0; counter < COUNTERS; counter++) begin
+          event_total = event_total + TOTAL_W'(alloc_increment_s1[ev][counter]);
+        end
+        if (event_alloc_entry_s1[ev][i]) begin
+          new_total = new_total | event_total;
+        end
+      end
+
+      entry_total_d[i] = entry_alloc_s1[i] ? new_total : kept_total;
+    end
+  end
+
   for (genvar i = 0; i < SAMPLE_ENTRIES; i++) begin : g_entry
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -325,6 +374,7 @@ module cpf_sample_table
     always_ff @(posedge clk) begin
       if (entry_write_s1[i]) begin
         entry_count_q[i] <= entry_count_d[i];
+        entry_total_q[i] <= entry_total_d[i];
       end
     end
   end

@@ -83,6 +83,9 @@ Storage
    * - epoch counter
      - 16
      - 2
+   * - ranking totals (16 x 8, kept equal to the counter sums)
+     - 128
+     - 16
    * - selection state (scan snapshot 36, four sorted lists 544, build buffer 144,
        sequencer 8, counter 4)
      - 736
@@ -131,8 +134,11 @@ Victims are ranked from the state at the start of the cycle: invalid entries fir
 lowest total of the four counters, with ties going to the lower index. An entry that one of
 the cycle's events hits is skipped, and the allocations of a cycle take the best remaining
 victims in event order (lane 0, lane 1, fill). A new entry starts with the counts of its
-events. The ranking is a full pairwise compare over the 16 entries, computed from the flops
-beside the cPC match, so the whole update fits in one stage.
+events. The ranking is a pairwise compare over the 16 entries, each pair compared once,
+computed from the flops beside the cPC match, so the whole update fits in one stage. Each entry
+keeps the total of its four counters in an 8-bit register written with the counters, so the
+ranking starts from stored totals instead of an adder tree. The total of an entry that stays is
+summed from the hit path, and an allocation selects the total of its events at the end.
 
 Epochs and selection
 --------------------

@@ -8,6 +8,7 @@ module cpf_sample_table_chk
     input logic [SAMPLE_ENTRIES-1:0] entry_valid_q,
     input logic [SAMPLE_ENTRIES-1:0][CPC_W-1:0] entry_cpc_q,
     input logic [SAMPLE_ENTRIES-1:0][3:0][SAMPLE_CNT_W-1:0] entry_count_q,
+    input logic [SAMPLE_ENTRIES-1:0][SAMPLE_CNT_W+1:0] entry_total_q,
     input logic [SAMPLE_ENTRIES-1:0] entry_alloc_s1,
     input logic [SAMPLE_ENTRIES-1:0] entry_halve_s1,
     input logic table_select_start_s1,
@@ -73,6 +74,12 @@ module cpf_sample_table_chk
           !(entry_valid_q[i] && entry_valid_q[j] && entry_cpc_q[i] == entry_cpc_q[j]));
     end
 
+    // the stored total ranks the entry
+    a_total_matches_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid_q[i] |-> 32'(entry_total_q[i]) == 32'(entry_count_q[i][0]) +
+        32'(entry_count_q[i][1]) + 32'(entry_count_q[i][2]) + 32'(entry_count_q[i][3]));
+
     // counters only fall by halving or replacement
     for (genvar k = 0; k < 4; k++) begin : g_counter
       a_counter_saturates :
@@ -124,6 +131,7 @@ bind cpf_sample_table cpf_sample_table_chk u_cpf_sample_table_chk (
     .entry_valid_q(entry_valid_q),
     .entry_cpc_q(entry_cpc_q),
     .entry_count_q(entry_count_q),
+    .entry_total_q(entry_total_q),
     .entry_alloc_s1(entry_alloc_s1),
     .entry_halve_s1(entry_halve_s1),
     .table_select_start_s1(table_select_start_s1),
