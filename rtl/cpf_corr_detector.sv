@@ -208,9 +208,10 @@ module cpf_corr_detector
 
   assign lane_write = lane_in_window & lane_relevant;
 
-  // busy triggers
+  // busy triggers, none while the engine is disabled
   assign busy_trigger_count = LANE_COUNT_W'($countones(
-      lane_trigger & ~root_onehot & ((phase_q != PHASE_IDLE) ? '1 : lane_after_root)
+      lane_trigger & ~root_onehot &
+      (((phase_q != PHASE_IDLE) && detector_enable) ? '1 : lane_after_root)
   ));
 
   // lane to record
