@@ -274,3 +274,8 @@ Events
 Counts are registered, so every event appears on ``detector_regs_events`` one cycle after its
 cause. A trigger that arrives while the engine is disabled is neither opened nor counted, also
 when the engine is disabled with a tree still open.
+
+A busy trigger leaves its candidate's use count alone, so it costs no tree of that candidate. The
+count grows with the time a tree stays open, which is mostly the time the core takes to commit the
+128 instructions of the window. On a pointer-chasing loop at low IPC nearly every trigger load
+that is not a root is counted, for example about 27 for every recorded tree on linked_list.
