@@ -39,20 +39,25 @@ module cpf_source_predictor
 
   // consumer matches and learning ports
   localparam int unsigned LEARN_PORTS = 2;
-  localparam int unsigned LANE_IDX_W = (COMMIT_WIDTH > 1) ? $clog2(COMMIT_WIDTH) : 1;
 
   logic [COMMIT_WIDTH-1:0][SP_ENTRIES-1:0] lane_match_s2;
   logic [COMMIT_WIDTH-1:0] lane_any_s2;
   logic [COMMIT_WIDTH-1:0] lane_several_s2;
   logic [COMMIT_WIDTH-1:0][SP_IDX_W-1:0] lane_first_s2;
   logic [COMMIT_WIDTH-1:0][SP_IDX_W-1:0] lane_second_s2;
+  logic [COMMIT_WIDTH-1:0] below_none_s2;
+  logic [COMMIT_WIDTH-1:0] below_one_s2;
+  logic [LEARN_PORTS-1:0][COMMIT_WIDTH-1:0] learn_lane_onehot_s2;
+  logic [LEARN_PORTS-1:0][SP_ENTRIES-1:0] learn_entry_onehot_s2;
+  logic [SP_ENTRIES-1:0][COMMIT_WIDTH-1:0] entry_write_s2;
   logic [LEARN_PORTS-1:0] learn_valid_s2;
-  logic [LEARN_PORTS-1:0][LANE_IDX_W-1:0] learn_lane_s2;
   logic [LEARN_PORTS-1:0][SP_IDX_W-1:0] learn_entry_s2;
   logic [LEARN_PORTS-1:0][REG_W-1:0] learn_reg_s2;
   logic [LEARN_PORTS-1:0][XLEN-1:0] learn_value_s2;
   logic [LEARN_PORTS-1:0][XLEN-1:0] learn_prior_s2;
   logic [LEARN_PORTS-1:0] learn_equal_s2;
+  logic [LEARN_PORTS-1:0][COMMIT_WIDTH-1:0] learn_write_s2;
+  logic [LEARN_PORTS-1:0] learn_confident_s2;
   logic [SP_ENTRIES-1:0][LEARN_PORTS-1:0] entry_learn_s2;
 
   // commit-side update
@@ -80,9 +85,7 @@ module cpf_source_predictor
     logic [XLEN-1:0] value;
     value = '0;
     for (int r = 1; r < NUM_REGS; r++) begin
-      if (index == REG_W'(r)) begin
-        value = regfile[r];
-      end
+      value = value | ({XLEN{index == REG_W'(r)}} & regfile[r]);
     end
     return value;
   endfunction
@@ -182,60 +185,128 @@ module cpf_source_predictor
     end
   end
 
-  // the first two matches in lane order, then entry order, are the learning ports
+  // lanes below each lane holding no match, or exactly one
   always_comb begin
-    logic [COMMIT_WIDTH-1:0] later;
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      logic [COMMIT_WIDTH-1:0] below;
+      logic [COMMIT_WIDTH-1:0] any_below;
 
-    learn_valid_s2 = '0;
-    learn_lane_s2  = '0;
-    learn_entry_s2 = '0;
-    for (int k = COMMIT_WIDTH - 1; k >= 0; k--) begin
-      if (lane_any_s2[k]) begin
-        learn_valid_s2[0] = 1'b1;
-        learn_lane_s2[0]  = LANE_IDX_W'(k);
-        learn_entry_s2[0] = lane_first_s2[k];
-      end
-    end
-    later = lane_any_s2 & ~((COMMIT_WIDTH'(2) << learn_lane_s2[0]) - 1'b1);
-    for (int k = COMMIT_WIDTH - 1; k >= 0; k--) begin
-      if (later[k]) begin
-        learn_valid_s2[1] = 1'b1;
-        learn_lane_s2[1]  = LANE_IDX_W'(k);
-        learn_entry_s2[1] = lane_first_s2[k];
-      end
-    end
-    if (learn_valid_s2[0] && lane_several_s2[learn_lane_s2[0]]) begin
-      learn_valid_s2[1] = 1'b1;
-      learn_lane_s2[1]  = learn_lane_s2[0];
-      learn_entry_s2[1] = lane_second_s2[learn_lane_s2[0]];
+      below = (COMMIT_WIDTH'(1) << k) - 1'b1;
+      any_below = lane_any_s2 & below;
+      below_none_s2[k] = (any_below == '0);
+      below_one_s2[k] = (any_below != '0) && ((any_below & (any_below - 1'b1)) == '0) &&
+          ((lane_several_s2 & below) == '0);
     end
   end
 
-  // register as each port's consumer reads it, before its own write
+  // the first two matches in lane order, then entry order, are the learning ports
+  always_comb begin
+    learn_entry_s2 = '0;
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      logic second_here;
+
+      second_here = lane_several_s2[k] && below_none_s2[k];
+      learn_lane_onehot_s2[0][k] = lane_any_s2[k] && below_none_s2[k];
+      learn_lane_onehot_s2[1][k] = (lane_any_s2[k] && below_one_s2[k]) || second_here;
+      learn_entry_s2[0] = learn_entry_s2[0] |
+          ({SP_IDX_W{learn_lane_onehot_s2[0][k]}} & lane_first_s2[k]);
+      learn_entry_s2[1] = learn_entry_s2[1] |
+          ({SP_IDX_W{learn_lane_onehot_s2[1][k]}} &
+           (second_here ? lane_second_s2[k] : lane_first_s2[k]));
+    end
+    for (int p = 0; p < LEARN_PORTS; p++) begin
+      learn_valid_s2[p] = |learn_lane_onehot_s2[p];
+      for (int e = 0; e < SP_ENTRIES; e++) begin
+        learn_entry_onehot_s2[p][e] = learn_valid_s2[p] && (learn_entry_s2[p] == SP_IDX_W'(e));
+      end
+    end
+  end
+
+  // lanes writing each entry's register
+  always_comb begin
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        entry_write_s2[e][k] = ingest_all_lane_s2[k].valid && ingest_all_lane_s2[k].rd_write &&
+            (ingest_all_lane_s2[k].rd == key_q[e].reg_index);
+      end
+    end
+  end
+
+  // register as each port's consumer reads it, from the last earlier lane writing it
   always_comb begin
     for (int p = 0; p < LEARN_PORTS; p++) begin
-      learn_reg_s2[p]   = key_q[learn_entry_s2[p]].reg_index;
-      learn_value_s2[p] = read_register(ingest_sp_regfile_s2, learn_reg_s2[p]);
-      for (int k = 0; k < COMMIT_WIDTH; k++) begin
-        if ((LANE_IDX_W'(k) < learn_lane_s2[p]) && ingest_all_lane_s2[k].valid &&
-            ingest_all_lane_s2[k].rd_write && (ingest_all_lane_s2[k].rd == learn_reg_s2[p])) begin
-          learn_value_s2[p] = ingest_all_lane_s2[k].value;
-        end
+      logic [COMMIT_WIDTH-1:0] port_write;
+      logic [COMMIT_WIDTH-1:0] earlier;
+      logic [COMMIT_WIDTH-1:0] forward;
+      logic [COMMIT_WIDTH-1:0] forward_last;
+      logic [XLEN-1:0] forward_value;
+
+      learn_reg_s2[p] = '0;
+      port_write = '0;
+      for (int e = 0; e < SP_ENTRIES; e++) begin
+        learn_reg_s2[p] = learn_reg_s2[p] |
+            ({REG_W{learn_entry_onehot_s2[p][e]}} & key_q[e].reg_index);
+        port_write = port_write | ({COMMIT_WIDTH{learn_entry_onehot_s2[p][e]}} & entry_write_s2[e]);
       end
+      learn_write_s2[p] = port_write;
+      earlier = learn_lane_onehot_s2[p] - 1'b1;
+      forward = port_write & earlier & ~learn_lane_onehot_s2[p];
+      forward_value = '0;
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        forward_last[k] = forward[k] && ((forward >> (k + 1)) == '0);
+        forward_value   = forward_value | ({XLEN{forward_last[k]}} & ingest_all_lane_s2[k].value);
+      end
+      learn_value_s2[p] = (forward != '0) ? forward_value :
+          read_register(ingest_sp_regfile_s2, learn_reg_s2[p]);
     end
   end
 
   // second port of the same entry compares with what the first one left
   always_comb begin
-    learn_prior_s2[0] = prediction_q[learn_entry_s2[0]];
-    learn_prior_s2[1] = (learn_valid_s2[0] && (learn_entry_s2[0] == learn_entry_s2[1])) ?
-        learn_value_s2[0] : prediction_q[learn_entry_s2[1]];
+    for (int p = 0; p < LEARN_PORTS; p++) begin
+      learn_prior_s2[p] = '0;
+      for (int e = 0; e < SP_ENTRIES; e++) begin
+        learn_prior_s2[p] = learn_prior_s2[p] |
+            ({XLEN{learn_entry_onehot_s2[p][e]}} & prediction_q[e]);
+      end
+    end
+    if ((learn_entry_onehot_s2[0] & learn_entry_onehot_s2[1]) != '0) begin
+      learn_prior_s2[1] = learn_value_s2[0];
+    end
     for (int p = 0; p < LEARN_PORTS; p++) begin
       learn_equal_s2[p] = (learn_value_s2[p] == learn_prior_s2[p]);
     end
+  end
+
+  // every write of the port's register from its own lane on must equal the value it read
+  always_comb begin
+    for (int p = 0; p < LEARN_PORTS; p++) begin
+      logic [COMMIT_WIDTH-1:0] tail;
+      logic tail_all_equal;
+      logic [XLEN-1:0] tail_last_value;
+
+      tail = learn_write_s2[p] & ~(learn_lane_onehot_s2[p] - 1'b1);
+      tail_all_equal = 1'b1;
+      tail_last_value = '0;
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        if (tail[k]) begin
+          tail_last_value = ingest_all_lane_s2[k].value;
+        end
+        for (int j = 0; j < k; j++) begin
+          if (tail[j] && tail[k] && !lane_equal_s2[j][k]) begin
+            tail_all_equal = 1'b0;
+          end
+        end
+      end
+      learn_confident_s2[p] = learn_equal_s2[p] &&
+          ((tail == '0) || (tail_all_equal && (tail_last_value == learn_value_s2[p])));
+    end
+  end
+
+  always_comb begin
     for (int e = 0; e < SP_ENTRIES; e++) begin
       for (int p = 0; p < LEARN_PORTS; p++) begin
-        entry_learn_s2[e][p] = learn_valid_s2[p] && (learn_entry_s2[p] == SP_IDX_W'(e));
+        entry_learn_s2[e][p] = learn_entry_onehot_s2[p][e];
       end
     end
   end
@@ -245,13 +316,12 @@ module cpf_source_predictor
         .COMMIT_WIDTH(COMMIT_WIDTH),
         .LEARN_PORTS (LEARN_PORTS)
     ) u_update (
-        .sp_update_reg_index_s2(key_q[e].reg_index),
+        .sp_update_lane_write_s2(entry_write_s2[e]),
         .sp_update_prediction_s2(prediction_q[e]),
         .sp_update_confident_s2(confident_q[e]),
         .sp_update_learn_s2(entry_learn_s2[e]),
-        .sp_update_learn_lane_s2(learn_lane_s2),
         .sp_update_learn_value_s2(learn_value_s2),
-        .sp_update_learn_equal_s2(learn_equal_s2),
+        .sp_update_learn_confident_s2(learn_confident_s2),
         .sp_update_lane_equal_s2(lane_equal_s2),
         .ingest_all_lane_s2(ingest_all_lane_s2),
         .update_sp_change_s2(update_change_s2[e]),

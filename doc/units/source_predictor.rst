@@ -106,9 +106,13 @@ The two learning matches are the predictor's two learn ports. Each port
 selects its entry's register, reads it from ``ingest_sp_regfile_s2`` with the
 writes of earlier lanes forwarded, and compares it with the prediction. The
 second port compares with the first port's value when both learn the same
-entry. Each entry then only needs the last port that learned it, and every
-write of its register from that lane on must equal the final prediction.
-Lane values are compared in pairs once per cycle and shared by all entries.
+entry. Each port also checks that every write of its register from its own
+lane on equals the value it read. An entry takes the prediction and
+confidence of the last port that learned it, and an entry that no port
+learned checks the writes of its register against its own prediction. Lane
+values are compared in pairs once per cycle and shared by all entries. The
+port picks and the register read use one-hot selects, so the consumer match,
+the pick, the forwarded read and the compare fit in one cycle.
 
 Allocation
 ----------
