@@ -117,13 +117,22 @@ module cpf_formal_detector_fifo #(
     end
   end
 
-  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
-    always_comb begin
-      if (rst_n) begin
-        stored_a :
-        assert (32'(count) <= slot ||
-                u_fifo.storage_q[u_fifo.read_ptr_q + $clog2(DEPTH)'(slot)] ==
-                pop_sequence_q + DATA_W'(slot));
+  localparam int unsigned BANKS = (WRITE_WIDTH > READ_WIDTH) ? WRITE_WIDTH : READ_WIDTH;
+  localparam int unsigned ROWS = DEPTH / BANKS;
+
+  // every stored record, by its distance from the read pointer
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic [$clog2(DEPTH)-1:0] distance;
+
+      assign distance = $clog2(DEPTH)'(row * BANKS + bank) - u_fifo.read_ptr_q;
+
+      always_comb begin
+        if (rst_n) begin
+          stored_a :
+          assert (count <= COUNT_W'(distance) ||
+                  u_fifo.storage_q[row][bank] == pop_sequence_q + DATA_W'(distance));
+        end
       end
     end
   end
