@@ -4,6 +4,7 @@ Design review
 The microarchitecture plan was reviewed against the requirements before design work.
 Each finding below was shown with a concrete failing case, and the plan was changed before the RTL was written.
 Findings 14 to 17 came from a second review of the plan, and the design was built with their fixes.
+Findings 18 to 22 came from a review of the revision that added requester IDs, the demand-line filter, the late counter, the shadow filter, extractor back-pressure and full-line continuation attach.
 The last column names the test or run that covers the finding; the tests are described in the verification plan.
 
 .. list-table::
@@ -82,3 +83,23 @@ The last column names the test or run that covers the finding; the tests are des
      - function lost on two kernels
      - A hop candidate that duplicates a queued line passes its continuation to that entry, and one that duplicates an issued line allocates or updates the tracker entry without a second request.
      - ``hop_duplicate``
+   * - 18. With ready low, entry X is presented and entry Y behind it has passed its window check. Software removes Y's window, the write waits only while X is presented, and once X is accepted Y leaves under the old window. A DTLB response checked in the cycle the write completes has the same fault.
+     - correctness rule broken
+     - While the write waits no new request is presented, and when it completes every queued entry and every response checked under the old setting is checked again (the fix of finding 14 already does this).
+     - ``dr2_window_hold``, ``dr2_window_second_entry``
+   * - 19. Under random loaded values the hash-chain friendly chain masks a random key into the bucket array, so every result is canonical, in a window and a DTLB hit, and confidence rises with each issue. Accuracy per requester only gives each trigger kind its own sampled floor, which held the first build at 1.27 requests per 1,000 instructions.
+     - noise target missed
+     - A requester at the LOW class issues nothing. One in 16 of its candidates enters a 16-entry shadow filter, demand accesses that match it count as uses, and the class rises to MID only when those uses reach accuracy_low.
+     - ``shadow_recover``, ``requester_throttle``, ``noise``, noise runs of the trace testbench
+   * - 20. The entry of ``n = n->next`` saturates its late counter from late demand beats during warm-up. A friendly chain later brings node 1 in early with a hop on that entry, 15 of 16 such hops start nothing, and the walk stops at node 1. A demand beat split over two targets also counted late twice.
+     - coverage target missed on the list and hash-chain kernels
+     - The late counter is read and updated for demand-beat triggers only, at most once per trigger, and hop and friendly-producer starts never consult it.
+     - ``hop_after_late``, ``late_held``, ``top_trace`` on hash_chain
+   * - 21. A node holds its key at offset 0 and its next pointer at offset 8. The key path issues the line without a continuation and writes the recent-line filter, so the next path is dropped as a filter duplicate and its continuation with it.
+     - function lost in normal use
+     - A hop candidate that hits the recent-line filter is still translated as a track-only entry that allocates the tracker without a second request (the fix of finding 17), and a continuation attaches to a queued entry only on a full virtual-line match.
+     - ``hop_duplicate``, ``hop_sibling_issued``, ``hop_filter_collision``, ``hop_hash_collision``
+   * - 22. The insertion cycle would hold arbitration, the winner multiplexer and line hash, the 16-entry full-line compare and two 32-entry hash compares in series, about 18 to 20 logic levels.
+     - clock or latency target missed
+     - The recent-line and demand-line filters are matched in the DTLB probe cycle beside the probe, a match drops the entry before it is presented, and the insertion cycle keeps only the full-line compare.
+     - ``make synth``, ``latency_demand``, ``latency_hop``, ``latency_baseline``

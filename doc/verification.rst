@@ -24,12 +24,16 @@ Environment
      - top module: DUT, monitor, reference model, environment models, clock, reset, watchdog, program and trigger helpers
    * - ``dv/tb/cpf_tb_directed_tests.svh``
      - the directed tests, included in the top module and selected by ``+TEST=<name>``
+   * - ``dv/tb/cpf_tb_directed_revision.svh``
+     - tests of the late counter, the requester IDs, the shadow filter, extractor back-pressure and continuation attach
+   * - ``dv/tb/cpf_tb_directed_baseline.svh``
+     - tests of the spatial engine, the classifier threshold, the accuracy window and the queue and extractor duplicate paths
    * - ``dv/tb/cpf_tb_directed_core.sv``
      - commit and demand driver (records queued, up to ``COMMIT_WIDTH`` lanes and two demand lanes a cycle)
    * - ``dv/tb/cpf_tb_directed_l1.sv``
-     - request acceptor (ready always, never or random), physical memory, fill snoop driver with automatic prefetch fills
+     - request acceptor (ready always, never or random), physical memory, fill snoop driver with automatic prefetch fills, and the requester of every prefetched line for its fill beats, merged demand beats and feedback events
    * - ``dv/tb/cpf_tb_directed_dtlb.sv``
-     - DTLB model: one-cycle response, in order, hit by default, per-page miss, fault and mapping
+     - DTLB model: one-cycle response unless a test sets a longer delay, in order, hit by default, per-page miss, fault and mapping
    * - ``dv/tb/cpf_tb_directed_apb.sv``
      - APB3 master tasks
    * - ``dv/tb/cpf_tb_directed_pkg.sv``
@@ -37,6 +41,7 @@ Environment
    * - ``dv/tb/cpf_tb_directed_regs.c``
      - DPI view of the C register header, so the register tests compare against its offsets, masks and reset values
 
+The top module drives the L1 and L2 feedback ports from one queue per level, one event a cycle.
 The DTLB model translates a virtual page by adding 0x8000 to the page number unless a test maps the page itself, so a request that carries a virtual line is caught.
 The build uses ``--x-initial unique --x-assign unique`` and every run passes ``+verilator+rand+reset+2 +verilator+seed+<SEED>``.
 The watchdog ends a test after 400,000 cycles (``+WATCHDOG=<cycles>`` changes it).
@@ -85,6 +90,8 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
      - an access phase follows a setup phase, address, direction and write data are stable, and zero wait states except on held writes
    * - commit lanes
      - valid lanes are packed from lane 0
+   * - requester IDs
+     - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6
 
 The commit port has no ready signal, so there is nothing to check there for back-pressure, and the monitor only records the context it carries.
 Poison, the Sv48 canonical form and the virtual address of a request cannot be seen at the request port, so those rules are checked by the tests that create the case.
@@ -387,6 +394,16 @@ Design review findings
      - ``dr12_demotion``, ``dr8_tracker``
    * - 13, alias protection lapses
      - ``corner_alias`` covers the candidate-table case only
+   * - 18, a request checked under the old window leaves after the write
+     - ``dr2_window_hold``, ``dr2_window_second_entry``
+   * - 19, random-value chains that land in valid data are not silenced
+     - ``shadow_recover``, ``requester_throttle``, ``noise``
+   * - 20, the late counter blocks hops
+     - ``hop_after_late``, ``late_held``
+   * - 21, a continuation lost behind its issued sibling
+     - ``hop_duplicate``, ``hop_sibling_issued``, ``hop_filter_collision``, ``hop_hash_collision``
+   * - 22, the insertion cycle misses the clock
+     - not covered here (synthesis), ``latency_demand``, ``latency_hop``, ``latency_baseline``
 
 Coverage-hole tests
 -------------------
@@ -421,6 +438,88 @@ For AMO, LR/SC, CSR, floating-point compare and floating-point-to-integer instru
    * - ``window_at_response``
      - outside pages dropped and counted ``EV_WINDOW``, base and limit inclusive
      - Queue, translation and issue
+
+Revision tests
+--------------
+
+These tests cover the requester IDs, the late counter, the shadow filter, extractor back-pressure and continuation attach.
+Their expected values come from the rules of the specification, and the reference model checks every request and drop count as in the other tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``late_drop``
+     - gather trained, a demand access to the target's line, then the trigger
+     - no request, ``EV_LATE`` 1, a later trigger still issues
+   * - ``late_held``
+     - three late drops, then sixteen triggers of the same entry
+     - ``EV_LATE`` 3, the first fifteen held (``EV_LATE_HELD`` 15), the sixteenth issues and the next one issues again
+   * - ``requester_ids``
+     - list walk with automatic fills, a merged demand beat, used and unused feedback on both levels
+     - node 1 carries ``REQ_CORR_DEMAND`` and later nodes ``REQ_CORR_HOP``, every prefetched beat carries the requester of its request
+   * - ``requester_throttle``
+     - 256 demand-beat requests with no used feedback, then a demand trigger and the fill of a tracked node
+     - the demand candidate issues nothing and is counted ``EV_SHADOW`` or ``EV_THROTTLED``, the hop issues with ``REQ_CORR_HOP``
+   * - ``shadow_recover``
+     - the demand-beat requester taken to LOW, then batches of sixteen candidates whose lines the core then accesses
+     - nothing issues before the sixteenth ``EV_SHADOW``, one ``EV_SHADOW`` per batch, the requester issues again after the sixteenth
+   * - ``extractor_backpressure``
+     - 32 demand beats on consecutive cycles
+     - no ``EV_START_FULL``, every beat issued, counted ``EV_TRIGGER_BUSY`` or ``EV_QUEUE_FULL``, no line twice
+   * - ``hop_hash_collision``
+     - two lists whose first nodes differ in VA bits 6 and 22 (one recent-line filter hash), the first held at the port
+     - both nodes requested, and each node's fill continues its own list
+   * - ``hop_sibling_issued``
+     - a gather request brings a list node's line, then the list's chain reaches it
+     - one ``EV_DUP_FILTER``, no second request, the beat of the node's line continues the walk as ``REQ_CORR_HOP``
+   * - ``hop_filter_collision``
+     - as ``hop_sibling_issued`` with the gather line on the node's filter-hash twin
+     - the twin's fill continues nothing, the node's own beat continues the walk
+   * - ``hop_after_late``
+     - a tracked walk node, then three late demand triggers of the same entry
+     - one later demand trigger is held, the node's prefetch fill hops on for four nodes and ``EV_LATE_HELD`` stays 1
+   * - ``dr2_window_second_entry``
+     - R1 in window 0 presented with ready low, R2 in window 1 translated behind it, three window-1 responses delayed, then a write disabling window 1
+     - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
+
+Mutant tests
+------------
+
+These tests check at the ports the behaviour that the surviving mutants of ``dv/mutants.tsv`` change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``spatial_replay``
+     - a spatial generation at line 0 touching lines 3, 5 and 7, then 32 one-line generations, then a trigger at line 0 of a fresh region
+     - exactly the three footprint lines requested, each as ``REQ_SPATIAL``
+   * - ``spatial_disabled``
+     - the pattern of ``spatial_replay``, then triggers with the spatial enable clear, with ``CTRL.enable`` clear, and with both set
+     - no request and no ``EV_DISABLED`` while disabled, the footprint once enabled again
+   * - ``theta_cov_edge``
+     - theta_cov 200, a root with 5 prefetch hits and 2 misses, then after a reset 6 and 1
+     - no edge below the threshold, edges and a request above it
+   * - ``accuracy_l1_used``
+     - 256 gather requests, the L1 reports 70 used and the rest evicted unused
+     - the class is MID: demoted to L2 at pressure 2 and at L1 at pressure 0
+   * - ``tracker_alloc_overlap``
+     - list triggers 1 to 4 cycles apart, so responses meet tracker allocations of other lines
+     - every node requested once, no ``EV_DUP_QUEUE``
+   * - ``tracker_dup_dead_response``
+     - a tracked line, a gather target on another virtual page of it, then one more whose line the core has just accessed
+     - the first counted ``EV_DUP_QUEUE``, the late one counted ``EV_LATE`` and not ``EV_DUP_QUEUE``
+   * - ``tracker_miss_held``
+     - six tracked list nodes, then 24 demand beats back to back followed by the fills of the tracked nodes, prefetch beats of untracked lines and more demand beats
+     - only computed lines requested, each hop line at most once, no ``EV_TABLE_MISS``
+   * - ``line_buffer_order``
+     - 32 demand beats on consecutive cycles as the first fills after reset
+     - requests leave in beat order
 
 Formal proofs
 -------------

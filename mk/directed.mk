@@ -21,7 +21,8 @@ DIRECTED_TB = \
 # one is relative.
 DIRECTED_C = dv/tb/cpf_tb_directed_regs.c $(abspath $(REFMODEL_SRC))
 DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(REFMODEL_HDR) \
-  dv/tb/cpf_tb_directed_tests.svh dv/tb/cpf_tb_directed_coverage.svh sw/include/cpf_regs.h \
+  dv/tb/cpf_tb_directed_tests.svh dv/tb/cpf_tb_directed_coverage.svh \
+  dv/tb/cpf_tb_directed_revision.svh dv/tb/cpf_tb_directed_baseline.svh sw/include/cpf_regs.h \
   $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
   $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
 
@@ -36,7 +37,11 @@ DIRECTED_TEST_NAMES := \
   dr10_latency dr12_demotion \
   corner_overwrite corner_self_feeding corner_abort corner_base_change corner_alias \
   flush_ctx_inflight priv_change hop_duplicate dtlb_miss_fault queue_full_ready_low noise \
-  decode_classes table_full_set sp_replacement asid_map_full window_at_response
+  decode_classes table_full_set sp_replacement asid_map_full window_at_response \
+  late_drop late_held requester_ids requester_throttle shadow_recover extractor_backpressure \
+  hop_hash_collision hop_sibling_issued hop_filter_collision hop_after_late \
+  dr2_window_second_entry spatial_replay spatial_disabled theta_cov_edge accuracy_l1_used \
+  tracker_alloc_overlap tracker_dup_dead_response tracker_miss_held line_buffer_order
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)
@@ -51,7 +56,7 @@ directed-latency-logs:
 # random initial state: unique X values at build time, seeded at run time
 $(DIRECTED_BIN): $(DIRECTED_DEPS)
 	@mkdir -p $(DIRECTED_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique --timescale 1ns/1ps \
 	  -GCOMMIT_WIDTH=$(COMMIT_WIDTH) -GCT_ENTRIES=$(CT_ENTRIES) -GNODE_ENTRIES=$(NODE_ENTRIES) \
 	  -Idv/tb -y rtl -CFLAGS -I$(CURDIR)/sw/include -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O0 \

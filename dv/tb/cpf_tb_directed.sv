@@ -215,11 +215,27 @@ module cpf_tb_directed
   always @(posedge clk) edge_count <= edge_count + 1;
 
   initial begin
-    l1_cpf_feedback_valid_s0 = 1'b0;
-    l1_cpf_feedback_s0 = '0;
-    l2_cpf_feedback_valid_s0 = 1'b0;
-    l2_cpf_feedback_s0 = '0;
     mem_cpf_pressure_s0 = '0;
+  end
+
+  // feedback events, one a cycle on each level
+  cpf_feedback_t feedback_queue[2][$];
+
+  always @(posedge clk) begin
+    if (feedback_queue[0].size() != 0) begin
+      l1_cpf_feedback_valid_s0 <= 1'b1;
+      l1_cpf_feedback_s0 <= feedback_queue[0].pop_front();
+    end else begin
+      l1_cpf_feedback_valid_s0 <= 1'b0;
+      l1_cpf_feedback_s0 <= '0;
+    end
+    if (feedback_queue[1].size() != 0) begin
+      l2_cpf_feedback_valid_s0 <= 1'b1;
+      l2_cpf_feedback_s0 <= feedback_queue[1].pop_front();
+    end else begin
+      l2_cpf_feedback_valid_s0 <= 1'b0;
+      l2_cpf_feedback_s0 <= '0;
+    end
   end
 
   // result reporting
@@ -291,6 +307,10 @@ module cpf_tb_directed
     u_core.clear();
     u_l1.clear();
     u_dtlb.pending.delete();
+    u_dtlb.pending_due.delete();
+    u_dtlb.response_delay = 0;
+    feedback_queue[0].delete();
+    feedback_queue[1].delete();
     u_dtlb.probe_log.delete();
     u_core.set_context('0, PRIV_M);
     cycles(hold_cycles);
@@ -645,6 +665,8 @@ module cpf_tb_directed
   endtask
 
   `include "cpf_tb_directed_coverage.svh"
+  `include "cpf_tb_directed_revision.svh"
+  `include "cpf_tb_directed_baseline.svh"
   `include "cpf_tb_directed_tests.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start

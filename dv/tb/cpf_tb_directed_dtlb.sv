@@ -14,9 +14,11 @@ module cpf_tb_directed_dtlb
   logic [PPN_W-1:0] page_map[logic [VPN_W-1:0]];
   cpf_tlb_status_e status_map[logic [VPN_W-1:0]];
   cpf_tlb_rsp_t pending[$];
+  longint unsigned pending_due[$];
   probe_log_t probe_log[$];
   longint unsigned edge_count;
   logic ready_enable = 1'b1;
+  int unsigned response_delay = 0;
 
   function automatic logic [PPN_W-1:0] translate(input logic [VPN_W-1:0] vpn);
     return page_map.exists(vpn) ? page_map[vpn] : default_ppn(vpn);
@@ -38,6 +40,7 @@ module cpf_tb_directed_dtlb
     page_map.delete();
     status_map.delete();
     pending.delete();
+    pending_due.delete();
     probe_log.delete();
   endfunction
 
@@ -48,7 +51,7 @@ module cpf_tb_directed_dtlb
     return count;
   endfunction
 
-  // one-cycle hit: a probe accepted at one edge is answered at the next
+  // a probe accepted at one edge is answered at the next, or response_delay edges later
   always @(posedge clk) begin
     cpf_tlb_rsp_t response;
     edge_count++;
@@ -57,13 +60,15 @@ module cpf_tb_directed_dtlb
           TLB_HIT;
       response.ppn = (response.status == TLB_HIT) ? translate(cpf_dtlb_req_s10.vpn) : '0;
       pending.push_back(response);
+      pending_due.push_back(edge_count + response_delay);
       probe_log.push_back('{vpn: cpf_dtlb_req_s10.vpn, asid: cpf_dtlb_req_s10.asid,
                           priv: cpf_dtlb_req_s10.priv, status: response.status,
                           edge_index: edge_count});
     end
-    if (pending.size() != 0) begin
+    if ((pending.size() != 0) && (pending_due[0] <= edge_count)) begin
       dtlb_cpf_rsp_valid_s11 <= 1'b1;
       dtlb_cpf_rsp_s11 <= pending.pop_front();
+      void'(pending_due.pop_front());
     end else begin
       dtlb_cpf_rsp_valid_s11 <= 1'b0;
       dtlb_cpf_rsp_s11 <= '0;

@@ -36,6 +36,10 @@ module cpf_tb_directed_l1
   scheduled_t fills[$];
   longint unsigned fill_edges[$];
   logic [PLINE_W-1:0] fill_lines[$];
+  cpf_fill_t fill_log[$];
+
+  // requester of the prefetch that brought each line
+  cpf_requester_e line_requester[logic [PLINE_W-1:0]];
   longint unsigned edge_count;
   longint unsigned present_edge;
   logic waiting;
@@ -82,6 +86,25 @@ module cpf_tb_directed_l1
     return beat;
   endfunction
 
+  // a demand target merged into the MSHR of a prefetch
+  function automatic cpf_fill_t merged_beat(
+      input logic [PLINE_W-1:0] pline, input logic [LINE_OFF_W-1:0] offset,
+      input logic [CPC_W-1:0] cpc, input logic [ASID_W-1:0] asid, input logic [PRIV_W-1:0] priv);
+    cpf_fill_t beat;
+    beat = demand_beat(pline, offset, cpc, asid, priv);
+    beat.prefetched = line_requester.exists(pline);
+    beat.requester = beat.prefetched ? line_requester[pline] : REQ_CORR_DEMAND;
+    return beat;
+  endfunction
+
+  function automatic cpf_feedback_t feedback_event(input logic [PLINE_W-1:0] pline,
+                                                   input cpf_feedback_kind_e kind);
+    cpf_feedback_t event_out;
+    event_out.kind = kind;
+    event_out.requester = line_requester.exists(pline) ? line_requester[pline] : REQ_CORR_DEMAND;
+    return event_out;
+  endfunction
+
   // beats leave in order, one a cycle, each no earlier than its due edge
   function automatic void push_fill(input cpf_fill_t beat, input int unsigned delay);
     fills.push_back('{beat: beat, due_edge: edge_count + delay});
@@ -92,6 +115,8 @@ module cpf_tb_directed_l1
     fills.delete();
     fill_edges.delete();
     fill_lines.delete();
+    fill_log.delete();
+    line_requester.delete();
   endfunction
 
   function automatic int unsigned issued_count();
@@ -118,6 +143,7 @@ module cpf_tb_directed_l1
                           requester: cpf_l1_req_s12.requester, asid: cpf_l1_req_s12.asid,
                           cancel: cpf_l1_req_cancel_s12, present_edge: present_edge,
                           accept_edge: edge_count + 1});
+      if (!cpf_l1_req_cancel_s12) line_requester[cpf_l1_req_s12.pline] = cpf_l1_req_s12.requester;
       if (auto_fill && !cpf_l1_req_cancel_s12 && (cpf_l1_req_s12.level == LEVEL_L1)) begin
         push_fill(prefetch_beat(cpf_l1_req_s12.pline, cpf_l1_req_s12.requester), fill_delay);
       end
@@ -139,6 +165,7 @@ module cpf_tb_directed_l1
       l1_cpf_fill_s0 <= beat;
       fill_edges.push_back(edge_count + 2);
       fill_lines.push_back(beat.pline);
+      fill_log.push_back(beat);
     end else begin
       l1_cpf_fill_valid_s0 <= 1'b0;
       l1_cpf_fill_s0 <= '0;

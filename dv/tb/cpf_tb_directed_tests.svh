@@ -235,6 +235,7 @@ task automatic measure_latency_demand(output int latency);
     fail($sformatf("no request for line 0x%013h after the demand beat", expected));
   end else begin
     latency = fill_to_request(present_edge);
+    check_requester(REQ_CORR_DEMAND, "demand-beat request");
     $display("%s measured demand fill-to-request latency %0d cycles", test_name, latency);
     $display("CPF_RESULT test=latency name=%s trigger=demand latency=%0d", test_name, latency);
   end
@@ -273,6 +274,7 @@ task automatic measure_latency_hop(output int latency);
     fail("no request after the hop fill (continuation lost)");
   end else begin
     latency = fill_to_request(present_edge);
+    check_requester(REQ_CORR_HOP, "hop request");
     $display("%s measured hop fill-to-request latency %0d cycles", test_name, latency);
     $display("CPF_RESULT test=latency name=%s trigger=hop latency=%0d", test_name, latency);
   end
@@ -321,6 +323,7 @@ task automatic measure_latency_baseline(output int latency);
     print_events();
   end else begin
     latency = fill_to_request(present_edge);
+    check_requester(REQ_CORR_FRIENDLY, "friendly-producer request");
     $display("%s measured baseline fill-to-request latency %0d cycles", test_name, latency);
     $display("CPF_RESULT test=latency name=%s trigger=baseline latency=%0d", test_name, latency);
   end
@@ -331,6 +334,12 @@ endtask
 function automatic int fill_to_request(input longint unsigned present_edge);
   return int'(present_edge - 1 - u_l1.fill_edges[$]);
 endfunction
+
+// requester of the request presented now
+task automatic check_requester(input cpf_requester_e expected, input string what);
+  check(cpf_l1_req_s12.requester == expected, $sformatf(
+        "%s carries requester %0d, expected %0d", what, cpf_l1_req_s12.requester, expected));
+endtask
 
 task automatic check_latency(input string what, input int latency);
   if (latency >= 0) begin
@@ -1111,6 +1120,25 @@ task automatic run_test(input string name);
     "sp_replacement": test_sp_replacement();
     "asid_map_full": test_asid_map_full();
     "window_at_response": test_window_at_response();
+    "late_drop": test_late_drop();
+    "late_held": test_late_held();
+    "requester_ids": test_requester_ids();
+    "requester_throttle": test_requester_throttle();
+    "shadow_recover": test_shadow_recover();
+    "extractor_backpressure": test_extractor_backpressure();
+    "hop_hash_collision": test_hop_hash_collision();
+    "hop_sibling_issued": test_hop_sibling_issued();
+    "hop_filter_collision": test_hop_filter_collision();
+    "hop_after_late": test_hop_after_late();
+    "dr2_window_second_entry": test_dr2_window_second_entry();
+    "spatial_replay": test_spatial_replay();
+    "spatial_disabled": test_spatial_disabled();
+    "theta_cov_edge": test_theta_cov_edge();
+    "accuracy_l1_used": test_accuracy_l1_used();
+    "tracker_alloc_overlap": test_tracker_alloc_overlap();
+    "tracker_dup_dead_response": test_tracker_dup_dead_response();
+    "tracker_miss_held": test_tracker_miss_held();
+    "line_buffer_order": test_line_buffer_order();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

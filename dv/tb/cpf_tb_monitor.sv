@@ -194,6 +194,10 @@ module cpf_tb_monitor
     return allowed;
   endfunction
 
+  function automatic logic requester_known(input logic [REQUESTER_W-1:0] requester);
+    return requester < REQUESTER_W'(NUM_REQUESTERS);
+  endfunction
+
   // synchronized reset as the block sees it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,6 +239,7 @@ module cpf_tb_monitor
     logic window_old_ok;
     logic window_new_ok;
     logic window_ok;
+    cpf_engine_e request_engine;
     int match;
 
     edge_index++;
@@ -298,6 +303,23 @@ module cpf_tb_monitor
         report_error("PENABLE without PSEL");
       end
 
+      // requester fields
+      if (cpf_l1_req_valid_s12 && !requester_known(cpf_l1_req_s12.requester)) begin
+        report_error($sformatf("request with unused requester ID %0d", cpf_l1_req_s12.requester));
+      end
+      if (l1_cpf_fill_valid_s0 && l1_cpf_fill_s0.prefetched &&
+          !requester_known(l1_cpf_fill_s0.requester)) begin
+        report_error($sformatf("fill beat with unused requester ID %0d", l1_cpf_fill_s0.requester));
+      end
+      if (l1_cpf_feedback_valid_s0 && !requester_known(l1_cpf_feedback_s0.requester)) begin
+        report_error($sformatf(
+                     "L1 feedback with unused requester ID %0d", l1_cpf_feedback_s0.requester));
+      end
+      if (l2_cpf_feedback_valid_s0 && !requester_known(l2_cpf_feedback_s0.requester)) begin
+        report_error($sformatf(
+                     "L2 feedback with unused requester ID %0d", l2_cpf_feedback_s0.requester));
+      end
+
       // request port
       request_transfer = cpf_l1_req_valid_s12 && l1_cpf_req_ready_s12;
       new_presentation = cpf_l1_req_valid_s12 && !request_waiting;
@@ -335,8 +357,9 @@ module cpf_tb_monitor
         end else begin
           issued_count++;
 
-          window_old_ok = shadow_permits(shadow_q, request_ppn, cpf_requester_engine(cpf_l1_req_s12.requester));
-          window_new_ok = shadow_permits(shadow_next, request_ppn, cpf_requester_engine(cpf_l1_req_s12.requester));
+          request_engine = cpf_requester_engine(cpf_l1_req_s12.requester);
+          window_old_ok = shadow_permits(shadow_q, request_ppn, request_engine);
+          window_new_ok = shadow_permits(shadow_next, request_ppn, request_engine);
           if (apb_complete && apb_held_write && (start_edge > apb_access_edge)) begin
             window_ok = window_new_ok;
           end else begin
@@ -344,7 +367,7 @@ module cpf_tb_monitor
           end
           if (!window_ok) begin
             report_error($sformatf(
-                         "request for line 0x%013h (engine %0d) refused by the windows or enables",
+                         "request for line 0x%013h (requester %0d) refused by the windows or enables",
                          cpf_l1_req_s12.pline,
                          cpf_l1_req_s12.requester
                          ));

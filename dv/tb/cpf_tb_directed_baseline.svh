@@ -1,0 +1,364 @@
+// spatial engine at the ports
+
+localparam logic [31:0] CTRL_ENABLE_ONLY = 32'h0000_0001;
+localparam logic [31:0] CTRL_SPATIAL_ONLY = 32'h0000_0011;
+localparam logic [31:0] CTRL_SPATIAL_ENGINE_ONLY = 32'h0000_0010;
+localparam logic [63:0] SPATIAL_BASE = 64'h0000_0000_5000_0000;
+localparam logic [63:0] PC_SPATIAL_TRIGGER = CODE_BASE + 64'h400;
+localparam logic [63:0] PC_SPATIAL_OTHER = CODE_BASE + 64'h440;
+localparam int unsigned SPATIAL_LINES[3] = '{3, 5, 7};
+
+function automatic logic [63:0] spatial_region(input int unsigned index);
+  return SPATIAL_BASE + 64'(index) * 64'h800;
+endfunction
+
+// one lane a cycle, so every access that needs an allocation gets one
+task automatic spatial_access(input logic [63:0] address, input logic [63:0] pc,
+                              input cpf_outcome_e outcome);
+  u_core.demand(hash_cpc(pc), address, outcome);
+  cycles(3);
+endtask
+
+// region 0 triggers at line 0 and touches lines 3, 5 and 7, then 32 one-line generations
+// pass every generation entry through eviction
+task automatic spatial_learn();
+  spatial_access(spatial_region(0), PC_SPATIAL_TRIGGER, DEMAND_MISS);
+  foreach (SPATIAL_LINES[i]) begin
+    spatial_access(spatial_region(0) + 64'(SPATIAL_LINES[i]) * 64, PC_SPATIAL_TRIGGER, DEMAND_HIT);
+  end
+  for (int unsigned k = 1; k <= 32; k++) begin
+    spatial_access(spatial_region(k) + 64, PC_SPATIAL_OTHER, DEMAND_MISS);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+endtask
+
+// a trigger at line 0 of a fresh region, and the lines its pattern should bring
+task automatic spatial_replay_check(input int unsigned region, input logic expect_issue,
+                                    input string what);
+  longint unsigned start_edge;
+  logic [PLINE_W-1:0] pline;
+  int index;
+  start_edge = edge_count;
+  spatial_access(spatial_region(region), PC_SPATIAL_TRIGGER, DEMAND_MISS);
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+  if (!expect_issue) begin
+    check(issued_after(start_edge) == 0, $sformatf(
+          "%s: %0d requests", what, issued_after(start_edge)));
+    return;
+  end
+  foreach (SPATIAL_LINES[i]) begin
+    pline = u_dtlb.physical_line(spatial_region(region) + 64'(SPATIAL_LINES[i]) * 64);
+    index = find_transfer(pline, start_edge);
+    if (index < 0) begin
+      fail($sformatf("%s: line %0d of the footprint not requested", what, SPATIAL_LINES[i]));
+    end else begin
+      check(u_l1.transfers[index].requester == REQ_SPATIAL, $sformatf(
+            "%s: footprint line requested by requester %0d", what, u_l1.transfers[index].requester
+            ));
+    end
+  end
+  check(issued_after(start_edge) == 3, $sformatf(
+        "%s: %0d requests for a footprint of three lines", what, issued_after(start_edge)));
+endtask
+
+task automatic test_spatial_replay();
+  setup(CTRL_SPATIAL_ONLY);
+  u_l1.auto_fill = 1'b0;
+  spatial_learn();
+  check(u_l1.issued_count() == 0, $sformatf(
+        "%0d requests while the footprint was learned", u_l1.issued_count()));
+  spatial_replay_check(100, 1'b1, "replay in a fresh region");
+endtask
+
+task automatic test_spatial_disabled();
+  int unsigned disabled;
+  setup(CTRL_SPATIAL_ONLY);
+  u_l1.auto_fill = 1'b0;
+  spatial_learn();
+  snapshot_events();
+
+  // engine enable clear, then block enable clear
+  reg_write(REG_CTRL, CTRL_ENABLE_ONLY);
+  spatial_replay_check(100, 1'b0, "spatial engine disabled");
+  reg_write(REG_CTRL, CTRL_SPATIAL_ENGINE_ONLY);
+  spatial_replay_check(101, 1'b0, "block disabled");
+  event_delta(EV_DISABLED, disabled);
+  check(disabled == 0, $sformatf("EV_DISABLED %0d, a disabled engine offered candidates", disabled));
+
+  // the pattern is still there once the engine is enabled again
+  reg_write(REG_CTRL, CTRL_SPATIAL_ONLY);
+  spatial_replay_check(102, 1'b1, "spatial engine enabled again");
+endtask
+
+// friendly-producer coverage against theta_cov
+
+task automatic gather_loop(input int unsigned iterations);
+  set_gather_base(TARGET_BASE);
+  commit(PC_GATHER_SETUP + 4, insn_lui(A1, INDEX_BASE[31:12]), INDEX_BASE, '0);
+  commit(PC_GATHER_SETUP + 8, insn_lui(A6, 20'hFFFFF), 64'hFFFF_FFFF_FFFF_F000, '0);
+  for (int unsigned i = 0; i < iterations; i++) begin
+    gather_iteration(i, 64'($urandom_range(8191, 512)), 1'b0);
+  end
+  u_core.drain();
+  cycles(2 * QUIET_CYCLES);
+endtask
+
+// the root has only prefetch hits and misses, too few misses to be a target
+task automatic theta_case(input int unsigned hits, input int unsigned misses,
+                          input logic expect_friendly, input string what);
+  logic [PLINE_W-1:0] expected;
+  int unsigned edges;
+  setup(CTRL_CORR_ONLY);
+  reg_write(REG_THETA, (32'd200 << 16) | (32'd4 << 8) | 32'd4);
+  reg_write(REG_EPOCH, (32'd15 << 16) | 32'(hits + misses + 8));
+  for (int unsigned i = 0; i < hits; i++) begin
+    u_core.demand(hash_cpc(PC_GATHER_ROOT), 64'h0000_0000_1000_0000 + 64'(i) * 64,
+                  DEMAND_PREFETCH_HIT);
+  end
+  for (int unsigned i = 0; i < misses; i++) begin
+    u_core.demand(hash_cpc(PC_GATHER_ROOT), 64'h0000_0000_1100_0000 + 64'(i) * 64, DEMAND_MISS);
+  end
+  for (int unsigned i = 0; i < 8; i++) begin
+    u_core.demand(hash_cpc(PC_GATHER_TARGET), 64'h0000_0000_1200_0000 + 64'(i) * 64, DEMAND_MISS);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+  reg_write(REG_EPOCH, (32'd15 << 16) | 32'h0000_FFFF);
+  gather_loop(100);
+  read_event(EV_EDGE_WRITTEN, edges);
+  $display("%s measured %0d edges with %0d prefetch hits and %0d misses", test_name, edges, hits,
+           misses);
+  if (expect_friendly) begin
+    check(edges != 0, $sformatf("%s: root not taken as a friendly producer", what));
+    stop_if_failed();
+    trigger_gather(fresh_index(), expected);
+    expect_request(expected, what);
+  end else begin
+    check(edges == 0, $sformatf("%s: %0d edges from a root below theta_cov", what, edges));
+  end
+endtask
+
+task automatic test_theta_cov_edge();
+  string first_failure;
+
+  // theta_cov 200: 5 of 7 is below, 6 of 7 above
+  theta_case(5, 2, 1'b0, "coverage 5/7 below theta_cov 200/256");
+  first_failure = fail_reason;
+  theta_case(6, 1, 1'b1, "coverage 6/7 above theta_cov 200/256");
+  if (first_failure != "") fail_reason = first_failure;
+endtask
+
+// accuracy class from l1 used feedback alone
+
+task automatic test_accuracy_l1_used();
+  logic [PLINE_W-1:0] expected;
+  logic [PLINE_W-1:0] batch[$];
+  int unsigned used;
+  int index;
+  setup(CTRL_CORR_ONLY);
+  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  check_training();
+
+  // one window of 256 issues, the l1 reports 70 of them used and the rest evicted unused
+  used = 0;
+  for (int b = 0; b < 16; b++) begin
+    batch.delete();
+    for (int i = 0; i < 16; i++) begin
+      trigger_gather(fresh_index(), expected);
+      batch.push_back(expected);
+      cycles(4);
+    end
+    cycles(40);
+    foreach (batch[i]) begin
+      if (used < 70) begin
+        feedback_queue[0].push_back(u_l1.feedback_event(batch[i], FEEDBACK_USED));
+        used++;
+      end else begin
+        feedback_queue[0].push_back(u_l1.feedback_event(batch[i], FEEDBACK_UNUSED_EVICT));
+      end
+    end
+    cycles(20);
+  end
+  cycles(QUIET_CYCLES);
+  check(u_l1.issued_count() == 256, $sformatf("%0d requests for 256 triggers", u_l1.issued_count()
+        ));
+  stop_if_failed();
+
+  // 70 of 256 is MID: demoted to l2 at pressure 2, l1 again at pressure 0
+  mem_cpf_pressure_s0 = 2'd2;
+  cycles(4);
+  trigger_gather(fresh_index(), expected);
+  expect_request(expected, "MID requester at pressure 2");
+  index = find_transfer(expected, 0);
+  if (index >= 0) begin
+    check(u_l1.transfers[index].level == LEVEL_L2, "request of a MID requester at pressure 2 not demoted");
+  end
+  mem_cpf_pressure_s0 = 2'd0;
+  cycles(4);
+  trigger_gather(fresh_index(), expected);
+  expect_request(expected, "MID requester at pressure 0");
+  index = find_transfer(expected, 0);
+  if (index >= 0) begin
+    check(u_l1.transfers[index].level == LEVEL_L1, "request of a MID requester at pressure 0 demoted");
+  end
+endtask
+
+// queue duplicate checks
+
+task automatic test_tracker_alloc_overlap();
+  logic [PLINE_W-1:0] lines[$];
+  int unsigned duplicates;
+  setup(CTRL_CORR_ONLY);
+  train_list(200, 1'b0);
+  check_training();
+  u_l1.auto_fill = 1'b0;
+  snapshot_events();
+
+  // responses of one list's node arrive while the previous node allocates the tracker
+  for (int gap = 1; gap <= 4; gap++) begin
+    for (int i = 0; i < 3; i++) begin
+      trigger_list(2, list_region(10 * gap + i));
+      lines.push_back(u_dtlb.physical_line(list_nodes[1]));
+      cycles(gap);
+    end
+    cycles(QUIET_CYCLES / 2);
+  end
+  cycles(QUIET_CYCLES);
+  foreach (lines[i]) begin
+    check(count_transfers(lines[i], 0) == 1, $sformatf(
+          "node line 0x%013h requested %0d times", lines[i], count_transfers(lines[i], 0)));
+  end
+  event_delta(EV_DUP_QUEUE, duplicates);
+  check(duplicates == 0, $sformatf("EV_DUP_QUEUE %0d for twelve distinct lines", duplicates));
+endtask
+
+task automatic test_tracker_dup_dead_response();
+  logic [63:0] node;
+  logic [63:0] alias_page;
+  logic [63:0] address;
+  logic [PLINE_W-1:0] expected;
+  int unsigned duplicates;
+  int unsigned late;
+  longint unsigned start_edge;
+  setup(CTRL_CORR_ONLY);
+  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  train_list(200, 1'b0);
+  check_training();
+  u_l1.auto_fill = 1'b0;
+
+  // a live tracker entry holds the list node's line
+  trigger_list(2, list_region(1));
+  node = list_nodes[1];
+  expect_request(u_dtlb.physical_line(node), "list node");
+  stop_if_failed();
+  snapshot_events();
+
+  // a gather target on another virtual page of the same physical line is a duplicate
+  alias_page = TARGET_BASE + 64'h0080_0000;
+  address = alias_page + (node & 64'hFC0);
+  u_dtlb.map_page(address, u_dtlb.translate(node[SV48_VA_W-1:PAGE_OFF_W]));
+  start_edge = edge_count;
+  trigger_gather((address - gather_base) >> 3, expected);
+  cycles(QUIET_CYCLES / 2);
+  check(expected == u_dtlb.physical_line(node), "test setup: alias line misplaced");
+  check(issued_after(start_edge) == 0, "tracked line requested again");
+  event_delta(EV_DUP_QUEUE, duplicates);
+  check(duplicates == 1, $sformatf("EV_DUP_QUEUE %0d for a line held by the tracker", duplicates));
+  stop_if_failed();
+  snapshot_events();
+
+  // a late entry's discarded response meets the same tracker line and counts nothing more
+  address = alias_page + 64'h0001_0000 + (node & 64'hFC0);
+  u_dtlb.map_page(address, u_dtlb.translate(node[SV48_VA_W-1:PAGE_OFF_W]));
+  u_core.demand(hash_cpc(PC_FILLER), address, DEMAND_MISS);
+  u_core.drain();
+  cycles(4);
+  trigger_gather((address - gather_base) >> 3, expected);
+  cycles(QUIET_CYCLES / 2);
+  event_delta(EV_LATE, late);
+  event_delta(EV_DUP_QUEUE, duplicates);
+  check(late == 1, $sformatf("EV_LATE %0d for the late entry", late));
+  check(duplicates == 0, $sformatf("EV_DUP_QUEUE %0d for a discarded response", duplicates));
+endtask
+
+// extractor tracker lookups and line buffers
+
+function automatic logic line_listed(input logic [PLINE_W-1:0] pline,
+                                     input logic [PLINE_W-1:0] lines[$]);
+  foreach (lines[i]) if (lines[i] == pline) return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic test_tracker_miss_held();
+  logic [PLINE_W-1:0] expected;
+  logic [PLINE_W-1:0] lines[$];
+  logic [PLINE_W-1:0] hops[$];
+  logic [PLINE_W-1:0] tracked[$];
+  logic [PLINE_W-1:0] untracked;
+  int unsigned table_misses;
+  setup(CTRL_CORR_ONLY);
+  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  train_list(200, 1'b0);
+  check_training();
+  u_l1.auto_fill = 1'b0;
+
+  // six tracked list nodes
+  for (int i = 0; i < 6; i++) begin
+    trigger_list(2, list_region(1 + i));
+    tracked.push_back(u_dtlb.physical_line(list_nodes[1]));
+    hops.push_back(u_dtlb.physical_line(list_nodes[2]));
+    cycles(8);
+  end
+  cycles(QUIET_CYCLES);
+  foreach (tracked[i]) lines.push_back(tracked[i]);
+  snapshot_events();
+
+  // demand beats back to back hold starts, then tracker hits and misses arrive between them
+  for (int i = 0; i < 24; i++) begin
+    trigger_gather(fresh_index(), expected);
+    lines.push_back(expected);
+  end
+  for (int i = 0; i < 6; i++) begin
+    u_l1.push_fill(u_l1.prefetch_beat(tracked[i], REQ_CORR_DEMAND), 0);
+    untracked = u_dtlb.physical_line(TABLE_BASE + 64'h0100_0000 + 64'(i) * 64);
+    u_l1.write_word({untracked, 6'd0}, 64'h0000_0000_0000_0040 * 64'(i + 1));
+    u_l1.push_fill(u_l1.prefetch_beat(untracked, REQ_STRIDE), 0);
+    trigger_gather(fresh_index(), expected);
+    lines.push_back(expected);
+  end
+  cycles(2 * QUIET_CYCLES);
+  foreach (hops[i]) lines.push_back(hops[i]);
+  foreach (u_l1.transfers[i]) begin
+    check(line_listed(u_l1.transfers[i].pline, lines), $sformatf(
+          "request for line 0x%013h that no beat computes", u_l1.transfers[i].pline));
+  end
+  foreach (hops[i]) begin
+    check(count_transfers(hops[i], 0) <= 1, $sformatf(
+          "hop line 0x%013h requested %0d times", hops[i], count_transfers(hops[i], 0)));
+  end
+  event_delta(EV_TABLE_MISS, table_misses);
+  check(table_misses == 0, $sformatf("EV_TABLE_MISS %0d, a tracker miss started work", table_misses
+        ));
+endtask
+
+// the first lines after reset wait in both line buffers and leave oldest first
+task automatic test_line_buffer_order();
+  logic [PLINE_W-1:0] lines[$];
+  int position;
+  int previous;
+  setup(CTRL_CORR_ONLY);
+  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  check_training();
+  gather_burst(32, lines);
+  previous = -1;
+  foreach (u_l1.transfers[i]) begin
+    position = -1;
+    foreach (lines[j]) if ((position < 0) && (lines[j] == u_l1.transfers[i].pline)) position = j;
+    check(position > previous, $sformatf(
+          "request %0d is the target of beat %0d, after beat %0d", i, position, previous));
+    if (position > previous) previous = position;
+  end
+  check(u_l1.issued_count() >= 2, $sformatf("%0d requests for 32 beats", u_l1.issued_count()));
+endtask
