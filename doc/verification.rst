@@ -468,7 +468,7 @@ Their expected values come from the rules of the specification, and the referenc
      - nothing issues before the sixteenth ``EV_SHADOW``, one ``EV_SHADOW`` per batch, the requester issues again after the sixteenth
    * - ``extractor_backpressure``
      - 32 demand beats on consecutive cycles
-     - no ``EV_START_FULL``, every beat issued, counted ``EV_TRIGGER_BUSY`` or ``EV_QUEUE_FULL``, no line twice
+     - no ``EV_START_FULL``, every beat issued, counted ``EV_TRIGGER_BUSY`` or ``EV_QUEUE_FULL``, no line twice, requests in beat order
    * - ``hop_hash_collision``
      - two lists whose first nodes differ in VA bits 6 and 22 (one recent-line filter hash), the first held at the port
      - both nodes requested, and each node's fill continues its own list
@@ -518,8 +518,8 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
      - six tracked list nodes, then 24 demand beats back to back followed by the fills of the tracked nodes, prefetch beats of untracked lines and more demand beats
      - only computed lines requested, each hop line at most once, no ``EV_TABLE_MISS``
    * - ``line_buffer_order``
-     - 32 demand beats on consecutive cycles as the first fills after reset
-     - requests leave in beat order
+     - a gather root trained as a friendly producer over all eight words, two stride prefetches with its trigger, and their two fills on consecutive cycles as the first fills after reset
+     - every request of the first line leaves before any request of the second
 
 Formal proofs
 -------------

@@ -85,7 +85,8 @@ task automatic test_spatial_disabled();
   reg_write(REG_CTRL, CTRL_SPATIAL_ENGINE_ONLY);
   spatial_replay_check(101, 1'b0, "block disabled");
   event_delta(EV_DISABLED, disabled);
-  check(disabled == 0, $sformatf("EV_DISABLED %0d, a disabled engine offered candidates", disabled));
+  check(disabled == 0, $sformatf("EV_DISABLED %0d, a disabled engine offered candidates", disabled
+        ));
 
   // the pattern is still there once the engine is enabled again
   reg_write(REG_CTRL, CTRL_SPATIAL_ONLY);
@@ -193,7 +194,8 @@ task automatic test_accuracy_l1_used();
   expect_request(expected, "MID requester at pressure 2");
   index = find_transfer(expected, 0);
   if (index >= 0) begin
-    check(u_l1.transfers[index].level == LEVEL_L2, "request of a MID requester at pressure 2 not demoted");
+    check(u_l1.transfers[index].level == LEVEL_L2,
+          "request of a MID requester at pressure 2 not demoted");
   end
   mem_cpf_pressure_s0 = 2'd0;
   cycles(4);
@@ -201,7 +203,8 @@ task automatic test_accuracy_l1_used();
   expect_request(expected, "MID requester at pressure 0");
   index = find_transfer(expected, 0);
   if (index >= 0) begin
-    check(u_l1.transfers[index].level == LEVEL_L1, "request of a MID requester at pressure 0 demoted");
+    check(u_l1.transfers[index].level == LEVEL_L1,
+          "request of a MID requester at pressure 0 demoted");
   end
 endtask
 
@@ -343,22 +346,68 @@ task automatic test_tracker_miss_held();
         ));
 endtask
 
-// the first lines after reset wait in both line buffers and leave oldest first
+// two friendly-producer lines are the first fills after reset, so both line buffers hold
+// waiting starts at once, and every start of the older line must leave first
 task automatic test_line_buffer_order();
-  logic [PLINE_W-1:0] lines[$];
+  logic [PLINE_W-1:0] stride_lines[$];
+  logic [PLINE_W-1:0] targets[2][$];
+  logic [63:0] value;
+  int first_b;
+  int last_a;
   int position;
-  int previous;
-  setup(CTRL_CORR_ONLY);
-  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  setup(CTRL_CORR_STRIDE);
+  train_gather(TARGET_BASE, 300, 1'b1, 1'b0);
   check_training();
-  gather_burst(32, lines);
-  previous = -1;
-  foreach (u_l1.transfers[i]) begin
-    position = -1;
-    foreach (lines[j]) if ((position < 0) && (lines[j] == u_l1.transfers[i].pline)) position = j;
-    check(position > previous, $sformatf(
-          "request %0d is the target of beat %0d, after beat %0d", i, position, previous));
-    if (position > previous) previous = position;
+
+  // root loads over all eight words, so every word qualifies
+  for (int unsigned round = 0; round < 32; round++) begin
+    for (int unsigned word = 0; word < WORDS_PER_LINE; word++) begin
+      commit(PC_GATHER_ROOT, insn_ld(A0, A1, 0), 64'h200,
+             INDEX_BASE + 64'h0300_0000 + 64'(round) * 64 + 64'(word) * 8);
+    end
   end
-  check(u_l1.issued_count() >= 2, $sformatf("%0d requests for 32 beats", u_l1.issued_count()));
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+
+  // stride misses of the root bring prefetches that carry its friendly trigger
+  u_l1.auto_fill = 1'b0;
+  for (int i = 0; i < 16; i++) begin
+    u_core.demand(hash_cpc(PC_GATHER_ROOT), INDEX_BASE + 64'h0200_0000 + 64'(i) * 64, DEMAND_MISS);
+    cycles(4);
+  end
+  cycles(QUIET_CYCLES);
+  foreach (u_l1.transfers[i]) begin
+    if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == REQ_STRIDE) &&
+        (u_l1.transfers[i].level == LEVEL_L1) && (stride_lines.size() < 2)) begin
+      stride_lines.push_back(u_l1.transfers[i].pline);
+    end
+  end
+  if (stride_lines.size() < 2) begin
+    fail($sformatf("%0d stride prefetches to carry the friendly trigger", stride_lines.size()));
+    return;
+  end
+
+  // the two fills on consecutive cycles, eight words each
+  for (int index = 0; index < 2; index++) begin
+    for (int unsigned word = 0; word < WORDS_PER_LINE; word++) begin
+      value = fresh_index();
+      u_l1.write_word({stride_lines[index], 6'(8 * word)}, value);
+      targets[index].push_back(u_dtlb.physical_line(gather_base + (value << 3)));
+    end
+  end
+  u_l1.push_fill(u_l1.prefetch_beat(stride_lines[0], REQ_STRIDE), 0);
+  u_l1.push_fill(u_l1.prefetch_beat(stride_lines[1], REQ_STRIDE), 0);
+  cycles(2 * QUIET_CYCLES);
+
+  first_b = -1;
+  last_a  = -1;
+  foreach (u_l1.transfers[i]) begin
+    position = i;
+    if (line_listed(u_l1.transfers[i].pline, targets[0])) last_a = position;
+    if (line_listed(u_l1.transfers[i].pline, targets[1]) && (first_b < 0)) first_b = position;
+  end
+  $display("%s measured last request of the first line at %0d, first of the second at %0d",
+           test_name, last_a, first_b);
+  check((last_a >= 0) && (first_b >= 0), "no friendly-producer request from one of the two fills");
+  check(last_a < first_b, "a start of the second line left before the first line's starts");
 endtask

@@ -100,8 +100,8 @@ task automatic test_requester_ids();
   foreach (u_l1.fill_log[i]) begin
     beat = u_l1.fill_log[i];
     if (beat.prefetched) begin
-      check(u_l1.line_requester.exists(beat.pline) &&
-                (beat.requester == u_l1.line_requester[beat.pline]), $sformatf(
+      check(u_l1.line_requester.exists(beat.pline
+            ) && (beat.requester == u_l1.line_requester[beat.pline]), $sformatf(
             "fill beat of line 0x%013h carries requester %0d", beat.pline, beat.requester));
     end
   end
@@ -116,8 +116,8 @@ task automatic test_requester_ids();
   // used and unused feedback on both levels with the requester of each line
   foreach (u_l1.transfers[i]) begin
     feedback_queue[0].push_back(u_l1.feedback_event(u_l1.transfers[i].pline, FEEDBACK_USED));
-    feedback_queue[1].push_back(u_l1.feedback_event(u_l1.transfers[i].pline,
-                                                    FEEDBACK_UNUSED_EVICT));
+    feedback_queue[1].push_back(u_l1.feedback_event(u_l1.transfers[i].pline, FEEDBACK_UNUSED_EVICT
+                                ));
   end
   cycles(QUIET_CYCLES);
 endtask
@@ -214,8 +214,8 @@ task automatic test_shadow_recover();
     recovered = issued_after(start_edge) != 0;
     event_delta(EV_SHADOW, shadow);
     if (!recovered) begin
-      check(shadow == b + 1, $sformatf("EV_SHADOW %0d after %0d LOW candidates", shadow, 16 * (b + 1)
-            ));
+      check(shadow == b + 1, $sformatf(
+            "EV_SHADOW %0d after %0d LOW candidates", shadow, 16 * (b + 1)));
     end
     foreach (batch[i]) u_core.demand(hash_cpc(PC_FILLER), batch[i] + 8, DEMAND_MISS);
     u_core.drain();
@@ -256,6 +256,8 @@ task automatic test_extractor_backpressure();
   int unsigned starts;
   int unsigned full;
   int unsigned issued;
+  int position;
+  int previous;
   setup(CTRL_CORR_ONLY);
   train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
   check_training();
@@ -266,8 +268,8 @@ task automatic test_extractor_backpressure();
   event_delta(EV_CHAIN_START, starts);
   event_delta(EV_QUEUE_FULL, full);
   issued = u_l1.issued_count();
-  $display("%s measured %0d issued, %0d busy, %0d start-full of 32 beats", test_name, issued,
-           busy, start_full);
+  $display("%s measured %0d issued, %0d busy, %0d start-full of 32 beats", test_name, issued, busy,
+           start_full);
   check(start_full == 0, $sformatf("EV_START_FULL %0d, a start of a taken line was lost", start_full
         ));
   check(issued + busy + full == 32, $sformatf(
@@ -276,6 +278,16 @@ task automatic test_extractor_backpressure();
         "EV_CHAIN_START %0d for %0d issued and %0d queue-full", starts, issued, full));
   foreach (lines[i]) begin
     check(count_transfers(lines[i], 0) <= 1, $sformatf("line 0x%013h issued twice", lines[i]));
+  end
+
+  // starts leave in beat order
+  previous = -1;
+  foreach (u_l1.transfers[i]) begin
+    position = -1;
+    foreach (lines[j]) if ((position < 0) && (lines[j] == u_l1.transfers[i].pline)) position = j;
+    check(position > previous, $sformatf(
+          "request %0d is the target of beat %0d, after beat %0d", i, position, previous));
+    if (position > previous) previous = position;
   end
 endtask
 
@@ -329,7 +341,8 @@ task automatic test_hop_hash_collision();
   cycles(QUIET_CYCLES);
   u_l1.ready_mode = u_l1.READY_ALWAYS;
   cycles(QUIET_CYCLES);
-  check(count_transfers(u_dtlb.physical_line(first_a), 0) == 1, "node of list a not requested once");
+  check(count_transfers(u_dtlb.physical_line(first_a), 0) == 1,
+        "node of list a not requested once");
   check(count_transfers(u_dtlb.physical_line(first_b), 0) == 1,
         "node of list b with a's filter hash not requested");
   stop_if_failed();
@@ -453,8 +466,8 @@ task automatic test_hop_after_late();
     expect_request(u_dtlb.physical_line(walk[i]), $sformatf("hop to node %0d", i));
   end
   event_delta(EV_LATE_HELD, held);
-  check(held == 1, $sformatf("EV_LATE_HELD %0d after the hops, hops must not read the counter",
-                             held));
+  check(held == 1, $sformatf("EV_LATE_HELD %0d after the hops, hops must not read the counter", held
+        ));
 endtask
 
 // held window write with a translated entry and responses in flight

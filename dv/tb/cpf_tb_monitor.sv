@@ -307,8 +307,9 @@ module cpf_tb_monitor
       if (cpf_l1_req_valid_s12 && !requester_known(cpf_l1_req_s12.requester)) begin
         report_error($sformatf("request with unused requester ID %0d", cpf_l1_req_s12.requester));
       end
-      if (l1_cpf_fill_valid_s0 && l1_cpf_fill_s0.prefetched &&
-          !requester_known(l1_cpf_fill_s0.requester)) begin
+      if (l1_cpf_fill_valid_s0 && l1_cpf_fill_s0.prefetched && !requester_known(
+              l1_cpf_fill_s0.requester
+          )) begin
         report_error($sformatf("fill beat with unused requester ID %0d", l1_cpf_fill_s0.requester));
       end
       if (l1_cpf_feedback_valid_s0 && !requester_known(l1_cpf_feedback_s0.requester)) begin
@@ -358,8 +359,8 @@ module cpf_tb_monitor
           issued_count++;
 
           request_engine = cpf_requester_engine(cpf_l1_req_s12.requester);
-          window_old_ok = shadow_permits(shadow_q, request_ppn, request_engine);
-          window_new_ok = shadow_permits(shadow_next, request_ppn, request_engine);
+          window_old_ok  = shadow_permits(shadow_q, request_ppn, request_engine);
+          window_new_ok  = shadow_permits(shadow_next, request_ppn, request_engine);
           if (apb_complete && apb_held_write && (start_edge > apb_access_edge)) begin
             window_ok = window_new_ok;
           end else begin
@@ -445,8 +446,8 @@ module cpf_tb_monitor
       if ((apb_setup_q || apb_wait_q) && !apb_access) begin
         report_error("APB setup phase not followed by an access phase");
       end
-      apb_setup_q  = apb_cpf_psel_s0 && !apb_cpf_penable_s0;
-      apb_wait_q   = apb_access && !cpf_apb_pready_s0;
+      apb_setup_q = apb_cpf_psel_s0 && !apb_cpf_penable_s0;
+      apb_wait_q = apb_access && !cpf_apb_pready_s0;
       apb_reset_access_q = apb_reset_access_q && apb_wait_q;
       held_waiting = apb_held_write && !cpf_apb_pready_s0;
       if (apb_complete) begin
