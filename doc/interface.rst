@@ -1044,7 +1044,10 @@ The first stride candidate is visible 6 cycles after its access is sampled, and 
 Arbitration
 ~~~~~~~~~~~
 
-The arbiter takes candidates from seven requesters: the four chain contexts (engine 0), then stride, stream and spatial.
+The arbiter takes candidates from seven inputs: the four chain contexts (engine 0), then stride, stream and spatial.
+The engine of an input is fixed by the input and selects the enable and the priority.
+The requester ID of a candidate selects its accuracy class.
+A baseline input uses its engine ID, and a chain context uses the trigger kind of the candidate: ``REQ_CORR_FRIENDLY`` for ``TRIGGER_BASELINE``, ``REQ_CORR_HOP`` for ``TRIGGER_HOP`` and ``REQ_CORR_DEMAND`` otherwise.
 Every cycle each valid candidate is placed in one group, in this order:
 
 .. list-table::
@@ -1054,29 +1057,39 @@ Every cycle each valid candidate is placed in one group, in this order:
      - condition
      - action
    * - stale
-     - a flush is in progress, or the candidate's context tag or privilege is not the current one
-     - not granted, and its requester withdraws and counts it
+     - a flush is in progress, the candidate's context tag or privilege is not the current one, or its context tag is being invalidated
+     - not taken, and its engine withdraws and counts it
    * - disabled
      - ``CTRL.enable`` or the engine's enable is 0
      - dropped, ``EV_DISABLED``
-   * - throttled
-     - the pressure action of its engine is drop, or it is sampled and its sample count is not zero
+   * - dropped
+     - the action of its requester is drop
      - dropped, ``EV_THROTTLED``
+   * - shadow
+     - the action of its requester is shadow (class LOW)
+     - one candidate a cycle enters the shadow filter (``EV_SHADOW``), the others are dropped (``EV_THROTTLED``)
    * - competing
      - every other candidate
      - arbitration
 
-Every disabled and throttled candidate of a cycle is dropped in that cycle without using the grant.
-Among the competing candidates, only those of the highest engine priority compete, and a round-robin pointer picks the first at or after it in requester order, then moves past the winner.
+Every disabled, dropped and shadow candidate of a cycle is taken in that cycle without using the grant.
+Among the competing candidates, only those of the highest engine priority compete, and a round-robin pointer picks the first at or after it in input order, then moves past the winner.
 The four chain contexts share the correlation priority.
-Priority between classes is strict: a requester waits as long as a class of higher priority keeps requesting.
-Among candidates of equal priority a requester that keeps requesting is granted within seven cycles.
+Priority between classes is strict: an input waits as long as a class of higher priority keeps requesting.
+Among candidates of equal priority an input that keeps requesting is granted within seven cycles.
 At most one candidate is granted a cycle, and the queue never refuses it.
 
-Per engine, issued prefetches are counted in windows of 256, and ``FEEDBACK_USED`` events of either level are counted as used (unused evictions are not counted, the used count saturates at 511).
-When the 256th issue of a window is counted, the engine's accuracy class is set from the used count of that window, including used events of that cycle, and the used count restarts.
+Accuracy classes
+^^^^^^^^^^^^^^^^
+
+Each of the six requester IDs has its own issued count, used count and accuracy class.
+Issued prefetches are counted in windows of 256, and ``FEEDBACK_USED`` events of either level that carry the requester are counted as used (unused evictions are not counted, the used count saturates at 511).
+When the 256th issue of a window is counted, the requester's class is set from the used count of that window, including used events of that cycle, and the used count restarts.
+The new class applies from the next cycle.
 Because issued is then 256, the class is HIGH when used >= accuracy_high, LOW when used < accuracy_low, and MID otherwise.
 Every class is HIGH after reset.
+While a requester is LOW its issued and used counts stay at zero, and issues and used events that carry it are not counted.
+It leaves LOW only through its shadow window, described below, and then starts a new issue window.
 
 .. list-table:: Action by DRAM pressure and accuracy class
    :header-rows: 1
@@ -1088,31 +1101,61 @@ Every class is HIGH after reset.
    * - 0
      - issue
      - issue
-     - sampled
+     - shadow
    * - 1
      - issue
      - issue
-     - sampled, demoted to L2
+     - shadow
    * - 2
      - issue
      - demote to L2
-     - drop (``EV_THROTTLED``)
+     - shadow
    * - 3
      - demote to L2
-     - drop
-     - drop
+     - drop (``EV_THROTTLED``)
+     - shadow
 
-A demoted hop loses its continuation (``EV_HOP_DEMOTED``) and still issues to L2.
+A demoted candidate competes like any other and issues to L2.
+A demoted hop loses its continuation (``EV_HOP_DEMOTED``).
+A LOW requester issues nothing at any pressure level, so a useless trigger kind of the correlation engine is silenced while its other trigger kinds keep issuing.
 
-A sampled engine passes one candidate in 64, so a stream of useless requests is throttled while its accuracy can still be measured.
-Each engine has a 6-bit sample count, cleared in every cycle in which the engine's action is not sampled.
-While the action is sampled, the engine's candidates compete normally when the count is zero and are throttled (``EV_THROTTLED``) otherwise.
-The count advances by the number of the engine's candidates granted or throttled in the cycle, wrapping at 64.
+Shadow sampling
+^^^^^^^^^^^^^^^
+
+Each requester has a 4-bit sample count, which is zero whenever the requester is not LOW.
+In a cycle, every shadow candidate whose requester's sample count is zero is eligible for the shadow filter.
+The eligible candidate of the lowest-numbered input enters the filter and is counted ``EV_SHADOW``.
+Every other shadow candidate of the cycle, eligible or not, is dropped and counted ``EV_THROTTLED``.
+Each requester's sample count then advances by the number of its shadow candidates in that cycle, wrapping at 16.
+Two chain contexts with the same requester in one cycle therefore advance its count by two, and a requester whose eligible candidate lost to a lower input loses its turn.
+
+The shadow filter has 16 entries, each with a valid bit, the 12-bit line hash of a virtual line (defined under Queue, translation and issue) and a requester ID.
+Every entry is invalid after reset, and flushes and context changes do not clear it.
+A candidate that enters the filter writes the line hash of VA[63:6] and its requester ID, valid, into the entry at a 4-bit pointer, whether that entry is valid or not, and the pointer moves to the next entry.
+An insert decided in cycle c is in the filter from cycle c+1.
+
+A demand access sampled at edge t, of either lane and any outcome, is compared in cycle t with every entry valid in cycle t.
+Every entry that a lane matches is invalid from cycle t+1, unless an insert writes that entry in cycle t, in which case the insert wins.
+An entry matched by both lanes is one match.
+In cycle t+1 every entry matched in cycle t whose requester is LOW in cycle t+1 is counted ``EV_SHADOW_USE`` (one count per entry) and gives its requester one shadow use.
+A match of another requester's entry invalidates it and counts nothing.
+
+Shadow window
+^^^^^^^^^^^^^
+
+A LOW requester counts its shadow inserts and its shadow uses, and both counts are zero when it enters LOW.
+A shadow use counted in cycle u enters the use count in cycle u+1, and is discarded when the requester is no longer LOW in that cycle.
+The use count saturates at 31.
+In the cycle in which a requester makes the 16th insert of its window, the uses that enter the count in that cycle are included, and the requester rises to MID when uses x 16 >= accuracy_low and otherwise stays LOW.
+Both counts then restart from zero, and the uses that would enter the count in the next cycle go to the new window.
+A requester that rises is MID from the next cycle with an empty issue window.
+A class changes only at the end of an issue window of a requester that is not LOW, or at the end of a shadow window of a LOW requester, and the two never meet.
 
 Queue, translation and issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The queue holds 16 entries and takes the granted candidate in the next cycle.
+An entry is untranslated from insertion until its DTLB response passes the response checks, and translated (ready) after.
 It checks the candidate in this order, and the first failing check names its drop:
 
 .. list-table:: Insertion checks
@@ -1136,30 +1179,53 @@ It checks the candidate in this order, and the first failing check names its dro
    * - ``page_cross`` set, baseline engine, page_cross_allow 0
      - ``EV_PAGE_CROSS``
      - none
-   * - same context tag as a live entry, and the same virtual line as an entry not yet translated or the same recent-line filter hash as a translated one
+   * - same context tag as a live entry, and the same virtual line VL = VA[47:6] as an untranslated entry or the same recent-line filter hash as a translated one
      - ``EV_DUP_QUEUE``
-     - none
-   * - recent-line filter hit
-     - ``EV_DUP_FILTER``
      - none
    * - no free entry
      - ``EV_QUEUE_FULL``
      - none
 
-Probation candidates skip both duplicate checks, are never matched by them and never enter the filter.
-Insertion sees the entries and the filter as they were at the start of the cycle, so a candidate that matches an entry issued or dropped in that cycle is still a duplicate.
+Probation candidates skip the duplicate check, and probation entries are never matched by it.
+Insertion sees the entries as they were at the start of the cycle, so a candidate that matches an entry issued or dropped in that cycle is still a duplicate.
 A new entry takes the lowest-numbered free entry.
 The queue takes one candidate a cycle, so two candidates never meet at insertion.
 
-Two hop rules keep a continuation that meets a duplicate.
-A hop candidate counted ``EV_DUP_QUEUE`` hands its continuation to the matching entry when that entry holds none, replacing a friendly-producer trigger the entry holds, unless the entry is presented at L2.
-The entry's level is raised to L1 unless it is already presented.
-A hop candidate at L1 counted ``EV_DUP_FILTER`` is inserted as a track-only entry when an entry is free.
-A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.
-A track-only entry that fails a check is not counted again.
-
 The oldest pending entry is loaded into the probe register, or the inserted candidate directly when no entry is pending.
 A probe is loaded only when an outstanding slot is sure to be free once the DTLB accepts it.
+An entry is matched against the two line filters in the first cycle in which its probe is presented, which is the cycle after the one in which it is chosen for the probe register.
+The first failing check names the drop:
+
+.. list-table:: Probe-cycle checks
+   :header-rows: 1
+
+   * - check
+     - event
+     - late verdict
+   * - the recent-line filter holds the entry's hash
+     - ``EV_DUP_FILTER``
+     - none
+   * - correlation entry (requester 0, 4 or 5), and the demand-line filter holds the line hash of its virtual line
+     - ``EV_LATE``
+     - late = 1 when ``late_report``
+
+Neither check sends a confidence verdict.
+Probation entries and track-only entries skip both checks.
+An L1 entry that carries a hop continuation and hits the recent-line filter is counted ``EV_DUP_FILTER`` and becomes a track-only entry instead of being dropped (see Hop continuations).
+Any other entry that fails a check is dropped and never presented, but its probe stays presented and its response is discarded.
+The filters are matched as they were at the start of that cycle.
+A request accepted at edge a is in the recent-line filter for probe-cycle checks from cycle a, and a demand access sampled at edge t is in the demand-line filter from cycle t+1.
+An entry dropped in that cycle by the flush and context rule is counted ``EV_FLUSHED`` only.
+The probe-cycle checks see the entry as it was at the start of the cycle, so a continuation attached to it in that cycle is dropped with it.
+
+The demand-line filter holds the line hash of the virtual line of every demand access, of both lanes and any outcome.
+It has 32 entries replaced in FIFO order, lane 0 written before lane 1, and nothing clears it.
+The line hash is 12 bits wide.
+
+.. code-block:: text
+
+   line_hash[11:0] = VL[11:0] ^ VL[23:12] ^ VL[35:24] ^ {6'd0, VL[41:36]}
+
 Each response is checked in this order:
 
 .. list-table:: Response checks
@@ -1189,7 +1255,7 @@ Each response is checked in this order:
 
 An entry that passes becomes ready.
 The oldest ready entry that is neither presented nor waiting for a recheck is loaded into the request register, or the entry that passes its response checks in that cycle when there is none.
-The request carries the ASID current when it is loaded.
+The request carries the requester ID of its candidate and the ASID current when it is loaded.
 
 When a request is accepted with cancel low, the queue frees its entry, writes its hash into the recent-line filter, sends an increment verdict for a correlation request, counts ``EV_ISSUED`` (and ``EV_HOP_ISSUED`` when it carries a continuation) and counts the issue for the arbiter's accuracy window in the next cycle.
 A request at L1 that carries a continuation or a friendly trigger also allocates a tracker entry in the next cycle.
@@ -1202,6 +1268,39 @@ An issued line with no tracker entry can be requested again, from another virtua
 
 In every cycle, every entry of another context tag or privilege than the current, or of a tag being invalidated, is dropped and counted ``EV_FLUSHED``, and a flush drops every entry.
 The presented request of such an entry is cancelled and counted ``EV_FLUSHED`` when it is accepted.
+
+Hop continuations
+^^^^^^^^^^^^^^^^^
+
+Three rules keep a continuation whose line is already queued or issued.
+A continuation attaches to a queued entry only on a match of the full virtual line and context tag, never on a hash match.
+
+* A hop candidate counted ``EV_DUP_QUEUE`` that has the virtual line of an untranslated entry hands its continuation to that entry when the entry holds none, replacing a friendly-producer trigger the entry holds, and the entry's level is raised to L1. When that entry already holds a continuation, the candidate's continuation is lost.
+* A hop candidate at L1 counted ``EV_DUP_QUEUE`` that matches no untranslated entry, only translated entries by hash, is inserted as a track-only entry when an entry is free.
+* An L1 entry that carries a hop continuation and hits the recent-line filter in its probe cycle is counted ``EV_DUP_FILTER`` and becomes a track-only entry instead of being dropped.
+
+A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.
+A track-only entry that fails a check is not counted again.
+
+Late verdicts
+^^^^^^^^^^^^^
+
+An entry whose candidate has ``late_report`` set sends one late verdict (``cpf_late_verdict_t``) for its root index: late = 1 when it is dropped ``EV_LATE``, and late = 0 when its request is accepted with cancel low.
+No other outcome sends one.
+The verdicts pass through a FIFO of 18 entries, which the queue never overflows, and reach the correlation table on ``queue_table_late_valid_s12`` one a cycle.
+The verdict of a drop in cycle c, or of an acceptance at edge c+1, is presented in cycle c+2 at the earliest.
+When an issue and an ``EV_LATE`` drop send verdicts in one cycle, the issue's verdict goes first.
+
+Same-cycle order
+^^^^^^^^^^^^^^^^
+
+In one cycle the queue can insert one candidate, run the probe-cycle checks of one entry, check one response, recheck one entry and accept one request, each on a different entry.
+
+* A drop by the flush and context rule wins over every other action on the entry.
+* Insertion, the probe-cycle checks and the response checks see the entries and both filters as they were at the start of the cycle.
+* An issued request allocates the tracker before a track-only entry.
+* A friendly-producer trigger captured in the cycle of an attach, or for an entry that already holds a continuation, is discarded.
+* Confidence verdicts of one cycle enter their FIFO in the order issue, response, insertion, and late verdicts in the order issue, probe-cycle drop.
 
 Issued-prefetch tracker
 ~~~~~~~~~~~~~~~~~~~~~~~
