@@ -470,8 +470,8 @@ Their expected values come from the rules of the specification, and the referenc
      - 32 demand beats on consecutive cycles
      - no ``EV_START_FULL``, every beat issued, counted ``EV_TRIGGER_BUSY`` or ``EV_QUEUE_FULL``, no line twice, requests in beat order
    * - ``hop_hash_collision``
-     - two lists whose first nodes differ in VA bits 6 and 22 (one recent-line filter hash), the first held at the port
-     - both nodes requested, and each node's fill continues its own list
+     - two lists whose first nodes differ in VA bits 6 and 22 (one recent-line filter hash), the first translated and held at the port
+     - the second node counted ``EV_DUP_QUEUE``, the first node's fill continues only its own list, and a beat of the second node's line continues the second list as ``REQ_CORR_HOP``
    * - ``hop_sibling_issued``
      - a gather request brings a list node's line, then the list's chain reaches it
      - one ``EV_DUP_FILTER``, no second request, the beat of the node's line continues the walk as ``REQ_CORR_HOP``

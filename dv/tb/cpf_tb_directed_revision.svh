@@ -318,6 +318,9 @@ task automatic test_hop_hash_collision();
   logic [63:0] first_b;
   logic [63:0] second_a;
   logic [63:0] second_b;
+  longint unsigned start_edge;
+  int unsigned duplicates;
+  int index;
   setup(CTRL_CORR_ONLY);
   train_list(200, 1'b0);
   check_training();
@@ -332,8 +335,9 @@ task automatic test_hop_hash_collision();
         first_b[SV48_VA_W-1:LINE_OFF_W], '0), "test setup: the two nodes do not share a hash");
   link_list(head_a, first_a, second_a);
   link_list(head_b, first_b, second_b);
+  snapshot_events();
 
-  // a's node waits at the port, b's node has another line with a's hash
+  // a's node is translated and waits at the port when b's node arrives with its hash
   u_l1.ready_mode = u_l1.READY_NEVER;
   push_list_head(head_a);
   cycles(30);
@@ -341,17 +345,29 @@ task automatic test_hop_hash_collision();
   cycles(QUIET_CYCLES);
   u_l1.ready_mode = u_l1.READY_ALWAYS;
   cycles(QUIET_CYCLES);
-  check(count_transfers(u_dtlb.physical_line(first_a), 0) == 1,
-        "node of list a not requested once");
-  check(count_transfers(u_dtlb.physical_line(first_b), 0) == 1,
-        "node of list b with a's filter hash not requested");
+  event_delta(EV_DUP_QUEUE, duplicates);
+  check(count_transfers(u_dtlb.physical_line(first_a), 0) == 1, "node of list a not requested once"
+        );
+  check(duplicates == 1, $sformatf("EV_DUP_QUEUE %0d for the node with a's hash", duplicates));
   stop_if_failed();
 
-  // each continuation went with its own line
-  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(first_b), REQ_CORR_DEMAND), 0);
-  expect_request(u_dtlb.physical_line(second_b), "hop of list b from its own line");
+  // a's fill continues list a only
+  start_edge = edge_count;
   u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(first_a), REQ_CORR_DEMAND), 0);
   expect_request(u_dtlb.physical_line(second_a), "hop of list a from its own line");
+  cycles(QUIET_CYCLES / 2);
+  check(find_transfer(u_dtlb.physical_line(second_b), start_edge) < 0,
+        "fill of list a's node continued list b");
+
+  // b's continuation waits on b's own line
+  u_l1.push_fill(u_l1.merged_beat(
+                 u_dtlb.physical_line(first_b), 6'd8, hash_cpc(PC_LIST_NEXT), run_asid, run_priv), 0);
+  expect_request(u_dtlb.physical_line(second_b), "hop of list b from its own line");
+  index = find_transfer(u_dtlb.physical_line(second_b), start_edge);
+  if (index >= 0) begin
+    check(u_l1.transfers[index].requester == REQ_CORR_HOP, $sformatf(
+          "list b continued by requester %0d, not by its hop", u_l1.transfers[index].requester));
+  end
 endtask
 
 // a gather request brings the line of a list node before the list's chain reaches it
