@@ -89,7 +89,7 @@ The last column names the test or run that covers the finding; the tests are des
      - ``dr2_window_hold``, ``dr2_window_second_entry``
    * - 19. Under random loaded values the hash-chain friendly chain masks a random key into the bucket array, so every result is canonical, in a window and a DTLB hit, and confidence rises with each issue. Accuracy per requester only gives each trigger kind its own sampled floor, which held the first build at 1.27 requests per 1,000 instructions.
      - noise target missed
-     - A requester at the LOW class issues nothing. One in 16 of its candidates enters a 16-entry shadow filter, demand accesses that match it count as uses, and the class rises to MID only when those uses reach accuracy_low.
+     - A requester at the LOW class issues nothing. One in 16 of its candidates enters a 16-entry shadow filter, demand accesses that match it count as uses, and the class rises to MID only when those uses reach accuracy_high.
      - ``shadow_recover``, ``requester_throttle``, ``noise``, noise runs of the trace testbench
    * - 20. The entry of ``n = n->next`` saturates its late counter from late demand beats during warm-up. A friendly chain later brings node 1 in early with a hop on that entry, 15 of 16 such hops start nothing, and the walk stops at node 1. A demand beat split over two targets also counted late twice.
      - coverage target missed on the list and hash-chain kernels
