@@ -25,6 +25,16 @@ uint32_t cpf_model_filter_hash(uint64_t vline, uint32_t ctx) {
   return (uint32_t)(fold & 0xFFFF);
 }
 
+uint32_t cpf_model_line_hash(uint64_t vline) {
+  uint64_t fold = (vline & 0xFFF) ^ ((vline >> 12) & 0xFFF) ^ ((vline >> 24) & 0xFFF) ^
+                  ((vline >> 36) & 0x3F);
+  return (uint32_t)fold;
+}
+
+int cpf_model_requester_engine(int requester) {
+  return (requester & 4) ? ENGINE_CORR : (requester & 3);
+}
+
 int cpf_model_canonical(uint64_t addr) {
   uint64_t top = addr >> 47;
   return top == 0 || top == 0x1FFFF;
@@ -235,10 +245,10 @@ int cpf_model_fork_budget(int remaining) { return remaining / 2; }
 
 int cpf_model_action(int pressure, int accuracy_class) {
   static const int table[4][3] = {
-      {ACTION_ISSUE, ACTION_ISSUE, ACTION_SAMPLE},
-      {ACTION_ISSUE, ACTION_ISSUE, ACTION_SAMPLE_DEMOTE},
-      {ACTION_ISSUE, ACTION_DEMOTE, ACTION_DROP},
-      {ACTION_DEMOTE, ACTION_DROP, ACTION_DROP},
+      {ACTION_ISSUE, ACTION_ISSUE, ACTION_SHADOW},
+      {ACTION_ISSUE, ACTION_ISSUE, ACTION_SHADOW},
+      {ACTION_ISSUE, ACTION_DEMOTE, ACTION_SHADOW},
+      {ACTION_DEMOTE, ACTION_DROP, ACTION_SHADOW},
   };
   return table[pressure & 3][accuracy_class < 3 ? accuracy_class : CLASS_LOW];
 }
@@ -554,18 +564,34 @@ int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pcta
   return m->ct[index].valid && m->ct[index].cpc == cpc && m->ct[index].pctag == pctag;
 }
 
+/* The model keeps its best value of the confidence and bounds on the block's value, because
+   verdicts of nearby cycles can reach the table in another order, and the counter saturates. */
 void cpf_m_confidence(cpf_model_t *m, int root, int change) {
   cpf_m_ct_t *e;
   int next;
+  int slip_up;
+  int slip_down;
   if (root < 0 || root >= m->ct_entries) return;
   e = &m->ct[root];
   if (!e->valid) return;
+  slip_up = e->conf_up != 0 && m->cycle - e->conf_up <= CPF_M_VERDICT_SLIP;
+  slip_down = e->conf_down != 0 && m->cycle - e->conf_down <= CPF_M_VERDICT_SLIP;
   if (change > 0) {
     next = e->conf < 3 ? e->conf + 1 : 3;
+    e->conf_low = e->conf_low < 3 ? e->conf_low + 1 : 3;
+    e->conf_high = e->conf_high < 3 ? e->conf_high + 1 : 3;
+    if (slip_down && e->conf_low > 0) e->conf_low--;
+    e->conf_up = m->cycle;
   } else if (change < 0) {
     next = e->conf > 0 ? e->conf - 1 : 0;
+    e->conf_low = e->conf_low > 0 ? e->conf_low - 1 : 0;
+    e->conf_high = e->conf_high > 0 ? e->conf_high - 1 : 0;
+    if (slip_up && e->conf_high < 3) e->conf_high++;
+    e->conf_down = m->cycle;
   } else {
     next = 1;
+    e->conf_low = slip_down ? 0 : 1;
+    e->conf_high = slip_up ? 2 : 1;
   }
   e->conf_guess = 0;
   if (next != 0) e->probation = 0;
@@ -574,6 +600,18 @@ void cpf_m_confidence(cpf_model_t *m, int root, int change) {
     e->conf = next;
     e->conf_changed = m->cycle;
   }
+  if (e->conf_low > e->conf) e->conf_low = e->conf;
+  if (e->conf_high < e->conf) e->conf_high = e->conf;
+  if (e->conf_low > 0) e->probation_unsure = 0;
+}
+
+/* a decrement that the block may not have made */
+void cpf_m_confidence_maybe(cpf_model_t *m, int root) {
+  cpf_m_ct_t *e;
+  if (root < 0 || root >= m->ct_entries || !m->ct[root].valid) return;
+  e = &m->ct[root];
+  e->conf_guess = 1;
+  if (e->conf_low > 0) e->conf_low--;
 }
 
 static int sp_allocate(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, int ctx) {
@@ -651,6 +689,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->ctx = t->ctx;
     e->priv = t->priv;
     e->conf = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_INIT);
+    e->conf_low = e->conf;
+    e->conf_high = e->conf;
     e->conf_prev = e->conf;
     e->conf_changed = m->cycle;
     e->allocated = ++m->ct_order;
@@ -1208,6 +1248,7 @@ static void baseline_origin(cpf_model_t *m, cpf_m_origin_t *o, int engine, uint6
   o->priv = m->priv;
   o->level = LEVEL_L1;
   o->engine = engine;
+  o->requester = engine;
   o->root = -1;
   o->page = addr >> 12;
 }
@@ -1465,6 +1506,7 @@ void cpf_model_demand(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
   stride_access(m, (uint32_t)cpc, addr, outcome);
   stream_access(m, (uint32_t)cpc, addr, outcome);
   spatial_access(m, (uint32_t)cpc, addr, outcome);
+  cpf_m_demand_filter(m, addr);
 
   m->epoch_count++;
 }
@@ -1635,12 +1677,16 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
       cpf_m_origin_t alt = *origin;
       alt.ambiguous = 1;
       exec_step(m, &alt, value, &e->slot[other].succ, budget - fork, 0);
+      alt.late_report = 0;
       exec_step(m, &alt, value, &e->slot[primary].succ, fork, 0);
       origin->predictions = alt.predictions;
     }
     if (fork > 0) {
       cpf_m_succ_t forked = e->slot[other].succ;
+      int late_report = origin->late_report;
+      origin->late_report = 0;
       exec_step(m, origin, value, &forked, fork, alternatives);
+      origin->late_report = late_report;
     } else {
       cpf_m_event(m, CPF_EV_BUDGET, 1);
     }
@@ -1652,9 +1698,12 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
 }
 
 static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, int probation,
-                        int ambiguous) {
+                        int ambiguous, int requester) {
   cpf_m_origin_t origin;
   memset(&origin, 0, sizeof(origin));
+  origin.requester = requester;
+  origin.late_report = requester == CPF_REQ_CORR_DEMAND;
+  origin.fill = m->fill_count;
   origin.created = m->cycle;
   origin.asid = m->asid;
   origin.ctx = m->ctx;
@@ -1681,6 +1730,26 @@ static int probation_turn(cpf_model_t *m, cpf_m_ct_t *e) {
   return 0;
 }
 
+/* the chains of one tracker hit, one per qualifying word and per 32-bit half of a 4-byte
+   producer for a friendly trigger */
+static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop_t *hop,
+                           int probation, int ambiguous) {
+  int word;
+  if (hop->friendly) {
+    for (word = 0; word < 8; word++) {
+      if (!((hop->mask >> word) & 1)) continue;
+      chain_start(m, hop->index, cpf_model_extract(data, word * 8, hop->width, hop->sign),
+                  CPF_M_BUDGET, probation, ambiguous, CPF_REQ_CORR_FRIENDLY);
+      if (hop->width == 2)
+        chain_start(m, hop->index, cpf_model_extract(data, word * 8 + 4, hop->width, hop->sign),
+                    CPF_M_BUDGET, probation, ambiguous, CPF_REQ_CORR_FRIENDLY);
+    }
+    return;
+  }
+  chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
+              hop->budget, probation, ambiguous, CPF_REQ_CORR_HOP);
+}
+
 void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry) {
   const cpf_m_hop_t *hop = &entry->hop;
   if (!cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag) ||
@@ -1691,39 +1760,65 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
 
   {
     cpf_m_ct_t *e = &m->ct[hop->index];
+    int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
     int turn = probation_turn(m, e);
-    int word;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
-    if (e->conf == 0 && !turn) {
-      cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
-      return;
-    }
 
-    /* one chain per qualifying word, and per 32-bit half for a 4-byte producer */
-    if (hop->friendly) {
-      for (word = 0; word < 8; word++) {
-        if (!((hop->mask >> word) & 1)) continue;
-        chain_start(m, hop->index, cpf_model_extract(data, word * 8, hop->width, hop->sign),
-                    CPF_M_BUDGET, turn, 0);
-        if (hop->width == 2)
-          chain_start(m, hop->index,
-                      cpf_model_extract(data, word * 8 + 4, hop->width, hop->sign), CPF_M_BUDGET,
-                      turn, 0);
+    /* Verdicts reach the table one a cycle some cycles after their cause, so a confidence
+       that changed a moment ago can still be the old one in the block, as for a demand start. */
+    if (e->conf_low == 0 && e->conf_high > 0) e->probation_unsure = 1;
+    if (e->conf == 0) {
+      if (turn) {
+        tracker_starts(m, data, hop, 1, recent);
+      } else {
+        cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
+        if (e->probation_unsure) {
+          m->start_guess = 1;
+          tracker_starts(m, data, hop, 1, 1);
+          m->start_guess = 0;
+        }
+      }
+      if ((recent && e->conf_prev != 0) || e->conf_high > 0) {
+        tracker_starts(m, data, hop, 0, 1);
+      } else if (e->conf_guess) {
+        m->start_guess = 1;
+        tracker_starts(m, data, hop, 0, 1);
+        m->start_guess = 0;
       }
       return;
     }
-    chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
-                hop->budget, turn, 0);
+    tracker_starts(m, data, hop, 0, (recent && e->conf_prev == 0) || e->conf_low == 0);
   }
+}
+
+/* Late-counter hold of a demand start that would run: 0 runs, 2 held, 1 either, when the
+   counter or the shared turn counter is not known exactly. */
+static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e) {
+  if (e->late_high < CPF_M_LATE_MAX) return 0;
+  if (e->late_low < CPF_M_LATE_MAX) {
+    m->late_turn_known = 0;
+    return 1;
+  }
+  if (!m->late_turn_known) {
+    cpf_m_event(m, CPF_EV_LATE_HELD, 1);
+    return 1;
+  }
+  if (m->late_turn == CPF_M_LATE_TURN - 1) {
+    m->late_turn = 0;
+    return 0;
+  }
+  m->late_turn++;
+  cpf_m_event(m, CPF_EV_LATE_HELD, 1);
+  return 2;
 }
 
 /* fill snoop */
 
 void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
-                    int prefetched, int engine, int poison, int source, int offset, int cpc,
+                    int prefetched, int requester, int poison, int source, int offset, int cpc,
                     int asid, int priv) {
   int i;
   int track = -1;
@@ -1734,7 +1829,8 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   int track_ambiguous = 0;
 
   (void)prefetched;
-  (void)engine;
+  (void)requester;
+  m->fill_count++;
   cpc &= 0x3FF;
   asid &= 0xFFFF;
   priv &= 3;
@@ -1782,7 +1878,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       const cpf_m_hop_t *hop = &entry.hop;
       if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
         chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
-                    hop->budget, 0, 1);
+                    hop->budget, 0, 1, CPF_REQ_CORR_HOP);
       }
     } else {
       cpf_m_continue(m, data, &entry);
@@ -1812,34 +1908,48 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     uint64_t value = cpf_model_extract(data, offset & 63, e->width, e->sign);
     int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
     int turn = probation_turn(m, e);
+    int held;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
+    if (e->conf_low == 0 && e->conf_high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
-        chain_start(m, found, value, CPF_M_BUDGET, 1, recent);
+        held = late_hold(m, e);
+        if (held < 2)
+          chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held, CPF_REQ_CORR_DEMAND);
       } else {
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
+        if (e->probation_unsure) {
+          m->start_guess = 1;
+          chain_start(m, found, value, CPF_M_BUDGET, 1, 1, CPF_REQ_CORR_DEMAND);
+          m->start_guess = 0;
+        }
       }
-      if (recent && e->conf_prev != 0) {
-        chain_start(m, found, value, CPF_M_BUDGET, 0, 1);
+      if ((recent && e->conf_prev != 0) || e->conf_high > 0) {
+        chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
       } else if (e->conf_guess) {
         m->start_guess = 1;
-        chain_start(m, found, value, CPF_M_BUDGET, 0, 1);
+        chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
         m->start_guess = 0;
       }
       return;
     }
-    chain_start(m, found, value, CPF_M_BUDGET, 0, recent && e->conf_prev == 0);
+    held = late_hold(m, e);
+    if (held < 2)
+      chain_start(m, found, value, CPF_M_BUDGET, 0,
+                  (recent && e->conf_prev == 0) || e->conf_low == 0 || held, CPF_REQ_CORR_DEMAND);
   }
 }
 
 /* feedback and pressure */
 
-void cpf_model_feedback(cpf_model_t *m, int level, int kind, int engine) {
+void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
   (void)level;
-  if (kind == 0 && m->accuracy_used[engine & 3] < 511) m->accuracy_used[engine & 3]++;
+  requester &= 7;
+  if (requester >= CPF_REQ_COUNT) return;
+  if (kind == 0 && m->accuracy_used[requester] < 511) m->accuracy_used[requester]++;
 }
 
 void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }

@@ -16,7 +16,20 @@ enum {
   CPF_CHECK_LEVEL = 6,
   CPF_CHECK_LATE = 7,
   CPF_CHECK_PROBATION = 8,
-  CPF_CHECK_CANCEL = 9
+  CPF_CHECK_CANCEL = 9,
+  CPF_CHECK_SHADOW = 10,
+  CPF_CHECK_DEMAND_FILTER = 11
+};
+
+/* requester IDs, numbered as cpf_requester_e */
+enum {
+  CPF_REQ_CORR_DEMAND = 0,
+  CPF_REQ_STRIDE = 1,
+  CPF_REQ_STREAM = 2,
+  CPF_REQ_SPATIAL = 3,
+  CPF_REQ_CORR_FRIENDLY = 4,
+  CPF_REQ_CORR_HOP = 5,
+  CPF_REQ_COUNT = 6
 };
 
 /* instruction classes, numbered as cpf_op_e */
@@ -64,15 +77,15 @@ void cpf_model_demand(cpf_model_t *model, int cpc, uint64_t addr, int outcome);
 /* lane 1 of a cycle, announced before lane 0 is stepped */
 void cpf_model_demand_peer(cpf_model_t *model, int cpc, uint64_t addr, int outcome);
 void cpf_model_fill(cpf_model_t *model, const uint32_t *data, uint64_t pline, int demand,
-                    int prefetched, int engine, int poison, int source, int offset, int cpc,
+                    int prefetched, int requester, int poison, int source, int offset, int cpc,
                     int asid, int priv);
-void cpf_model_feedback(cpf_model_t *model, int level, int kind, int engine);
+void cpf_model_feedback(cpf_model_t *model, int level, int kind, int requester);
 void cpf_model_pressure(cpf_model_t *model, int pressure);
 int cpf_model_apb(cpf_model_t *model, int write, int addr, uint32_t wdata, uint32_t rdata,
                   int error);
 void cpf_model_probe(cpf_model_t *model, uint64_t vpn, int asid, int priv);
 void cpf_model_response(cpf_model_t *model, int status, uint64_t ppn);
-int cpf_model_request(cpf_model_t *model, uint64_t pline, int level, int engine, int asid,
+int cpf_model_request(cpf_model_t *model, uint64_t pline, int level, int requester, int asid,
                       int cancel);
 void cpf_model_port_state(cpf_model_t *model, int request_valid, int probe_valid,
                           int probes_outstanding);
@@ -91,7 +104,9 @@ int cpf_model_fork_budget(int remaining);
 int cpf_model_window_ok(const cpf_model_t *model, uint64_t ppn);
 int cpf_model_action(int pressure, int accuracy_class);
 uint64_t cpf_model_register(const cpf_model_t *model, int offset);
-int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int engine);
+int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int requester);
+int cpf_model_requester_engine(int requester);
+uint32_t cpf_model_line_hash(uint64_t vline);
 int cpf_model_tracker_live(const cpf_model_t *model, uint64_t pline);
 
 #endif

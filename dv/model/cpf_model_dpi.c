@@ -30,18 +30,18 @@ void cpf_refmodel_demand(void *handle, int cpc, long long addr, int outcome) {
 }
 
 void cpf_refmodel_fill(void *handle, const svBitVecVal *data, long long pline, int demand,
-                       int prefetched, int engine, int poison, int source, int offset, int cpc,
+                       int prefetched, int requester, int poison, int source, int offset, int cpc,
                        int asid, int priv) {
   cpf_model_fill((cpf_model_t *)handle, (const uint32_t *)data, (uint64_t)pline, demand,
-                 prefetched, engine, poison, source, offset, cpc, asid, priv);
+                 prefetched, requester, poison, source, offset, cpc, asid, priv);
 }
 
 void cpf_refmodel_demand_peer(void *handle, int cpc, long long addr, int outcome) {
   cpf_model_demand_peer((cpf_model_t *)handle, cpc, (uint64_t)addr, outcome);
 }
 
-void cpf_refmodel_feedback(void *handle, int level, int kind, int engine) {
-  cpf_model_feedback((cpf_model_t *)handle, level, kind, engine);
+void cpf_refmodel_feedback(void *handle, int level, int kind, int requester) {
+  cpf_model_feedback((cpf_model_t *)handle, level, kind, requester);
 }
 
 void cpf_refmodel_pressure(void *handle, int pressure) {
@@ -61,9 +61,9 @@ void cpf_refmodel_response(void *handle, int status, long long ppn) {
   cpf_model_response((cpf_model_t *)handle, status, (uint64_t)ppn);
 }
 
-int cpf_refmodel_request(void *handle, long long pline, int level, int engine, int asid,
+int cpf_refmodel_request(void *handle, long long pline, int level, int requester, int asid,
                          int cancel) {
-  return cpf_model_request((cpf_model_t *)handle, (uint64_t)pline, level, engine, asid, cancel);
+  return cpf_model_request((cpf_model_t *)handle, (uint64_t)pline, level, requester, asid, cancel);
 }
 
 void cpf_refmodel_port_state(void *handle, int request_valid, int probe_valid,

@@ -20,7 +20,7 @@ static const char *const event_name[CPF_M_EVENTS] = {
 
 static const char *const why_name[WHY_COUNT] = {
     "capacity", "discarded", "tlb_miss", "tlb_fault", "window",
-    "duplicate", "throttled", "disabled", "probation", "ambiguous"};
+    "duplicate", "throttled", "disabled", "probation", "ambiguous", "late"};
 
 static unsigned pred_bucket(uint64_t vline) {
   return (unsigned)((vline ^ (vline >> 13) ^ (vline >> 29)) & (CPF_M_PRED_HASH - 1));
@@ -48,7 +48,77 @@ void cpf_m_scoreboard_reset(cpf_model_t *m) {
   m->order_tail = 0;
   m->order_count = 0;
   for (i = 0; i < CPF_M_XLATE_HASH; i++) m->xlate_by_ppn[i] = -1;
-  for (i = 0; i < CPF_M_ENGINES; i++) m->accuracy_class[i] = CLASS_HIGH;
+  for (i = 0; i < CPF_M_REQUESTERS; i++) m->accuracy_class[i] = CLASS_HIGH;
+  m->late_turn_known = 1;
+}
+
+static int is_corr(int requester) {
+  return requester == (int)CPF_REQ_CORR_DEMAND || requester >= (int)CPF_REQ_CORR_FRIENDLY;
+}
+
+/* pressure, then class and shadow-rise flag of each requester */
+static uint32_t history_now(const cpf_model_t *m) {
+  uint32_t h = (uint32_t)m->pressure;
+  int r;
+  for (r = 0; r < CPF_M_REQUESTERS; r++) {
+    h |= (uint32_t)m->accuracy_class[r] << (2 + 3 * r);
+    h |= (uint32_t)(m->shadow_rise[r] != 0) << (4 + 3 * r);
+  }
+  return h;
+}
+
+/* demand-line filter */
+
+void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr) {
+  uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
+  int r;
+  m->demand_hash[m->demand_count % CPF_M_DEMAND_RING] = hash;
+  m->demand_cycle[m->demand_count % CPF_M_DEMAND_RING] = m->cycle;
+  m->demand_count++;
+  m->demand_last[hash] = m->demand_count;
+
+  /* every shadow entry of the line can count one use */
+  for (r = 0; r < CPF_M_REQUESTERS; r++) {
+    if (m->accuracy_class[r] != CLASS_LOW || m->shadow_lines[r][hash] == 0) continue;
+    m->shadow_uses[r] += m->shadow_lines[r][hash];
+    m->shadow_lines[r][hash] = 0;
+  }
+}
+
+/* A demand access that was in the filter before the candidate existed and that fewer than
+   32 later accesses had pushed out by the probe of its page must have dropped it. */
+static int demand_filter_sure(const cpf_model_t *m, const cpf_m_pred_t *p, uint64_t probe_mark) {
+  uint64_t first = probe_mark > CPF_M_DEMAND_FILTER - 1 ? probe_mark - (CPF_M_DEMAND_FILTER - 1) : 0;
+  uint64_t seq;
+  if (probe_mark > m->demand_count) probe_mark = m->demand_count;
+  if (m->demand_count - first > CPF_M_DEMAND_RING) return 0;
+  for (seq = first; seq < probe_mark; seq++) {
+    if (m->demand_hash[seq % CPF_M_DEMAND_RING] == p->line_hash &&
+        m->demand_cycle[seq % CPF_M_DEMAND_RING] + 3 <= p->created)
+      return 1;
+  }
+  return 0;
+}
+
+/* a demand access of the line was within the filter's depth when the candidate was made,
+   or came after it */
+static int demand_filter_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
+  uint64_t last = m->demand_last[p->line_hash];
+  return last != 0 && last + CPF_M_DEMAND_FILTER > p->demand_mark;
+}
+
+/* late counter of a table entry, kept as bounds */
+void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure) {
+  cpf_m_ct_t *e;
+  if (root < 0) return;
+  e = &m->ct[root];
+  if (late) {
+    if (e->late_high < CPF_M_LATE_MAX) e->late_high++;
+    if (sure && e->late_low < CPF_M_LATE_MAX) e->late_low++;
+  } else {
+    if (e->late_high > 0) e->late_high--;
+    if (e->late_low > 0) e->late_low--;
+  }
 }
 
 void cpf_m_discard_event(cpf_model_t *m) {
@@ -131,25 +201,31 @@ static void pred_unlink(cpf_model_t *m, int index) {
   m->pred_free = index;
 }
 
+/* 1 when the level follows from the class history, 2 when only a shadow rise explains it */
 static int history_allows(const cpf_model_t *m, const cpf_m_pred_t *p, int level, int *throttled) {
   uint64_t first = p->created >= 2 ? p->created - 2 : 0;
   uint64_t k;
   int allowed = 0;
+  int r = p->requester;
   if (m->cycle >= CPF_M_HISTORY && first < m->cycle - CPF_M_HISTORY + 1)
     first = m->cycle - CPF_M_HISTORY + 1;
   if (throttled != NULL) *throttled = 0;
   for (k = first; k <= m->cycle; k++) {
-    uint16_t h = m->history[k % CPF_M_HISTORY];
-    int pressure = k == m->cycle ? m->pressure : (h & 3);
-    int accuracy = k == m->cycle ? m->accuracy_class[p->engine] : ((h >> (2 + 2 * p->engine)) & 3);
+    uint32_t h = k == m->cycle ? history_now(m) : m->history[k % CPF_M_HISTORY];
+    int pressure = (int)(h & 3);
+    int accuracy = (int)((h >> (2 + 3 * r)) & 3);
+    int rise = (int)((h >> (4 + 3 * r)) & 1);
     int action = cpf_model_action(pressure, accuracy);
-    /* a sampled engine passes one candidate in 64 and throttles the others */
-    if ((action == ACTION_ISSUE || action == ACTION_SAMPLE) && level == p->level) allowed = 1;
-    if ((action == ACTION_DEMOTE || action == ACTION_SAMPLE_DEMOTE) && level == LEVEL_L2)
-      allowed = 1;
-    if ((action == ACTION_DROP || action == ACTION_SAMPLE || action == ACTION_SAMPLE_DEMOTE) &&
-        throttled != NULL)
-      *throttled = 1;
+    if (action == ACTION_ISSUE && level == p->level) allowed = 1;
+    if (action == ACTION_DEMOTE && level == LEVEL_L2) allowed = 1;
+    if ((action == ACTION_DROP || action == ACTION_SHADOW) && throttled != NULL) *throttled = 1;
+
+    /* a LOW requester can have risen to MID since its last issue */
+    if (action == ACTION_SHADOW && rise && !allowed) {
+      int mid = cpf_model_action(pressure, CLASS_MID);
+      if ((mid == ACTION_ISSUE && level == p->level) || (mid == ACTION_DEMOTE && level == LEVEL_L2))
+        allowed = 2;
+    }
   }
   return allowed;
 }
@@ -185,12 +261,22 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
     why = WHY_THROTTLED;
   } else if (!cpf_m_engine_enabled(m, p->engine)) {
     why = WHY_DISABLED;
+  } else if (is_corr(p->requester) && !p->probation && demand_filter_possible(m, p)) {
+    why = WHY_LATE;
   } else if (p->ambiguous) {
     why = WHY_AMBIGUOUS;
   } else {
     why = WHY_CAPACITY;
+    if (p->fill != 0 && p->fill != m->fill_capacity_last) {
+      m->fill_capacity++;
+      m->fill_capacity_last = p->fill;
+    }
   }
   m->why[why]++;
+
+  /* a late drop of the own path of a demand start raises its entry's late counter */
+  if (p->late_report && !p->probation && demand_filter_possible(m, p))
+    cpf_m_late_verdict(m, p->root, 1, 0);
 }
 
 static void pred_retire_oldest(cpf_model_t *m) {
@@ -201,7 +287,7 @@ static void pred_retire_oldest(cpf_model_t *m) {
   if (p->state == PRED_LIVE) {
     pred_account(m, p);
     /* the line field of a retired entry keeps the cycle the prediction was made */
-    issue_record(m->retired_vline, vline_key(p->vline, p->asid) ^ ((uint64_t)p->engine << 58),
+    issue_record(m->retired_vline, vline_key(p->vline, p->asid) ^ ((uint64_t)p->requester << 58),
                  m->cycle, p->created);
   }
   pred_unlink(m, index);
@@ -222,6 +308,14 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
     cpf_m_event(m, CPF_EV_DISABLED, 1);
     return;
   }
+
+  /* a LOW requester's candidate can enter the shadow filter, one in 16 at most */
+  if (m->accuracy_class[origin->requester] == CLASS_LOW) {
+    uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
+    m->shadow_candidates[origin->requester]++;
+    if (m->shadow_lines[origin->requester][hash] < 0xFFFF)
+      m->shadow_lines[origin->requester][hash]++;
+  }
   if (origin->ctx != m->ctx || origin->priv != m->priv) {
     cpf_m_event(m, CPF_EV_CONTEXT, 1);
     return;
@@ -233,6 +327,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
     if (origin->root >= 0 && !origin->guess) {
       cpf_m_confidence(m, origin->root, -1);
       m->ct[origin->root].conf_guess = 1;
+      if (m->ct[origin->root].conf_high < 3) m->ct[origin->root].conf_high++;
     }
     return;
   }
@@ -259,6 +354,11 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   p->ctx = origin->ctx;
   p->priv = origin->priv;
   p->engine = origin->engine;
+  p->requester = origin->requester;
+  p->late_report = origin->late_report;
+  p->fill = origin->fill;
+  p->line_hash = cpf_model_line_hash(p->vline);
+  p->demand_mark = m->demand_count;
   p->level = origin->level;
   p->probation = origin->probation;
   p->ambiguous = origin->ambiguous;
@@ -287,13 +387,13 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   }
 }
 
-int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int engine) {
+int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int requester) {
   int count = 0;
   int index;
   vline &= VLINE_MASK;
   for (index = model->pred_hash[pred_bucket(vline)]; index >= 0; index = model->pred[index].next) {
     const cpf_m_pred_t *p = &model->pred[index];
-    if (p->state == PRED_LIVE && p->vline == vline && p->engine == engine) count++;
+    if (p->state == PRED_LIVE && p->vline == vline && p->requester == requester) count++;
   }
   return count;
 }
@@ -323,10 +423,16 @@ void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
 
 void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
                           int probes_outstanding) {
-  int e;
-  uint16_t h = (uint16_t)m->pressure;
+  uint32_t low = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_LOW);
+  int r;
 
   cpf_m_epoch_cycle_end(m);
+
+  /* A shadow rise needs 16 inserts, so at least 241 candidates, and enough uses. */
+  for (r = 0; r < CPF_M_REQUESTERS; r++)
+    m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW &&
+                        m->shadow_candidates[r] >= 1 + (CPF_M_SHADOW_INSERTS - 1) * CPF_M_SHADOW_PERIOD &&
+                        m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= low;
 
   /* the match window only runs while the queue side is idle */
   if (request_valid || probe_valid || probes_outstanding > 0) m->slack++;
@@ -339,8 +445,7 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
   m->fifo_level = m->fifo_level > CPF_M_DETECT_WIDTH ? m->fifo_level - CPF_M_DETECT_WIDTH : 0;
   m->fifo_written = 0;
 
-  for (e = 0; e < CPF_M_ENGINES; e++) h |= (uint16_t)(m->accuracy_class[e] << (2 + 2 * e));
-  m->history[m->cycle % CPF_M_HISTORY] = h;
+  m->history[m->cycle % CPF_M_HISTORY] = history_now(m);
   m->issued_history[m->cycle % CPF_M_READ_HISTORY] = m->model_event[CPF_EV_ISSUED];
 }
 
@@ -353,6 +458,8 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   slot->vpn = vpn;
   slot->asid = asid & 0xFFFF;
   slot->priv = priv & 3;
+  slot->cycle = m->cycle;
+  slot->mark = m->demand_count;
   m->probe_count++;
 }
 
@@ -362,6 +469,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   int index;
   int line;
   int oldest = -1;
+  int filtered = 0;
   uint64_t recent = last_discard(m);
 
   if (m->probe_count == 0) return;
@@ -371,7 +479,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
 
   if (status == TLB_MISS) m->tlb_response_miss++;
   if (status == TLB_FAULT) m->tlb_response_fault++;
-  if (status != TLB_HIT && recent != NEVER && recent + 16 >= m->cycle) m->tlb_near_discard++;
+  if (recent != NEVER && recent + 16 >= m->cycle) filtered = 1;
 
   index = m->xlate_head;
   m->xlate_head = (m->xlate_head + 1) % CPF_M_XLATE_RING;
@@ -382,6 +490,8 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   x->priv = probe.priv;
   x->status = status;
   x->cycle = m->cycle;
+  x->probed = probe.cycle;
+  x->probe_mark = probe.mark;
   x->next = -1;
   if (status == TLB_HIT) {
     unsigned bucket = xlate_bucket(ppn);
@@ -401,13 +511,27 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       p->tlb_status = status;
       p->ppn = ppn;
       p->window_bad = status == TLB_HIT && !cpf_m_window_ok(&m->regs, ppn);
+      if (!p->probation && is_corr(p->requester) && demand_filter_possible(m, p)) filtered = 1;
+      /* a probation chain the block may have run can restore its entry */
+      if (p->guess && p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad &&
+          m->ct[p->root].conf_high < 1)
+        m->ct[p->root].conf_high = 1;
       if (!p->resolved && !p->guess && (oldest < 0 || p->created < m->pred[oldest].created))
         oldest = i;
     }
   }
 
+  /* the response near a discard, or of an entry that a hash filter dropped beside its probe,
+     may be discarded */
+  if (status != TLB_HIT && filtered) m->tlb_near_discard++;
+
   /* confidence verdicts go to the oldest unresolved candidate of the page */
-  if (oldest >= 0) {
+  if (oldest >= 0 && !m->pred[oldest].probation && is_corr(m->pred[oldest].requester) &&
+      demand_filter_possible(m, &m->pred[oldest])) {
+    cpf_m_pred_t *p = &m->pred[oldest];
+    p->resolved = 1;
+    if (p->root >= 0 && (status == TLB_FAULT || p->window_bad)) cpf_m_confidence_maybe(m, p->root);
+  } else if (oldest >= 0) {
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
     if (p->root >= 0 && (status == TLB_FAULT || p->window_bad)) cpf_m_confidence(m, p->root, -1);
@@ -420,23 +544,42 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
 
 /* request port */
 
-static void accuracy_issue(cpf_model_t *m, int engine) {
+static void accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
+  if (accuracy_class == CLASS_LOW && m->accuracy_class[requester] != CLASS_LOW) {
+    m->shadow_candidates[requester] = 0;
+    m->shadow_uses[requester] = 0;
+    m->shadow_rise[requester] = 0;
+    memset(m->shadow_lines[requester], 0, sizeof(m->shadow_lines[requester]));
+  }
+  m->accuracy_class[requester] = accuracy_class;
+}
+
+static void accuracy_issue(cpf_model_t *m, int requester) {
   uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
   uint32_t low = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_LOW);
-  if (++m->accuracy_issued[engine] < CPF_M_ACCURACY_WINDOW) return;
+  if (++m->accuracy_issued[requester] < CPF_M_ACCURACY_WINDOW) return;
   {
-    uint64_t used = (uint64_t)m->accuracy_used[engine] * 256;
+    uint64_t used = (uint64_t)m->accuracy_used[requester] * 256;
     uint64_t issued = CPF_M_ACCURACY_WINDOW;
     if (used >= high * issued) {
-      m->accuracy_class[engine] = CLASS_HIGH;
+      accuracy_set(m, requester, CLASS_HIGH);
     } else if (used < low * issued) {
-      m->accuracy_class[engine] = CLASS_LOW;
+      accuracy_set(m, requester, CLASS_LOW);
     } else {
-      m->accuracy_class[engine] = CLASS_MID;
+      accuracy_set(m, requester, CLASS_MID);
     }
   }
-  m->accuracy_issued[engine] = 0;
-  m->accuracy_used[engine] = 0;
+  m->accuracy_issued[requester] = 0;
+  m->accuracy_used[requester] = 0;
+}
+
+/* The first issue of a LOW requester shows that a shadow rise happened, which restarted its
+   window. Used events between the rise and this issue are not seen here. */
+static void accuracy_rise(cpf_model_t *m, int requester) {
+  accuracy_set(m, requester, CLASS_MID);
+  m->shadow_rise[requester] = 0;
+  m->accuracy_issued[requester] = 0;
+  m->accuracy_used[requester] = 0;
 }
 
 static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {
@@ -445,13 +588,14 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
 
   p->state = PRED_MATCHED;
   if (p->root >= 0) cpf_m_confidence(m, p->root, 1);
+  if (p->late_report && !p->probation) cpf_m_late_verdict(m, p->root, 0, 1);
 
   if (!p->hop_valid) {
-    /* a duplicate hop candidate passed its continuation to this entry */
+    /* a duplicate hop candidate of the same full line and context passed its continuation */
     for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
       cpf_m_pred_t *other = &m->pred[i];
       if (other->state == PRED_LIVE && other->vline == p->vline && other->asid == p->asid &&
-          other->hop_valid && !other->probation) {
+          other->ctx == p->ctx && other->hop_valid && !other->probation) {
         other->state = PRED_MATCHED;
         p->hop_valid = 1;
         p->hop = other->hop;
@@ -469,18 +613,21 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   }
 }
 
-int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int engine, int asid,
+int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, int asid,
                       int cancel) {
   uint64_t ppn = pline >> 6;
   int line = (int)(pline & 63);
   int result = CPF_CHECK_NO_TRANSLATION;
+  int engine;
+  int rise = 0;
   int x;
   uint64_t previous = NEVER;
   uint64_t known_vline = NEVER;
 
   asid &= 0xFFFF;
-  engine &= 3;
+  requester &= 7;
   level &= 1;
+  engine = cpf_model_requester_engine(requester);
 
   if (cancel) {
     uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
@@ -491,13 +638,14 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int engine, int
 
   m->requests++;
   cpf_m_event(m, CPF_EV_ISSUED, 1);
-  accuracy_issue(m, engine);
 
   if (!cpf_m_window_ok(&m->regs_cycle, ppn)) {
     result = CPF_CHECK_WINDOW;
   } else if (!(CPF_M_FIELD(m->regs_cycle.ctrl, CPF_CTRL_ENABLE) &&
                ((CPF_M_FIELD(m->regs_cycle.ctrl, CPF_CTRL_ENGINE_ENABLE) >> engine) & 1))) {
     result = CPF_CHECK_DISABLED;
+  } else if (requester >= CPF_REQ_COUNT) {
+    result = CPF_CHECK_NO_PREDICTION;
   } else {
     for (x = m->xlate_by_ppn[xlate_bucket(ppn)]; x >= 0 && result != CPF_CHECK_PREDICTED;
          x = m->xlate[x].next) {
@@ -512,24 +660,33 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int engine, int
       if (result == CPF_CHECK_NO_TRANSLATION) result = CPF_CHECK_NO_PREDICTION;
       for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
         cpf_m_pred_t *p = &m->pred[i];
+        int allowed;
         if (p->state != PRED_LIVE || p->vline != vline || p->asid != asid ||
-            p->engine != engine || p->priv != t->priv)
+            p->requester != requester || p->priv != t->priv)
           continue;
+        allowed = history_allows(m, p, level, NULL);
         if (p->probation) {
           result = CPF_CHECK_PROBATION;
         } else if (pred_killed(m, p)) {
           result = CPF_CHECK_DISCARDED;
-        } else if (!history_allows(m, p, level, NULL)) {
-          if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_LEVEL;
+        } else if (!allowed) {
+          if (result != CPF_CHECK_DISCARDED)
+            result = m->accuracy_class[requester] == CLASS_LOW ? CPF_CHECK_SHADOW : CPF_CHECK_LEVEL;
+        } else if (is_corr(requester) && demand_filter_sure(m, p, t->probe_mark)) {
+          if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMAND_FILTER;
         } else {
           request_matched(m, i, pline, level);
           known_vline = vline;
+          rise = allowed == 2;
           result = CPF_CHECK_PREDICTED;
           break;
         }
       }
     }
   }
+
+  if (rise) accuracy_rise(m, requester);
+  if (requester < CPF_REQ_COUNT) accuracy_issue(m, requester);
 
   if (known_vline != NEVER) issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);
   issue_record(m->issue_pline, pline, m->cycle, pline);
@@ -538,15 +695,15 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int engine, int
   /* name a prediction that left the match window unmatched, the usual cause */
   if (result == CPF_CHECK_NO_PREDICTION && known_vline != NEVER) {
     const cpf_m_issue_t *gone =
-        issue_find(m->retired_vline, vline_key(known_vline, asid) ^ ((uint64_t)engine << 58));
+        issue_find(m->retired_vline, vline_key(known_vline, asid) ^ ((uint64_t)requester << 58));
     if (gone != NULL)
-      printf("refmodel: virtual line 0x%llx of engine %d was predicted at cycle %llu and left "
+      printf("refmodel: virtual line 0x%llx of requester %d was predicted at cycle %llu and left "
              "the match window at cycle %llu\n",
-             (unsigned long long)known_vline, engine, (unsigned long long)gone->pline,
+             (unsigned long long)known_vline, requester, (unsigned long long)gone->pline,
              (unsigned long long)gone->cycle);
     else
-      printf("refmodel: virtual line 0x%llx of engine %d was never predicted\n",
-             (unsigned long long)known_vline, engine);
+      printf("refmodel: virtual line 0x%llx of requester %d was never predicted\n",
+             (unsigned long long)known_vline, requester);
   }
   return result;
 }
@@ -567,6 +724,8 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   printf("refmodel: unmatched predictions:");
   for (w = 0; w < WHY_COUNT; w++) printf(" %s=%llu", why_name[w], (unsigned long long)m->why[w]);
   printf("\n");
+  printf("refmodel: fills with unexplained predictions=%llu\n",
+         (unsigned long long)m->fill_capacity);
   printf("refmodel: cancelled=%llu uncertain_trees=%llu register_mismatches=%llu\n",
          (unsigned long long)m->cancelled, (unsigned long long)m->trees_uncertain,
          (unsigned long long)m->register_mismatch);
@@ -578,6 +737,7 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   } else {
     uint64_t capacity = 0;
     uint64_t bound;
+    uint64_t busy;
     static const int capacity_codes[4] = {CPF_EV_START_FULL, CPF_EV_TRACKER_FULL,
                                           CPF_EV_QUEUE_FULL, CPF_EV_ENGINE_FULL};
     int i;
@@ -642,10 +802,16 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
       }
     }
     capacity = m->why[WHY_CAPACITY];
+    /* EV_TRIGGER_BUSY also counts fill triggers lost to two busy line buffers, each at most
+       16 starts, but it mixes them with tree triggers, so it only covers the fills that
+       left predictions unexplained */
+    busy = m->dut_event[CPF_EV_TRIGGER_BUSY];
+    if (busy > m->fill_capacity) busy = m->fill_capacity;
     bound = (uint64_t)CPF_M_BUDGET * (m->dut_event[CPF_EV_START_FULL] +
                                       m->dut_event[CPF_EV_TRACKER_FULL] +
                                       m->dut_event[CPF_EV_QUEUE_FULL]) +
-            (uint64_t)CPF_M_REGION_LINES * m->dut_event[CPF_EV_ENGINE_FULL];
+            (uint64_t)CPF_M_REGION_LINES * m->dut_event[CPF_EV_ENGINE_FULL] +
+            (uint64_t)CPF_M_BUDGET * CPF_M_FILL_STARTS * busy;
     if (capacity > bound) {
       printf("refmodel: mismatch: %llu predicted requests were neither issued nor explained, the "
              "capacity counters cover %llu\n",

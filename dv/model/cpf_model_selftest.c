@@ -140,11 +140,12 @@ static void test_budget_and_arbiter(tally_t *t) {
   EXPECT(t, "fork of 13", cpf_model_fork_budget(13), 6);
   EXPECT(t, "fork of 2", cpf_model_fork_budget(2), 1);
   EXPECT(t, "no fork of 1", cpf_model_fork_budget(1), 0);
-  EXPECT(t, "pressure 0 low samples", cpf_model_action(0, CLASS_LOW), ACTION_SAMPLE);
+  EXPECT(t, "pressure 0 low goes to the shadow filter", cpf_model_action(0, CLASS_LOW), ACTION_SHADOW);
   EXPECT(t, "pressure 1 mid issues", cpf_model_action(1, CLASS_MID), ACTION_ISSUE);
-  EXPECT(t, "pressure 1 low samples at L2", cpf_model_action(1, CLASS_LOW), ACTION_SAMPLE_DEMOTE);
+  EXPECT(t, "pressure 1 low goes to the shadow filter", cpf_model_action(1, CLASS_LOW), ACTION_SHADOW);
   EXPECT(t, "pressure 2 mid demotes", cpf_model_action(2, CLASS_MID), ACTION_DEMOTE);
-  EXPECT(t, "pressure 2 low drops", cpf_model_action(2, CLASS_LOW), ACTION_DROP);
+  EXPECT(t, "pressure 2 low goes to the shadow filter", cpf_model_action(2, CLASS_LOW), ACTION_SHADOW);
+  EXPECT(t, "pressure 3 low goes to the shadow filter", cpf_model_action(3, CLASS_LOW), ACTION_SHADOW);
   EXPECT(t, "pressure 3 high demotes", cpf_model_action(3, CLASS_HIGH), ACTION_DEMOTE);
   EXPECT(t, "pressure 3 mid drops", cpf_model_action(3, CLASS_MID), ACTION_DROP);
 }
@@ -259,6 +260,8 @@ static void test_chain(tally_t *t) {
     return;
   }
   EXPECT(t, "hop carries the rest of the budget", m->pred[p].hop.budget, 12);
+  EXPECT(t, "demand start requester", m->pred[p].requester, CPF_REQ_CORR_DEMAND);
+  EXPECT(t, "demand start reports lateness", m->pred[p].late_report, 1);
   EXPECT(t, "hop offset", m->pred[p].hop.offset, 8);
   EXPECT(t, "prediction level", m->pred[p].level, LEVEL_L1);
 
@@ -286,6 +289,8 @@ static void test_chain(tally_t *t) {
   p = find_pred(m, 0x80003008ull);
   check(t, p >= 0, "hop predicts the following node", (unsigned long long)p, 0);
   if (p >= 0) EXPECT(t, "hop budget decreases", m->pred[p].hop.budget, 11);
+  if (p >= 0) EXPECT(t, "hop requester", m->pred[p].requester, CPF_REQ_CORR_HOP);
+  if (p >= 0) EXPECT(t, "hop reports no lateness", m->pred[p].late_report, 0);
 
   /* a poisoned beat starts nothing */
   fill_line(line, 8, 0x80004000ull);
@@ -353,6 +358,8 @@ static void test_discard_and_probation(tally_t *t) {
   for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
   m->ct[entry].conf = 0;
   m->ct[entry].conf_prev = 0;
+  m->ct[entry].conf_low = 0;
+  m->ct[entry].conf_high = 0;
   for (i = 0; i < 15; i++) {
     fill_line(line, 8, 0x80100000ull + 0x1000ull * (uint64_t)i);
     cpf_model_fill(m, line, 0x902, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
@@ -431,6 +438,180 @@ static void test_tracker_age_and_split(tally_t *t) {
         (unsigned long long)b);
   if (a >= 0) EXPECT(t, "primary path budget after its load", m->pred[a].hop.budget, 6);
   if (b >= 0) EXPECT(t, "fork has no producer entry, so no hop", m->pred[b].hop_valid, 0);
+  if (a >= 0) EXPECT(t, "own path reports lateness", m->pred[a].late_report, 1);
+  if (b >= 0) EXPECT(t, "fork reports no lateness", m->pred[b].late_report, 0);
+  cpf_model_destroy(m);
+}
+
+static void test_requester_ids(tally_t *t) {
+  EXPECT(t, "engine of the demand requester", cpf_model_requester_engine(CPF_REQ_CORR_DEMAND),
+         ENGINE_CORR);
+  EXPECT(t, "engine of the spatial requester", cpf_model_requester_engine(CPF_REQ_SPATIAL),
+         ENGINE_SPATIAL);
+  EXPECT(t, "engine of the friendly requester", cpf_model_requester_engine(CPF_REQ_CORR_FRIENDLY),
+         ENGINE_CORR);
+  EXPECT(t, "engine of the hop requester", cpf_model_requester_engine(CPF_REQ_CORR_HOP),
+         ENGINE_CORR);
+  /* 0x89A ^ 0x567 ^ 0x234 ^ 0x01 */
+  EXPECT(t, "line hash", cpf_model_line_hash(0x123456789Aull), 0xFC8);
+  EXPECT(t, "line hash top field", cpf_model_line_hash(0x3F000000000ull), 0x3F);
+}
+
+/* one request of the walk at L1 for the node at addr, translated to page ppn */
+static int walk_request(cpf_model_t *m, uint64_t addr, uint64_t ppn, int requester, int level) {
+  uint32_t line[16];
+  uint64_t pline = (ppn << 6) | ((addr >> 6) & 63);
+  fill_line(line, 8, addr - 8);
+  cpf_model_fill(m, line, 0x100000 + (addr >> 12), 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, addr >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, ppn);
+  return cpf_model_request(m, pline, level, requester, 0, 0);
+}
+
+static void test_accuracy_and_shadow(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int i;
+  int r;
+
+  /* 256 issues of the demand requester and two used events from its lines */
+  cpf_model_feedback(m, 0, 0, CPF_REQ_CORR_DEMAND);
+  cpf_model_feedback(m, 1, 0, CPF_REQ_CORR_DEMAND);
+  cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE);
+  EXPECT(t, "used counted per requester", m->accuracy_used[CPF_REQ_CORR_DEMAND], 2);
+  for (i = 0; i < CPF_M_ACCURACY_WINDOW; i++)
+    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0);
+  for (i = 0; i < 4; i++) step(m);
+  EXPECT(t, "LOW after a poor window", m->accuracy_class[CPF_REQ_CORR_DEMAND], CLASS_LOW);
+  EXPECT(t, "other requesters keep their class", m->accuracy_class[CPF_REQ_CORR_HOP], CLASS_HIGH);
+
+  /* at LOW nothing issues, at any pressure */
+  r = walk_request(m, 0x80020008ull, 0x90020, CPF_REQ_CORR_DEMAND, LEVEL_L1);
+  EXPECT(t, "LOW requester issues nothing at L1", r, CPF_CHECK_SHADOW);
+  r = walk_request(m, 0x80021008ull, 0x90021, CPF_REQ_CORR_DEMAND, LEVEL_L2);
+  EXPECT(t, "LOW requester issues nothing at L2", r, CPF_CHECK_SHADOW);
+
+  /* 241 candidates and four demand uses make a rise to MID possible */
+  for (i = 0; i < 240; i++) {
+    fill_line(line, 8, 0x80100000ull + 0x1000 * (uint64_t)i);
+    cpf_model_fill(m, line, 0x200000 + (uint64_t)i, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    m->ct[entry].conf = 3;
+  }
+  step(m);
+  EXPECT(t, "no rise without uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+  for (i = 0; i < 4; i++) cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * (uint64_t)i, 1);
+  step(m);
+  EXPECT(t, "shadow uses", m->shadow_uses[CPF_REQ_CORR_DEMAND], 4);
+  EXPECT(t, "rise possible", m->shadow_rise[CPF_REQ_CORR_DEMAND], 1);
+  r = walk_request(m, 0x80022008ull, 0x90022, CPF_REQ_CORR_DEMAND, LEVEL_L1);
+  EXPECT(t, "risen requester issues at MID", r, CPF_CHECK_PREDICTED);
+  EXPECT(t, "class after the rise", m->accuracy_class[CPF_REQ_CORR_DEMAND], CLASS_MID);
+  EXPECT(t, "window restarts on the rise", m->accuracy_issued[CPF_REQ_CORR_DEMAND], 1);
+  cpf_model_destroy(m);
+}
+
+static void test_demand_filter_and_late(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint32_t line[16];
+  int r;
+  int i;
+  int p;
+
+  /* a demand access of the line before the candidate drops it at the probe */
+  cpf_model_demand(m, 0x3FF, 0x80030010ull, 0);
+  for (i = 0; i < 4; i++) step(m);
+  r = walk_request(m, 0x80030008ull, 0x90030, CPF_REQ_CORR_DEMAND, LEVEL_L1);
+  EXPECT(t, "line in the demand-line filter at the probe", r, CPF_CHECK_DEMAND_FILTER);
+
+  /* 32 later accesses push it out */
+  cpf_model_demand(m, 0x3FF, 0x80031010ull, 0);
+  for (i = 0; i < CPF_M_DEMAND_FILTER; i++) cpf_model_demand(m, 0x3FF, 0x80500000ull + 64 * (uint64_t)i, 0);
+  for (i = 0; i < 4; i++) step(m);
+  r = walk_request(m, 0x80031008ull, 0x90031, CPF_REQ_CORR_DEMAND, LEVEL_L1);
+  EXPECT(t, "line pushed out of the demand-line filter", r, CPF_CHECK_PREDICTED);
+  EXPECT(t, "issue of a reporting candidate keeps the late counter at 0", m->ct[entry].late_high, 0);
+
+  /* a late drop after the candidate is explained and raises the counter's bound */
+  fill_line(line, 8, 0x80032000ull);
+  cpf_model_fill(m, line, 0x300000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  cpf_model_demand(m, 0x3FF, 0x80032008ull, 1);
+  for (i = 0; i < 2 * CPF_M_MATCH_WINDOW; i++) step(m);
+  EXPECT(t, "unissued late candidate explained", m->why[WHY_LATE], 1);
+  /* both late candidates count, the first after the issue that came later */
+  EXPECT(t, "late counter may have risen", m->ct[entry].late_high, 2);
+  EXPECT(t, "late counter need not have risen", m->ct[entry].late_low, 0);
+
+  /* a saturated counter holds 15 demand starts in 16 */
+  m->ct[entry].late_low = CPF_M_LATE_MAX;
+  m->ct[entry].late_high = CPF_M_LATE_MAX;
+  for (i = 0; i < 15; i++) {
+    fill_line(line, 8, 0x80040000ull + 0x1000 * (uint64_t)i);
+    cpf_model_fill(m, line, 0x400000 + (uint64_t)i, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  }
+  EXPECT(t, "held starts counted", m->model_event[CPF_EV_LATE_HELD], 15);
+  EXPECT(t, "held start predicts nothing", find_pred(m, 0x80040008ull), -1);
+  fill_line(line, 8, 0x80050000ull);
+  cpf_model_fill(m, line, 0x500000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  p = find_pred(m, 0x80050008ull);
+  check(t, p >= 0, "the 16th start runs", (unsigned long long)p, 0);
+  EXPECT(t, "turn counter wraps", m->late_turn, 0);
+
+  /* a hop never reads the late counter */
+  if (p >= 0) {
+    uint64_t pline = (0x90050ull << 6) | ((0x80050008ull >> 6) & 63);
+    step(m);
+    cpf_model_probe(m, 0x80050, 0, 3);
+    step(m);
+    cpf_model_response(m, TLB_HIT, 0x90050);
+    EXPECT(t, "turn request", cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+           CPF_CHECK_PREDICTED);
+    EXPECT(t, "issue takes the counter down", m->ct[entry].late_low, CPF_M_LATE_MAX - 1);
+    m->ct[entry].late_low = CPF_M_LATE_MAX;
+    m->ct[entry].late_high = CPF_M_LATE_MAX;
+    step(m);
+    fill_line(line, 8, 0x80060000ull);
+    cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
+    check(t, find_pred(m, 0x80060008ull) >= 0, "hop runs on a saturated entry", 0, 0);
+    EXPECT(t, "hop leaves the turn counter", m->late_turn, 0);
+  }
+  cpf_model_destroy(m);
+}
+
+static void test_verdict_order(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint32_t line[16];
+  int i;
+
+  /* a decrement and an increment of one cycle at 0 can end at 0 or 1 */
+  m->ct[entry].conf = 0;
+  m->ct[entry].conf_low = 0;
+  m->ct[entry].conf_high = 0;
+  cpf_m_confidence(m, entry, -1);
+  cpf_m_confidence(m, entry, 1);
+  EXPECT(t, "model value after the pair", m->ct[entry].conf, 1);
+  EXPECT(t, "lower bound after the pair", m->ct[entry].conf_low, 0);
+  EXPECT(t, "upper bound after the pair", m->ct[entry].conf_high, 1);
+
+  /* later, a zero-confidence lookup still runs the chain the block may start */
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  cpf_m_confidence(m, entry, -1);
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  EXPECT(t, "upper bound after a lone decrement", m->ct[entry].conf_high, 0);
+  m->ct[entry].conf_high = 1;
+  fill_line(line, 8, 0x80070000ull);
+  cpf_model_fill(m, line, 0x907, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  i = find_pred(m, 0x80070008ull);
+  check(t, i >= 0 && m->pred[i].ambiguous, "possible chain predicted and not required",
+        (unsigned long long)i, 0);
+
+  /* three decrements make it sure again */
+  for (i = 0; i < 3; i++) cpf_m_confidence(m, entry, -1);
+  EXPECT(t, "bounds meet at 0", m->ct[entry].conf_high, 0);
   cpf_model_destroy(m);
 }
 
@@ -465,6 +646,10 @@ int main(void) {
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
   test_stride(&tally);
+  test_verdict_order(&tally);
+  test_requester_ids(&tally);
+  test_accuracy_and_shadow(&tally);
+  test_demand_filter_and_late(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

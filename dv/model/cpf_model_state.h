@@ -24,6 +24,7 @@
 #define CPF_M_BUDGET 13
 #define CPF_M_TRACKER 16
 #define CPF_M_ENGINES 4
+#define CPF_M_REQUESTERS 6
 #define CPF_M_WINDOWS 4
 #define CPF_M_EVENTS 36
 #define CPF_M_ACCURACY_WINDOW 256
@@ -34,15 +35,23 @@
 #define CPF_M_REGION_LINES 32
 #define CPF_M_CONTEXT_SETTLE 4
 #define CPF_M_HISTOGRAM 16
+#define CPF_M_SHADOW_PERIOD 16
+#define CPF_M_SHADOW_INSERTS 16
+#define CPF_M_DEMAND_FILTER 32
+#define CPF_M_LINE_HASHES 4096
+#define CPF_M_LATE_MAX 3
+#define CPF_M_LATE_TURN 16
+#define CPF_M_FILL_STARTS 16
 
 /* checking windows of the transaction model */
-#define CPF_M_MATCH_WINDOW 64
+#define CPF_M_MATCH_WINDOW 128
 #define CPF_M_SETTLE 64
 #define CPF_M_EPOCH_SETTLE 64
 #define CPF_M_TRACKER_SLACK 16
 #define CPF_M_DUP_LIFE 4096
 #define CPF_M_TRIGGER_LIMIT 256
 #define CPF_M_PATTERN_SETTLE 4
+#define CPF_M_VERDICT_SLIP 8
 
 /* model-side storage, larger than the hardware where the model keeps a superset */
 #define CPF_M_MODEL_TRACKER 64
@@ -56,11 +65,12 @@
 #define CPF_M_REEVAL 64
 #define CPF_M_PROBE_FIFO 8
 #define CPF_M_READ_HISTORY 8
+#define CPF_M_DEMAND_RING 4096
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
 enum { CLASS_HIGH = 0, CLASS_MID = 1, CLASS_LOW = 2 };
-enum { ACTION_ISSUE = 0, ACTION_DEMOTE = 1, ACTION_DROP = 2, ACTION_SAMPLE = 3, ACTION_SAMPLE_DEMOTE = 4 };
+enum { ACTION_ISSUE = 0, ACTION_DEMOTE = 1, ACTION_DROP = 2, ACTION_SHADOW = 3 };
 enum { OPERAND_IMM = 0, OPERAND_CHAIN = 1, OPERAND_PREDICTED = 2 };
 enum { REC_INSN = 0, REC_TRAP = 1, REC_FLUSH = 2, REC_CONTEXT_SWITCH = 3 };
 enum { DEMAND_HIT = 0, DEMAND_MISS = 1, DEMAND_PREFETCH_HIT = 2 };
@@ -80,6 +90,7 @@ enum {
   WHY_DISABLED,
   WHY_PROBATION,
   WHY_AMBIGUOUS,
+  WHY_LATE,
   WHY_COUNT
 };
 
@@ -138,6 +149,13 @@ typedef struct {
   uint64_t written;
   uint64_t allocated;
   int uncertain;
+  int late_low;
+  int late_high;
+  int conf_low;
+  int conf_high;
+  uint64_t conf_up;
+  uint64_t conf_down;
+  int probation_unsure;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -235,6 +253,9 @@ typedef struct {
   int priv;
   int level;
   int engine;
+  int requester;
+  int late_report;
+  uint64_t fill;
   int probation;
   int root;
   int ambiguous;
@@ -254,11 +275,18 @@ typedef struct {
   int ctx;
   int priv;
   int engine;
+  int requester;
+  int late_report;
   int level;
   int probation;
   int ambiguous;
   int guess;
   int root;
+  uint32_t line_hash;
+  uint64_t demand_mark;
+  int late_possible;
+  int late_sure;
+  uint64_t fill;
   int hop_valid;
   cpf_m_hop_t hop;
   int friendly_valid;
@@ -286,6 +314,8 @@ typedef struct {
   int priv;
   int status;
   uint64_t cycle;
+  uint64_t probed;
+  uint64_t probe_mark;
   int next;
 } cpf_m_xlate_t;
 
@@ -345,6 +375,8 @@ typedef struct {
   uint64_t vpn;
   int asid;
   int priv;
+  uint64_t cycle;
+  uint64_t mark;
 } cpf_m_probe_t;
 
 struct cpf_model {
@@ -421,10 +453,29 @@ struct cpf_model {
 
   /* arbiter view */
   int pressure;
-  int accuracy_class[CPF_M_ENGINES];
-  int accuracy_issued[CPF_M_ENGINES];
-  int accuracy_used[CPF_M_ENGINES];
-  uint16_t history[CPF_M_HISTORY];
+  int accuracy_class[CPF_M_REQUESTERS];
+  int accuracy_issued[CPF_M_REQUESTERS];
+  int accuracy_used[CPF_M_REQUESTERS];
+  uint32_t history[CPF_M_HISTORY];
+
+  /* shadow window bounds of a LOW requester */
+  uint64_t shadow_candidates[CPF_M_REQUESTERS];
+  uint64_t shadow_uses[CPF_M_REQUESTERS];
+  int shadow_rise[CPF_M_REQUESTERS];
+  uint16_t shadow_lines[CPF_M_REQUESTERS][CPF_M_LINE_HASHES];
+
+  /* demand-line filter: every demand access in order, with its sequence number */
+  uint32_t demand_hash[CPF_M_DEMAND_RING];
+  uint64_t demand_cycle[CPF_M_DEMAND_RING];
+  uint64_t demand_count;
+  uint64_t demand_last[CPF_M_LINE_HASHES];
+
+  /* late-turn counter of the table, exact while turn_known */
+  int late_turn;
+  int late_turn_known;
+  uint64_t fill_count;
+  uint64_t fill_capacity;
+  uint64_t fill_capacity_last;
 
   /* predictions */
   cpf_m_pred_t pred[CPF_M_PRED_POOL];
@@ -484,6 +535,10 @@ void cpf_m_scoreboard_reset(cpf_model_t *m);
 void cpf_m_scoreboard_cycle(cpf_model_t *m);
 void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry);
 void cpf_m_confidence(cpf_model_t *m, int root, int change);
+void cpf_m_confidence_maybe(cpf_model_t *m, int root);
+void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure);
+void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr);
+int cpf_m_requester_engine(int requester);
 int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pctag);
 int cpf_m_ct_find_load(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv);
 int cpf_m_engine_enabled(const cpf_model_t *m, int engine);

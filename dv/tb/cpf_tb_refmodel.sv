@@ -93,7 +93,7 @@ module cpf_tb_refmodel
     input longint pline,
     input int demand,
     input int prefetched,
-    input int engine,
+    input int requester,
     input int poison,
     input int source,
     input int offset,
@@ -105,7 +105,7 @@ module cpf_tb_refmodel
     input chandle handle,
     input int level,
     input int kind,
-    input int engine
+    input int requester
   );
   import "DPI-C" function void cpf_refmodel_pressure(
     input chandle handle,
@@ -134,7 +134,7 @@ module cpf_tb_refmodel
     input chandle handle,
     input longint pline,
     input int level,
-    input int engine,
+    input int requester,
     input int asid,
     input int cancel
   );
@@ -204,7 +204,7 @@ module cpf_tb_refmodel
   function automatic string check_text(input int code);
     case (code)
       1: return "no DTLB hit of this ASID maps to its page";
-      2: return "the model predicted no request for this line, engine and ASID";
+      2: return "the model predicted no request for this line, requester and ASID";
       3: return "its work was discarded by a flush, context switch or privilege change";
       4: return "the physical page is outside every enabled window";
       5: return "the block or its engine is disabled";
@@ -212,6 +212,8 @@ module cpf_tb_refmodel
       7: return "it left after its match window";
       8: return "it belongs to a probation chain";
       9: return "cancel without a discard event before it";
+      10: return "its requester is at the LOW accuracy class with no shadow rise possible";
+      11: return "its line was in the demand-line filter when its entry was probed";
       default: return "unknown check";
     endcase
   endfunction
@@ -255,18 +257,18 @@ module cpf_tb_refmodel
       if (l1_cpf_fill_valid_s0) begin
         cpf_refmodel_fill(
             model, l1_cpf_fill_s0.data, longint'(l1_cpf_fill_s0.pline), int'(l1_cpf_fill_s0.demand),
-            int'(l1_cpf_fill_s0.prefetched), int'(cpf_requester_engine(l1_cpf_fill_s0.requester)),
+            int'(l1_cpf_fill_s0.prefetched), int'(l1_cpf_fill_s0.requester),
             int'(l1_cpf_fill_s0.poison), int'(l1_cpf_fill_s0.source), int'(l1_cpf_fill_s0.offset),
             int'(l1_cpf_fill_s0.cpc), int'(l1_cpf_fill_s0.asid), int'(l1_cpf_fill_s0.priv));
       end
 
       if (l1_cpf_feedback_valid_s0) begin
         cpf_refmodel_feedback(model, 0, int'(l1_cpf_feedback_s0.kind),
-                              int'(cpf_requester_engine(l1_cpf_feedback_s0.requester)));
+                              int'(l1_cpf_feedback_s0.requester));
       end
       if (l2_cpf_feedback_valid_s0) begin
         cpf_refmodel_feedback(model, 1, int'(l2_cpf_feedback_s0.kind),
-                              int'(cpf_requester_engine(l2_cpf_feedback_s0.requester)));
+                              int'(l2_cpf_feedback_s0.requester));
       end
       cpf_refmodel_pressure(model, int'(mem_cpf_pressure_s0));
 
@@ -307,14 +309,14 @@ module cpf_tb_refmodel
           model,
           longint'(cpf_l1_req_s12.pline),
           int'(cpf_l1_req_s12.level),
-          int'(cpf_requester_engine(cpf_l1_req_s12.requester)),
+          int'(cpf_l1_req_s12.requester),
           int'(cpf_l1_req_s12.asid),
           int'(cpf_l1_req_cancel_s12)
         );
         if (result != 0) begin
           unpredicted_count++;
           report_error($sformatf(
-                       "cycle %0d: unpredicted request 0x%0x level %0d engine %0d ASID %0h: %s",
+                       "cycle %0d: unpredicted request 0x%0x level %0d requester %0d ASID %0h: %s",
                        cycle,
                        cpf_l1_req_s12.pline,
                        cpf_l1_req_s12.level,
