@@ -697,13 +697,13 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
     const cpf_m_issue_t *gone =
         issue_find(m->retired_vline, vline_key(known_vline, asid) ^ ((uint64_t)requester << 58));
     if (gone != NULL)
-      printf("refmodel: virtual line 0x%llx of requester %d was predicted at cycle %llu and left "
-             "the match window at cycle %llu\n",
-             (unsigned long long)known_vline, requester, (unsigned long long)gone->pline,
-             (unsigned long long)gone->cycle);
+      printf("refmodel: cycle %llu: virtual line 0x%llx of requester %d was predicted at cycle "
+             "%llu and left the match window at cycle %llu\n",
+             (unsigned long long)m->cycle, (unsigned long long)known_vline, requester,
+             (unsigned long long)gone->pline, (unsigned long long)gone->cycle);
     else
-      printf("refmodel: virtual line 0x%llx of requester %d was never predicted\n",
-             (unsigned long long)known_vline, requester);
+      printf("refmodel: cycle %llu: virtual line 0x%llx of requester %d was never predicted\n",
+             (unsigned long long)m->cycle, (unsigned long long)known_vline, requester);
   }
   return result;
 }
