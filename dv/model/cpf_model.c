@@ -1724,6 +1724,9 @@ static int probation_turn(cpf_model_t *m, cpf_m_ct_t *e) {
   if (e->conf != 0) return 0;
   if (e->probation >= period) {
     e->probation = 0;
+    /* The block's count can differ from the model's by lookups whose confidence was
+       uncertain, so its turn and restore may come at a nearby lookup. */
+    if (e->conf_high < 1) e->conf_high = 1;
     return 1;
   }
   if (e->probation < 15) e->probation++;
@@ -1761,6 +1764,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
   {
     cpf_m_ct_t *e = &m->ct[hop->index];
     int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
+    int high = e->conf_high;
     int turn = probation_turn(m, e);
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
@@ -1769,7 +1773,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
 
     /* Verdicts reach the table one a cycle some cycles after their cause, so a confidence
        that changed a moment ago can still be the old one in the block, as for a demand start. */
-    if (e->conf_low == 0 && e->conf_high > 0) e->probation_unsure = 1;
+    if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
         tracker_starts(m, data, hop, 1, recent);
@@ -1781,7 +1785,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
           m->start_guess = 0;
         }
       }
-      if ((recent && e->conf_prev != 0) || e->conf_high > 0) {
+      if ((recent && e->conf_prev != 0) || high > 0) {
         tracker_starts(m, data, hop, 0, 1);
       } else if (e->conf_guess) {
         m->start_guess = 1;
@@ -1907,13 +1911,14 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     cpf_m_ct_t *e = &m->ct[found];
     uint64_t value = cpf_model_extract(data, offset & 63, e->width, e->sign);
     int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
+    int high = e->conf_high;
     int turn = probation_turn(m, e);
     int held;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
-    if (e->conf_low == 0 && e->conf_high > 0) e->probation_unsure = 1;
+    if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
         held = late_hold(m, e);
@@ -1927,7 +1932,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
           m->start_guess = 0;
         }
       }
-      if ((recent && e->conf_prev != 0) || e->conf_high > 0) {
+      if ((recent && e->conf_prev != 0) || high > 0) {
         chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
       } else if (e->conf_guess) {
         m->start_guess = 1;
