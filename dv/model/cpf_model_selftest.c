@@ -380,6 +380,21 @@ static void test_discard_and_probation(tally_t *t) {
          cpf_model_request(m, (0x90200ull << 6) | ((0x80200008ull >> 6) & 63), LEVEL_L1,
                            ENGINE_CORR, 0, 0),
          CPF_CHECK_PROBATION);
+
+  /* the block's turn can come a lookup later, so the next lookup may start a chain */
+  m->ct[entry].conf = 0;
+  m->ct[entry].conf_low = 0;
+  m->ct[entry].conf_high = 0;
+  m->ct[entry].probation = 15;
+  fill_line(line, 8, 0x80210000ull);
+  cpf_model_fill(m, line, 0x904, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  i = find_pred(m, 0x80210008ull);
+  check(t, i >= 0 && m->pred[i].probation, "turn runs only its probation chain", (unsigned long long)i, 0);
+  fill_line(line, 8, 0x80220000ull);
+  cpf_model_fill(m, line, 0x905, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  i = find_pred(m, 0x80220008ull);
+  check(t, i >= 0 && !m->pred[i].probation && m->pred[i].ambiguous,
+        "lookup after a turn predicts a chain that is not required", (unsigned long long)i, 0);
   cpf_model_destroy(m);
 }
 
