@@ -685,7 +685,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
     }
   }
 
-  if (rise) accuracy_rise(m, requester);
+  if (rise && m->accuracy_class[requester] == CLASS_LOW) accuracy_rise(m, requester);
   if (requester < CPF_REQ_COUNT) accuracy_issue(m, requester);
 
   if (known_vline != NEVER) issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);

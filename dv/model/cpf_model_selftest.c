@@ -525,6 +525,11 @@ static void test_accuracy_and_shadow(tally_t *t) {
   EXPECT(t, "risen requester issues at MID", r, CPF_CHECK_PREDICTED);
   EXPECT(t, "class after the rise", m->accuracy_class[CPF_REQ_CORR_DEMAND], CLASS_MID);
   EXPECT(t, "window restarts on the rise", m->accuracy_issued[CPF_REQ_CORR_DEMAND], 1);
+  m->pressure = 2;
+  r = walk_request(m, 0x80023008ull, 0x90023, CPF_REQ_CORR_DEMAND, LEVEL_L2);
+  EXPECT(t, "MID demotes at pressure 2", r, CPF_CHECK_PREDICTED);
+  EXPECT(t, "a second issue does not restart the window", m->accuracy_issued[CPF_REQ_CORR_DEMAND], 2);
+  m->pressure = 0;
   cpf_model_destroy(m);
 }
 
