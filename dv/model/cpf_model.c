@@ -1794,7 +1794,8 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
       }
       return;
     }
-    tracker_starts(m, data, hop, 0, (recent && e->conf_prev == 0) || e->conf_low == 0);
+    tracker_starts(m, data, hop, 0,
+                   (recent && e->conf_prev == 0) || e->conf_low == 0 || entry->ambiguous);
   }
 }
 

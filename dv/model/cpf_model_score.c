@@ -181,6 +181,7 @@ static void tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *
   m->track[slot].hop = *hop;
   m->track[slot].ctx = ctx;
   m->track[slot].priv = priv;
+  m->track[slot].ambiguous = 0;
   m->track[slot].allocated = m->cycle;
 }
 
@@ -357,6 +358,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   p->requester = origin->requester;
   p->late_report = origin->late_report;
   p->fill = origin->fill;
+  p->cpc = origin->cpc;
   p->line_hash = cpf_model_line_hash(p->vline);
   p->demand_mark = m->demand_count;
   p->level = origin->level;
@@ -608,8 +610,20 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
   } else if (p->hop_valid) {
     cpf_m_event(m, CPF_EV_HOP_DEMOTED, 1);
-  } else if (p->friendly_valid && level == LEVEL_L1) {
-    tracker_allocate(m, pline, &p->friendly, p->ctx, p->priv);
+  } else if (level == LEVEL_L1 && p->engine != ENGINE_CORR) {
+    /* The block looks the trigger up a cycle after insertion, between the model's lookup at
+       the candidate and this issue, so a trigger that differs between the two is a guess. */
+    cpf_m_hop_t now;
+    int now_valid = cpf_m_friendly_capture(m, p->cpc, p->ctx, p->priv, &now);
+    int same = now_valid == p->friendly_valid &&
+               (!now_valid || (now.index == p->friendly.index && now.mask == p->friendly.mask));
+    if (p->friendly_valid || now_valid) {
+      int i;
+      tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
+      for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+        if (m->track[i].valid && m->track[i].pline == pline && m->track[i].allocated == m->cycle)
+          m->track[i].ambiguous = !same;
+    }
   }
 }
 

@@ -289,6 +289,7 @@ typedef struct {
   uint64_t fill;
   int hop_valid;
   cpf_m_hop_t hop;
+  uint32_t cpc;
   int friendly_valid;
   cpf_m_hop_t friendly;
   int tlb_seen;
@@ -303,6 +304,7 @@ typedef struct {
   uint64_t pline;
   int ctx;
   int priv;
+  int ambiguous;
   cpf_m_hop_t hop;
   uint64_t allocated;
 } cpf_m_track_t;
