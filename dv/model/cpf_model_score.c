@@ -430,10 +430,12 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
 
   cpf_m_epoch_cycle_end(m);
 
-  /* A shadow rise needs 16 inserts, so at least 241 candidates, and enough uses. */
+  /* A shadow rise needs 16 inserts and enough uses. The block can also insert candidates of
+     chains that the model judged not to run, so only 16 candidates are required, not the 241
+     that one insert in 16 would take. */
   for (r = 0; r < CPF_M_REQUESTERS; r++)
     m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW &&
-                        m->shadow_candidates[r] >= 1 + (CPF_M_SHADOW_INSERTS - 1) * CPF_M_SHADOW_PERIOD &&
+                        m->shadow_candidates[r] >= CPF_M_SHADOW_INSERTS &&
                         m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= low;
 
   /* the match window only runs while the queue side is idle */

@@ -509,8 +509,8 @@ static void test_accuracy_and_shadow(tally_t *t) {
   r = walk_request(m, 0x80021008ull, 0x90021, CPF_REQ_CORR_DEMAND, LEVEL_L2);
   EXPECT(t, "LOW requester issues nothing at L2", r, CPF_CHECK_SHADOW);
 
-  /* 241 candidates and four demand uses make a rise to MID possible */
-  for (i = 0; i < 240; i++) {
+  /* sixteen candidates and four demand uses make a rise to MID possible */
+  for (i = 0; i < 16; i++) {
     fill_line(line, 8, 0x80100000ull + 0x1000 * (uint64_t)i);
     cpf_model_fill(m, line, 0x200000 + (uint64_t)i, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
     m->ct[entry].conf = 3;
