@@ -1753,7 +1753,7 @@ static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop
               hop->budget, probation, ambiguous, CPF_REQ_CORR_HOP);
 }
 
-void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry) {
+void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry, int count) {
   const cpf_m_hop_t *hop = &entry->hop;
   if (!cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag) ||
       m->ct[hop->index].ctx != entry->ctx || m->ct[hop->index].priv != entry->priv) {
@@ -1765,7 +1765,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     cpf_m_ct_t *e = &m->ct[hop->index];
     int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
     int high = e->conf_high;
-    int turn = probation_turn(m, e);
+    int turn = count ? probation_turn(m, e) : 0;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
@@ -1886,7 +1886,12 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
                     hop->budget, 0, 1, CPF_REQ_CORR_HOP);
       }
     } else {
-      cpf_m_continue(m, data, &entry);
+      cpf_m_continue(m, data, &entry, 1);
+      if (entry.alt_valid) {
+        cpf_m_track_t alt = entry;
+        alt.hop = entry.alt;
+        cpf_m_continue(m, data, &alt, 0);
+      }
     }
     if (matches >= 2) alias_mark(m, (uint32_t)cpc);
     return;

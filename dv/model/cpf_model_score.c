@@ -163,13 +163,30 @@ static const cpf_m_issue_t *issue_find(const cpf_m_issue_t *table, uint64_t key)
 
 /* tracker of the model, a superset of the hardware's */
 
-static void tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *hop, int ctx,
-                             int priv) {
+static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *hop, int ctx,
+                            int priv) {
   int i;
   int slot = -1;
   uint64_t oldest = NEVER;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
     if (m->track[i].valid && m->track[i].pline == pline) slot = i;
+
+  /* A merge keeps a continuation and takes one over a friendly trigger. Which allocation
+     comes first depends on queue timing, so the other one is kept as a guess. */
+  if (slot >= 0) {
+    cpf_m_track_t *t = &m->track[slot];
+    if (t->hop.friendly && !hop->friendly) {
+      t->alt = t->hop;
+      t->hop = *hop;
+    } else {
+      t->alt = *hop;
+    }
+    t->alt_valid = 1;
+    t->ambiguous = 1;
+    t->allocated = m->cycle;
+    return slot;
+  }
+
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
     if (!m->track[i].valid) slot = i;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
@@ -179,10 +196,12 @@ static void tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *
   m->track[slot].valid = 1;
   m->track[slot].pline = pline;
   m->track[slot].hop = *hop;
+  m->track[slot].alt_valid = 0;
   m->track[slot].ctx = ctx;
   m->track[slot].priv = priv;
   m->track[slot].ambiguous = 0;
   m->track[slot].allocated = m->cycle;
+  return slot;
 }
 
 /* predictions */
@@ -588,6 +607,7 @@ static void accuracy_rise(cpf_model_t *m, int requester) {
 
 static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {
   cpf_m_pred_t *p = &m->pred[index];
+  int attached = 0;
   int i;
 
   p->state = PRED_MATCHED;
@@ -603,13 +623,21 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
         other->state = PRED_MATCHED;
         p->hop_valid = 1;
         p->hop = other->hop;
+        attached = 1;
         break;
       }
     }
   }
   if (p->hop_valid && level == LEVEL_L1) {
-    tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
+    int slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
+
+    /* the hop may have reached the line only after the friendly trigger was recorded */
+    if (attached && p->friendly_valid) {
+      m->track[slot].alt = p->friendly;
+      m->track[slot].alt_valid = 1;
+      m->track[slot].ambiguous = 1;
+    }
   } else if (p->hop_valid) {
     cpf_m_event(m, CPF_EV_HOP_DEMOTED, 1);
   } else if (level == LEVEL_L1 && p->engine != ENGINE_CORR) {
@@ -620,11 +648,8 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     int same = now_valid == p->friendly_valid &&
                (!now_valid || (now.index == p->friendly.index && now.mask == p->friendly.mask));
     if (p->friendly_valid || now_valid) {
-      int i;
-      tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
-      for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-        if (m->track[i].valid && m->track[i].pline == pline && m->track[i].allocated == m->cycle)
-          m->track[i].ambiguous = !same;
+      int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
+      if (!same) m->track[slot].ambiguous = 1;
     }
   }
 }

@@ -305,6 +305,8 @@ typedef struct {
   int priv;
   int ambiguous;
   cpf_m_hop_t hop;
+  int alt_valid;
+  cpf_m_hop_t alt;
   uint64_t allocated;
 } cpf_m_track_t;
 
@@ -534,7 +536,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
 void cpf_m_discard_event(cpf_model_t *m);
 void cpf_m_scoreboard_reset(cpf_model_t *m);
 void cpf_m_scoreboard_cycle(cpf_model_t *m);
-void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry);
+void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry, int count);
 void cpf_m_confidence(cpf_model_t *m, int root, int change);
 void cpf_m_confidence_maybe(cpf_model_t *m, int root);
 void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure);
