@@ -444,7 +444,7 @@ void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
 
 void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
                           int probes_outstanding) {
-  uint32_t low = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_LOW);
+  uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
   int r;
 
   cpf_m_epoch_cycle_end(m);
@@ -455,7 +455,7 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
   for (r = 0; r < CPF_M_REQUESTERS; r++)
     m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW &&
                         m->shadow_candidates[r] >= CPF_M_SHADOW_INSERTS &&
-                        m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= low;
+                        m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high;
 
   /* the match window only runs while the queue side is idle */
   if (request_valid || probe_valid || probes_outstanding > 0) m->slack++;

@@ -509,7 +509,7 @@ static void test_accuracy_and_shadow(tally_t *t) {
   r = walk_request(m, 0x80021008ull, 0x90021, CPF_REQ_CORR_DEMAND, LEVEL_L2);
   EXPECT(t, "LOW requester issues nothing at L2", r, CPF_CHECK_SHADOW);
 
-  /* sixteen candidates and four demand uses make a rise to MID possible */
+  /* sixteen candidates and ten demand uses (10 x 16 >= 154) make a rise to MID possible */
   for (i = 0; i < 16; i++) {
     fill_line(line, 8, 0x80100000ull + 0x1000 * (uint64_t)i);
     cpf_model_fill(m, line, 0x200000 + (uint64_t)i, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
@@ -517,9 +517,12 @@ static void test_accuracy_and_shadow(tally_t *t) {
   }
   step(m);
   EXPECT(t, "no rise without uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
-  for (i = 0; i < 4; i++) cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * (uint64_t)i, 1);
+  for (i = 0; i < 9; i++) cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * (uint64_t)i, 1);
   step(m);
-  EXPECT(t, "shadow uses", m->shadow_uses[CPF_REQ_CORR_DEMAND], 4);
+  EXPECT(t, "no rise with nine uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+  cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * 9ull, 1);
+  step(m);
+  EXPECT(t, "shadow uses", m->shadow_uses[CPF_REQ_CORR_DEMAND], 10);
   EXPECT(t, "rise possible", m->shadow_rise[CPF_REQ_CORR_DEMAND], 1);
   r = walk_request(m, 0x80022008ull, 0x90022, CPF_REQ_CORR_DEMAND, LEVEL_L1);
   EXPECT(t, "risen requester issues at MID", r, CPF_CHECK_PREDICTED);
