@@ -26,11 +26,10 @@ module cpf_chain_executor
   localparam int unsigned REQ_IDX_W = $clog2(REQUESTERS);
   localparam int unsigned INTAKE = CHAIN_CONTEXTS;
   localparam int unsigned CTX_IDX_W = $clog2(CHAIN_CONTEXTS);
-  localparam int unsigned PUSH_PORTS = 1 + CHAIN_CONTEXTS;
   localparam int unsigned COUNT_W = $clog2(START_QUEUE_ENTRIES + 1);
   localparam int unsigned PENDING_W = 8;
 
-  // one start in the queue, with the slot a fork must take
+  // one start in the queue
   typedef struct packed {
     logic [XLEN-1:0] value;
     logic [CT_IDX_W-1:0] index;
@@ -43,16 +42,13 @@ module cpf_chain_executor
     logic probation;
     logic [CT_IDX_W-1:0] root_index;
     cpf_trigger_e trigger;
-    logic forced;
-    logic forced_slot;
-    logic [CPC_W-1:0] root_cpc;
+    logic late_report;
   } queued_t;
 
-  // The queue keeps no slots, so a queued start reads its entry again at intake. Both
-  // conversions drop fields on purpose, hence the waivers.
+  // The queue keeps no slots, so a queued start reads its entry again at intake. The slots are
+  // dropped on purpose, hence the waiver.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic queued_t enqueue(input cpf_start_t start, input logic forced,
-                                      input logic forced_slot, input logic [CPC_W-1:0] root_cpc);
+  function automatic queued_t enqueue(input cpf_start_t start);
     queued_t entry;
     entry.value = start.value;
     entry.index = start.index;
@@ -65,11 +61,10 @@ module cpf_chain_executor
     entry.probation = start.probation;
     entry.root_index = start.root_index;
     entry.trigger = start.trigger;
-    entry.forced = forced;
-    entry.forced_slot = forced_slot;
-    entry.root_cpc = root_cpc;
+    entry.late_report = start.late_report;
     return entry;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic cpf_start_t dequeue(input queued_t entry);
     cpf_start_t start;
@@ -85,9 +80,9 @@ module cpf_chain_executor
     start.probation = entry.probation;
     start.root_index = entry.root_index;
     start.trigger = entry.trigger;
+    start.late_report = entry.late_report;
     return start;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned QUEUED_W = $bits(queued_t);
 
@@ -99,10 +94,17 @@ module cpf_chain_executor
   logic queue_room_s3;
   logic queue_clear_s3;
   logic queue_pop_s3;
-  logic [PUSH_PORTS-1:0] queue_push_s3;
-  queued_t [PUSH_PORTS-1:0] queue_data_s3;
-  logic [PUSH_PORTS-1:0] queue_taken_s3;
+  logic queue_push_s3;
+  queued_t queue_data_s3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker only
+  logic queue_taken_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  logic fork_any_s3;
+  logic [CTX_IDX_W-1:0] fork_index_s3;
+  logic [CHAIN_CONTEXTS-1:0] fork_taken_s3;
+  logic intake_from_fork_s3;
   logic intake_from_queue_s3;
   logic intake_bypass_s3;
   logic intake_direct_s3;
@@ -123,14 +125,19 @@ module cpf_chain_executor
   cpf_ct_lookup_t [CHAIN_CONTEXTS-1:0] context_lookup_s3;
   logic [CHAIN_CONTEXTS-1:0] context_load_s3;
   logic [CHAIN_CONTEXTS-1:0] context_port_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_fork_pending_s3;
   logic [CHAIN_CONTEXTS-1:0] context_fork_valid_s3;
   cpf_start_t [CHAIN_CONTEXTS-1:0] context_fork_s3;
   logic [CHAIN_CONTEXTS-1:0] context_fork_slot_s3;
   logic [CHAIN_CONTEXTS-1:0][CPC_W-1:0] context_fork_root_cpc_s3;
   /* verilator lint_off UNUSEDSIGNAL */
-  // read by the bound checker only
+  // read by the bound checker and the unit testbench only
   logic [CHAIN_CONTEXTS-1:0] context_operation_s3;
+  cpf_start_t [CHAIN_CONTEXTS-1:0] context_fork_new_s3;
+  logic [CHAIN_CONTEXTS-1:0] context_fork_new_slot_s3;
+  logic [CHAIN_CONTEXTS-1:0][CPC_W-1:0] context_fork_new_root_cpc_s3;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CHAIN_CONTEXTS-1:0] context_fork_drop_s3;
   logic [CHAIN_CONTEXTS-1:0][1:0] context_flushed_s3;
   logic [CHAIN_CONTEXTS-1:0] context_table_miss_s3;
   logic [CHAIN_CONTEXTS-1:0][1:0] context_budget_s3;
@@ -171,20 +178,40 @@ module cpf_chain_executor
     end
   end
 
-  assign intake_from_queue_s3 = queue_valid_s3 && !queue_clear_s3;
-  assign intake_bypass_s3 = !queue_valid_s3 && start_accept_s3;
+  // waiting forks go first, lowest context first, then the queue head, then the arriving start
+  always_comb begin
+    fork_any_s3   = 1'b0;
+    fork_index_s3 = '0;
+    for (int index = CHAIN_CONTEXTS - 1; index >= 0; index--) begin
+      if (context_fork_pending_s3[index]) begin
+        fork_any_s3   = 1'b1;
+        fork_index_s3 = CTX_IDX_W'(index);
+      end
+    end
+  end
+
+  assign intake_from_fork_s3 = fork_any_s3 && context_fork_valid_s3[fork_index_s3];
+  assign intake_from_queue_s3 = !fork_any_s3 && queue_valid_s3 && !queue_clear_s3;
+  assign intake_bypass_s3 = !fork_any_s3 && !queue_valid_s3 && start_accept_s3;
 
   // The intake asks for a port before the context check, which then only gates the load itself,
   // so the broadcast compare stays off the grant. A dying start can hold a port for one cycle.
-  assign intake_offered_s3 = queue_valid_s3 || (extractor_executor_start_valid_s2 && queue_room_s3);
-  assign intake_live_s3 = intake_from_queue_s3 || intake_bypass_s3;
+  assign intake_offered_s3 = fork_any_s3 || queue_valid_s3 ||
+      (extractor_executor_start_valid_s2 && queue_room_s3);
+  assign intake_live_s3 = intake_from_fork_s3 || intake_from_queue_s3 || intake_bypass_s3;
 
   always_comb begin
-    intake_start_s3 = dequeue(queue_head_s3);
-    intake_forced_s3 = queue_head_s3.forced;
-    intake_forced_slot_s3 = queue_head_s3.forced_slot;
-    intake_root_cpc_s3 = queue_head_s3.root_cpc;
-    if (!queue_valid_s3) begin
+    if (fork_any_s3) begin
+      intake_start_s3 = context_fork_s3[fork_index_s3];
+      intake_forced_s3 = 1'b1;
+      intake_forced_slot_s3 = context_fork_slot_s3[fork_index_s3];
+      intake_root_cpc_s3 = context_fork_root_cpc_s3[fork_index_s3];
+    end else if (queue_valid_s3) begin
+      intake_start_s3 = dequeue(queue_head_s3);
+      intake_forced_s3 = 1'b0;
+      intake_forced_slot_s3 = 1'b0;
+      intake_root_cpc_s3 = queue_head_s3.cpc;
+    end else begin
       intake_start_s3 = extractor_executor_start_s2;
       intake_forced_s3 = 1'b0;
       intake_forced_slot_s3 = 1'b0;
@@ -194,7 +221,8 @@ module cpf_chain_executor
 
   // A start that brings its slots skips the root read: the intake port looks up the chosen
   // successor's own entry instead, and the context runs its first operation in this cycle.
-  assign intake_direct_s3 = !queue_valid_s3 && extractor_executor_start_s2.slot_valid;
+  assign intake_direct_s3 = !fork_any_s3 && !queue_valid_s3 &&
+      extractor_executor_start_s2.slot_valid;
   assign intake_second_s3 = extractor_executor_start_s2.slot[1].valid &&
       (!extractor_executor_start_s2.slot[0].valid ||
        (extractor_executor_start_s2.slot[1].count > extractor_executor_start_s2.slot[0].count));
@@ -260,22 +288,19 @@ module cpf_chain_executor
 
   assign queue_pop_s3 = intake_from_queue_s3 && grant_s3[INTAKE];
 
-  // queue pushes: the accepted start first, then forks
   always_comb begin
-    queue_push_s3[0] = start_accept_s3 && !(intake_bypass_s3 && grant_s3[INTAKE]);
-    queue_data_s3[0] =
-        enqueue(extractor_executor_start_s2, 1'b0, 1'b0, extractor_executor_start_s2.cpc);
-    for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
-      queue_push_s3[index+1] = context_fork_valid_s3[index];
-      queue_data_s3[index+1] = enqueue(context_fork_s3[index], 1'b1, context_fork_slot_s3[index],
-                                       context_fork_root_cpc_s3[index]);
-    end
+    fork_taken_s3 = '0;
+    fork_taken_s3[fork_index_s3] = intake_from_fork_s3 && grant_s3[INTAKE];
   end
+
+  // the queue takes the starts of the extractor only
+  assign queue_push_s3 = start_accept_s3 && !(intake_bypass_s3 && grant_s3[INTAKE]);
+  assign queue_data_s3 = enqueue(extractor_executor_start_s2);
 
   cpf_executor_start_queue #(
       .DATA_W(QUEUED_W),
-      .PUSH_PORTS(PUSH_PORTS),
-      .RESERVE(1 + CT_LOOKUP_PORTS)
+      .PUSH_PORTS(1),
+      .RESERVE(1)
   ) u_start_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -314,10 +339,16 @@ module cpf_chain_executor
         .context_sp_consumer_s3(executor_sp_consumer_s3[index]),
         .sp_context_value_s3(sp_executor_value_s3[index]),
         .sp_context_confident_s3(sp_executor_confident_s3[index]),
+        .context_executor_fork_pending_s3(context_fork_pending_s3[index]),
         .context_executor_fork_valid_s3(context_fork_valid_s3[index]),
         .context_executor_fork_s3(context_fork_s3[index]),
         .context_executor_fork_slot_s3(context_fork_slot_s3[index]),
         .context_executor_fork_root_cpc_s3(context_fork_root_cpc_s3[index]),
+        .executor_context_fork_taken_s3(fork_taken_s3[index]),
+        .context_executor_fork_drop_s3(context_fork_drop_s3[index]),
+        .context_executor_fork_new_s3(context_fork_new_s3[index]),
+        .context_executor_fork_new_slot_s3(context_fork_new_slot_s3[index]),
+        .context_executor_fork_new_root_cpc_s3(context_fork_new_root_cpc_s3[index]),
         .context_arbiter_valid_s8(executor_arbiter_valid_s8[index]),
         .context_arbiter_candidate_s8(executor_arbiter_candidate_s8[index]),
         .arbiter_context_ready_s8(arbiter_executor_ready_s8[index]),
@@ -330,22 +361,44 @@ module cpf_chain_executor
     );
   end
 
+  // The raw event flags are registered before they are summed, so the context decisions end at
+  // a flop and the adders start from one.
+  typedef struct packed {
+    logic [COUNT_W-1:0] cleared;
+    logic [CHAIN_CONTEXTS-1:0] fork_drop;
+    logic [CHAIN_CONTEXTS-1:0][1:0] flushed;
+    logic [CHAIN_CONTEXTS-1:0] table_miss;
+    logic [CHAIN_CONTEXTS-1:0][1:0] budget;
+    logic [CHAIN_CONTEXTS-1:0] unconfident;
+  } event_flags_t;
+
+  event_flags_t event_flags_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_flags_q <= '0;
+    end else begin
+      event_flags_q.cleared <= queue_clear_s3 ? queue_count_s3 : '0;
+      event_flags_q.fork_drop <= context_fork_drop_s3;
+      event_flags_q.flushed <= context_flushed_s3;
+      event_flags_q.table_miss <= context_table_miss_s3;
+      event_flags_q.budget <= context_budget_s3;
+      event_flags_q.unconfident <= context_unconfident_s3;
+    end
+  end
+
   // event counts, with overflow carried into later cycles
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s3;
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s4;
 
   always_comb begin
-    event_new_s3 = '0;
-    if (queue_clear_s3) begin
-      event_new_s3[EV_FLUSHED] = PENDING_W'(queue_count_s3);
-    end
-    for (int index = 0; index < PUSH_PORTS; index++) begin
-      event_new_s3[EV_START_FULL] += PENDING_W'(queue_push_s3[index] && !queue_taken_s3[index]);
-    end
+    event_new_s4 = '0;
+    event_new_s4[EV_FLUSHED] = PENDING_W'(event_flags_q.cleared);
     for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
-      event_new_s3[EV_FLUSHED] += PENDING_W'(context_flushed_s3[index]);
-      event_new_s3[EV_TABLE_MISS] += PENDING_W'(context_table_miss_s3[index]);
-      event_new_s3[EV_BUDGET] += PENDING_W'(context_budget_s3[index]);
-      event_new_s3[EV_SOURCE_UNCONFIDENT] += PENDING_W'(context_unconfident_s3[index]);
+      event_new_s4[EV_START_FULL] += PENDING_W'(event_flags_q.fork_drop[index]);
+      event_new_s4[EV_FLUSHED] += PENDING_W'(event_flags_q.flushed[index]);
+      event_new_s4[EV_TABLE_MISS] += PENDING_W'(event_flags_q.table_miss[index]);
+      event_new_s4[EV_BUDGET] += PENDING_W'(event_flags_q.budget[index]);
+      event_new_s4[EV_SOURCE_UNCONFIDENT] += PENDING_W'(event_flags_q.unconfident[index]);
     end
   end
 
@@ -354,7 +407,7 @@ module cpf_chain_executor
   ) u_event_carry (
       .clk(clk),
       .rst_n(rst_n),
-      .unit_carry_count(event_new_s3),
+      .unit_carry_count(event_new_s4),
       .carry_regs_events(executor_regs_events)
   );
 

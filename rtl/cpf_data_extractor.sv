@@ -38,6 +38,16 @@ module cpf_data_extractor
     cpf_start_t start;
   } job_t;
 
+  // root entry fields kept for a demand start
+  typedef struct packed {
+    logic [CT_IDX_W-1:0] index;
+    logic [CPC_W-1:0] cpc;
+    logic [PCTAG_W-1:0] pctag;
+    cpf_producer_t producer;
+    logic probation;
+    cpf_slot_t [SLOTS-1:0] slot;
+  } root_t;
+
   function automatic logic [LINE_OFF_W-1:0] first_offset(input logic [LINE_BYTES-1:0] offsets);
     logic [LINE_OFF_W-1:0] offset;
     offset = '0;
@@ -77,8 +87,6 @@ module cpf_data_extractor
   end
 
   // stage 1: tracker match and root lookup
-  logic track_valid_q;
-  cpf_ct_lookup_t track_lookup_s2;
   logic beat_poison_s1;
   logic demand_live_s1;
   logic tracker_used_s1;
@@ -87,8 +95,8 @@ module cpf_data_extractor
   logic demand_go_s1;
   logic track_go_s1;
   cpf_ct_fill_result_t root_s1;
-  job_t demand_job_s1;
-  logic [XLEN-1:0] demand_value_s1;
+  logic track_valid_q;
+  cpf_ct_lookup_t track_lookup_s2;
 
   assign beat_poison_s1 = beat_valid_q && beat_q.poison;
   assign demand_live_s1 = beat_asid_match_q && context_live(
@@ -130,58 +138,51 @@ module cpf_data_extractor
   assign demand_go_s1 = demand_try_s1 && root_s1.hit && !root_s1.multiple &&
       !root_s1.entry.alias_mark && ((root_s1.entry.conf != '0) || root_s1.probation);
 
-  cpf_extractor_word_select u_demand_select (
-      .extractor_select_line_s1  (beat_q.data),
-      .extractor_select_offset_s1(beat_q.offset),
-      .extractor_select_width_s1 (root_s1.entry.producer.width),
-      .extractor_select_sign_s1  (root_s1.entry.producer.sign),
-      .select_extractor_value_s1 (demand_value_s1)
-  );
-
-  always_comb begin
-    demand_job_s1 = '0;
-    demand_job_s1.line = beat_q.data;
-    demand_job_s1.offsets = LINE_BYTES'(1) << beat_q.offset;
-    demand_job_s1.width = root_s1.entry.producer.width;
-    demand_job_s1.sign = root_s1.entry.producer.sign;
-    demand_job_s1.start.index = root_s1.index;
-    demand_job_s1.start.cpc = root_s1.entry.key.cpc;
-    demand_job_s1.start.pctag = root_s1.entry.key.pctag;
-    demand_job_s1.start.budget = BUDGET_W'(CHAIN_BUDGET);
-    demand_job_s1.start.ctx = beat_ctx_q;
-    demand_job_s1.start.priv = beat_q.priv;
-    demand_job_s1.start.level = root_s1.entry.producer.level;
-    demand_job_s1.start.probation = root_s1.probation;
-    demand_job_s1.start.root_index = root_s1.index;
-    demand_job_s1.start.trigger = TRIGGER_DEMAND;
-    demand_job_s1.start.slot_valid = 1'b1;
-    demand_job_s1.start.slot = root_s1.entry.slot;
-  end
-
-  // stage 2: tracker entry checked against the table by index
+  // The beat line, the root entry and the tracker entry are registered on every beat, and only
+  // the valid bits depend on the lookups, so the table and tracker answers drive no enable.
+  logic demand_valid_q;
+  logic [LINE_W-1:0] line_q;
+  root_t root_q;
+  logic [LINE_OFF_W-1:0] demand_offset_q;
+  logic [CTX_W-1:0] demand_ctx_q;
+  logic [PRIV_W-1:0] demand_priv_q;
   cpf_track_t track_q;
-  logic [LINE_W-1:0] track_line_q;
-  cpf_ct_fill_result_t track_result_s2;
-  logic track_live_s2;
-  logic track_go_s2;
-  job_t track_job_s2;
-  logic [LINE_OFF_W-1:0] track_offset_s2;
-  logic [XLEN-1:0] track_value_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_valid_q <= 1'b0;
+      demand_valid_q <= 1'b0;
+      track_valid_q  <= 1'b0;
     end else begin
-      track_valid_q <= track_go_s1;
+      demand_valid_q <= demand_go_s1;
+      track_valid_q  <= track_go_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (track_go_s1) begin
+    if (beat_valid_q) begin
+      line_q <= beat_q.data;
+      root_q.index <= root_s1.index;
+      root_q.cpc <= root_s1.entry.key.cpc;
+      root_q.pctag <= root_s1.entry.key.pctag;
+      root_q.producer <= root_s1.entry.producer;
+      root_q.probation <= root_s1.probation;
+      root_q.slot <= root_s1.entry.slot;
+      demand_offset_q <= beat_q.offset;
+      demand_ctx_q <= beat_ctx_q;
+      demand_priv_q <= beat_q.priv;
       track_q <= tracker_extractor_entry_s1;
-      track_line_q <= beat_q.data;
     end
   end
+
+  // stage 2: tracker entry checked against the table by index
+  cpf_ct_fill_result_t track_result_s2;
+  logic track_live_s2;
+  logic track_go_s2;
+  logic demand_live_s2;
+  logic demand_go_s2;
+  job_t new_job_s2;
+  logic new_valid_s2;
+  logic new_go_s2;
 
   always_comb begin
     track_lookup_s2 = '0;
@@ -204,60 +205,86 @@ module cpf_data_extractor
   assign track_go_s2 = track_valid_q && track_live_s2 && track_result_s2.hit &&
       !track_result_s2.entry.alias_mark &&
       ((track_result_s2.entry.conf != '0) || track_result_s2.probation) &&
-      (track_job_s2.offsets != '0);
+      (new_job_s2.offsets != '0);
 
+  assign demand_live_s2 = context_live(
+      demand_ctx_q,
+      demand_priv_q,
+      ingest_all_control_s2.flush,
+      ingest_all_control_s2.ctx,
+      ingest_all_control_s2.priv
+  );
+  assign demand_go_s2 = demand_valid_q && demand_live_s2;
+
+  // one beat gives either a demand job or a tracker job, never both
   // friendly lines start at every qualifying word, and at both halves for a 4-byte producer
   always_comb begin
-    track_job_s2 = '0;
-    track_job_s2.line = track_line_q;
-    track_job_s2.width = track_q.trigger.width;
-    track_job_s2.sign = track_q.trigger.sign;
-    if (track_q.trigger.kind == TRACK_HOP) begin
-      track_job_s2.offsets = LINE_BYTES'(1) << track_q.trigger.detail.hop.offset;
-      track_job_s2.start.budget = track_q.trigger.detail.hop.budget;
-      track_job_s2.start.trigger = TRIGGER_HOP;
-    end else begin
-      for (int word = 0; word < WORDS_PER_LINE; word++) begin
-        track_job_s2.offsets[word*XLEN/8] = track_q.trigger.detail.friendly.word_mask[word];
-        track_job_s2.offsets[word*XLEN/8+ELEMENT_BYTES] =
-            track_q.trigger.detail.friendly.word_mask[word] &&
-            (track_q.trigger.width == WIDTH_WORD);
+    new_job_s2 = '0;
+    new_job_s2.line = line_q;
+    if (track_valid_q) begin
+      new_job_s2.width = track_q.trigger.width;
+      new_job_s2.sign = track_q.trigger.sign;
+      if (track_q.trigger.kind == TRACK_HOP) begin
+        new_job_s2.offsets = LINE_BYTES'(1) << track_q.trigger.detail.hop.offset;
+        new_job_s2.start.budget = track_q.trigger.detail.hop.budget;
+        new_job_s2.start.trigger = TRIGGER_HOP;
+      end else begin
+        for (int word = 0; word < WORDS_PER_LINE; word++) begin
+          new_job_s2.offsets[word*XLEN/8] = track_q.trigger.detail.friendly.word_mask[word];
+          new_job_s2.offsets[word*XLEN/8+ELEMENT_BYTES] =
+              track_q.trigger.detail.friendly.word_mask[word] &&
+              (track_q.trigger.width == WIDTH_WORD);
+        end
+        new_job_s2.start.budget  = BUDGET_W'(CHAIN_BUDGET);
+        new_job_s2.start.trigger = TRIGGER_BASELINE;
       end
-      track_job_s2.start.budget  = BUDGET_W'(CHAIN_BUDGET);
-      track_job_s2.start.trigger = TRIGGER_BASELINE;
+      new_job_s2.start.index = track_result_s2.index;
+      new_job_s2.start.cpc = track_q.trigger.cpc;
+      new_job_s2.start.pctag = track_q.trigger.pctag;
+      new_job_s2.start.ctx = track_q.ctx;
+      new_job_s2.start.priv = track_q.priv;
+      new_job_s2.start.level = track_result_s2.entry.producer.level;
+      new_job_s2.start.probation = track_result_s2.probation;
+      new_job_s2.start.root_index = track_result_s2.index;
+      new_job_s2.start.slot = track_result_s2.entry.slot;
+    end else begin
+      new_job_s2.offsets = LINE_BYTES'(1) << demand_offset_q;
+      new_job_s2.width = root_q.producer.width;
+      new_job_s2.sign = root_q.producer.sign;
+      new_job_s2.start.index = root_q.index;
+      new_job_s2.start.cpc = root_q.cpc;
+      new_job_s2.start.pctag = root_q.pctag;
+      new_job_s2.start.budget = BUDGET_W'(CHAIN_BUDGET);
+      new_job_s2.start.ctx = demand_ctx_q;
+      new_job_s2.start.priv = demand_priv_q;
+      new_job_s2.start.level = root_q.producer.level;
+      new_job_s2.start.probation = root_q.probation;
+      new_job_s2.start.root_index = root_q.index;
+      new_job_s2.start.trigger = TRIGGER_DEMAND;
+      new_job_s2.start.late_report = 1'b1;
+      new_job_s2.start.slot = root_q.slot;
     end
-    track_job_s2.start.index = track_result_s2.index;
-    track_job_s2.start.cpc = track_lookup_s2.key.cpc;
-    track_job_s2.start.pctag = track_lookup_s2.key.pctag;
-    track_job_s2.start.ctx = track_q.ctx;
-    track_job_s2.start.priv = track_q.priv;
-    track_job_s2.start.level = track_result_s2.entry.producer.level;
-    track_job_s2.start.probation = track_result_s2.probation;
-    track_job_s2.start.root_index = track_result_s2.index;
-    track_job_s2.start.slot_valid = 1'b1;
-    track_job_s2.start.slot = track_result_s2.entry.slot;
+    new_job_s2.start.slot_valid = 1'b1;
   end
 
-  assign track_offset_s2 = first_offset(track_job_s2.offsets);
+  // a demand or hop job starts once, and a friendly job once when one narrow word qualifies
+  logic new_single_s2;
 
-  cpf_extractor_word_select u_track_select (
-      .extractor_select_line_s1  (track_line_q),
-      .extractor_select_offset_s1(track_offset_s2),
-      .extractor_select_width_s1 (track_job_s2.width),
-      .extractor_select_sign_s1  (track_job_s2.sign),
-      .select_extractor_value_s1 (track_value_s2)
-  );
+  assign new_single_s2 = !track_valid_q || (track_q.trigger.kind == TRACK_HOP) ||
+      ($onehot(track_q.trigger.detail.friendly.word_mask) && (track_q.trigger.width != WIDTH_WORD));
+  assign new_valid_s2 = track_valid_q || demand_valid_q;
+  assign new_go_s2 = track_go_s2 || demand_go_s2;
 
-  // line buffers, drained oldest first, one start a cycle
+  // line buffers, drained oldest first
+  // Every valid buffer holds work of one context and privilege, because a buffer is written only
+  // by a live job and a change kills every buffer of the old context in the cycle it happens.
   logic [LINE_BUFFERS-1:0] buffer_valid_q;
   job_t [LINE_BUFFERS-1:0] buffer_q;
   logic buffer_old_q;
   logic [LINE_BUFFERS-1:0] buffer_live_s2;
   logic buffer_any_s2;
   logic buffer_head_s2;
-  logic [LINE_OFF_W-1:0] buffer_offset_s2;
-  logic [LINE_BYTES-1:0] buffer_rest_s2;
-  logic [XLEN-1:0] buffer_value_s2;
+  logic buffer_head_live_s2;
 
   always_comb begin
     for (int index = 0; index < LINE_BUFFERS; index++) begin
@@ -271,17 +298,26 @@ module cpf_data_extractor
     end
   end
 
-  assign buffer_any_s2 = |buffer_live_s2;
-  assign buffer_head_s2 = (&buffer_live_s2) ? buffer_old_q : buffer_live_s2[1];
-  assign buffer_offset_s2 = first_offset(buffer_q[buffer_head_s2].offsets);
-  assign buffer_rest_s2 = buffer_q[buffer_head_s2].offsets & ~(LINE_BYTES'(1) << buffer_offset_s2);
+  assign buffer_any_s2 = |buffer_valid_q;
+  assign buffer_head_s2 = (&buffer_valid_q) ? buffer_old_q : buffer_valid_q[1];
+  assign buffer_head_live_s2 = buffer_live_s2[buffer_head_s2];
 
-  cpf_extractor_word_select u_buffer_select (
-      .extractor_select_line_s1  (buffer_q[buffer_head_s2].line),
-      .extractor_select_offset_s1(buffer_offset_s2),
-      .extractor_select_width_s1 (buffer_q[buffer_head_s2].width),
-      .extractor_select_sign_s1  (buffer_q[buffer_head_s2].sign),
-      .select_extractor_value_s1 (buffer_value_s2)
+  // one word select, on the head buffer or else the new job
+  job_t select_job_s2;
+  logic [LINE_OFF_W-1:0] select_offset_s2;
+  logic [LINE_BYTES-1:0] select_rest_s2;
+  logic [XLEN-1:0] select_value_s2;
+
+  assign select_job_s2 = buffer_any_s2 ? buffer_q[buffer_head_s2] : new_job_s2;
+  assign select_offset_s2 = first_offset(select_job_s2.offsets);
+  assign select_rest_s2 = select_job_s2.offsets & ~(LINE_BYTES'(1) << select_offset_s2);
+
+  cpf_extractor_word_select u_select (
+      .extractor_select_line_s1  (select_job_s2.line),
+      .extractor_select_offset_s1(select_offset_s2),
+      .extractor_select_width_s1 (select_job_s2.width),
+      .extractor_select_sign_s1  (select_job_s2.sign),
+      .select_extractor_value_s1 (select_value_s2)
   );
 
   // start register
@@ -290,7 +326,7 @@ module cpf_data_extractor
   logic start_live_s2;
   logic start_taken_s2;
   logic start_free_s2;
-  logic start_load_s2;
+  logic start_valid_d;
   cpf_start_t start_d;
 
   assign start_live_s2 = context_live(
@@ -301,82 +337,65 @@ module cpf_data_extractor
       ingest_all_control_s2.priv
   );
   assign start_taken_s2 = start_valid_q && executor_extractor_start_ready_s2 && start_live_s2;
-  assign start_free_s2 = !start_valid_q || start_taken_s2 || !start_live_s2;
+  assign start_free_s2 = !start_valid_q || executor_extractor_start_ready_s2 || !start_live_s2;
 
-  // the buffers hold older work, then the tracker beat, then the demand beat
-  logic track_direct_s2;
-  logic demand_direct_s2;
-  logic track_store_s2;
-  logic demand_store_s2;
-  job_t track_rest_s2;
-
+  // waiting lines go first, then the new job
   always_comb begin
-    start_d = '0;
-    track_direct_s2 = 1'b0;
-    demand_direct_s2 = 1'b0;
-    if (buffer_any_s2) begin
-      start_d = buffer_q[buffer_head_s2].start;
-      start_d.value = buffer_value_s2;
-    end else if (track_go_s2) begin
-      track_direct_s2 = start_free_s2;
-      start_d = track_job_s2.start;
-      start_d.value = track_value_s2;
-    end else if (demand_go_s1) begin
-      demand_direct_s2 = start_free_s2;
-      start_d = demand_job_s1.start;
-      start_d.value = demand_value_s1;
+    start_d = select_job_s2.start;
+    start_d.value = select_value_s2;
+    if (!start_free_s2) begin
+      start_valid_d = start_valid_q;
+    end else if (buffer_any_s2) begin
+      start_valid_d = buffer_head_live_s2;
+    end else begin
+      start_valid_d = new_go_s2;
     end
-    start_load_s2 = start_free_s2 && (buffer_any_s2 || track_go_s2 || demand_go_s1);
-    track_rest_s2 = track_job_s2;
-    if (track_direct_s2) begin
-      track_rest_s2.offsets = track_job_s2.offsets & ~(LINE_BYTES'(1) << track_offset_s2);
-    end
-    track_store_s2  = track_go_s2 && (track_rest_s2.offsets != '0);
-    demand_store_s2 = demand_go_s1 && !demand_direct_s2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_valid_q <= 1'b0;
     end else begin
-      start_valid_q <= start_load_s2 || (start_valid_q && !start_free_s2);
+      start_valid_q <= start_valid_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start_load_s2) begin
+    if (start_free_s2) begin
       start_q <= start_d;
     end
   end
 
-  // buffer allocation, the tracker job first since its beat is older
+  // A new job is written into the lowest free buffer whatever its lookup said, and only the valid
+  // bit takes the verdict. A buffer is free when it is empty, dead, or hands out its last start.
+  logic head_advance_s2;
+  logic new_direct_s2;
+  logic new_store_s2;
+  logic new_busy_s2;
   logic [LINE_BUFFERS-1:0] buffer_drained_s2;
   logic [LINE_BUFFERS-1:0] buffer_free_s2;
-  logic [LINE_BUFFERS-1:0] buffer_track_s2;
-  logic [LINE_BUFFERS-1:0] buffer_demand_s2;
-  logic track_refused_s2;
-  logic demand_refused_s2;
+  logic [LINE_BUFFERS-1:0] buffer_write_s2;
+  job_t new_rest_s2;
 
   always_comb begin
+    head_advance_s2 = buffer_any_s2 && buffer_head_live_s2 && start_free_s2;
+    new_direct_s2 = !buffer_any_s2 && start_free_s2;
     buffer_drained_s2 = '0;
-    if (buffer_any_s2 && start_free_s2 && (buffer_rest_s2 == '0)) begin
+    if (head_advance_s2 && (select_rest_s2 == '0)) begin
       buffer_drained_s2[buffer_head_s2] = 1'b1;
     end
-    buffer_free_s2 = ~buffer_valid_q;
-    buffer_track_s2 = '0;
-    buffer_demand_s2 = '0;
-    track_refused_s2 = 1'b0;
-    demand_refused_s2 = 1'b0;
-    if (track_store_s2) begin
-      if (buffer_free_s2[0]) buffer_track_s2[0] = 1'b1;
-      else if (buffer_free_s2[1]) buffer_track_s2[1] = 1'b1;
-      else track_refused_s2 = 1'b1;
+    buffer_free_s2 = ~buffer_live_s2 | buffer_drained_s2;
+    new_rest_s2 = new_job_s2;
+    if (new_direct_s2) begin
+      new_rest_s2.offsets = select_rest_s2;
     end
-    if (demand_store_s2) begin
-      if (buffer_free_s2[0] && !buffer_track_s2[0]) buffer_demand_s2[0] = 1'b1;
-      else if (buffer_free_s2[1] && !buffer_track_s2[1]) buffer_demand_s2[1] = 1'b1;
-      else demand_refused_s2 = 1'b1;
+    new_store_s2 = new_valid_s2 && !(new_direct_s2 && new_single_s2);
+    buffer_write_s2 = '0;
+    if (new_store_s2) begin
+      if (buffer_free_s2[0]) buffer_write_s2[0] = 1'b1;
+      else if (buffer_free_s2[1]) buffer_write_s2[1] = 1'b1;
     end
+    new_busy_s2 = new_go_s2 && new_store_s2 && !(|buffer_free_s2);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -385,29 +404,22 @@ module cpf_data_extractor
       buffer_old_q   <= 1'b0;
     end else begin
       for (int index = 0; index < LINE_BUFFERS; index++) begin
-        buffer_valid_q[index] <= buffer_track_s2[index] || buffer_demand_s2[index] ||
+        buffer_valid_q[index] <= (buffer_write_s2[index] && new_go_s2) ||
             (buffer_live_s2[index] && !buffer_drained_s2[index]);
       end
-      // a new line is younger than any line it joins
-      if (|buffer_track_s2) begin
-        buffer_old_q <= buffer_track_s2[0] ? 1'b1 : 1'b0;
-      end else if (|buffer_demand_s2) begin
-        buffer_old_q <= buffer_demand_s2[0] ? 1'b1 : 1'b0;
-      end
-      if ((|buffer_track_s2) && (|buffer_demand_s2)) begin
-        buffer_old_q <= buffer_track_s2[1];
+      // a new line is younger than the line it joins
+      if (new_go_s2 && (|buffer_write_s2)) begin
+        buffer_old_q <= buffer_write_s2[0];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < LINE_BUFFERS; index++) begin
-      if (buffer_track_s2[index]) begin
-        buffer_q[index] <= track_rest_s2;
-      end else if (buffer_demand_s2[index]) begin
-        buffer_q[index] <= demand_job_s1;
-      end else if (buffer_any_s2 && start_free_s2 && (buffer_head_s2 == 1'(index))) begin
-        buffer_q[index].offsets <= buffer_rest_s2;
+      if (buffer_write_s2[index]) begin
+        buffer_q[index] <= new_rest_s2;
+      end else if (head_advance_s2 && (buffer_head_s2 == 1'(index))) begin
+        buffer_q[index].offsets <= select_rest_s2;
       end
     end
   end
@@ -430,10 +442,10 @@ module cpf_data_extractor
       .histogram_extractor_word_mask_s10(extractor_queue_friendly_word_mask_s10)
   );
 
-  // fill fields that belong to the sample table, tracker fields already matched, and the
-  // privilege of the histogram lookup, since the histogram is keyed by cpc and context only
+  // fill fields that belong to the sample table, tracker and root fields already matched, and
+  // the privilege of the histogram lookup, since the histogram is keyed by cpc and context only
   logic unused_fields;
-  assign unused_fields = ^{beat_q, track_q, track_result_s2.multiple,
+  assign unused_fields = ^{beat_q, track_q, track_result_s2, root_s1,
                            queue_extractor_friendly_key_s10.priv};
 
   // events, with overflow carried into later cycles
@@ -458,6 +470,9 @@ module cpf_data_extractor
                  !root_s1.probation) begin
       event_new_s2[EV_ZERO_CONFIDENCE] += PENDING_W'(1);
     end
+    if (demand_valid_q && !demand_live_s2) begin
+      event_new_s2[EV_FLUSHED] += PENDING_W'(1);
+    end
     if (track_valid_q) begin
       if (!track_live_s2) begin
         event_new_s2[EV_FLUSHED] += PENDING_W'(1);
@@ -477,12 +492,7 @@ module cpf_data_extractor
         event_new_s2[EV_FLUSHED] += PENDING_W'($countones(buffer_q[index].offsets));
       end
     end
-    if (track_refused_s2) begin
-      event_new_s2[EV_START_FULL] += PENDING_W'($countones(track_rest_s2.offsets));
-    end
-    if (demand_refused_s2) begin
-      event_new_s2[EV_START_FULL] += PENDING_W'(1);
-    end
+    event_new_s2[EV_TRIGGER_BUSY] = PENDING_W'(new_busy_s2);
     event_new_s2[EV_CHAIN_START] = PENDING_W'(start_taken_s2);
   end
 

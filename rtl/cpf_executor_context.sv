@@ -24,11 +24,17 @@ module cpf_executor_context
     input logic [XLEN-1:0] sp_context_value_s3,
     input logic sp_context_confident_s3,
 
-    // second slot handed back to the start queue
+    // second slot, waiting in the fork register for the intake
+    output logic context_executor_fork_pending_s3,
     output logic context_executor_fork_valid_s3,
     output cpf_start_t context_executor_fork_s3,
     output logic context_executor_fork_slot_s3,
     output logic [CPC_W-1:0] context_executor_fork_root_cpc_s3,
+    input logic executor_context_fork_taken_s3,
+    output logic context_executor_fork_drop_s3,
+    output cpf_start_t context_executor_fork_new_s3,
+    output logic context_executor_fork_new_slot_s3,
+    output logic [CPC_W-1:0] context_executor_fork_new_root_cpc_s3,
 
     // arbiter lane
     output logic context_arbiter_valid_s8,
@@ -85,6 +91,7 @@ module cpf_executor_context
   logic [CT_IDX_W-1:0] root_index_q;
   logic [CPC_W-1:0] root_cpc_q;
   cpf_trigger_e trigger_q;
+  logic late_report_q;
   cpf_succ_t succ_q;
 
   // successor entry read during stage 1
@@ -96,6 +103,7 @@ module cpf_executor_context
   logic fork_pending_q;
   cpf_start_t fork_start_q;
   logic fork_slot_q;
+  logic [CPC_W-1:0] fork_root_cpc_q;
 
   logic candidate_valid_q;
   cpf_candidate_t candidate_q;
@@ -304,9 +312,18 @@ module cpf_executor_context
   end
 
   // path registers
+  // The value loads on the state alone, because IDLE and EXEC2 never read it, so neither the
+  // grant nor the table answer reaches its enable.
+  always_ff @(posedge clk) begin
+    if (state_q == STATE_IDLE) begin
+      value_q <= executor_context_start_s3.value;
+    end else if (state_q == STATE_EXEC2) begin
+      value_q <= result_s3;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (load_go_s3) begin
-      value_q <= executor_context_start_s3.value;
       budget_q <= load_budget_s3;
       ctx_q <= executor_context_start_s3.ctx;
       priv_q <= executor_context_start_s3.priv;
@@ -315,16 +332,18 @@ module cpf_executor_context
       root_index_q <= executor_context_start_s3.root_index;
       root_cpc_q <= executor_context_root_cpc_s3;
       trigger_q <= executor_context_start_s3.trigger;
+      late_report_q <= executor_context_start_s3.late_report;
       succ_q <= load_choice_s3.succ;
     end else if (stage2_done_s3 && !done_any_load_s3) begin
-      value_q <= result_s3;
       budget_q <= next_choice_q.split && (split_budget_s3 != '0) ? keep_budget_s3 : budget_after_s3;
       succ_q <= next_choice_q.succ;
     end
   end
 
+  // The successor read is taken in every cycle outside EXEC2, and the cycle that enters EXEC2
+  // leaves the one that belongs to the step.
   always_ff @(posedge clk) begin
-    if (stage1_go_s3) begin
+    if (state_q != STATE_EXEC2) begin
       next_hit_q <= need_lookup_s3 && executor_context_result_s3.hit;
       next_index_q <= executor_context_result_s3.index;
       next_is_load_q <= executor_context_result_s3.entry.producer.is_load;
@@ -332,59 +351,86 @@ module cpf_executor_context
     end
   end
 
-  // A fork from an entry read at intake leaves one cycle later, off the table response path.
-  // A fork from carried slots leaves at once, because the next cycle may already fork in EXEC2.
+  // forks
+  // Every fork waits in the fork register until the intake takes it. A fork that finds the
+  // register still holding an earlier fork is dropped, since waiting could deadlock four busy
+  // contexts. Forks are never made in IDLE and EXEC2 at once.
+  logic fork_live_s3;
+  logic fork_free_s3;
+  logic fork_intake_s3;
+  logic fork_step_s3;
+  logic fork_new_s3;
+  logic fork_write_s3;
+  cpf_start_t fork_intake_start_s3;
+  cpf_start_t fork_step_start_s3;
+
+  assign fork_live_s3 = !ingest_all_control_s2.flush &&
+      (fork_start_q.ctx == ingest_all_control_s2.ctx) &&
+      (fork_start_q.priv == ingest_all_control_s2.priv);
+  assign fork_free_s3 = !fork_pending_q || executor_context_fork_taken_s3 || !fork_live_s3;
+  assign fork_intake_s3 = load_go_s3 && load_fork_s3;
+  assign fork_step_s3 = stage2_done_s3 && !done_any_load_s3 && next_hit_q &&
+      next_choice_q.split && (split_budget_s3 != '0);
+  assign fork_new_s3 = fork_intake_s3 || fork_step_s3;
+  assign fork_write_s3 = (executor_context_load_s3 || (state_q == STATE_EXEC2)) && fork_free_s3;
+
+  always_comb begin
+    fork_intake_start_s3 = executor_context_start_s3;
+    fork_intake_start_s3.budget = load_split_s3;
+    fork_intake_start_s3.late_report = 1'b0;
+    fork_intake_start_s3.slot_valid = 1'b0;
+    fork_intake_start_s3.slot = '0;
+    fork_step_start_s3 = '0;
+    fork_step_start_s3.value = result_s3;
+    fork_step_start_s3.index = next_index_q;
+    fork_step_start_s3.cpc = succ_q.cpc;
+    fork_step_start_s3.pctag = succ_q.pctag;
+    fork_step_start_s3.budget = split_budget_s3;
+    fork_step_start_s3.ctx = ctx_q;
+    fork_step_start_s3.priv = priv_q;
+    fork_step_start_s3.level = level_q;
+    fork_step_start_s3.probation = probation_q;
+    fork_step_start_s3.root_index = root_index_q;
+    fork_step_start_s3.trigger = trigger_q;
+  end
+
+  always_comb begin
+    if (state_q == STATE_EXEC2) begin
+      context_executor_fork_new_s3 = fork_step_start_s3;
+      context_executor_fork_new_slot_s3 = next_choice_q.split_slot;
+      context_executor_fork_new_root_cpc_s3 = root_cpc_q;
+    end else begin
+      context_executor_fork_new_s3 = fork_intake_start_s3;
+      context_executor_fork_new_slot_s3 = load_choice_s3.split_slot;
+      context_executor_fork_new_root_cpc_s3 = executor_context_root_cpc_s3;
+    end
+  end
+
+  assign context_executor_fork_drop_s3 = fork_new_s3 && !fork_free_s3;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fork_pending_q <= 1'b0;
     end else begin
-      fork_pending_q <= load_go_s3 && load_fork_s3 && !load_direct_s3;
+      fork_pending_q <= (fork_new_s3 && fork_free_s3) ||
+          (fork_pending_q && fork_live_s3 && !executor_context_fork_taken_s3);
     end
   end
 
+  // the data register loads whenever it may, and only the pending bit takes the verdict
   always_ff @(posedge clk) begin
-    if (load_go_s3 && load_fork_s3 && !load_direct_s3) begin
-      fork_start_q <= executor_context_start_s3;
-      fork_start_q.budget <= load_split_s3;
-      fork_start_q.slot_valid <= 1'b0;
-      fork_start_q.slot <= '0;
-      fork_slot_q <= load_choice_s3.split_slot;
+    if (fork_write_s3) begin
+      fork_start_q <= context_executor_fork_new_s3;
+      fork_slot_q <= context_executor_fork_new_slot_s3;
+      fork_root_cpc_q <= context_executor_fork_new_root_cpc_s3;
     end
   end
 
-  always_comb begin
-    context_executor_fork_valid_s3 = 1'b0;
-    context_executor_fork_s3 = fork_start_q;
-    context_executor_fork_slot_s3 = fork_slot_q;
-    context_executor_fork_root_cpc_s3 = root_cpc_q;
-    if (fork_pending_q) begin
-      context_executor_fork_valid_s3 = fork_start_q.ctx == ingest_all_control_s2.ctx &&
-          fork_start_q.priv == ingest_all_control_s2.priv && !ingest_all_control_s2.flush;
-    end else if (load_exec_s3 && load_fork_s3) begin
-      context_executor_fork_valid_s3 = 1'b1;
-      context_executor_fork_s3 = executor_context_start_s3;
-      context_executor_fork_s3.budget = load_split_s3;
-      context_executor_fork_s3.slot_valid = 1'b0;
-      context_executor_fork_s3.slot = '0;
-      context_executor_fork_slot_s3 = load_choice_s3.split_slot;
-      context_executor_fork_root_cpc_s3 = executor_context_root_cpc_s3;
-    end else if (stage2_done_s3 && !done_any_load_s3 && next_hit_q && next_choice_q.split &&
-                 (split_budget_s3 != '0)) begin
-      context_executor_fork_valid_s3 = 1'b1;
-      context_executor_fork_s3.value = result_s3;
-      context_executor_fork_s3.index = next_index_q;
-      context_executor_fork_s3.cpc = succ_q.cpc;
-      context_executor_fork_s3.pctag = succ_q.pctag;
-      context_executor_fork_s3.budget = split_budget_s3;
-      context_executor_fork_s3.ctx = ctx_q;
-      context_executor_fork_s3.priv = priv_q;
-      context_executor_fork_s3.level = level_q;
-      context_executor_fork_s3.probation = probation_q;
-      context_executor_fork_s3.root_index = root_index_q;
-      context_executor_fork_s3.trigger = trigger_q;
-      context_executor_fork_slot_s3 = next_choice_q.split_slot;
-    end
-  end
+  assign context_executor_fork_pending_s3 = fork_pending_q;
+  assign context_executor_fork_valid_s3 = fork_pending_q && fork_live_s3;
+  assign context_executor_fork_s3 = fork_start_q;
+  assign context_executor_fork_slot_s3 = fork_slot_q;
+  assign context_executor_fork_root_cpc_s3 = fork_root_cpc_q;
 
   // candidate lane
   always_ff @(posedge clk or negedge rst_n) begin
@@ -410,7 +456,7 @@ module cpf_executor_context
       candidate_q.root_valid <= 1'b1;
       candidate_q.root_index <= root_index_q;
       candidate_q.trigger <= trigger_q;
-      candidate_q.late_report <= 1'b0;
+      candidate_q.late_report <= late_report_q;
       candidate_q.hop_valid <= done_load_s3 && next_hit_q && next_is_load_q;
       candidate_q.hop.index <= next_index_q;
       candidate_q.hop.cpc <= succ_q.cpc;
@@ -439,7 +485,7 @@ module cpf_executor_context
     if (candidate_valid_q && !candidate_match_s3) begin
       context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
     end
-    if (fork_pending_q && !context_executor_fork_valid_s3) begin
+    if (fork_pending_q && !fork_live_s3) begin
       context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
     end
     if (executor_context_load_s3) begin

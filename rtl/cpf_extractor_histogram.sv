@@ -17,9 +17,9 @@ module cpf_extractor_histogram
   localparam int unsigned TOTAL_W = HIST_CNT_W + WORD_IDX_W;
   localparam int unsigned INC_W = HIST_CNT_W;
   localparam int unsigned ENTRY_IDX_W = $clog2(HIST_ENTRIES);
-  localparam int unsigned LANE_IDX_W = $clog2(COMMIT_WIDTH);
   localparam int unsigned PRODUCT_W = HIST_CNT_W + OFFSET_DIV_W;
   localparam int unsigned RANK_W = TOTAL_W + 1;
+  localparam int unsigned LEARN_LANES = 2;
   localparam logic [HIST_CNT_W-1:0] COUNT_MAX = '1;
 
   typedef struct packed {
@@ -27,6 +27,14 @@ module cpf_extractor_histogram
     logic [CTX_W-1:0] ctx;
     logic [WORDS_PER_LINE-1:0][HIST_CNT_W-1:0] count;
   } entry_t;
+
+  // one committed load picked for learning
+  typedef struct packed {
+    logic valid;
+    logic [CPC_W-1:0] cpc;
+    logic [CTX_W-1:0] ctx;
+    logic [WORD_IDX_W-1:0] word;
+  } sample_t;
 
   logic [HIST_ENTRIES-1:0] valid_q;
   logic [HIST_ENTRIES-1:0] valid_d;
@@ -38,50 +46,76 @@ module cpf_extractor_histogram
   assign unused_inputs = ^{regs_all_cfg, ingest_all_control_s2};
   logic [HIST_ENTRIES-1:0][WORDS_PER_LINE-1:0] mask_q;
 
-  logic [COMMIT_WIDTH-1:0] lane_sample_s2;
-  logic [COMMIT_WIDTH-1:0][HIST_ENTRIES-1:0] lane_match_s2;
-  logic [COMMIT_WIDTH-1:0] lane_miss_s2;
-  logic [COMMIT_WIDTH-1:0] lane_pending_s2;
-  logic [WORDS_PER_LINE-1:0][INC_W-1:0] pending_increment_s2;
+  sample_t [LEARN_LANES-1:0] sample_d;
+  sample_t [LEARN_LANES-1:0] sample_q;
+  logic [LEARN_LANES-1:0][HIST_ENTRIES-1:0] sample_match_s3;
+  logic [LEARN_LANES-1:0] sample_miss_s3;
+  logic [LEARN_LANES-1:0] sample_pending_s3;
+  logic [WORDS_PER_LINE-1:0][INC_W-1:0] pending_increment_s3;
   logic pending_valid_q;
   entry_t pending_q;
-  logic pending_commit_s2;
-  entry_t pending_entry_s2;
-  logic [HIST_ENTRIES-1:0][WORDS_PER_LINE-1:0][INC_W-1:0] increment_s2;
-  logic [HIST_ENTRIES-1:0][TOTAL_W-1:0] total_s2;
-  logic allocate_s2;
-  logic [LANE_IDX_W-1:0] allocate_lane_s2;
-  logic [ENTRY_IDX_W-1:0] victim_s2;
+  logic pending_commit_s3;
+  entry_t pending_entry_s3;
+  logic [HIST_ENTRIES-1:0][WORDS_PER_LINE-1:0][INC_W-1:0] increment_s3;
+  logic [HIST_ENTRIES-1:0][TOTAL_W-1:0] total_s3;
+  logic allocate_s3;
+  logic allocate_sample_s3;
+  logic [ENTRY_IDX_W-1:0] victim_s3;
   logic [ENTRY_IDX_W-1:0] victim_q;
-  logic [WORDS_PER_LINE-1:0][INC_W-1:0] allocate_count_s2;
+  logic [WORDS_PER_LINE-1:0][INC_W-1:0] allocate_count_s3;
 
-  // committed loads of friendly producer candidates
-  // The lane's producer flag is not required, because it drops once the candidate's use count
-  // reaches zero and the histogram has to keep learning after that.
+  // The two lowest lanes with a committed load of a friendly producer candidate are picked and
+  // registered, so the eight-lane broadcast meets no table compare. The lane's producer flag is
+  // not required, because it drops once the candidate's use count reaches zero and the
+  // histogram has to keep learning after that.
   always_comb begin
+    logic [1:0] picked;
+    sample_d = '0;
+    picked = '0;
     for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
-      lane_sample_s2[lane] = ingest_all_lane_s2[lane].valid &&
-          (ingest_all_lane_s2[lane].kind == REC_INSN) && (ingest_all_lane_s2[lane].op == OP_LOAD) &&
-          ingest_all_lane_s2[lane].cand_hit && ingest_all_lane_s2[lane].friendly;
-      for (int index = 0; index < HIST_ENTRIES; index++) begin
-        lane_match_s2[lane][index] = lane_sample_s2[lane] && valid_q[index] &&
-            (entry_q[index].cpc == ingest_all_lane_s2[lane].cpc) &&
-            (entry_q[index].ctx == ingest_all_lane_s2[lane].ctx);
+      if (ingest_all_lane_s2[lane].valid && (ingest_all_lane_s2[lane].kind == REC_INSN) &&
+          (ingest_all_lane_s2[lane].op == OP_LOAD) && ingest_all_lane_s2[lane].cand_hit &&
+          ingest_all_lane_s2[lane].friendly && (picked < 2'(LEARN_LANES)) &&
+          !(ingest_all_control_s2.invalidate &&
+            (ingest_all_lane_s2[lane].ctx == ingest_all_control_s2.invalidate_ctx))) begin
+        sample_d[picked[0]].valid = 1'b1;
+        sample_d[picked[0]].cpc = ingest_all_lane_s2[lane].cpc;
+        sample_d[picked[0]].ctx = ingest_all_lane_s2[lane].ctx;
+        sample_d[picked[0]].word =
+            ingest_all_lane_s2[lane].addr_offset[LINE_OFF_W-1:LINE_OFF_W-WORD_IDX_W];
+        picked = picked + 2'd1;
       end
-      lane_pending_s2[lane] = lane_sample_s2[lane] && pending_valid_q &&
-          (pending_q.cpc == ingest_all_lane_s2[lane].cpc) &&
-          (pending_q.ctx == ingest_all_lane_s2[lane].ctx);
-      lane_miss_s2[lane] = lane_sample_s2[lane] && !(|lane_match_s2[lane]) &&
-          !lane_pending_s2[lane];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_q <= '0;
+    end else begin
+      sample_q <= sample_d;
+    end
+  end
+
+  // match against the table and the pending entry
+  always_comb begin
+    for (int lane = 0; lane < LEARN_LANES; lane++) begin
+      for (int index = 0; index < HIST_ENTRIES; index++) begin
+        sample_match_s3[lane][index] = sample_q[lane].valid && valid_q[index] &&
+            (entry_q[index].cpc == sample_q[lane].cpc) &&
+            (entry_q[index].ctx == sample_q[lane].ctx);
+      end
+      sample_pending_s3[lane] = sample_q[lane].valid && pending_valid_q &&
+          (pending_q.cpc == sample_q[lane].cpc) && (pending_q.ctx == sample_q[lane].ctx);
+      sample_miss_s3[lane] = sample_q[lane].valid && !(|sample_match_s3[lane]) &&
+          !sample_pending_s3[lane];
     end
   end
 
   always_comb begin
-    increment_s2 = '0;
+    increment_s3 = '0;
     for (int index = 0; index < HIST_ENTRIES; index++) begin
-      for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
-        increment_s2[index][ingest_all_lane_s2[lane].addr_offset[LINE_OFF_W-1:LINE_OFF_W-WORD_IDX_W]] +=
-            INC_W'(lane_match_s2[lane][index]);
+      for (int lane = 0; lane < LEARN_LANES; lane++) begin
+        increment_s3[index][sample_q[lane].word] += INC_W'(sample_match_s3[lane][index]);
       end
     end
   end
@@ -89,36 +123,29 @@ module cpf_extractor_histogram
   // word totals, shared by the threshold and the victim choice
   always_comb begin
     for (int index = 0; index < HIST_ENTRIES; index++) begin
-      total_s2[index] = '0;
+      total_s3[index] = '0;
       for (int word = 0; word < WORDS_PER_LINE; word++) begin
-        total_s2[index] += TOTAL_W'(entry_q[index].count[word]);
+        total_s3[index] += TOTAL_W'(entry_q[index].count[word]);
       end
     end
   end
 
-  // New entries take two cycles. The first missing lane and the lanes that share its key are
-  // gathered into the pending entry, and it is written into its victim in the next cycle.
-  // Lanes of that next cycle with the pending key count into it, so no key is allocated twice.
+  // New entries take two cycles. The first missing sample, with the other one when it has the
+  // same key, is gathered into the pending entry, and it is written into its victim in the next
+  // cycle. Samples of that next cycle with the pending key count into it, so no key is
+  // allocated twice.
   always_comb begin
-    allocate_s2 = 1'b0;
-    allocate_lane_s2 = '0;
-    for (int lane = COMMIT_WIDTH - 1; lane >= 0; lane--) begin
-      if (lane_miss_s2[lane]) begin
-        allocate_s2 = 1'b1;
-        allocate_lane_s2 = LANE_IDX_W'(lane);
-      end
-    end
+    allocate_sample_s3 = !sample_miss_s3[0];
+    allocate_s3 = |sample_miss_s3;
     if (ingest_all_control_s2.invalidate &&
-        (ingest_all_lane_s2[allocate_lane_s2].ctx == ingest_all_control_s2.invalidate_ctx)) begin
-      allocate_s2 = 1'b0;
+        (sample_q[allocate_sample_s3].ctx == ingest_all_control_s2.invalidate_ctx)) begin
+      allocate_s3 = 1'b0;
     end
-    allocate_count_s2 = '0;
-    for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
-      if (lane_miss_s2[lane] &&
-          (ingest_all_lane_s2[lane].cpc == ingest_all_lane_s2[allocate_lane_s2].cpc) &&
-          (ingest_all_lane_s2[lane].ctx == ingest_all_lane_s2[allocate_lane_s2].ctx)) begin
-        allocate_count_s2[ingest_all_lane_s2[lane].addr_offset[LINE_OFF_W-1:LINE_OFF_W-WORD_IDX_W]] +=
-            INC_W'(1);
+    allocate_count_s3 = '0;
+    for (int lane = 0; lane < LEARN_LANES; lane++) begin
+      if (sample_miss_s3[lane] && (sample_q[lane].cpc == sample_q[allocate_sample_s3].cpc) &&
+          (sample_q[lane].ctx == sample_q[allocate_sample_s3].ctx)) begin
+        allocate_count_s3[sample_q[lane].word] += INC_W'(1);
       end
     end
   end
@@ -127,40 +154,39 @@ module cpf_extractor_histogram
     if (!rst_n) begin
       pending_valid_q <= 1'b0;
     end else begin
-      pending_valid_q <= allocate_s2;
+      pending_valid_q <= allocate_s3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (allocate_s2) begin
-      victim_q <= victim_s2;
-      pending_q.cpc <= ingest_all_lane_s2[allocate_lane_s2].cpc;
-      pending_q.ctx <= ingest_all_lane_s2[allocate_lane_s2].ctx;
-      pending_q.count <= allocate_count_s2;
+    if (allocate_s3) begin
+      victim_q <= victim_s3;
+      pending_q.cpc <= sample_q[allocate_sample_s3].cpc;
+      pending_q.ctx <= sample_q[allocate_sample_s3].ctx;
+      pending_q.count <= allocate_count_s3;
     end
   end
 
   // pending entry write
   always_comb begin
     logic overflow;
-    pending_increment_s2 = '0;
-    for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
-      pending_increment_s2[ingest_all_lane_s2[lane].addr_offset[LINE_OFF_W-1:LINE_OFF_W-WORD_IDX_W]] +=
-          INC_W'(lane_pending_s2[lane]);
+    pending_increment_s3 = '0;
+    for (int lane = 0; lane < LEARN_LANES; lane++) begin
+      pending_increment_s3[sample_q[lane].word] += INC_W'(sample_pending_s3[lane]);
     end
     overflow = 1'b0;
     for (int word = 0; word < WORDS_PER_LINE; word++) begin
-      if ({1'b0, pending_q.count[word]} + (HIST_CNT_W + 1)'(pending_increment_s2[word]) >
+      if ({1'b0, pending_q.count[word]} + (HIST_CNT_W + 1)'(pending_increment_s3[word]) >
           {1'b0, COUNT_MAX}) begin
         overflow = 1'b1;
       end
     end
-    pending_entry_s2 = pending_q;
+    pending_entry_s3 = pending_q;
     for (int word = 0; word < WORDS_PER_LINE; word++) begin
-      pending_entry_s2.count[word] = (overflow ? (pending_q.count[word] >> 1) :
-          pending_q.count[word]) + pending_increment_s2[word];
+      pending_entry_s3.count[word] = (overflow ? (pending_q.count[word] >> 1) :
+          pending_q.count[word]) + pending_increment_s3[word];
     end
-    pending_commit_s2 = pending_valid_q && !(ingest_all_control_s2.invalidate &&
+    pending_commit_s3 = pending_valid_q && !(ingest_all_control_s2.invalidate &&
         (pending_q.ctx == ingest_all_control_s2.invalidate_ctx));
   end
 
@@ -173,7 +199,7 @@ module cpf_extractor_histogram
     logic [HIST_ENTRIES-1:0][RANK_W-1:0] rank;
     logic [HIST_ENTRIES-1:0][ENTRY_IDX_W-1:0] rank_index;
     for (int index = 0; index < HIST_ENTRIES; index++) begin
-      rank[index] = valid_q[index] ? {1'b1, total_s2[index]} : '0;
+      rank[index] = valid_q[index] ? {1'b1, total_s3[index]} : '0;
       if (pending_valid_q && (victim_q == ENTRY_IDX_W'(index))) begin
         rank[index] = '1;
       end
@@ -190,7 +216,7 @@ module cpf_extractor_histogram
         end
       end
     end
-    victim_s2 = rank_index[0];
+    victim_s3 = rank_index[0];
   end
 
   // counts halve together before one would overflow
@@ -199,7 +225,7 @@ module cpf_extractor_histogram
       logic overflow;
       overflow = 1'b0;
       for (int word = 0; word < WORDS_PER_LINE; word++) begin
-        if ({1'b0, entry_q[index].count[word]} + (HIST_CNT_W + 1)'(increment_s2[index][word]) >
+        if ({1'b0, entry_q[index].count[word]} + (HIST_CNT_W + 1)'(increment_s3[index][word]) >
             {1'b0, COUNT_MAX}) begin
           overflow = 1'b1;
         end
@@ -208,11 +234,11 @@ module cpf_extractor_histogram
       valid_d[index] = valid_q[index];
       for (int word = 0; word < WORDS_PER_LINE; word++) begin
         entry_d[index].count[word] = (overflow ? (entry_q[index].count[word] >> 1) :
-            entry_q[index].count[word]) + increment_s2[index][word];
+            entry_q[index].count[word]) + increment_s3[index][word];
       end
-      if (pending_commit_s2 && (victim_q == ENTRY_IDX_W'(index))) begin
+      if (pending_commit_s3 && (victim_q == ENTRY_IDX_W'(index))) begin
         valid_d[index] = 1'b1;
-        entry_d[index] = pending_entry_s2;
+        entry_d[index] = pending_entry_s3;
       end
       if (ingest_all_control_s2.invalidate &&
           (entry_q[index].ctx == ingest_all_control_s2.invalidate_ctx)) begin
@@ -240,11 +266,11 @@ module cpf_extractor_histogram
 
   // The mask of a reallocated entry is cleared for the one cycle in which it still follows the
   // counts of the old key, so a lookup never pairs the new key with the old words.
-  logic [HIST_ENTRIES-1:0] allocate_onehot_s2;
+  logic [HIST_ENTRIES-1:0] allocate_onehot_s3;
 
   always_comb begin
     for (int index = 0; index < HIST_ENTRIES; index++) begin
-      allocate_onehot_s2[index] = pending_commit_s2 && (victim_q == ENTRY_IDX_W'(index));
+      allocate_onehot_s3[index] = pending_commit_s3 && (victim_q == ENTRY_IDX_W'(index));
     end
   end
 
@@ -255,9 +281,9 @@ module cpf_extractor_histogram
     end else begin
       for (int index = 0; index < HIST_ENTRIES; index++) begin
         for (int word = 0; word < WORDS_PER_LINE; word++) begin
-          mask_q[index][word] <= valid_q[index] && !allocate_onehot_s2[index] &&
+          mask_q[index][word] <= valid_q[index] && !allocate_onehot_s3[index] &&
               ((PRODUCT_W'(entry_q[index].count[word]) *
-              PRODUCT_W'(regs_all_cfg.offset_div)) > PRODUCT_W'(total_s2[index]));
+              PRODUCT_W'(regs_all_cfg.offset_div)) > PRODUCT_W'(total_s3[index]));
         end
       end
     end

@@ -12,8 +12,10 @@ module cpf_chain_executor_chk
     input logic [CHAIN_CONTEXTS-1:0] context_load_s3,
     input logic [CHAIN_CONTEXTS-1:0] context_fork_valid_s3,
     input cpf_start_t [CHAIN_CONTEXTS-1:0] context_fork_s3,
-    input logic [1+CHAIN_CONTEXTS-1:0] queue_push_s3,
-    input logic [1+CHAIN_CONTEXTS-1:0] queue_taken_s3,
+    input logic queue_push_s3,
+    input logic queue_taken_s3,
+    input logic [CHAIN_CONTEXTS-1:0] fork_taken_s3,
+    input logic [CHAIN_CONTEXTS-1:0] context_fork_pending_s3,
     input logic intake_direct_s3,
     input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3
 );
@@ -36,18 +38,22 @@ module cpf_chain_executor_chk
   queue_bound_a :
   assert property (queue_count_s3 <= START_QUEUE_ENTRIES);
   queue_room_a :
-  assert property (executor_extractor_start_ready_s2 |-> queue_count_s3 <= START_QUEUE_ENTRIES - 3);
+  assert property (executor_extractor_start_ready_s2 |-> queue_count_s3 < START_QUEUE_ENTRIES);
   intake_single_a :
   assert property ($onehot0(context_load_s3));
-  // two forks from last cycle's grants, and one from carried slots in place of the start push
-  fork_bound_a :
-  assert property ($countones(context_fork_valid_s3) <= CT_LOOKUP_PORTS + 1);
-  push_bound_a :
-  assert property ($countones(queue_push_s3) <= 1 + CT_LOOKUP_PORTS);
+  fork_taken_single_a :
+  assert property ($onehot0(fork_taken_s3));
+  fork_taken_pending_a :
+  assert property ((fork_taken_s3 & ~context_fork_pending_s3) == '0);
+  // a waiting fork goes ahead of every start
+  fork_first_a :
+  assert property ((context_fork_pending_s3 != '0) && (context_load_s3 != '0) |->
+      fork_taken_s3 != '0);
   direct_not_queued_a :
-  assert property (intake_direct_s3 && (context_load_s3 != '0) |-> !queue_push_s3[0]);
+  assert property (intake_direct_s3 && (context_load_s3 != '0) |-> !queue_push_s3);
+  // an accepted start is never lost
   start_push_taken_a :
-  assert property (queue_push_s3[0] |-> queue_taken_s3[0]);
+  assert property (queue_push_s3 |-> queue_taken_s3);
 
   // the queue clear relies on every push being work of the current context
   for (genvar index = 0; index < CHAIN_CONTEXTS; index++) begin : g_fork
@@ -79,14 +85,14 @@ module cpf_executor_context_chk
     input logic stage2_done_s3,
     input logic context_executor_fork_valid_s3,
     input cpf_start_t context_executor_fork_s3,
+    input logic fork_new_s3,
+    input cpf_start_t context_executor_fork_new_s3,
     input logic context_arbiter_valid_s8,
     input cpf_candidate_t context_arbiter_candidate_s8,
     input logic arbiter_context_ready_s8,
     input logic stage1_go_s3,
     input logic done_any_load_s3,
     input logic [BUDGET_W-1:0] budget_after_s3,
-    input logic fork_pending_q,
-    input logic [BUDGET_W-1:0] fork_pending_budget,
     input logic next_hit_q
 );
 
@@ -111,8 +117,7 @@ module cpf_executor_context_chk
       path_spent  <= load_fork_s3 ? int'(load_split_s3) : 0;
     end else begin
       path_spent <= path_spent + int'(stage2_done_s3) +
-          ((context_executor_fork_valid_s3 && state_q == STATE_EXEC2) ?
-           int'(context_executor_fork_s3.budget) : 0);
+          ((fork_new_s3 && state_q == STATE_EXEC2) ? int'(context_executor_fork_new_s3.budget) : 0);
     end
   end
 
@@ -127,9 +132,15 @@ module cpf_executor_context_chk
   assert property (stage2_done_s3 |-> budget_q != '0);
   fork_has_budget_a :
   assert property (context_executor_fork_valid_s3 |-> context_executor_fork_s3.budget != '0);
+  fork_new_budget_a :
+  assert property (fork_new_s3 |-> context_executor_fork_new_s3.budget != '0);
+  // forks and hop continuations never report lateness
+  fork_not_late_a :
+  assert property (context_executor_fork_valid_s3 |-> !context_executor_fork_s3.late_report);
 
   // Ledger of one path: operations, fork budgets and hop budgets are spent, and what the
   // path still holds is outstanding. Together they never pass the budget it was loaded with.
+  // A fork's budget is spent when the fork is made, since it may wait past the next path.
   int ledger_granted;
   int ledger_spent;
   int ledger_new;
@@ -140,8 +151,8 @@ module cpf_executor_context_chk
     if (stage2_done_s3 && done_any_load_s3) begin
       ledger_new += int'(budget_after_s3);
     end
-    if (context_executor_fork_valid_s3) begin
-      ledger_new += int'(context_executor_fork_s3.budget);
+    if (fork_new_s3) begin
+      ledger_new += int'(context_executor_fork_new_s3.budget);
     end
     ledger_outstanding = 0;
     if (state_q == STATE_EXEC1) begin
@@ -149,9 +160,6 @@ module cpf_executor_context_chk
     end
     if (state_q == STATE_EXEC2) begin
       ledger_outstanding += int'(budget_q) - 1;
-    end
-    if (fork_pending_q) begin
-      ledger_outstanding += int'(fork_pending_budget);
     end
   end
 
@@ -296,6 +304,8 @@ bind cpf_chain_executor cpf_chain_executor_chk u_chain_executor_chk (
     .context_fork_s3(context_fork_s3),
     .queue_push_s3(queue_push_s3),
     .queue_taken_s3(queue_taken_s3),
+    .fork_taken_s3(fork_taken_s3),
+    .context_fork_pending_s3(context_fork_pending_s3),
     .intake_direct_s3(intake_direct_s3),
     .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3)
 );
@@ -314,13 +324,13 @@ bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
     .stage2_done_s3(stage2_done_s3),
     .context_executor_fork_valid_s3(context_executor_fork_valid_s3),
     .context_executor_fork_s3(context_executor_fork_s3),
+    .fork_new_s3(fork_new_s3),
+    .context_executor_fork_new_s3(context_executor_fork_new_s3),
     .context_arbiter_valid_s8(context_arbiter_valid_s8),
     .context_arbiter_candidate_s8(context_arbiter_candidate_s8),
     .arbiter_context_ready_s8(arbiter_context_ready_s8),
     .stage1_go_s3(stage1_go_s3),
     .done_any_load_s3(done_any_load_s3),
     .budget_after_s3(budget_after_s3),
-    .fork_pending_q(fork_pending_q),
-    .fork_pending_budget(fork_start_q.budget),
     .next_hit_q(next_hit_q)
 );

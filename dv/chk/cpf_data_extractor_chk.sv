@@ -13,11 +13,16 @@ module cpf_data_extractor_chk
     input logic demand_go_s1,
     input logic track_go_s1,
     input logic track_go_s2,
-    input logic start_load_s2,
+    input logic demand_valid_q,
+    input logic track_valid_q,
     input logic start_live_s2,
+    input logic new_go_s2,
+    input logic new_busy_s2,
     input logic [LINE_BUFFERS-1:0] buffer_valid_q,
-    input logic [LINE_BUFFERS-1:0] buffer_track_s2,
-    input logic [LINE_BUFFERS-1:0] buffer_demand_s2,
+    input logic [LINE_BUFFERS-1:0] buffer_live_s2,
+    input logic [LINE_BUFFERS-1:0] buffer_drained_s2,
+    input logic [LINE_BUFFERS-1:0] buffer_write_s2,
+    input cpf_start_t [LINE_BUFFERS-1:0] buffer_start_q,
     input logic extractor_executor_start_valid_s2,
     input cpf_start_t extractor_executor_start_s2,
     input logic executor_extractor_start_ready_s2,
@@ -63,13 +68,22 @@ module cpf_data_extractor_chk
       extractor_executor_start_s2
   ));
 
-  // line buffers never take a line into a busy slot
-  buffer_track_free_a :
-  assert property ((buffer_track_s2 & buffer_valid_q) == '0);
-  buffer_demand_free_a :
-  assert property ((buffer_demand_s2 & buffer_valid_q) == '0);
-  buffer_single_a :
-  assert property ((buffer_track_s2 & buffer_demand_s2) == '0);
+  // one job per beat, a demand root or a tracker entry
+  single_job_a :
+  assert property (!(demand_valid_q && track_valid_q));
+
+  // line buffers never take a line over one that still has starts to hand out
+  buffer_write_free_a :
+  assert property ((buffer_write_s2 & buffer_live_s2 & ~buffer_drained_s2) == '0);
+  buffer_write_single_a :
+  assert property ($onehot0(buffer_write_s2));
+  // a trigger is dropped only while both buffers keep unfinished lines
+  trigger_busy_full_a :
+  assert property (new_busy_s2 |-> new_go_s2 && (&(buffer_live_s2 & ~buffer_drained_s2)));
+  // the head choice relies on both buffers holding one context
+  buffer_same_context_a :
+  assert property (&buffer_valid_q |-> (buffer_start_q[0].ctx == buffer_start_q[1].ctx) &&
+      (buffer_start_q[0].priv == buffer_start_q[1].priv));
 
   // histogram keys are unique, and a lookup answers only for a valid entry of its key
   logic [HIST_ENTRIES-1:0][HIST_KEY_W-1:0] histogram_key;
@@ -123,11 +137,16 @@ bind cpf_data_extractor cpf_data_extractor_chk u_data_extractor_chk (
     .demand_go_s1(demand_go_s1),
     .track_go_s1(track_go_s1),
     .track_go_s2(track_go_s2),
-    .start_load_s2(start_load_s2),
+    .demand_valid_q(demand_valid_q),
+    .track_valid_q(track_valid_q),
     .start_live_s2(start_live_s2),
+    .new_go_s2(new_go_s2),
+    .new_busy_s2(new_busy_s2),
     .buffer_valid_q(buffer_valid_q),
-    .buffer_track_s2(buffer_track_s2),
-    .buffer_demand_s2(buffer_demand_s2),
+    .buffer_live_s2(buffer_live_s2),
+    .buffer_drained_s2(buffer_drained_s2),
+    .buffer_write_s2(buffer_write_s2),
+    .buffer_start_q({buffer_q[1].start, buffer_q[0].start}),
     .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
     .extractor_executor_start_s2(extractor_executor_start_s2),
     .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),

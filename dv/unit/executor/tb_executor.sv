@@ -111,25 +111,26 @@ module tb_executor;
           accepted.push_back(candidate[index]);
         end
       end
-      // a refused fork loses exactly the work the model finds below it
-      for (int port = 0; port < 1 + CHAIN_CONTEXTS; port++) begin
-        if (dut.queue_push_s3[port] && !dut.queue_taken_s3[port]) begin
+      // a dropped fork loses exactly the work the model finds below it
+      if (dut.queue_push_s3 && !dut.queue_taken_s3) begin
+        fail("start queue refused an accepted start");
+      end
+      for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
+        if (dut.context_fork_drop_s3[index]) begin
           refused_pushes++;
-          if (port == 0 || !dut.queue_data_s3[port].forced) begin
-            fail("start queue refused an accepted start");
-          end else begin
-            model_refused(dut.queue_data_s3[port].value, int'(dut.queue_data_s3[port].index),
-                          int'(dut.queue_data_s3[port].budget), dut.queue_data_s3[port].forced_slot,
-                          '{
-                              ctx: dut.queue_data_s3[port].ctx,
-                              priv: dut.queue_data_s3[port].priv,
-                              level: dut.queue_data_s3[port].level,
-                              probation: dut.queue_data_s3[port].probation,
-                              root_index: dut.queue_data_s3[port].root_index,
-                              root_cpc: dut.queue_data_s3[port].root_cpc,
-                              trigger: dut.queue_data_s3[port].trigger
-                          });
-          end
+          model_refused(dut.context_fork_new_s3[index].value,
+                        int'(dut.context_fork_new_s3[index].index),
+                        int'(dut.context_fork_new_s3[index].budget),
+                        dut.context_fork_new_slot_s3[index],
+                        '{
+                            ctx: dut.context_fork_new_s3[index].ctx,
+                            priv: dut.context_fork_new_s3[index].priv,
+                            level: dut.context_fork_new_s3[index].level,
+                            probation: dut.context_fork_new_s3[index].probation,
+                            root_index: dut.context_fork_new_s3[index].root_index,
+                            root_cpc: dut.context_fork_new_root_cpc_s3[index],
+                            trigger: dut.context_fork_new_s3[index].trigger
+                        });
         end
       end
     end
@@ -215,7 +216,7 @@ module tb_executor;
     while (quiet < 8) begin
       @(posedge clk);
       if (start_list.size() == 0 && !start_valid && dut.context_idle_s3 == '1 &&
-          !dut.queue_valid_s3 && candidate_valid == '0)
+          !dut.queue_valid_s3 && dut.context_fork_pending_s3 == '0 && candidate_valid == '0)
         quiet++;
       else quiet = 0;
       if (test_cycle > limit) begin
@@ -611,7 +612,7 @@ module tb_executor;
     #1;
     control.flush = 1'b0;
     control.context_switch = 1'b0;
-    if (dut.context_idle_s3 != '1 || dut.queue_valid_s3 || candidate_valid != '0) begin
+    if (dut.context_idle_s3 != '1 || dut.queue_valid_s3 || dut.context_fork_pending_s3 != '0 || candidate_valid != '0) begin
       fail("work of the old context survived");
     end
     start_list.delete();
@@ -826,7 +827,7 @@ module tb_executor;
 
   // a start of the new context arrives in the cycle the queue is cleared of the old one
   task automatic test_clear_with_start();
-    cpf_start_t old_start;
+    localparam int OLD_STARTS = 10;
     cpf_start_t new_start;
     bit met;
     reset_dut();
@@ -834,12 +835,7 @@ module tb_executor;
     control.ctx  = 3'd4;
     control.priv = 2'd2;
     set_entry(0, make_key(50, 3'd4, 2'd2), 1'b1);
-    set_entry(1, make_key(51, 3'd4, 2'd2), 1'b0);
-    set_slot(0, 0, make_succ(make_key(51, 3'd4, 2'd2), OP_ADD, 1'b0, OPERAND_IMM, 1'b0, 12'h010, 0),
-             2);
-    set_slot(0, 1, make_succ(make_key(54, 3'd4, 2'd2), OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h020, 0
-             ), 1);
-    set_slot(1, 0, make_succ(make_key(54, 3'd4, 2'd2), OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h008, 0
+    set_slot(0, 0, make_succ(make_key(54, 3'd4, 2'd2), OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h020, 0
              ), 1);
     set_entry(2, make_key(52, 3'd0, PRIV_U), 1'b1);
     set_entry(3, make_key(53, 3'd0, PRIV_U), 1'b0);
@@ -848,15 +844,17 @@ module tb_executor;
     set_slot(3, 0, make_succ(
              make_key(55, 3'd0, PRIV_U), OP_LOAD, 1'b0, OPERAND_IMM, 1'b0, 12'h018, 0), 1);
 
-    // the old start runs in context 0 and forks half its budget into the queue
-    old_start = with_slots(make_start(64'h0000_0020_0000_0000, 0, 8));
-    start_list.push_back(old_start);
+    // old starts fill the lanes and the contexts with ready held low, and the rest queue
+    ready_percent = 0;
+    for (int count = 0; count < OLD_STARTS; count++) begin
+      start_list.push_back(make_start(64'h0000_0020_0000_0000 + 64'(count * 64), 0, 8));
+    end
     do begin
       @(posedge clk);
       #1;
-    end while (!dut.queue_valid_s3 && test_cycle < 20);
-    if (dut.queue_count_s3 != 1 || dut.queue_head_s3.ctx != 3'd4 || start_list.size() != 0) begin
-      fail($sformatf("old start left %0d queue entries", dut.queue_count_s3));
+    end while ((start_list.size() != 0 || !dut.queue_valid_s3) && test_cycle < 200);
+    if (!dut.queue_valid_s3 || dut.queue_head_s3.ctx != 3'd4 || start_list.size() != 0) begin
+      fail($sformatf("old starts left %0d queue entries", dut.queue_count_s3));
     end
     dut_operations = 0;
 
@@ -877,11 +875,12 @@ module tb_executor;
     if (dut.queue_count_s3 != 1 || dut.queue_head_s3.ctx != 3'd0) begin
       fail($sformatf("start lost in the queue clear, %0d entries left", dut.queue_count_s3));
     end
+    ready_percent = 100;
     wait_drain(test_cycle + 400);
     compare();
     if (accepted.size() != 1) fail($sformatf("%0d candidates, expected 1", accepted.size()));
-    if (event_total[EV_FLUSHED] != 2) begin
-      fail($sformatf("EV_FLUSHED %0d, expected 2", event_total[EV_FLUSHED]));
+    if (event_total[EV_FLUSHED] != OLD_STARTS) begin
+      fail($sformatf("EV_FLUSHED %0d, expected %0d", event_total[EV_FLUSHED], OLD_STARTS));
     end
     finish_test("clear_with_start");
   endtask
