@@ -559,7 +559,7 @@ Event counters
 
 A write of 1 to ``COUNTER_CLEAR[0]`` clears every counter at the edge that ends its access.
 The clear wins over the increments reported in that cycle, and those counts are lost.
-Each unit reports an event one or two cycles after its cause (the chain executor and the data extractor two), and the counter adds it at the end of that cycle.
+Each unit reports an event one to three cycles after its cause (the data extractor two, the chain executor three), and the counter adds it at the end of that cycle.
 A unit reports at most 15 events of one code a cycle and carries the rest into the following cycles.
 A testbench therefore clears and reads counters while the block is idle.
 
@@ -937,15 +937,24 @@ It makes no demand lookup, so it counts no probation turn.
 The element is read little-endian from the line at the start offset and extended by the producer's width and sign.
 Bytes of a misaligned element past the end of the line read as zero.
 A friendly start from a 1- or 2-byte producer uses the lowest element of its word, and an 8-byte producer the whole word.
-The extractor hands out at most one start a cycle and holds at most two lines of waiting starts.
-Waiting lines go first, then a tracker start, then a demand start.
-A start that finds no room is counted ``EV_START_FULL``, one count per start lost.
-Room depends on how fast the executor drains its start queue, so this is a timing-dependent count.
+A demand-beat start carries ``late_report`` set, and a hop or friendly start carries it clear.
+
+A beat that starts chains gives one job, which holds the line and the offsets still to start, and the starts of a job leave in ascending offset order.
+Jobs are handled in beat order, and the extractor hands out at most one start a cycle to the executor's start queue.
+A start that the queue does not accept waits in the extractor, so a start of a job already taken is never lost except by the context rule (``EV_FLUSHED``).
+The extractor holds two line buffers of waiting jobs, and the oldest job always goes first.
+A new job sends its first start at once only when no job waits and the previous start has been accepted, and otherwise it takes a line buffer.
+A line buffer is free when it is empty, when its job hands out its last start in that cycle, or when its job is dropped by the context rule.
+A new job that finds both line buffers holding unfinished jobs is dropped and counted ``EV_TRIGGER_BUSY`` once, whatever the number of its starts.
+Whether a buffer is free depends on how fast the executor drains its start queue, so this is a timing-dependent count.
+The extractor never counts ``EV_START_FULL``.
 
 The offset histogram has 16 entries keyed by cPC and context tag, each with eight 4-bit word counters.
-It counts every committed integer load whose cPC matches a friendly producer candidate, whatever the candidate's use count, by its word ``addr[5:3]``.
+It learns from committed integer loads whose cPC matches a friendly producer candidate, whatever the candidate's use count, by their word ``addr[5:3]``.
+Of the lanes of one commit cycle that carry such a load, the two lowest are counted and the others are not.
+A load is counted in the cycle after its commit cycle, and a load whose context tag is invalidated in its commit cycle is not counted.
 When a counter would pass 15, all eight counters of the entry are halved before the new counts are added.
-A missing key allocates an invalid entry, otherwise the entry with the lowest total, lower index on a tie, and the lanes of that cycle with the same key go to it.
+A missing key allocates an invalid entry, otherwise the entry with the lowest total, lower index on a tie, and the other counted load of that cycle with the same key goes to it.
 A word qualifies when its count times ``offset_div`` is greater than the sum of the entry's eight counters.
 
 A friendly-producer trigger is captured when a stride, stream or spatial candidate at L1 is queued.
@@ -959,6 +968,13 @@ The lookup marks no alias and counts no probation turn.
 
 Execution
 ~~~~~~~~~
+
+The start queue (8 entries) holds the starts of the extractor in arrival order.
+It accepts a start (``executor_extractor_start_ready_s2`` high) while at least one entry is free, judged at the end of the cycle before, so an accepted start is never refused.
+Each chain context holds at most one waiting fork.
+The intake gives one start a cycle to the lowest idle context, in this order: the waiting fork of the lowest-numbered context, then the head of the start queue, then the arriving start, which passes the queue only when the queue is empty and no fork waits.
+The intake shares the two table lookup ports with the contexts in round-robin order, and a start waits while the intake has no port.
+A start that passes the queue follows the slots it carries, and a queued start or a fork reads its entry again by index.
 
 A chain starts at its entry with the start's value and budget.
 At each entry it takes the live slot with the higher counter, slot 0 on a tie, and computes the successor's result with the same 64-bit semantics as the RV64 instruction.
@@ -975,6 +991,7 @@ The candidates of an L2-level chain never carry one, and nothing is counted.
 The continuation holds that entry's index, the address's byte offset in its line, the load's width and sign, and the units left.
 A floating-point load never carries a continuation.
 The candidate's level, probation flag and root entry are those of the start that began the trigger.
+The candidate carries the ``late_report`` of its start, and a fork or a chain continued from a hop carries it clear.
 Fills start chains whatever the enables are, and the candidates of a disabled correlation engine are dropped by the arbiter.
 
 .. list-table:: Path ends
@@ -994,7 +1011,7 @@ Fills start chains whatever the enables are, and the candidates of a disabled co
      - ``EV_BUDGET``
    * - a predicted operand is not confident
      - ``EV_SOURCE_UNCONFIDENT``
-   * - a fork finds the start queue full
+   * - a fork is made while its context still holds an earlier fork
      - ``EV_START_FULL``
    * - a flush, or a change of context tag or privilege
      - ``EV_FLUSHED``

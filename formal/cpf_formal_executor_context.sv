@@ -9,11 +9,13 @@ module cpf_formal_executor_context
     input logic executor_context_forced_s3,
     input logic executor_context_forced_slot_s3,
     input logic [CPC_W-1:0] executor_context_root_cpc_s3,
+    input logic executor_context_direct_s3,
     input logic executor_context_grant_s3,
     input cpf_ct_result_t executor_context_result_s3,
     input logic [XLEN-1:0] sp_context_value_s3,
     input logic sp_context_confident_s3,
-    input logic arbiter_context_ready_s8
+    input logic arbiter_context_ready_s8,
+    input logic executor_context_fork_taken_s3
 );
 
   localparam int unsigned LEDGER_W = 6;
@@ -25,8 +27,13 @@ module cpf_formal_executor_context
   cpf_ct_lookup_t context_executor_lookup_s3;
   logic [SP_IDX_W-1:0] context_sp_index_s3;
   cpf_sp_consumer_t context_sp_consumer_s3;
+  logic context_executor_fork_pending_s3;
   logic context_executor_fork_valid_s3;
   cpf_start_t context_executor_fork_s3;
+  logic context_executor_fork_drop_s3;
+  cpf_start_t context_executor_fork_new_s3;
+  logic context_executor_fork_new_slot_s3;
+  logic [CPC_W-1:0] context_executor_fork_new_root_cpc_s3;
   logic context_executor_fork_slot_s3;
   logic [CPC_W-1:0] context_executor_fork_root_cpc_s3;
   logic context_arbiter_valid_s8;
@@ -47,6 +54,8 @@ module cpf_formal_executor_context
       .executor_context_forced_s3(executor_context_forced_s3),
       .executor_context_forced_slot_s3(executor_context_forced_slot_s3),
       .executor_context_root_cpc_s3(executor_context_root_cpc_s3),
+      .executor_context_direct_s3(executor_context_direct_s3),
+      .executor_context_arrival_s3(executor_context_start_s3),
       .context_executor_lookup_request_s3(context_executor_lookup_request_s3),
       .context_executor_lookup_s3(context_executor_lookup_s3),
       .executor_context_grant_s3(executor_context_grant_s3),
@@ -55,10 +64,16 @@ module cpf_formal_executor_context
       .context_sp_consumer_s3(context_sp_consumer_s3),
       .sp_context_value_s3(sp_context_value_s3),
       .sp_context_confident_s3(sp_context_confident_s3),
+      .context_executor_fork_pending_s3(context_executor_fork_pending_s3),
       .context_executor_fork_valid_s3(context_executor_fork_valid_s3),
       .context_executor_fork_s3(context_executor_fork_s3),
       .context_executor_fork_slot_s3(context_executor_fork_slot_s3),
       .context_executor_fork_root_cpc_s3(context_executor_fork_root_cpc_s3),
+      .executor_context_fork_taken_s3(executor_context_fork_taken_s3),
+      .context_executor_fork_drop_s3(context_executor_fork_drop_s3),
+      .context_executor_fork_new_s3(context_executor_fork_new_s3),
+      .context_executor_fork_new_slot_s3(context_executor_fork_new_slot_s3),
+      .context_executor_fork_new_root_cpc_s3(context_executor_fork_new_root_cpc_s3),
       .context_arbiter_valid_s8(context_arbiter_valid_s8),
       .context_arbiter_candidate_s8(context_arbiter_candidate_s8),
       .arbiter_context_ready_s8(arbiter_context_ready_s8),
@@ -88,8 +103,9 @@ module cpf_formal_executor_context
     if (u_context.stage2_done_s3 && u_context.done_any_load_s3) begin
       consumed_new += LEDGER_W'(u_context.budget_after_s3);
     end
-    if (context_executor_fork_valid_s3) begin
-      consumed_new += LEDGER_W'(context_executor_fork_s3.budget);
+    // a waiting fork is outstanding until the intake takes it
+    if (u_context.fork_pending_q && executor_context_fork_taken_s3) begin
+      consumed_new += LEDGER_W'(u_context.fork_start_q.budget);
     end
     outstanding = '0;
     if (state == STATE_EXEC1) begin
@@ -133,6 +149,10 @@ module cpf_formal_executor_context
     load_idle_m : assume (!executor_context_load_s3 || context_executor_idle_s3);
     single_load_m : assume (!executor_context_load_s3 || !loaded_q);
     start_budget_m : assume (executor_context_start_s3.budget <= BUDGET_W'(CHAIN_BUDGET));
+    // the executor takes a start directly only when it carries its slots and is not a fork
+    direct_slots_m :
+    assume (!executor_context_direct_s3 || (executor_context_start_s3.slot_valid &&
+                                            !executor_context_forced_s3));
   end
 
   always_comb begin
@@ -149,6 +169,7 @@ module cpf_formal_executor_context
       assert (!(state == STATE_EXEC2 && budget == BUDGET_W'(1)) || !u_context.next_hit_q);
       fork_budget_a :
       assert (!context_executor_fork_valid_s3 || context_executor_fork_s3.budget != '0);
+      fork_late_a : assert (!context_executor_fork_valid_s3 || !context_executor_fork_s3.late_report);
       hop_budget_a :
       assert (!(context_arbiter_valid_s8 && context_arbiter_candidate_s8.hop_valid) ||
               context_arbiter_candidate_s8.hop.budget != '0);

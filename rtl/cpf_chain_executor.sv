@@ -331,6 +331,8 @@ module cpf_chain_executor
         .executor_context_forced_s3(intake_forced_s3),
         .executor_context_forced_slot_s3(intake_forced_slot_s3),
         .executor_context_root_cpc_s3(intake_root_cpc_s3),
+        .executor_context_direct_s3(intake_direct_s3),
+        .executor_context_arrival_s3(extractor_executor_start_s2),
         .context_executor_lookup_request_s3(context_request_s3[index]),
         .context_executor_lookup_s3(context_lookup_s3[index]),
         .executor_context_grant_s3(grant_s3[index]),
@@ -402,8 +404,16 @@ module cpf_chain_executor
     end
   end
 
+  // codes this unit reports
+  localparam logic [NUM_EVENTS-1:0] EXECUTOR_EVENTS = (NUM_EVENTS'(1) << EV_FLUSHED) |
+      (NUM_EVENTS'(1) << EV_START_FULL) |
+      (NUM_EVENTS'(1) << EV_TABLE_MISS) |
+      (NUM_EVENTS'(1) << EV_BUDGET) |
+      (NUM_EVENTS'(1) << EV_SOURCE_UNCONFIDENT);
+
   cpf_event_carry #(
-      .PENDING_W(PENDING_W)
+      .PENDING_W(PENDING_W),
+      .USED(EXECUTOR_EVENTS)
   ) u_event_carry (
       .clk(clk),
       .rst_n(rst_n),

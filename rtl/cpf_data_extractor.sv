@@ -269,9 +269,12 @@ module cpf_data_extractor
 
   // a demand or hop job starts once, and a friendly job once when one narrow word qualifies
   logic new_single_s2;
+  logic [WORDS_PER_LINE-1:0] friendly_mask_s2;
 
+  assign friendly_mask_s2 = track_q.trigger.detail.friendly.word_mask;
   assign new_single_s2 = !track_valid_q || (track_q.trigger.kind == TRACK_HOP) ||
-      ($onehot(track_q.trigger.detail.friendly.word_mask) && (track_q.trigger.width != WIDTH_WORD));
+      ((friendly_mask_s2 != '0) && ((friendly_mask_s2 & (friendly_mask_s2 - 1'b1)) == '0) &&
+       (track_q.trigger.width != WIDTH_WORD));
   assign new_valid_s2 = track_valid_q || demand_valid_q;
   assign new_go_s2 = track_go_s2 || demand_go_s2;
 
@@ -496,8 +499,19 @@ module cpf_data_extractor
     event_new_s2[EV_CHAIN_START] = PENDING_W'(start_taken_s2);
   end
 
+  // codes this unit reports
+  localparam logic [NUM_EVENTS-1:0] EXTRACTOR_EVENTS = (NUM_EVENTS'(1) << EV_POISON) |
+      (NUM_EVENTS'(1) << EV_FLUSHED) |
+      (NUM_EVENTS'(1) << EV_CONTEXT) |
+      (NUM_EVENTS'(1) << EV_ALIAS) |
+      (NUM_EVENTS'(1) << EV_ZERO_CONFIDENCE) |
+      (NUM_EVENTS'(1) << EV_TABLE_MISS) |
+      (NUM_EVENTS'(1) << EV_TRIGGER_BUSY) |
+      (NUM_EVENTS'(1) << EV_CHAIN_START);
+
   cpf_event_carry #(
-      .PENDING_W(PENDING_W)
+      .PENDING_W(PENDING_W),
+      .USED(EXTRACTOR_EVENTS)
   ) u_event_carry (
       .clk(clk),
       .rst_n(rst_n),

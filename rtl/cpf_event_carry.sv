@@ -1,7 +1,8 @@
 module cpf_event_carry
   import cpf_pkg::*;
 #(
-    parameter int unsigned PENDING_W = 8
+    parameter int unsigned PENDING_W = 8,
+    parameter logic [NUM_EVENTS-1:0] USED = '1
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,42 +10,50 @@ module cpf_event_carry
     output cpf_events_t carry_regs_events
 );
 
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] count_q;
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] pending_q;
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] total;
-  cpf_events_t emit;
-  cpf_events_t events_q;
+  // codes the unit never reports get no counter, so their inputs are left unread
+  logic unused_counts;
+  logic [NUM_EVENTS-1:0] unused_code;
 
-  // counts registered first, so the unit's own event logic ends at a flop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q <= '0;
-    end else begin
-      count_q <= unit_carry_count;
-    end
-  end
+  for (genvar code = 0; code < NUM_EVENTS; code++) begin : g_code
+    if (USED[code]) begin : g_used
+      logic [PENDING_W-1:0] count_q;
+      logic [PENDING_W-1:0] pending_q;
+      logic [PENDING_W-1:0] total;
+      logic [EVENT_INC_W-1:0] emit;
+      logic [EVENT_INC_W-1:0] event_q;
 
-  // report up to the counter increment, carry the rest
-  always_comb begin
-    for (int code = 0; code < NUM_EVENTS; code++) begin
-      total[code] = pending_q[code] + count_q[code];
-      emit[code] = (total[code] > PENDING_W'({EVENT_INC_W{1'b1}})) ? {EVENT_INC_W{1'b1}} :
-          total[code][EVENT_INC_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= '0;
-      events_q  <= '0;
-    end else begin
-      for (int code = 0; code < NUM_EVENTS; code++) begin
-        pending_q[code] <= total[code] - PENDING_W'(emit[code]);
+      // counts registered first, so the unit's own event logic ends at a flop
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= '0;
+        end else begin
+          count_q <= unit_carry_count[code];
+        end
       end
-      events_q <= emit;
+
+      // report up to the counter increment, carry the rest
+      assign total = pending_q + count_q;
+      assign emit = (total > PENDING_W'({EVENT_INC_W{1'b1}})) ? {EVENT_INC_W{1'b1}} :
+          total[EVENT_INC_W-1:0];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pending_q <= '0;
+          event_q   <= '0;
+        end else begin
+          pending_q <= total - PENDING_W'(emit);
+          event_q   <= emit;
+        end
+      end
+
+      assign carry_regs_events[code] = event_q;
+      assign unused_code[code] = 1'b0;
+    end else begin : g_unused
+      assign carry_regs_events[code] = '0;
+      assign unused_code[code] = ^unit_carry_count[code];
     end
   end
 
-  assign carry_regs_events = events_q;
+  assign unused_counts = ^unused_code;
 
 endmodule

@@ -12,6 +12,10 @@ module cpf_executor_context
     input logic executor_context_forced_slot_s3,
     input logic [CPC_W-1:0] executor_context_root_cpc_s3,
 
+    // arriving start with its slots, taken without a root read when direct is set
+    input logic executor_context_direct_s3,
+    input cpf_start_t executor_context_arrival_s3,
+
     // table lookup for the successor entry
     output logic context_executor_lookup_request_s3,
     output cpf_ct_lookup_t context_executor_lookup_s3,
@@ -129,6 +133,7 @@ module cpf_executor_context
   logic [BUDGET_W-1:0] keep_budget_s3;
   logic load_direct_s3;
   choice_t direct_choice_s3;
+  logic [BUDGET_W-1:0] direct_split_s3;
   logic [BUDGET_W-1:0] direct_budget_s3;
   logic alu_enable_s3;
   logic load_hit_s3;
@@ -149,9 +154,10 @@ module cpf_executor_context
   logic done_any_load_s3;
   logic lookup_wanted_s3;
 
-  // only the context fields of the broadcast matter here, and the target flag is the detector's
+  // only the context fields of the broadcast matter here, the target flag is the detector's, and
+  // the arriving start gives its operands only, the rest arriving through the intake
   logic unused_inputs;
-  assign unused_inputs = ^{ingest_all_control_s2, succ_q.target};
+  assign unused_inputs = ^{ingest_all_control_s2, succ_q.target, executor_context_arrival_s3};
 
   // load shape of the operation is read from succ_q in stage 2
   logic unused_operation;
@@ -166,18 +172,19 @@ module cpf_executor_context
   assign candidate_free_s3 = !candidate_valid_q || arbiter_context_ready_s8 || !candidate_match_s3;
 
   // intake of a new path
-  assign load_direct_s3 = executor_context_load_s3 && executor_context_start_s3.slot_valid;
+  // The direct operands come from the arriving start itself rather than the intake mux, so the
+  // queue and fork selection stays off the ALU path. A direct start is never a fork.
+  assign load_direct_s3 = executor_context_load_s3 && executor_context_direct_s3;
   assign load_slot_s3 = executor_context_result_s3.entry.slot;
-  assign load_hit_s3 = executor_context_start_s3.slot_valid || executor_context_result_s3.hit;
-  assign direct_choice_s3 = choose_slot(
-      executor_context_start_s3.slot, executor_context_forced_s3, executor_context_forced_slot_s3
-  );
-  assign load_choice_s3 = executor_context_start_s3.slot_valid ? direct_choice_s3 : choose_slot(
+  assign load_hit_s3 = executor_context_direct_s3 || executor_context_result_s3.hit;
+  assign direct_choice_s3 = choose_slot(executor_context_arrival_s3.slot, 1'b0, 1'b0);
+  assign load_choice_s3 = executor_context_direct_s3 ? direct_choice_s3 : choose_slot(
       load_slot_s3, executor_context_forced_s3, executor_context_forced_slot_s3
   );
   assign load_split_s3 = executor_context_start_s3.budget >> 1;
-  assign direct_budget_s3 = executor_context_start_s3.budget -
-      ((direct_choice_s3.split && (load_split_s3 != '0)) ? load_split_s3 : '0);
+  assign direct_split_s3 = executor_context_arrival_s3.budget >> 1;
+  assign direct_budget_s3 = executor_context_arrival_s3.budget -
+      ((direct_choice_s3.split && (direct_split_s3 != '0)) ? direct_split_s3 : '0);
   assign load_fork_s3 = load_choice_s3.split && (load_split_s3 != '0);
   assign load_budget_s3 = executor_context_start_s3.budget - (load_fork_s3 ? load_split_s3 : '0);
   assign load_go_s3 = executor_context_load_s3 && load_hit_s3 && load_choice_s3.live &&
@@ -189,10 +196,10 @@ module cpf_executor_context
   // reads the state flop and the carried slots only, which keeps the grant and the table
   // response off the operand path. Outside a direct load nothing reads the IDLE operands.
   assign op_succ_s3 = (state_q == STATE_IDLE) ? direct_choice_s3.succ : succ_q;
-  assign op_value_s3 = (state_q == STATE_IDLE) ? executor_context_start_s3.value : value_q;
+  assign op_value_s3 = (state_q == STATE_IDLE) ? executor_context_arrival_s3.value : value_q;
   assign op_budget_s3 = (state_q == STATE_IDLE) ? direct_budget_s3 : budget_q;
-  assign op_ctx_s3 = (state_q == STATE_IDLE) ? executor_context_start_s3.ctx : ctx_q;
-  assign op_level_s3 = (state_q == STATE_IDLE) ? executor_context_start_s3.level : level_q;
+  assign op_ctx_s3 = (state_q == STATE_IDLE) ? executor_context_arrival_s3.ctx : ctx_q;
+  assign op_level_s3 = (state_q == STATE_IDLE) ? executor_context_arrival_s3.level : level_q;
   assign exec1_active_s3 = load_exec_s3 || ((state_q == STATE_EXEC1) && context_match_s3);
 
   // stage 1 operands

@@ -11,20 +11,22 @@ Operation
 ---------
 
 A start is accepted when ``executor_extractor_start_ready_s2`` is high and the start belongs to the
-current context and privilege. Ready is a flop that is set while at least three queue entries are
-free, which leaves room for the three pushes that can arrive in one cycle.
+current context and privilege. Ready is a flop that is set while at least one queue entry is free
+after the pushes and pops of the cycle before, and only the extractor pushes into the queue, so an
+accepted start is never refused.
 
-The intake hands the oldest start (the queue head, or the arriving start when the queue is empty)
-to the lowest idle context. The intake competes with the contexts for a lookup port, and the
-context is loaded in the cycle its port is granted. What the intake reads depends on where the
-start comes from:
+Each context holds at most one fork in its own fork register. The intake hands one start a cycle
+to the lowest idle context, in this order: the waiting fork of the lowest-numbered context, the
+queue head, and the arriving start, which passes the queue only when the queue is empty and no
+fork waits. The intake competes with the contexts for a lookup port, and the context is loaded in
+the cycle its port is granted. What the intake reads depends on where the start comes from:
 
 * An arriving start that finds the queue empty carries the root entry's slots (``slot_valid``).
   The intake chooses the slot, looks up that successor's own entry by key, and the context runs
   EXEC1 of the first operation in the same cycle. The root entry is not read again.
-* A start taken from the queue has no slots, because the queue does not store them. The intake
-  reads its entry by index with the full key checked, and the context enters EXEC1 in the next
-  cycle.
+* A start taken from the queue or a fork register has no slots, because neither stores them. The
+  intake reads its entry by index with the full key checked, and the context enters EXEC1 in the
+  next cycle. A fork takes the slot it was made for.
 
 An arriving start with ``slot_valid`` low takes the second path without a queue cycle.
 
@@ -69,9 +71,12 @@ Budget
 
 Every trigger has 13 units. Every operation costs one unit, including the address add of a load
 successor. An entry with two live slots forks: of the ``R`` units left before the successor
-operation, ``floor(R/2)`` go to the fork and the rest stay with the context. The fork is a new
-queue entry that carries the chain value, the entry index and the slot it must take, with
-``slot_valid`` low. It re-reads the entry by index and never forks again at that entry. When
+operation, ``floor(R/2)`` go to the fork and the rest stay with the context. The fork is written
+into the context's fork register with the chain value, the entry index and the slot it must take,
+and ``slot_valid`` low. It re-reads the entry by index and never forks again at that entry. A fork
+made while the register still holds an earlier fork that the intake does not take in that cycle
+is dropped and counted ``EV_START_FULL``. Waiting instead could deadlock four busy contexts that
+all hold a fork. When
 ``floor(R/2)`` is zero no fork is made. A load successor carries a hop continuation when the path is at level L1, its own
 producer entry exists and at least one unit is left after its address add, and ``hop.budget`` is
 that remainder. A continuation is only followed from a snooped L1 fill, and an L2 request is not
@@ -93,6 +98,8 @@ Candidates
      - ``ENGINE_CORR``, 1
    * - ``level``, ``probation``, ``root_index``, ``trigger``, ``ctx``, ``priv``
      - from the start that began the trigger
+   * - ``late_report``
+     - from the start of the path, so set only on the path of a demand start (forks clear it)
    * - ``trigger_cpc``
      - cPC of the start that began the trigger (forks keep it)
    * - ``hop``
@@ -109,58 +116,42 @@ Fill-to-request latency
 
 The table counts cycles for a three-operation chain (two ALU operations and the address add of
 the target load) with idle contexts, an empty start queue and a free lookup port. Cycle 0 is the
-cycle in which the fill beat is registered at the port.
+cycle in which the fill beat is registered at the port. Demand, hop and friendly-producer beats
+take the same cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle
-     - Demand beat
-     - Hop or friendly-producer beat
+     - Work
    * - 0
      - beat registered
-     - beat registered
    * - 1
-     - port 0 root lookup, word select, start register loaded
-     - tracker match, tracker entry registered
+     - port 0 root lookup or tracker match, verdicts registered
    * - 2
-     - start presented, intake with carried slots, operation 1 EXEC1 and successor lookup
-     - port 1 read by index, word select, start register loaded
+     - port 1 read by index for a tracker hit, word select, start register loaded
    * - 3
-     - operation 1 EXEC2
      - start presented, intake with carried slots, operation 1 EXEC1 and successor lookup
    * - 4
-     - operation 2 EXEC1
      - operation 1 EXEC2
    * - 5
-     - operation 2 EXEC2
      - operation 2 EXEC1
    * - 6
-     - operation 3 EXEC1 (address add)
      - operation 2 EXEC2
    * - 7
-     - operation 3 EXEC2, candidate register loaded
      - operation 3 EXEC1 (address add)
    * - 8
-     - candidate valid to the arbiter
      - operation 3 EXEC2, candidate register loaded
    * - 9
-     - arbiter and queue
      - candidate valid to the arbiter
-   * - 10
-     - arbiter and queue
-     - arbiter and queue
-   * - 11
-     - request valid
+   * - 10, 11
      - arbiter and queue
    * - 12
-     -
      - request valid
 
 The arbiter and queue take three cycles from a valid candidate to a valid request with a DTLB
-hit, so a demand beat yields its request in cycle 11 and a hop or friendly-producer beat in
-cycle 12. A start that waits in the start queue, or arrives with ``slot_valid`` low, adds one
-cycle for the root read plus its time in the queue.
+hit, so every trigger kind yields its request in cycle 12. A start that waits in the start queue,
+or arrives with ``slot_valid`` low, adds one cycle for the root read plus its time in the queue.
 
 Storage
 -------
@@ -172,18 +163,18 @@ Storage
      - Fields (bits)
      - Bits
    * - Start queue, 8 entries
-     - start record without slots 107, forced-slot flag 1, forced slot 1, root cPC 10
-     - 952
+     - start record without slots 108
+     - 864
    * - Path state, 4 contexts
      - value 64, budget 4, ctx 3, priv 2, level 1, probation 1, root index 7, root cPC 10,
-       trigger 2, successor 43, state 2
-     - 556
+       trigger 2, late report 1, successor 43, state 2
+     - 560
+   * - Fork register, 4 contexts
+     - valid 1, start record without slots 108, slot 1, root cPC 10
+     - 480
    * - Successor entry read, 4 contexts
      - hit 1, index 7, load flag 1, live 1, chosen successor 43, fork flag 1, fork slot 1
      - 220
-   * - Pending intake fork, 4 contexts
-     - valid 1, start record without slots 107, slot 1
-     - 436
    * - ALU stage register, 4 contexts
      - kind 2, word 1, high operands 64, carry 1, low sum 32, logic or shift operand 64, shift 2,
        amount 6
@@ -191,32 +182,32 @@ Storage
    * - Candidate lane, 4 contexts
      - valid 1, candidate 165
      - 664
+   * - Event flag register
+     - queue clear count 4, fork drops 4, flushed 8, table miss 4, budget 8, unconfident 4
+     - 32
    * - Event count register, 5 codes
      - count 8
      - 40
 
-The queue drops the 93 bits of ``slot_valid`` and slots of every start, so it keeps the size it
-had before the slots were added to the start record. The queue and path state come to 1,508 bits
-(189 bytes). The entry-read, fork, ALU, lane and event count registers are pipeline registers and
-add 2,048 bits (256 bytes).
+The queue drops the 93 bits of ``slot_valid`` and slots of every start. The queue, the fork
+registers and the path state come to 1,904 bits (238 bytes). The entry-read, ALU, lane and event
+registers are pipeline registers and add 1,644 bits (205.5 bytes).
 
 Collisions and ordering
 -----------------------
 
 * Two lookup ports serve five requesters (four contexts and the intake) in round-robin order from
   a pointer that moves past the last grant, so no requester waits more than two cycles.
-* A fork from an intake read by index leaves one cycle after the intake, off the table response
-  path. A fork from carried slots leaves in the intake cycle, because the context can reach EXEC2
-  and fork again in the next cycle.
-* At most three pushes occur in one cycle: up to two forks from lookups granted in the previous
-  cycle, and either the arriving start or a fork from carried slots, never both.
-* Queue pushes in one cycle are ordered start first, then forks by context number. A push that
-  finds the queue full is refused and counted ``EV_START_FULL``.
+* A fork is written into the fork register in the cycle it is made and can be taken by the
+  intake from the next cycle. A fork register whose fork is taken in a cycle can take a new fork
+  in the same cycle.
+* Only the extractor pushes into the queue, one start a cycle.
 * The queue holds work of one context tag and privilege only. When its head differs from the
   current ones, or a flush is signalled, every stored entry is dropped and counted
-  ``EV_FLUSHED``. Pushes of that cycle are written to the emptied queue, because an accepted
-  start and every fork belong to the current context and privilege. A start accepted in that
-  cycle therefore waits one cycle in the queue before the intake takes it.
+  ``EV_FLUSHED``. A start accepted in that cycle is written to the emptied queue, because an
+  accepted start belongs to the current context and privilege, so it waits one cycle in the queue
+  before the intake takes it. A fork register of another context or privilege is dropped and
+  counted on its own.
 * Only one context is loaded per cycle.
 * The contexts and the intake ask for a lookup port before the context and privilege check, which
   only gates what the grant starts. A path or start that is dropped in a cycle can therefore take a
@@ -249,12 +240,12 @@ Drops
      - a queue entry, a context, a pending fork or a waiting candidate whose context or privilege
        differs from the current one, or any of them on a flush
    * - ``EV_START_FULL``
-     - a fork that finds no queue entry
+     - a fork made while its context's fork register still holds an earlier fork
 
 A start presented with another context or privilege, or during a flush, is never accepted. The
-extractor drops it and counts it. The counts of a cycle are registered, added to the carried
-counts in the next cycle and presented from a register after that, so an event reaches
-``executor_regs_events`` two cycles after it occurs. A code with more than 15 in one cycle carries
+extractor drops it and counts it. The event flags of a cycle are registered, summed and
+registered again, added to the carried counts in the next cycle and presented from a register
+after that, so an event reaches ``executor_regs_events`` three cycles after it occurs. A code with more than 15 in one cycle carries
 the rest into later cycles.
 
 Unit testbench
@@ -266,9 +257,9 @@ cycle, and applies random back-pressure on the four arbiter lanes. A reference m
 every start through the table and predicts its candidates and its operation count.
 
 Accepted candidates are compared with the model as multisets, together with the number of
-operations. A fork that the start queue refuses is run through the model in the cycle of the
-refusal, and its candidates and operations are taken out of the expectation. The number of
-refused pushes must equal the ``EV_START_FULL`` total, and a refused start is an error.
+operations. A fork that its context drops is run through the model in the cycle of the drop, and its
+candidates and operations are taken out of the expectation. The number of dropped forks must
+equal the ``EV_START_FULL`` total, and a refused start is an error.
 
 .. list-table::
    :header-rows: 1
@@ -296,4 +287,5 @@ refused pushes must equal the ``EV_START_FULL`` total, and a refused start is an
      - reset with work in every stage
    * - ``clear_with_start``
      - a start of the new context accepted in the cycle the queue is cleared of the old one is
-       kept, and ``EV_FLUSHED`` counts the two items of the old context
+       kept, and ``EV_FLUSHED`` counts every start of the old context held in lanes, contexts and
+       the queue

@@ -28,7 +28,8 @@ tag, the producer's level, the table's probation flag and the trigger kind (``TR
 ``TRIGGER_HOP`` or ``TRIGGER_BASELINE``). It also carries both successor slots of the entry as
 read by the extractor (the port 0 result for a demand beat, the port 1 result for a tracker hit),
 with ``slot_valid`` set on every start. The executor uses them to run the first operation without
-reading the entry again.
+reading the entry again. A demand start sets ``late_report``, and hop and friendly starts leave it
+clear.
 
 The element is taken from the line at the start offset, little-endian, and extended by width and
 sign. Bytes of a misaligned element that lie past the end of the line read as zero.
@@ -44,49 +45,71 @@ Pipeline
    * - 0
      - beat registered with the ASID and privilege comparison and the current context tag
    * - 1
-     - tracker lookup, port 0 root lookup for demand beats, demand word select with width and
-       sign, demand start into the start register
+     - tracker lookup, port 0 root lookup for demand beats, verdicts registered with the line, the
+       root entry and the tracker entry
    * - 2
-     - port 1 read by index for a tracker hit, word select at the recorded offset with width and
-       sign, start into the start register
-   * - 2 or 3
+     - port 1 read by index for a tracker hit, job built from the root or the tracker entry, word
+       select with width and sign, start register loaded
+   * - 3
      - start presented to the executor
 
-A demand start is presented in cycle 2 and a hop or friendly start in cycle 3. The tracker answer
-arrives in cycle 1 as a combinational response, so the read by index on port 1 cannot be issued
-before cycle 2. The full fill-to-request count per trigger kind is given in the chain executor
-section.
+A start of either kind is presented in cycle 3. The line, the root entry and the tracker entry are
+registered on every beat, and only the two valid bits depend on the lookups, so neither the table
+nor the tracker answer drives a register enable. The tracker answer arrives in cycle 1 as a
+combinational response, so the read by index on port 1 cannot be issued before cycle 2. The full
+fill-to-request count per trigger kind is given in the chain executor section.
 
 Line buffers and the start register
 -----------------------------------
 
-Starts leave through one start register, at most one a cycle. A start that cannot go out at once
-waits in one of two line buffers, which hold the line, the byte offsets still to start, the width
-and sign, and the start record. The start register is loaded in this order: the oldest line
-buffer, then a tracker start from cycle 2, then a demand start from cycle 1. A friendly line sends
-its first start directly when the register is free and keeps the rest in a buffer. A start that
-finds neither the register nor a free buffer is dropped and counted ``EV_START_FULL``, one count
-per start lost.
+A beat gives at most one job in cycle 2, either a demand job (one offset) or a tracker job (the
+hop offset, or every start offset of a friendly line). A job holds the line, the byte offsets still
+to start, the width and sign, and the start record. Starts leave through one start register, at
+most one a cycle, lowest offset first.
+
+The start register holds its start until ``executor_extractor_start_ready_s2`` is high. It is free
+in a cycle when it is empty, when its start is accepted in that cycle, or when its start is
+dropped by the context rule. In every cycle in which it is free it loads the next start:
+
+* the next start of the head line buffer (the older one when both hold a job), or
+* when no buffer holds a job, the first start of the new job of that cycle.
+
+A new job that still has starts left after that takes the lower free line buffer. A buffer is free
+when it is empty, when its job hands out its last start in that cycle, or when its job is dropped
+by the context rule. A new job that finds no free buffer is dropped and counted
+``EV_TRIGGER_BUSY`` once. A start of a job already taken is never dropped, except by the context
+rule, because the start register waits for the executor.
+
+One word select serves the start register. It reads the head buffer when a buffer holds a job,
+and the new job otherwise. The new job is written into its buffer whatever its lookup said, and
+only the buffer's valid bit takes the verdict, so the port 1 answer drives no enable either.
+
+Every valid buffer holds work of the current context and privilege or, in the cycle of a flush or
+a change, of the old ones. A buffer is written only by a live job, and a change drops every job of
+the old context in the cycle it is seen, so the head choice never has to skip a dead buffer.
 
 Offset histogram
 ----------------
 
-The histogram holds 16 entries keyed by cPC and context tag. Every cycle it takes every lane that
-carries a committed integer load of a friendly producer candidate (``cand_hit`` and ``friendly``
-set) and adds one to the counter of the word ``addr_offset[5:3]``. The lane's ``producer`` flag
-is not required, so the histogram keeps learning after the candidate's use count reaches zero. When one of an
-entry's counters would pass 15, all eight counters of that entry are halved before the new
-counts are added.
+The histogram holds 16 entries keyed by cPC and context tag. Every cycle it picks the two lowest
+lanes that carry a committed integer load of a friendly producer candidate (``cand_hit`` and
+``friendly`` set) and registers their cPC, context tag and word ``addr_offset[5:3]``. Other lanes
+of that cycle are not counted, because a sampled statistic loses nothing that matters and an
+eight-lane match is the largest logic of the unit. A lane whose context tag is invalidated in its
+commit cycle is not picked. In the next cycle each picked load adds one to the counter of its
+word. The lane's ``producer`` flag is not required, so the histogram keeps learning after the
+candidate's use count reaches zero. When one of an entry's counters would pass 15, all eight
+counters of that entry are halved before the new counts are added.
 
-A new key is allocated over two cycles. In the first cycle the first missing lane, together with
-the later lanes of the same key, is captured in a pending entry, and its victim is chosen from the
-table as it stands in that cycle. In the second cycle the pending entry is written into the victim,
-with the counts of that cycle's lanes that carry the pending key. Those lanes are not misses, so a
-key is never allocated twice, and one new key can still start in every cycle. The victim is an
-invalid entry, else the entry with the lowest total, the lowest index on a tie, leaving out the
-entry that the previous pending key is written into in the same cycle. An invalidate of a context tag clears its entries and drops a pending
-entry of that tag in either cycle. A mask lookup finds a new key from the cycle after its entry is
-written.
+A new key is allocated over two cycles. In the first cycle the first missing picked load,
+together with the other one when it has the same key, is captured in a pending entry, and its
+victim is chosen from the table as it stands in that cycle. In the second cycle the pending entry
+is written into the victim, with the counts of that cycle's picked loads that carry the pending
+key. Those loads are not misses, so a key is never allocated twice, and one new key can still
+start in every cycle. The victim is an invalid entry, else the entry with the lowest total, the
+lowest index on a tie, leaving out the entry that the previous pending key is written into in the
+same cycle. An invalidate of a context tag clears its entries and drops a pending entry of that
+tag in either cycle. A mask lookup finds a new key from the cycle after its entry is written.
 
 A word qualifies when ``count * cfg.offset_div > total``, where the total is the sum of the entry's
 eight counters. The qualifying-word masks of all entries are registered one cycle after the
@@ -114,26 +137,30 @@ Storage
    * - Pending histogram entry
      - valid 1, cPC 10, context tag 3, eight counters of 4, victim index 4
      - 50
+   * - Picked loads, 2
+     - valid 1, cPC 10, context tag 3, word 3
+     - 34
    * - Qualifying-word masks, 16 entries
      - 8
      - 128
    * - Line buffers, 2
-     - line 512, offsets 64, width 2, sign 1, start record 200
-     - 1,558
+     - line 512, offsets 64, width 2, sign 1, start record without the value 137
+     - 1,432
    * - Beat register
-     - valid 1, fill beat 603, ASID match 1, context tag 3
-     - 608
-   * - Tracker register
-     - valid 1, tracker entry 92, line 512
-     - 605
+     - valid 1, fill beat 604, ASID match 1, context tag 3
+     - 609
+   * - Verdict registers
+     - demand and tracker valid 2, line 512, root entry 122 (index, cPC, PC tag, producer,
+       probation, slots), offset 6, context tag 3, privilege 2, tracker entry 92
+     - 739
    * - Start register
-     - valid 1, start record 200
-     - 201
+     - valid 1, start record 201
+     - 202
 
-The start record is 107 bits of chain state plus ``slot_valid`` and two 46-bit slots. The
-histogram holds 736 bits (92 bytes) and its pending entry 50 bits. The masks, line buffers and
-pipeline registers add 3,100 bits (387.5 bytes). Starts waiting in a line buffer keep their slots, so every start of a
-friendly line can bypass the executor's root read.
+The start record is 108 bits of chain state plus ``slot_valid`` and two 46-bit slots. The
+histogram holds 736 bits (92 bytes) and its pending entry 50 bits. The picked loads, masks, line
+buffers and pipeline registers add 3,144 bits (393 bytes). Starts waiting in a line buffer keep
+their slots, so every start of a friendly line can bypass the executor's root read.
 
 Collisions and ordering
 -----------------------
@@ -142,13 +169,14 @@ Collisions and ordering
   beat that also hits the tracker still counts toward the table's probation turns and alias marks.
   Its result is ignored.
 * A poisoned beat still presents its line, so it consumes a matching tracker entry.
-* A histogram entry chosen as the victim loses the increments of other lanes in that cycle.
-* A lane that carries the pending key counts into the pending entry, never into the table, and
-  its increments are lost when an invalidate drops the pending entry in that cycle.
-* A mask lookup sees the masks registered at the start of the cycle, so the counts of the lanes
-  in that cycle and of the cycle before are not yet in its answer.
-* A tracker start from cycle 2 is older than a demand start from cycle 1 and takes the start
-  register first. When both need a buffer, the tracker line takes the lower free buffer.
+* A histogram entry chosen as the victim loses the increments of other picked loads in that
+  cycle.
+* A picked load that carries the pending key counts into the pending entry, never into the table,
+  and its increment is lost when an invalidate drops the pending entry in that cycle.
+* A mask lookup sees the masks registered at the start of the cycle, so the counts of the loads
+  committed in that cycle and in the two cycles before are not yet in its answer.
+* Jobs are taken in beat order, one per beat, so a tracker job and a demand job never meet in one
+  cycle.
 
 Drops
 -----
@@ -168,11 +196,13 @@ Drops
      - a hit on a zero-confidence entry that is not a probation turn
    * - ``EV_TABLE_MISS``
      - a tracker entry whose port 1 read misses
-   * - ``EV_START_FULL``
-     - a start with no room in the start register or the line buffers
+   * - ``EV_TRIGGER_BUSY``
+     - a new job that needs a line buffer while both hold unfinished jobs, once per job
    * - ``EV_FLUSHED``
-     - a beat whose context changed on the way, a tracker entry of another context or privilege,
-       a start register or line buffer entry of another context or privilege, or any of them on a
-       flush
+     - a beat whose context changed on the way, a tracker entry of another context or privilege, a
+       job, start register or line buffer entry of another context or privilege, or any of them on
+       a flush (a line buffer counts one per start it still holds)
    * - ``EV_CHAIN_START``
      - every start taken by the executor
+
+The extractor never counts ``EV_START_FULL``.
