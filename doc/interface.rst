@@ -559,7 +559,7 @@ Event counters
 
 A write of 1 to ``COUNTER_CLEAR[0]`` clears every counter at the edge that ends its access.
 The clear wins over the increments reported in that cycle, and those counts are lost.
-Each unit reports an event one to three cycles after its cause (the data extractor two, the chain executor three), and the counter adds it at the end of that cycle.
+Each unit reports an event one to three cycles after its cause (the data extractor and the chain executor three), and the counter adds it at the end of that cycle.
 A unit reports at most 15 events of one code a cycle and carries the rest into the following cycles.
 A testbench therefore clears and reads counters while the block is idle.
 

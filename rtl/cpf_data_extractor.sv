@@ -451,52 +451,90 @@ module cpf_data_extractor
   assign unused_fields = ^{beat_q, track_q, track_result_s2, root_s1,
                            queue_extractor_friendly_key_s10.priv};
 
-  // events, with overflow carried into later cycles
-  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s2;
+  // The raw event flags are registered before they are summed, so the lookup verdicts and the
+  // buffer popcounts end at a flop and the adders start from one.
+  typedef struct packed {
+    logic poison;
+    logic tracker_flushed;
+    logic demand_context;
+    logic demand_flushed;
+    logic demand_alias;
+    logic demand_zero;
+    logic job_flushed;
+    logic track_miss;
+    logic track_alias;
+    logic track_zero;
+    logic start_flushed;
+    logic [LINE_BUFFERS-1:0][LINE_OFF_W:0] buffer_flushed;
+    logic busy;
+    logic chain_start;
+  } event_flags_t;
+
+  event_flags_t event_flags_d;
+  event_flags_t event_flags_q;
 
   always_comb begin
-    event_new_s2 = '0;
-    event_new_s2[EV_POISON] = PENDING_W'(beat_poison_s1);
-    if (tracker_used_s1 && !tracker_live_s1) begin
-      event_new_s2[EV_FLUSHED] += PENDING_W'(1);
-    end
+    event_flags_d = '0;
+    event_flags_d.poison = beat_poison_s1;
+    event_flags_d.tracker_flushed = tracker_used_s1 && !tracker_live_s1;
     if (beat_valid_q && beat_q.demand && !beat_q.poison && !tracker_used_s1) begin
-      if (!beat_asid_match_q) begin
-        event_new_s2[EV_CONTEXT] += PENDING_W'(1);
-      end else if (!demand_live_s1) begin
-        event_new_s2[EV_FLUSHED] += PENDING_W'(1);
-      end
+      event_flags_d.demand_context = !beat_asid_match_q;
+      event_flags_d.demand_flushed = beat_asid_match_q && !demand_live_s1;
     end
-    if (demand_try_s1 && (root_s1.multiple || (root_s1.hit && root_s1.entry.alias_mark))) begin
-      event_new_s2[EV_ALIAS] += PENDING_W'(1);
-    end else if (demand_try_s1 && root_s1.hit && (root_s1.entry.conf == '0) &&
-                 !root_s1.probation) begin
-      event_new_s2[EV_ZERO_CONFIDENCE] += PENDING_W'(1);
+    event_flags_d.demand_alias = demand_try_s1 &&
+        (root_s1.multiple || (root_s1.hit && root_s1.entry.alias_mark));
+    event_flags_d.demand_zero = demand_try_s1 && !root_s1.multiple && root_s1.hit &&
+        !root_s1.entry.alias_mark && (root_s1.entry.conf == '0) && !root_s1.probation;
+    event_flags_d.job_flushed = (demand_valid_q && !demand_live_s2) ||
+        (track_valid_q && !track_live_s2);
+    if (track_valid_q && track_live_s2) begin
+      event_flags_d.track_miss = !track_result_s2.hit;
+      event_flags_d.track_alias = track_result_s2.hit && track_result_s2.entry.alias_mark;
+      event_flags_d.track_zero = track_result_s2.hit && !track_result_s2.entry.alias_mark &&
+          (track_result_s2.entry.conf == '0) && !track_result_s2.probation;
     end
-    if (demand_valid_q && !demand_live_s2) begin
-      event_new_s2[EV_FLUSHED] += PENDING_W'(1);
-    end
-    if (track_valid_q) begin
-      if (!track_live_s2) begin
-        event_new_s2[EV_FLUSHED] += PENDING_W'(1);
-      end else if (!track_result_s2.hit) begin
-        event_new_s2[EV_TABLE_MISS] += PENDING_W'(1);
-      end else if (track_result_s2.entry.alias_mark) begin
-        event_new_s2[EV_ALIAS] += PENDING_W'(1);
-      end else if ((track_result_s2.entry.conf == '0) && !track_result_s2.probation) begin
-        event_new_s2[EV_ZERO_CONFIDENCE] += PENDING_W'(1);
-      end
-    end
-    if (start_valid_q && !start_live_s2) begin
-      event_new_s2[EV_FLUSHED] += PENDING_W'(1);
-    end
+    event_flags_d.start_flushed = start_valid_q && !start_live_s2;
     for (int index = 0; index < LINE_BUFFERS; index++) begin
       if (buffer_valid_q[index] && !buffer_live_s2[index]) begin
-        event_new_s2[EV_FLUSHED] += PENDING_W'($countones(buffer_q[index].offsets));
+        event_flags_d.buffer_flushed[index] = ($bits(
+            event_flags_d.buffer_flushed[index]
+        ))'($countones(
+            buffer_q[index].offsets
+        ));
       end
     end
-    event_new_s2[EV_TRIGGER_BUSY] = PENDING_W'(new_busy_s2);
-    event_new_s2[EV_CHAIN_START] = PENDING_W'(start_taken_s2);
+    event_flags_d.busy = new_busy_s2;
+    event_flags_d.chain_start = start_taken_s2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_flags_q <= '0;
+    end else begin
+      event_flags_q <= event_flags_d;
+    end
+  end
+
+  // events, with overflow carried into later cycles
+  logic [NUM_EVENTS-1:0][PENDING_W-1:0] event_new_s3;
+
+  always_comb begin
+    event_new_s3 = '0;
+    event_new_s3[EV_POISON] = PENDING_W'(event_flags_q.poison);
+    event_new_s3[EV_CONTEXT] = PENDING_W'(event_flags_q.demand_context);
+    event_new_s3[EV_ALIAS] = PENDING_W'(event_flags_q.demand_alias) +
+        PENDING_W'(event_flags_q.track_alias);
+    event_new_s3[EV_ZERO_CONFIDENCE] = PENDING_W'(event_flags_q.demand_zero) +
+        PENDING_W'(event_flags_q.track_zero);
+    event_new_s3[EV_TABLE_MISS] = PENDING_W'(event_flags_q.track_miss);
+    event_new_s3[EV_FLUSHED] = PENDING_W'(event_flags_q.tracker_flushed) +
+        PENDING_W'(event_flags_q.demand_flushed) + PENDING_W'(event_flags_q.job_flushed) +
+        PENDING_W'(event_flags_q.start_flushed);
+    for (int index = 0; index < LINE_BUFFERS; index++) begin
+      event_new_s3[EV_FLUSHED] += PENDING_W'(event_flags_q.buffer_flushed[index]);
+    end
+    event_new_s3[EV_TRIGGER_BUSY] = PENDING_W'(event_flags_q.busy);
+    event_new_s3[EV_CHAIN_START] = PENDING_W'(event_flags_q.chain_start);
   end
 
   // codes this unit reports
@@ -515,7 +553,7 @@ module cpf_data_extractor
   ) u_event_carry (
       .clk(clk),
       .rst_n(rst_n),
-      .unit_carry_count(event_new_s2),
+      .unit_carry_count(event_new_s3),
       .carry_regs_events(extractor_regs_events)
   );
 

@@ -156,10 +156,13 @@ Storage
    * - Start register
      - valid 1, start record 201
      - 202
+   * - Event flag register
+     - thirteen flags, two buffer popcounts of 7
+     - 27
 
 The start record is 108 bits of chain state plus ``slot_valid`` and two 46-bit slots. The
 histogram holds 736 bits (92 bytes) and its pending entry 50 bits. The picked loads, masks, line
-buffers and pipeline registers add 3,144 bits (393 bytes). Starts waiting in a line buffer keep
+buffers and pipeline registers add 3,171 bits (396.4 bytes). Starts waiting in a line buffer keep
 their slots, so every start of a friendly line can bypass the executor's root read.
 
 Collisions and ordering
@@ -205,4 +208,7 @@ Drops
    * - ``EV_CHAIN_START``
      - every start taken by the executor
 
-The extractor never counts ``EV_START_FULL``.
+The extractor never counts ``EV_START_FULL``. The event flags of a cycle are registered, summed and
+registered again, added to the carried counts in the next cycle and presented from a register
+after that, so an event reaches ``extractor_regs_events`` three cycles after it occurs. A code
+with more than 15 in one cycle carries the rest into later cycles.

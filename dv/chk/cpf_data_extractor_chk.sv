@@ -80,6 +80,23 @@ module cpf_data_extractor_chk
   // a trigger is dropped only while both buffers keep unfinished lines
   trigger_busy_full_a :
   assert property (new_busy_s2 |-> new_go_s2 && (&(buffer_live_s2 & ~buffer_drained_s2)));
+  // dropped triggers of this unit, printed on request since the counter also takes the detector's
+  int unsigned trigger_busy_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_busy_total <= 0;
+    end else if (new_busy_s2) begin
+      trigger_busy_total <= trigger_busy_total + 1;
+    end
+  end
+
+  final begin
+    if ($test$plusargs("extractor_busy")) begin
+      $display("extractor: %0d triggers dropped busy", trigger_busy_total);
+    end
+  end
+
   // the head choice relies on both buffers holding one context
   buffer_same_context_a :
   assert property (&buffer_valid_q |-> (buffer_start_q[0].ctx == buffer_start_q[1].ctx) &&
