@@ -943,7 +943,8 @@ A beat that starts chains gives one job, which holds the line and the offsets st
 Jobs are handled in beat order, and the extractor hands out at most one start a cycle to the executor's start queue.
 A start that the queue does not accept waits in the extractor, so a start of a job already taken is never lost except by the context rule (``EV_FLUSHED``).
 The extractor holds two line buffers of waiting jobs, and the oldest job always goes first.
-A new job sends its first start at once only when no job waits and the previous start has been accepted, and otherwise it takes a line buffer.
+A job is formed in cycle 2 of its beat (cycle 0 being the edge that samples the beat), and a start chosen in cycle t is presented from cycle t+1 until the queue accepts it.
+A new job sends its first start at once only when no job waits and the presented start, if any, is accepted or dropped in that cycle, and otherwise it takes a line buffer.
 A line buffer is free when it is empty, when its job hands out its last start in that cycle, or when its job is dropped by the context rule.
 A new job that finds both line buffers holding unfinished jobs is dropped and counted ``EV_TRIGGER_BUSY`` once, whatever the number of its starts.
 Whether a buffer is free depends on how fast the executor drains its start queue, so this is a timing-dependent count.
@@ -1011,7 +1012,7 @@ Fills start chains whatever the enables are, and the candidates of a disabled co
      - ``EV_BUDGET``
    * - a predicted operand is not confident
      - ``EV_SOURCE_UNCONFIDENT``
-   * - a fork is made while its context still holds an earlier fork
+   * - a fork is made while its context holds a live earlier fork that the intake does not take in that cycle
      - ``EV_START_FULL``
    * - a flush, or a change of context tag or privilege
      - ``EV_FLUSHED``

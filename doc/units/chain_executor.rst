@@ -237,10 +237,11 @@ Drops
      - a predicted operand is read while its source-predictor entry is not confident or belongs
        to another consumer
    * - ``EV_FLUSHED``
-     - a queue entry, a context, a pending fork or a waiting candidate whose context or privilege
+     - a queue entry, a context, a waiting fork or a waiting candidate whose context or privilege
        differs from the current one, or any of them on a flush
    * - ``EV_START_FULL``
-     - a fork made while its context's fork register still holds an earlier fork
+     - a fork made while its context's fork register holds a live earlier fork that the intake
+       does not take in that cycle
 
 A start presented with another context or privilege, or during a flush, is never accepted. The
 extractor drops it and counts it. The event flags of a cycle are registered, summed and
