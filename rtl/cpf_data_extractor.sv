@@ -223,7 +223,7 @@ module cpf_data_extractor
     new_job_s2.line = line_q;
     if (track_valid_q) begin
       new_job_s2.width = track_q.trigger.width;
-      new_job_s2.sign = track_q.trigger.sign;
+      new_job_s2.sign  = track_q.trigger.sign;
       if (track_q.trigger.kind == TRACK_HOP) begin
         new_job_s2.offsets = LINE_BYTES'(1) << track_q.trigger.detail.hop.offset;
         new_job_s2.start.budget = track_q.trigger.detail.hop.budget;
@@ -496,11 +496,8 @@ module cpf_data_extractor
     event_flags_d.start_flushed = start_valid_q && !start_live_s2;
     for (int index = 0; index < LINE_BUFFERS; index++) begin
       if (buffer_valid_q[index] && !buffer_live_s2[index]) begin
-        event_flags_d.buffer_flushed[index] = ($bits(
-            event_flags_d.buffer_flushed[index]
-        ))'($countones(
-            buffer_q[index].offsets
-        ));
+        event_flags_d.buffer_flushed[index] = (LINE_OFF_W + 1)
+            '($countones(buffer_q[index].offsets));
       end
     end
     event_flags_d.busy = new_busy_s2;
@@ -534,7 +531,7 @@ module cpf_data_extractor
       event_new_s3[EV_FLUSHED] += PENDING_W'(event_flags_q.buffer_flushed[index]);
     end
     event_new_s3[EV_TRIGGER_BUSY] = PENDING_W'(event_flags_q.busy);
-    event_new_s3[EV_CHAIN_START] = PENDING_W'(event_flags_q.chain_start);
+    event_new_s3[EV_CHAIN_START]  = PENDING_W'(event_flags_q.chain_start);
   end
 
   // codes this unit reports

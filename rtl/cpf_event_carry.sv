@@ -16,9 +16,9 @@ module cpf_event_carry
 
   for (genvar code = 0; code < NUM_EVENTS; code++) begin : g_code
     if (USED[code]) begin : g_used
-      logic [PENDING_W-1:0] count_q;
-      logic [PENDING_W-1:0] pending_q;
-      logic [PENDING_W-1:0] total;
+      logic [  PENDING_W-1:0] count_q;
+      logic [  PENDING_W-1:0] pending_q;
+      logic [  PENDING_W-1:0] total;
       logic [EVENT_INC_W-1:0] emit;
       logic [EVENT_INC_W-1:0] event_q;
 

@@ -71,7 +71,7 @@ module cpf_extractor_histogram
   always_comb begin
     logic [1:0] picked;
     sample_d = '0;
-    picked = '0;
+    picked   = '0;
     for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
       if (ingest_all_lane_s2[lane].valid && (ingest_all_lane_s2[lane].kind == REC_INSN) &&
           (ingest_all_lane_s2[lane].op == OP_LOAD) && ingest_all_lane_s2[lane].cand_hit &&
