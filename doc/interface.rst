@@ -841,11 +841,11 @@ Correlation table
 
 The table has ``CT_ENTRIES`` entries in 4 ways of ``CT_ENTRIES``/4 sets.
 The set is the low log2(``CT_ENTRIES``/4) bits of the cPC and the entry index is set x 4 + way.
-An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and holds the producer's attributes, a 2-bit confidence, an alias mark, a 4-bit probation count and two successor slots with 2-bit counters.
+An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and holds the producer's attributes, a 2-bit confidence, an alias mark, a 4-bit probation count, a 2-bit late counter and two successor slots with 2-bit counters.
 
 An edge whose key is in the table refreshes the producer attributes and updates a slot.
 An edge with a new key takes the lowest invalid way of its set, otherwise the way with the lowest confidence, the oldest allocation among equals.
-The new entry has confidence ``conf_init``, the successor in slot 0 with count 1, slot 1 empty, probation count 0, and no alias mark unless an alias mark for its cPC arrives in the same cycle.
+The new entry has confidence ``conf_init``, the successor in slot 0 with count 1, slot 1 empty, probation count 0, late counter 0, and no alias mark unless an alias mark for its cPC arrives in the same cycle.
 
 .. list-table:: Successor slot update (first matching case)
    :header-rows: 1
@@ -886,6 +886,21 @@ An entry is alias-marked by an alias mark for its cPC (every context, privilege 
 The mark is kept through the end of the epoch in which it was set and is cleared at the end of the next epoch unless it is set again.
 A mark set in the cycle of an epoch end counts towards the new epoch.
 
+The late counter learns whether the demand-beat chains of an entry arrive after the core has asked for the line.
+The queue sends at most one late verdict a cycle, naming the root entry by index.
+A verdict with ``late`` set increments the counter, saturating at 3, and one with ``late`` clear decrements it, saturating at 0.
+A late verdict for an invalid entry is ignored, and one that arrives after its entry was reallocated applies to the new owner.
+An allocation over the entry in the same cycle wins over a late verdict, and a late verdict and a confidence verdict for one entry in one cycle both apply.
+
+The table also holds one 4-bit late-turn count, 0 after reset.
+A demand lookup is a late candidate when it would start a chain (exactly one entry matches, the entry is not alias-marked, and its confidence is nonzero or the lookup is its probation turn) and that entry's late counter is 3.
+For a late candidate whose beat does not hit the tracker, the lookup runs when the late-turn count is 15 and the count then wraps to 0, and otherwise the count increments and the trigger is held back and counted ``EV_LATE_HELD``.
+A late candidate whose beat hits the tracker leaves the count unchanged and counts nothing.
+The hold reads the late counter and the late-turn count as they were at the start of the cycle.
+A held-back lookup still advances or restarts the entry's probation count like any other fill lookup.
+Hop and friendly-producer lookups never read or change the late counter or the late-turn count.
+A demand-beat start that runs carries ``late_report`` set in its start, and hop and friendly-producer starts carry it clear.
+
 Source predictor
 ~~~~~~~~~~~~~~~~
 
@@ -914,8 +929,8 @@ A beat that hits a live tracker entry consumes it, and the tracker entry takes p
      - condition
      - start
    * - demand
-     - ``demand`` set, ``asid`` and ``priv`` equal to the current ones, no tracker hit, exactly one load producer entry with the beat's cPC, context tag and privilege (no PC tag)
-     - one chain from the element at ``offset``, budget 13
+     - ``demand`` set, ``asid`` and ``priv`` equal to the current ones, no tracker hit, exactly one load producer entry with the beat's cPC, context tag and privilege (no PC tag), and that entry's late counter below 3 or the late-turn count at 15
+     - one chain from the element at ``offset``, budget 13, with ``late_report`` set
    * - hop
      - tracker hit on an entry with a hop continuation
      - one chain from the element at the recorded offset, with the recorded width, sign and remaining budget, from the recorded entry
@@ -930,6 +945,8 @@ A demand lookup that matches two entries starts nothing and counts ``EV_ALIAS``.
 A demand beat of another ASID or privilege starts nothing and counts ``EV_CONTEXT``.
 A tracker entry of another context or privilege than the current is consumed and counted ``EV_FLUSHED``.
 The demand lookup of a beat that also hits the tracker is still made, so it counts a probation turn and can set alias marks, but it starts and counts nothing.
+A demand beat that would start a chain from an entry whose late counter is saturated is held back and counted ``EV_LATE_HELD``, except one such beat in 16, which runs (the late-turn count of the correlation table).
+A held-back beat counts nothing else.
 
 A poisoned beat starts and continues nothing, still consumes a matching tracker entry, and is counted ``EV_POISON`` whether or not it would have started a chain.
 It makes no demand lookup, so it counts no probation turn.

@@ -2,16 +2,22 @@ module cpf_ct_lookup
   import cpf_pkg::*;
 #(
     parameter int unsigned CT_ENTRIES = CT_ENTRIES_DEFAULT,
-    parameter bit FULL_KEY = 1'b1
+    parameter bit SEARCH = 1'b1,
+    parameter bit BY_INDEX = 1'b0,
+    parameter bit FULL_KEY = 1'b1,
+    parameter int unsigned PAYLOAD_W = 1
 ) (
     input logic lookup_valid,
     input cpf_ct_lookup_t lookup_request,
-    input cpf_ct_entry_t [CT_ENTRIES-1:0] table_entry,
+    input logic [CT_ENTRIES-1:0] table_live,
+    input cpf_ct_key_t [CT_ENTRIES-1:0] table_key,
+    input logic [CT_ENTRIES-1:0][PAYLOAD_W-1:0] table_payload,
     output logic lookup_hit,
     output logic lookup_multiple,
     output logic [CT_IDX_W-1:0] lookup_index,
-    output cpf_ct_entry_t lookup_entry,
-    output logic [CT_ENTRIES-1:0] lookup_match
+    output logic [CT_ENTRIES-1:0] lookup_match,
+    output logic [CT_ENTRIES-1:0] lookup_select,
+    output logic [PAYLOAD_W-1:0] lookup_payload
 );
 
   localparam int unsigned SETS = CT_ENTRIES / CT_WAYS;
@@ -19,69 +25,117 @@ module cpf_ct_lookup
   localparam int unsigned WAY_W = $clog2(CT_WAYS);
   localparam int unsigned IDX_W = SET_W + WAY_W;
 
-  logic [SET_W-1:0] request_set;
-  logic [CT_WAYS-1:0] way_match;
-  logic [WAY_W-1:0] way_first;
-  logic [WAY_W:0] way_match_count;
   logic index_in_range;
-  logic [IDX_W-1:0] entry_index;
+  logic [CT_ENTRIES-1:0] index_select;
 
-  // By key, FULL_KEY=0 matches load producers on cpc, ctx and priv only, because a fill
-  // carries no pc tag.
-  function automatic logic set_key_equal(input logic valid, input cpf_ct_key_t entry_key,
-                                         input logic is_load, input cpf_ct_key_t key);
+  // FULL_KEY=0 leaves out the PC tag, because a fill carries none
+  function automatic logic key_equal(input cpf_ct_key_t entry_key, input cpf_ct_key_t key);
     logic equal;
-    equal = valid && entry_key.cpc == key.cpc && entry_key.ctx == key.ctx &&
-        entry_key.priv == key.priv;
+    equal = entry_key.cpc == key.cpc && entry_key.ctx == key.ctx && entry_key.priv == key.priv;
     if (FULL_KEY) begin
       equal = equal && entry_key.pctag == key.pctag;
-    end else begin
-      equal = equal && is_load;
     end
     return equal;
   endfunction
 
-  // set compare
-  always_comb begin
-    request_set = lookup_request.key.cpc[SET_W-1:0];
-    way_first = '0;
-    way_match_count = '0;
-    for (int way = CT_WAYS - 1; way >= 0; way--) begin
-      way_match[way] = lookup_valid & ~lookup_request.by_index & set_key_equal(
-        table_entry[{request_set, WAY_W'(way)}].valid,
-        table_entry[{request_set, WAY_W'(way)}].key,
-        table_entry[{request_set, WAY_W'(way)}].producer.is_load,
-        lookup_request.key
-      );
-      if (way_match[way]) begin
-        way_first = WAY_W'(way);
-      end
-    end
-    for (int way = 0; way < CT_WAYS; way++) begin
-      way_match_count = way_match_count + (WAY_W + 1)'(way_match[way]);
-    end
-  end
-
-  // result
+  // index decode
   always_comb begin
     index_in_range = {1'b0, lookup_request.index} < (CT_IDX_W + 1)'(CT_ENTRIES);
-    entry_index = lookup_request.by_index ? lookup_request.index[IDX_W-1:0] :
-        {request_set, way_first};
-    lookup_entry = table_entry[entry_index];
-    lookup_index = '0;
-    lookup_index[IDX_W-1:0] = entry_index;
-    if (lookup_request.by_index) begin
-      lookup_hit = lookup_valid & index_in_range & lookup_entry.valid &
-          (lookup_entry.key == lookup_request.key);
-      lookup_multiple = 1'b0;
-    end else begin
-      lookup_hit = way_match_count == (WAY_W + 1)'(1);
-      lookup_multiple = way_match_count > (WAY_W + 1)'(1);
+    for (int i = 0; i < CT_ENTRIES; i++) begin
+      index_select[i] = lookup_valid & index_in_range &
+          (lookup_request.index[IDX_W-1:0] == IDX_W'(i));
     end
   end
 
-  for (genvar i = 0; i < CT_ENTRIES; i++) begin : g_match
-    assign lookup_match[i] = (request_set == SET_W'(i / CT_WAYS)) & way_match[i%CT_WAYS];
+  if (SEARCH) begin : g_search
+    logic [CT_WAYS-1:0] way_match;
+    logic [CT_WAYS-1:0] way_first;
+    logic [WAY_W-1:0] way_index;
+    logic [WAY_W:0] way_count;
+    logic [CT_ENTRIES-1:0] key_match;
+    logic by_index;
+
+    assign by_index = BY_INDEX && lookup_request.by_index;
+
+    // Every entry compares its own key, and the set bits of the cPC leave only one set able
+    // to match, so the ways can be folded across sets.
+    always_comb begin
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        key_match[i] = table_live[i] & key_equal(table_key[i], lookup_request.key);
+      end
+      way_match = '0;
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        way_match[i%CT_WAYS] = way_match[i%CT_WAYS] | (lookup_valid & key_match[i]);
+      end
+    end
+
+    // lowest matching way
+    always_comb begin
+      way_first = '0;
+      way_index = '0;
+      way_count = '0;
+      for (int way = CT_WAYS - 1; way >= 0; way--) begin
+        if (way_match[way]) begin
+          way_first = '0;
+          way_first[way] = 1'b1;
+          way_index = WAY_W'(way);
+        end
+      end
+      for (int way = 0; way < CT_WAYS; way++) begin
+        way_count = way_count + (WAY_W + 1)'(way_match[way]);
+      end
+    end
+
+    always_comb begin
+      lookup_index = '0;
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        lookup_match[i] = ~by_index & lookup_valid & key_match[i];
+      end
+      if (by_index) begin
+        lookup_index[IDX_W-1:0] = lookup_request.index[IDX_W-1:0];
+        lookup_hit = |(index_select & key_match);
+        lookup_multiple = 1'b0;
+        lookup_select = index_select;
+      end else begin
+        lookup_index[IDX_W-1:0] = {lookup_request.key.cpc[SET_W-1:0], way_index};
+        lookup_hit = way_count == (WAY_W + 1)'(1);
+        lookup_multiple = way_count > (WAY_W + 1)'(1);
+        for (int i = 0; i < CT_ENTRIES; i++) begin
+          lookup_select[i] = lookup_match[i] & way_first[i%CT_WAYS];
+        end
+      end
+    end
+
+  end else begin : g_read
+    cpf_ct_key_t key_read;
+    logic live_read;
+
+    // by index only: the key is read with the payload and compared after the read
+    always_comb begin
+      key_read  = '0;
+      live_read = 1'b0;
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        key_read  = key_read | (table_key[i] & {$bits(cpf_ct_key_t){index_select[i]}});
+        live_read = live_read | (table_live[i] & index_select[i]);
+      end
+      lookup_index = '0;
+      lookup_index[IDX_W-1:0] = lookup_request.index[IDX_W-1:0];
+      lookup_hit = live_read & key_equal(key_read, lookup_request.key);
+      lookup_multiple = 1'b0;
+      lookup_match = '0;
+      lookup_select = index_select;
+    end
+  end
+
+  logic unused_request;
+  assign unused_request = lookup_request.by_index;
+
+  // payload read through the one-hot select
+  always_comb begin
+    lookup_payload = '0;
+    for (int i = 0; i < CT_ENTRIES; i++) begin
+      lookup_payload = lookup_payload | (table_payload[i] & {PAYLOAD_W{lookup_select[i]}});
+    end
   end
 
 endmodule

@@ -476,6 +476,7 @@ package cpf_pkg;
     logic hit;
     logic multiple;
     logic probation;
+    logic late_report;
     logic [CT_IDX_W-1:0] index;
     cpf_ct_entry_t entry;
   } cpf_ct_fill_result_t;

@@ -1,4 +1,5 @@
 rtl/cpf_pkg.sv
+rtl/cpf_ct_pkg.sv
 rtl/cpf_fifo.sv
 rtl/cpf_reset_sync.sv
 rtl/cpf_event_carry.sv
@@ -16,6 +17,8 @@ rtl/cpf_detector_build.sv
 rtl/cpf_detector_walk.sv
 rtl/cpf_corr_detector.sv
 rtl/cpf_ct_lookup.sv
+rtl/cpf_ct_fill.sv
+rtl/cpf_ct_edge.sv
 rtl/cpf_corr_table.sv
 rtl/cpf_sp_entry_update.sv
 rtl/cpf_source_predictor.sv

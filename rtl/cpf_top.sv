@@ -244,6 +244,7 @@ module cpf_top
       .extractor_table_lookup_valid_s1(extractor_table_lookup_valid_s1),
       .extractor_table_lookup_s1(extractor_table_lookup_s1),
       .table_extractor_result_s1(table_extractor_result_s1),
+      .tracker_table_hit_s1(tracker_extractor_hit_s1),
       .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
       .executor_table_lookup_s3(executor_table_lookup_s3),
       .table_executor_result_s3(table_executor_result_s3),

@@ -5,21 +5,31 @@ module cpf_corr_table_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input cpf_cfg_t regs_all_cfg,
     input cpf_control_t ingest_all_control_s2,
     input logic detector_table_edge_valid_s4,
     input cpf_edge_t detector_table_edge_s4,
     input logic edge_go_s4,
     input logic edge_hit_s4,
     input logic edge_alloc_s4,
+    input logic [CT_ENTRIES-1:0] edge_write_s4,
     input logic [1:0] extractor_table_lookup_valid_s1,
+    input cpf_ct_lookup_t [1:0] extractor_table_lookup_s1,
     input cpf_ct_fill_result_t [1:0] table_extractor_result_s1,
+    input logic tracker_table_hit_s1,
     input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3,
+    input cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3,
     input cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3,
     input logic queue_table_verdict_valid_s12,
     input cpf_verdict_t queue_table_verdict_s12,
     input logic queue_table_friendly_valid_s10,
     input cpf_friendly_key_t queue_table_friendly_key_s10,
     input cpf_ct_friendly_result_t table_queue_friendly_result_s10,
+    input logic queue_table_late_valid_s12,
+    input cpf_late_verdict_t queue_table_late_s12,
+    input cpf_events_t table_regs_events,
+    input logic [CT_ENTRIES-1:0][PROBATION_W-1:0] entry_probation_q,
+    input logic [CT_ENTRIES-1:0][LATE_CNT_W-1:0] entry_late_q,
     input cpf_ct_entry_t [CT_ENTRIES-1:0] table_view
 );
 
@@ -27,6 +37,8 @@ module cpf_corr_table_chk
   localparam int unsigned IDX_W = $clog2(CT_ENTRIES);
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
   localparam logic [SLOT_CNT_W-1:0] SLOT_CNT_MAX = '1;
+  localparam logic [LATE_CNT_W-1:0] LATE_MAX = '1;
+  localparam logic [LATE_TURN_W-1:0] LATE_TURN_LAST = '1;
 
   cpf_ct_entry_t [CT_ENTRIES-1:0] table_view_q;
   logic [CT_ENTRIES-1:0] entry_rewritten;
@@ -202,6 +214,144 @@ module cpf_corr_table_chk
       queue_table_verdict_s12.index[IDX_W-1:0]
   )].conf == '0);
 
+  // port modes: the demand port searches by key, the tracker port reads by index
+  a_demand_by_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      extractor_table_lookup_valid_s1[0] |-> !extractor_table_lookup_s1[0].by_index);
+
+  a_track_by_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      extractor_table_lookup_valid_s1[1] |-> extractor_table_lookup_s1[1].by_index);
+
+  // demand lookup recomputed from the entries, with its own late-turn count
+  int unsigned demand_matches;
+  logic [IDX_W-1:0] demand_index;
+  cpf_ct_entry_t demand_entry;
+  logic demand_single;
+  logic demand_turn;
+  logic demand_would_start;
+  logic demand_late_candidate;
+  logic demand_held;
+  logic demand_turn_count;
+  logic [LATE_TURN_W-1:0] late_turn_model_q;
+  logic late_held_q;
+
+  always_comb begin
+    demand_matches = 0;
+    demand_index = '0;
+    for (int i = CT_ENTRIES - 1; i >= 0; i--) begin
+      if (table_view[i].valid && table_view[i].producer.is_load &&
+          table_view[i].key.cpc == extractor_table_lookup_s1[0].key.cpc &&
+          table_view[i].key.ctx == extractor_table_lookup_s1[0].key.ctx &&
+          table_view[i].key.priv == extractor_table_lookup_s1[0].key.priv) begin
+        demand_matches += 1;
+        demand_index = IDX_W'(i);
+      end
+    end
+    demand_entry = table_view[demand_index];
+    demand_single = extractor_table_lookup_valid_s1[0] && demand_matches == 1;
+    demand_turn = demand_entry.conf == '0 &&
+        entry_probation_q[demand_index] >= regs_all_cfg.probation_period;
+    demand_would_start = demand_single && !demand_entry.alias_mark &&
+        (demand_entry.conf != '0 || demand_turn);
+    demand_late_candidate = demand_would_start && entry_late_q[demand_index] == LATE_MAX;
+    demand_held = demand_late_candidate && late_turn_model_q != LATE_TURN_LAST;
+    demand_turn_count = demand_late_candidate && !tracker_table_hit_s1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_turn_model_q <= '0;
+      late_held_q <= 1'b0;
+    end else begin
+      if (demand_turn_count) begin
+        late_turn_model_q <= late_turn_model_q + LATE_TURN_W'(1);
+      end
+      late_held_q <= demand_turn_count && demand_held;
+    end
+  end
+
+  a_demand_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[0].hit == (demand_single && !demand_held));
+
+  a_demand_multiple :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[0].multiple ==
+      (extractor_table_lookup_valid_s1[0] && demand_matches > 1));
+
+  a_demand_late_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[0].late_report == table_extractor_result_s1[0].hit);
+
+  a_track_no_late_report :
+  assert property (@(posedge clk) disable iff (!rst_n) !table_extractor_result_s1[1].late_report);
+
+  a_late_held_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_regs_events[EV_LATE_HELD] == EVENT_INC_W'(late_held_q));
+
+  a_demand_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[0].hit |->
+      table_extractor_result_s1[0].index[IDX_W-1:0] == demand_index &&
+      table_extractor_result_s1[0].entry.key == demand_entry.key &&
+      table_extractor_result_s1[0].entry.producer.width == demand_entry.producer.width &&
+      table_extractor_result_s1[0].entry.producer.sign == demand_entry.producer.sign &&
+      table_extractor_result_s1[0].entry.producer.level == demand_entry.producer.level &&
+      table_extractor_result_s1[0].entry.alias_mark == demand_entry.alias_mark &&
+      table_extractor_result_s1[0].entry.conf == demand_entry.conf &&
+      table_extractor_result_s1[0].entry.slot == demand_entry.slot);
+
+  // tracker and chain results against the entry they name
+  cpf_ct_entry_t track_entry;
+  assign track_entry = table_view[table_extractor_result_s1[1].index[IDX_W-1:0]];
+
+  a_track_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[1].hit |->
+      track_entry.valid && track_entry.key == extractor_table_lookup_s1[1].key &&
+      table_extractor_result_s1[1].index == extractor_table_lookup_s1[1].index &&
+      table_extractor_result_s1[1].entry.producer.level == track_entry.producer.level &&
+      table_extractor_result_s1[1].entry.alias_mark == track_entry.alias_mark &&
+      table_extractor_result_s1[1].entry.conf == track_entry.conf &&
+      table_extractor_result_s1[1].entry.slot == track_entry.slot);
+
+  for (genvar port = 0; port < CT_LOOKUP_PORTS; port++) begin : g_chain_fields
+    cpf_ct_entry_t chain_entry;
+    assign chain_entry = table_view[table_executor_result_s3[port].index[IDX_W-1:0]];
+
+    a_chain_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_executor_result_s3[port].hit |->
+        chain_entry.key == executor_table_lookup_s3[port].key &&
+        table_executor_result_s3[port].entry.producer.is_load == chain_entry.producer.is_load &&
+        table_executor_result_s3[port].entry.slot == chain_entry.slot);
+  end
+
+  // late counters follow their verdicts, and an allocation clears them
+  logic [CT_ENTRIES-1:0][LATE_CNT_W-1:0] late_model_q;
+
+  for (genvar i = 0; i < CT_ENTRIES; i++) begin : g_late
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_model_q[i] <= '0;
+      end else if (edge_alloc_s4 && edge_write_s4[i]) begin
+        late_model_q[i] <= '0;
+      end else if (queue_table_late_valid_s12 && table_view[i].valid &&
+                   queue_table_late_s12.index == CT_IDX_W'(i)) begin
+        if (queue_table_late_s12.late && late_model_q[i] != LATE_MAX) begin
+          late_model_q[i] <= late_model_q[i] + LATE_CNT_W'(1);
+        end else if (!queue_table_late_s12.late && late_model_q[i] != '0) begin
+          late_model_q[i] <= late_model_q[i] - LATE_CNT_W'(1);
+        end
+      end
+    end
+
+    a_late_count :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_late_q[i] == late_model_q[i]);
+  end
+
 endmodule
 
 bind cpf_corr_table cpf_corr_table_chk #(
@@ -209,20 +359,30 @@ bind cpf_corr_table cpf_corr_table_chk #(
 ) u_cpf_corr_table_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .regs_all_cfg(regs_all_cfg),
     .ingest_all_control_s2(ingest_all_control_s2),
     .detector_table_edge_valid_s4(detector_table_edge_valid_s4),
     .detector_table_edge_s4(detector_table_edge_s4),
     .edge_go_s4(edge_go_s4),
     .edge_hit_s4(edge_hit_s4),
     .edge_alloc_s4(edge_alloc_s4),
+    .edge_write_s4(edge_write_s4),
     .extractor_table_lookup_valid_s1(extractor_table_lookup_valid_s1),
+    .extractor_table_lookup_s1(extractor_table_lookup_s1),
     .table_extractor_result_s1(table_extractor_result_s1),
+    .tracker_table_hit_s1(tracker_table_hit_s1),
     .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
+    .executor_table_lookup_s3(executor_table_lookup_s3),
     .table_executor_result_s3(table_executor_result_s3),
     .queue_table_verdict_valid_s12(queue_table_verdict_valid_s12),
     .queue_table_verdict_s12(queue_table_verdict_s12),
     .queue_table_friendly_valid_s10(queue_table_friendly_valid_s10),
     .queue_table_friendly_key_s10(queue_table_friendly_key_s10),
     .table_queue_friendly_result_s10(table_queue_friendly_result_s10),
+    .queue_table_late_valid_s12(queue_table_late_valid_s12),
+    .queue_table_late_s12(queue_table_late_s12),
+    .table_regs_events(table_regs_events),
+    .entry_probation_q(entry_probation_q),
+    .entry_late_q(entry_late_q),
     .table_view(table_view)
 );

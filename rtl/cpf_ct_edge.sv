@@ -1,0 +1,166 @@
+module cpf_ct_edge
+  import cpf_pkg::*;
+  import cpf_ct_pkg::*;
+#(
+    parameter int unsigned CT_ENTRIES = CT_ENTRIES_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input cpf_control_t ingest_all_control_s2,
+    input logic detector_table_edge_valid_s4,
+    input cpf_edge_t detector_table_edge_s4,
+    input logic [CT_ENTRIES-1:0] table_valid,
+    input cpf_ct_key_t [CT_ENTRIES-1:0] table_key,
+    input logic [CT_ENTRIES-1:0][CONF_W-1:0] table_conf,
+    input cpf_ct_slot_t [CT_ENTRIES-1:0][SLOTS-1:0] table_slot,
+    output logic edge_drop_s4,
+    output logic edge_go_s4,
+    output logic edge_hit_s4,
+    output logic edge_alloc_s4,
+    output logic [CT_ENTRIES-1:0] edge_write_s4,
+    output cpf_ct_slot_t [SLOTS-1:0] edge_slot_s4
+);
+
+  localparam int unsigned SETS = CT_ENTRIES / CT_WAYS;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned WAY_W = $clog2(CT_WAYS);
+
+  // slots of an entry with the successor compares made beside the key compare
+  typedef struct packed {
+    logic [SLOTS-1:0] same;
+    cpf_ct_slot_t [SLOTS-1:0] slot;
+  } edge_read_t;
+
+  logic [SET_W-1:0] edge_set_s4;
+  logic edge_found_s4;
+  cpf_ct_succ_t edge_succ_s4;
+  logic edge_multiple_unused_s4;
+  logic [CT_IDX_W-1:0] edge_index_unused_s4;
+  logic [CT_ENTRIES-1:0] edge_match_unused_s4;
+  logic [CT_ENTRIES-1:0] edge_select_s4;
+  edge_read_t [CT_ENTRIES-1:0] edge_view_s4;
+  edge_read_t edge_read_s4;
+  logic [CT_WAYS-1:0] victim_valid_s4;
+  logic [CT_WAYS-1:0][CONF_W-1:0] victim_conf_s4;
+  logic [CT_WAYS-1:0][WAY_W-1:0] victim_age_s4;
+  logic [WAY_W-1:0] victim_way_s4;
+  logic [SETS-1:0][CT_WAYS-1:0][WAY_W-1:0] set_age_q;
+
+  // victim way
+  function automatic logic [WAY_W-1:0] pick_victim(input logic [CT_WAYS-1:0] valid,
+                                                   input logic [CT_WAYS-1:0][CONF_W-1:0] conf,
+                                                   input logic [CT_WAYS-1:0][WAY_W-1:0] age);
+    logic [WAY_W-1:0] best;
+    logic found;
+    best  = '0;
+    found = 1'b0;
+    for (int way = 0; way < CT_WAYS; way++) begin
+      if (!found && !valid[way]) begin
+        best  = WAY_W'(way);
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      for (int way = 1; way < CT_WAYS; way++) begin
+        if (conf[way] < conf[best] || (conf[way] == conf[best] && age[way] > age[best])) begin
+          best = WAY_W'(way);
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // An edge whose context tag is invalidated in the same cycle is dropped, since the tag is
+  // being handed to another address space.
+  assign edge_drop_s4 = detector_table_edge_valid_s4 & ingest_all_control_s2.invalidate &
+      (detector_table_edge_s4.key.ctx == ingest_all_control_s2.invalidate_ctx);
+  assign edge_go_s4 = detector_table_edge_valid_s4 & ~edge_drop_s4;
+  assign edge_set_s4 = detector_table_edge_s4.key.cpc[SET_W-1:0];
+  assign edge_succ_s4 = succ_pack(detector_table_edge_s4.succ);
+
+  always_comb begin
+    for (int i = 0; i < CT_ENTRIES; i++) begin
+      edge_view_s4[i].same = slots_same(table_slot[i], edge_succ_s4);
+      edge_view_s4[i].slot = table_slot[i];
+    end
+  end
+
+  // key match, reading the slots of the matching way
+  // The match ignores the invalidate, which only gates the write, to keep the context compare
+  // off the slot update.
+  cpf_ct_lookup #(
+      .CT_ENTRIES(CT_ENTRIES),
+      .SEARCH(1'b1),
+      .BY_INDEX(1'b0),
+      .FULL_KEY(1'b1),
+      .PAYLOAD_W($bits(edge_read_t))
+  ) u_lookup (
+      .lookup_valid(detector_table_edge_valid_s4),
+      .lookup_request('{by_index: 1'b0, index: '0, key: detector_table_edge_s4.key}),
+      .table_live(table_valid),
+      .table_key(table_key),
+      .table_payload(edge_view_s4),
+      .lookup_hit(edge_found_s4),
+      .lookup_multiple(edge_multiple_unused_s4),
+      .lookup_index(edge_index_unused_s4),
+      .lookup_match(edge_match_unused_s4),
+      .lookup_select(edge_select_s4),
+      .lookup_payload(edge_read_s4)
+  );
+
+  // victim of the edge's set
+  always_comb begin
+    for (int way = 0; way < CT_WAYS; way++) begin
+      victim_valid_s4[way] = table_valid[{edge_set_s4, WAY_W'(way)}];
+      victim_conf_s4[way] = table_conf[{edge_set_s4, WAY_W'(way)}];
+      victim_age_s4[way] = set_age_q[edge_set_s4][way];
+    end
+    victim_way_s4 = pick_victim(victim_valid_s4, victim_conf_s4, victim_age_s4);
+  end
+
+  assign edge_hit_s4 = edge_go_s4 & edge_found_s4;
+  assign edge_alloc_s4 = edge_go_s4 & ~edge_found_s4;
+
+  // written entry and slots
+  always_comb begin
+    for (int i = 0; i < CT_ENTRIES; i++) begin
+      edge_write_s4[i] = (edge_hit_s4 & edge_select_s4[i]) |
+          (edge_alloc_s4 & (edge_set_s4 == SET_W'(i / CT_WAYS)) &
+           (victim_way_s4 == WAY_W'(i % CT_WAYS)));
+    end
+    if (edge_found_s4) begin
+      edge_slot_s4 = slots_update(edge_read_s4.slot, edge_succ_s4, edge_read_s4.same);
+    end else begin
+      edge_slot_s4 = '0;
+      edge_slot_s4[0].valid = 1'b1;
+      edge_slot_s4[0].succ = edge_succ_s4;
+      edge_slot_s4[0].count = SLOT_CNT_W'(1);
+    end
+  end
+
+  // allocation age, oldest at CT_WAYS-1
+  for (genvar set = 0; set < SETS; set++) begin : g_set
+    logic set_alloc;
+    assign set_alloc = edge_alloc_s4 & (edge_set_s4 == SET_W'(set));
+
+    for (genvar way = 0; way < CT_WAYS; way++) begin : g_way
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          set_age_q[set][way] <= WAY_W'(way);
+        end else if (set_alloc) begin
+          if (victim_way_s4 == WAY_W'(way)) begin
+            set_age_q[set][way] <= '0;
+          end else if (set_age_q[set][way] < set_age_q[set][victim_way_s4]) begin
+            set_age_q[set][way] <= set_age_q[set][way] + WAY_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // the table writes the producer, and only the invalidate fields of the broadcast matter here
+  logic unused_inputs;
+  assign unused_inputs = ^{ingest_all_control_s2, detector_table_edge_s4.producer,
+                           edge_multiple_unused_s4, edge_index_unused_s4, edge_match_unused_s4};
+
+endmodule
