@@ -40,10 +40,8 @@ module cpf_ct_edge
   logic [CT_ENTRIES-1:0] edge_select_s4;
   edge_read_t [CT_ENTRIES-1:0] edge_view_s4;
   edge_read_t edge_read_s4;
-  logic [CT_WAYS-1:0] victim_valid_s4;
-  logic [CT_WAYS-1:0][CONF_W-1:0] victim_conf_s4;
-  logic [CT_WAYS-1:0][WAY_W-1:0] victim_age_s4;
-  logic [WAY_W-1:0] victim_way_s4;
+  logic [SETS-1:0][WAY_W-1:0] set_victim;
+  logic [CT_ENTRIES-1:0] entry_victim;
   logic [SETS-1:0][CT_WAYS-1:0][WAY_W-1:0] set_age_q;
 
   // victim way
@@ -108,14 +106,21 @@ module cpf_ct_edge
       .lookup_payload(edge_read_s4)
   );
 
-  // victim of the edge's set
-  always_comb begin
-    for (int way = 0; way < CT_WAYS; way++) begin
-      victim_valid_s4[way] = table_valid[{edge_set_s4, WAY_W'(way)}];
-      victim_conf_s4[way] = table_conf[{edge_set_s4, WAY_W'(way)}];
-      victim_age_s4[way] = set_age_q[edge_set_s4][way];
+  // Every set picks its victim from the flops, so the edge's set bits only decode the write.
+  for (genvar set = 0; set < SETS; set++) begin : g_victim
+    logic [CT_WAYS-1:0] victim_valid;
+    logic [CT_WAYS-1:0][CONF_W-1:0] victim_conf;
+
+    always_comb begin
+      for (int way = 0; way < CT_WAYS; way++) begin
+        victim_valid[way] = table_valid[set*CT_WAYS+way];
+        victim_conf[way]  = table_conf[set*CT_WAYS+way];
+      end
+      set_victim[set] = pick_victim(victim_valid, victim_conf, set_age_q[set]);
+      for (int way = 0; way < CT_WAYS; way++) begin
+        entry_victim[set*CT_WAYS+way] = set_victim[set] == WAY_W'(way);
+      end
     end
-    victim_way_s4 = pick_victim(victim_valid_s4, victim_conf_s4, victim_age_s4);
   end
 
   assign edge_hit_s4 = edge_go_s4 & edge_found_s4;
@@ -125,8 +130,7 @@ module cpf_ct_edge
   always_comb begin
     for (int i = 0; i < CT_ENTRIES; i++) begin
       edge_write_s4[i] = (edge_hit_s4 & edge_select_s4[i]) |
-          (edge_alloc_s4 & (edge_set_s4 == SET_W'(i / CT_WAYS)) &
-           (victim_way_s4 == WAY_W'(i % CT_WAYS)));
+          (edge_alloc_s4 & (edge_set_s4 == SET_W'(i / CT_WAYS)) & entry_victim[i]);
     end
     if (edge_found_s4) begin
       edge_slot_s4 = slots_update(edge_read_s4.slot, edge_succ_s4, edge_read_s4.same);
@@ -148,9 +152,9 @@ module cpf_ct_edge
         if (!rst_n) begin
           set_age_q[set][way] <= WAY_W'(way);
         end else if (set_alloc) begin
-          if (victim_way_s4 == WAY_W'(way)) begin
+          if (set_victim[set] == WAY_W'(way)) begin
             set_age_q[set][way] <= '0;
-          end else if (set_age_q[set][way] < set_age_q[set][victim_way_s4]) begin
+          end else if (set_age_q[set][way] < set_age_q[set][set_victim[set]]) begin
             set_age_q[set][way] <= set_age_q[set][way] + WAY_W'(1);
           end
         end

@@ -34,7 +34,6 @@ module cpf_ct_fill
     logic alias_mark;
     logic [CONF_W-1:0] conf;
     logic due;
-    logic due_after;
     logic late_full;
     logic [PCTAG_W-1:0] pctag;
     cpf_width_e width;
@@ -49,6 +48,7 @@ module cpf_ct_fill
     logic alias_mark;
     logic [CONF_W-1:0] conf;
     logic due;
+    logic due_after;
     cpf_level_e level;
     cpf_ct_slot_t [SLOTS-1:0] slot;
     cpf_ct_shape_t [SLOTS-1:0] shape;
@@ -81,7 +81,6 @@ module cpf_ct_fill
       demand_view[i].alias_mark = table_alias[i];
       demand_view[i].conf = table_conf[i];
       demand_view[i].due = table_due[i];
-      demand_view[i].due_after = table_due_after[i];
       demand_view[i].late_full = table_late_full[i];
       demand_view[i].pctag = table_key[i].pctag;
       demand_view[i].width = table_producer[i].width;
@@ -92,6 +91,7 @@ module cpf_ct_fill
       track_view[i].alias_mark = table_alias[i];
       track_view[i].conf = table_conf[i];
       track_view[i].due = table_due[i];
+      track_view[i].due_after = table_due_after[i];
       track_view[i].level = table_producer[i].level;
       track_view[i].slot = table_slot[i];
       track_view[i].shape = table_shape[i];
@@ -142,6 +142,8 @@ module cpf_ct_fill
 
   // probation turns
   // Port 0 counts before port 1, so two hits on one entry in a cycle advance its count by two.
+  // The shared entry is found from the one-hot selects, and port 1 reads both threshold
+  // compares itself, which keeps the encoded index of port 0 off its result.
   always_comb begin
     fill_conf_s1[0] = demand_read_s1.conf;
     fill_conf_s1[1] = track_read_s1.conf;
@@ -149,12 +151,11 @@ module cpf_ct_fill
       fill_zero_s1[port] = fill_hit_s1[port] & (fill_conf_s1[port] == '0);
       fill_counted_s1[port] = fill_select_s1[port] & {CT_ENTRIES{fill_hit_s1[port]}};
     end
-    fill_same_entry_s1 = fill_zero_s1[0] & fill_zero_s1[1] &
-        (fill_index_s1[0] == fill_index_s1[1]);
+    fill_same_entry_s1 = fill_zero_s1[0] & (|(fill_select_s1[0] & fill_select_s1[1]));
     fill_turn_s1[0] = fill_zero_s1[0] & demand_read_s1.due;
     if (fill_same_entry_s1) begin
-      fill_turn_s1[1] = fill_turn_s1[0] ? (regs_all_cfg.probation_period == '0) :
-          demand_read_s1.due_after;
+      fill_turn_s1[1] = fill_zero_s1[1] & (track_read_s1.due ?
+          (regs_all_cfg.probation_period == '0) : track_read_s1.due_after);
     end else begin
       fill_turn_s1[1] = fill_zero_s1[1] & track_read_s1.due;
     end

@@ -5,13 +5,18 @@ The correlation table (``cpf_corr_table``) holds the learned producer-to-success
 Each entry describes one producer node, keyed by its cPC, PC tag, context tag and privilege,
 and names up to two successors with a 2-bit counter each. The detector writes edges, the data
 extractor looks producers up for fills, the chain executor follows entries from one operation
-to the next, and the prefetch queue moves each entry's confidence and finds the friendly
-producer behind each baseline prefetch. The table has CT_ENTRIES
-entries (8, 32, 64 or 128), organised as 4 ways by CT_ENTRIES/4 sets. The set is the low
-log2(CT_ENTRIES/4) bits of the cPC and an entry index is set x 4 + way, so every size uses
-the same logic. All lookups are answered from flops in the cycle they are presented
-(``cpf_ct_lookup`` is the shared lookup block), and all writes take effect at the clock edge
-that ends the cycle.
+to the next, and the prefetch queue moves each entry's confidence and late counter and finds
+the friendly producer behind each baseline prefetch. The table has CT_ENTRIES entries (8, 32,
+64 or 128), organised as 4 ways by CT_ENTRIES/4 sets. The set is the low log2(CT_ENTRIES/4)
+bits of the cPC and an entry index is set x 4 + way, so every size uses the same logic. All
+lookups are answered from flops in the cycle they are presented, and all writes take effect
+at the clock edge that ends the cycle.
+
+The unit is split into the entry storage and update logic (``cpf_corr_table``), the fill
+lookups with the probation and late-turn decisions (``cpf_ct_fill``), the edge write with
+victim choice and allocation ages (``cpf_ct_edge``), and one lookup block (``cpf_ct_lookup``)
+used by every port. The stored successor format and its encode and decode functions are in
+``cpf_ct_pkg``.
 
 Storage
 -------
@@ -55,13 +60,46 @@ Storage
      - 4
      - yes
      - lookups counted at zero confidence
+   * - late
+     - 2
+     - yes
+     - late counter of demand-beat chains
    * - slot[0..1]
-     - 2 x 46
+     - 2 x 39
      - no
-     - valid, successor (``cpf_succ_t``, 43 bits), count (2 bits)
+     - valid, stored successor (33 bits), count (2 bits)
 
 Each set also holds a 2-bit allocation age per way (reset to the way number, 0 newest,
-3 oldest). Datapath fields are only read behind a valid bit, so they are not reset.
+3 oldest), and the table holds one 4-bit late-turn count (reset to 0). Datapath fields are
+only read behind a valid bit, so they are not reset.
+
+A successor is stored in 33 bits instead of the 43 of ``cpf_succ_t``. A load has no operand
+layout and an operation has no load shape, so both share a 4-bit form field, and a predicted
+operand needs no immediate, so its source-predictor index is kept in the immediate. The
+target flag is not stored, because no reader uses it, and reads as 0. The encoding is
+lossless for every successor the detector writes, since the detector leaves the fields of the
+other shape, the immediate of a non-immediate operand and the index of a non-predicted operand
+at 0, and they read back as 0.
+
+.. list-table:: Stored successor
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Load or FP load
+     - Other operation
+   * - cpc, pctag, op
+     - 10 + 6 + 4
+     - as written
+     - as written
+   * - form
+     - 4
+     - {0, sign, width}
+     - {word_form, operand, chain_second}
+   * - imm
+     - 12
+     - immediate
+     - source-predictor index when the operand is predicted, otherwise the immediate
 
 .. list-table:: Storage count
    :header-rows: 1
@@ -69,28 +107,33 @@ Each set also holds a 2-bit allocation age per way (reset to the way number, 0 n
    * - CT_ENTRIES
      - Bits per entry
      - Ages
+     - Late-turn count
      - Total bits
      - Bytes
    * - 8
-     - 127
+     - 115
      - 16
-     - 1,032
-     - 129
+     - 4
+     - 940
+     - 118
    * - 32
-     - 125
+     - 113
      - 64
-     - 4,064
-     - 508
+     - 4
+     - 3,684
+     - 461
    * - 64
-     - 124
+     - 112
      - 128
-     - 8,064
-     - 1,008
+     - 4
+     - 7,300
+     - 913
    * - 128
-     - 123
+     - 111
      - 256
-     - 16,000
-     - 2,000
+     - 4
+     - 14,468
+     - 1,809
 
 Ports and stages
 ----------------
@@ -102,22 +145,23 @@ Ports and stages
      - Stage
      - Match
      - Result
-   * - fill lookup, port 0, by key
+   * - fill lookup, port 0 (demand beat), by key
      - s1
      - valid, is_load, cpc, ctx, priv (no PC tag)
-     - hit, multiple, probation, index, entry (combinational)
-   * - fill lookup, port 1, by index
+     - hit, multiple, probation, late_report, index, and the entry's PC tag, width, sign,
+       level, alias mark, confidence and slots
+   * - fill lookup, port 1 (tracker hit), by index
      - s1
      - valid, full key at the index
-     - hit, probation, index, entry (combinational)
+     - hit, probation, index, and the entry's level, alias mark, confidence and slots
    * - friendly lookup, by key
      - s10
      - valid, is_load, friendly, cpc, ctx, priv (no PC tag)
-     - hit, index, PC tag, width, sign (combinational)
+     - hit, index, PC tag, width, sign
    * - chain lookups, 2 ports
      - s3
      - by key: valid and full key; by index: valid and full key at the index
-     - hit, index, entry (combinational)
+     - hit, index, and the entry's is_load and slots
    * - edge write
      - s4
      - valid and full key
@@ -126,6 +170,10 @@ Ports and stages
      - s12
      - valid entry at the index
      - confidence update at the edge
+   * - late verdict
+     - s12
+     - valid entry at the index
+     - late counter update at the edge
    * - alias mark by cPC
      - s1
      - valid entries with that cPC (every ctx, privilege and PC tag)
@@ -139,14 +187,30 @@ Ports and stages
      - valid entries with that ctx
      - valid cleared at the edge
 
-A by-key lookup selects the set by cPC and compares the four ways, then reads the matching
-entry. The friendly lookup is made by the prefetch queue for a baseline candidate's trigger
-cPC. It compares only entries whose producer is a friendly load and hits when exactly one of
-them matches and that entry is not alias-marked. Two or more matches give a miss and mark
-nothing, and the lookup does not count towards probation turns. A by-index lookup reads the entry and compares its whole key. An index at or above
-CT_ENTRIES misses. Either fill port honours ``by_index``, and ``multiple`` can only be set by a
-by-key lookup. A by-key lookup that matches two or more ways returns hit clear, multiple set
-and the lowest matching way in index and entry.
+A result carries only the fields its reader uses. The other entry fields of a result read as
+the request's key (cPC, context tag, privilege and, where matched, PC tag), as valid equal to
+hit, as is_load set on port 0, and as 0 otherwise. The demand port searches by key only and the
+tracker port reads by index only, whatever ``by_index`` says, and the bound checker asserts
+that the extractor asks them that way.
+
+Every port uses ``cpf_ct_lookup``. For a search, each entry compares its own key with the
+request in parallel, and because the set bits of the cPC take part in the compare only the
+request's set can match, so the four way matches are folded across sets. The lowest matching
+way gives a one-hot select, and the port's fields are read through an AND-OR tree on that
+select rather than through a binary multiplexer on an encoded index. A by-index read decodes
+the index into the same one-hot select. The tracker port compares the key after the read,
+since it never searches. A chain port does both and checks a by-index read against the
+parallel compare. A search that matches two or more ways returns hit clear, multiple set and
+the lowest matching way in index and fields. An index at or above CT_ENTRIES misses.
+
+The stored successor is decoded after each read. The load and predicted-operand flags of
+every slot are computed from the flops and read with the slot, so the decode after the read
+is a single select.
+
+The friendly lookup is made by the prefetch queue for a baseline candidate's trigger cPC. It
+compares only entries whose producer is a friendly load and hits when exactly one of them
+matches and that entry is not alias-marked. Two or more matches give a miss and mark nothing,
+and the lookup does not count towards probation turns.
 
 Edge writes
 -----------
@@ -155,8 +219,14 @@ The detector presents at most one edge a cycle. The key is looked up in its set.
 producer attributes are refreshed and the successor slots are updated. On a miss a way is
 allocated: the lowest invalid way, otherwise the lowest confidence, and among equal confidences
 the oldest allocation. The new entry takes the key, the producer attributes, confidence
-``conf_init``, slot 0 with the successor and count 1, slot 1 empty, a clear probation count
-and a clear alias mark (set if an alias pulse for the same cPC arrives in that cycle).
+``conf_init``, slot 0 with the successor and count 1, slot 1 empty, a clear probation count,
+a clear late counter and a clear alias mark (set if an alias pulse for the same cPC arrives
+in that cycle).
+
+Every entry compares both its slots with the new successor beside the key compare, so the
+slot update after the read selects counts and slots without a compare of its own. The edge's
+key match ignores a same-cycle invalidate, which gates only the write, to keep the context
+compare off the update path.
 
 .. list-table:: Successor slot update
    :header-rows: 1
@@ -200,6 +270,52 @@ like any other. The count is held at 0 while confidence is nonzero and after an 
 so every stay at zero confidence starts a fresh period. When both fill ports hit one
 zero-confidence entry in a cycle, port 0 is counted first and port 1 sees the count after it.
 
+Late counter and late turns
+---------------------------
+
+.. list-table:: Late verdicts
+   :header-rows: 1
+
+   * - ``late``
+     - New late counter
+   * - 1
+     - late + 1, saturating at 3
+   * - 0
+     - late - 1, saturating at 0
+
+A late verdict for an invalid entry is ignored, and like a confidence verdict it names its
+entry by index only.
+
+A demand lookup on port 0 is a late candidate when it would start a chain (a single match,
+no alias mark, and nonzero confidence or a probation turn) and the entry's late counter is 3.
+The table keeps one 4-bit late-turn count for all entries.
+
+.. list-table:: Late candidates
+   :header-rows: 1
+
+   * - Case
+     - Result on port 0
+     - Late-turn count
+     - Counted
+   * - the beat does not hit the tracker and the count is 15
+     - hit, the chain runs
+     - wraps to 0
+     - nothing
+   * - the beat does not hit the tracker and the count is below 15
+     - hit, probation and late_report clear, so the extractor starts and counts nothing
+     - increments
+     - ``EV_LATE_HELD``
+   * - the beat hits the tracker
+     - as the count says, and the extractor ignores it
+     - unchanged
+     - nothing
+
+The tracker hit of the beat (``tracker_table_hit_s1``) arrives late in the cycle and only
+reaches the count and the event, never the result. A held-back lookup still advances or
+restarts the probation count. The tracker port never reads or changes the late counter or the
+count. Port 0 sets ``late_report`` on every hit it returns, so a demand-beat start that runs
+reports its first request's lateness, and port 1 leaves it clear.
+
 Alias marks
 -----------
 
@@ -217,11 +333,13 @@ Same-cycle rules
 
    * - Requests
      - Outcome
-   * - any lookup and an edge write, verdict, mark or invalidate
+   * - any lookup and an edge write, verdict, late verdict, mark or invalidate
      - the lookup sees the contents from before the edge
-   * - edge write that hits, and a verdict
-     - both apply: the edge updates producer and slots, the verdict updates confidence
-   * - edge write that allocates over the entry, and a verdict, mark or probation count
+   * - edge write that hits, and a verdict or late verdict
+     - all apply: the edge updates producer and slots, the verdicts update confidence and the
+       late counter
+   * - edge write that allocates over the entry, and a verdict, late verdict, mark or probation
+       count
      - the allocation wins and the others are discarded
    * - edge write whose ctx is invalidated in the same cycle
      - the edge is dropped and counted ``EV_FLUSHED``
@@ -240,6 +358,49 @@ Events
      - Counted when
    * - ``EV_FLUSHED``
      - an edge write is dropped because its context tag is invalidated in the same cycle
+   * - ``EV_LATE_HELD``
+     - a demand lookup is held back by a saturated late counter
 
 Alias and zero-confidence outcomes of fill lookups are counted by the data extractor, and
 edge writes by the detector.
+
+Synthesis
+---------
+
+The unit was synthesized alone with the reference flow (ASAP7, hierarchical, timed at the slow
+corner before placement), with inputs and outputs each given a quarter of the 1,876 ps period
+as in the top-level constraints, so a path from a port to a port has 938 ps. The figures are
+for CT_ENTRIES 64. The earlier design read the whole entry through a binary multiplexer at
+every port, kept the edge's victim choice and slot update in the table module and met
+neither the area nor the period.
+
+.. list-table:: Cells of ``cpf_corr_table`` and worst setup slack
+   :header-rows: 1
+
+   * - Block
+     - Earlier design
+     - This design
+   * - entries, update logic and fill decisions
+     - 51,961 (with the edge update)
+     - 30,986
+   * - demand fill port
+     - 16,919
+     - 6,301
+   * - tracker fill port
+     - 16,919
+     - 5,744
+   * - chain ports
+     - 18,033 and 18,033
+     - 8,091 and 9,814
+   * - edge write (lookup, victims, ages, slot update)
+     - 18,033 (lookup only)
+     - 13,237
+   * - friendly lookup
+     - 16,919
+     - 1,968
+   * - total
+     - 156,817 (16,852 um2)
+     - 76,141 (10,263 um2)
+   * - worst setup slack
+     - -537 ps (fill request to the tracker probation flag)
+     - +33 ps (fill request to the tracker probation flag)
