@@ -215,7 +215,8 @@ module cpf_corr_table
       table_executor_result_s3[port].entry.valid = chain_hit;
       table_executor_result_s3[port].entry.key = executor_table_lookup_s3[port].key;
       table_executor_result_s3[port].entry.producer.is_load = chain_read_s3[port].is_load;
-      table_executor_result_s3[port].entry.slot = slots_unpack(chain_read_s3[port].slot, chain_read_s3[port].shape);
+      table_executor_result_s3[port].entry.slot =
+          slots_unpack(chain_read_s3[port].slot, chain_read_s3[port].shape);
     end
   end
 

@@ -123,7 +123,7 @@ module cpf_ct_edge
     end
   end
 
-  assign edge_hit_s4 = edge_go_s4 & edge_found_s4;
+  assign edge_hit_s4   = edge_go_s4 & edge_found_s4;
   assign edge_alloc_s4 = edge_go_s4 & ~edge_found_s4;
 
   // written entry and slots

@@ -197,7 +197,8 @@ module cpf_ct_fill
     table_extractor_result_s1[0].entry.producer.level = demand_read_s1.level;
     table_extractor_result_s1[0].entry.alias_mark = demand_read_s1.alias_mark;
     table_extractor_result_s1[0].entry.conf = demand_read_s1.conf;
-    table_extractor_result_s1[0].entry.slot = slots_unpack(demand_read_s1.slot, demand_read_s1.shape);
+    table_extractor_result_s1[0].entry.slot =
+        slots_unpack(demand_read_s1.slot, demand_read_s1.shape);
 
     table_extractor_result_s1[1].hit = fill_hit_s1[1];
     table_extractor_result_s1[1].probation = fill_turn_s1[1];

@@ -115,7 +115,7 @@ module cpf_ct_lookup
       key_read  = '0;
       live_read = 1'b0;
       for (int i = 0; i < CT_ENTRIES; i++) begin
-        key_read  = key_read | (table_key[i] & {$bits(cpf_ct_key_t){index_select[i]}});
+        key_read  = key_read | (table_key[i] & {$bits(cpf_ct_key_t) {index_select[i]}});
         live_read = live_read | (table_live[i] & index_select[i]);
       end
       lookup_index = '0;

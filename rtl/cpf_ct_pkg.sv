@@ -103,9 +103,8 @@ package cpf_ct_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // successor slot update
-  function automatic cpf_ct_slot_t [SLOTS-1:0] slots_update(input cpf_ct_slot_t [SLOTS-1:0] slot,
-                                                           input cpf_ct_succ_t succ,
-                                                           input logic [SLOTS-1:0] same);
+  function automatic cpf_ct_slot_t [SLOTS-1:0] slots_update(
+      input cpf_ct_slot_t [SLOTS-1:0] slot, input cpf_ct_succ_t succ, input logic [SLOTS-1:0] same);
     cpf_ct_slot_t [SLOTS-1:0] result;
     logic [SLOTS-1:0][SLOT_CNT_W-1:0] decayed;
     logic placed;

@@ -238,7 +238,7 @@ module cpf_corr_table_chk
 
   always_comb begin
     demand_matches = 0;
-    demand_index = '0;
+    demand_index   = '0;
     for (int i = CT_ENTRIES - 1; i >= 0; i--) begin
       if (table_view[i].valid && table_view[i].producer.is_load &&
           table_view[i].key.cpc == extractor_table_lookup_s1[0].key.cpc &&
