@@ -45,6 +45,7 @@ module cpf_data_extractor
     logic [PCTAG_W-1:0] pctag;
     cpf_producer_t producer;
     logic probation;
+    logic late_report;
     cpf_slot_t [SLOTS-1:0] slot;
   } root_t;
 
@@ -166,6 +167,7 @@ module cpf_data_extractor
       root_q.pctag <= root_s1.entry.key.pctag;
       root_q.producer <= root_s1.entry.producer;
       root_q.probation <= root_s1.probation;
+      root_q.late_report <= root_s1.late_report;
       root_q.slot <= root_s1.entry.slot;
       demand_offset_q <= beat_q.offset;
       demand_ctx_q <= beat_ctx_q;
@@ -245,6 +247,7 @@ module cpf_data_extractor
       new_job_s2.start.priv = track_q.priv;
       new_job_s2.start.level = track_result_s2.entry.producer.level;
       new_job_s2.start.probation = track_result_s2.probation;
+      new_job_s2.start.late_report = track_result_s2.late_report;
       new_job_s2.start.root_index = track_result_s2.index;
       new_job_s2.start.slot = track_result_s2.entry.slot;
     end else begin
@@ -261,7 +264,7 @@ module cpf_data_extractor
       new_job_s2.start.probation = root_q.probation;
       new_job_s2.start.root_index = root_q.index;
       new_job_s2.start.trigger = TRIGGER_DEMAND;
-      new_job_s2.start.late_report = 1'b1;
+      new_job_s2.start.late_report = root_q.late_report;
       new_job_s2.start.slot = root_q.slot;
     end
     new_job_s2.start.slot_valid = 1'b1;
