@@ -88,15 +88,16 @@ A context completes one operation every two cycles because the lookup of the nex
 The stride and stream engine (``cpf_stride_stream``) and the spatial-region engine (``cpf_spatial``) train on both demand lanes.
 Each buffers one trigger per lane and offers one candidate a cycle to the arbiter, dropping triggers that find their buffer full.
 
-The arbiter (``cpf_arbiter``) grants one of seven requesters a cycle by strict priority and round-robin within a priority.
-It keeps a per-engine accuracy class from the feedback ports and applies the DRAM-pressure action, which can demote a candidate to L2 or drop it.
+The arbiter (``cpf_arbiter``) grants one of seven candidate lanes a cycle by strict priority and round-robin within a priority.
+It keeps an accuracy class for each of the six requester IDs from the feedback ports and applies the DRAM-pressure action, which can demote a candidate to L2 or drop it.
+A requester at the lowest class issues nothing, and one in 16 of its candidates enters a 16-entry shadow filter whose matches by later demand accesses decide whether it may issue again.
 
 The prefetch queue (``cpf_prefetch_queue``) checks each granted candidate, keeps up to 16 entries in age order, probes the DTLB with up to four probes outstanding, checks the physical line and the windows, and presents one request at a time.
-It owns the 32-entry recent-line filter and the FIFO of confidence verdicts, and it holds control and window writes until no request checked under the old setting is presented.
+It owns the 32-entry recent-line filter, the 32-entry demand-line filter that drops correlation requests the core has already made, and the FIFOs of confidence and late verdicts, and it holds control and window writes until no request checked under the old setting is presented.
 
 The issued-prefetch tracker (``cpf_pf_tracker``) remembers the L1 requests whose fill must continue a chain or start friendly-producer chains, so a prefetch fill needs one match and a read by index.
 
-The register block (``cpf_regs``) is the APB3 slave with the configuration registers and the 32 event counters, which add the per-cycle counts of nine units.
+The register block (``cpf_regs``) is the APB3 slave with the configuration registers and the 36 event counters, which add the per-cycle counts of nine units.
 
 *********
 Pipelines
@@ -115,50 +116,36 @@ The table follows a three-operation chain (two operations and the address add of
    :header-rows: 1
 
    * - cycle
-     - demand beat
-     - hop or friendly-producer beat
+     - every trigger kind
    * - 0
-     - tracker match, root lookup by key on fill port 0, word select with width and sign, start register loaded
-     - tracker match, tracker entry and line registered
+     - tracker match and root lookup by key on fill port 0, line, root entry and tracker entry registered
    * - 1
-     - start presented, intake with the slots read in cycle 0, operation 1 EXEC1 and successor lookup
-     - fill port 1 read by index with the key checked, word select at the recorded offset, start register loaded
+     - fill port 1 read by index for a tracker hit, job built, word select with width and sign, start register loaded
    * - 2
-     - operation 1 EXEC2
      - start presented, intake, operation 1 EXEC1 and successor lookup
    * - 3
-     - operation 2 EXEC1
      - operation 1 EXEC2
    * - 4
-     - operation 2 EXEC2
      - operation 2 EXEC1
    * - 5
-     - operation 3 EXEC1 (address add), lookup of the load's own entry
      - operation 2 EXEC2
    * - 6
-     - operation 3 EXEC2, candidate register loaded
-     - operation 3 EXEC1 (address add)
+     - operation 3 EXEC1 (address add), lookup of the load's own entry
    * - 7
-     - candidate at the arbiter (s8), classify and grant
      - operation 3 EXEC2, candidate register loaded
    * - 8
-     - queue insertion checks (s9), entry written, probe register loaded directly
-     - candidate at the arbiter (s8)
+     - candidate at the arbiter (s8), classify and grant
    * - 9
-     - DTLB probe presented and accepted (s10)
-     - queue insertion (s9)
+     - queue insertion checks (s9), entry written, probe register loaded directly
    * - 10
-     - DTLB response (s11), enable, window, physical duplicate and tracker checks, request register loaded directly
-     - DTLB probe (s10)
+     - DTLB probe presented and accepted (s10), recent-line and demand-line filters matched
    * - 11
-     - request valid (s12)
-     - DTLB response (s11)
+     - DTLB response (s11), enable, window, physical duplicate and tracker checks, request register loaded directly
    * - 12
-     -
      - request valid (s12)
 
-A demand beat therefore yields its request in cycle 11 and a hop or friendly-producer beat in cycle 12, against a target of 12.
-The tracker path needs the extra cycle because the tracker entry is registered before the table is read by its index.
+Every trigger kind yields its request in cycle 12, against a target of 12.
+The demand path takes the same cycle as the tracker path because the beat's line and root entry are registered before the word select, so no lookup answer drives a register enable.
 A start that arrives while the start queue holds work is queued without its slots and adds one cycle for the root read plus its wait.
 
 Each chain operation is split so that no stage holds more than one 32-bit addition.
@@ -269,7 +256,7 @@ Tables and queues
      - budget
      - difference
    * - detector FIFO
-     - 64 x 55
+     - 8 banks of 8 x 55
      - 3,520
      - 440
      - 416
@@ -281,23 +268,23 @@ Tables and queues
      - 248
      - 0
    * - sample table
-     - 16 x 35
-     - 560
-     - 70
-     - 92 (with the candidate table)
-     - +15
+     - 16 x 43 (four counters and their total)
+     - 688
+     - 86
+     - 92 (with the candidate table and alias queue)
+     - +31
    * - candidate table
      - 8 x 26
      - 208
      - 26
-     -
-     -
+     - 
+     - 
    * - alias mark queue
      - 8 x 11
      - 88
      - 11
-     -
-     -
+     - 
+     - 
    * - node table with ancestor masks
      - 16 x 64
      - 1,024
@@ -308,14 +295,14 @@ Tables and queues
      - 31 x 6
      - 186
      - 23.25
-     -
-     -
+     - 
+     - 
    * - correlation table
-     - 64 x 124, plus 16 sets x 8 bits of way ages
-     - 8,064
-     - 1,008
-     - 904
-     - +104
+     - 64 x 112 (late counter included), 16 sets x 8 bits of way ages, 4-bit late turn
+     - 7,300
+     - 912.5
+     - 920
+     - -7.5
    * - source predictor
      - 8 x 90, plus a 56-bit age matrix
      - 776
@@ -338,14 +325,14 @@ Tables and queues
      - 4 x 139
      - 556
      - 69.5
-     -
-     -
+     - 
+     - 
    * - issued-prefetch tracker
-     - 16 x 101, plus a 4-bit age timer
-     - 1,620
-     - 202.5
+     - 16 x 96, plus a 4-bit age timer
+     - 1,540
+     - 192.5
      - 188
-     - +14.5
+     - +4.5
    * - stride table
      - 16 x 77
      - 1,232
@@ -356,8 +343,8 @@ Tables and queues
      - 8 x 46, plus 7 bits of pointers
      - 375
      - 46.9
-     -
-     -
+     - 
+     - 
    * - spatial generation table
      - 16 x 73
      - 1,168
@@ -368,26 +355,44 @@ Tables and queues
      - 32 x 48, plus 9 bits of pointers
      - 1,545
      - 193.1
-     -
-     -
+     - 
+     - 
    * - prefetch queue
-     - 16 x 126, plus a 120-bit age matrix
-     - 2,136
-     - 267
-     - 228 (with the filter)
-     - +107.6
+     - 16 x 123, plus a 120-bit age matrix
+     - 2,088
+     - 261
+     - 306 (with the three filters)
+     - +101
    * - recent-line filter
-     - 32 x 17, plus a 5-bit pointer
-     - 549
-     - 68.6
-     -
-     -
+     - 32 x 16, plus a 5-bit pointer and a wrap flag
+     - 518
+     - 64.75
+     - 
+     - 
+   * - demand-line filter
+     - 32 x 12, plus a 5-bit pointer and a wrap flag
+     - 390
+     - 48.75
+     - 
+     - 
+   * - shadow filter
+     - 16 x 16 (valid, line hash, requester), plus a 4-bit pointer
+     - 260
+     - 32.5
+     - 
+     - 
    * - confidence verdict FIFO
      - 20 x 9
      - 180
      - 22.5
      - none
      - +22.5
+   * - late verdict FIFO
+     - 18 x 8
+     - 144
+     - 18
+     - none
+     - +18
    * - ASID map
      - 8 x 17, plus a 56-bit age matrix
      - 192
@@ -396,19 +401,17 @@ Tables and queues
      - +8
    * - total
      -
-     - 27,779
+     - 27,778
      - 3,472
-     - 3,095
-     - +377
+     - 3,190
+     - +282
 
-The tables and queues come to 3,472 bytes, 377 bytes (12%) over the budget of about 3.1 KB.
-Most of the excess is in three places.
-The prefetch queue entry is 126 bits because it keeps one line field (the virtual line until translation, then the physical line), the filter hash, the root entry for verdicts and a 37-bit trigger (a hop continuation or a friendly-producer trigger) until issue.
-The tracker entry is 101 bits because it carries the same trigger plus an 8-bit age in ticks of 16 cycles.
-The correlation table entry is 124 bits because of the alias and probation state and the 43-bit successor.
+The tables and queues come to 3,472 bytes, 282 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
+Most of the excess is now in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, in the two verdict FIFOs, and in the start queue and context state of the chain executor.
+The executor rows were counted before its forks moved from the start queue into one register per context and were not recounted.
 
-The correlation table scales with ``CT_ENTRIES``: 1,032 bits (129 bytes) at 8 entries, 4,064 bits (508 bytes) at 32 and 16,000 bits (2,000 bytes) at 128, because the set index replaces cPC bits in every entry.
-The node table takes 448 bits (56 bytes) at 8 nodes and 2,560 bits (320 bytes) at 32 nodes.
+The correlation table scales with ``CT_ENTRIES`` because the set index replaces cPC bits in every entry, and the node table takes 448 bits (56 bytes) at 8 nodes and 2,560 bits (320 bytes) at 32 nodes.
 
 Pipeline registers, line buffers, configuration and counters
 =============================================================
@@ -444,9 +447,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 2,008
      - 251
    * - arbiter
-     - accuracy counters, classes, pointer and pressure 87, output register 166
-     - 253
-     - 31.6
+     - accuracy, shadow and sample counters and classes of six requesters, pointer and pressure 205, output register 166
+     - 371
+     - 46.4
    * - queue pipeline
      - probe register and outstanding probes 87, request register 80, tracker allocation 93, verdict FIFO pointers and output 25
      - 285
@@ -461,8 +464,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 5.9
    * - pipeline registers total
      -
-     - 7,679
-     - 959.9
+     - 7,797
+     - 974.6
    * - line buffers
      - 2 x 779 (line 512, offsets 64, width 2, sign 1, start record 200)
      - 1,558
@@ -472,9 +475,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 456
      - 57
    * - event counters
-     - 32 x 32
-     - 1,024
-     - 128
+     - 36 x 32
+     - 1,152
+     - 144
 
 *****
 Units
