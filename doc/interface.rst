@@ -601,7 +601,7 @@ The counters also count a few events that are not drops.
      - a path runs out of its operation budget (see Execution)
    * - 8
      - ``EV_THROTTLED``
-     - the arbiter drops a candidate under DRAM pressure
+     - the arbiter drops a candidate under DRAM pressure, or a candidate of a requester at the LOW class that does not enter the shadow filter
    * - 9
      - ``EV_NONCANONICAL``
      - a candidate address is not canonical
@@ -616,7 +616,7 @@ The counters also count a few events that are not drops.
      - a candidate duplicates a queue entry (virtual line, or filter hash of a translated entry), or a translated line is held by a ready entry or the tracker
    * - 13
      - ``EV_DUP_FILTER``
-     - a candidate hits the recent-line filter
+     - a queue entry hits the recent-line filter in its probe cycle
    * - 14
      - ``EV_QUEUE_FULL``
      - a candidate finds the queue full
@@ -1167,7 +1167,7 @@ Two chain contexts with the same requester in one cycle therefore advance its co
 
 The shadow filter has 16 entries, each with a valid bit, the 12-bit line hash of a virtual line (defined under Queue, translation and issue) and a requester ID.
 Every entry is invalid after reset, and flushes and context changes do not clear it.
-A candidate that enters the filter writes the line hash of VA[63:6] and its requester ID, valid, into the entry at a 4-bit pointer, whether that entry is valid or not, and the pointer moves to the next entry.
+A candidate that enters the filter writes the line hash of VA[47:6] and its requester ID, valid, into the entry at a 4-bit pointer, whether that entry is valid or not, and the pointer moves to the next entry.
 An insert decided in cycle c is in the filter from cycle c+1.
 
 A demand access sampled at edge t, of either lane and any outcome, is compared in cycle t with every entry valid in cycle t.
@@ -1439,8 +1439,6 @@ Same-cycle collisions
      - the allocation wins
    * - an edge write to a root entry after a demand lookup and before its chain's first step
      - the chain follows the slots read by the lookup, unless its start waited in the start queue and reread the entry
-   * - a hop candidate attaching to an entry issued in that cycle
-     - the continuation goes with the issued request's tracker allocation
    * - an issued request and a track-only entry both allocating the tracker
      - the issued request goes first
    * - a fill hit on a tracker entry and its age-out or flush
