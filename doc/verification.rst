@@ -105,10 +105,10 @@ Each request accepted with cancel low must match a live prediction through a DTL
 A reset of the block resets the model and keeps its error counts.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
-A prediction stays live for 64 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
+A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
 A confidence decrement for a non-canonical candidate of the model is not seen at any port, because the block judges only the chains it had room to start.
 An entry that such a decrement brings to zero therefore still starts chains in the model, and their predictions are accepted but not required and send no verdict.
-At the end of a test the model compares its counts with the 32 event counters read over APB.
+At the end of a test the model compares its counts with the 36 event counters read over APB.
 
 .. list-table::
    :header-rows: 1
@@ -116,7 +116,7 @@ At the end of a test the model compares its counts with the 32 event counters re
    * - check
      - fails when
    * - unpredicted request
-     - an issued line matches no live prediction of its engine and ASID, or matches one of a probation chain, one discarded by a flush or context event, or one whose level does not follow from the pressure and accuracy class
+     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, or one whose level does not follow from the pressure and the requester's accuracy class
    * - window and enable
      - an issued line lies outside every enabled window, or its engine was disabled, under the registers of its cycle
    * - cancel
@@ -590,7 +590,7 @@ The harnesses assume the following of the neighbouring units:
      - proved
    * - chain_executor_bmc
      - ``cpf_chain_executor``
-     - operations of all four contexts for one trigger, forks through the start queue included, plus hop budgets never exceed the trigger budget
+     - operations of all four contexts for one trigger, forks included, plus hop budgets never exceed the trigger budget
      - full, ALU cut
      - smtbmc yices
      - bmc depth 8
@@ -624,8 +624,33 @@ The harnesses assume the following of the neighbouring units:
      - 16 entries
      - smtbmc bitwuzla
      - bmc depth 10
+   * - commit_ingest
+     - ``cpf_commit_ingest``
+     - no record is lost, moved or changed between the commit port and the classified lanes (the ingest has no drop path), and the ASID, privilege and context tag of each lane follow the events of the lanes below it
+     - COMMIT_WIDTH 2
+     - smtbmc bitwuzla
+     - proved
+   * - corr_table
+     - ``cpf_corr_table``
+     - no two valid entries hold one key, seen through two lookups by index, and a lookup in the cycle of a write to the same entry returns the old contents
+     - 8 entries
+     - smtbmc bitwuzla
+     - proved
+   * - data_extractor
+     - ``cpf_data_extractor``
+     - a demand start follows a clean matching demand beat and a tracked start a clean tracker hit, and a poisoned beat makes no root lookup
+     - full, in a form that holds since reset rather than per start, without the tracker entry's liveness
+     - smtbmc bitwuzla
+     - proved
+   * - stride_generator, spatial_replay
+     - ``cpf_stride_generator``, ``cpf_spatial_replay``
+     - every candidate is granted or counted as a drop, and nothing is granted twice
+     - one candidate per trigger (stride), one line per footprint (spatial)
+     - smtbmc bitwuzla
+     - proved
 
 The 13-operation budget rests on three results.
 ``executor_context`` proves the budget of one path, ``executor_start_queue`` proves that the queue neither loses, duplicates nor invents a start, and ``chain_executor_bmc`` checks the whole executor for one trigger over 8 cycles.
 k-induction on the whole executor did not finish within 10 minutes, so the whole-executor bound is bounded at depth 8 only.
-The commit ingest, sample table, correlation table, data extractor, baseline engines and the detector outside its FIFO have no proofs.
+The sample table and the detector outside its FIFO have no proofs.
+The correlation table, data extractor and candidate-buffer proofs read some internal signals so that the induction closes.
