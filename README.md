@@ -38,14 +38,14 @@ Stride, stream and spatial engines sit beside it under one throttling arbiter, a
 
 - Commit ingest of up to 8 records a cycle with no ready, instruction classification with RV64 W-form and shift rules, cPC and PC-tag hashing, an 8-entry ASID map with 3-bit context tags, the committed integer register file, and trap, flush, context-switch and privilege-change ordering by lane.
 - Sample table and classifier with per-level demand misses and prefetch hits, epoch decay, target and friendly-producer selection by multiplication, and an 8-entry candidate table with use counts, learned PC tags and alias marks.
-- Correlation detector with a 64-record FIFO, a node table with ancestor masks, a produce map over the 31 writable registers, overwrite invalidation, four records drained a cycle, and one edge recorded a cycle.
-- Correlation table of CT_ENTRIES entries (4-way), two successor slots with counters, confidence with probation, alias protection, context tags and privilege.
-- Source predictor (8 entries) loaded from the committed register file.
-- Data extractor for demand beats, hop continuations and friendly-producer prefetch fills, with the 16-entry offset histogram and its 0.1 threshold, width and sign, and poison.
+- Correlation detector with a 64-record FIFO banked by commit lane, a node table with ancestor masks, a produce map over the 31 writable registers, overwrite invalidation, four records drained a cycle, and one edge recorded a cycle.
+- Correlation table of CT_ENTRIES entries (4-way), two successor slots with counters, confidence with probation, a late counter per entry that holds back the demand-beat triggers of an entry whose requests come too late, alias protection, context tags and privilege.
+- Source predictor (8 entries) loaded from the committed register file, learning from the two lowest matching commit lanes a cycle.
+- Data extractor for demand beats, hop continuations and friendly-producer prefetch fills, with two line buffers back-pressured by the start queue, the 16-entry offset histogram and its 0.1 threshold, width and sign, and poison.
 - Chain executor with an 8-entry start queue and four contexts, each with a two-stage 64-bit ALU, and a 13-operation budget per trigger split at forks.
-- Stride and stream engine, spatial-region engine, and an arbiter with per-engine accuracy, DRAM-pressure throttling and demotion, and programmable priorities.
-- Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual, recent-line and physical duplicate filters, the DTLB probe, cacheable windows, the request port with a cancel bit, and the issued-prefetch tracker.
-- APB3 registers and 32 event counters, one for every drop reason. The C header is `sw/include/cpf_regs.h`.
+- Stride and stream engine, spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
+- Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, cacheable windows, the request port with a cancel bit and a 3-bit requester ID, and the issued-prefetch tracker.
+- APB3 registers and 36 event counters, one for every drop reason. The C header is `sw/include/cpf_regs.h`.
 
 The specification is `doc/interface.rst`, the design is described in `doc/microarchitecture.rst`, the test plan is `doc/verification.rst` and the trace testbench is described in `doc/testbench.rst`.
 The design review findings and the tests that cover them are in `doc/design_review.rst`.
@@ -62,7 +62,7 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `dv/tests/cases/` | the C kernels with their start-up code and linker script |
 | `formal/` | SymbiYosys proofs |
 | `sw/include/` | register header |
-| `syn/` | OpenROAD flow configuration and SDC |
+| `syn/` | OpenROAD flow configuration and SDC, the synthesis and layout scripts and the layout report check |
 | `mk/` | make fragments included by the `Makefile` |
 
 ## Commands
@@ -75,14 +75,14 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make test TEST=<name>` | runs one directed test or unit test |
 | `make lint` | Verilator `-Wall` and slang on the default build and the sweep's extreme parameter sets |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make mutants` | runs the mutant table `dv/mutants.tsv` for the units whose tests pass |
+| `make mutants` | runs the mutant table `dv/mutants.tsv` (deliberate test bugs, each applied to a copy of the design) |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and cover-point coverage |
 | `make sweep` | repeats the directed tests and the trace replays at the parameter sets of `mk/sweep.mk` (each parameter around the default, and two corners) |
 | `make synth` | synthesizes the design with the OpenROAD flow (ASAP7) and times the netlist at the slow corner |
-| `make pnr` | not built yet: it says so and exits non-zero |
+| `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) and fails on negative setup or hold slack, a router DRC violation or an unrouted net |
 
-CI runs `bash .ci/run`, which installs the tools the kernels need (the Debian packages `gcc-riscv64-unknown-elf` and `device-tree-compiler`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint`, `make elab`, `make test` and `make mutants`.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`, with `make formal` beside them, and prints the result and time of each.
 
 ## Results
 
