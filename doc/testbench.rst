@@ -292,6 +292,67 @@ A run fails on a watchdog, on an error of the environment's own checks (a reques
 The result line is printed before the run fails, so the summary still has its figures.
 A missed target does not fail it.
 
+Kernel analysis
+---------------
+
+The figures below come from ``make test`` at seed 1 (measured region, correlation engine on), with the event counts of the whole run.
+Coverage compares the target misses with the run in which the correlation engine is disabled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - target loads
+     - trigger kind that can cover them
+     - coverage
+     - main drops (whole run)
+   * - ``linked_list``
+     - the node load of the walk (PC 0x80000032)
+     - none
+     - 0.0%
+     - 23,482 demand triggers held back by the late counter, 3,136 late drops
+   * - ``bfs``
+     - two loads of the traversal (PCs 0x8000007e and 0x80000060)
+     - friendly producer on ``queue`` for the vertex record, a demand beat of the record for ``visited[u]``
+     - 0.0%
+     - 23,480 held back late, 23,081 throttled, 1,540 shadow entries with 137 uses
+   * - ``hash_chain``
+     - the bucket head and chain-node loads (PCs 0x8000005e and 0x80000054)
+     - demand beats and hops along the chain
+     - 5.5%
+     - 11,635 throttled, 8,192 held back late, 7,007 hop requests issued
+   * - ``cond_gather``
+     - ``a[b[i]]``
+     - friendly producer on ``b``
+     - 10.3%
+     - 9,426 throttled, 1,534 zero-confidence triggers
+   * - ``csr_spmv``
+     - ``x[col[k]]``
+     - friendly producer on ``col``
+     - 0.5%
+     - 7,621 queue full, 6,484 recent-line duplicates, 3,940 held back late
+   * - ``ptr_array``
+     - ``p[i]->weight``
+     - friendly producer on ``p``
+     - 0.1%
+     - 48,516 queue full, 32,830 held back late, 29,031 busy line buffers
+
+``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
+A demand-beat chain can only be late here, which is what the late counter measures: its demand triggers saturate the counter and are held back, and no request is issued in the measured region.
+No friendly producer exists, because nothing walks the list ahead of the core, so a prefetcher of this kind cannot remove these misses, and the kernel counts 0% in the mean of the six.
+
+On ``bfs`` the demand-beat triggers are late for the same reason, and the correlation requesters sit at the LOW class, where 137 shadow uses of 1,540 entries (9%) stay below the rise threshold, so no correlation request issues in the measured region.
+Which requester holds those shadow entries, and whether the ``queue`` chains compute the right record addresses in time, was not measured separately.
+
+``hash_chain`` and ``cond_gather`` issue requests whose addresses are right (a Spike score of 96% and 99.5%).
+On ``cond_gather`` almost every issued request is used (98%), and coverage is limited by the requests the arbiter throttles while the friendly requester is below the HIGH class and by the negative indices, whose chains end below the array and lower the entry's confidence.
+On ``hash_chain`` the hops run, but only a quarter of the requests are used before eviction, and 11,635 candidates are throttled at the LOW class.
+
+On ``csr_spmv`` and ``ptr_array`` most issued requests are not used, and fewer of their addresses than on the other kernels are future addresses of the target load (a Spike score of 62.9% and 14.0%).
+Each friendly fill of ``p`` or ``col`` starts up to eight or sixteen chains, which fill the 16-entry queue (``EV_QUEUE_FULL``) and the line buffers (``EV_TRIGGER_BUSY``), so the requests that issue are a thinned sample of the chains.
+On ``ptr_array`` the friendly requester keeps rising out of the LOW class through shadow uses (461 uses of 637 entries), because a shadow use counts a later demand access to the line at any distance, while only 3.9% of its issued lines are used before eviction.
+The low Spike score of these two kernels is not yet explained: the run does not separate wrong addresses from right addresses that arrive outside the score window.
+
 Running
 -------
 

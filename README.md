@@ -90,36 +90,54 @@ The four targets of the statement of work, measured by `make test` (the trace re
 
 | target | figure | measured | result |
 | --- | --- | --- | --- |
-| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 2.3% | missed |
-| accuracy: correlation prefetches used before eviction | at least 60% | 50.1% of 4,018 requests | missed |
-| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 1.27 (hash_chain, the worst kernel) | missed |
-| latency: fill to request of a three-operation chain with a DTLB hit | at most 12 cycles | demand beat 11, baseline prefetch fill 12, hop 12 | met |
+| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 2.7% | missed |
+| accuracy: correlation prefetches used before eviction | at least 60% | 25.7% of 11,338 requests | missed |
+| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.889 (hash_chain, the worst kernel) | met |
+| latency: fill to request of a three-operation chain with a DTLB hit | at most 12 cycles | demand beat 12, friendly-producer fill 12, hop 12 | met |
 
-Target loads are chosen from the trace alone (the non-strided load PCs with the most misses in a prefetch-free L1 model, at most four), so the runs with and without the correlation engine count the same loads (see `doc/testbench.rst`).
+Per kernel, from the same run (`make test`, seed 1, measured region only):
+
+| kernel | target misses off / on | coverage | correlation requests issued / used | accuracy | score against Spike | noise per 1,000 |
+| --- | --- | --- | --- | --- | --- | --- |
+| bfs | 17,137 / 17,137 | 0.0% | 0 / 0 | none issued | none issued | 0.003 |
+| cond_gather | 14,228 / 12,767 | 10.3% | 1,558 / 1,527 | 98.0% | 99.5% | 0.000 |
+| csr_spmv | 19,132 / 19,027 | 0.5% | 439 / 115 | 26.2% | 62.9% | 0.000 |
+| hash_chain | 18,153 / 17,150 | 5.5% | 4,180 / 1,069 | 25.6% | 96.3% | 0.889 |
+| linked_list | 13,000 / 13,000 | 0.0% | 0 / 0 | none issued | none issued | 0.000 |
+| ptr_array | 49,987 / 49,948 | 0.1% | 5,161 / 202 | 3.9% | 14.0% | 0.000 |
+
+Target loads are chosen from the trace alone (the non-strided load PCs with the most misses in a prefetch-free L1 model, at most four), so the runs with and without the correlation engine count the same loads. `doc/testbench.rst` explains the figure of each kernel.
 
 | check | make target | result |
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| SymbiYosys proofs (13, see `doc/verification.rst`) | `make formal` | 13 passed, two of them bounded, in the last full run before the retiming attempt; after it the executor proofs passed again and the queue proof needed a longer time limit on a loaded machine |
-| line and branch coverage of `rtl/` | `make coverage` | 95.0% lines, 97.8% branches, 13 of 13 cover points, measured before the last retiming and reference-model changes and not rerun since |
-| synthesis and slow-corner timing of the netlist, before placement | `make synth` | 599,392 cells, 71,140 um2, worst setup slack -1,341 ps (before the retiming attempt: 595,078 cells, 43,378 flops, -2,172 ps) |
-| mutants (30 rows of `dv/mutants.tsv`, deliberate test bugs applied to copies) | `make mutants` | 20 killed, 2 waived as equivalent, 8 survived (see known issues) |
+| unit, directed and trace tests | `make test` | 61 passed, and the 11 tests of `dv/known_issues.txt` fail as listed, in 516 s on a loaded eight-core machine |
+| SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 1,281 s on two jobs of a loaded machine |
+@@COVERAGE@@
+@@SYNTH@@
+@@PNR@@
+@@MUTANTS@@
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
 Every missed target and every missing feature is listed here.
 
-- The coverage, accuracy and noise targets are missed (figures above). Two rounds of design changes were measured: the low-accuracy sampling in the arbiter and the eight-rank classifier were kept. Most correlation requests are redundant because chains started by demand beats compute the address of a load that the core issues right after its producer, and the friendly-producer path, which would run ahead, is starved by a full queue in the pointer-array kernels. The arbiter knows one accuracy class per engine, so on hash_chain the sampled requests of a good engine also fall to the low class.
-- Timing at 533 MHz is not met. Before placement, `make synth` first gave a worst setup slack at the slow corner of -2,172 ps, in the chain executor (the context check of the control broadcast gating the ALU stage), with the data extractor (histogram allocation over eight commit lanes) at about -1,775 ps, the correlation table at -409 ps, the sample table at -322 ps and the prefetch queue at -111 ps; every other unit met. After one retiming attempt `make synth` gives -1,341 ps. Unit-level runs of the same flow then met in the chain executor (+64 ps) and the queue (+256 ps) and still failed in the data extractor (-502 ps, its own event counting, moved behind a register afterwards and not rerun) and the sample table (-39 to -71 ps, the victim ranking). The flop count (43,378) is above the storage recount (38,496 bits with pipeline registers, line buffers, configuration and counters) because some pipeline registers are not counted in the unit sections. `make pnr` is not built.
-- Storage of tables and queues is 3,472 bytes against roughly 3 KB (the storage table of `doc/microarchitecture.rst`, counted from field widths). The prefetch queue and recent-line filter are 108 bytes over their share and the correlation table 104 bytes over.
-- The reference model does not predict every request of four trace replays (`dv/known_issues.txt`), and at `NODE_ENTRIES` 8 it cannot predict how a use count splits between two ASIDs, because tree-opening time is left open by the specification.
-- The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
-- Eight mutants survive their tests, each noted in `dv/mutants.tsv` with the test that would catch it and is not written yet: the spatial table held in reset, the spatial enable, the classifier's coverage threshold, the arbiter's L1 used count, two duplicate checks in the prefetch queue, the extractor's tracker start and its line-buffer order after reset. Mostly they show that no directed test checks the baseline engines and the classifier at the ports. Two more (out-of-range loop bounds) are waived as equivalent by argument, without an eqy proof. `make mutants` runs every row and fails only on a survivor that is not noted.
-- `make sweep` has run once, with the directed suite only and while the reference model was still changing, and ended with 2 of 9 parameter sets passing. It has not been rerun, so the results at parameter sets other than the default are unknown.
+- The coverage and accuracy targets are missed (figures above, from `make test`). The best figures over every measured round are 2.7% coverage (this design) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Three rounds of design changes have now been measured, and the third (per-requester accuracy with the shadow filter, the demand-line filter, the per-entry late counter and the extractor back-pressure) brought the noise target in but lowered accuracy, because a friendly-producer requester on ptr_array and hash_chain rises again through shadow uses (461 uses of 637 shadow entries on ptr_array) while few of its issued lines are used before eviction. A shadow use counts a later demand access to the line at any distance, so it does not measure timeliness. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known.
+- The reference model does not predict every request of six trace replays and five directed tests (`dv/known_issues.txt`). Three of the replays (csr_spmv with the correlation engine on, hash_chain with it off and with random values) passed before this revision and are regressions that are not yet analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires. Three directed tests see 255 requests where 256 are expected and stop before their counters are read.
+- The model is looser than the specification in three places: it never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start, it allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
+@@TIMING@@
+- Storage of tables and queues is 3,472 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 101 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
+- The commit ingest (47,319 cells, most of it the committed register file with eight write ports) and the baseline engines were not restructured. The three baseline tables still repeat their demand-lane registration and round-robin victim blocks, and the spatial replay repeats the stride generator's output logic. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest; with the flow's default input delay on its own it misses by 295 ps.
+@@PNRISSUE@@
+- The synthesized netlist has not been run through a top-level test, and no netlist has been started from X in Icarus, so the gate-level checks of the layout sign-off are not done.
+- `make sweep` has not been run on this design: the sweep runner prints a results table, but no parameter set other than the default was run to its end, so the results at other parameter sets are unknown.
+- Mutants: each row still names the directed suite or the detector unit test rather than the shortest test that kills it, so `make mutants` is the longest CI target. The new directed tests written for the eight surviving rows (`spatial_replay`, `spatial_disabled`, `theta_cov_edge`, `accuracy_l1_used`, `tracker_alloc_overlap`, `tracker_dup_dead_response`, `tracker_miss_held`, `line_buffer_order`) have not been shown to kill them, and the rows keep their survivor notes until a run does. Two rows (out-of-range loop bounds) are waived as equivalent by argument, without an eqy proof.
+- Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
-- Formal: k-induction on the whole chain executor did not finish within ten minutes, so the 13-operation budget is proved per path and bounded at depth 8 for the whole executor. The commit ingest, sample table, correlation table, data extractor, baseline engines and the detector outside its FIFO have no proofs.
-- The recent-line filter and the duplicate check of translated queue entries use a 16-bit hash, so a collision drops a prefetch, and for a hop candidate attaches its continuation to the other line.
+- The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
+- At `NODE_ENTRIES` 8 the reference model cannot predict how a use count splits between two ASIDs, because tree-opening time is left open by the specification.
+- The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
-- `make test` took 5.5 minutes on eight cores from a clean clone, and `make mutants` took 34 minutes on a busy machine, so CI runs well past its aim of ten minutes.
+- @@CITIME@@
