@@ -345,7 +345,7 @@ On ``bfs`` the demand-beat triggers are late for the same reason, and the correl
 Which requester holds those shadow entries, and whether the ``queue`` chains compute the right record addresses in time, was not measured separately.
 
 ``hash_chain`` and ``cond_gather`` issue requests whose addresses are right (a Spike score of 96% and 99.5%).
-On ``cond_gather`` almost every issued request is used (98%), and coverage is limited by the requests the arbiter throttles while the friendly requester is below the HIGH class and by the negative indices, whose chains end below the array and lower the entry's confidence.
+On ``cond_gather`` almost every issued request is used (98%), and coverage is limited by the 9,426 candidates that the arbiter throttles and the 1,534 triggers that find the entry at zero confidence, which the chains of the negative indices can cause. The split of these drops between the causes was not measured.
 On ``hash_chain`` the hops run, but only a quarter of the requests are used before eviction, and 11,635 candidates are throttled at the LOW class.
 
 On ``csr_spmv`` and ``ptr_array`` most issued requests are not used, and fewer of their addresses than on the other kernels are future addresses of the target load (a Spike score of 62.9% and 14.0%).
