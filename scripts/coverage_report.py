@@ -77,6 +77,13 @@ def design_files(root):
     return [os.path.normpath(name) for name in names if name.endswith(".sv")]
 
 
+def has_statements(path):
+    """A file that only instantiates units, as the top level does, has no points."""
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    return re.search(r"\b(always_ff|always_comb|always|assign|function)\b", text) is not None
+
+
 def repo_path(path, root):
     if os.path.isabs(path):
         path = os.path.relpath(path, root)
@@ -182,12 +189,17 @@ def main():
                 test_failures.append(f"{run} ({target})")
         else:
             test_failures.append(f"{run} (did not run)")
+    # a test that stops on a listed failure writes no data, and the other runs still count
+    known_runs = {entry.split(" (")[0] for entry in known_failures}
+    missing_known = [run for run in missing if run in known_runs]
+    missing = [run for run in missing if run not in known_runs]
     for run in missing:
         out.append(f"coverage: {run} produced no coverage data")
     for run in test_failures:
         out.append(f"coverage: test failed in {run}")
     for run in known_failures:
-        out.append(f"coverage: test failed in {run}, listed in {KNOWN_ISSUES}; its data counts")
+        note = "it wrote no coverage data" if run.split(" (")[0] in missing_known else "its data counts"
+        out.append(f"coverage: test failed in {run}, listed in {KNOWN_ISSUES}; {note}")
     failed |= bool(missing) or bool(test_failures)
 
     # exclusions
@@ -276,7 +288,8 @@ def main():
             out.append(f"coverage: no {name} points of rtl/ in the data")
             failed = True
     for file_name in design_files(root):
-        if file_name not in per_file and not file_name.endswith("_pkg.sv"):
+        if file_name not in per_file and not file_name.endswith("_pkg.sv") and \
+                has_statements(os.path.join(root, file_name)):
             out.append(f"coverage: no points of {file_name} in the data")
             failed = True
 
