@@ -114,9 +114,9 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
 | unit, directed and trace tests | `make test` | 61 passed, and the 11 tests of `dv/known_issues.txt` fail as listed, in 516 s on a loaded eight-core machine |
 | SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 1,281 s on two jobs of a loaded machine |
-@@COVERAGE@@
-@@SYNTH@@
-@@PNR@@
+| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.6% of lines (993 of 1,017), 98.1% of branches (1,057 of 1,077), 13 of 13 cover points, from every run that passed (a test that fails as a listed known issue stops before it writes data) |
+| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps) |
+| layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_pf_tracker` and `cpf_regs`, laid out from the design as it stood before the requester IDs: 12,406 and 21,356 cells, setup +83.7 and +481.4 ps, hold +23.5 and +26.0 ps, every net routed, no DRC violation |
 @@MUTANTS@@
 
 ## Known issues
@@ -127,10 +127,10 @@ Every missed target and every missing feature is listed here.
 - The coverage and accuracy targets are missed (figures above, from `make test`). The best figures over every measured round are 2.7% coverage (this design) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Three rounds of design changes have now been measured, and the third (per-requester accuracy with the shadow filter, the demand-line filter, the per-entry late counter and the extractor back-pressure) brought the noise target in but lowered accuracy, because a friendly-producer requester on ptr_array and hash_chain rises again through shadow uses (461 uses of 637 shadow entries on ptr_array) while few of its issued lines are used before eviction. A shadow use counts a later demand access to the line at any distance, so it does not measure timeliness. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known.
 - The reference model does not predict every request of six trace replays and five directed tests (`dv/known_issues.txt`). Three of the replays (csr_spmv with the correlation engine on, hash_chain with it off and with random values) passed before this revision and are regressions that are not yet analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires. Three directed tests see 255 requests where 256 are expected and stop before their counters are read.
 - The model is looser than the specification in three places: it never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start, it allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
-@@TIMING@@
+- Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. `make synth` reports the worst path of the whole design, not one per unit.
 - Storage of tables and queues is 3,472 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 101 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
 - The commit ingest (47,319 cells, most of it the committed register file with eight write ports) and the baseline engines were not restructured. The three baseline tables still repeat their demand-lane registration and round-robin victim blocks, and the spatial replay repeats the stride generator's output logic. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest; with the flow's default input delay on its own it misses by 295 ps.
-@@PNRISSUE@@
+- `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Three units have been laid out and pass (`cpf_arbiter` of this design, and `cpf_pf_tracker` and `cpf_regs` of the design before the requester IDs), and a layout of `cpf_spatial` had not finished. The other units, the five above 40,000 cells among them, have not been laid out, so the layout sign-off is not done.
 - The synthesized netlist has not been run through a top-level test, and no netlist has been started from X in Icarus, so the gate-level checks of the layout sign-off are not done.
 - `make sweep` has not been run on this design: the sweep runner prints a results table, but no parameter set other than the default was run to its end, so the results at other parameter sets are unknown.
 - Mutants: each row still names the directed suite or the detector unit test rather than the shortest test that kills it, so `make mutants` is the longest CI target. The new directed tests written for the eight surviving rows (`spatial_replay`, `spatial_disabled`, `theta_cov_edge`, `accuracy_l1_used`, `tracker_alloc_overlap`, `tracker_dup_dead_response`, `tracker_miss_held`, `line_buffer_order`) have not been shown to kill them, and the rows keep their survivor notes until a run does. Two rows (out-of-range loop bounds) are waived as equivalent by argument, without an eqy proof.
@@ -140,4 +140,4 @@ Every missed target and every missing feature is listed here.
 - At `NODE_ENTRIES` 8 the reference model cannot predict how a use count splits between two ASIDs, because tree-opening time is left open by the specification.
 - The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
-- @@CITIME@@
+- CI was not timed end to end on this design. On a machine that also ran three layouts, a synthesis and a mutant run, `make lint`, `make elab`, `make test` and `make coverage` took about 65 minutes together, so the aim of half an hour is not shown.
