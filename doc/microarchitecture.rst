@@ -479,6 +479,61 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 1,152
      - 144
 
+Cells per unit
+==============
+
+``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7.
+Its last run gave 436,702 cells and 56,140 um2, with a worst setup slack of -271.9 ps at the slow corner before placement, on a path from one chain context's state register to another context's successor register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+   * - correlation table
+     - 74,713
+     - 7,302
+   * - commit ingest
+     - 46,696
+     - 4,622
+   * - correlation detector
+     - 46,574
+     - 5,968
+   * - data extractor
+     - 42,761
+     - 4,019
+   * - prefetch queue
+     - 39,058
+     - 3,842
+   * - chain executor
+     - 37,030
+     - 3,434
+   * - source predictor
+     - 35,876
+     - 769
+   * - stride and stream engine
+     - 28,913
+     - 3,992
+   * - sample table
+     - 26,883
+     - 1,786
+   * - spatial engine
+     - 21,899
+     - 3,761
+   * - registers and counters
+     - 17,565
+     - 1,665
+   * - issued-prefetch tracker
+     - 10,952
+     - 1,556
+   * - arbiter
+     - 7,488
+     - 837
+
+The flop count of 43,553 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
+The commit ingest keeps most of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
+
 *****
 Units
 *****
