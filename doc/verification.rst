@@ -520,6 +520,12 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
    * - ``line_buffer_order``
      - a gather root trained as a friendly producer over all eight words, two stride prefetches with its trigger, and their two fills on consecutive cycles as the first fills after reset
      - every request of the first line leaves before any request of the second
+   * - ``hop_alias_marked``
+     - a list node issued with its continuation, a committed load that aliases the list load's cPC, then the node's fill
+     - no request from the fill, ``EV_ALIAS`` 1
+   * - ``accuracy_stride_used``
+     - stride requests of one load over a window of 256 issues, with the L1 reporting the first 70 used and the others evicted unused
+     - the stride class is MID: demoted to L2 at pressure 2, at L1 at pressure 0
 
 Formal proofs
 -------------

@@ -5,8 +5,11 @@
   mutants.py locate                move each row to the line that now holds its old text
   mutants.py pick [ID...]          give rows the shortest passing test that kills them
   mutants.py run [--record] [ID...] apply each row to a copy of the tree and run its test,
-                                   and with --record name the failing test of a killed
-                                   suite row in its test column
+                                   and with --record write each verdict, and name the
+                                   failing test of a killed suite row in its test column
+
+A row whose test is "eqy" is judged by an equivalence proof of its module, the unmodified
+file against the mutated one, and is equivalent only when every partition is proved.
 """
 import concurrent.futures
 import os
@@ -14,20 +17,24 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants.tsv"
 CI_UNITS = "dv/mutants_units.txt"
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "verdict", "note"]
 EXCLUDED = {"rtl/cpf_pkg.sv", "rtl/cpf_top.sv"}
 WORK = os.path.join("build", "mutants")
 SUITE_TESTS = ("test-mutant_top", "test-unit_detector")
+EQY_TEST = "eqy"
 
-MAKE_ARGS = ["BUILD=build"]
+# verdicts that leave a row without failing the run
+EXCUSED = ("no build", "line gone")
 
 # a build error or a wall-clock time-out is never a kill
 BUILD_LIMIT = int(os.environ.get("MUTANT_BUILD_LIMIT", "1800"))
 RUN_LIMIT = int(os.environ.get("MUTANT_RUN_LIMIT", "1200"))
+PROOF_LIMIT = int(os.environ.get("MUTANT_PROOF_LIMIT", "3600"))
 
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -72,14 +79,16 @@ def read_table():
         return [], []
     with open(TABLE) as handle:
         lines = [line.rstrip("\n") for line in handle if line.strip()]
+    header = lines[0].split("\t") if lines else COLUMNS
     rows = []
     removed = []
     for line in lines[1:]:
         if line.startswith("#"):
             removed.append(line)
             continue
-        row = dict(zip(COLUMNS, line.split("\t")))
-        row.setdefault("note", "")
+        row = dict(zip(header, line.split("\t")))
+        for column in COLUMNS:
+            row.setdefault(column, "")
         rows.append(row)
     return rows, removed
 
@@ -143,7 +152,7 @@ def draw(count, seed, only=None):
                 old = handle.readlines()[int(number) - 1].rstrip("\n")
             rows.append({"id": str(next_id), "unit": unit_of(path), "file": path, "line": number,
                          "class": kind, "old": old.strip(), "new": mutate(old).strip(),
-                         "test": test_of(unit_of(path)), "note": ""})
+                         "test": test_of(unit_of(path)), "verdict": "", "note": ""})
             next_id += 1
     os.remove(seed_file)
     write_table(rows, removed)
@@ -239,10 +248,19 @@ def build_targets(test):
     return ["directed-build"]
 
 
+def build_jobs():
+    """Compiler jobs of one copy's build, so that the copies together fill the machine once."""
+    jobs = os.environ.get("MUTANT_BUILD_JOBS")
+    if jobs:
+        return max(1, int(jobs))
+    return max(1, (os.cpu_count() or 2) // workers_wanted())
+
+
 def make(root, targets, limit, log):
     start = time.time()
+    arguments = ["BUILD=build", f"JOBS={build_jobs()}"]
     try:
-        done = subprocess.run(["make", "--no-print-directory"] + MAKE_ARGS + targets, cwd=root,
+        done = subprocess.run(["make", "--no-print-directory"] + arguments + targets, cwd=root,
                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                               timeout=limit, env=environment())
         output, code = done.stdout, done.returncode
@@ -266,8 +284,53 @@ def detector_configs():
     return query("DETECTOR_CONFIGS")
 
 
-def judge(root, test):
+def rtl_files(root):
+    with open(os.path.join(root, "rtl", "cpf_top.f")) as handle:
+        names = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+    return [os.path.abspath(os.path.join(root, name)) for name in names]
+
+
+def prove(root, row):
+    """Equivalence of the row's module before and after the mutant, with eqy."""
+    start = time.time()
+    module = "cpf_" + row["unit"]
+    work = os.path.abspath(os.path.join(root, "eqy"))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    gold = [os.path.abspath(path) for path in rtl_files(".")]
+    gate = rtl_files(root)
+    config = os.path.join(work, "mutant.eqy")
+    with open(config, "w") as handle:
+        for section, files in (("gold", gold), ("gate", gate)):
+            handle.write(f"[{section}]\nread_slang {' '.join(files)} --top {module}\n"
+                         f"prep -top {module}\n\n")
+        # most partitions are combinational between matched flops, so one step of sat
+        # decides them, and the rest go on to induction
+        handle.write("[strategy sat]\nuse sat\ndepth 1\n\n"
+                     "[strategy induction]\nuse sby\ndepth 5\nengine smtbmc yices\n")
+    env = environment()
+    env["TMPDIR"] = "/tmp"
+    try:
+        done = subprocess.run(["eqy", "-f", "-j", str(build_jobs()), "-d", "run", config],
+                              cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=PROOF_LIMIT, env=env)
+        output, code = done.stdout, done.returncode
+    except subprocess.TimeoutExpired:
+        output, code = "eqy: time-out\n", None
+    with open(os.path.join(root, "mutant.log"), "w") as handle:
+        handle.write(output)
+    took = time.time() - start
+    if code is None:
+        return "time-out", took
+    proved = code == 0 and re.search(r"Successfully proved designs equivalent", output)
+    unproved = re.search(r"Failed to prove", output)
+    return ("equivalent" if proved and not unproved else "not proved"), took
+
+
+def judge(root, test, row=None):
     """Build, then run: killed, survived, no build or time-out."""
+    if test == EQY_TEST:
+        return prove(root, row)
     code, _ = make(root, build_targets(test), BUILD_LIMIT, "mutant-build.log")
     if code is None:
         return "time-out", 0.0
@@ -297,34 +360,51 @@ def git_tree():
                           check=True).stdout.split()
 
 
-def baselines(tests, tree, workers):
-    """Each test on the unmodified design, with its run time, built once per build target."""
-    groups = {}
-    for test in tests:
-        groups.setdefault(tuple(build_targets(test)), []).append(test)
-    roots = {targets: os.path.join(WORK, "baseline-" + "-".join(
-        target.replace("/", "_") for target in targets)) for targets in groups}
+class Baseline:
+    """Tests on the unmodified design, run in the tree itself, each once.
 
-    def build_group(targets):
-        copy_tree(tree, roots[targets])
-        code, _ = make(roots[targets], list(targets), BUILD_LIMIT, "baseline-build.log")
-        return targets, code == 0
+    The tree's own build is the unmodified design, so it needs no copy. Builds are
+    made one at a time, because two makes of one build folder would collide.
+    """
 
-    def run_test(item):
-        targets, test = item
-        status, took = make(roots[targets], [test], RUN_LIMIT, f"baseline-{test}.log")
-        return test, (status == 0, took)
+    def __init__(self):
+        self.results = {}
+        self.lock = threading.Lock()
+        self.build_lock = threading.Lock()
+        self.built = {}
 
-    outcome = {}
+    def build(self, targets):
+        with self.build_lock:
+            if targets not in self.built:
+                code, _ = make(".", list(targets), BUILD_LIMIT,
+                               os.path.join(WORK, "baseline-build.log"))
+                self.built[targets] = code == 0
+            return self.built[targets]
+
+    def result(self, test):
+        """(passed, seconds) of one test on the unmodified design."""
+        with self.lock:
+            if test in self.results:
+                return self.results[test]
+        if test == EQY_TEST:
+            outcome = (True, float(PROOF_LIMIT))
+        elif not self.build(tuple(build_targets(test))):
+            outcome = (False, 0.0)
+        else:
+            code, took = make(".", [test], RUN_LIMIT,
+                              os.path.join(WORK, f"baseline-{test}.log"))
+            outcome = (code == 0, took)
+        with self.lock:
+            self.results[test] = outcome
+        return outcome
+
+
+def baselines(tests, workers):
+    """Each test on the unmodified design, with its run time."""
+    baseline = Baseline()
+    os.makedirs(WORK, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        built = dict(pool.map(build_group, groups))
-        runs = [(targets, test) for targets, members in groups.items() if built[targets]
-                for test in members]
-        outcome.update(pool.map(run_test, runs))
-    for targets, members in groups.items():
-        if not built[targets]:
-            outcome.update({test: (False, 0.0) for test in members})
-    return outcome
+        return dict(zip(tests, pool.map(baseline.result, tests)))
 
 
 def workers_wanted():
@@ -346,31 +426,28 @@ def run(selected, record=False):
         chosen = [row for row in rows if row["unit"] in units]
     workers = workers_wanted()
     start = time.time()
-    tests = sorted({row["test"] for row in chosen})
-    baseline = baselines(tests, tree, workers)
-    broken = [test for test in tests if not baseline[test][0]]
-    if broken:
-        print("mutants: these tests fail on the unmodified design, so no mutant can be judged: " +
-              " ".join(broken))
-        return 1
-    print(f"mutants: {len(tests)} tests pass on the unmodified design "
-          f"({time.time() - start:.0f} s)")
+    baseline = Baseline()
+    os.makedirs(WORK, exist_ok=True)
 
+    # Each row's test also runs on the unmodified design, once, after the row's own
+    # run, so the clean runs overlap the mutant builds.
     def run_one(row):
         root = os.path.join(WORK, row["id"])
         copy_tree(tree, root)
         problem = apply(row, root)
         if problem:
             return problem, 0.0
-        return judge(root, row["test"])
+        verdict, took = judge(root, row["test"], row)
+        if verdict in ("killed", "survived") and not baseline.result(row["test"])[0]:
+            return "test fails unmodified", took
+        return verdict, took
 
-    # the suite rows are the longest, so they start first
-    order = sorted(chosen, key=lambda row: -baseline[row["test"]][1])
+    # proofs and suites are the longest rows, so they start first
+    order = sorted(chosen, key=lambda row: row["test"] not in SUITE_TESTS + (EQY_TEST,))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         verdicts = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
     counts = {}
     failed = False
-    recorded = 0
     for row in chosen:
         verdict, took = verdicts[row["id"]]
         if record and verdict == "killed" and row["test"] in SUITE_TESTS:
@@ -378,29 +455,32 @@ def run(selected, record=False):
             if single:
                 print(f"mutant {row['id']:>3}: killed by {single}, recorded as its test")
                 row["test"] = single
-                recorded += 1
         counts[verdict] = counts.get(verdict, 0) + 1
+        if record:
+            row["verdict"] = verdict
         # a row that does not build or whose line is gone leaves the table with a note
-        excused = verdict in ("no build", "line gone") or (
+        excused = verdict in EXCUSED or (
             verdict == "survived" and row["note"].startswith(("waived:", "known:")))
-        failed |= verdict != "killed" and not excused
+        expected = "equivalent" if row["test"] == EQY_TEST else "killed"
+        failed |= verdict != expected and not excused
         note = f" ({row['note']})" if row["note"] else ""
         print(f"mutant {row['id']:>3} {row['unit']:<20} {row['file']}:{row['line']} "
               f"{row['test']}: {verdict}{note}")
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
     print(f"mutants: {len(chosen)} run: {summary}")
     print(f"mutants: run time {time.time() - start:.0f} s with {workers} jobs")
-    if recorded:
+    if record:
         write_table(rows, removed)
     return 1 if failed else 0
 
 
 def pick(selected):
-    """Give each row the shortest test that passes unmodified and kills it.
+    """Give each row the shortest test that kills it and passes on the unmodified design.
 
-    Rows that no single test kills keep their suite test when noted as known
-    survivors, since a new test in the suite may kill them later, and take the
-    shortest test otherwise.
+    Tests are tried shortest first, in the order of MUTANT_ORDER for the directed
+    tests and by configuration for the detector tests, and a test that kills the
+    mutant is then run on the unmodified design. Rows that no single test kills keep
+    their suite test.
     """
     rows, removed = read_table()
     tree = git_tree()
@@ -413,36 +493,38 @@ def pick(selected):
     detector = [f"test-detector-{config}-{test.replace(':', '-')}"
                 for config in detector_configs() for test in query("DETECTOR_TESTS")]
     pool_of = {"test-mutant_top": directed, "test-unit_detector": detector}
-    wanted = sorted({test for row in chosen for test in pool_of.get(row["test"], [])})
-    baseline = baselines(wanted, tree, workers)
-    for test in wanted:
-        print(f"pick: baseline {test}: {'pass' if baseline[test][0] else 'FAIL'} "
-              f"{baseline[test][1]:.0f} s")
+    baseline = Baseline()
+    os.makedirs(WORK, exist_ok=True)
 
     def pick_one(row):
         suite = row["test"]
-        tests = sorted((test for test in pool_of.get(suite, []) if baseline[test][0]),
-                       key=lambda test: baseline[test][1])
+        tests = pool_of.get(suite, [])
         root = os.path.join(WORK, "pick-" + row["id"])
         copy_tree(tree, root)
         if apply(row, root):
             return suite, "line gone"
         for test in tests:
-            verdict, _ = judge(root, test)
-            if verdict == "killed":
-                return test, verdict
-            if verdict in ("no build", "time-out"):
+            verdict, took = judge(root, test)
+            print(f"pick: mutant {row['id']:>3} {test}: {verdict} ({took:.0f} s)", flush=True)
+            if verdict == "no build":
                 return suite, verdict
-        if row["note"].startswith("known:") or not tests:
-            return suite, "survived"
-        return tests[0], "survived"
+            if verdict == "killed":
+                passed, clean_took = baseline.result(test)
+                print(f"pick: {test} on the unmodified design: "
+                      f"{'pass' if passed else 'FAIL'} ({clean_took:.0f} s)", flush=True)
+                if passed:
+                    return test, verdict
+        return suite, "survived"
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         picked = list(pool.map(pick_one, chosen))
+    rows, removed = read_table()
+    by_id = {row["id"]: row for row in rows}
     for row, (test, verdict) in zip(chosen, picked):
         print(f"pick: mutant {row['id']:>3} {row['file']}:{row['line']}: {row['test']} -> {test} "
               f"({verdict})")
-        row["test"] = test
+        by_id[row["id"]]["test"] = test
+        by_id[row["id"]]["verdict"] = verdict
     write_table(rows, removed)
     return 0
 

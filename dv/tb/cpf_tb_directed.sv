@@ -668,9 +668,11 @@ module cpf_tb_directed
   `include "cpf_tb_directed_revision.svh"
   `include "cpf_tb_directed_baseline.svh"
   `include "cpf_tb_directed_tests.svh"
+  `include "cpf_tb_directed_mutants.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start
   initial begin
+    logic found;
     rst_n = 1'b1;
     #0.5;
     rst_n = 1'b0;
@@ -680,7 +682,8 @@ module cpf_tb_directed
       fail("no +TEST given");
       finish_test();
     end
-    run_test(test_name);
+    run_mutant_test(test_name, found);
+    if (!found) run_test(test_name);
     finish_test();
   end
 
