@@ -46,8 +46,8 @@ help:
 
 ifeq ($(strip $(TEST)),)
 test:
-	$(MAKE) --no-print-directory -j$(JOBS) $(TEST_BUILDS)
-	scripts/run_tests.sh $(JOBS) $(ALL_TESTS)
+	$(MAKE) --no-print-directory -j$(JOBS) $(if $(filter 1,$(COVERAGE)),coverage-test-builds,$(TEST_BUILDS))
+	COVERAGE=$(COVERAGE) scripts/run_tests.sh $(JOBS) $(ALL_TESTS)
 else
 test:
 	$(MAKE) --no-print-directory test-$(TEST)

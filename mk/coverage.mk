@@ -60,11 +60,19 @@ $(COV_DIRECTED_BIN): $(DIRECTED_DEPS) $(COV_SCOPE)
 	  --Mdir $(@D)/obj -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
+# the warning check of the trace testbench's own build, since make test can run this one
 $(COV_TB_BIN): $(TB_DEPS) $(COV_SCOPE)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TB_VFLAGS) $(COV_FLAGS) $(TB_SOURCES) $(TB_MONITOR_C) \
 	  --Mdir $(@D)/obj -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
+	@! grep -E -A4 '^%Warning[^ ]*: $(TB_DIR)/cpf_tb_(top\.sv|pkg\.sv|monitor\.sv|refmodel\.sv|[a-z]+\.svh)' $(@D)/build.log || \
+	  { rm -f $@; exit 1; }
+
+COV_DETECTOR_BINS = $(foreach c,$(DETECTOR_CONFIGS),$(COV_BUILD)/detector/$(c)/Vtb_detector)
+
+.PHONY: coverage-builds
+coverage-builds: $(COV_EXECUTOR_BIN) $(COV_DIRECTED_BIN) $(COV_TB_BIN) $(COV_DETECTOR_BINS) traces
 
 # Every run writes its own data file and a status line naming the make test
 # target it stands for. A failing run does not stop the others.
@@ -119,6 +127,52 @@ $(COV_STATUS)/executor.txt: $(COV_EXECUTOR_BIN)
 # the long trace runs are listed first so that they start first
 coverage-runs: $(COV_RUNS:%=$(COV_STATUS)/%.txt)
 
+# With COVERAGE=1, make test runs each of its targets through one of these rules, which
+# judge the target as make test does and copy its log to where make test keeps it.
+
+define cov_test_trace_rule
+.PHONY: cov-test-top_trace-$(1)-$(2)
+cov-test-top_trace-$(1)-$(2): $(COV_STATUS)/trace-$(1)-$(2).txt
+	@mkdir -p $(TB_RUN_DIR)
+	@cp $(COV_LOGS)/trace-$(1)-$(2).log $(call run_log,$(1),$(2))
+	@grep -q ' PASS$$$$' $$< || \
+	  { tail -n 30 $(call run_log,$(1),$(2)); echo "top_trace $(1) $(2): FAILED"; exit 1; }
+	@grep -h '^CPF_RESULT' $(call run_log,$(1),$(2))
+endef
+
+$(foreach k,$(TRACE_KERNELS),$(foreach m,$(TRACE_MODES),$(eval $(call cov_test_trace_rule,$(k),$(m)))))
+
+COV_TEST_DIRECTED = $(DIRECTED_TEST_NAMES:%=cov-test-test-%)
+
+.PHONY: $(COV_TEST_DIRECTED) cov-test-test-unit_detector cov-test-test-unit_executor
+
+$(COV_TEST_DIRECTED): cov-test-test-%: $(COV_STATUS)/directed-%.txt
+	@mkdir -p $(DIRECTED_BUILD)
+	@log=$(DIRECTED_BUILD)/$*.log; cp $(COV_LOGS)/directed-$*.log $$log; \
+	grep -E "^$* measured" $$log || true; \
+	if grep -q ' PASS$$' $<; then \
+	  echo "$*: PASS"; \
+	elif grep -qE "^$*: FAIL" $$log; then \
+	  grep -E "^$*: FAIL" $$log | head -n 1; exit 1; \
+	else \
+	  echo "$*: FAIL simulation ended without a result (log $$log)"; exit 1; \
+	fi
+
+cov-test-test-unit_detector: $(COV_DETECTOR_RUNS:%=$(COV_STATUS)/%.txt)
+	@fail=0; \
+	for status in $^; do \
+	  run=$$(basename $$status .txt); \
+	  grep -q ' PASS$$' $$status || { fail=$$((fail + 1)); \
+	    echo "unit_detector: $$run failed, see $(COV_LOGS)/$$run.log"; }; \
+	done; \
+	echo "unit_detector: $$(( $(words $^) - fail )) passed, $$fail failed"; \
+	test $$fail -eq 0
+
+cov-test-test-unit_executor: $(COV_STATUS)/executor.txt
+	@grep -E "^(PASS|FAIL|  )" $(COV_LOGS)/executor.log; \
+	grep "^unit_executor: " $(COV_LOGS)/executor.log || echo "unit_executor: 0 passed, 1 failed"; \
+	grep -q ' PASS$$' $<
+
 else
 COV_FRAGMENT_READ := 1
 
@@ -129,7 +183,11 @@ COV_DETECTOR_RUNS = $(foreach c,$(DETECTOR_CONFIGS),$(foreach t,$(DETECTOR_TESTS
 COV_EXECUTOR_RUNS = executor
 COV_RUNS = $(COV_TRACE_RUNS) $(COV_DIRECTED_RUNS) $(COV_DETECTOR_RUNS) $(COV_EXECUTOR_RUNS)
 
-.PHONY: coverage-run coverage-report
+.PHONY: coverage-run coverage-report coverage-test-builds
+
+coverage-test-builds:
+	@$(MAKE) --no-print-directory -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) -f mk/coverage.mk \
+	  coverage-builds
 
 coverage-report:
 	@shopt -s nullglob; data=($(COV_DATA)/*.dat); \
@@ -142,9 +200,11 @@ coverage-report:
 	@$(PYTHON) $(COV_REPORT) --merged $(COV_MERGED) --data $(COV_DATA) --status $(COV_STATUS) \
 	  --exclusions $(COV_EXCLUSIONS) --report $(COV_BUILD)/report.txt $(COV_RUNS)
 
+# COV_REUSE=1 keeps the runs of make test COVERAGE=1, and make runs again only those whose
+# build has changed since
 coverage-run:
 	@start=$$(date +%s); \
-	rm -rf $(COV_DATA) $(COV_STATUS) $(COV_LOGS); mkdir -p $(COV_LOGS); \
+	$(if $(filter 1,$(COV_REUSE)),,rm -rf $(COV_DATA) $(COV_STATUS) $(COV_LOGS);) mkdir -p $(COV_LOGS); \
 	$(MAKE) --no-print-directory -k -j$(JOBS) -f $(firstword $(MAKEFILE_LIST)) -f mk/coverage.mk \
 	  coverage-runs; runs=$$?; \
 	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"; \

@@ -14,8 +14,16 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 
+# COVERAGE=1 runs each target on the coverage builds and keeps their data for make coverage
+run="make --no-print-directory"
+if [ "${COVERAGE:-}" = 1 ]; then
+  rm -rf build/coverage/data build/coverage/status build/coverage/logs
+  mkdir -p build/coverage/logs
+  run="make --no-print-directory -f Makefile -f mk/coverage.mk cov-test-"
+fi
+
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c \
-  'make --no-print-directory {} > '"$logs"'/{}.log 2>&1; echo $? > '"$logs"'/{}.rc'
+  "$run"'{} > '"$logs"'/{}.log 2>&1; echo $? > '"$logs"'/{}.rc'
 
 pass=0
 fail=0
