@@ -96,4 +96,4 @@ pnr:
 	syn/pnr.sh $(or $(PNR_DIR),$(or $(TMPDIR),/tmp)/cpf-pnr) $(PNR_UNITS)
 
 mutants:
-	MUTANT_JOBS=$(JOBS) python3 scripts/mutants.py run
+	MUTANT_JOBS=$(or $(MUTANT_JOBS),$(JOBS)) python3 scripts/mutants.py run

@@ -485,6 +485,20 @@ Their expected values come from the rules of the specification, and the referenc
      - R1 in window 0 presented with ready low, R2 in window 1 translated behind it, three window-1 responses delayed, then a write disabling window 1
      - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants.tsv`` whose unit is listed in ``dv/mutants_units.txt`` to its own copy of the tree, runs the row's test there, and runs the same test once on the unmodified tree.
+A row is killed when its test fails on the copy and passes on the unmodified tree.
+A build error or a wall-clock time-out is never a kill, while the testbench watchdog is, and a test that fails on the unmodified tree fails the run.
+A row whose test is ``eqy`` is judged by an eqy proof that its module is the same with and without the mutant (one SAT step per partition, then k-induction to depth 5 for a partition that step leaves undecided), and it passes only when every partition is proved.
+A waived row survives its test and gives its argument in the note column, and at most two rows are waived.
+
+``scripts/mutants.py pick`` gives a row the shortest test that kills it.
+It tries the directed tests in the order of ``MUTANT_ORDER`` in ``mk/mutants.mk``, shortest first, and the detector unit tests one configuration at a time, and it keeps the first test that kills the mutant and passes on the unmodified tree.
+``scripts/mutants.py run --record`` writes each row's verdict into the verdict column.
+The copies share the compiler cache of the tree, and each copy builds with ``JOBS`` divided by ``MUTANT_JOBS`` compiler jobs.
+
 Mutant tests
 ------------
 

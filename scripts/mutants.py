@@ -15,6 +15,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -32,7 +33,7 @@ EQY_TEST = "eqy"
 EXCUSED = ("no build", "line gone")
 
 # a build error or a wall-clock time-out is never a kill
-BUILD_LIMIT = int(os.environ.get("MUTANT_BUILD_LIMIT", "1800"))
+BUILD_LIMIT = int(os.environ.get("MUTANT_BUILD_LIMIT", "3600"))
 RUN_LIMIT = int(os.environ.get("MUTANT_RUN_LIMIT", "1200"))
 PROOF_LIMIT = int(os.environ.get("MUTANT_PROOF_LIMIT", "3600"))
 
@@ -259,16 +260,17 @@ def build_jobs():
 def make(root, targets, limit, log):
     start = time.time()
     arguments = ["BUILD=build", f"JOBS={build_jobs()}"]
-    try:
-        done = subprocess.run(["make", "--no-print-directory"] + arguments + targets, cwd=root,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=limit, env=environment())
-        output, code = done.stdout, done.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        code = None
+    # a time-out ends the whole process group, so no compiler of the copy runs on
+    with subprocess.Popen(["make", "--no-print-directory"] + arguments + targets, cwd=root,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          env=environment(), start_new_session=True) as process:
+        try:
+            output, _ = process.communicate(timeout=limit)
+            code = process.returncode
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            code = None
     with open(os.path.join(root, log), "w") as handle:
         handle.write(output)
     return code, time.time() - start
@@ -310,13 +312,16 @@ def prove(root, row):
                      "[strategy induction]\nuse sby\ndepth 5\nengine smtbmc yices\n")
     env = environment()
     env["TMPDIR"] = "/tmp"
-    try:
-        done = subprocess.run(["eqy", "-f", "-j", str(build_jobs()), "-d", "run", config],
-                              cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=PROOF_LIMIT, env=env)
-        output, code = done.stdout, done.returncode
-    except subprocess.TimeoutExpired:
-        output, code = "eqy: time-out\n", None
+    with subprocess.Popen(["eqy", "-f", "-j", str(build_jobs()), "-d", "run", config], cwd=work,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, env=env,
+                          start_new_session=True) as process:
+        try:
+            output, _ = process.communicate(timeout=PROOF_LIMIT)
+            code = process.returncode
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            output, code = "eqy: time-out\n", None
     with open(os.path.join(root, "mutant.log"), "w") as handle:
         handle.write(output)
     took = time.time() - start

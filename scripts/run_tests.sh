@@ -15,7 +15,7 @@ if [ $# -eq 0 ]; then
 fi
 
 # COVERAGE=1 runs each target on the coverage builds and keeps their data for make coverage
-run="make --no-print-directory"
+run="make --no-print-directory "
 if [ "${COVERAGE:-}" = 1 ]; then
   rm -rf build/coverage/data build/coverage/status build/coverage/logs
   mkdir -p build/coverage/logs

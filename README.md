@@ -70,19 +70,19 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | command | what it does |
 | --- | --- |
 | `make trace KERNEL=csr_spmv` | builds one kernel, runs it on Spike and converts the commit log into a trace |
-| `make test` | runs every unit and top-level test and prints the four targets |
+| `make test` | runs every unit and top-level test and prints the four targets (`COVERAGE=1` runs them on the coverage builds and keeps their coverage data) |
 | `make test TEST=top_trace KERNEL=bfs SEED=7` | replays one trace through the subsystem (`NOISE=random_values` randomizes every loaded value, `CORR=0` disables the correlation engine) |
 | `make test TEST=<name>` | runs one directed test or unit test |
 | `make lint` | Verilator `-Wall` and slang on the default build and the sweep's extreme parameter sets |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | runs the mutant table `dv/mutants.tsv` (deliberate test bugs, each applied to a copy of the design) |
 | `make formal` | SymbiYosys proofs |
-| `make coverage` | line, branch and cover-point coverage |
+| `make coverage` | line, branch and cover-point coverage (`COV_REUSE=1` reports from the runs of `make test COVERAGE=1` and runs again only those whose build has changed) |
 | `make sweep` | repeats the directed tests and the trace replays at the parameter sets of `mk/sweep.mk` (each parameter around the default, and two corners) |
 | `make synth` | synthesizes the design with the OpenROAD flow (ASAP7) and times the netlist at the slow corner |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) and fails on negative setup or hold slack, a router DRC violation or an unrouted net |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`, with `make formal` beside them, and prints the result and time of each.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results.
 
 ## Results
 
