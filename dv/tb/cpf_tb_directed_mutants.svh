@@ -33,8 +33,8 @@ task automatic test_hop_alias_marked();
   check(issued_after(fill_edge) == 0, $sformatf(
         "%0d requests after the tracked fill of an alias-marked entry", issued_after(fill_edge)));
   event_delta(EV_ALIAS, aliases);
-  check(aliases == 1, $sformatf("EV_ALIAS %0d for one tracked fill of an alias-marked entry",
-                                aliases));
+  check(aliases == 1, $sformatf(
+        "EV_ALIAS %0d for one tracked fill of an alias-marked entry", aliases));
 endtask
 
 // stride accuracy class from l1 feedback
@@ -55,10 +55,10 @@ task automatic stride_batch(inout logic [63:0] address, inout int seen, inout in
   cycles(40);
   while (seen < u_l1.transfers.size()) begin
     if (!u_l1.transfers[seen].cancel && (u_l1.transfers[seen].requester == REQ_STRIDE)) begin
-      feedback_queue[0].push_back(u_l1.feedback_event(
-                                  u_l1.transfers[seen].pline,
-                                  (issued < STRIDE_USED) ? FEEDBACK_USED : FEEDBACK_UNUSED_EVICT
-                                  ));
+      feedback_queue[0].push_back(
+          u_l1.feedback_event(
+          u_l1.transfers[seen].pline, (issued < STRIDE_USED) ? FEEDBACK_USED : FEEDBACK_UNUSED_EVICT
+          ));
       issued++;
     end
     seen++;
@@ -68,8 +68,8 @@ endtask
 
 // requests of one batch at one pressure, all at the expected level
 task automatic stride_level_check(inout logic [63:0] address, inout int seen,
-                                  input logic [PRESSURE_W-1:0] pressure,
-                                  input cpf_level_e expected, input string what);
+                                  input logic [PRESSURE_W-1:0] pressure, input cpf_level_e expected,
+                                  input string what);
   int unsigned issued;
   int first;
   mem_cpf_pressure_s0 = pressure;
@@ -81,8 +81,11 @@ task automatic stride_level_check(inout logic [63:0] address, inout int seen,
   for (int i = first; i < u_l1.transfers.size(); i++) begin
     if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == REQ_STRIDE)) begin
       check(u_l1.transfers[i].level == expected, $sformatf(
-            "%s: stride request for line 0x%013h at level %0d", what, u_l1.transfers[i].pline,
-            u_l1.transfers[i].level));
+            "%s: stride request for line 0x%013h at level %0d",
+            what,
+            u_l1.transfers[i].pline,
+            u_l1.transfers[i].level
+            ));
     end
   end
 endtask
