@@ -491,7 +491,7 @@ Mutants
 ``make mutants`` applies each row of ``dv/mutants.tsv`` whose unit is listed in ``dv/mutants_units.txt`` to its own copy of the tree, runs the row's test there, and runs the same test once on the unmodified tree.
 A row is killed when its test fails on the copy and passes on the unmodified tree.
 A build error or a wall-clock time-out is never a kill, while the testbench watchdog is, and a test that fails on the unmodified tree fails the run.
-A row whose test is ``eqy`` is judged by an eqy proof that its module is the same with and without the mutant (one SAT step per partition, then k-induction to depth 5 for a partition that step leaves undecided), and it passes only when every partition is proved.
+A row whose test is ``eqy`` is judged by an eqy proof that its module is the same with and without the mutant (one SAT step per partition, then k-induction to depth 5 with yices for a partition that the SAT step does not decide within 20 s), and it passes only when every partition is proved.
 A waived row survives its test and gives its argument in the note column, and at most two rows are waived.
 
 ``scripts/mutants.py pick`` gives a row the shortest test that kills it.

@@ -306,9 +306,10 @@ def prove(root, row):
         for section, files in (("gold", gold), ("gate", gate)):
             handle.write(f"[{section}]\nread_slang {' '.join(files)} --top {module}\n"
                          f"prep -top {module}\n\n")
-        # most partitions are combinational between matched flops, so one step of sat
-        # decides them, and the rest go on to induction
-        handle.write("[strategy sat]\nuse sat\ndepth 1\n\n"
+        # Most partitions are combinational between matched flops, so one step of sat
+        # decides them. A wide read mux can take sat many minutes where yices takes
+        # seconds, so sat gives up after 20 s and leaves the partition to induction.
+        handle.write("[strategy sat]\nuse sat\ndepth 1\ntimeout 20\n\n"
                      "[strategy induction]\nuse sby\ndepth 5\nengine smtbmc yices\n")
     env = environment()
     env["TMPDIR"] = "/tmp"
