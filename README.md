@@ -117,7 +117,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.6% of lines (993 of 1,017), 98.1% of branches (1,057 of 1,077), 13 of 13 cover points, from every run that passed (a test that fails as a listed known issue stops before it writes data) |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps) |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_pf_tracker` and `cpf_regs`, laid out from the design as it stood before the requester IDs: 12,406 and 21,356 cells, setup +83.7 and +481.4 ps, hold +23.5 and +26.0 ps, every net routed, no DRC violation |
-| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | not run end to end since the rows were given their own tests. Judged row by row (the verdict column of the table): 19 rows killed by the single test in their row, rows 32 and 33 proved equivalent with eqy, and rows 23 and 29 waived as equivalent by argument. 5 rows still name the directed suite and were not run in this round |
+| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | not run end to end since the rows were given their own tests. Judged row by row (the verdict column of the table): 19 rows killed by the single test in their row, rows 32 and 33 proved equivalent with eqy, and rows 23 and 29 waived as equivalent by argument. Five rows still name the directed suite and were not run again |
 
 ## Known issues
 
