@@ -117,7 +117,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.6% of lines (993 of 1,017), 98.1% of branches (1,057 of 1,077), 13 of 13 cover points, from every run that passed (a test that fails as a listed known issue stops before it writes data) |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps) |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_pf_tracker` and `cpf_regs`, laid out from the design as it stood before the requester IDs: 12,406 and 21,356 cells, setup +83.7 and +481.4 ps, hold +23.5 and +26.0 ps, every net routed, no DRC violation |
-| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | not run end to end since the rows were given their own tests. Judged row by row (the verdict column of the table): 19 rows killed by the single test in their row, rows 32 and 33 proved equivalent with eqy, and rows 23 and 29 waived as equivalent by argument. Five rows still name the directed suite and were not run again |
+| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | not run end to end since the rows were given their own tests. Judged row by row (the verdict column of the table): 21 rows killed by the single test in their row, rows 32 and 33 proved equivalent with eqy, and rows 23 and 29 waived as equivalent by argument. Three rows still name the directed suite and were not run again |
 
 ## Known issues
 
@@ -133,7 +133,7 @@ Every missed target and every missing feature is listed here.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Three units have been laid out and pass (`cpf_arbiter` of this design, and `cpf_pf_tracker` and `cpf_regs` of the design before the requester IDs), and a layout of `cpf_spatial` had not finished. The other units, the five above 40,000 cells among them, have not been laid out, so the layout sign-off is not done.
 - The synthesized netlist has not been run through a top-level test, and no netlist has been started from X in Icarus, so the gate-level checks of the layout sign-off are not done.
 - `make sweep` has not been run on this design: the sweep runner prints a results table, but no parameter set other than the default was run to its end, so the results at other parameter sets are unknown.
-- Mutants: `make mutants` has not been run end to end since the rows were given their own tests, so its result and CI time are not measured. Five rows (20, 21, 22, 28 and 30) still name the whole directed suite, which killed them in the last full run, because there was no time to find their shortest tests. The new tests `hop_alias_marked` and `accuracy_stride_used` kill the two rows that survived because no test had them (the extractor's tracker start and the arbiter's L1 used count). Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are waived by argument without an eqy proof: the order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it, and the tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. They keep the directed suite as their test, and their verdict is the survival of the last full run, in which every directed test then in the suite passed on them. Two rows left the table earlier because their lines are gone.
+- Mutants: `make mutants` has not been run end to end since the rows were given their own tests, so its result and CI time are not measured. Three rows (22, 28 and 30) still name the whole directed suite, which killed them in the last full run, because there was no time to find their shortest tests. The new tests `hop_alias_marked` and `accuracy_stride_used` kill the two rows that survived because no test had them (the extractor's tracker start and the arbiter's L1 used count). Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are waived by argument without an eqy proof: the order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it, and the tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. They keep the directed suite as their test, and their verdict is the survival of the last full run, in which every directed test then in the suite passed on them. Two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
