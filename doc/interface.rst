@@ -982,6 +982,7 @@ The trigger is recorded in the queue entry when exactly one entry matches, it is
 The recorded trigger holds the entry index, cPC, PC tag, width and sign, and the word mask.
 A baseline candidate whose trigger is not found is issued without one, and nothing is counted.
 The lookup sees the table and the histogram as they were at the start of the cycle after insertion, and the mask of a histogram entry allocated or reallocated in the cycle before is empty.
+An edge that sets or clears an entry's friendly flag (see Correlation table) is seen by this lookup only from the cycle in which the detector writes it, which depends on how fast the detector drains and walks its tree, so the trigger of a candidate queued near the close of such a tree is timing-dependent.
 A trigger whose queue entry is dropped by a flush or a context change in that cycle is not recorded.
 The lookup marks no alias and counts no probation turn.
 

@@ -647,6 +647,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int index = ct_find(m, parent->cpc, parent->pctag, t->ctx, t->priv);
   int s;
   int slot = -1;
+  int fresh = index < 0;
+  int was_friendly;
 
   memset(&succ, 0, sizeof(succ));
   succ.cpc = child->cpc;
@@ -697,12 +699,17 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   }
 
   e = &m->ct[index];
+  was_friendly = !fresh && e->is_load && e->friendly;
   e->is_load = parent->is_load;
   e->width = parent->width;
   e->sign = parent->sign;
   e->friendly = parent->friendly;
   e->level = parent->level;
   e->written = m->cycle;
+
+  /* when a refresh changes the friendly producer, keep the cycle for the trigger lookup */
+  if (e->is_load && e->friendly && !was_friendly) e->friendly_from = m->cycle;
+  if (!(e->is_load && e->friendly) && was_friendly) e->friendly_until = m->cycle;
   e->uncertain |= t->uncertain;
   if (m->alias_epoch[e->cpc]) e->alias = 1;
 
@@ -953,22 +960,39 @@ static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
   m->histogram[slot].count[word]++;
 }
 
-/* friendly-producer trigger of a baseline candidate, zero when none is recorded */
-int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
+/* Friendly-producer trigger of a baseline candidate, zero when none is recorded. The block
+   writes its edges some cycles after the model, so an entry that became or stopped being a
+   friendly producer after 'since' can be either at the block's lookup, and a trigger that
+   depends on it is returned as 2, a guess. */
+int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv, uint64_t since,
                            cpf_m_hop_t *trigger) {
   uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
   int set = (int)(cpc % (uint32_t)m->ct_sets);
   int found = -1;
   int matches = 0;
+  int former = -1;
+  int formers = 0;
+  int guess = 0;
   int way;
   int i;
   for (way = 0; way < CPF_M_CT_WAYS; way++) {
     const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
-    if (e->valid && e->is_load && e->friendly && e->cpc == cpc && e->ctx == ctx &&
-        e->priv == priv) {
+    if (!e->valid || e->cpc != cpc || e->ctx != ctx || e->priv != priv) continue;
+    if (e->is_load && e->friendly) {
       matches++;
       found = set * CPF_M_CT_WAYS + way;
+      if (e->friendly_from != 0 && e->friendly_from >= since) guess = 1;
+    } else if (e->friendly_until != 0 && e->friendly_until >= since) {
+      formers++;
+      former = set * CPF_M_CT_WAYS + way;
     }
+  }
+  if (matches == 0 && formers == 1) {
+    matches = 1;
+    found = former;
+    guess = 1;
+  } else if (matches == 1 && formers > 0) {
+    guess = 1;
   }
   if (matches != 1 || m->ct[found].alias) return 0;
   memset(trigger, 0, sizeof(*trigger));
@@ -989,7 +1013,7 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   trigger->width = m->ct[found].width;
   trigger->sign = m->ct[found].sign;
   trigger->budget = CPF_M_BUDGET;
-  return 1;
+  return guess ? 2 : 1;
 }
 
 void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int rd, int rs1,

@@ -390,8 +390,9 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
 
   /* a baseline candidate at L1 records the friendly producer of its trigger */
   if (origin->engine != ENGINE_CORR && origin->level == LEVEL_L1)
-    p->friendly_valid = cpf_m_friendly_capture(m, origin->cpc, origin->ctx, origin->priv,
-                                               &p->friendly);
+    p->friendly_valid = cpf_m_friendly_capture(
+        m, origin->cpc, origin->ctx, origin->priv,
+        origin->created > CPF_M_SETTLE ? origin->created - CPF_M_SETTLE : 0, &p->friendly);
   bucket = pred_bucket(p->vline);
   p->next = m->pred_hash[bucket];
   m->pred_hash[bucket] = index;
@@ -644,8 +645,9 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     /* The block looks the trigger up a cycle after insertion, between the model's lookup at
        the candidate and this issue, so a trigger that differs between the two is a guess. */
     cpf_m_hop_t now;
-    int now_valid = cpf_m_friendly_capture(m, p->cpc, p->ctx, p->priv, &now);
-    int same = now_valid == p->friendly_valid &&
+    uint64_t since = p->created > CPF_M_SETTLE ? p->created - CPF_M_SETTLE : 0;
+    int now_valid = cpf_m_friendly_capture(m, p->cpc, p->ctx, p->priv, since, &now);
+    int same = now_valid == p->friendly_valid && now_valid != 2 &&
                (!now_valid || (now.index == p->friendly.index && now.mask == p->friendly.mask));
     if (p->friendly_valid || now_valid) {
       int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);

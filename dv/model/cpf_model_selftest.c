@@ -656,6 +656,39 @@ static void test_stride(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+static void test_friendly_refresh(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  cpf_m_hop_t trigger;
+  int i;
+
+  /* a friendly producer with one qualifying word */
+  m->ct[entry].friendly = 1;
+  m->histogram[0].valid = 1;
+  m->histogram[0].cpc = WALK_CPC;
+  m->histogram[0].count[1] = 4;
+  EXPECT(t, "settled friendly entry gives a trigger",
+         cpf_m_friendly_capture(m, WALK_CPC, 0, 3, m->cycle - CPF_M_SETTLE, &trigger), 1);
+  EXPECT(t, "trigger mask", trigger.mask, 0x2);
+
+  /* an edge clears the flag, and the block may not have written it yet */
+  m->ct[entry].friendly = 0;
+  m->ct[entry].friendly_until = m->cycle;
+  EXPECT(t, "cleared flag still gives a guessed trigger",
+         cpf_m_friendly_capture(m, WALK_CPC, 0, 3, m->cycle - CPF_M_SETTLE, &trigger), 2);
+  EXPECT(t, "guessed trigger entry", trigger.index, entry);
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  EXPECT(t, "settled cleared flag gives none",
+         cpf_m_friendly_capture(m, WALK_CPC, 0, 3, m->cycle - CPF_M_SETTLE, &trigger), 0);
+
+  /* a flag set a moment ago is a guess too */
+  m->ct[entry].friendly = 1;
+  m->ct[entry].friendly_from = m->cycle;
+  EXPECT(t, "new flag gives a guessed trigger",
+         cpf_m_friendly_capture(m, WALK_CPC, 0, 3, m->cycle - CPF_M_SETTLE, &trigger), 2);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -673,6 +706,7 @@ int main(void) {
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
   test_demand_filter_and_late(&tally);
+  test_friendly_refresh(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

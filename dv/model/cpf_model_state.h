@@ -155,6 +155,8 @@ typedef struct {
   uint64_t conf_up;
   uint64_t conf_down;
   int probation_unsure;
+  uint64_t friendly_from;
+  uint64_t friendly_until;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -527,7 +529,7 @@ struct cpf_model {
 /* shared between the unit model and the scoreboard */
 void cpf_m_event(cpf_model_t *m, int code, int count);
 void cpf_m_epoch_cycle_end(cpf_model_t *m);
-int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
+int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv, uint64_t since,
                            cpf_m_hop_t *trigger);
 void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
