@@ -1820,6 +1820,13 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     }
     tracker_starts(m, data, hop, 0,
                    (recent && e->conf_prev == 0) || e->conf_low == 0 || entry->ambiguous);
+
+    /* the block can be at zero already, and then this lookup can be its probation turn */
+    if (e->conf_low == 0) {
+      m->start_guess = 1;
+      tracker_starts(m, data, hop, 1, 1);
+      m->start_guess = 0;
+    }
   }
 }
 
@@ -1975,6 +1982,11 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     if (held < 2)
       chain_start(m, found, value, CPF_M_BUDGET, 0,
                   (recent && e->conf_prev == 0) || e->conf_low == 0 || held, CPF_REQ_CORR_DEMAND);
+    if (held < 2 && e->conf_low == 0) {
+      m->start_guess = 1;
+      chain_start(m, found, value, CPF_M_BUDGET, 1, 1, CPF_REQ_CORR_DEMAND);
+      m->start_guess = 0;
+    }
   }
 }
 

@@ -536,8 +536,10 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       p->ppn = ppn;
       p->window_bad = status == TLB_HIT && !cpf_m_window_ok(&m->regs, ppn);
       if (!p->probation && is_corr(p->requester) && demand_filter_possible(m, p)) filtered = 1;
-      /* a probation chain the block may have run can restore its entry */
-      if (p->guess && p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad &&
+      /* Any probation candidate of the page can be the one the block answered, also when the
+         model gives the response to an older candidate or to the confident twin of the same
+         chain, so its restore stays possible. */
+      if (p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad &&
           m->ct[p->root].conf_high < 1)
         m->ct[p->root].conf_high = 1;
       if (!p->resolved && !p->guess && (oldest < 0 || p->created < m->pred[oldest].created))

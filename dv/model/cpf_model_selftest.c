@@ -689,6 +689,37 @@ static void test_friendly_refresh(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+static void test_probation_guess(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint32_t line[16];
+  int guessed = 0;
+  int i;
+
+  /* a confidence that may be zero in the block also runs the probation turn as a guess */
+  m->ct[entry].conf = 1;
+  m->ct[entry].conf_low = 0;
+  m->ct[entry].conf_high = 1;
+  fill_line(line, 8, 0x80070000ull);
+  cpf_model_fill(m, line, 0x907, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  for (i = 0; i < CPF_M_PRED_POOL; i++) {
+    const cpf_m_pred_t *p = &m->pred[i];
+    if (p->state == PRED_LIVE && p->vline == (0x80070008ull >> 6) && p->probation && p->guess)
+      guessed = 1;
+  }
+  check(t, guessed, "unsure confidence guesses the probation turn", (unsigned long long)guessed, 1);
+
+  /* the confident twin takes the response, and the restore stays possible */
+  m->ct[entry].conf = 0;
+  m->ct[entry].conf_low = 0;
+  m->ct[entry].conf_high = 0;
+  cpf_model_probe(m, 0x80070ull, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x80070ull);
+  EXPECT(t, "restore possible after the twin's response", m->ct[entry].conf_high, 1);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -707,6 +738,7 @@ int main(void) {
   test_accuracy_and_shadow(&tally);
   test_demand_filter_and_late(&tally);
   test_friendly_refresh(&tally);
+  test_probation_guess(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }
