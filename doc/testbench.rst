@@ -351,7 +351,41 @@ On ``hash_chain`` the hops run, but only a quarter of the requests are used befo
 On ``csr_spmv`` and ``ptr_array`` most issued requests are not used, and fewer of their addresses than on the other kernels are future addresses of the target load (a Spike score of 62.9% and 14.0%).
 Each friendly fill of ``p`` or ``col`` starts up to eight or sixteen chains, which fill the 16-entry queue (``EV_QUEUE_FULL``) and the line buffers (``EV_TRIGGER_BUSY``), so the requests that issue are a thinned sample of the chains.
 On ``ptr_array`` the friendly requester keeps rising out of the LOW class through shadow uses (461 uses of 637 entries), because a shadow use counts a later demand access to the line at any distance, while only 3.9% of its issued lines are used before eviction.
-The low Spike score of these two kernels is not yet explained: the run does not separate wrong addresses from right addresses that arrive outside the score window.
+
+The unscored requests of these two kernels were split by where the trace loads their lines after the request is accepted.
+A line is right when a target load reads it later than the score window, and wrong when no target load reads it again, whether or not another load does.
+The split also counts the lines that a target load read in the 2,000 records before the request, and distances are given in executions of the target loads.
+``dv/scripts/trace_summary.py --score-split`` computes it from a run log, the request log that ``+pf_log`` writes and the trace, and it reports the split without changing the score.
+The figures below come from the testbench run directly at seed 1 with ``+pf_log`` added, which gives the same requests and scores as the runs above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - requests / scored
+     - right, after the window (executions ahead)
+     - wrong, another load only
+     - wrong, no later load
+     - read by a target load just before the request (executions behind)
+   * - ``csr_spmv``
+     - 439 / 276
+     - 30 (178 to 12,832)
+     - 0
+     - 133
+     - 152 of 163 (1 to 182)
+   * - ``ptr_array``
+     - 5,161 / 723
+     - 3,577 (9,853 to 9,999)
+     - 0
+     - 861
+     - 4,438 of 4,438 (1 to 147, median 48)
+
+The low scores therefore come mostly from late requests, not from wrong addresses.
+On ``ptr_array`` every unscored request is for a line that the target load had read shortly before, and the next read of that line is in the next pass over the 10,000 pointers, or nowhere in the last pass, which gives the 861 wrong lines.
+On ``csr_spmv`` 152 of the 163 unscored lines had just been read, and the 30 lines read again after the window are later gathers from the same lines of ``x`` at a random distance.
+No request of either kernel is for a line that only another load reads.
+The request fates agree, because 4,955 of the 5,161 requests of ``ptr_array`` and 323 of the 439 of ``csr_spmv`` found their line already in the L1 or in flight, and on ``ptr_array`` 1,026 of the 2,760 used stride requests were themselves late (used by a merge into their MSHR).
+Where the delay between a friendly fill and its requests arises (the queue, which drops 48,516 candidates of ``ptr_array`` as full, or the busy line buffers) was not measured.
 
 Running
 -------
