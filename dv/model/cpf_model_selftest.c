@@ -734,11 +734,11 @@ int main(void) {
   test_tracker_age_and_split(&tally);
   test_stride(&tally);
   test_verdict_order(&tally);
+  test_friendly_refresh(&tally);
+  test_probation_guess(&tally);
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
   test_demand_filter_and_late(&tally);
-  test_friendly_refresh(&tally);
-  test_probation_guess(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }
