@@ -1832,6 +1832,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   int live_demand;
   uint32_t tracker_age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
   int track_ambiguous = 0;
+  int demand_unsure = 0;
 
   (void)prefetched;
   (void)requester;
@@ -1866,6 +1867,19 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
         matches++;
         found = set * CPF_M_CT_WAYS + way;
       }
+    }
+  }
+
+  /* A possible track-only entry may hold the line or not, so the beat continues the hop
+     and also takes the demand path, each as a chain that is not required. */
+  if (track >= 0 && m->track[track].track_only) {
+    cpf_m_track_t entry = m->track[track];
+    m->track[track].valid = 0;
+    track = -1;
+    demand_unsure = 1;
+    if (!poison && entry.ctx == m->ctx && entry.priv == m->priv) {
+      entry.ambiguous = 1;
+      cpf_m_continue(m, data, &entry, 0);
     }
   }
 
@@ -1924,12 +1938,14 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
+    if (demand_unsure && e->late_high >= CPF_M_LATE_MAX) m->late_turn_known = 0;
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
         held = late_hold(m, e);
         if (held < 2)
-          chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held, CPF_REQ_CORR_DEMAND);
+          chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held || demand_unsure,
+                      CPF_REQ_CORR_DEMAND);
       } else {
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
         if (e->probation_unsure) {
@@ -1950,7 +1966,8 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     held = late_hold(m, e);
     if (held < 2)
       chain_start(m, found, value, CPF_M_BUDGET, 0,
-                  (recent && e->conf_prev == 0) || e->conf_low == 0 || held, CPF_REQ_CORR_DEMAND);
+                  (recent && e->conf_prev == 0) || e->conf_low == 0 || held || demand_unsure,
+                  CPF_REQ_CORR_DEMAND);
   }
 }
 

@@ -183,6 +183,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     }
     t->alt_valid = 1;
     t->ambiguous = 1;
+    t->track_only = 0;
     t->allocated = m->cycle;
     return slot;
   }
@@ -200,6 +201,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].ctx = ctx;
   m->track[slot].priv = priv;
   m->track[slot].ambiguous = 0;
+  m->track[slot].track_only = 0;
   m->track[slot].allocated = m->cycle;
   return slot;
 }
@@ -486,6 +488,43 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   m->probe_count++;
 }
 
+/* A hop candidate whose filter hash matches a translated entry of another line, or an issued
+   line in the recent-line filter, becomes a track-only entry. Whether it met them depends on
+   queue timing, so its tracker entry is only possible. */
+static int track_only_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
+  uint32_t hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  uint64_t depth = CPF_M_RECENT_FILTER + CPF_M_PROBE_FIFO;
+  uint64_t seq = m->recent_count > depth ? m->recent_count - depth : 0;
+  int i;
+
+  for (; seq < m->recent_count; seq++) {
+    int slot = (int)(seq % CPF_M_RECENT_RING);
+    if (m->recent_vline[slot] != p->vline &&
+        cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
+      return 1;
+  }
+
+  if (!m->translated_valid[hash] || m->translated_vline[hash] == p->vline) return 0;
+  for (i = m->pred_hash[pred_bucket(m->translated_vline[hash])]; i >= 0; i = m->pred[i].next) {
+    const cpf_m_pred_t *q = &m->pred[i];
+    if (q->state == PRED_LIVE && q->vline == m->translated_vline[hash] && q->ctx == p->ctx &&
+        !q->probation && q->tlb_seen && q->tlb_status == TLB_HIT && !q->window_bad)
+      return 1;
+  }
+  return 0;
+}
+
+static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
+  uint64_t pline = (p->ppn << 6) | (p->vline & 63);
+  int slot;
+  int i;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+    if (m->track[i].valid && m->track[i].pline == pline) return;
+  slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
+  m->track[slot].track_only = 1;
+  p->ambiguous = 1;
+}
+
 void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   cpf_m_probe_t probe;
   cpf_m_xlate_t *x;
@@ -534,6 +573,14 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       p->tlb_status = status;
       p->ppn = ppn;
       p->window_bad = status == TLB_HIT && !cpf_m_window_ok(&m->regs, ppn);
+      if (status == TLB_HIT && !p->window_bad && !p->probation) {
+        uint32_t hash = cpf_model_filter_hash(vline, (uint32_t)p->ctx);
+        if (p->hop_valid && p->level == LEVEL_L1 && cpf_m_engine_enabled(m, ENGINE_CORR) &&
+            track_only_possible(m, p))
+          track_only_allocate(m, p);
+        m->translated_vline[hash] = vline;
+        m->translated_valid[hash] = 1;
+      }
       if (!p->probation && is_corr(p->requester) && demand_filter_possible(m, p)) filtered = 1;
       /* a probation chain the block may have run can restore its entry */
       if (p->guess && p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad &&
@@ -729,7 +776,12 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   if (rise && m->accuracy_class[requester] == CLASS_LOW) accuracy_rise(m, requester);
   if (requester < CPF_REQ_COUNT) accuracy_issue(m, requester);
 
-  if (known_vline != NEVER) issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);
+  if (known_vline != NEVER) {
+    issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);
+    m->recent_vline[m->recent_count % CPF_M_RECENT_RING] = known_vline;
+    m->recent_ctx[m->recent_count % CPF_M_RECENT_RING] = m->ctx;
+    m->recent_count++;
+  }
   issue_record(m->issue_pline, pline, m->cycle, pline);
   if (result != CPF_CHECK_PREDICTED) m->unpredicted++;
 

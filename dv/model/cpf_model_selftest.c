@@ -638,6 +638,84 @@ static void test_verdict_order(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* flipping VA bits 6 and 22 keeps the filter hash of a line */
+static void test_track_only(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint64_t node_a = 0x80012008ull;
+  uint64_t node_b = node_a ^ 0x400040ull;
+  uint64_t pline_b = (0x90412ull << 6) | ((node_b >> 6) & 63);
+  int demand = 0;
+  int hop = 0;
+  int i;
+
+  EXPECT(t, "twin lines share the filter hash", cpf_model_filter_hash(node_b >> 6, 0),
+         cpf_model_filter_hash(node_a >> 6, 0));
+
+  /* node a is translated and waits, then node b arrives with its hash */
+  fill_line(line, 8, node_a - 8);
+  cpf_model_fill(m, line, 0x600000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_a >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90012);
+  fill_line(line, 8, node_b - 8);
+  cpf_model_fill(m, line, 0x600001, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_b >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90412);
+  EXPECT(t, "hash twin of a translated entry may be track-only", cpf_model_tracker_live(m, pline_b),
+         1);
+
+  /* b's own line continues the hop, or the demand path when the block kept it as a request */
+  fill_line(line, 8, 0x80700000ull);
+  cpf_model_fill(m, line, pline_b, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "possible track-only entry consumed", cpf_model_tracker_live(m, pline_b), 0);
+  for (i = 0; i < CPF_M_PRED_POOL; i++) {
+    const cpf_m_pred_t *p = &m->pred[i];
+    if (p->state != PRED_LIVE || p->vline != (0x80700008ull >> 6) || !p->ambiguous) continue;
+    if (p->requester == CPF_REQ_CORR_HOP) hop = 1;
+    if (p->requester == CPF_REQ_CORR_DEMAND) demand = 1;
+  }
+  EXPECT(t, "track-only fill continues the hop", hop, 1);
+  EXPECT(t, "track-only fill may start a demand chain", demand, 1);
+  step(m);
+  cpf_model_probe(m, 0x80700, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90700);
+  EXPECT(t, "hop request of the track-only entry",
+         cpf_model_request(m, (0x90700ull << 6) | ((0x80700008ull >> 6) & 63), LEVEL_L1,
+                           CPF_REQ_CORR_HOP, 0, 0),
+         CPF_CHECK_PREDICTED);
+
+  /* a line that shares no hash is presented, so it gets no entry before its issue */
+  fill_line(line, 8, 0x80720000ull);
+  cpf_model_fill(m, line, 0x600002, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, 0x80720, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90720);
+  EXPECT(t, "no tracker entry without a hash match",
+         cpf_model_tracker_live(m, (0x90720ull << 6) | ((0x80720008ull >> 6) & 63)), 0);
+
+  /* a hash twin of an issued line hits the recent-line filter in its probe cycle */
+  fill_line(line, 8, (0x80720008ull ^ 0x400040ull) - 8);
+  cpf_model_fill(m, line, 0x600003, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "request of the filtered line",
+         cpf_model_request(m, (0x90720ull << 6) | ((0x80720008ull >> 6) & 63), LEVEL_L1,
+                           CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_PREDICTED);
+  step(m);
+  cpf_model_probe(m, (0x80720008ull ^ 0x400040ull) >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90B20);
+  EXPECT(t, "hash twin of an issued line may be track-only",
+         cpf_model_tracker_live(m, (0x90B20ull << 6) | (((0x80720008ull ^ 0x400040ull) >> 6) & 63)),
+         1);
+  cpf_model_destroy(m);
+}
+
 static void test_stride(tally_t *t) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
   uint64_t base = 0x80400000ull;
@@ -673,6 +751,7 @@ int main(void) {
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
   test_demand_filter_and_late(&tally);
+  test_track_only(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

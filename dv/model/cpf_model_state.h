@@ -41,6 +41,9 @@
 #define CPF_M_LATE_MAX 3
 #define CPF_M_LATE_TURN 16
 #define CPF_M_FILL_STARTS 16
+#define CPF_M_RECENT_FILTER 32
+#define CPF_M_RECENT_RING 64
+#define CPF_M_FILTER_HASHES 65536
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
@@ -304,6 +307,7 @@ typedef struct {
   int ctx;
   int priv;
   int ambiguous;
+  int track_only;
   cpf_m_hop_t hop;
   int alt_valid;
   cpf_m_hop_t alt;
@@ -504,6 +508,13 @@ struct cpf_model {
   int discard_count;
   int request_waiting;
   uint64_t presented;
+
+  /* recent-line filter as the issues show it, and the last translated line of each hash */
+  uint64_t recent_vline[CPF_M_RECENT_RING];
+  int recent_ctx[CPF_M_RECENT_RING];
+  uint64_t recent_count;
+  uint64_t translated_vline[CPF_M_FILTER_HASHES];
+  int translated_valid[CPF_M_FILTER_HASHES];
   int held_write_done;
 
   /* counters */
