@@ -696,7 +696,17 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->allocated = ++m->ct_order;
   }
 
+  /* A tree the block may not have recorded can change the level and friendly flag of an
+     entry, so the old ones stay possible until a tree that both record writes the entry. */
   e = &m->ct[index];
+  if (e->written != 0 && (parent->level != e->level || parent->friendly != e->friendly)) {
+    e->level_alt_valid = 1;
+    e->level_alt = e->level;
+    e->friendly_alt = e->friendly;
+    e->level_settled = ~0ull;
+  }
+  if (e->level_alt_valid && !t->uncertain && e->level_settled == ~0ull)
+    e->level_settled = m->cycle + CPF_M_SETTLE;
   e->is_load = parent->is_load;
   e->width = parent->width;
   e->sign = parent->sign;
@@ -920,6 +930,44 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
 }
 
 /* offset histogram of friendly producer loads */
+static uint32_t histogram_mask(const cpf_model_t *m, const cpf_m_histogram_t *h) {
+  uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
+  uint32_t total = 0;
+  uint32_t mask = 0;
+  int k;
+  for (k = 0; k < 8; k++) total += h->count[k];
+  for (k = 0; k < 8; k++)
+    if (h->count[k] * divisor > total) mask |= 1u << k;
+  return mask;
+}
+
+/* every qualifying mask of a histogram entry from a cycle on, because the block reads it at
+   a queue insertion that the model does not time */
+uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since) {
+  uint32_t masks = 0;
+  uint64_t before = 0;
+  int earlier = -1;
+  int i;
+  int k;
+  int n;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    const cpf_m_histogram_t *h = &m->histogram[i];
+    if (!h->valid || h->cpc != cpc || h->ctx != ctx) continue;
+    masks |= histogram_mask(m, h);
+    n = h->mask_changes < CPF_M_MASK_LOG ? h->mask_changes : CPF_M_MASK_LOG;
+    for (k = 0; k < n; k++) {
+      if (h->mask_cycle[k] >= since || h->mask_changes > CPF_M_MASK_LOG) {
+        masks |= h->mask_log[k];
+      } else if (earlier < 0 || h->mask_cycle[k] >= before) {
+        earlier = k;
+        before = h->mask_cycle[k];
+      }
+    }
+    if (earlier >= 0) masks |= h->mask_log[earlier];
+  }
+  return masks;
+}
+
 static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
   int word = (int)((addr >> 3) & 7);
   int slot = -1;
@@ -948,27 +996,42 @@ static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
     m->histogram[slot].cpc = cpc;
     m->histogram[slot].ctx = m->ctx;
   }
-  if (m->histogram[slot].count[word] == 15)
-    for (k = 0; k < 8; k++) m->histogram[slot].count[k] >>= 1;
-  m->histogram[slot].count[word]++;
+  {
+    cpf_m_histogram_t *h = &m->histogram[slot];
+    uint32_t before = histogram_mask(m, h);
+    uint32_t after;
+    if (h->count[word] == 15)
+      for (k = 0; k < 8; k++) h->count[k] >>= 1;
+    h->count[word]++;
+    after = histogram_mask(m, h);
+    if (after != before || h->mask_changes == 0) {
+      h->mask_log[h->mask_changes % CPF_M_MASK_LOG] = after;
+      h->mask_cycle[h->mask_changes % CPF_M_MASK_LOG] = m->cycle;
+      h->mask_changes++;
+    }
+  }
 }
 
-/* friendly-producer trigger of a baseline candidate, zero when none is recorded */
+/* friendly-producer trigger of a baseline candidate, zero when none is recorded and 2 when it
+   rests on a friendly flag that the block may not hold */
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger) {
   uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
   int set = (int)(cpc % (uint32_t)m->ct_sets);
   int found = -1;
   int matches = 0;
+  int unsure = 0;
   int way;
   int i;
   for (way = 0; way < CPF_M_CT_WAYS; way++) {
     const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
-    if (e->valid && e->is_load && e->friendly && e->cpc == cpc && e->ctx == ctx &&
-        e->priv == priv) {
+    int alt = e->level_alt_valid && m->cycle < e->level_settled && e->friendly_alt != e->friendly;
+    if (!e->valid || !e->is_load || e->cpc != cpc || e->ctx != ctx || e->priv != priv) continue;
+    if (e->friendly || alt) {
       matches++;
       found = set * CPF_M_CT_WAYS + way;
     }
+    unsure |= alt;
   }
   if (matches != 1 || m->ct[found].alias) return 0;
   memset(trigger, 0, sizeof(*trigger));
@@ -989,7 +1052,7 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   trigger->width = m->ct[found].width;
   trigger->sign = m->ct[found].sign;
   trigger->budget = CPF_M_BUDGET;
-  return 1;
+  return unsure ? 2 : 1;
 }
 
 void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int rd, int rs1,
@@ -1386,6 +1449,7 @@ static void stream_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
 }
 
 static void pattern_store(cpf_model_t *m, const cpf_m_generation_t *g) {
+  cpf_m_pattern_t *entry;
   int i;
   int slot = -1;
   uint32_t own = 1u << g->offset;
@@ -1400,15 +1464,23 @@ static void pattern_store(cpf_model_t *m, const cpf_m_generation_t *g) {
     slot = m->pattern_pointer;
     m->pattern_pointer = (m->pattern_pointer + 1) % CPF_M_SPATIAL_PATTERN;
   }
-  m->pattern_next[slot].prev_valid = m->pattern_next[slot].valid;
-  m->pattern_next[slot].prev_cpc = m->pattern_next[slot].cpc;
-  m->pattern_next[slot].prev_offset = m->pattern_next[slot].offset;
-  m->pattern_next[slot].prev_footprint = m->pattern_next[slot].footprint;
-  m->pattern_next[slot].stored = m->cycle;
-  m->pattern_next[slot].valid = 1;
-  m->pattern_next[slot].cpc = g->cpc;
-  m->pattern_next[slot].offset = g->offset;
-  m->pattern_next[slot].footprint = g->footprint;
+  /* A second store of one key inside the settle window keeps the lines of both earlier
+     versions, because the block can still replay either of them. */
+  entry = &m->pattern_next[slot];
+  if (entry->prev_valid && m->cycle - entry->stored <= CPF_M_PATTERN_SETTLE &&
+      entry->prev_cpc == entry->cpc && entry->prev_offset == entry->offset) {
+    entry->prev_footprint |= entry->footprint;
+  } else {
+    entry->prev_valid = entry->valid;
+    entry->prev_cpc = entry->cpc;
+    entry->prev_offset = entry->offset;
+    entry->prev_footprint = entry->footprint;
+  }
+  entry->stored = m->cycle;
+  entry->valid = 1;
+  entry->cpc = g->cpc;
+  entry->offset = g->offset;
+  entry->footprint = g->footprint;
 }
 
 static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outcome) {
@@ -1715,6 +1787,13 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   origin.ambiguous = ambiguous;
   origin.guess = m->start_guess;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
+  if (m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) {
+    cpf_m_origin_t other = origin;
+    other.level = m->ct[entry].level_alt;
+    other.ambiguous = 1;
+    origin.ambiguous = 1;
+    exec_entry(m, &other, value, entry, budget, -1, 1);
+  }
   exec_entry(m, &origin, value, entry, budget, -1, 1);
 }
 
@@ -1872,7 +1951,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 
   /* A possible track-only entry may hold the line or not, so the beat continues the hop
      and also takes the demand path, each as a chain that is not required. */
-  if (track >= 0 && m->track[track].track_only) {
+  if (track >= 0 && m->track[track].possible) {
     cpf_m_track_t entry = m->track[track];
     m->track[track].valid = 0;
     track = -1;

@@ -183,7 +183,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     }
     t->alt_valid = 1;
     t->ambiguous = 1;
-    t->track_only = 0;
+    t->possible = 0;
     t->allocated = m->cycle;
     return slot;
   }
@@ -201,7 +201,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].ctx = ctx;
   m->track[slot].priv = priv;
   m->track[slot].ambiguous = 0;
-  m->track[slot].track_only = 0;
+  m->track[slot].possible = 0;
   m->track[slot].allocated = m->cycle;
   return slot;
 }
@@ -488,7 +488,7 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   m->probe_count++;
 }
 
-/* A hop candidate whose filter hash matches a translated entry of another line, or an issued
+/* A hop candidate whose filter hash matches a translated entry of another line, or any issued
    line in the recent-line filter, becomes a track-only entry. Whether it met them depends on
    queue timing, so its tracker entry is only possible. */
 static int track_only_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
@@ -499,8 +499,7 @@ static int track_only_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
 
   for (; seq < m->recent_count; seq++) {
     int slot = (int)(seq % CPF_M_RECENT_RING);
-    if (m->recent_vline[slot] != p->vline &&
-        cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
+    if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
       return 1;
   }
 
@@ -521,7 +520,7 @@ static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
     if (m->track[i].valid && m->track[i].pline == pline) return;
   slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
-  m->track[slot].track_only = 1;
+  m->track[slot].possible = 1;
   p->ambiguous = 1;
 }
 
@@ -695,8 +694,21 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     int same = now_valid == p->friendly_valid &&
                (!now_valid || (now.index == p->friendly.index && now.mask == p->friendly.mask));
     if (p->friendly_valid || now_valid) {
+      int held = cpf_model_tracker_live(m, pline);
       int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
+      uint32_t masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, p->created);
       if (!same) m->track[slot].ambiguous = 1;
+
+      /* words that qualified at some cycle before the issue may be in the block's mask */
+      if (m->track[slot].hop.friendly && !m->track[slot].alt_valid &&
+          (masks & ~m->track[slot].hop.mask)) {
+        m->track[slot].alt = m->track[slot].hop;
+        m->track[slot].alt.mask = masks & ~m->track[slot].hop.mask;
+        m->track[slot].alt_valid = 1;
+        m->track[slot].ambiguous = 1;
+      }
+      /* a friendly flag that only a tree the block may have lost gives may find no trigger */
+      if (!held && (p->friendly_valid == 2 || now_valid == 2)) m->track[slot].possible = 1;
     }
   }
 }

@@ -716,6 +716,112 @@ static void test_track_only(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+static void walk_tree(cpf_model_t *m, uint64_t node) {
+  int i;
+  for (i = 0; i < 16; i++) {
+    cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 0);
+    node += 0x100;
+    step(m);
+  }
+}
+
+static int find_pred_level(const cpf_model_t *m, uint64_t addr, int level) {
+  int i;
+  for (i = 0; i < CPF_M_PRED_POOL; i++)
+    if (m->pred[i].state == PRED_LIVE && m->pred[i].vline == ((addr >> 6) & 0x3FFFFFFFFFFull) &&
+        m->pred[i].level == level)
+      return i;
+  return -1;
+}
+
+static void test_unsure_attributes(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint32_t line[16];
+  cpf_m_hop_t trigger;
+  int a;
+  int b;
+  int i;
+
+  /* a tree recorded while the detector may be busy moves the entry to L2 */
+  for (i = 0; i < CPF_M_CAND; i++)
+    if (m->cand[i].valid && m->cand[i].cpc == WALK_CPC) m->cand[i].level = LEVEL_L2;
+  m->busy_until = m->cycle + 1000;
+  walk_tree(m, 0x80020000ull);
+  EXPECT(t, "level of the unsure tree", m->ct[entry].level, LEVEL_L2);
+  EXPECT(t, "old level kept as possible", m->ct[entry].level_alt_valid && m->ct[entry].level_alt == LEVEL_L1, 1);
+
+  /* a demand start runs at both levels, and only the L1 chain carries a hop */
+  fill_line(line, 8, 0x80730000ull);
+  cpf_model_fill(m, line, 0x700000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  a = find_pred_level(m, 0x80730008ull, LEVEL_L1);
+  b = find_pred_level(m, 0x80730008ull, LEVEL_L2);
+  check(t, a >= 0 && b >= 0, "chains of both levels predicted", (unsigned long long)a,
+        (unsigned long long)b);
+  if (a >= 0) EXPECT(t, "L1 chain carries a hop and is not required", m->pred[a].hop_valid && m->pred[a].ambiguous, 1);
+  if (b >= 0) EXPECT(t, "L2 chain carries no hop and is not required", !m->pred[b].hop_valid && m->pred[b].ambiguous, 1);
+
+  /* a tree that both record settles the level */
+  cpf_model_commit(m, REC_TRAP, 0, 0, 0, 0, 0, 0, 0, 3, 0);
+  m->busy_until = 0;
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  walk_tree(m, 0x80040000ull);
+  check(t, m->ct[entry].level_settled <= m->cycle + CPF_M_SETTLE, "sure tree settles the level",
+        (unsigned long long)m->ct[entry].level_settled, (unsigned long long)m->cycle);
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  fill_line(line, 8, 0x80740000ull);
+  cpf_model_fill(m, line, 0x700001, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "settled entry runs at its own level only", find_pred_level(m, 0x80740008ull, LEVEL_L1), -1);
+
+  /* a friendly flag that an unsure tree set may find no trigger in the block */
+  memset(&m->histogram[0], 0, sizeof(m->histogram[0]));
+  m->histogram[0].valid = 1;
+  m->histogram[0].cpc = WALK_CPC;
+  m->histogram[0].count[1] = 4;
+  m->ct[entry].friendly = 1;
+  m->ct[entry].level_alt_valid = 0;
+  EXPECT(t, "friendly capture", cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 1);
+  m->ct[entry].level_alt_valid = 1;
+  m->ct[entry].friendly_alt = 0;
+  m->ct[entry].level_settled = ~0ull;
+  EXPECT(t, "capture from an unsure friendly flag", cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 2);
+  m->ct[entry].friendly = 0;
+  m->ct[entry].friendly_alt = 1;
+  EXPECT(t, "capture from a friendly flag the block may keep",
+         cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 2);
+  cpf_model_destroy(m);
+}
+
+/* two stores of one key a cycle apart leave both old footprints possible */
+static void test_pattern_restore(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t region = 0x80600000ull;
+  int i;
+  step(m);
+  for (i = 0; i < CPF_M_SPATIAL_GEN; i++) {
+    m->generation[i].valid = 1;
+    m->generation[i].tag = (uint32_t)(i + 1);
+    m->generation[i].cpc = i < 2 ? 0x2E : 0x100 + (uint32_t)i;
+    m->generation[i].offset = 0;
+    m->generation[i].footprint = 1;
+  }
+  m->pattern_next[5].valid = 1;
+  m->pattern_next[5].cpc = 0x2E;
+  m->pattern_next[5].offset = 0;
+  m->pattern_next[5].footprint = 0x101;
+  m->pattern_next[5].stored = 1;
+  step(m);
+  cpf_model_demand(m, 0x99, 0x80200000ull, 1);
+  step(m);
+  cpf_model_demand(m, 0x99, 0x80300000ull, 1);
+  step(m);
+  EXPECT(t, "own-line footprint updates its key", m->pattern[5].footprint, 1);
+  cpf_model_demand(m, 0x2E, region, 1);
+  EXPECT(t, "line of the version before both stores is possible",
+         cpf_model_predictions(m, (region >> 6) + 8, CPF_REQ_SPATIAL), 1);
+  cpf_model_destroy(m);
+}
+
 static void test_stride(tally_t *t) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
   uint64_t base = 0x80400000ull;
@@ -752,6 +858,8 @@ int main(void) {
   test_accuracy_and_shadow(&tally);
   test_demand_filter_and_late(&tally);
   test_track_only(&tally);
+  test_unsure_attributes(&tally);
+  test_pattern_restore(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

@@ -43,6 +43,7 @@
 #define CPF_M_FILL_STARTS 16
 #define CPF_M_RECENT_FILTER 32
 #define CPF_M_RECENT_RING 64
+#define CPF_M_MASK_LOG 16
 #define CPF_M_FILTER_HASHES 65536
 
 /* checking windows of the transaction model */
@@ -158,6 +159,10 @@ typedef struct {
   uint64_t conf_up;
   uint64_t conf_down;
   int probation_unsure;
+  int level_alt_valid;
+  int level_alt;
+  int friendly_alt;
+  uint64_t level_settled;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -245,6 +250,9 @@ typedef struct {
   uint32_t cpc;
   int ctx;
   uint32_t count[8];
+  uint32_t mask_log[CPF_M_MASK_LOG];
+  uint64_t mask_cycle[CPF_M_MASK_LOG];
+  int mask_changes;
 } cpf_m_histogram_t;
 
 /* what every candidate of one trigger shares */
@@ -307,7 +315,7 @@ typedef struct {
   int ctx;
   int priv;
   int ambiguous;
-  int track_only;
+  int possible;
   cpf_m_hop_t hop;
   int alt_valid;
   cpf_m_hop_t alt;
@@ -540,6 +548,7 @@ void cpf_m_event(cpf_model_t *m, int code, int count);
 void cpf_m_epoch_cycle_end(cpf_model_t *m);
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger);
+uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since);
 void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
