@@ -1115,7 +1115,15 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
 
   if (d.op == CPF_OP_LOAD) {
     const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
-    if (cand != NULL && cand->friendly) histogram_count(m, cpc, addr);
+    /* the two lowest lanes of a commit cycle with such a load are counted */
+    if (m->histogram_cycle != m->cycle) {
+      m->histogram_cycle = m->cycle;
+      m->histogram_lanes = 0;
+    }
+    if (cand != NULL && cand->friendly && m->histogram_lanes < 2) {
+      m->histogram_lanes++;
+      histogram_count(m, cpc, addr);
+    }
     load_lookup(m, &d, cpc, pctag, rd);
   }
 

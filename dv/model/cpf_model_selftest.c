@@ -792,6 +792,27 @@ static void test_unsure_attributes(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* three friendly loads of one commit cycle count two words, the next cycle counts again */
+static void test_histogram_lanes(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint32_t total = 0;
+  int i;
+  int k;
+  step(m);
+  m->cand[0].valid = 1;
+  m->cand[0].cpc = WALK_CPC;
+  m->cand[0].friendly = 1;
+  for (i = 0; i < 3; i++)
+    cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0, 0x80010000ull + 8 * (uint64_t)i, 3, 0);
+  for (k = 0; k < 8; k++) total += m->histogram[0].count[k];
+  EXPECT(t, "two lanes of a commit cycle counted", total, 2);
+  EXPECT(t, "third lane not counted", m->histogram[0].count[2], 0);
+  step(m);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0, 0x80010010ull, 3, 0);
+  EXPECT(t, "next cycle counted", m->histogram[0].count[2], 1);
+  cpf_model_destroy(m);
+}
+
 /* two stores of one key a cycle apart leave both old footprints possible */
 static void test_pattern_restore(tally_t *t) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
@@ -860,6 +881,7 @@ int main(void) {
   test_track_only(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
+  test_histogram_lanes(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

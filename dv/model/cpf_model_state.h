@@ -432,6 +432,8 @@ struct cpf_model {
   cpf_m_sample_t judged[CPF_M_SAMPLE];
   uint8_t alias_epoch[1024];
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
+  uint64_t histogram_cycle;
+  int histogram_lanes;
 
   /* detector */
   cpf_m_tree_t tree;
