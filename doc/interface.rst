@@ -1010,6 +1010,7 @@ The candidates of an L2-level chain never carry one, and nothing is counted.
 The continuation holds that entry's index, the address's byte offset in its line, the load's width and sign, and the units left.
 A floating-point load never carries a continuation.
 The candidate's level, probation flag and root entry are those of the start that began the trigger.
+A start takes the level of the entry it begins at, so a hop start takes the level of the entry that its continuation names.
 The candidate carries the ``late_report`` of its start, and a fork or a chain continued from a hop carries it clear.
 Fills start chains whatever the enables are, and the candidates of a disabled correlation engine are dropped by the arbiter.
 
