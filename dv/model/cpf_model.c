@@ -1795,6 +1795,8 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   origin.ambiguous = ambiguous;
   origin.guess = m->start_guess;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
+
+  /* either level of an unsettled entry */
   if (m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) {
     cpf_m_origin_t other = origin;
     other.level = m->ct[entry].level_alt;
@@ -1957,8 +1959,9 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     }
   }
 
-  /* A possible track-only entry may hold the line or not, so the beat continues the hop
-     and also takes the demand path, each as a chain that is not required. */
+  /* The block may hold no entry where the model has a possible one (a track-only hop or a
+     trigger that rests on an unsure friendly flag), so the beat continues the entry and also
+     takes the demand path, each as a chain that is not required. */
   if (track >= 0 && m->track[track].possible) {
     cpf_m_track_t entry = m->track[track];
     m->track[track].valid = 0;
