@@ -647,8 +647,6 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int index = ct_find(m, parent->cpc, parent->pctag, t->ctx, t->priv);
   int s;
   int slot = -1;
-  int fresh = index < 0;
-  int was_friendly;
 
   memset(&succ, 0, sizeof(succ));
   succ.cpc = child->cpc;
@@ -698,18 +696,23 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->allocated = ++m->ct_order;
   }
 
+  /* A tree the block may not have recorded can change the level and friendly flag of an
+     entry, so the old ones stay possible until a tree that both record writes the entry. */
   e = &m->ct[index];
-  was_friendly = !fresh && e->is_load && e->friendly;
+  if (e->written != 0 && (parent->level != e->level || parent->friendly != e->friendly)) {
+    e->level_alt_valid = 1;
+    e->level_alt = e->level;
+    e->friendly_alt = e->friendly;
+    e->level_settled = ~0ull;
+  }
+  if (e->level_alt_valid && !t->uncertain && e->level_settled == ~0ull)
+    e->level_settled = m->cycle + CPF_M_SETTLE;
   e->is_load = parent->is_load;
   e->width = parent->width;
   e->sign = parent->sign;
   e->friendly = parent->friendly;
   e->level = parent->level;
   e->written = m->cycle;
-
-  /* when a refresh changes the friendly producer, keep the cycle for the trigger lookup */
-  if (e->is_load && e->friendly && !was_friendly) e->friendly_from = m->cycle;
-  if (!(e->is_load && e->friendly) && was_friendly) e->friendly_until = m->cycle;
   e->uncertain |= t->uncertain;
   if (m->alias_epoch[e->cpc]) e->alias = 1;
 
@@ -927,6 +930,44 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
 }
 
 /* offset histogram of friendly producer loads */
+static uint32_t histogram_mask(const cpf_model_t *m, const cpf_m_histogram_t *h) {
+  uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
+  uint32_t total = 0;
+  uint32_t mask = 0;
+  int k;
+  for (k = 0; k < 8; k++) total += h->count[k];
+  for (k = 0; k < 8; k++)
+    if (h->count[k] * divisor > total) mask |= 1u << k;
+  return mask;
+}
+
+/* every qualifying mask of a histogram entry from a cycle on, because the block reads it at
+   a queue insertion that the model does not time */
+uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since) {
+  uint32_t masks = 0;
+  uint64_t before = 0;
+  int earlier = -1;
+  int i;
+  int k;
+  int n;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    const cpf_m_histogram_t *h = &m->histogram[i];
+    if (!h->valid || h->cpc != cpc || h->ctx != ctx) continue;
+    masks |= histogram_mask(m, h);
+    n = h->mask_changes < CPF_M_MASK_LOG ? h->mask_changes : CPF_M_MASK_LOG;
+    for (k = 0; k < n; k++) {
+      if (h->mask_cycle[k] >= since || h->mask_changes > CPF_M_MASK_LOG) {
+        masks |= h->mask_log[k];
+      } else if (earlier < 0 || h->mask_cycle[k] >= before) {
+        earlier = k;
+        before = h->mask_cycle[k];
+      }
+    }
+    if (earlier >= 0) masks |= h->mask_log[earlier];
+  }
+  return masks;
+}
+
 static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
   int word = (int)((addr >> 3) & 7);
   int slot = -1;
@@ -955,44 +996,42 @@ static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
     m->histogram[slot].cpc = cpc;
     m->histogram[slot].ctx = m->ctx;
   }
-  if (m->histogram[slot].count[word] == 15)
-    for (k = 0; k < 8; k++) m->histogram[slot].count[k] >>= 1;
-  m->histogram[slot].count[word]++;
+  {
+    cpf_m_histogram_t *h = &m->histogram[slot];
+    uint32_t before = histogram_mask(m, h);
+    uint32_t after;
+    if (h->count[word] == 15)
+      for (k = 0; k < 8; k++) h->count[k] >>= 1;
+    h->count[word]++;
+    after = histogram_mask(m, h);
+    if (after != before || h->mask_changes == 0) {
+      h->mask_log[h->mask_changes % CPF_M_MASK_LOG] = after;
+      h->mask_cycle[h->mask_changes % CPF_M_MASK_LOG] = m->cycle;
+      h->mask_changes++;
+    }
+  }
 }
 
-/* Friendly-producer trigger of a baseline candidate, zero when none is recorded. The block
-   writes its edges some cycles after the model, so an entry that became or stopped being a
-   friendly producer after 'since' can be either at the block's lookup, and a trigger that
-   depends on it is returned as 2, a guess. */
-int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv, uint64_t since,
+/* friendly-producer trigger of a baseline candidate, zero when none is recorded and 2 when it
+   rests on a friendly flag that the block may not hold */
+int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger) {
   uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
   int set = (int)(cpc % (uint32_t)m->ct_sets);
   int found = -1;
   int matches = 0;
-  int former = -1;
-  int formers = 0;
-  int guess = 0;
+  int unsure = 0;
   int way;
   int i;
   for (way = 0; way < CPF_M_CT_WAYS; way++) {
     const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
-    if (!e->valid || e->cpc != cpc || e->ctx != ctx || e->priv != priv) continue;
-    if (e->is_load && e->friendly) {
+    int alt = e->level_alt_valid && m->cycle < e->level_settled && e->friendly_alt != e->friendly;
+    if (!e->valid || !e->is_load || e->cpc != cpc || e->ctx != ctx || e->priv != priv) continue;
+    if (e->friendly || alt) {
       matches++;
       found = set * CPF_M_CT_WAYS + way;
-      if (e->friendly_from != 0 && e->friendly_from >= since) guess = 1;
-    } else if (e->friendly_until != 0 && e->friendly_until >= since) {
-      formers++;
-      former = set * CPF_M_CT_WAYS + way;
     }
-  }
-  if (matches == 0 && formers == 1) {
-    matches = 1;
-    found = former;
-    guess = 1;
-  } else if (matches == 1 && formers > 0) {
-    guess = 1;
+    unsure |= alt;
   }
   if (matches != 1 || m->ct[found].alias) return 0;
   memset(trigger, 0, sizeof(*trigger));
@@ -1013,7 +1052,7 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   trigger->width = m->ct[found].width;
   trigger->sign = m->ct[found].sign;
   trigger->budget = CPF_M_BUDGET;
-  return guess ? 2 : 1;
+  return unsure ? 2 : 1;
 }
 
 void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int rd, int rs1,
@@ -1076,7 +1115,15 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
 
   if (d.op == CPF_OP_LOAD) {
     const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
-    if (cand != NULL && cand->friendly) histogram_count(m, cpc, addr);
+    /* the two lowest lanes of a commit cycle with such a load are counted */
+    if (m->histogram_cycle != m->cycle) {
+      m->histogram_cycle = m->cycle;
+      m->histogram_lanes = 0;
+    }
+    if (cand != NULL && cand->friendly && m->histogram_lanes < 2) {
+      m->histogram_lanes++;
+      histogram_count(m, cpc, addr);
+    }
     load_lookup(m, &d, cpc, pctag, rd);
   }
 
@@ -1410,6 +1457,7 @@ static void stream_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
 }
 
 static void pattern_store(cpf_model_t *m, const cpf_m_generation_t *g) {
+  cpf_m_pattern_t *entry;
   int i;
   int slot = -1;
   uint32_t own = 1u << g->offset;
@@ -1424,15 +1472,23 @@ static void pattern_store(cpf_model_t *m, const cpf_m_generation_t *g) {
     slot = m->pattern_pointer;
     m->pattern_pointer = (m->pattern_pointer + 1) % CPF_M_SPATIAL_PATTERN;
   }
-  m->pattern_next[slot].prev_valid = m->pattern_next[slot].valid;
-  m->pattern_next[slot].prev_cpc = m->pattern_next[slot].cpc;
-  m->pattern_next[slot].prev_offset = m->pattern_next[slot].offset;
-  m->pattern_next[slot].prev_footprint = m->pattern_next[slot].footprint;
-  m->pattern_next[slot].stored = m->cycle;
-  m->pattern_next[slot].valid = 1;
-  m->pattern_next[slot].cpc = g->cpc;
-  m->pattern_next[slot].offset = g->offset;
-  m->pattern_next[slot].footprint = g->footprint;
+  /* A second store of one key inside the settle window keeps the lines of both earlier
+     versions, because the block can still replay either of them. */
+  entry = &m->pattern_next[slot];
+  if (entry->prev_valid && m->cycle - entry->stored <= CPF_M_PATTERN_SETTLE &&
+      entry->prev_cpc == entry->cpc && entry->prev_offset == entry->offset) {
+    entry->prev_footprint |= entry->footprint;
+  } else {
+    entry->prev_valid = entry->valid;
+    entry->prev_cpc = entry->cpc;
+    entry->prev_offset = entry->offset;
+    entry->prev_footprint = entry->footprint;
+  }
+  entry->stored = m->cycle;
+  entry->valid = 1;
+  entry->cpc = g->cpc;
+  entry->offset = g->offset;
+  entry->footprint = g->footprint;
 }
 
 static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outcome) {
@@ -1739,6 +1795,15 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   origin.ambiguous = ambiguous;
   origin.guess = m->start_guess;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
+
+  /* either level of an unsettled entry */
+  if (m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) {
+    cpf_m_origin_t other = origin;
+    other.level = m->ct[entry].level_alt;
+    other.ambiguous = 1;
+    origin.ambiguous = 1;
+    exec_entry(m, &other, value, entry, budget, -1, 1);
+  }
   exec_entry(m, &origin, value, entry, budget, -1, 1);
 }
 
@@ -1863,6 +1928,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   int live_demand;
   uint32_t tracker_age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
   int track_ambiguous = 0;
+  int demand_unsure = 0;
 
   (void)prefetched;
   (void)requester;
@@ -1897,6 +1963,20 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
         matches++;
         found = set * CPF_M_CT_WAYS + way;
       }
+    }
+  }
+
+  /* The block may hold no entry where the model has a possible one (a track-only hop or a
+     trigger that rests on an unsure friendly flag), so the beat continues the entry and also
+     takes the demand path, each as a chain that is not required. */
+  if (track >= 0 && m->track[track].possible) {
+    cpf_m_track_t entry = m->track[track];
+    m->track[track].valid = 0;
+    track = -1;
+    demand_unsure = 1;
+    if (!poison && entry.ctx == m->ctx && entry.priv == m->priv) {
+      entry.ambiguous = 1;
+      cpf_m_continue(m, data, &entry, 0);
     }
   }
 
@@ -1955,12 +2035,14 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
+    if (demand_unsure && e->late_high >= CPF_M_LATE_MAX) m->late_turn_known = 0;
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
         held = late_hold(m, e);
         if (held < 2)
-          chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held, CPF_REQ_CORR_DEMAND);
+          chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held || demand_unsure,
+                      CPF_REQ_CORR_DEMAND);
       } else {
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
         if (e->probation_unsure) {
@@ -1981,7 +2063,8 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     held = late_hold(m, e);
     if (held < 2)
       chain_start(m, found, value, CPF_M_BUDGET, 0,
-                  (recent && e->conf_prev == 0) || e->conf_low == 0 || held, CPF_REQ_CORR_DEMAND);
+                  (recent && e->conf_prev == 0) || e->conf_low == 0 || held || demand_unsure,
+                  CPF_REQ_CORR_DEMAND);
     if (held < 2 && e->conf_low == 0) {
       m->start_guess = 1;
       chain_start(m, found, value, CPF_M_BUDGET, 1, 1, CPF_REQ_CORR_DEMAND);
