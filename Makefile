@@ -39,10 +39,10 @@ include $(sort $(wildcard mk/*.mk))
 
 ALL_TESTS = $(UNIT_TESTS) $(DIRECTED_TESTS) $(TRACE_TESTS)
 
-.PHONY: help test lint elab sweep coverage formal mutants synth pnr
+.PHONY: help test lint elab sweep coverage formal mutants pnr
 
 help:
-	@echo "targets: trace test sweep lint elab coverage formal mutants synth pnr"
+	@echo "targets: trace test sweep lint elab coverage formal mutants synth gates pnr"
 
 ifeq ($(strip $(TEST)),)
 test:
@@ -81,9 +81,6 @@ elab:
 formal: formal-run
 
 coverage: coverage-run
-
-synth:
-	syn/synth.sh $(or $(SYNTH_DIR),$(or $(TMPDIR),/tmp)/cpf-synth)
 
 sweep: sweep-run
 

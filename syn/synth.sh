@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: syn/synth.sh WORK_DIR
-# synthesizes cpf_top with the OpenROAD flow and times the netlist's data pins at the slow corner
+# synthesizes cpf_top with the OpenROAD flow and times the netlist's data pins at the slow corner,
+# for the whole design and into each unit
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -31,6 +32,27 @@ set_false_path -to [get_pins -hierarchical */RESETN]
 report_checks -path_delay max -format full
 report_wns
 report_tns
+
+# worst path into each unit, then into the ports and the cells outside the units
+set units {}
+foreach cell [get_cells *] {
+  if {[get_property \$cell is_hierarchical]} { lappend units [get_full_name \$cell] }
+}
+set endpoints [dict create cpf_top [all_outputs]]
+foreach pin [all_registers -data_pins] {
+  set owner cpf_top
+  foreach unit \$units {
+    if {[string first "\$unit/" [get_full_name \$pin]] == 0} { set owner \$unit; break }
+  }
+  dict lappend endpoints \$owner \$pin
+}
+foreach unit [concat [lsort \$units] cpf_top] {
+  if {![dict exists \$endpoints \$unit]} { puts "unit \$unit: no endpoint"; continue }
+  set path [lindex [find_timing_paths -path_delay max -to [dict get \$endpoints \$unit]] 0]
+  if {\$path eq ""} { puts "unit \$unit: no constrained path"; continue }
+  puts [format "unit %s: worst setup slack %.1f ps, from %s to %s" \$unit [get_property \$path slack] \
+    [get_full_name [get_property \$path startpoint]] [get_full_name [get_property \$path endpoint]]]
+}
 STA
 sta -no_splash -exit sta.tcl > sta.log 2>&1 || { tail -n 20 sta.log; echo "synth: sta failed"; exit 1; }
 
@@ -43,4 +65,6 @@ if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ] || [ -z "$tns" ]; then
   exit 1
 fi
 echo "synth: cells $cells, area $area um2, worst setup slack $wns ps, total negative slack $tns ps (slow corner, before placement)"
+grep '^unit ' sta.log | sed 's/^/synth: /' > units.txt || { echo "synth: the per-unit report is missing"; exit 1; }
+cat units.txt
 awk '$1 + 0 < 0 {bad = 1} END {exit bad}' <<< "$wns" || { echo "synth: negative slack at 533 MHz"; exit 1; }
