@@ -79,7 +79,8 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and cover-point coverage |
 | `make sweep` | repeats the directed tests and the trace replays at the parameter sets of `mk/sweep.mk` (each parameter around the default, and two corners) |
-| `make synth` | synthesizes the design with the OpenROAD flow (ASAP7) and times the netlist at the slow corner |
+| `make synth` | synthesizes the design with the OpenROAD flow (ASAP7) and times the netlist at the slow corner, for the whole design and into each unit |
+| `make gates` | runs the directed test `latency_demand` on the netlist of the last `make synth` (Verilator with the ASAP7 cell models of the flow), then starts the netlist with every flop and input at X in Icarus, drives reset and fails if a control output is unknown |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) and fails on negative setup or hold slack, a router DRC violation or an unrouted net |
 
 CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants`, with `make formal` beside them, and prints the result and time of each.
@@ -115,9 +116,31 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | unit, directed and trace tests | `make test` | 61 passed, and the 11 tests of `dv/known_issues.txt` fail as listed, in 516 s on a loaded eight-core machine |
 | SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 1,281 s on two jobs of a loaded machine |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.6% of lines (993 of 1,017), 98.1% of branches (1,057 of 1,077), 13 of 13 cover points, from every run that passed (a test that fails as a listed known issue stops before it writes data) |
-| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps) |
+| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_pf_tracker` and `cpf_regs`, laid out from the design as it stood before the requester IDs: 12,406 and 21,356 cells, setup +83.7 and +481.4 ps, hold +23.5 and +26.0 ps, every net routed, no DRC violation |
 | mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 28 run: 22 killed, 2 waived as equivalent, 4 survived as noted, in 3,451 s with five jobs on a loaded machine |
+
+The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
+A path counts for the unit of its end point.
+The flow dissolves `cpf_spatial` and `cpf_reset_sync` into the top level, so the spatial engine appears as its table and its replay, and its own registers count under `cpf_top` with the output ports.
+
+| instance | worst setup slack (ps) | start point | end point |
+| --- | --- | --- | --- |
+| `u_arbiter` | +634.7 | `u_commit_ingest/u_context/current_ctx[2]` | `u_arbiter/arbiter_queue_candidate_s9[121]` |
+| `u_chain_executor` | -271.9 | `u_chain_executor/g_context[1].u_context/state_q[0]` | `u_chain_executor/g_context[3].u_context/succ_q[24]` |
+| `u_commit_ingest` | +577.1 | `u_commit_ingest/record_valid_s1[4]` | `u_commit_ingest/u_context/map_older_q[15]` |
+| `u_corr_detector` | +210.6 | `u_corr_detector/u_build/valid_d1[3]` | `u_corr_detector/u_fifo/storage_q[855]` |
+| `u_corr_table` | +266.5 | `u_commit_ingest/u_context/current_ctx[2]` | `u_corr_table/entry_probation_q[217]` |
+| `u_data_extractor` | +65.2 | `u_commit_ingest/u_context/current_ctx[2]` | `u_data_extractor/buffer_old_q` |
+| `u_pf_tracker` | +441.5 | `u_commit_ingest/u_context/current_ctx[2]` | `u_pf_tracker/flushed_backlog_q[4]` |
+| `u_prefetch_queue` | +273.0 | `dtlb_cpf_rsp_s11[45]` | `u_prefetch_queue/u_events/events_regs_events[68]` |
+| `u_regs` | +773.9 | `apb_cpf_paddr_s0[10]` | `u_regs/regs_apb_prdata_s0[14]` |
+| `u_sample_table` | +234.9 | `u_sample_table/entry_total_q[91]` | `u_sample_table/entry_total_q[53]` |
+| `u_source_predictor` | +73.3 | `u_commit_ingest/ingest_all_lane_s2[434]` | `u_source_predictor/confident_q[1]` |
+| `u_spatial.u_spatial_replay` | +179.1 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.u_spatial_replay/work_valid_q` |
+| `u_spatial.u_spatial_table` | +830.3 | `u_spatial.u_spatial_table/region_s2[14]` | `u_spatial.u_spatial_table/gen_tag_q[250]` |
+| `u_stride_stream` | +280.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_stride_stream/u_stride_generator/work_q[93]` |
+| `cpf_top` | +525.6 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.spatial_regs_events[86]` |
 
 ## Known issues
 
@@ -127,7 +150,7 @@ Every missed target and every missing feature is listed here.
 - The coverage and accuracy targets are missed (figures above, from `make test`). The best figures over every measured round are 2.7% coverage (this design) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Three rounds of design changes have now been measured, and the third (per-requester accuracy with the shadow filter, the demand-line filter, the per-entry late counter and the extractor back-pressure) brought the noise target in but lowered accuracy, because a friendly-producer requester on ptr_array and hash_chain rises again through shadow uses (461 uses of 637 shadow entries on ptr_array) while few of its issued lines are used before eviction. A shadow use counts a later demand access to the line at any distance, so it does not measure timeliness. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known.
 - The reference model does not predict every request of six trace replays and five directed tests (`dv/known_issues.txt`). Three of the replays (csr_spmv with the correlation engine on, hash_chain with it off and with random values) passed before this revision and are regressions that are not yet analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires. Three directed tests see 255 requests where 256 are expected and stop before their counters are read.
 - The model is looser than the specification in three places: it never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start, it allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
-- Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. `make synth` reports the worst path of the whole design, not one per unit.
+- Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+65.2 ps) and the source predictor (+73.3 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
 - Storage of tables and queues is 3,472 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 101 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
 - The commit ingest (47,319 cells, most of it the committed register file with eight write ports) and the baseline engines were not restructured. The three baseline tables still repeat their demand-lane registration and round-robin victim blocks, and the spatial replay repeats the stride generator's output logic. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest; with the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Three units have been laid out and pass (`cpf_arbiter` of this design, and `cpf_pf_tracker` and `cpf_regs` of the design before the requester IDs), and a layout of `cpf_spatial` had not finished. The other units, the five above 40,000 cells among them, have not been laid out, so the layout sign-off is not done.
