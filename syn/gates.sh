@@ -27,21 +27,29 @@ grep -q '^module cpf_top_netlist(' "$build/netlist.v" || { echo "gates: the netl
 cd "$root"
 status=0
 packages=$(grep '_pkg\.sv$' rtl/cpf_top.f)
-verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+
+# Inlining is off because the size check of Verilator's inlining pass did not end within half an
+# hour on this netlist. The cells stay instances, so only their modules are compiled.
+verilator --binary --timing --assert -j 2 -fno-inline -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --timescale 1ns/1ps -Idv/tb \
   -CFLAGS -I"$root/sw/include" -CFLAGS -I"$root/dv/model" -CFLAGS -O0 \
   "${models[@]}" $packages dv/tb/cpf_tb_gates_wrapper.sv "$build/netlist.v" $GATES_TB $GATES_C \
-  --top-module cpf_tb_directed --Mdir "$build/obj" -o "$build/Vcpf_tb_gates" > "$build/verilator.log" 2>&1 ||
-  { tail -n 30 "$build/verilator.log"; echo "gates: verilator build failed"; exit 1; }
-# the watchdog is shortened because a netlist that hangs would take hours
-"$build/Vcpf_tb_gates" +TEST="$test" +WATCHDOG=50000 +verilator+rand+reset+2 +verilator+seed+1 \
-  > "$build/$test.log" 2>&1
-if [ $? -eq 0 ] && grep -qx "$test: PASS" "$build/$test.log"; then
-  echo "gates: $test on the netlist: PASS"
-else
-  tail -n 20 "$build/$test.log"
-  echo "gates: $test on the netlist: FAIL (log $build/$test.log)"
+  --top-module cpf_tb_directed --Mdir "$build/obj" -o "$build/Vcpf_tb_gates" > "$build/verilator.log" 2>&1
+if [ $? -ne 0 ]; then
+  tail -n 30 "$build/verilator.log"
+  echo "gates: $test on the netlist: FAIL, the verilator build failed"
   status=1
+else
+  # the watchdog is shortened because a netlist that hangs would take hours
+  "$build/Vcpf_tb_gates" +TEST="$test" +WATCHDOG=50000 +verilator+rand+reset+2 +verilator+seed+1 \
+    > "$build/$test.log" 2>&1
+  if [ $? -eq 0 ] && grep -qx "$test: PASS" "$build/$test.log"; then
+    echo "gates: $test on the netlist: PASS"
+  else
+    tail -n 20 "$build/$test.log"
+    echo "gates: $test on the netlist: FAIL (log $build/$test.log)"
+    status=1
+  fi
 fi
 
 iverilog -g2012 -s cpf_tb_gates_reset -o "$build/reset.vvp" "${models[@]}" "$build/netlist.v" \
