@@ -28,8 +28,8 @@ cd "$root"
 status=0
 packages=$(grep '_pkg\.sv$' rtl/cpf_top.f)
 
-# Inlining is off because the size check of Verilator's inlining pass did not end within half an
-# hour on this netlist. The cells stay instances, so only their modules are compiled.
+# Inlining is off because Verilator's inlining pass was still running after 24 minutes on this
+# netlist.
 verilator --binary --timing --assert -j 2 -fno-inline -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --timescale 1ns/1ps -Idv/tb \
   -CFLAGS -I"$root/sw/include" -CFLAGS -I"$root/dv/model" -CFLAGS -O0 \

@@ -118,6 +118,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.6% of lines (993 of 1,017), 98.1% of branches (1,057 of 1,077), 13 of 13 cover points, from every run that passed (a test that fails as a listed known issue stops before it writes data) |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_pf_tracker` and `cpf_regs`, laid out from the design as it stood before the requester IDs: 12,406 and 21,356 cells, setup +83.7 and +481.4 ps, hold +23.5 and +26.0 ps, every net routed, no DRC violation |
+| gate-level checks of the netlist of `make synth`: the directed test `latency_demand` in Verilator with the ASAP7 cell models of the flow, and the reset from X in Icarus | `make gates` | reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end. `latency_demand` failed: the Verilator build of its testbench with the netlist was stopped unfinished after 33 minutes |
 | mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 28 run: 22 killed, 2 waived as equivalent, 4 survived as noted, in 3,451 s with five jobs on a loaded machine |
 
 The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
@@ -154,7 +155,7 @@ Every missed target and every missing feature is listed here.
 - Storage of tables and queues is 3,472 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 101 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
 - The commit ingest (47,319 cells, most of it the committed register file with eight write ports) and the baseline engines were not restructured. The three baseline tables still repeat their demand-lane registration and round-robin victim blocks, and the spatial replay repeats the stride generator's output logic. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest; with the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Three units have been laid out and pass (`cpf_arbiter` of this design, and `cpf_pf_tracker` and `cpf_regs` of the design before the requester IDs), and a layout of `cpf_spatial` had not finished. The other units, the five above 40,000 cells among them, have not been laid out, so the layout sign-off is not done.
-- The synthesized netlist has not been run through a top-level test, and no netlist has been started from X in Icarus, so the gate-level checks of the layout sign-off are not done.
+- The gate-level checks of the layout sign-off are half done. The synthesized netlist leaves reset with every control output known when it is started from X in Icarus (`make gates`), and a run by hand without the reset pulse left four of the five at X, so the check does see a missing reset. The directed test `latency_demand` has not run on the netlist, because Verilator did not finish building the testbench with the 436,702-cell netlist. With inlining on, the build was still in Verilator's inlining pass after 24 minutes, and with inlining off, as `make gates` now builds it, the build was stopped after 33 minutes on a machine shared with other builds and a layout. The failure comes from the build time, not from the netlist, the cell models or an X in the design, and whether the netlist passes the test is not yet known.
 - `make sweep` has not been run on this design: the sweep runner prints a results table, but no parameter set other than the default was run to its end, so the results at other parameter sets are unknown.
 - Mutants: each row still names the directed suite or the detector unit test rather than the shortest test that kills it, so `make mutants` is the longest CI target. The new directed tests killed four of the eight rows that survived before (the spatial table held in reset, the spatial enable, the classifier's coverage threshold and the queue's tracker allocation match). Four still survive and keep their notes: the extractor's tracker start and its line-buffer order after reset (`tracker_miss_held` and `line_buffer_order` do not catch them), the arbiter's L1 used count (its test `accuracy_l1_used` fails as a known issue, so it cannot judge the row) and the queue's tracker check without a live response. Two rows (out-of-range loop bounds) are waived as equivalent by argument, without an eqy proof. One row left the table because the banked detector FIFO no longer has its line.
 - Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
