@@ -115,8 +115,8 @@ module cpf_tb_gates_reset;
     end
 
     for (int index = 0; index < CONTROL_OUTPUTS; index++) begin
-      $display("gates_reset: %0s %0s in reset, %0s after reset, %b at the end", control_names[index],
-               unknown_in_reset[index] ? "unknown" : "known",
+      $display("gates_reset: %0s %0s in reset, %0s after reset, %b at the end",
+               control_names[index], unknown_in_reset[index] ? "unknown" : "known",
                unknown_after_reset[index] ? "unknown" : "known", control[index]);
     end
     if ((unknown_in_reset != '0) || (unknown_after_reset != '0)) begin
