@@ -157,22 +157,34 @@ task automatic test_accuracy_l1_used();
   logic [PLINE_W-1:0] expected;
   logic [PLINE_W-1:0] batch[$];
   int unsigned used;
+  int unsigned issued;
+  int unsigned triggers;
+  int unsigned late_before;
+  int unsigned late_after;
   int index;
   setup(CTRL_CORR_ONLY);
   train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
   check_training();
+  read_event(EV_LATE, late_before);
 
-  // one window of 256 issues, the l1 reports 70 of them used and the rest evicted unused
+  // one window of 256 issues, the l1 reports 70 of them used and the rest evicted unused. A
+  // target line whose hash matches a demand access in the demand-line filter is dropped late,
+  // so batches go on until 256 have issued.
   used = 0;
-  for (int b = 0; b < 16; b++) begin
+  issued = 0;
+  triggers = 0;
+  for (int b = 0; (b < 20) && (issued < 256); b++) begin
     batch.delete();
-    for (int i = 0; i < 16; i++) begin
+    for (int unsigned i = 0; (i < 16) && (issued + i < 256); i++) begin
       trigger_gather(fresh_index(), expected);
       batch.push_back(expected);
+      triggers++;
       cycles(4);
     end
     cycles(40);
     foreach (batch[i]) begin
+      if (find_transfer(batch[i], 0) < 0) continue;
+      issued++;
       if (used < 70) begin
         feedback_queue[0].push_back(u_l1.feedback_event(batch[i], FEEDBACK_USED));
         used++;
@@ -183,8 +195,12 @@ task automatic test_accuracy_l1_used();
     cycles(20);
   end
   cycles(QUIET_CYCLES);
-  check(u_l1.issued_count() == 256, $sformatf("%0d requests for 256 triggers", u_l1.issued_count()
-        ));
+  read_event(EV_LATE, late_after);
+  check(u_l1.issued_count() == 256, $sformatf("%0d requests for 256 issues", u_l1.issued_count(
+        )));
+  check(late_after - late_before == triggers - 256, $sformatf(
+        "EV_LATE %0d for %0d triggers that gave no request", late_after - late_before,
+        triggers - 256));
   stop_if_failed();
 
   // 70 of 256 is MID: demoted to l2 at pressure 2, l1 again at pressure 0

@@ -125,25 +125,51 @@ endtask
 // 256 demand-beat requests with no used feedback take REQ_CORR_DEMAND to LOW. With keep_walk
 // the last one leaves a node that stays tracked, so its fill can still hop. The tracker age is
 // only raised while entries are live, because the tracker checker expects a lowered age to
-// bound every live entry at once.
+// bound every live entry at once. A node line whose hash matches an earlier demand access in the
+// demand-line filter is dropped late and is not counted by the window, so triggers go on until
+// 256 requests have issued, and every trigger that gave none must be counted EV_LATE.
 task automatic drive_demand_low(input logic keep_walk, output logic [63:0] walk[$]);
   int unsigned issued_before;
+  int unsigned late_before;
+  int unsigned late_after;
+  int unsigned triggers;
+  int unsigned serial;
+  int unsigned missing;
   u_l1.auto_fill = 1'b0;
   issued_before  = u_l1.issued_count();
+  read_event(EV_LATE, late_before);
+  triggers = 0;
 
   // short tracker ages keep the tracker from filling
   reg_write(REG_TRACKER, 32'd16);
-  for (int unsigned i = 0; i < 255; i++) begin
-    trigger_list(2, list_region(1 + i));
-    cycles(4);
+  serial = 1;
+  missing = 255;
+  while ((missing != 0) && (serial < 300)) begin
+    for (int unsigned i = 0; (i < missing) && (serial < 300); i++) begin
+      trigger_list(2, list_region(serial));
+      serial++;
+      triggers++;
+      cycles(4);
+    end
+    cycles(QUIET_CYCLES);
+    missing = 255 - (u_l1.issued_count() - issued_before);
   end
-  cycles(QUIET_CYCLES);
+
   if (keep_walk) reg_write(REG_TRACKER, 32'd1024);
-  trigger_list(3, list_region(300));
-  walk = list_nodes;
-  cycles(QUIET_CYCLES);
+  serial = 300;
+  while ((u_l1.issued_count() - issued_before < 256) && (serial < 310)) begin
+    trigger_list(3, list_region(serial));
+    serial++;
+    triggers++;
+    walk = list_nodes;
+    cycles(QUIET_CYCLES);
+  end
+  read_event(EV_LATE, late_after);
   check(u_l1.issued_count() == issued_before + 256, $sformatf(
         "%0d requests for 256 demand triggers", u_l1.issued_count() - issued_before));
+  check(late_after - late_before == triggers - 256, $sformatf(
+        "EV_LATE %0d for %0d triggers that gave no request", late_after - late_before,
+        triggers - 256));
   foreach (u_l1.transfers[i]) begin
     check(u_l1.transfers[i].requester == REQ_CORR_DEMAND, $sformatf(
           "demand-beat request carries requester %0d", u_l1.transfers[i].requester));
