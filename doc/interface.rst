@@ -682,7 +682,7 @@ The counters also count a few events that are not drops.
      - a candidate of a requester at the LOW accuracy class entered the shadow filter
    * - 35
      - ``EV_SHADOW_USE``
-     - a demand access matched a shadow-filter line (not a drop)
+     - a demand miss used a shadow-filter entry (not a drop)
 
 Behaviour
 ---------
@@ -1165,16 +1165,28 @@ Every other shadow candidate of the cycle, eligible or not, is dropped and count
 Each requester's sample count then advances by the number of its shadow candidates in that cycle, wrapping at 16.
 Two chain contexts with the same requester in one cycle therefore advance its count by two, and a requester whose eligible candidate lost to a lower input loses its turn.
 
-The shadow filter has 16 entries, each with a valid bit, the 12-bit line hash of a virtual line (defined under Queue, translation and issue) and a requester ID.
+The shadow filter has 16 entries, each with a valid bit, the 12-bit line hash of a virtual line (defined under Queue, translation and issue), a requester ID, a 6-bit age and a 2-bit fill count.
 Every entry is invalid after reset, and flushes and context changes do not clear it.
-A candidate that enters the filter writes the line hash of VA[47:6] and its requester ID, valid, into the entry at a 4-bit pointer, whether that entry is valid or not, and the pointer moves to the next entry.
+A candidate that enters the filter writes the line hash of VA[47:6], its requester ID, age 0 and fill count 0, valid, into the entry at a 4-bit pointer, whether that entry is valid or not, and the pointer moves to the next entry.
 An insert decided in cycle c is in the filter from cycle c+1.
+
+An entry stands for the request that its candidate would have made, so it is used only by an access that such a request would have turned from a miss into a hit.
+The filter has two timers, and the tick of a timer in cycle t acts from cycle t+1 on every valid entry except one that an insert writes in cycle t.
+
+* The fill timer ticks in every 16th cycle from reset (cycles 15, 31, 47 and so on). Each tick raises the fill count of an entry until it is 2, which is between 18 and 33 cycles after the cycle of the insert. An access before then comes before the request could have been filled from the L2.
+* The age timer counts the demand accesses of both lanes that have the outcome ``DEMAND_MISS``, sampled at edge t and counted in cycle t, modulo 8, and it ticks in every cycle in which the count wraps. Each tick raises the age of an entry. A valid entry of age 63 in a tick cycle is invalid from the next cycle, so an entry expires at the 64th tick after its insert, after 505 to 513 demand misses.
+
+The age stands for the life that the request's line would have had in the L1, where an unused line is evicted after about as many fills as the L1 has lines (1,024 in the 64 KB L1).
+The filter sees demand misses but not prefetch fills, so its life is half that number.
+The life also keeps an unrelated line with the same hash from counting a use long after the candidate.
 
 A demand access sampled at edge t, of either lane and any outcome, is compared in cycle t with every entry valid in cycle t.
 Every entry that a lane matches is invalid from cycle t+1, unless an insert writes that entry in cycle t, in which case the insert wins.
 An entry matched by both lanes is one match.
-In cycle t+1 every entry matched in cycle t whose requester is LOW in cycle t+1 is counted ``EV_SHADOW_USE`` (one count per entry) and gives its requester one shadow use.
-A match of another requester's entry invalidates it and counts nothing.
+A match is a use when at least one lane that matches the entry has the outcome ``DEMAND_MISS`` and the entry's fill count in cycle t is 2.
+A hit or a prefetch hit shows that the line was already in the L1, where the request would have been redundant.
+In cycle t+1 every entry with a use in cycle t whose requester is LOW in cycle t+1 is counted ``EV_SHADOW_USE`` (one count per entry) and gives its requester one shadow use.
+A match that is not a use, and a use of an entry whose requester is no longer LOW, invalidate the entry and count nothing.
 
 Shadow window
 ^^^^^^^^^^^^^

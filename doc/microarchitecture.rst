@@ -90,7 +90,7 @@ Each buffers one trigger per lane and offers one candidate a cycle to the arbite
 
 The arbiter (``cpf_arbiter``) grants one of seven candidate lanes a cycle by strict priority and round-robin within a priority.
 It keeps an accuracy class for each of the six requester IDs from the feedback ports and applies the DRAM-pressure action, which can demote a candidate to L2 or drop it.
-A requester at the lowest class issues nothing, and one in 16 of its candidates enters a 16-entry shadow filter whose matches by later demand accesses decide whether it may issue again.
+A requester at the lowest class issues nothing, and one in 16 of its candidates enters a 16-entry shadow filter, where later demand misses that come after the line could have been filled, and before the entry expires, decide whether it may issue again.
 
 The prefetch queue (``cpf_prefetch_queue``) checks each granted candidate, keeps up to 16 entries in age order, probes the DTLB with up to four probes outstanding, checks the physical line and the windows, and presents one request at a time.
 It owns the 32-entry recent-line filter, the 32-entry demand-line filter that drops correlation requests the core has already made, and the FIFOs of confidence and late verdicts, and it holds control and window writes until no request checked under the old setting is presented.
@@ -362,7 +362,7 @@ Tables and queues
      - 2,088
      - 261
      - 306 (with the three filters)
-     - +101
+     - +117.9
    * - recent-line filter
      - 32 x 16, plus a 5-bit pointer and a wrap flag
      - 518
@@ -376,9 +376,9 @@ Tables and queues
      - 
      - 
    * - shadow filter
-     - 16 x 16 (valid, line hash, requester), plus a 4-bit pointer
-     - 260
-     - 32.5
+     - 16 x 24 (valid, line hash, requester, age, fill count), plus a 4-bit pointer and timers of 4 and 3 bits
+     - 395
+     - 49.4
      - 
      - 
    * - confidence verdict FIFO
@@ -401,12 +401,12 @@ Tables and queues
      - +8
    * - total
      -
-     - 27,778
-     - 3,472
+     - 27,913
+     - 3,489
      - 3,190
-     - +282
+     - +299
 
-The tables and queues come to 3,472 bytes, 282 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,489 bytes, 299 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
 Most of the excess is now in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, in the two verdict FIFOs, and in the start queue and context state of the chain executor.
 The executor rows were counted before its forks moved from the start queue into one register per context and were not recounted.

@@ -1,4 +1,5 @@
 dv/chk/cpf_arbiter_chk.sv
+dv/chk/cpf_arbiter_shadow_chk.sv
 dv/chk/cpf_chain_executor_chk.sv
 dv/chk/cpf_commit_ingest_chk.sv
 dv/chk/cpf_corr_detector_chk.sv
