@@ -86,25 +86,25 @@ CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `g
 
 ## Results
 
-The four targets of the statement of work, measured by `make test` (the trace replays of `top_trace` at seed 1 and the directed latency tests), after a warm-up of at least 200,000 instructions per kernel:
+The four targets of the statement of work, measured by the trace replays of `make test TEST=top_trace` at seed 1 and the directed latency tests of `make test`, after a warm-up of at least 200,000 instructions per kernel:
 
 | target | figure | measured | result |
 | --- | --- | --- | --- |
-| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 2.7% | missed |
-| accuracy: correlation prefetches used before eviction | at least 60% | 25.7% of 11,338 requests | missed |
-| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.889 (hash_chain, the worst kernel) | met |
+| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 1.8% | missed |
+| accuracy: correlation prefetches used before eviction | at least 60% | 45.1% of 3,846 requests | missed |
+| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.188 (hash_chain, the worst kernel) | met |
 | latency: fill to request of a three-operation chain with a DTLB hit | at most 12 cycles | demand beat 12, friendly-producer fill 12, hop 12 | met |
 
-Per kernel, from the same run (`make test`, seed 1, measured region only):
+Per kernel, from the same runs (seed 1, measured region only):
 
 | kernel | target misses off / on | coverage | correlation requests issued / used | accuracy | score against Spike | noise per 1,000 |
 | --- | --- | --- | --- | --- | --- | --- |
 | bfs | 17,137 / 17,137 | 0.0% | 0 / 0 | none issued | none issued | 0.003 |
 | cond_gather | 14,228 / 12,767 | 10.3% | 1,558 / 1,527 | 98.0% | 99.5% | 0.000 |
-| csr_spmv | 19,132 / 19,027 | 0.5% | 439 / 115 | 26.2% | 62.9% | 0.000 |
-| hash_chain | 18,153 / 17,150 | 5.5% | 4,180 / 1,069 | 25.6% | 96.3% | 0.889 |
+| csr_spmv | 19,132 / 19,018 | 0.6% | 117 / 115 | 98.3% | 93.2% | 0.000 |
+| hash_chain | 18,177 / 18,177 | 0.0% | 2 / 2 | 100.0% | 100.0% | 0.188 |
 | linked_list | 13,000 / 13,000 | 0.0% | 0 / 0 | none issued | none issued | 0.000 |
-| ptr_array | 49,987 / 49,948 | 0.1% | 5,161 / 202 | 3.9% | 14.0% | 0.000 |
+| ptr_array | 49,990 / 49,970 | 0.0% | 2,169 / 89 | 4.1% | 11.8% | 0.000 |
 
 Target loads are chosen from the trace alone (the non-strided load PCs with the most misses in a prefetch-free L1 model, at most four), so the runs with and without the correlation engine count the same loads. `doc/testbench.rst` explains the figure of each kernel.
 
@@ -124,8 +124,8 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
 Every missed target and every missing feature is listed here.
 
-- The coverage and accuracy targets are missed (figures above, from `make test`). The best figures over every measured round are 2.7% coverage (this design) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Three rounds of design changes have now been measured, and the third (per-requester accuracy with the shadow filter, the demand-line filter, the per-entry late counter and the extractor back-pressure) brought the noise target in but lowered accuracy, because a friendly-producer requester on ptr_array and hash_chain rises again through shadow uses (461 uses of 637 shadow entries on ptr_array) while few of its issued lines are used before eviction. A shadow use counts a later demand access to the line at any distance, so it does not measure timeliness. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known.
-- The reference model does not predict every request of six trace replays and two directed tests (`dv/known_issues.txt`). Three of the replays (csr_spmv with the correlation engine on, hash_chain with it off and with random values) passed before this revision and are regressions that are not yet analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires.
+- The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Four rounds of design changes have now been measured. In the fourth, a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, because most correlation requests on ptr_array, hash_chain and csr_spmv found their line already in the L1 while hits on those lines counted as shadow uses. Accuracy rose from 25.7% to 45.1% and noise fell from 0.889 to 0.188, but coverage fell from 2.7% to 1.8%, because the friendly-producer requester of hash_chain (about a quarter of its issued lines used) now stays at LOW. On ptr_array that requester still rises out of LOW (15 times in the run, counted by a probe bound to the arbiter that is not part of the testbench, with 734 uses of its 1,579 shadow entries) while 2,079 of the 2,169 correlation requests found their line already in the L1 or in flight, so its candidates reach the arbiter in time but its requests do not leave in time. Where they are held (the queue, which is full 48,516 times, or the request port, which waits for a free L1 MSHR) was not measured. The kernel analysis of `doc/testbench.rst` still gives the figures of the design before this change.
+- The reference model does not predict every request of two trace replays and two directed tests (`dv/known_issues.txt`). One of the replays (hash_chain with random values) passed before this revision and is a regression that is not yet analysed. The replays of csr_spmv, hash_chain and ptr_array with the correlation engine on and of hash_chain with it off now pass at seed 1, with far fewer correlation requests, and the model gaps they showed were not analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires.
 - The model is looser than the specification in three places: it never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start, it allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
 - Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. `make synth` reports the worst path of the whole design, not one per unit.
 - Storage of tables and queues is 3,489 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 117.9 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
