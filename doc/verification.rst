@@ -461,10 +461,10 @@ Their expected values come from the rules of the specification, and the referenc
      - list walk with automatic fills, a merged demand beat, used and unused feedback on both levels
      - node 1 carries ``REQ_CORR_DEMAND`` and later nodes ``REQ_CORR_HOP``, every prefetched beat carries the requester of its request
    * - ``requester_throttle``
-     - 256 demand-beat requests with no used feedback, then a demand trigger and the fill of a tracked node
-     - the demand candidate issues nothing and is counted ``EV_SHADOW`` or ``EV_THROTTLED``, the hop issues with ``REQ_CORR_HOP``
+     - demand-beat triggers until 256 requests issue with no used feedback, then a demand trigger and the fill of a tracked node
+     - every trigger that gave no request is counted ``EV_LATE``, the demand candidate issues nothing and is counted ``EV_SHADOW`` or ``EV_THROTTLED``, the hop issues with ``REQ_CORR_HOP``
    * - ``shadow_recover``
-     - the demand-beat requester taken to LOW, then batches of sixteen candidates whose lines the core then accesses
+     - the demand-beat requester taken to LOW, then batches of sixteen candidates whose lines the core then misses more than 100 cycles later
      - nothing issues before the sixteenth ``EV_SHADOW``, one ``EV_SHADOW`` per batch, the requester issues again after the sixteenth
    * - ``extractor_backpressure``
      - 32 demand beats on consecutive cycles
@@ -506,7 +506,7 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
      - theta_cov 200, a root with 5 prefetch hits and 2 misses, then after a reset 6 and 1
      - no edge below the threshold, edges and a request above it
    * - ``accuracy_l1_used``
-     - 256 gather requests, the L1 reports 70 used and the rest evicted unused
+     - gather triggers until 256 requests issue, the L1 reports 70 of them used and the rest evicted unused (a trigger that gives no request must be counted ``EV_LATE``)
      - the class is MID: demoted to L2 at pressure 2 and at L1 at pressure 0
    * - ``tracker_alloc_overlap``
      - list triggers 1 to 4 cycles apart, so responses meet tracker allocations of other lines
