@@ -196,11 +196,11 @@ task automatic test_accuracy_l1_used();
   end
   cycles(QUIET_CYCLES);
   read_event(EV_LATE, late_after);
-  check(u_l1.issued_count() == 256, $sformatf("%0d requests for 256 issues", u_l1.issued_count(
-        )));
-  check(late_after - late_before == triggers - 256, $sformatf(
-        "EV_LATE %0d for %0d triggers that gave no request", late_after - late_before,
-        triggers - 256));
+  check(u_l1.issued_count() == 256, $sformatf("%0d requests for 256 issues", u_l1.issued_count()));
+  check(
+      late_after - late_before == triggers - 256, $sformatf(
+      "EV_LATE %0d for %0d triggers that gave no request", late_after - late_before, triggers - 256
+      ));
   stop_if_failed();
 
   // 70 of 256 is MID: demoted to l2 at pressure 2, l1 again at pressure 0

@@ -142,7 +142,7 @@ task automatic drive_demand_low(input logic keep_walk, output logic [63:0] walk[
 
   // short tracker ages keep the tracker from filling
   reg_write(REG_TRACKER, 32'd16);
-  serial = 1;
+  serial  = 1;
   missing = 255;
   while ((missing != 0) && (serial < 300)) begin
     for (int unsigned i = 0; (i < missing) && (serial < 300); i++) begin
@@ -167,9 +167,10 @@ task automatic drive_demand_low(input logic keep_walk, output logic [63:0] walk[
   read_event(EV_LATE, late_after);
   check(u_l1.issued_count() == issued_before + 256, $sformatf(
         "%0d requests for 256 demand triggers", u_l1.issued_count() - issued_before));
-  check(late_after - late_before == triggers - 256, $sformatf(
-        "EV_LATE %0d for %0d triggers that gave no request", late_after - late_before,
-        triggers - 256));
+  check(
+      late_after - late_before == triggers - 256, $sformatf(
+      "EV_LATE %0d for %0d triggers that gave no request", late_after - late_before, triggers - 256
+      ));
   foreach (u_l1.transfers[i]) begin
     check(u_l1.transfers[i].requester == REQ_CORR_DEMAND, $sformatf(
           "demand-beat request carries requester %0d", u_l1.transfers[i].requester));
