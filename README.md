@@ -87,25 +87,25 @@ CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `g
 
 ## Results
 
-The four targets of the statement of work, measured by `make test` (the trace replays of `top_trace` at seed 1 and the directed latency tests), after a warm-up of at least 200,000 instructions per kernel:
+The four targets of the statement of work, measured by the trace replays of `make test TEST=top_trace` at seed 1 and the directed latency tests of `make test`, after a warm-up of at least 200,000 instructions per kernel:
 
 | target | figure | measured | result |
 | --- | --- | --- | --- |
-| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 2.7% | missed |
-| accuracy: correlation prefetches used before eviction | at least 60% | 25.7% of 11,338 requests | missed |
-| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.889 (hash_chain, the worst kernel) | met |
+| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 1.8% | missed |
+| accuracy: correlation prefetches used before eviction | at least 60% | 45.1% of 3,846 requests | missed |
+| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.188 (hash_chain, the worst kernel) | met |
 | latency: fill to request of a three-operation chain with a DTLB hit | at most 12 cycles | demand beat 12, friendly-producer fill 12, hop 12 | met |
 
-Per kernel, from the same run (`make test`, seed 1, measured region only):
+Per kernel, from the same runs (seed 1, measured region only):
 
 | kernel | target misses off / on | coverage | correlation requests issued / used | accuracy | score against Spike | noise per 1,000 |
 | --- | --- | --- | --- | --- | --- | --- |
 | bfs | 17,137 / 17,137 | 0.0% | 0 / 0 | none issued | none issued | 0.003 |
 | cond_gather | 14,228 / 12,767 | 10.3% | 1,558 / 1,527 | 98.0% | 99.5% | 0.000 |
-| csr_spmv | 19,132 / 19,027 | 0.5% | 439 / 115 | 26.2% | 62.9% | 0.000 |
-| hash_chain | 18,153 / 17,150 | 5.5% | 4,180 / 1,069 | 25.6% | 96.3% | 0.889 |
+| csr_spmv | 19,132 / 19,018 | 0.6% | 117 / 115 | 98.3% | 93.2% | 0.000 |
+| hash_chain | 18,177 / 18,177 | 0.0% | 2 / 2 | 100.0% | 100.0% | 0.188 |
 | linked_list | 13,000 / 13,000 | 0.0% | 0 / 0 | none issued | none issued | 0.000 |
-| ptr_array | 49,987 / 49,948 | 0.1% | 5,161 / 202 | 3.9% | 14.0% | 0.000 |
+| ptr_array | 49,990 / 49,970 | 0.0% | 2,169 / 89 | 4.1% | 11.8% | 0.000 |
 
 Target loads are chosen from the trace alone (the non-strided load PCs with the most misses in a prefetch-free L1 model, at most four), so the runs with and without the correlation engine count the same loads. `doc/testbench.rst` explains the figure of each kernel.
 
@@ -148,16 +148,16 @@ The flow dissolves `cpf_spatial` and `cpf_reset_sync` into the top level, so the
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
 Every missed target and every missing feature is listed here.
 
-- The coverage and accuracy targets are missed (figures above, from `make test`). The best figures over every measured round are 2.7% coverage (this design) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Three rounds of design changes have now been measured, and the third (per-requester accuracy with the shadow filter, the demand-line filter, the per-entry late counter and the extractor back-pressure) brought the noise target in but lowered accuracy, because a friendly-producer requester on ptr_array and hash_chain rises again through shadow uses (461 uses of 637 shadow entries on ptr_array) while few of its issued lines are used before eviction. A shadow use counts a later demand access to the line at any distance, so it does not measure timeliness. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known.
-- The reference model does not predict every request of six trace replays and five directed tests (`dv/known_issues.txt`). Three of the replays (csr_spmv with the correlation engine on, hash_chain with it off and with random values) passed before this revision and are regressions that are not yet analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires. Three directed tests see 255 requests where 256 are expected and stop before their counters are read.
+- The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Four rounds of design changes have now been measured. In the fourth, a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, because most correlation requests on ptr_array, hash_chain and csr_spmv found their line already in the L1 while hits on those lines counted as shadow uses. Accuracy rose from 25.7% to 45.1% and noise fell from 0.889 to 0.188, but coverage fell from 2.7% to 1.8%, because the friendly-producer requester of hash_chain (about a quarter of its issued lines used) now stays at LOW. On ptr_array that requester still rises out of LOW (15 times in the run, counted by a probe bound to the arbiter that is not part of the testbench, with 734 uses of its 1,579 shadow entries) while 2,079 of the 2,169 correlation requests found their line already in the L1 or in flight, so its candidates reach the arbiter in time but its requests do not leave in time. Where they are held (the queue, which is full 48,516 times, or the request port, which waits for a free L1 MSHR) was not measured. The kernel analysis of `doc/testbench.rst` still gives the figures of the design before this change.
+- The reference model does not predict every request of two trace replays and two directed tests (`dv/known_issues.txt`). One of the replays (hash_chain with random values) passed before this revision and is a regression that is not yet analysed. The replays of csr_spmv, hash_chain and ptr_array with the correlation engine on and of hash_chain with it off now pass at seed 1, with far fewer correlation requests, and the model gaps they showed were not analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires.
 - The model is looser than the specification in three places: it never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start, it allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
 - Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+65.2 ps) and the source predictor (+73.3 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
-- Storage of tables and queues is 3,472 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 101 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
+- Storage of tables and queues is 3,489 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 117.9 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
 - The commit ingest (47,319 cells, most of it the committed register file with eight write ports) and the baseline engines were not restructured. The three baseline tables still repeat their demand-lane registration and round-robin victim blocks, and the spatial replay repeats the stride generator's output logic. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest; with the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Three units have been laid out and pass (`cpf_arbiter` of this design, and `cpf_pf_tracker` and `cpf_regs` of the design before the requester IDs), and a layout of `cpf_spatial` had not finished. The other units, the five above 40,000 cells among them, have not been laid out, so the layout sign-off is not done.
 - The gate-level checks of the layout sign-off are half done. The synthesized netlist leaves reset with every control output known when it is started from X in Icarus (`make gates`), and a run by hand without the reset pulse left four of the five at X, so the check does see a missing reset. The directed test `latency_demand` has not run on the netlist, because Verilator did not finish building the testbench with the 436,702-cell netlist. With inlining on, the build was still in Verilator's inlining pass after 24 minutes, and with inlining off, as `make gates` now builds it, the build was stopped after 33 minutes on a machine shared with other builds and a layout. The failure comes from the build time, not from the netlist, the cell models or an X in the design, and whether the netlist passes the test is not yet known.
 - `make sweep` has not been run on this design: the sweep runner prints a results table, but no parameter set other than the default was run to its end, so the results at other parameter sets are unknown.
-- Mutants: each row still names the directed suite or the detector unit test rather than the shortest test that kills it, so `make mutants` is the longest CI target. The new directed tests killed four of the eight rows that survived before (the spatial table held in reset, the spatial enable, the classifier's coverage threshold and the queue's tracker allocation match). Four still survive and keep their notes: the extractor's tracker start and its line-buffer order after reset (`tracker_miss_held` and `line_buffer_order` do not catch them), the arbiter's L1 used count (its test `accuracy_l1_used` fails as a known issue, so it cannot judge the row) and the queue's tracker check without a live response. Two rows (out-of-range loop bounds) are waived as equivalent by argument, without an eqy proof. One row left the table because the banked detector FIFO no longer has its line.
+- Mutants: each row still names the directed suite or the detector unit test rather than the shortest test that kills it, so `make mutants` is the longest CI target. The new directed tests killed four of the eight rows that survived before (the spatial table held in reset, the spatial enable, the classifier's coverage threshold and the queue's tracker allocation match). Four still survive and keep their notes: the extractor's tracker start and its line-buffer order after reset (`tracker_miss_held` and `line_buffer_order` do not catch them), the arbiter's L1 used count (its test `accuracy_l1_used` now passes, but the row has not been run against it) and the queue's tracker check without a live response. Two rows (out-of-range loop bounds) are waived as equivalent by argument, without an eqy proof. One row left the table because the banked detector FIFO no longer has its line.
 - Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
