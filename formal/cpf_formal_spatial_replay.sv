@@ -54,10 +54,10 @@ module cpf_formal_spatial_replay
 
   always_comb begin
     offered = '0;
-    held = LEDGER_W'(u_replay.work_valid_q) + LEDGER_W'(replay_arbiter_valid_s8);
+    held = LEDGER_W'(u_replay.u_issue.work_valid_q) + LEDGER_W'(replay_arbiter_valid_s8);
     for (int lane = 0; lane < LANES; lane++) begin
       offered += LEDGER_W'(table_replay_valid_s3[lane]);
-      held += LEDGER_W'(u_replay.fifo_count[lane]);
+      held += LEDGER_W'(u_replay.u_issue.fifo_count[lane]);
     end
     counted = LEDGER_W'(replay_parent_events[EV_ENGINE_FULL]) +
         LEDGER_W'(replay_parent_events[EV_FLUSHED]);
@@ -73,20 +73,24 @@ module cpf_formal_spatial_replay
   end
 
   // induction strengthening, every stored footprint has one line left
+  // the mask sits above the cpc in a buffered replay
+  localparam int unsigned MASK_LSB = CPC_W;
+
   logic stored_single;
   logic [LANES-1:0] pointers_home;
 
   always_comb begin
-    stored_single = !u_replay.work_valid_q || single_line(u_replay.work_q.mask);
+    stored_single = !u_replay.u_issue.work_valid_q || single_line(u_replay.work_q.mask);
     for (int lane = 0; lane < LANES; lane++) begin
       stored_single = stored_single &&
-          (!u_replay.pop_valid[lane] || single_line(u_replay.pop_entry[lane].mask));
+          (!u_replay.u_issue.pop_valid[lane] ||
+           single_line(u_replay.u_issue.pop_entry[lane][MASK_LSB+:SPATIAL_REGION_LINES]));
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pointer
-    assign pointers_home[lane] = (u_replay.g_lane[lane].u_replay_fifo.read_ptr_q == '0) &&
-        (u_replay.g_lane[lane].u_replay_fifo.write_ptr_q == '0);
+    assign pointers_home[lane] = (u_replay.u_issue.g_lane[lane].u_trigger_fifo.read_ptr_q == '0) &&
+        (u_replay.u_issue.g_lane[lane].u_trigger_fifo.write_ptr_q == '0);
   end
 
   logic started_q = 1'b0;

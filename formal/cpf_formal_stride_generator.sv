@@ -59,10 +59,10 @@ module cpf_formal_stride_generator
 
   always_comb begin
     offered = '0;
-    held = LEDGER_W'(u_generator.work_valid_q) + LEDGER_W'(generator_arbiter_valid_s8);
+    held = LEDGER_W'(u_generator.u_issue.work_valid_q) + LEDGER_W'(generator_arbiter_valid_s8);
     for (int lane = 0; lane < LANES; lane++) begin
       offered += LEDGER_W'(trigger_generator_valid_s4[lane]);
-      held += LEDGER_W'(u_generator.fifo_count[lane]);
+      held += LEDGER_W'(u_generator.u_issue.fifo_count[lane]);
     end
     counted = LEDGER_W'(generator_parent_events[EV_ENGINE_FULL]) +
         LEDGER_W'(generator_parent_events[EV_FLUSHED]);
@@ -79,13 +79,16 @@ module cpf_formal_stride_generator
   end
 
   // induction strengthening, every stored trigger has one candidate left
+  // the count sits above the cpc and the crossed bit in a buffered trigger
+  localparam int unsigned COUNT_LSB = CPC_W + 1;
+
   logic stored_single;
 
   always_comb begin
-    stored_single = !u_generator.work_valid_q || (u_generator.work_q.count == DEGREE_W'(1));
+    stored_single = !u_generator.u_issue.work_valid_q || (u_generator.work_q.count == DEGREE_W'(1));
     for (int lane = 0; lane < LANES; lane++) begin
-      stored_single = stored_single && (!u_generator.pop_valid[lane] ||
-                                        (u_generator.pop_entry[lane].count == DEGREE_W'(1)));
+      stored_single = stored_single && (!u_generator.u_issue.pop_valid[lane] ||
+                                        (u_generator.u_issue.pop_entry[lane][COUNT_LSB+:DEGREE_W] == DEGREE_W'(1)));
     end
   end
 
@@ -93,8 +96,8 @@ module cpf_formal_stride_generator
   logic [LANES-1:0] pointers_home;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pointer
-    assign pointers_home[lane] = (u_generator.g_lane[lane].u_trigger_fifo.read_ptr_q == '0) &&
-        (u_generator.g_lane[lane].u_trigger_fifo.write_ptr_q == '0);
+    assign pointers_home[lane] = (u_generator.u_issue.g_lane[lane].u_trigger_fifo.read_ptr_q == '0) &&
+        (u_generator.u_issue.g_lane[lane].u_trigger_fifo.write_ptr_q == '0);
   end
 
   logic started_q = 1'b0;

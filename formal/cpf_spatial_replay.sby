@@ -6,11 +6,12 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang cpf_pkg.sv cpf_fifo.sv cpf_spatial_replay.sv cpf_formal_spatial_replay.sv --top cpf_formal_spatial_replay
+read_slang cpf_pkg.sv cpf_fifo.sv cpf_baseline_issue.sv cpf_spatial_replay.sv cpf_formal_spatial_replay.sv --top cpf_formal_spatial_replay
 prep -top cpf_formal_spatial_replay
 
 [files]
 ../rtl/cpf_pkg.sv
 ../rtl/cpf_fifo.sv
+../rtl/cpf_baseline_issue.sv
 ../rtl/cpf_spatial_replay.sv
 cpf_formal_spatial_replay.sv

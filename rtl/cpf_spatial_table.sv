@@ -39,7 +39,6 @@ module cpf_spatial_table
   logic [SPATIAL_GEN_ENTRIES-1:0][TAG_W-1:0] gen_tag_q;
   footprint_t [SPATIAL_GEN_ENTRIES-1:0] gen_footprint_q;
   key_t [SPATIAL_GEN_ENTRIES-1:0] gen_key_q;
-  logic [GEN_IDX_W-1:0] gen_victim_pointer_q;
 
   // pattern table
   logic [SPATIAL_PATTERN_ENTRIES-1:0] pattern_valid_q;
@@ -53,23 +52,18 @@ module cpf_spatial_table
   logic [LANES-1:0][CPC_W-1:0] lane_cpc_s1;
   logic [LANES-1:0][VA_W-1:0] lane_addr_s1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_valid_s1 <= '0;
-    end else begin
-      lane_valid_s1 <= l1_spatial_demand_valid_s0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (l1_spatial_demand_valid_s0[lane]) begin
-        lane_miss_s1[lane] <= (l1_spatial_demand_s0[lane].outcome != DEMAND_HIT);
-        lane_cpc_s1[lane]  <= l1_spatial_demand_s0[lane].cpc;
-        lane_addr_s1[lane] <= l1_spatial_demand_s0[lane].addr;
-      end
-    end
-  end
+  cpf_baseline_demand #(
+      .LANES(LANES)
+  ) u_demand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_demand_valid_s0(l1_spatial_demand_valid_s0),
+      .l1_demand_s0(l1_spatial_demand_s0),
+      .demand_table_valid_s1(lane_valid_s1),
+      .demand_table_miss_s1(lane_miss_s1),
+      .demand_table_cpc_s1(lane_cpc_s1),
+      .demand_table_addr_s1(lane_addr_s1)
+  );
 
   // s1 generation and pattern match
   logic [LANES-1:0][TAG_W-1:0] tag_s1;
@@ -170,38 +164,27 @@ module cpf_spatial_table
     end
   end
 
-  // victim: first free entry, else the round-robin pointer stepped past the entries hit
+  // generation victim
   logic [GEN_IDX_W-1:0] gen_victim_s2;
   logic gen_victim_free_s2;
+  logic [LANES-1:0] victim_hit_s2;
+  logic allocate_any_s2;
 
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    gen_victim_free_s2 = 1'b0;
-    gen_victim_s2 = gen_victim_pointer_q;
-    for (int step = 0; step <= LANES; step++) begin
-      logic [GEN_IDX_W-1:0] candidate;
-      logic taken;
-      candidate = gen_victim_pointer_q + GEN_IDX_W'(step);
-      taken = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_valid_s2[lane] && resolve_hit_s2[lane] &&
-            (resolve_index_s2[lane] == candidate)) begin
-          taken = 1'b1;
-        end
-      end
-      if (!found && !taken) begin
-        found = 1'b1;
-        gen_victim_s2 = candidate;
-      end
-    end
-    for (int entry = SPATIAL_GEN_ENTRIES - 1; entry >= 0; entry--) begin
-      if (!gen_valid_q[entry]) begin
-        gen_victim_free_s2 = 1'b1;
-        gen_victim_s2 = GEN_IDX_W'(entry);
-      end
-    end
-  end
+  assign victim_hit_s2 = lane_valid_s2 & resolve_hit_s2;
+
+  cpf_baseline_victim #(
+      .ENTRIES(SPATIAL_GEN_ENTRIES),
+      .LANES  (LANES)
+  ) u_gen_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_victim_valid(gen_valid_q),
+      .table_victim_hit_s2(victim_hit_s2),
+      .table_victim_index_s2(resolve_index_s2),
+      .table_victim_allocate_s2(allocate_any_s2),
+      .victim_table_index_s2(gen_victim_s2),
+      .victim_table_free_s2(gen_victim_free_s2)
+  );
 
   // lane 1 joins lane 0 in one region, one allocation a cycle
   logic [LANES-1:0] chained_s2;
@@ -230,11 +213,12 @@ module cpf_spatial_table
         lane_miss_s2[lane];
   end
 
+  assign allocate_any_s2 = |allocate_s2;
+
   // footprint and allocation writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_valid_q <= '0;
-      gen_victim_pointer_q <= '0;
       written_valid_q <= '0;
     end else begin
       written_valid_q <= write_s2;
@@ -242,9 +226,6 @@ module cpf_spatial_table
         if (allocate_s2[lane]) begin
           gen_valid_q[index_s2[lane]] <= 1'b1;
         end
-      end
-      if ((|allocate_s2) && !gen_victim_free_s2) begin
-        gen_victim_pointer_q <= gen_victim_s2 + 1'b1;
       end
     end
   end
@@ -299,12 +280,12 @@ module cpf_spatial_table
     if (!rst_n) begin
       evict_valid_s3 <= 1'b0;
     end else begin
-      evict_valid_s3 <= (|allocate_s2) && !gen_victim_free_s2;
+      evict_valid_s3 <= allocate_any_s2 && !gen_victim_free_s2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((|allocate_s2) && !gen_victim_free_s2) begin
+    if (allocate_any_s2 && !gen_victim_free_s2) begin
       evict_key_s3 <= gen_key_q[gen_victim_s2];
       evict_footprint_s3 <= gen_footprint_q[gen_victim_s2];
     end

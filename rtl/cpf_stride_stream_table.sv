@@ -43,32 +43,29 @@ module cpf_stride_stream_table
   // trackers
   logic [STREAM_TRACKERS-1:0] tracker_valid_q;
   tracker_t [STREAM_TRACKERS-1:0] tracker_q;
-  logic [IDX_W-1:0] victim_pointer_q;
 
   // s1 registered misses and prefetch hits
   logic [LANES-1:0] lane_valid_s1;
   logic [LANES-1:0][CPC_W-1:0] lane_cpc_s1;
   logic [LANES-1:0][VA_W-1:0] lane_addr_s1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_valid_s1 <= '0;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_valid_s1[lane] <= l1_stream_demand_valid_s0[lane] &&
-            (l1_stream_demand_s0[lane].outcome != DEMAND_HIT);
-      end
-    end
-  end
+  logic [LANES-1:0] demand_valid_s1;
+  logic [LANES-1:0] demand_miss_s1;
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (l1_stream_demand_valid_s0[lane]) begin
-        lane_cpc_s1[lane]  <= l1_stream_demand_s0[lane].cpc;
-        lane_addr_s1[lane] <= l1_stream_demand_s0[lane].addr;
-      end
-    end
-  end
+  cpf_baseline_demand #(
+      .LANES(LANES)
+  ) u_demand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_demand_valid_s0(l1_stream_demand_valid_s0),
+      .l1_demand_s0(l1_stream_demand_s0),
+      .demand_table_valid_s1(demand_valid_s1),
+      .demand_table_miss_s1(demand_miss_s1),
+      .demand_table_cpc_s1(lane_cpc_s1),
+      .demand_table_addr_s1(lane_addr_s1)
+  );
+
+  assign lane_valid_s1 = demand_valid_s1 & demand_miss_s1;
 
   // s1 match on the page
   logic [LANES-1:0] table_hit_s1;
@@ -157,38 +154,30 @@ module cpf_stride_stream_table
     end
   end
 
-  // victim: first free tracker, else the round-robin pointer stepped past the trackers hit
-  logic [IDX_W-1:0] victim_s2;
+  // victim
+  // only the spatial engine reads the free flag
+  /* verilator lint_off UNUSEDSIGNAL */
   logic victim_free_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [IDX_W-1:0] victim_s2;
+  logic [LANES-1:0] victim_hit_s2;
+  logic allocate_any_s2;
 
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    victim_free_s2 = 1'b0;
-    victim_s2 = victim_pointer_q;
-    for (int step = 0; step <= LANES; step++) begin
-      logic [IDX_W-1:0] candidate;
-      logic taken;
-      candidate = victim_pointer_q + IDX_W'(step);
-      taken = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_valid_s2[lane] && resolve_hit_s2[lane] &&
-            (resolve_index_s2[lane] == candidate)) begin
-          taken = 1'b1;
-        end
-      end
-      if (!found && !taken) begin
-        found = 1'b1;
-        victim_s2 = candidate;
-      end
-    end
-    for (int entry = STREAM_TRACKERS - 1; entry >= 0; entry--) begin
-      if (!tracker_valid_q[entry]) begin
-        victim_free_s2 = 1'b1;
-        victim_s2 = IDX_W'(entry);
-      end
-    end
-  end
+  assign victim_hit_s2 = lane_valid_s2 & resolve_hit_s2;
+
+  cpf_baseline_victim #(
+      .ENTRIES(STREAM_TRACKERS),
+      .LANES  (LANES)
+  ) u_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_victim_valid(tracker_valid_q),
+      .table_victim_hit_s2(victim_hit_s2),
+      .table_victim_index_s2(resolve_index_s2),
+      .table_victim_allocate_s2(allocate_any_s2),
+      .victim_table_index_s2(victim_s2),
+      .victim_table_free_s2(victim_free_s2)
+  );
 
   typedef struct packed {
     logic advance;
@@ -231,6 +220,7 @@ module cpf_stride_stream_table
   logic engine_on;
 
   assign engine_on = cfg_table_enable && (cfg_table_degree != '0);
+  assign allocate_any_s2 = |allocate_s2;
 
   // lane 1 follows lane 0 on one page
   for (genvar lane = 0; lane < LANES; lane++) begin : g_train
@@ -262,18 +252,14 @@ module cpf_stride_stream_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tracker_valid_q  <= '0;
-      victim_pointer_q <= '0;
-      written_valid_q  <= '0;
+      tracker_valid_q <= '0;
+      written_valid_q <= '0;
     end else begin
       written_valid_q <= write_s2;
       for (int lane = 0; lane < LANES; lane++) begin
         if (write_s2[lane]) begin
           tracker_valid_q[index_s2[lane]] <= 1'b1;
         end
-      end
-      if ((|allocate_s2) && !victim_free_s2) begin
-        victim_pointer_q <= victim_s2 + 1'b1;
       end
     end
   end

@@ -33,7 +33,6 @@ module cpf_stride_table
   logic [STRIDE_ENTRIES-1:0][LAST_W-1:0] entry_last_q;
   logic [STRIDE_ENTRIES-1:0][STRIDE_W-1:0] entry_stride_q;
   logic [STRIDE_ENTRIES-1:0][CONF_W-1:0] entry_conf_q;
-  logic [IDX_W-1:0] victim_pointer_q;
 
   // s1 registered demand
   logic [LANES-1:0] lane_valid_s1;
@@ -41,23 +40,18 @@ module cpf_stride_table
   logic [LANES-1:0][CPC_W-1:0] lane_cpc_s1;
   logic [LANES-1:0][VA_W-1:0] lane_addr_s1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_valid_s1 <= '0;
-    end else begin
-      lane_valid_s1 <= l1_stride_demand_valid_s0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (l1_stride_demand_valid_s0[lane]) begin
-        lane_miss_s1[lane] <= (l1_stride_demand_s0[lane].outcome != DEMAND_HIT);
-        lane_cpc_s1[lane]  <= l1_stride_demand_s0[lane].cpc;
-        lane_addr_s1[lane] <= l1_stride_demand_s0[lane].addr;
-      end
-    end
-  end
+  cpf_baseline_demand #(
+      .LANES(LANES)
+  ) u_demand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_demand_valid_s0(l1_stride_demand_valid_s0),
+      .l1_demand_s0(l1_stride_demand_s0),
+      .demand_table_valid_s1(lane_valid_s1),
+      .demand_table_miss_s1(lane_miss_s1),
+      .demand_table_cpc_s1(lane_cpc_s1),
+      .demand_table_addr_s1(lane_addr_s1)
+  );
 
   // s1 match
   logic [LANES-1:0] table_hit_s1;
@@ -123,7 +117,6 @@ module cpf_stride_table
   logic [LANES-1:0][LAST_W-1:0] delta_base_s2;
   logic [LANES-1:0][LAST_W-1:0] delta_s2;
   logic [IDX_W-1:0] victim_s2;
-  logic victim_free_s2;
   logic [LANES-1:0][IDX_W-1:0] index_s2;
 
   always_comb begin
@@ -152,35 +145,30 @@ module cpf_stride_table
     end
   end
 
-  // victim: first free entry, else the round-robin pointer stepped past the entries hit
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    victim_free_s2 = 1'b0;
-    victim_s2 = victim_pointer_q;
-    for (int step = 0; step <= LANES; step++) begin
-      logic [IDX_W-1:0] candidate;
-      logic taken;
-      candidate = victim_pointer_q + IDX_W'(step);
-      taken = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_valid_s2[lane] && resolve_hit_s2[lane] &&
-            (resolve_index_s2[lane] == candidate)) begin
-          taken = 1'b1;
-        end
-      end
-      if (!found && !taken) begin
-        found = 1'b1;
-        victim_s2 = candidate;
-      end
-    end
-    for (int entry = STRIDE_ENTRIES - 1; entry >= 0; entry--) begin
-      if (!entry_valid_q[entry]) begin
-        victim_free_s2 = 1'b1;
-        victim_s2 = IDX_W'(entry);
-      end
-    end
-  end
+  // victim
+  // only the spatial engine reads the free flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic victim_free_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0] victim_hit_s2;
+  logic allocate_any_s2;
+
+  assign victim_hit_s2   = lane_valid_s2 & resolve_hit_s2;
+  assign allocate_any_s2 = |allocate_s2;
+
+  cpf_baseline_victim #(
+      .ENTRIES(STRIDE_ENTRIES),
+      .LANES  (LANES)
+  ) u_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_victim_valid(entry_valid_q),
+      .table_victim_hit_s2(victim_hit_s2),
+      .table_victim_index_s2(resolve_index_s2),
+      .table_victim_allocate_s2(allocate_any_s2),
+      .victim_table_index_s2(victim_s2),
+      .victim_table_free_s2(victim_free_s2)
+  );
 
   // lane 1 follows lane 0 when both carry one cpc
   always_comb begin
@@ -213,8 +201,7 @@ module cpf_stride_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_valid_q <= '0;
-      victim_pointer_q <= '0;
+      entry_valid_q   <= '0;
       written_valid_q <= '0;
     end else begin
       written_valid_q <= write_s2;
@@ -222,9 +209,6 @@ module cpf_stride_table
         if (write_s2[lane]) begin
           entry_valid_q[index_s2[lane]] <= 1'b1;
         end
-      end
-      if ((|allocate_s2) && !victim_free_s2) begin
-        victim_pointer_q <= victim_s2 + 1'b1;
       end
     end
   end

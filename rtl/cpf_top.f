@@ -29,6 +29,9 @@ rtl/cpf_executor_alu.sv
 rtl/cpf_executor_start_queue.sv
 rtl/cpf_executor_context.sv
 rtl/cpf_chain_executor.sv
+rtl/cpf_baseline_demand.sv
+rtl/cpf_baseline_victim.sv
+rtl/cpf_baseline_issue.sv
 rtl/cpf_stride_table.sv
 rtl/cpf_stride_stream_table.sv
 rtl/cpf_stride_generator.sv

@@ -16,6 +16,29 @@ set. Training continues while it is disabled.
 
 Within a cycle, demand lane 0 is taken as older than lane 1.
 
+The stride table (``cpf_stride_table``), the stream trackers
+(``cpf_stride_stream_table``) and the spatial tables (``cpf_spatial_table``) are built
+around the same parts, and so are the output stages of the three engines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``cpf_baseline_demand``
+     - s1 registers of both demand lanes (valid, miss, cPC, address), one per table
+   * - ``cpf_baseline_victim``
+     - allocation victim (lowest free entry, else the round-robin pointer stepped past
+       the entries hit) and its pointer, one per table (the generation table in the
+       spatial engine)
+   * - ``cpf_baseline_issue``
+     - lane buffers, working and presented registers, context drop and drop counts, one
+       per engine
+   * - ``cpf_stride_generator``
+     - next address, count and page crossing of a stride or stream trigger
+   * - ``cpf_spatial_replay``
+     - lowest remaining line of a replay
+
 Stride table
 ------------
 
