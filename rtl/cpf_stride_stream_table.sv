@@ -34,10 +34,14 @@ module cpf_stride_stream_table
   } direction_e;
 
   typedef struct packed {
-    logic [PAGE_W-1:0] page;
     logic [LINE_IDX_W-1:0] last;
     direction_e direction;
     logic [CONF_W-1:0] conf;
+  } train_state_t;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    train_state_t state;
   } tracker_t;
 
   // trackers
@@ -68,21 +72,22 @@ module cpf_stride_stream_table
   assign lane_valid_s1 = demand_valid_s1 & demand_miss_s1;
 
   // s1 match on the page
+  // A tracker that is hit holds the lane's own page, so only its state is read and carried.
   logic [LANES-1:0] table_hit_s1;
   logic [LANES-1:0][IDX_W-1:0] table_index_s1;
-  tracker_t [LANES-1:0] table_entry_s1;
+  train_state_t [LANES-1:0] table_state_s1;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       table_hit_s1[lane]   = 1'b0;
       table_index_s1[lane] = '0;
-      table_entry_s1[lane] = '0;
+      table_state_s1[lane] = '0;
       for (int entry = 0; entry < STREAM_TRACKERS; entry++) begin
         if (tracker_valid_q[entry] &&
             (tracker_q[entry].page == lane_addr_s1[lane][SV48_VA_W-1:PAGE_OFF_W])) begin
           table_hit_s1[lane]   = 1'b1;
           table_index_s1[lane] = table_index_s1[lane] | IDX_W'(entry);
-          table_entry_s1[lane] = table_entry_s1[lane] | tracker_q[entry];
+          table_state_s1[lane] = table_state_s1[lane] | tracker_q[entry].state;
         end
       end
     end
@@ -93,7 +98,7 @@ module cpf_stride_stream_table
   logic [LANES-1:0][VA_W-1:0] lane_addr_s2;
   logic [LANES-1:0] table_hit_s2;
   logic [LANES-1:0][IDX_W-1:0] table_index_s2;
-  tracker_t [LANES-1:0] table_entry_s2;
+  train_state_t [LANES-1:0] table_state_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,7 +115,7 @@ module cpf_stride_stream_table
         lane_addr_s2[lane] <= lane_addr_s1[lane];
         table_hit_s2[lane] <= table_hit_s1[lane];
         table_index_s2[lane] <= table_index_s1[lane];
-        table_entry_s2[lane] <= table_entry_s1[lane];
+        table_state_s2[lane] <= table_state_s1[lane];
       end
     end
   end
@@ -122,7 +127,7 @@ module cpf_stride_stream_table
 
   logic [LANES-1:0] resolve_hit_s2;
   logic [LANES-1:0][IDX_W-1:0] resolve_index_s2;
-  tracker_t [LANES-1:0] resolve_entry_s2;
+  train_state_t [LANES-1:0] resolve_state_s2;
   logic [LANES-1:0][PAGE_W-1:0] page_s2;
   logic [LANES-1:0][LINE_IDX_W-1:0] line_s2;
 
@@ -134,7 +139,7 @@ module cpf_stride_stream_table
       evicted = 1'b0;
       resolve_hit_s2[lane] = table_hit_s2[lane];
       resolve_index_s2[lane] = table_index_s2[lane];
-      resolve_entry_s2[lane] = table_entry_s2[lane];
+      resolve_state_s2[lane] = table_state_s2[lane];
       for (int older = 0; older < LANES; older++) begin
         if (written_valid_q[older] && (written_index_q[older] == table_index_s2[lane]) &&
             (written_entry_q[older].page != page_s2[lane])) begin
@@ -148,7 +153,7 @@ module cpf_stride_stream_table
         if (written_valid_q[older] && (written_entry_q[older].page == page_s2[lane])) begin
           resolve_hit_s2[lane]   = 1'b1;
           resolve_index_s2[lane] = written_index_q[older];
-          resolve_entry_s2[lane] = written_entry_q[older];
+          resolve_state_s2[lane] = written_entry_q[older].state;
         end
       end
     end
@@ -181,10 +186,10 @@ module cpf_stride_stream_table
 
   typedef struct packed {
     logic advance;
-    tracker_t entry;
+    train_state_t entry;
   } train_t;
 
-  function automatic train_t train_tracker(input tracker_t entry,
+  function automatic train_t train_tracker(input train_state_t entry,
                                            input logic [LINE_IDX_W-1:0] line);
     train_t result;
     logic   up;
@@ -213,7 +218,7 @@ module cpf_stride_stream_table
   logic [LANES-1:0] allocate_s2;
   logic [LANES-1:0] write_s2;
   logic [LANES-1:0][IDX_W-1:0] index_s2;
-  tracker_t [LANES-1:0] entry_in_s2;
+  train_state_t [LANES-1:0] entry_in_s2;
   train_t [LANES-1:0] train_result_s2;
   tracker_t [LANES-1:0] entry_out_s2;
   logic [LANES-1:0] trigger_s2;
@@ -228,7 +233,7 @@ module cpf_stride_stream_table
       assign chained_s2[lane] = 1'b0;
       assign allocate_s2[lane] = lane_valid_s2[lane] && !resolve_hit_s2[lane];
       assign index_s2[lane] = allocate_s2[lane] ? victim_s2 : resolve_index_s2[lane];
-      assign entry_in_s2[lane] = resolve_entry_s2[lane];
+      assign entry_in_s2[lane] = resolve_state_s2[lane];
     end else begin : g_next
       assign chained_s2[lane] = lane_valid_s2[lane-1] && lane_valid_s2[lane] &&
           (page_s2[lane-1] == page_s2[lane]);
@@ -236,14 +241,16 @@ module cpf_stride_stream_table
           !chained_s2[lane] && !(|allocate_s2[lane-1:0]);
       assign index_s2[lane] = chained_s2[lane] ? index_s2[lane-1] :
           allocate_s2[lane] ? victim_s2 : resolve_index_s2[lane];
-      assign entry_in_s2[lane] = chained_s2[lane] ? entry_out_s2[lane-1] : resolve_entry_s2[lane];
+      assign entry_in_s2[lane] = chained_s2[lane] ? entry_out_s2[lane-1].state :
+          resolve_state_s2[lane];
     end
 
     assign train_result_s2[lane] = train_tracker(entry_in_s2[lane], line_s2[lane]);
     assign write_s2[lane] = lane_valid_s2[lane] && (resolve_hit_s2[lane] || chained_s2[lane] ||
                                                     allocate_s2[lane]);
-    assign entry_out_s2[lane] = allocate_s2[lane] ?
-        '{page: page_s2[lane], last: line_s2[lane], direction: DIRECTION_UP, conf: '0}
+    assign entry_out_s2[lane].page = page_s2[lane];
+    assign entry_out_s2[lane].state = allocate_s2[lane] ?
+        '{last: line_s2[lane], direction: DIRECTION_UP, conf: '0}
         : train_result_s2[lane].entry;
     assign trigger_s2[lane] = write_s2[lane] && !allocate_s2[lane] &&
         train_result_s2[lane].advance && (train_result_s2[lane].entry.conf >= CONF_TRIGGER) &&

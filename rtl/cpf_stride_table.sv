@@ -116,6 +116,7 @@ module cpf_stride_table
   logic [LANES-1:0] write_s2;
   logic [LANES-1:0][LAST_W-1:0] delta_base_s2;
   logic [LANES-1:0][LAST_W-1:0] delta_s2;
+  logic [LANES-1:0] delta_near_s2;
   logic [IDX_W-1:0] victim_s2;
   logic [LANES-1:0][IDX_W-1:0] index_s2;
 
@@ -196,6 +197,8 @@ module cpf_stride_table
       write_s2[lane] = lane_valid_s2[lane] && (resolve_hit_s2[lane] || chained_s2[lane] ||
                                                allocate_s2[lane]);
       delta_s2[lane] = lane_addr_s2[lane][LAST_W-1:0] - delta_base_s2[lane];
+      delta_near_s2[lane] = (delta_s2[lane][LAST_W-1:STRIDE_W-1] == '0) ||
+          (delta_s2[lane][LAST_W-1:STRIDE_W-1] == '1);
     end
   end
 
@@ -233,7 +236,8 @@ module cpf_stride_table
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LANES-1:0] miss_s3;
   logic [LANES-1:0][IDX_W-1:0] index_s3;
-  logic [LANES-1:0][LAST_W-1:0] delta_s3;
+  logic [LANES-1:0][STRIDE_W-1:0] delta_s3;
+  logic [LANES-1:0] delta_near_s3;
   logic [LANES-1:0][CPC_W-1:0] cpc_s3;
   logic [LANES-1:0][VA_W-1:0] addr_s3;
 
@@ -253,7 +257,8 @@ module cpf_stride_table
         chained_s3[lane] <= chained_s2[lane];
         miss_s3[lane] <= lane_miss_s2[lane];
         index_s3[lane] <= index_s2[lane];
-        delta_s3[lane] <= delta_s2[lane];
+        delta_s3[lane] <= delta_s2[lane][STRIDE_W-1:0];
+        delta_near_s3[lane] <= delta_near_s2[lane];
         cpc_s3[lane] <= lane_cpc_s2[lane];
         addr_s3[lane] <= lane_addr_s2[lane];
       end
@@ -266,19 +271,17 @@ module cpf_stride_table
     logic [CONF_W-1:0] conf;
   } train_t;
 
-  function automatic train_t train_entry(input logic [LAST_W-1:0] delta,
+  function automatic train_t train_entry(input logic in_range, input logic [STRIDE_W-1:0] delta,
                                          input logic [STRIDE_W-1:0] stride,
                                          input logic [CONF_W-1:0] conf);
     train_t result;
-    logic   in_range;
-    in_range = (delta[LAST_W-1:STRIDE_W-1] == '0) || (delta[LAST_W-1:STRIDE_W-1] == '1);
-    result.match = in_range && (delta[STRIDE_W-1:0] == stride);
+    result.match  = in_range && (delta == stride);
     result.stride = stride;
-    result.conf = conf;
+    result.conf   = conf;
     if (result.match) begin
       result.conf = (conf == CONF_MAX) ? CONF_MAX : conf + 1'b1;
     end else if (conf == '0) begin
-      result.stride = in_range ? delta[STRIDE_W-1:0] : '0;
+      result.stride = in_range ? delta : '0;
     end else begin
       result.conf = conf - 1'b1;
     end
@@ -320,7 +323,7 @@ module cpf_stride_table
     end
 
     assign train_result_s3[lane] = train_entry(
-        delta_s3[lane], stride_old_s3[lane], conf_old_s3[lane]
+        delta_near_s3[lane], delta_s3[lane], stride_old_s3[lane], conf_old_s3[lane]
     );
     assign trigger_s3[lane] = train_s3[lane] && train_result_s3[lane].match && miss_s3[lane] &&
         (train_result_s3[lane].conf >= CONF_TRIGGER) && (stride_old_s3[lane] != '0) && engine_on;
