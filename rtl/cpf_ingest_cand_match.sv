@@ -33,6 +33,7 @@ module cpf_ingest_cand_match
   logic [COMMIT_WIDTH-1:0][CAND_ENTRIES-1:0] lane_tag_ok_s1;
   logic [COMMIT_WIDTH-1:0][CAND_ENTRIES-1:0] lane_alias_s1;
   logic [CAND_ENTRIES-1:0][PCTAG_W-1:0] first_tag_s1;
+  logic [CAND_ENTRIES-1:0][PCTAG_W-1:0] reference_tag_s1;
   logic [CAND_ENTRIES-1:0] any_match_s1;
   logic [CAND_ENTRIES-1:0] any_mismatch_s1;
 
@@ -80,13 +81,12 @@ module cpf_ingest_cand_match
   // a lane sees the tag learned before it and every alias raised at or before it
   always_comb begin
     for (int c = 0; c < CAND_ENTRIES; c++) begin
-      any_mismatch_s1[c] = 1'b0;
+      reference_tag_s1[c] = cand_tag_valid_s1[c] ? cand_tag_s1[c] : first_tag_s1[c];
+      any_mismatch_s1[c]  = 1'b0;
       for (int k = 0; k < COMMIT_WIDTH; k++) begin
-        lane_tag_ok_s1[k][c] = cand_tag_valid_s1[c] ?
-            (ingest_match_pctag_s1[k] == cand_tag_s1[c]) :
-            (ingest_match_pctag_s1[k] == first_tag_s1[c]);
-        any_mismatch_s1[c] = any_mismatch_s1[c] | (lane_match_s1[k][c] & ~lane_tag_ok_s1[k][c]);
-        lane_alias_s1[k][c] = cand_alias_s1[c] | any_mismatch_s1[c];
+        lane_tag_ok_s1[k][c] = (ingest_match_pctag_s1[k] == reference_tag_s1[c]);
+        any_mismatch_s1[c]   = any_mismatch_s1[c] | (lane_match_s1[k][c] & ~lane_tag_ok_s1[k][c]);
+        lane_alias_s1[k][c]  = cand_alias_s1[c] | any_mismatch_s1[c];
       end
     end
   end
