@@ -495,7 +495,7 @@ Its last run gave 436,702 cells and 56,140 um2, with a worst setup slack of -271
      - 74,713
      - 7,302
    * - commit ingest
-     - 46,696
+     - 46,902
      - 4,622
    * - correlation detector
      - 46,574
@@ -513,14 +513,14 @@ Its last run gave 436,702 cells and 56,140 um2, with a worst setup slack of -271
      - 35,876
      - 769
    * - stride and stream engine
-     - 28,913
-     - 3,992
+     - 27,901
+     - 3,860
    * - sample table
      - 26,883
      - 1,786
    * - spatial engine
-     - 21,899
-     - 3,761
+     - 21,297
+     - 3,906
    * - registers and counters
      - 17,565
      - 1,665
@@ -531,8 +531,11 @@ Its last run gave 436,702 cells and 56,140 um2, with a worst setup slack of -271
      - 7,488
      - 837
 
+The rows of the commit ingest, the stride and stream engine and the spatial engine come from unit runs of the same flow, which synthesize one unit alone (hierarchically, with the same SDC) and time it at the slow corner before placement, and not from ``make synth``.
+Unit runs of the design before its baseline engines shared their submodules gave 47,428 cells for the commit ingest, 28,685 for the stride and stream engine and 21,070 for the spatial engine.
+Each of the three meets 533 MHz in its unit run, with a worst setup slack of +474.9 ps, +402.8 ps and +797.6 ps.
 The flop count of 43,553 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
-The commit ingest keeps most of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
+The commit ingest keeps 29,114 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
 
 *****
 Units

@@ -208,6 +208,10 @@ not included, so a consumer forwards within the cycle in lane order. Each
 register takes the value of the last lane, in lane order, that writes it. The
 register file resets to zero.
 
+Because eight records a cycle are taken with no ready, every bit of the file
+selects among eight lane values and its own value in each cycle, and this
+write select is most of the unit's logic.
+
 Storage
 -------
 
