@@ -34,58 +34,60 @@ module cpf_stride_stream_table
   } direction_e;
 
   typedef struct packed {
-    logic [PAGE_W-1:0] page;
     logic [LINE_IDX_W-1:0] last;
     direction_e direction;
     logic [CONF_W-1:0] conf;
+  } train_state_t;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    train_state_t state;
   } tracker_t;
 
   // trackers
   logic [STREAM_TRACKERS-1:0] tracker_valid_q;
   tracker_t [STREAM_TRACKERS-1:0] tracker_q;
-  logic [IDX_W-1:0] victim_pointer_q;
 
   // s1 registered misses and prefetch hits
   logic [LANES-1:0] lane_valid_s1;
   logic [LANES-1:0][CPC_W-1:0] lane_cpc_s1;
   logic [LANES-1:0][VA_W-1:0] lane_addr_s1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_valid_s1 <= '0;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_valid_s1[lane] <= l1_stream_demand_valid_s0[lane] &&
-            (l1_stream_demand_s0[lane].outcome != DEMAND_HIT);
-      end
-    end
-  end
+  logic [LANES-1:0] demand_valid_s1;
+  logic [LANES-1:0] demand_miss_s1;
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (l1_stream_demand_valid_s0[lane]) begin
-        lane_cpc_s1[lane]  <= l1_stream_demand_s0[lane].cpc;
-        lane_addr_s1[lane] <= l1_stream_demand_s0[lane].addr;
-      end
-    end
-  end
+  cpf_baseline_demand #(
+      .LANES(LANES)
+  ) u_demand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_demand_valid_s0(l1_stream_demand_valid_s0),
+      .l1_demand_s0(l1_stream_demand_s0),
+      .demand_table_valid_s1(demand_valid_s1),
+      .demand_table_miss_s1(demand_miss_s1),
+      .demand_table_cpc_s1(lane_cpc_s1),
+      .demand_table_addr_s1(lane_addr_s1)
+  );
+
+  assign lane_valid_s1 = demand_valid_s1 & demand_miss_s1;
 
   // s1 match on the page
+  // A tracker that is hit holds the lane's own page, so only its state is read and carried.
   logic [LANES-1:0] table_hit_s1;
   logic [LANES-1:0][IDX_W-1:0] table_index_s1;
-  tracker_t [LANES-1:0] table_entry_s1;
+  train_state_t [LANES-1:0] table_state_s1;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       table_hit_s1[lane]   = 1'b0;
       table_index_s1[lane] = '0;
-      table_entry_s1[lane] = '0;
+      table_state_s1[lane] = '0;
       for (int entry = 0; entry < STREAM_TRACKERS; entry++) begin
         if (tracker_valid_q[entry] &&
             (tracker_q[entry].page == lane_addr_s1[lane][SV48_VA_W-1:PAGE_OFF_W])) begin
           table_hit_s1[lane]   = 1'b1;
           table_index_s1[lane] = table_index_s1[lane] | IDX_W'(entry);
-          table_entry_s1[lane] = table_entry_s1[lane] | tracker_q[entry];
+          table_state_s1[lane] = table_state_s1[lane] | tracker_q[entry].state;
         end
       end
     end
@@ -96,7 +98,7 @@ module cpf_stride_stream_table
   logic [LANES-1:0][VA_W-1:0] lane_addr_s2;
   logic [LANES-1:0] table_hit_s2;
   logic [LANES-1:0][IDX_W-1:0] table_index_s2;
-  tracker_t [LANES-1:0] table_entry_s2;
+  train_state_t [LANES-1:0] table_state_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,7 +115,7 @@ module cpf_stride_stream_table
         lane_addr_s2[lane] <= lane_addr_s1[lane];
         table_hit_s2[lane] <= table_hit_s1[lane];
         table_index_s2[lane] <= table_index_s1[lane];
-        table_entry_s2[lane] <= table_entry_s1[lane];
+        table_state_s2[lane] <= table_state_s1[lane];
       end
     end
   end
@@ -125,7 +127,7 @@ module cpf_stride_stream_table
 
   logic [LANES-1:0] resolve_hit_s2;
   logic [LANES-1:0][IDX_W-1:0] resolve_index_s2;
-  tracker_t [LANES-1:0] resolve_entry_s2;
+  train_state_t [LANES-1:0] resolve_state_s2;
   logic [LANES-1:0][PAGE_W-1:0] page_s2;
   logic [LANES-1:0][LINE_IDX_W-1:0] line_s2;
 
@@ -137,7 +139,7 @@ module cpf_stride_stream_table
       evicted = 1'b0;
       resolve_hit_s2[lane] = table_hit_s2[lane];
       resolve_index_s2[lane] = table_index_s2[lane];
-      resolve_entry_s2[lane] = table_entry_s2[lane];
+      resolve_state_s2[lane] = table_state_s2[lane];
       for (int older = 0; older < LANES; older++) begin
         if (written_valid_q[older] && (written_index_q[older] == table_index_s2[lane]) &&
             (written_entry_q[older].page != page_s2[lane])) begin
@@ -151,51 +153,43 @@ module cpf_stride_stream_table
         if (written_valid_q[older] && (written_entry_q[older].page == page_s2[lane])) begin
           resolve_hit_s2[lane]   = 1'b1;
           resolve_index_s2[lane] = written_index_q[older];
-          resolve_entry_s2[lane] = written_entry_q[older];
+          resolve_state_s2[lane] = written_entry_q[older].state;
         end
       end
     end
   end
 
-  // victim: first free tracker, else the round-robin pointer stepped past the trackers hit
-  logic [IDX_W-1:0] victim_s2;
+  // victim
+  // only the spatial engine reads the free flag
+  /* verilator lint_off UNUSEDSIGNAL */
   logic victim_free_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [IDX_W-1:0] victim_s2;
+  logic [LANES-1:0] victim_hit_s2;
+  logic allocate_any_s2;
 
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    victim_free_s2 = 1'b0;
-    victim_s2 = victim_pointer_q;
-    for (int step = 0; step <= LANES; step++) begin
-      logic [IDX_W-1:0] candidate;
-      logic taken;
-      candidate = victim_pointer_q + IDX_W'(step);
-      taken = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_valid_s2[lane] && resolve_hit_s2[lane] &&
-            (resolve_index_s2[lane] == candidate)) begin
-          taken = 1'b1;
-        end
-      end
-      if (!found && !taken) begin
-        found = 1'b1;
-        victim_s2 = candidate;
-      end
-    end
-    for (int entry = STREAM_TRACKERS - 1; entry >= 0; entry--) begin
-      if (!tracker_valid_q[entry]) begin
-        victim_free_s2 = 1'b1;
-        victim_s2 = IDX_W'(entry);
-      end
-    end
-  end
+  assign victim_hit_s2 = lane_valid_s2 & resolve_hit_s2;
+
+  cpf_baseline_victim #(
+      .ENTRIES(STREAM_TRACKERS),
+      .LANES  (LANES)
+  ) u_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_victim_valid(tracker_valid_q),
+      .table_victim_hit_s2(victim_hit_s2),
+      .table_victim_index_s2(resolve_index_s2),
+      .table_victim_allocate_s2(allocate_any_s2),
+      .victim_table_index_s2(victim_s2),
+      .victim_table_free_s2(victim_free_s2)
+  );
 
   typedef struct packed {
     logic advance;
-    tracker_t entry;
+    train_state_t entry;
   } train_t;
 
-  function automatic train_t train_tracker(input tracker_t entry,
+  function automatic train_t train_tracker(input train_state_t entry,
                                            input logic [LINE_IDX_W-1:0] line);
     train_t result;
     logic   up;
@@ -224,13 +218,14 @@ module cpf_stride_stream_table
   logic [LANES-1:0] allocate_s2;
   logic [LANES-1:0] write_s2;
   logic [LANES-1:0][IDX_W-1:0] index_s2;
-  tracker_t [LANES-1:0] entry_in_s2;
+  train_state_t [LANES-1:0] entry_in_s2;
   train_t [LANES-1:0] train_result_s2;
   tracker_t [LANES-1:0] entry_out_s2;
   logic [LANES-1:0] trigger_s2;
   logic engine_on;
 
   assign engine_on = cfg_table_enable && (cfg_table_degree != '0);
+  assign allocate_any_s2 = |allocate_s2;
 
   // lane 1 follows lane 0 on one page
   for (genvar lane = 0; lane < LANES; lane++) begin : g_train
@@ -238,7 +233,7 @@ module cpf_stride_stream_table
       assign chained_s2[lane] = 1'b0;
       assign allocate_s2[lane] = lane_valid_s2[lane] && !resolve_hit_s2[lane];
       assign index_s2[lane] = allocate_s2[lane] ? victim_s2 : resolve_index_s2[lane];
-      assign entry_in_s2[lane] = resolve_entry_s2[lane];
+      assign entry_in_s2[lane] = resolve_state_s2[lane];
     end else begin : g_next
       assign chained_s2[lane] = lane_valid_s2[lane-1] && lane_valid_s2[lane] &&
           (page_s2[lane-1] == page_s2[lane]);
@@ -246,14 +241,16 @@ module cpf_stride_stream_table
           !chained_s2[lane] && !(|allocate_s2[lane-1:0]);
       assign index_s2[lane] = chained_s2[lane] ? index_s2[lane-1] :
           allocate_s2[lane] ? victim_s2 : resolve_index_s2[lane];
-      assign entry_in_s2[lane] = chained_s2[lane] ? entry_out_s2[lane-1] : resolve_entry_s2[lane];
+      assign entry_in_s2[lane] = chained_s2[lane] ? entry_out_s2[lane-1].state :
+          resolve_state_s2[lane];
     end
 
     assign train_result_s2[lane] = train_tracker(entry_in_s2[lane], line_s2[lane]);
     assign write_s2[lane] = lane_valid_s2[lane] && (resolve_hit_s2[lane] || chained_s2[lane] ||
                                                     allocate_s2[lane]);
-    assign entry_out_s2[lane] = allocate_s2[lane] ?
-        '{page: page_s2[lane], last: line_s2[lane], direction: DIRECTION_UP, conf: '0}
+    assign entry_out_s2[lane].page = page_s2[lane];
+    assign entry_out_s2[lane].state = allocate_s2[lane] ?
+        '{last: line_s2[lane], direction: DIRECTION_UP, conf: '0}
         : train_result_s2[lane].entry;
     assign trigger_s2[lane] = write_s2[lane] && !allocate_s2[lane] &&
         train_result_s2[lane].advance && (train_result_s2[lane].entry.conf >= CONF_TRIGGER) &&
@@ -262,18 +259,14 @@ module cpf_stride_stream_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tracker_valid_q  <= '0;
-      victim_pointer_q <= '0;
-      written_valid_q  <= '0;
+      tracker_valid_q <= '0;
+      written_valid_q <= '0;
     end else begin
       written_valid_q <= write_s2;
       for (int lane = 0; lane < LANES; lane++) begin
         if (write_s2[lane]) begin
           tracker_valid_q[index_s2[lane]] <= 1'b1;
         end
-      end
-      if ((|allocate_s2) && !victim_free_s2) begin
-        victim_pointer_q <= victim_s2 + 1'b1;
       end
     end
   end
