@@ -316,15 +316,21 @@ Tables and queues
      - 100
      - +8
    * - start queue
-     - 8 x 119
-     - 952
-     - 119
-     - 131 (with the contexts)
-     - +57.5
+     - 8 x 108
+     - 864
+     - 108
+     - 131 (with the contexts and fork registers)
+     - +107
    * - chain context path state
-     - 4 x 139
-     - 556
-     - 69.5
+     - 4 x 140
+     - 560
+     - 70
+     - 
+     - 
+   * - fork registers
+     - 4 x 120
+     - 480
+     - 60
      - 
      - 
    * - issued-prefetch tracker
@@ -401,15 +407,14 @@ Tables and queues
      - +8
    * - total
      -
-     - 27,778
-     - 3,472
+     - 28,174
+     - 3,521.75
      - 3,190
-     - +282
+     - +331.75
 
-The tables and queues come to 3,472 bytes, 282 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,521.75 bytes, 331.75 bytes (10%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
-Most of the excess is now in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, in the two verdict FIFOs, and in the start queue and context state of the chain executor.
-The executor rows were counted before its forks moved from the start queue into one register per context and were not recounted.
+Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, in the two verdict FIFOs, and in the chain executor, whose four fork registers come on top of the start queue.
 
 The correlation table scales with ``CT_ENTRIES`` because the set index replaces cPC bits in every entry, and the node table takes 448 bits (56 bytes) at 8 nodes and 2,560 bits (320 bytes) at 32 nodes.
 
@@ -443,9 +448,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 1,414
      - 176.8
    * - executor pipeline
-     - entry reads 220, pending forks 436, ALU stage registers 688, candidate lanes 664
-     - 2,008
-     - 251
+     - entry reads 220, ALU stage registers 688, candidate lanes 664
+     - 1,572
+     - 196.5
    * - arbiter
      - accuracy, shadow and sample counters and classes of six requesters, pointer and pressure 205, output register 166
      - 371
@@ -464,8 +469,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 5.9
    * - pipeline registers total
      -
-     - 7,797
-     - 974.6
+     - 7,361
+     - 920.1
    * - line buffers
      - 2 x 779 (line 512, offsets 64, width 2, sign 1, start record 200)
      - 1,558
