@@ -316,11 +316,11 @@ Tables and queues
      - 100
      - +8
    * - start queue
-     - 8 x 108
-     - 864
-     - 108
+     - 8 x 96, plus 5 bits of context tag and privilege
+     - 773
+     - 96.6
      - 131 (with the contexts and fork registers)
-     - +107
+     - +95.1
    * - chain context path state
      - 4 x 140
      - 560
@@ -328,9 +328,9 @@ Tables and queues
      - 
      - 
    * - fork registers
-     - 4 x 120
-     - 480
-     - 60
+     - 4 x 119
+     - 476
+     - 59.5
      - 
      - 
    * - issued-prefetch tracker
@@ -407,13 +407,14 @@ Tables and queues
      - +8
    * - total
      -
-     - 28,174
-     - 3,521.75
+     - 28,079
+     - 3,509.9
      - 3,190
-     - +331.75
+     - +319.9
 
-The tables and queues come to 3,521.75 bytes, 331.75 bytes (10%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,509.9 bytes, 319.9 bytes (10%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
+The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries.
 Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, in the two verdict FIFOs, and in the chain executor, whose four fork registers come on top of the start queue.
 
 The correlation table scales with ``CT_ENTRIES`` because the set index replaces cPC bits in every entry, and the node table takes 448 bits (56 bytes) at 8 nodes and 2,560 bits (320 bytes) at 32 nodes.

@@ -30,17 +30,16 @@ module cpf_chain_executor
   localparam int unsigned PENDING_W = 8;
 
   // one start in the queue
+  // Only the extractor pushes, and its starts begin at their root entry, so the root index is
+  // the entry index. Context and privilege are held once for the whole queue.
   typedef struct packed {
     logic [XLEN-1:0] value;
     logic [CT_IDX_W-1:0] index;
     logic [CPC_W-1:0] cpc;
     logic [PCTAG_W-1:0] pctag;
     logic [BUDGET_W-1:0] budget;
-    logic [CTX_W-1:0] ctx;
-    logic [PRIV_W-1:0] priv;
     cpf_level_e level;
     logic probation;
-    logic [CT_IDX_W-1:0] root_index;
     cpf_trigger_e trigger;
     logic late_report;
   } queued_t;
@@ -55,11 +54,8 @@ module cpf_chain_executor
     entry.cpc = start.cpc;
     entry.pctag = start.pctag;
     entry.budget = start.budget;
-    entry.ctx = start.ctx;
-    entry.priv = start.priv;
     entry.level = start.level;
     entry.probation = start.probation;
-    entry.root_index = start.root_index;
     entry.trigger = start.trigger;
     entry.late_report = start.late_report;
     return entry;
@@ -74,11 +70,9 @@ module cpf_chain_executor
     start.cpc = entry.cpc;
     start.pctag = entry.pctag;
     start.budget = entry.budget;
-    start.ctx = entry.ctx;
-    start.priv = entry.priv;
     start.level = entry.level;
     start.probation = entry.probation;
-    start.root_index = entry.root_index;
+    start.root_index = entry.index;
     start.trigger = entry.trigger;
     start.late_report = entry.late_report;
     return start;
@@ -89,7 +83,10 @@ module cpf_chain_executor
   logic start_match_s3;
   logic start_accept_s3;
   logic queue_valid_s3;
-  queued_t queue_head_s3;
+  queued_t queue_stored_s3;
+  cpf_start_t queue_head_s3;
+  logic [CTX_W-1:0] queue_ctx_q;
+  logic [PRIV_W-1:0] queue_priv_q;
   logic [COUNT_W-1:0] queue_count_s3;
   logic queue_room_s3;
   logic queue_clear_s3;
@@ -163,8 +160,7 @@ module cpf_chain_executor
 
   // the queue only ever holds work of one context, so a mismatch at the head empties it
   assign queue_clear_s3 = queue_valid_s3 && (ingest_all_control_s2.flush ||
-      (queue_head_s3.ctx != ingest_all_control_s2.ctx) ||
-      (queue_head_s3.priv != ingest_all_control_s2.priv));
+      (queue_ctx_q != ingest_all_control_s2.ctx) || (queue_priv_q != ingest_all_control_s2.priv));
 
   // intake to the lowest idle context
   always_comb begin
@@ -207,7 +203,7 @@ module cpf_chain_executor
       intake_forced_slot_s3 = context_fork_slot_s3[fork_index_s3];
       intake_root_cpc_s3 = context_fork_root_cpc_s3[fork_index_s3];
     end else if (queue_valid_s3) begin
-      intake_start_s3 = dequeue(queue_head_s3);
+      intake_start_s3 = queue_head_s3;
       intake_forced_s3 = 1'b0;
       intake_forced_slot_s3 = 1'b0;
       intake_root_cpc_s3 = queue_head_s3.cpc;
@@ -310,10 +306,28 @@ module cpf_chain_executor
       .executor_queue_pop_s3(queue_pop_s3),
       .executor_queue_clear_s3(queue_clear_s3),
       .queue_executor_valid_s3(queue_valid_s3),
-      .queue_executor_head_s3(queue_head_s3),
+      .queue_executor_head_s3(queue_stored_s3),
       .queue_executor_count_s3(queue_count_s3),
       .queue_executor_room_s3(queue_room_s3)
   );
+
+  // A start is accepted only under the current context and privilege, and a change empties the
+  // queue, so every stored start shares those of the last push.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_ctx_q  <= '0;
+      queue_priv_q <= '0;
+    end else if (queue_push_s3) begin
+      queue_ctx_q  <= extractor_executor_start_s2.ctx;
+      queue_priv_q <= extractor_executor_start_s2.priv;
+    end
+  end
+
+  always_comb begin
+    queue_head_s3 = dequeue(queue_stored_s3);
+    queue_head_s3.ctx = queue_ctx_q;
+    queue_head_s3.priv = queue_priv_q;
+  end
 
   // chain contexts
   for (genvar index = 0; index < CHAIN_CONTEXTS; index++) begin : g_context

@@ -59,6 +59,21 @@ module cpf_executor_context
     STATE_EXEC2 = 2'd2
   } state_e;
 
+  // waiting fork, which reads its entry again and never reports lateness
+  typedef struct packed {
+    logic [XLEN-1:0] value;
+    logic [CT_IDX_W-1:0] index;
+    logic [CPC_W-1:0] cpc;
+    logic [PCTAG_W-1:0] pctag;
+    logic [BUDGET_W-1:0] budget;
+    logic [CTX_W-1:0] ctx;
+    logic [PRIV_W-1:0] priv;
+    cpf_level_e level;
+    logic probation;
+    logic [CT_IDX_W-1:0] root_index;
+    cpf_trigger_e trigger;
+  } fork_t;
+
   // slot choice made on every entry read
   typedef struct packed {
     logic live;
@@ -105,7 +120,7 @@ module cpf_executor_context
   choice_t next_choice_q;
 
   logic fork_pending_q;
-  cpf_start_t fork_start_q;
+  fork_t fork_start_q;
   logic fork_slot_q;
   logic [CPC_W-1:0] fork_root_cpc_q;
 
@@ -427,15 +442,38 @@ module cpf_executor_context
   // the data register loads whenever it may, and only the pending bit takes the verdict
   always_ff @(posedge clk) begin
     if (fork_write_s3) begin
-      fork_start_q <= context_executor_fork_new_s3;
+      fork_start_q.value <= context_executor_fork_new_s3.value;
+      fork_start_q.index <= context_executor_fork_new_s3.index;
+      fork_start_q.cpc <= context_executor_fork_new_s3.cpc;
+      fork_start_q.pctag <= context_executor_fork_new_s3.pctag;
+      fork_start_q.budget <= context_executor_fork_new_s3.budget;
+      fork_start_q.ctx <= context_executor_fork_new_s3.ctx;
+      fork_start_q.priv <= context_executor_fork_new_s3.priv;
+      fork_start_q.level <= context_executor_fork_new_s3.level;
+      fork_start_q.probation <= context_executor_fork_new_s3.probation;
+      fork_start_q.root_index <= context_executor_fork_new_s3.root_index;
+      fork_start_q.trigger <= context_executor_fork_new_s3.trigger;
       fork_slot_q <= context_executor_fork_new_slot_s3;
       fork_root_cpc_q <= context_executor_fork_new_root_cpc_s3;
     end
   end
 
   assign context_executor_fork_pending_s3 = fork_pending_q;
-  assign context_executor_fork_valid_s3 = fork_pending_q && fork_live_s3;
-  assign context_executor_fork_s3 = fork_start_q;
+  assign context_executor_fork_valid_s3   = fork_pending_q && fork_live_s3;
+  always_comb begin
+    context_executor_fork_s3 = '0;
+    context_executor_fork_s3.value = fork_start_q.value;
+    context_executor_fork_s3.index = fork_start_q.index;
+    context_executor_fork_s3.cpc = fork_start_q.cpc;
+    context_executor_fork_s3.pctag = fork_start_q.pctag;
+    context_executor_fork_s3.budget = fork_start_q.budget;
+    context_executor_fork_s3.ctx = fork_start_q.ctx;
+    context_executor_fork_s3.priv = fork_start_q.priv;
+    context_executor_fork_s3.level = fork_start_q.level;
+    context_executor_fork_s3.probation = fork_start_q.probation;
+    context_executor_fork_s3.root_index = fork_start_q.root_index;
+    context_executor_fork_s3.trigger = fork_start_q.trigger;
+  end
   assign context_executor_fork_slot_s3 = fork_slot_q;
   assign context_executor_fork_root_cpc_s3 = fork_root_cpc_q;
 

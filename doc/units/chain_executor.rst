@@ -163,15 +163,17 @@ Storage
      - Fields (bits)
      - Bits
    * - Start queue, 8 entries
-     - start record without slots 108
-     - 864
+     - value 64, index 7, cPC 10, PC tag 6, budget 4, level 1, probation 1, trigger 2, late
+       report 1 (96), plus ctx 3 and priv 2 for the whole queue
+     - 773
    * - Path state, 4 contexts
      - value 64, budget 4, ctx 3, priv 2, level 1, probation 1, root index 7, root cPC 10,
        trigger 2, late report 1, successor 43, state 2
      - 560
    * - Fork register, 4 contexts
-     - valid 1, start record without slots 108, slot 1, root cPC 10
-     - 480
+     - valid 1, value 64, index 7, cPC 10, PC tag 6, budget 4, ctx 3, priv 2, level 1,
+       probation 1, root index 7, trigger 2, slot 1, root cPC 10
+     - 476
    * - Successor entry read, 4 contexts
      - hit 1, index 7, load flag 1, live 1, chosen successor 43, fork flag 1, fork slot 1
      - 220
@@ -189,8 +191,12 @@ Storage
      - count 8
      - 40
 
-The queue drops the 93 bits of ``slot_valid`` and slots of every start. The queue, the fork
-registers and the path state come to 1,904 bits (238 bytes). The entry-read, ALU, lane and event
+The queue drops the slots of every start. It keeps no root index, because only the extractor
+pushes and each of its starts begins at its root entry, so the root index is the entry index. It
+holds one context tag and privilege, those of the last start pushed, because a start is accepted
+only under the current ones and a change empties the queue. A fork keeps no late report, which
+forks always clear. The queue, the fork registers and the path state come to 1,809 bits (226.1
+bytes). The entry-read, ALU, lane and event
 registers are pipeline registers and add 1,644 bits (205.5 bytes).
 
 Collisions and ordering
@@ -202,8 +208,8 @@ Collisions and ordering
   intake from the next cycle. A fork register whose fork is taken in a cycle can take a new fork
   in the same cycle.
 * Only the extractor pushes into the queue, one start a cycle.
-* The queue holds work of one context tag and privilege only. When its head differs from the
-  current ones, or a flush is signalled, every stored entry is dropped and counted
+* The queue holds work of one context tag and privilege only. When a non-empty queue's tag or
+  privilege differs from the current ones, or a flush is signalled, every stored entry is dropped and counted
   ``EV_FLUSHED``. A start accepted in that cycle is written to the emptied queue, because an
   accepted start belongs to the current context and privilege, so it waits one cycle in the queue
   before the intake takes it. A fork register of another context or privilege is dropped and

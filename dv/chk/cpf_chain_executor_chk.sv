@@ -54,6 +54,10 @@ module cpf_chain_executor_chk
   // an accepted start is never lost
   start_push_taken_a :
   assert property (queue_push_s3 |-> queue_taken_s3);
+  // the queue keeps no root index, so a pushed start must begin at its root entry
+  start_push_root_a :
+  assert property (queue_push_s3 |->
+      extractor_executor_start_s2.root_index == extractor_executor_start_s2.index);
 
   // the queue clear relies on every push being work of the current context
   for (genvar index = 0; index < CHAIN_CONTEXTS; index++) begin : g_fork
