@@ -256,11 +256,11 @@ Tables and queues
      - budget
      - difference
    * - detector FIFO
-     - 8 banks of 8 x 55
-     - 3,520
-     - 440
+     - 8 banks of 8 x 50
+     - 3,200
+     - 400
      - 416
-     - +24
+     - -16
    * - committed register file
      - 31 x 64
      - 1,984
@@ -407,13 +407,14 @@ Tables and queues
      - +8
    * - total
      -
-     - 28,079
-     - 3,509.9
+     - 27,759
+     - 3,469.9
      - 3,190
-     - +319.9
+     - +279.9
 
-The tables and queues come to 3,509.9 bytes, 319.9 bytes (10%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,469.9 bytes, 279.9 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
+The detector FIFO meets its share because a record keeps rs2 in the field of the immediate, since a register-register operation reads no immediate and no other record reads rs2.
 The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries.
 Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, in the two verdict FIFOs, and in the chain executor, whose four fork registers come on top of the start queue.
 

@@ -45,6 +45,68 @@ module cpf_corr_detector
     cpf_level_e level;
   } detector_record_t;
 
+  // fifo slot
+  // A register-register operation reads no immediate and every other record reads no rs2, so
+  // the two share one field in the fifo.
+  typedef struct packed {
+    cpf_op_e op;
+    logic imm_form;
+    logic word_form;
+    cpf_width_e width;
+    logic sign;
+    logic [REG_W-1:0] rd;
+    logic [REG_W-1:0] rs1;
+    logic [IMM_W-1:0] operand;
+    logic [CPC_W-1:0] cpc;
+    logic [PCTAG_W-1:0] pctag;
+    logic target;
+    logic friendly;
+    cpf_level_e level;
+  } detector_slot_t;
+
+  function automatic logic register_form(input cpf_op_e op, input logic imm_form);
+    return (op >= OP_ADD) && (op <= OP_XOR) && !imm_form;
+  endfunction
+
+  function automatic detector_slot_t slot_pack(input detector_record_t record);
+    detector_slot_t slot;
+    slot.op = record.op;
+    slot.imm_form = record.imm_form;
+    slot.word_form = record.word_form;
+    slot.width = record.width;
+    slot.sign = record.sign;
+    slot.rd = record.rd;
+    slot.rs1 = record.rs1;
+    slot.operand = register_form(record.op, record.imm_form) ? IMM_W'(record.rs2) : record.imm;
+    slot.cpc = record.cpc;
+    slot.pctag = record.pctag;
+    slot.target = record.target;
+    slot.friendly = record.friendly;
+    slot.level = record.level;
+    return slot;
+  endfunction
+
+  function automatic detector_record_t slot_unpack(input detector_slot_t slot);
+    detector_record_t record;
+    logic register_operands;
+    register_operands = register_form(slot.op, slot.imm_form);
+    record.op = slot.op;
+    record.imm_form = slot.imm_form;
+    record.word_form = slot.word_form;
+    record.width = slot.width;
+    record.sign = slot.sign;
+    record.rd = slot.rd;
+    record.rs1 = slot.rs1;
+    record.rs2 = register_operands ? slot.operand[REG_W-1:0] : '0;
+    record.imm = register_operands ? '0 : slot.operand;
+    record.cpc = slot.cpc;
+    record.pctag = slot.pctag;
+    record.target = slot.target;
+    record.friendly = slot.friendly;
+    record.level = slot.level;
+    return record;
+  endfunction
+
   // node table entry, imm holds the register index of a predicted operand
   typedef struct packed {
     logic [CPC_W-1:0] cpc;
@@ -111,6 +173,8 @@ module cpf_corr_detector
   // fifo
   logic [FIFO_COUNT_W-1:0] fifo_count;
   logic [DRAIN_COUNT_W-1:0] fifo_build_count;
+  detector_slot_t [COMMIT_WIDTH-1:0] fifo_write_slot;
+  detector_slot_t [DETECT_WIDTH-1:0] fifo_head_slot;
   detector_record_t [DETECT_WIDTH-1:0] fifo_build_record;
   logic fifo_flush;
 
@@ -378,21 +442,30 @@ module cpf_corr_detector
 
   assign fifo_flush = tree_kill || build_top_full;
 
+  always_comb begin
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      fifo_write_slot[i] = slot_pack(write_record_s3[i]);
+    end
+    for (int k = 0; k < DETECT_WIDTH; k++) begin
+      fifo_build_record[k] = slot_unpack(fifo_head_slot[k]);
+    end
+  end
+
   cpf_detector_fifo #(
       .DEPTH(DETECT_FIFO_DEPTH),
       .WRITE_WIDTH(COMMIT_WIDTH),
       .READ_WIDTH(DETECT_WIDTH),
-      .entry_t(detector_record_t)
+      .entry_t(detector_slot_t)
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .flush(fifo_flush),
       .push_offer(write_offer_s3),
-      .push_entry(write_record_s3),
+      .push_entry(fifo_write_slot),
       .push_accept(write_accept_s3),
       .pop_count(fifo_build_count),
       .ready_count(fifo_build_count),
-      .head_entry(fifo_build_record),
+      .head_entry(fifo_head_slot),
       .count(fifo_count)
   );
 

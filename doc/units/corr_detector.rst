@@ -208,11 +208,11 @@ Storage
      - Bits
      - Bytes
    * - detector FIFO
-     - op 4, imm_form 1, word_form 1, width 2, sign 1, rd 5, rs1 5, rs2 5, imm 12, cpc 10,
-       pctag 6, target 1, friendly 1, level 1 (55)
+     - op 4, imm_form 1, word_form 1, width 2, sign 1, rd 5, rs1 5, operand 12, cpc 10,
+       pctag 6, target 1, friendly 1, level 1 (50)
      - 64
-     - 3,520
-     - 440
+     - 3,200
+     - 400
    * - node table
      - valid 1, cpc 10, pctag 6, op 4, word_form 1, operand 2, chain_second 1, imm 12, width 2,
        sign 1, target 1, friendly 1, level 1, parent 5, ancestor mask ``NODE_ENTRIES``
@@ -230,6 +230,10 @@ Storage
      - 1
      - 22 at 16 nodes
      - 2.75
+
+A FIFO record keeps one ``operand`` field, which holds rs2 for a register-register operation and
+the immediate for every other record. The drain reads no immediate of a register-register
+operation and no rs2 of any other record, so it sees the same tree as from the full record.
 
 The node table takes 448 bits at 8 nodes and 2,560 bits at 32 nodes. For a predicted operand the
 node's ``imm`` field holds the register index. The FIFO pointers and count (19 bits), the tree
