@@ -1323,7 +1323,7 @@ Late verdicts
 
 An entry whose candidate has ``late_report`` set sends one late verdict (``cpf_late_verdict_t``) for its root index: late = 1 when it is dropped ``EV_LATE``, and late = 0 when its request is accepted with cancel low.
 No other outcome sends one.
-The verdicts pass through a FIFO of 18 entries, which the queue never overflows, and reach the correlation table on ``queue_table_late_valid_s12`` one a cycle.
+A candidate's late verdict and its confidence verdict pass together through one FIFO of 17 entries, which the queue never overflows, and one entry a cycle reaches the correlation table, its late verdict on ``queue_table_late_valid_s12`` and its confidence verdict in the same cycle.
 The verdict of a drop in cycle c, or of an acceptance at edge c+1, is presented in cycle c+2 at the earliest.
 When an issue and an ``EV_LATE`` drop send verdicts in one cycle, the issue's verdict goes first.
 
@@ -1336,7 +1336,7 @@ In one cycle the queue can insert one candidate, run the probe-cycle checks of o
 * Insertion, the probe-cycle checks and the response checks see the entries and both filters as they were at the start of the cycle.
 * An issued request allocates the tracker before a track-only entry.
 * A friendly-producer trigger captured in the cycle of an attach, or for an entry that already holds a continuation, is discarded.
-* Confidence verdicts of one cycle enter their FIFO in the order issue, response, insertion, and late verdicts in the order issue, probe-cycle drop.
+* The verdicts of one cycle enter the FIFO in the order issue, response, probe-cycle drop, insertion.
 
 Issued-prefetch tracker
 ~~~~~~~~~~~~~~~~~~~~~~~

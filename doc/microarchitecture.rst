@@ -93,7 +93,7 @@ It keeps an accuracy class for each of the six requester IDs from the feedback p
 A requester at the lowest class issues nothing, and one in 16 of its candidates enters a 16-entry shadow filter whose matches by later demand accesses decide whether it may issue again.
 
 The prefetch queue (``cpf_prefetch_queue``) checks each granted candidate, keeps up to 16 entries in age order, probes the DTLB with up to four probes outstanding, checks the physical line and the windows, and presents one request at a time.
-It owns the 32-entry recent-line filter, the 32-entry demand-line filter that drops correlation requests the core has already made, and the FIFOs of confidence and late verdicts, and it holds control and window writes until no request checked under the old setting is presented.
+It owns the 32-entry recent-line filter, the 32-entry demand-line filter that drops correlation requests the core has already made, and the FIFO of confidence and late verdicts, and it holds control and window writes until no request checked under the old setting is presented.
 
 The issued-prefetch tracker (``cpf_pf_tracker``) remembers the L1 requests whose fill must continue a chain or start friendly-producer chains, so a prefetch fill needs one match and a read by index.
 
@@ -387,18 +387,12 @@ Tables and queues
      - 32.5
      - 
      - 
-   * - confidence verdict FIFO
-     - 20 x 9
-     - 180
-     - 22.5
+   * - verdict FIFO
+     - 17 x 10
+     - 170
+     - 21.25
      - none
-     - +22.5
-   * - late verdict FIFO
-     - 18 x 8
-     - 144
-     - 18
-     - none
-     - +18
+     - +21.25
    * - ASID map
      - 8 x 17, plus a 56-bit age matrix
      - 192
@@ -407,16 +401,18 @@ Tables and queues
      - +8
    * - total
      -
-     - 27,759
-     - 3,469.9
+     - 27,605
+     - 3,450.6
      - 3,190
-     - +279.9
+     - +260.6
 
-The tables and queues come to 3,469.9 bytes, 279.9 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,450.6 bytes, 260.6 bytes (8%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
 The detector FIFO meets its share because a record keeps rs2 in the field of the immediate, since a register-register operation reads no immediate and no other record reads rs2.
+One verdict FIFO of 17 entries carries both the confidence and the late verdict of a candidate, which sends them together when it leaves, and it cannot fill because one candidate arrives and one verdict entry leaves each cycle, so at most the 16 live entries and the candidate of the cycle can wait.
 The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries.
-Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, in the two verdict FIFOs, and in the chain executor, whose four fork registers come on top of the start queue.
+Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, and in the chain executor, whose four fork registers come on top of the start queue.
+The trigger stays in every entry because all 16 entries can hold one at once, as when the queue fills with baseline L1 candidates whose trigger load is a friendly producer, and a smaller table of triggers would lose some of them.
 
 The correlation table scales with ``CT_ENTRIES`` because the set index replaces cPC bits in every entry, and the node table takes 448 bits (56 bytes) at 8 nodes and 2,560 bits (320 bytes) at 32 nodes.
 
@@ -458,9 +454,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 371
      - 46.4
    * - queue pipeline
-     - probe register and outstanding probes 87, request register 80, tracker allocation 93, verdict FIFO pointers and output 25
-     - 285
-     - 35.6
+     - probe register and outstanding probes 87, request register 80, tracker allocation 93, verdict FIFO pointers and output 26
+     - 286
+     - 35.75
    * - baseline trigger buffers
      - stride and stream 4 x 94, spatial 2 x 95
      - 566
@@ -471,8 +467,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 5.9
    * - pipeline registers total
      -
-     - 7,361
-     - 920.1
+     - 7,362
+     - 920.25
    * - line buffers
      - 2 x 779 (line 512, offsets 64, width 2, sign 1, start record 200)
      - 1,558

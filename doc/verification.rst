@@ -620,7 +620,7 @@ The harnesses assume the following of the neighbouring units:
      - proved
    * - prefetch_queue_bmc
      - ``cpf_prefetch_queue``
-     - valid held with a stable payload until ready, cancel only with valid and held until the handshake, probe held with a stable payload, at most four probes outstanding, an issued request is enabled and inside an enabled window under the current setting, an issued physical page came from a DTLB hit, translated entries hold distinct physical lines
+     - valid held with a stable payload until ready, cancel only with valid and held until the handshake, probe held with a stable payload, at most four probes outstanding, an issued request is enabled and inside an enabled window under the current setting, an issued physical page came from a DTLB hit, translated entries hold distinct physical lines, the verdict FIFO never overflows
      - 16 entries
      - smtbmc bitwuzla
      - bmc depth 10

@@ -185,7 +185,6 @@ module cpf_formal_prefetch_queue
       issue_window_a : assert (!issue || (issue_enabled && issue_inside));
       issue_after_hit_a : assert (!(issue && issue_ppn == watched_ppn) || watched_hit_q);
       verdict_kept_a : assert (!u_queue.verdict_overflow);
-      late_kept_a : assert (!u_queue.late_overflow);
       filter_drop_probing_a :
       assert (!u_queue.check_drop ||
               (u_queue.state_q[u_queue.check_index] == 2'd2 &&

@@ -56,13 +56,26 @@ module cpf_prefetch_queue
   localparam int unsigned SELECT_PRESENT = 1;
   localparam int unsigned SELECT_TRACK = 2;
   localparam int unsigned SELECT_RECHECK = 3;
-  localparam int unsigned VERDICT_LANES = 3;
+  localparam int unsigned VERDICT_LANES = 4;
   localparam int unsigned VERDICT_ISSUE = 0;
   localparam int unsigned VERDICT_RESPONSE = 1;
-  localparam int unsigned VERDICT_INSERT = 2;
-  localparam int unsigned LATE_LANES = 2;
-  localparam int unsigned LATE_ISSUE = 0;
-  localparam int unsigned LATE_PROBE = 1;
+  localparam int unsigned VERDICT_PROBE = 2;
+  localparam int unsigned VERDICT_INSERT = 3;
+
+  // what one candidate reports to the correlation table when it leaves
+  typedef enum logic [2:0] {
+    REPORT_INCREMENT         = 3'd0,
+    REPORT_INCREMENT_ON_TIME = 3'd1,
+    REPORT_ON_TIME           = 3'd2,
+    REPORT_DECREMENT         = 3'd3,
+    REPORT_RESTORE           = 3'd4,
+    REPORT_LATE              = 3'd5
+  } report_e;
+
+  typedef struct packed {
+    report_e kind;
+    logic [CT_IDX_W-1:0] index;
+  } report_t;
 
   typedef enum logic [1:0] {
     ENTRY_FREE    = 2'd0,
@@ -714,71 +727,71 @@ module cpf_prefetch_queue
   end
 
   // verdicts
-  logic [VERDICT_LANES-1:0] verdict_valid;
-  cpf_verdict_t [VERDICT_LANES-1:0] verdict;
+  // Each candidate reports at most once, when it leaves, so one fifo carries both the confidence
+  // and the late verdict of the report.
+  logic [VERDICT_LANES-1:0] report_valid;
+  report_t [VERDICT_LANES-1:0] report;
+  logic report_out_valid;
+  report_t report_out;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic verdict_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    verdict_valid[VERDICT_ISSUE] = port_issue && issue_entry.root_valid;
-    verdict[VERDICT_ISSUE].kind = VERDICT_INCREMENT;
-    verdict[VERDICT_ISSUE].index = issue_entry.root_index;
-    verdict_valid[VERDICT_RESPONSE] = response_entry.root_valid &&
+    report_valid[VERDICT_ISSUE] = port_issue && (issue_entry.root_valid || issue_entry.late_report);
+    if (!issue_entry.late_report) begin
+      report[VERDICT_ISSUE].kind = REPORT_INCREMENT;
+    end else if (issue_entry.root_valid) begin
+      report[VERDICT_ISSUE].kind = REPORT_INCREMENT_ON_TIME;
+    end else begin
+      report[VERDICT_ISSUE].kind = REPORT_ON_TIME;
+    end
+    report[VERDICT_ISSUE].index = issue_entry.root_index;
+    report_valid[VERDICT_RESPONSE] = response_entry.root_valid &&
         (response_fault || response_window || response_probation);
-    verdict[VERDICT_RESPONSE].kind = response_probation ? VERDICT_RESTORE : VERDICT_DECREMENT;
-    verdict[VERDICT_RESPONSE].index = response_entry.root_index;
-    verdict_valid[VERDICT_INSERT] = arbiter_queue_valid_s9 && !insert_flushed &&
+    report[VERDICT_RESPONSE].kind = response_probation ? REPORT_RESTORE : REPORT_DECREMENT;
+    report[VERDICT_RESPONSE].index = response_entry.root_index;
+    report_valid[VERDICT_PROBE] = check_late_drop && check_entry.late_report;
+    report[VERDICT_PROBE].kind = REPORT_LATE;
+    report[VERDICT_PROBE].index = check_entry.root_index;
+    report_valid[VERDICT_INSERT] = arbiter_queue_valid_s9 && !insert_flushed &&
         !insert_context && insert_noncanonical && candidate.root_valid;
-    verdict[VERDICT_INSERT].kind = VERDICT_DECREMENT;
-    verdict[VERDICT_INSERT].index = candidate.root_index;
+    report[VERDICT_INSERT].kind = REPORT_DECREMENT;
+    report[VERDICT_INSERT].index = candidate.root_index;
   end
 
+  // One report is pushed per candidate, and only one candidate arrives a cycle, so a wait of
+  // more than the 16 entries and the candidate of the cycle cannot build up.
   cpf_queue_verdict_fifo #(
-      .DEPTH(QUEUE_ENTRIES + 4),
+      .DEPTH(QUEUE_ENTRIES + 1),
       .LANES(VERDICT_LANES),
-      .WIDTH($bits(cpf_verdict_t))
+      .WIDTH($bits(report_t))
   ) u_verdict_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .queue_fifo_push_valid(verdict_valid),
-      .queue_fifo_push_verdict(verdict),
+      .queue_fifo_push_valid(report_valid),
+      .queue_fifo_push_verdict(report),
       .fifo_queue_overflow(verdict_overflow),
-      .fifo_table_verdict_valid(queue_table_verdict_valid_s12),
-      .fifo_table_verdict(queue_table_verdict_s12)
+      .fifo_table_verdict_valid(report_out_valid),
+      .fifo_table_verdict(report_out)
   );
-
-  // late verdicts, the issue ahead of the probe-cycle drop
-  logic [LATE_LANES-1:0] late_valid;
-  cpf_late_verdict_t [LATE_LANES-1:0] late_verdict;
-  // read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic late_overflow;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    late_valid[LATE_ISSUE] = port_issue && issue_entry.late_report;
-    late_verdict[LATE_ISSUE].late = 1'b0;
-    late_verdict[LATE_ISSUE].index = issue_entry.root_index;
-    late_valid[LATE_PROBE] = check_late_drop && check_entry.late_report;
-    late_verdict[LATE_PROBE].late = 1'b1;
-    late_verdict[LATE_PROBE].index = check_entry.root_index;
+    queue_table_verdict_valid_s12 = report_out_valid && (report_out.kind != REPORT_ON_TIME) &&
+        (report_out.kind != REPORT_LATE);
+    case (report_out.kind)
+      REPORT_DECREMENT: queue_table_verdict_s12.kind = VERDICT_DECREMENT;
+      REPORT_RESTORE: queue_table_verdict_s12.kind = VERDICT_RESTORE;
+      default: queue_table_verdict_s12.kind = VERDICT_INCREMENT;
+    endcase
+    queue_table_verdict_s12.index = report_out.index;
+    queue_table_late_valid_s12 = report_out_valid &&
+        ((report_out.kind == REPORT_INCREMENT_ON_TIME) || (report_out.kind == REPORT_ON_TIME) ||
+         (report_out.kind == REPORT_LATE));
+    queue_table_late_s12.late = report_out.kind == REPORT_LATE;
+    queue_table_late_s12.index = report_out.index;
   end
-
-  cpf_queue_verdict_fifo #(
-      .DEPTH(QUEUE_ENTRIES + 2),
-      .LANES(LATE_LANES),
-      .WIDTH($bits(cpf_late_verdict_t))
-  ) u_late_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .queue_fifo_push_valid(late_valid),
-      .queue_fifo_push_verdict(late_verdict),
-      .fifo_queue_overflow(late_overflow),
-      .fifo_table_verdict_valid(queue_table_late_valid_s12),
-      .fifo_table_verdict(queue_table_late_s12)
-  );
 
   // events
   cpf_queue_events #(

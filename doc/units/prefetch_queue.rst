@@ -4,13 +4,12 @@ Prefetch queue and filter
 The prefetch queue (``cpf_prefetch_queue``) takes the candidate granted by the arbiter, checks
 it, translates it with a DTLB probe, checks the physical line and presents it on the prefetch
 request port. It holds 16 entries, a 32-entry recent-line filter, a 32-entry demand-line filter
-and two small FIFOs of verdicts for the correlation table, one for confidence and one for the
-late counters. Entries leave in age order at each stage. Submodules are ``cpf_queue_age`` (age
-matrix), ``cpf_queue_filter`` (recent-line filter), ``cpf_queue_demand_filter`` (demand-line
-filter and its port register), ``cpf_queue_probe`` (DTLB probe register and outstanding
-probes), ``cpf_queue_window_check`` (enable and window check), ``cpf_queue_friendly`` (friendly
-lookup register and capture), ``cpf_queue_events`` (event counts and the ``EV_FLUSHED`` carry)
-and ``cpf_queue_verdict_fifo`` (both verdict FIFOs).
+and a small FIFO of verdicts for the correlation table. Entries leave in age order at each
+stage. Submodules are ``cpf_queue_age`` (age matrix), ``cpf_queue_filter`` (recent-line filter),
+``cpf_queue_demand_filter`` (demand-line filter and its port register), ``cpf_queue_probe``
+(DTLB probe register and outstanding probes), ``cpf_queue_window_check`` (enable and window
+check), ``cpf_queue_friendly`` (friendly lookup register and capture), ``cpf_queue_events``
+(event counts and the ``EV_FLUSHED`` carry) and ``cpf_queue_verdict_fifo`` (verdict FIFO).
 
 Entries
 -------
@@ -61,7 +60,8 @@ entries             16 x 123                                 1,968        246
 age matrix          one bit per pair of entries              120          15
 recent-line filter  32 x 16-bit hash, pointer 5, wrap 1      518          64.75
 demand-line filter  32 x 12-bit hash, pointer 5, wrap 1      390          48.75
-total                                                        2,996        374.5
+verdict FIFO        17 x 10                                  170          21.25
+total                                                        3,166        395.75
 ==================  =======================================  ===========  =======
 
 Both filters are written in order from entry 0 after reset and never cleared, so an entry is
@@ -70,10 +70,9 @@ valid once the pointer has passed it or the pointer has wrapped, and no valid bi
 The probe register and outstanding probes (94 bits, with the line bits and first-cycle flag of
 the probe-cycle checks), the request port register (80 bits), the tracker allocation register
 (93 bits), the friendly lookup register (valid 1, entry index 4, cPC 10, context tag 3,
-privilege 2, 20 bits), the demand port register (2 x 13 bits), the confidence verdict FIFO (20
-entries of 9 bits with pointers and an output register, 205 bits), the late verdict FIFO (18
-entries of 8 bits with pointers and an output register, 168 bits) and the copy of the previous
-context tag and privilege (5 bits) are pipeline state.
+privilege 2, 20 bits), the demand port register (2 x 13 bits), the pointers, count and output
+register of the verdict FIFO (26 bits) and the copy of the previous context tag and privilege
+(5 bits) are pipeline state.
 
 Pipeline
 --------
@@ -309,11 +308,11 @@ Same-cycle rules
 * A hop continuation attached to a baseline entry replaces its friendly trigger. A friendly
   capture in the same cycle as an attach, or for an entry that already holds a continuation,
   is discarded.
-* Confidence verdicts of one cycle enter their FIFO in the order issue, response, insertion, and
-  leave one a cycle.
-* Late verdicts of one cycle enter their FIFO in the order issue, probe-cycle drop. The FIFO
-  holds 18, because every late verdict ends the life of a distinct entry and one leaves each
-  cycle, so at most 17 can wait.
+* A candidate sends its confidence and late verdicts together, as one FIFO entry, when it
+  leaves. The entries of one cycle enter the FIFO in the order issue, response, probe-cycle
+  drop, insertion, and one leaves each cycle with both its verdicts. The FIFO holds 17, because
+  every entry ends the life of a distinct candidate and only one candidate arrives a cycle, so at
+  most the 16 live entries and the candidate of the cycle can wait.
 
 Events
 ------

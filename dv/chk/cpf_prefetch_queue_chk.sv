@@ -35,7 +35,6 @@ module cpf_prefetch_queue_chk
     input logic [$clog2(QUEUE_ENTRIES)-1:0] response_index,
     input logic [2:0] probe_outstanding,
     input logic verdict_overflow,
-    input logic late_overflow,
     input logic queue_table_late_valid_s12,
     input cpf_late_verdict_t queue_table_late_s12,
     input logic check_drop,
@@ -162,9 +161,7 @@ module cpf_prefetch_queue_chk
   // the line field holds the virtual line until translation, and the hash is kept throughout
   assert property (@(posedge clk) disable iff (!rst_n) !hash_lost);
 
-  // late verdicts: none lost, and a late drop frees a probing correlation entry
-  assert property (@(posedge clk) disable iff (!rst_n) !late_overflow);
-
+  // a late drop frees a probing correlation entry
   assert property (@(posedge clk) disable iff (!rst_n)
                    check_drop |-> (state_q[check_index] == 2'd2) &&
                        !entry_probation[check_index] && !entry_track_only[check_index]);
@@ -339,7 +336,6 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .response_index(response_index),
     .probe_outstanding(u_probe.slot_count_q),
     .verdict_overflow(verdict_overflow),
-    .late_overflow(late_overflow),
     .queue_table_late_valid_s12(queue_table_late_valid_s12),
     .queue_table_late_s12(queue_table_late_s12),
     .check_drop(check_drop),
