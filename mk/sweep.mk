@@ -34,18 +34,21 @@ SWEEP_KNOWN := $(shell sed -n 's/^\([a-z0-9_-]*\).*/\1/p' dv/known_issues.txt 2>
 
 .PHONY: sweep-run sweep-set $(SWEEP_NAMES:%=sweep-%)
 
-# A set passes when every test passes, except those that also fail at the
-# default set and are listed as known issues.
+# A set passes when every test passes, except those that are listed as known
+# issues and also fail at the default set (or the default set was not run).
+SWEEP_DEFAULT_DIR = $(SWEEP_DIR)/cw8_ct64_ne16
+SWEEP_HEADER = printf '%-15s %-6s %-9s %-9s %-6s %-7s %s\n' set result directed traces known time failing
+
 sweep-run:
 	@start=$$(date +%s); rm -rf $(SWEEP_DIR); mkdir -p $(SWEEP_DIR); \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(SWEEP_NAMES:%=sweep-%); \
 	passed=0; failed=0; \
 	echo; \
-	printf '%-18s %-8s %-10s %-10s %-7s %s\n' set result directed traces known failing; \
+	$(SWEEP_HEADER); \
 	for name in $(SWEEP_NAMES); do \
 	  summary=$(SWEEP_DIR)/$$name/summary; \
 	  if [ -f $$summary ]; then cat $$summary; else \
-	    printf '%-18s %-8s %s\n' $$name FAIL "no result (see $(SWEEP_DIR)/$$name)"; fi; \
+	    printf '%-15s %-6s %s\n' $$name FAIL "no result (see $(SWEEP_DIR)/$$name)"; fi; \
 	  if [ "$$(cat $(SWEEP_DIR)/$$name/result 2>/dev/null)" = PASS ]; then \
 	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
@@ -54,36 +57,50 @@ sweep-run:
 	echo "sweep: $$passed sets passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Builds of different sets run side by side under the job server, so each
-# Verilator build compiles with two jobs of its own.
-$(foreach set,$(SWEEP_SETS),$(eval sweep-$(call sweep_name,$(set)): ; \
-	@$$(MAKE) --no-print-directory JOBS=2 $(call sweep_vars,$(set)) sweep-set))
+# Builds of different sets run side by side under the job server, and each
+# Verilator build compiles with jobs of its own outside it.
+SWEEP_BUILD_JOBS ?= 2
 
-# the builds come first, so that parallel runs never build one binary twice
+$(foreach set,$(SWEEP_SETS),$(eval sweep-$(call sweep_name,$(set)): ; \
+	@$$(MAKE) --no-print-directory JOBS=$(SWEEP_BUILD_JOBS) $(call sweep_vars,$(set)) sweep-set))
+
+# The builds come first, so that parallel runs never build one binary twice.
+# A test whose exit status is already in the set's folder is not run again, so
+# the directed tests and the trace runs of a set can be run one after the
+# other. The time column adds up the seconds of every build and test of the
+# set, in whichever run they were made.
 sweep-set:
 	@mkdir -p $(SWEEP_SET_DIR)
-	@built=1; \
+	@built=1; start=$$(date +%s); \
 	if $(MAKE) --no-print-directory $(DIRECTED_BIN) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
 	  > $(SWEEP_SET_DIR)/build.log 2>&1; \
-	then $(MAKE) --no-print-directory -k $(SWEEP_RESULTS) > $(SWEEP_SET_DIR)/make.log 2>&1; \
+	then echo $$(( $$(date +%s) - start )) >> $(SWEEP_SET_DIR)/build.time; \
+	  $(MAKE) --no-print-directory -k $(SWEEP_RESULTS) > $(SWEEP_SET_DIR)/make.log 2>&1; \
 	else built=0; echo "sweep: build failed, log $(SWEEP_SET_DIR)/build.log"; fi; \
-	directed_pass=0; directed_fail=0; trace_pass=0; trace_fail=0; known=0; failing=""; \
+	directed_pass=0; directed_run=0; trace_pass=0; trace_run=0; known=0; failing=""; \
 	for test in $(SWEEP_TESTS); do \
 	  case $$test in test-*) kind=directed;; *) kind=trace;; esac; \
-	  if [ "$$(cat $(SWEEP_SET_DIR)/$$test.rc 2>/dev/null)" = 0 ]; then \
+	  rc=$$(cat $(SWEEP_SET_DIR)/$$test.rc 2>/dev/null); \
+	  default_rc=$$(cat $(SWEEP_DEFAULT_DIR)/$$test.rc 2>/dev/null); \
+	  eval "$${kind}_run=\$$(($${kind}_run + 1))"; \
+	  if [ "$$rc" = 0 ]; then \
 	    eval "$${kind}_pass=\$$(($${kind}_pass + 1))"; \
-	  elif [ $$built = 1 ] && printf '%s\n' $(SWEEP_KNOWN) | grep -qx -- "$$test"; then \
+	  elif [ $$built = 1 ] && [ -n "$$rc" ] && [ "$$default_rc" != 0 ] && \
+	    printf '%s\n' $(SWEEP_KNOWN) | grep -qx -- "$$test"; then \
 	    known=$$((known + 1)); failing="$$failing $${test#test-}(known)"; \
 	  else \
-	    eval "$${kind}_fail=\$$(($${kind}_fail + 1))"; failing="$$failing $${test#test-}"; \
+	    failing="$$failing $${test#test-}$$([ -z "$$rc" ] && echo '(not run)')"; \
 	  fi; \
 	done; \
-	if [ $$built = 1 ] && [ $$directed_fail -eq 0 ] && [ $$trace_fail -eq 0 ]; then result=PASS; \
-	else result=FAIL; fi; \
+	if [ $$built = 1 ] && [ $$((directed_pass + trace_pass + known)) -eq $$((directed_run + trace_run)) ]; \
+	then result=PASS; else result=FAIL; fi; \
 	echo $$result > $(SWEEP_SET_DIR)/result; \
-	printf '%-18s %-8s %-10s %-10s %-7s %s\n' cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES) $$result \
-	  "$$directed_pass/$$((directed_pass + directed_fail))" "$$trace_pass/$$((trace_pass + trace_fail + known))" \
-	  $$known "$${failing# }" | tee $(SWEEP_SET_DIR)/summary
+	seconds=$$(cat $(SWEEP_SET_DIR)/*.time 2>/dev/null | awk '{ sum += $$1 } END { print sum + 0 }'); \
+	printf '%-15s %-6s %-9s %-9s %-6s %-7s %s\n' cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES) $$result \
+	  "$$directed_pass/$$directed_run" "$$trace_pass/$$trace_run" $$known "$${seconds:-0}" \
+	  "$${failing# }" | tee $(SWEEP_SET_DIR)/summary
 
 $(SWEEP_SET_DIR)/%.rc:
-	@$(MAKE) --no-print-directory $* > $(SWEEP_SET_DIR)/$*.log 2>&1; echo $$? > $@
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(SWEEP_SET_DIR)/$*.log 2>&1; rc=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(SWEEP_SET_DIR)/$*.time; echo $$rc > $@
