@@ -821,6 +821,9 @@ A tree with no target writes no edge, and every recorded tree is counted ``EV_TR
 Each edge is counted ``EV_EDGE_WRITTEN``.
 The next tree can open in the cycle in which the previous tree's ``EV_TREE_RECORDED`` or ``EV_TREE_ABORT`` is reported.
 That depends on how fast the detector drains its FIFO (four records a cycle) and walks the tree (one node a cycle), so ``EV_TRIGGER_BUSY`` and ``EV_COMMIT_DROP`` are timing-dependent counts.
+The detector must be idle again no later than ``NODE_ENTRIES`` + 8 cycles after the edge that samples the record closing the tree, plus one cycle for every four records the detector FIFO holds ahead of that record.
+A trigger sampled between the closing record and that bound either opens a tree or is counted ``EV_TRIGGER_BUSY``, and both outcomes are correct, together with the use count each one leaves.
+A testbench must therefore accept any split of a candidate's use count between the trees opened inside such intervals, which matters most at ``NODE_ENTRIES`` 8, where a tree closes after a few loop iterations and a candidate shared by two contexts can run out of uses in either of them.
 
 .. list-table:: Edge contents
    :header-rows: 1
