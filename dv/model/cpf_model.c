@@ -904,12 +904,20 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   /* a trigger of a disabled engine is neither opened nor counted */
   if (!cpf_m_engine_enabled(m, ENGINE_CORR)) return;
 
+  /* The block may open its tree at any trigger up to the idle bound, so the model opens at the
+     first and keeps the use count as a range: use if every uncertain opening was busy in the
+     block, use_low if every one opened. A block tree the model does not follow can stay open
+     for a whole window after its root, so the bound is pushed past that window. */
   if (cand != NULL && !cand->alias && cand->pctag == pctag && cand->use > 0) {
     if (m->tree.open) {
       cpf_m_event(m, CPF_EV_TRIGGER_BUSY, 1);
+      if (m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
     } else {
-      int uncertain = m->cycle < m->busy_until || settling;
-      cand->use--;
+      int busy = m->cycle < m->busy_until || m->late_close != 0 || settling;
+      int uncertain = busy || cand->use_low == 0;
+      if (!busy) cand->use--;
+      if (cand->use_low > 0) cand->use_low--;
+      if (busy) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
       tree_open(m, cand, cpc, pctag, d, rd, uncertain);
     }
   } else if (settling && old != NULL && !old->alias && old->tag_valid && old->pctag == pctag &&
@@ -1033,6 +1041,15 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   cpf_model_decode(insn, &d);
   cpc = cpf_model_cpc(pc);
   pctag = cpf_model_pctag(pc);
+
+  /* past the window of the latest block tree the model could not place */
+  m->insns++;
+  if (m->late_close != 0 && m->insns > m->late_close) {
+    uint64_t idle = m->cycle + (uint64_t)(CPF_M_DETECT_FIFO / CPF_M_DETECT_WIDTH) +
+                    (uint64_t)m->node_entries + 8;
+    if (idle > m->busy_until) m->busy_until = idle;
+    m->late_close = 0;
+  }
 
   /* consumer commit of a source-predictor entry */
   for (i = 0; i < CPF_M_SP; i++) {
@@ -1196,6 +1213,7 @@ static void selection_finish(cpf_model_t *m) {
       next[i].pctag = old->pctag;
     }
     next[i].use = (int)CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_USE_COUNT);
+    next[i].use_low = next[i].use;
   }
   memcpy(m->cand_old, m->cand, sizeof(m->cand));
   memcpy(m->cand, next, sizeof(next));

@@ -176,6 +176,7 @@ typedef struct {
   int friendly;
   int level;
   int use;
+  int use_low;
 } cpf_m_cand_t;
 
 typedef struct {
@@ -426,6 +427,8 @@ struct cpf_model {
   int fifo_level;
   int fifo_written;
   uint64_t busy_until;
+  uint64_t insns;
+  uint64_t late_close;
 
   /* tables */
   cpf_m_ct_t ct[CPF_M_CT_MAX];
