@@ -176,12 +176,35 @@ Each parameter is swept around the default with the others at their defaults, an
 
 The full cross of 24 sets and the 18 trace runs would take about two hours on 8 cores.
 With the correlation engine off, ``CT_ENTRIES`` and ``NODE_ENTRIES`` do not reach a trace run, and the noise runs double the run time, so both are left to ``make test``.
-``SWEEP_SETS`` and ``SWEEP_TRACE_MODES`` on the command line change the sets and the modes.
+``SWEEP_SETS`` and ``SWEEP_TRACE_MODES`` on the command line change the sets and the modes, and ``SWEEP_BUILD_JOBS`` (2) sets the compile jobs of each Verilator build, which run beside the ``JOBS`` sets that the sweep builds at once.
 
-Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status and log of each test go to ``build/sweep/<set>/``.
-The sweep prints one line per set with its passed and failed tests, and a closing line ``sweep: N passed, M failed`` that counts the sets.
-It exits non-zero when a set fails.
-So far the sweep has been run with the directed suite alone (``SWEEP_TRACE_MODES=`` on the command line), and its trace runs have not been run.
+Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status, log and run time of each test go to ``build/sweep/<set>/``.
+``make sweep`` starts from an empty ``build/sweep/``.
+The target of one set (``make sweep-cw8_ct64_ne8``) keeps the results already in the set's folder and runs only the tests that have none, so the directed suite of every set can be run first (``SWEEP_TRACE_MODES=`` on the command line) and the trace runs added set by set.
+A change of the design, the testbench or the model rebuilds the set's binaries but does not run the kept tests again, so the set's folder must be deleted after such a change to run it again from the start.
+
+The sweep prints one line per set and a closing line ``sweep: N sets passed, M failed``, and it exits non-zero when a set fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - content
+   * - directed, traces
+     - tests passed of the tests run
+   * - known
+     - failing tests that are listed in ``dv/known_issues.txt`` and also fail at the default set, or are listed and the default set has no result for them
+   * - time
+     - seconds spent in the set's builds and tests, added up over every run of the set, so it is not a wall-clock time when tests ran in parallel
+   * - failing
+     - every failing test, marked ``(known)`` or ``(not run)``
+
+A set passes when every test of it passes or is a known failure.
+A listed test that fails at a set and passes at the default set fails the set.
+
+At ``CT_ENTRIES`` 8 the three chains of ``sp_replacement`` (twelve producers) do not fit in the table.
+The test then moves the PCs of the first chain into one set and those of the other two chains into another, so the third chain replaces the second.
+The replacement in the source predictor is checked as at the other sizes, and the trigger of the second chain is expected to give no request.
 
 Synthetic programs
 ------------------
