@@ -655,14 +655,79 @@ localparam logic [63:0] PC_SP_TARGET = PC_COVER + 64'h1480;
 localparam int unsigned SP_ROOTS = 3;
 localparam int unsigned SP_CONSUMERS_PER_ROOT = 3;
 
+// A table too small for the three chains keeps the first root's chain in a set of its own and
+// puts the other two chains in one other set, so the third chain replaces the second.
+localparam bit SP_SHARED_SET = CT_ENTRIES < SP_ROOTS * (SP_CONSUMERS_PER_ROOT + 1);
+
+// Each step of 2 MiB and 4 KiB moves the cPC to another set, and the 4 KiB keeps a moved cPC
+// apart from those of the chains that stay.
+function automatic logic [63:0] sp_place(input logic [63:0] pc, input int unsigned root);
+  int unsigned sets;
+  int unsigned home;
+  int unsigned wanted;
+  logic [63:0] placed;
+  if (!SP_SHARED_SET) return pc;
+  sets   = CT_ENTRIES / CT_WAYS;
+  home   = int'(hash_cpc(PC_COVER + 64'h1000)) % sets;
+  wanted = (root == 0) ? home : (home + 1) % sets;
+  placed = pc;
+  for (int unsigned step = 0; step < 4 * sets; step++) begin
+    if ((int'(hash_cpc(placed)) % sets) == wanted) return placed;
+    placed = placed + 64'h0020_1000;
+  end
+  return pc;
+endfunction
+
 function automatic logic [63:0] sp_root_pc(input int unsigned root);
-  return PC_COVER + 64'h1000 + 64'(64 * root);
+  return sp_place(PC_COVER + 64'h1000 + 64'(64 * root), root);
 endfunction
 
 function automatic logic [63:0] sp_consumer_pc(input int unsigned consumer);
-  return PC_COVER + 64'h1800 + 64'(64 * (consumer / SP_CONSUMERS_PER_ROOT)) +
-      64'(4 * (consumer % SP_CONSUMERS_PER_ROOT));
+  int unsigned root;
+  root = consumer / SP_CONSUMERS_PER_ROOT;
+  return sp_place(
+      PC_COVER + 64'h1800 + 64'(64 * root) + 64'(4 * (consumer % SP_CONSUMERS_PER_ROOT)), root
+  );
 endfunction
+
+// the producers that must share the table at once, and the cPCs that must differ
+task automatic sp_check_layout();
+  logic [63:0] producers[$];
+  logic [63:0] third[$];
+  logic [63:0] pcs[$];
+  int unsigned sets;
+  int unsigned shared;
+  sets = CT_ENTRIES / CT_WAYS;
+  for (int unsigned root = 0; root < SP_ROOTS; root++) begin
+    pcs.push_back(sp_root_pc(root));
+    if (!SP_SHARED_SET || (root < 2)) producers.push_back(sp_root_pc(root));
+  end
+  for (int unsigned consumer = 0; consumer < SP_ROOTS * SP_CONSUMERS_PER_ROOT; consumer++) begin
+    pcs.push_back(sp_consumer_pc(consumer));
+    if (!SP_SHARED_SET || (consumer < 2 * SP_CONSUMERS_PER_ROOT)) begin
+      producers.push_back(sp_consumer_pc(consumer));
+    end
+  end
+  pcs.push_back(PC_SP_TARGET);
+  check_set_room(producers);
+  if (SP_SHARED_SET) begin
+    shared = int'(hash_cpc(sp_root_pc(1))) % sets;
+    third.push_back(sp_root_pc(2));
+    for (int unsigned j = 0; j < SP_CONSUMERS_PER_ROOT; j++) begin
+      third.push_back(sp_consumer_pc(2 * SP_CONSUMERS_PER_ROOT + j));
+    end
+    foreach (third[i]) begin
+      check((int'(hash_cpc(third[i])) % sets) == shared, $sformatf(
+            "test setup: PC 0x%016h of the third chain is not in the set of the second", third[i]));
+    end
+  end
+  foreach (pcs[i]) begin
+    for (int j = 0; j < i; j++) begin
+      check(hash_cpc(pcs[i]) != hash_cpc(pcs[j]), $sformatf(
+            "test setup: PCs 0x%016h and 0x%016h share a cPC", pcs[j], pcs[i]));
+    end
+  end
+endtask
 
 function automatic logic [REG_W-1:0] sp_register(input int unsigned consumer);
   return S2 + REG_W'(consumer);
@@ -725,7 +790,6 @@ endtask
 task automatic test_sp_replacement();
   logic [CPC_W-1:0] cpcs[$];
   cpf_outcome_e outcomes[$];
-  logic [63:0] producers[$];
   logic [63:0] value;
   logic [63:0] stale;
   int unsigned unconfident;
@@ -733,14 +797,10 @@ task automatic test_sp_replacement();
   for (int unsigned root = 0; root < SP_ROOTS; root++) begin
     cpcs.push_back(hash_cpc(sp_root_pc(root)));
     outcomes.push_back(DEMAND_MISS);
-    producers.push_back(sp_root_pc(root));
-  end
-  for (int unsigned consumer = 0; consumer < SP_ROOTS * SP_CONSUMERS_PER_ROOT; consumer++) begin
-    producers.push_back(sp_consumer_pc(consumer));
   end
   cpcs.push_back(hash_cpc(PC_SP_TARGET));
   outcomes.push_back(DEMAND_MISS);
-  check_set_room(producers);
+  sp_check_layout();
   stop_if_failed();
 
   train_sample(cpcs, outcomes, TRAINING_USE_COUNT);
@@ -762,7 +822,7 @@ task automatic test_sp_replacement();
   sp_train(2);
   snapshot_events();
   value = TARGET_BASE + 64'h0020_0000;
-  class_trigger("second root", sp_root_pc(1), value, sp_address(1, value), 1'b1);
+  class_trigger("second root", sp_root_pc(1), value, sp_address(1, value), !SP_SHARED_SET);
   value = TARGET_BASE + 64'h0030_0000;
   class_trigger("third root", sp_root_pc(2), value, sp_address(2, value), 1'b1);
   value = TARGET_BASE + 64'h0040_0000;
