@@ -119,6 +119,22 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_pf_tracker` and `cpf_regs`, laid out from the design as it stood before the requester IDs: 12,406 and 21,356 cells, setup +83.7 and +481.4 ps, hold +23.5 and +26.0 ps, every net routed, no DRC violation |
 | mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 28 run: 22 killed, 2 waived as equivalent, 4 survived as noted, in 3,451 s with five jobs on a loaded machine |
 
+The parameter sweep was measured by `make sweep` and its per-set targets (`make sweep-cw8_ct64_ne8`), with the directed suite of 51 tests at each of the nine sets and three sets built at a time, each Verilator build on one compile job, on an eight-core machine shared with other builds and a layout run. The trace replays of the sweep were not run at any set, because the builds of the directed suite took the time (about 30 minutes per set). A known issue in the table is a test that fails at the set, fails at the default set too and is listed in `dv/known_issues.txt` (`requester_throttle`, `shadow_recover`, `hop_hash_collision`, `hop_filter_collision` and `accuracy_l1_used` at every set). The time is the wall-clock time from the start of the set's build to its last result.
+
+| `COMMIT_WIDTH` | `CT_ENTRIES` | `NODE_ENTRIES` | directed passed / failed | known issues among the failed | trace replays | time | result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| 8 | 64 | 16 | 46 / 5 | 5 | not run | 2,178 s | passed |
+| 8 | 8 | 16 | 46 / 5 | 5 | not run | 2,243 s | passed |
+| 8 | 32 | 16 | 46 / 5 | 5 | not run | 2,059 s | passed |
+| 8 | 128 | 16 | 46 / 5 | 5 | not run | 2,708 s | passed |
+| 8 | 64 | 8 | 46 / 5 | 5 | not run | 2,258 s | passed |
+| 8 | 64 | 32 | 46 / 5 | 5 | not run | 2,497 s | passed |
+| 4 | 64 | 16 | 46 / 5 | 5 | not run | 2,460 s | passed |
+| 4 | 8 | 8 | 46 / 5 | 5 | not run | 1,601 s | passed |
+| 8 | 128 | 32 | 46 / 5 | 5 | not run | 2,735 s | passed |
+
+Four sets (8/64/16, 8/32/16, 8/128/16 and 8/64/32) were run before the reference model kept use counts as ranges and were not run again with it. The small-table layout of `sp_replacement` applies only at `CT_ENTRIES` 8, so it does not change them. The first runs of 8/8/16, 8/64/8 and 4/8/8 failed, and the rows give their second runs. `sp_replacement` could not place its twelve producers in an eight-entry table, and then, with the first layout for small tables, gave two PCs one cPC. `dr1_asid` at `NODE_ENTRIES` 8 saw a request of the second ASID that the model did not predict, because the model had spent the candidate's 15 uses under the first ASID (15 trees recorded, 84 triggers busy) while the block, busy longer after each eight-node tree, had recorded 12 trees with 388 triggers busy and still trained the second ASID.
+
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
@@ -132,12 +148,12 @@ Every missed target and every missing feature is listed here.
 - The commit ingest (47,319 cells, most of it the committed register file with eight write ports) and the baseline engines were not restructured. The three baseline tables still repeat their demand-lane registration and round-robin victim blocks, and the spatial replay repeats the stride generator's output logic. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest; with the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Three units have been laid out and pass (`cpf_arbiter` of this design, and `cpf_pf_tracker` and `cpf_regs` of the design before the requester IDs), and a layout of `cpf_spatial` had not finished. The other units, the five above 40,000 cells among them, have not been laid out, so the layout sign-off is not done.
 - The synthesized netlist has not been run through a top-level test, and no netlist has been started from X in Icarus, so the gate-level checks of the layout sign-off are not done.
-- `make sweep` has not been run on this design: the sweep runner prints a results table, but no parameter set other than the default was run to its end, so the results at other parameter sets are unknown.
+- `make sweep` has run the directed suite at the nine parameter sets (table above), but none of its trace replays, so the replays at parameter sets other than the default have not been run on this design.
 - Mutants: each row still names the directed suite or the detector unit test rather than the shortest test that kills it, so `make mutants` is the longest CI target. The new directed tests killed four of the eight rows that survived before (the spatial table held in reset, the spatial enable, the classifier's coverage threshold and the queue's tracker allocation match). Four still survive and keep their notes: the extractor's tracker start and its line-buffer order after reset (`tracker_miss_held` and `line_buffer_order` do not catch them), the arbiter's L1 used count (its test `accuracy_l1_used` fails as a known issue, so it cannot judge the row) and the queue's tracker check without a live response. Two rows (out-of-range loop bounds) are waived as equivalent by argument, without an eqy proof. One row left the table because the banked detector FIFO no longer has its line.
 - Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
-- At `NODE_ENTRIES` 8 the reference model cannot predict how a use count splits between two ASIDs, because tree-opening time is left open by the specification.
+- The specification bounds the time in which the detector becomes idle after a tree closes, instead of fixing it, so a trigger inside the bound may open a tree or be counted busy. The reference model accepts both, keeping each candidate's use count as a range. A tree it opens inside the bound is uncertain, and its requests are allowed but not required, so the model checks less of the correlation path in loops whose trees follow each other. The bound itself is checked only through the use counts, because `EV_TRIGGER_BUSY` is not compared.
 - The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
 - CI was not timed end to end on this design. On a machine that also ran three layouts, a synthesis and a mutant run, `make lint`, `make elab`, `make test` and `make coverage` took about 65 minutes together, so the aim of half an hour is not shown.
