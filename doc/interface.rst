@@ -682,7 +682,7 @@ The counters also count a few events that are not drops.
      - a candidate of a requester at the LOW accuracy class entered the shadow filter
    * - 35
      - ``EV_SHADOW_USE``
-     - a demand access matched a shadow-filter line (not a drop)
+     - a demand miss used a shadow-filter entry (not a drop)
 
 Behaviour
 ---------
@@ -821,6 +821,9 @@ A tree with no target writes no edge, and every recorded tree is counted ``EV_TR
 Each edge is counted ``EV_EDGE_WRITTEN``.
 The next tree can open in the cycle in which the previous tree's ``EV_TREE_RECORDED`` or ``EV_TREE_ABORT`` is reported.
 That depends on how fast the detector drains its FIFO (four records a cycle) and walks the tree (one node a cycle), so ``EV_TRIGGER_BUSY`` and ``EV_COMMIT_DROP`` are timing-dependent counts.
+The detector must be idle again no later than ``NODE_ENTRIES`` + 8 cycles after the edge that samples the record closing the tree, plus one cycle for every four records the detector FIFO holds ahead of that record.
+A trigger sampled between the closing record and that bound either opens a tree or is counted ``EV_TRIGGER_BUSY``, and both outcomes are correct, together with the use count each one leaves.
+A testbench must therefore accept any split of a candidate's use count between the trees opened inside such intervals, which matters most at ``NODE_ENTRIES`` 8, where a tree closes after a few loop iterations and a candidate shared by two contexts can run out of uses in either of them.
 
 .. list-table:: Edge contents
    :header-rows: 1
@@ -982,6 +985,7 @@ The trigger is recorded in the queue entry when exactly one entry matches, it is
 The recorded trigger holds the entry index, cPC, PC tag, width and sign, and the word mask.
 A baseline candidate whose trigger is not found is issued without one, and nothing is counted.
 The lookup sees the table and the histogram as they were at the start of the cycle after insertion, and the mask of a histogram entry allocated or reallocated in the cycle before is empty.
+An edge that sets or clears an entry's friendly flag (see Correlation table) is seen by this lookup only from the cycle in which the detector writes it, which depends on how fast the detector drains and walks its tree, so the trigger of a candidate queued near the close of such a tree is timing-dependent.
 A trigger whose queue entry is dropped by a flush or a context change in that cycle is not recorded.
 The lookup marks no alias and counts no probation turn.
 
@@ -1010,6 +1014,7 @@ The candidates of an L2-level chain never carry one, and nothing is counted.
 The continuation holds that entry's index, the address's byte offset in its line, the load's width and sign, and the units left.
 A floating-point load never carries a continuation.
 The candidate's level, probation flag and root entry are those of the start that began the trigger.
+A start takes the level of the entry it begins at, so a hop start takes the level of the entry that its continuation names.
 The candidate carries the ``late_report`` of its start, and a fork or a chain continued from a hop carries it clear.
 Fills start chains whatever the enables are, and the candidates of a disabled correlation engine are dropped by the arbiter.
 
@@ -1165,16 +1170,28 @@ Every other shadow candidate of the cycle, eligible or not, is dropped and count
 Each requester's sample count then advances by the number of its shadow candidates in that cycle, wrapping at 16.
 Two chain contexts with the same requester in one cycle therefore advance its count by two, and a requester whose eligible candidate lost to a lower input loses its turn.
 
-The shadow filter has 16 entries, each with a valid bit, the 12-bit line hash of a virtual line (defined under Queue, translation and issue) and a requester ID.
+The shadow filter has 16 entries, each with a valid bit, the 12-bit line hash of a virtual line (defined under Queue, translation and issue), a requester ID, a 6-bit age and a 2-bit fill count.
 Every entry is invalid after reset, and flushes and context changes do not clear it.
-A candidate that enters the filter writes the line hash of VA[47:6] and its requester ID, valid, into the entry at a 4-bit pointer, whether that entry is valid or not, and the pointer moves to the next entry.
+A candidate that enters the filter writes the line hash of VA[47:6], its requester ID, age 0 and fill count 0, valid, into the entry at a 4-bit pointer, whether that entry is valid or not, and the pointer moves to the next entry.
 An insert decided in cycle c is in the filter from cycle c+1.
+
+An entry stands for the request that its candidate would have made, so it is used only by an access that such a request would have turned from a miss into a hit.
+The filter has two timers, and the tick of a timer in cycle t acts from cycle t+1 on every valid entry except one that an insert writes in cycle t.
+
+* The fill timer ticks in every 16th cycle from reset (cycles 15, 31, 47 and so on). Each tick raises the fill count of an entry until it is 2, which is between 18 and 33 cycles after the cycle of the insert. An access before then comes before the request could have been filled from the L2.
+* The age timer counts the demand accesses of both lanes that have the outcome ``DEMAND_MISS``, sampled at edge t and counted in cycle t, modulo 8, and it ticks in every cycle in which the count wraps. Each tick raises the age of an entry. A valid entry of age 63 in a tick cycle is invalid from the next cycle, so an entry expires at the 64th tick after its insert, after 505 to 513 demand misses.
+
+The age stands for the life that the request's line would have had in the L1, where an unused line is evicted after about as many fills as the L1 has lines (1,024 in the 64 KB L1).
+The filter sees demand misses but not prefetch fills, so its life is half that number.
+The life also keeps an unrelated line with the same hash from counting a use long after the candidate.
 
 A demand access sampled at edge t, of either lane and any outcome, is compared in cycle t with every entry valid in cycle t.
 Every entry that a lane matches is invalid from cycle t+1, unless an insert writes that entry in cycle t, in which case the insert wins.
 An entry matched by both lanes is one match.
-In cycle t+1 every entry matched in cycle t whose requester is LOW in cycle t+1 is counted ``EV_SHADOW_USE`` (one count per entry) and gives its requester one shadow use.
-A match of another requester's entry invalidates it and counts nothing.
+A match is a use when at least one lane that matches the entry has the outcome ``DEMAND_MISS`` and the entry's fill count in cycle t is 2.
+A hit or a prefetch hit shows that the line was already in the L1, where the request would have been redundant.
+In cycle t+1 every entry with a use in cycle t whose requester is LOW in cycle t+1 is counted ``EV_SHADOW_USE`` (one count per entry) and gives its requester one shadow use.
+A match that is not a use, and a use of an entry whose requester is no longer LOW, invalidate the entry and count nothing.
 
 Shadow window
 ^^^^^^^^^^^^^
@@ -1323,7 +1340,7 @@ Late verdicts
 
 An entry whose candidate has ``late_report`` set sends one late verdict (``cpf_late_verdict_t``) for its root index: late = 1 when it is dropped ``EV_LATE``, and late = 0 when its request is accepted with cancel low.
 No other outcome sends one.
-The verdicts pass through a FIFO of 18 entries, which the queue never overflows, and reach the correlation table on ``queue_table_late_valid_s12`` one a cycle.
+A candidate's late verdict and its confidence verdict pass together through one FIFO of 17 entries, which the queue never overflows, and one entry a cycle reaches the correlation table, its late verdict on ``queue_table_late_valid_s12`` and its confidence verdict in the same cycle.
 The verdict of a drop in cycle c, or of an acceptance at edge c+1, is presented in cycle c+2 at the earliest.
 When an issue and an ``EV_LATE`` drop send verdicts in one cycle, the issue's verdict goes first.
 
@@ -1336,7 +1353,7 @@ In one cycle the queue can insert one candidate, run the probe-cycle checks of o
 * Insertion, the probe-cycle checks and the response checks see the entries and both filters as they were at the start of the cycle.
 * An issued request allocates the tracker before a track-only entry.
 * A friendly-producer trigger captured in the cycle of an attach, or for an entry that already holds a continuation, is discarded.
-* Confidence verdicts of one cycle enter their FIFO in the order issue, response, insertion, and late verdicts in the order issue, probe-cycle drop.
+* The verdicts of one cycle enter the FIFO in the order issue, response, probe-cycle drop, insertion.
 
 Issued-prefetch tracker
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -176,12 +176,35 @@ Each parameter is swept around the default with the others at their defaults, an
 
 The full cross of 24 sets and the 18 trace runs would take about two hours on 8 cores.
 With the correlation engine off, ``CT_ENTRIES`` and ``NODE_ENTRIES`` do not reach a trace run, and the noise runs double the run time, so both are left to ``make test``.
-``SWEEP_SETS`` and ``SWEEP_TRACE_MODES`` on the command line change the sets and the modes.
+``SWEEP_SETS`` and ``SWEEP_TRACE_MODES`` on the command line change the sets and the modes, and ``SWEEP_BUILD_JOBS`` (2) sets the compile jobs of each Verilator build, which run beside the ``JOBS`` sets that the sweep builds at once.
 
-Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status and log of each test go to ``build/sweep/<set>/``.
-The sweep prints one line per set with its passed and failed tests, and a closing line ``sweep: N passed, M failed`` that counts the sets.
-It exits non-zero when a set fails.
-So far the sweep has been run with the directed suite alone (``SWEEP_TRACE_MODES=`` on the command line), and its trace runs have not been run.
+Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status, log and run time of each test go to ``build/sweep/<set>/``.
+``make sweep`` starts from an empty ``build/sweep/``.
+The target of one set (``make sweep-cw8_ct64_ne8``) keeps the results already in the set's folder and runs only the tests that have none, so the directed suite of every set can be run first (``SWEEP_TRACE_MODES=`` on the command line) and the trace runs added set by set.
+A change of the design, the testbench or the model rebuilds the set's binaries but does not run the kept tests again, so the set's folder must be deleted after such a change to run it again from the start.
+
+The sweep prints one line per set and a closing line ``sweep: N sets passed, M failed``, and it exits non-zero when a set fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - content
+   * - directed, traces
+     - tests passed of the tests run
+   * - known
+     - failing tests that are listed in ``dv/known_issues.txt`` and also fail at the default set, or are listed and the default set has no result for them
+   * - time
+     - seconds spent in the set's builds and tests, added up over every run of the set, so it is not a wall-clock time when tests ran in parallel
+   * - failing
+     - every failing test, marked ``(known)`` or ``(not run)``
+
+A set passes when every test of it passes or is a known failure.
+A listed test that fails at a set and passes at the default set fails the set.
+
+At ``CT_ENTRIES`` 8 the three chains of ``sp_replacement`` (twelve producers) do not fit in the table.
+The test then moves the PCs of the first chain into one set and those of the other two chains into another, so the third chain replaces the second.
+The replacement in the source predictor is checked as at the other sizes, and the trigger of the second chain is expected to give no request.
 
 Synthetic programs
 ------------------
@@ -461,10 +484,10 @@ Their expected values come from the rules of the specification, and the referenc
      - list walk with automatic fills, a merged demand beat, used and unused feedback on both levels
      - node 1 carries ``REQ_CORR_DEMAND`` and later nodes ``REQ_CORR_HOP``, every prefetched beat carries the requester of its request
    * - ``requester_throttle``
-     - 256 demand-beat requests with no used feedback, then a demand trigger and the fill of a tracked node
-     - the demand candidate issues nothing and is counted ``EV_SHADOW`` or ``EV_THROTTLED``, the hop issues with ``REQ_CORR_HOP``
+     - demand-beat triggers until 256 requests issue with no used feedback, then a demand trigger and the fill of a tracked node
+     - every trigger that gave no request is counted ``EV_LATE``, the demand candidate issues nothing and is counted ``EV_SHADOW`` or ``EV_THROTTLED``, the hop issues with ``REQ_CORR_HOP``
    * - ``shadow_recover``
-     - the demand-beat requester taken to LOW, then batches of sixteen candidates whose lines the core then accesses
+     - the demand-beat requester taken to LOW, then batches of sixteen candidates whose lines the core then misses more than 100 cycles later
      - nothing issues before the sixteenth ``EV_SHADOW``, one ``EV_SHADOW`` per batch, the requester issues again after the sixteenth
    * - ``extractor_backpressure``
      - 32 demand beats on consecutive cycles
@@ -520,7 +543,7 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
      - theta_cov 200, a root with 5 prefetch hits and 2 misses, then after a reset 6 and 1
      - no edge below the threshold, edges and a request above it
    * - ``accuracy_l1_used``
-     - 256 gather requests, the L1 reports 70 used and the rest evicted unused
+     - gather triggers until 256 requests issue, the L1 reports 70 of them used and the rest evicted unused (a trigger that gives no request must be counted ``EV_LATE``)
      - the class is MID: demoted to L2 at pressure 2 and at L1 at pressure 0
    * - ``tracker_alloc_overlap``
      - list triggers 1 to 4 cycles apart, so responses meet tracker allocations of other lines
@@ -640,7 +663,7 @@ The harnesses assume the following of the neighbouring units:
      - proved
    * - prefetch_queue_bmc
      - ``cpf_prefetch_queue``
-     - valid held with a stable payload until ready, cancel only with valid and held until the handshake, probe held with a stable payload, at most four probes outstanding, an issued request is enabled and inside an enabled window under the current setting, an issued physical page came from a DTLB hit, translated entries hold distinct physical lines
+     - valid held with a stable payload until ready, cancel only with valid and held until the handshake, probe held with a stable payload, at most four probes outstanding, an issued request is enabled and inside an enabled window under the current setting, an issued physical page came from a DTLB hit, translated entries hold distinct physical lines, the verdict FIFO never overflows
      - 16 entries
      - smtbmc bitwuzla
      - bmc depth 10

@@ -696,7 +696,17 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->allocated = ++m->ct_order;
   }
 
+  /* A tree the block may not have recorded can change the level and friendly flag of an
+     entry, so the old ones stay possible until a tree that both record writes the entry. */
   e = &m->ct[index];
+  if (e->written != 0 && (parent->level != e->level || parent->friendly != e->friendly)) {
+    e->level_alt_valid = 1;
+    e->level_alt = e->level;
+    e->friendly_alt = e->friendly;
+    e->level_settled = ~0ull;
+  }
+  if (e->level_alt_valid && !t->uncertain && e->level_settled == ~0ull)
+    e->level_settled = m->cycle + CPF_M_SETTLE;
   e->is_load = parent->is_load;
   e->width = parent->width;
   e->sign = parent->sign;
@@ -904,12 +914,20 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   /* a trigger of a disabled engine is neither opened nor counted */
   if (!cpf_m_engine_enabled(m, ENGINE_CORR)) return;
 
+  /* The block may open its tree at any trigger up to the idle bound, so the model opens at the
+     first and keeps the use count as a range: use if every uncertain opening was busy in the
+     block, use_low if every one opened. A block tree the model does not follow can stay open
+     for a whole window after its root, so the bound is pushed past that window. */
   if (cand != NULL && !cand->alias && cand->pctag == pctag && cand->use > 0) {
     if (m->tree.open) {
       cpf_m_event(m, CPF_EV_TRIGGER_BUSY, 1);
+      if (m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
     } else {
-      int uncertain = m->cycle < m->busy_until || settling;
-      cand->use--;
+      int busy = m->cycle < m->busy_until || m->late_close != 0 || settling;
+      int uncertain = busy || cand->use_low == 0;
+      if (!busy) cand->use--;
+      if (cand->use_low > 0) cand->use_low--;
+      if (busy) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
       tree_open(m, cand, cpc, pctag, d, rd, uncertain);
     }
   } else if (settling && old != NULL && !old->alias && old->tag_valid && old->pctag == pctag &&
@@ -920,6 +938,44 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
 }
 
 /* offset histogram of friendly producer loads */
+static uint32_t histogram_mask(const cpf_model_t *m, const cpf_m_histogram_t *h) {
+  uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
+  uint32_t total = 0;
+  uint32_t mask = 0;
+  int k;
+  for (k = 0; k < 8; k++) total += h->count[k];
+  for (k = 0; k < 8; k++)
+    if (h->count[k] * divisor > total) mask |= 1u << k;
+  return mask;
+}
+
+/* every qualifying mask of a histogram entry from a cycle on, because the block reads it at
+   a queue insertion that the model does not time */
+uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since) {
+  uint32_t masks = 0;
+  uint64_t before = 0;
+  int earlier = -1;
+  int i;
+  int k;
+  int n;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    const cpf_m_histogram_t *h = &m->histogram[i];
+    if (!h->valid || h->cpc != cpc || h->ctx != ctx) continue;
+    masks |= histogram_mask(m, h);
+    n = h->mask_changes < CPF_M_MASK_LOG ? h->mask_changes : CPF_M_MASK_LOG;
+    for (k = 0; k < n; k++) {
+      if (h->mask_cycle[k] >= since || h->mask_changes > CPF_M_MASK_LOG) {
+        masks |= h->mask_log[k];
+      } else if (earlier < 0 || h->mask_cycle[k] >= before) {
+        earlier = k;
+        before = h->mask_cycle[k];
+      }
+    }
+    if (earlier >= 0) masks |= h->mask_log[earlier];
+  }
+  return masks;
+}
+
 static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
   int word = (int)((addr >> 3) & 7);
   int slot = -1;
@@ -948,27 +1004,42 @@ static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
     m->histogram[slot].cpc = cpc;
     m->histogram[slot].ctx = m->ctx;
   }
-  if (m->histogram[slot].count[word] == 15)
-    for (k = 0; k < 8; k++) m->histogram[slot].count[k] >>= 1;
-  m->histogram[slot].count[word]++;
+  {
+    cpf_m_histogram_t *h = &m->histogram[slot];
+    uint32_t before = histogram_mask(m, h);
+    uint32_t after;
+    if (h->count[word] == 15)
+      for (k = 0; k < 8; k++) h->count[k] >>= 1;
+    h->count[word]++;
+    after = histogram_mask(m, h);
+    if (after != before || h->mask_changes == 0) {
+      h->mask_log[h->mask_changes % CPF_M_MASK_LOG] = after;
+      h->mask_cycle[h->mask_changes % CPF_M_MASK_LOG] = m->cycle;
+      h->mask_changes++;
+    }
+  }
 }
 
-/* friendly-producer trigger of a baseline candidate, zero when none is recorded */
+/* friendly-producer trigger of a baseline candidate, zero when none is recorded and 2 when it
+   rests on a friendly flag that the block may not hold */
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger) {
   uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
   int set = (int)(cpc % (uint32_t)m->ct_sets);
   int found = -1;
   int matches = 0;
+  int unsure = 0;
   int way;
   int i;
   for (way = 0; way < CPF_M_CT_WAYS; way++) {
     const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
-    if (e->valid && e->is_load && e->friendly && e->cpc == cpc && e->ctx == ctx &&
-        e->priv == priv) {
+    int alt = e->level_alt_valid && m->cycle < e->level_settled && e->friendly_alt != e->friendly;
+    if (!e->valid || !e->is_load || e->cpc != cpc || e->ctx != ctx || e->priv != priv) continue;
+    if (e->friendly || alt) {
       matches++;
       found = set * CPF_M_CT_WAYS + way;
     }
+    unsure |= alt;
   }
   if (matches != 1 || m->ct[found].alias) return 0;
   memset(trigger, 0, sizeof(*trigger));
@@ -989,7 +1060,7 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   trigger->width = m->ct[found].width;
   trigger->sign = m->ct[found].sign;
   trigger->budget = CPF_M_BUDGET;
-  return 1;
+  return unsure ? 2 : 1;
 }
 
 void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int rd, int rs1,
@@ -1034,6 +1105,15 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   cpc = cpf_model_cpc(pc);
   pctag = cpf_model_pctag(pc);
 
+  /* past the window of the latest block tree the model could not place */
+  m->insns++;
+  if (m->late_close != 0 && m->insns > m->late_close) {
+    uint64_t idle = m->cycle + (uint64_t)(CPF_M_DETECT_FIFO / CPF_M_DETECT_WIDTH) +
+                    (uint64_t)m->node_entries + 8;
+    if (idle > m->busy_until) m->busy_until = idle;
+    m->late_close = 0;
+  }
+
   /* consumer commit of a source-predictor entry */
   for (i = 0; i < CPF_M_SP; i++) {
     cpf_m_sp_t *s = &m->sp[i];
@@ -1052,7 +1132,15 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
 
   if (d.op == CPF_OP_LOAD) {
     const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
-    if (cand != NULL && cand->friendly) histogram_count(m, cpc, addr);
+    /* the two lowest lanes of a commit cycle with such a load are counted */
+    if (m->histogram_cycle != m->cycle) {
+      m->histogram_cycle = m->cycle;
+      m->histogram_lanes = 0;
+    }
+    if (cand != NULL && cand->friendly && m->histogram_lanes < 2) {
+      m->histogram_lanes++;
+      histogram_count(m, cpc, addr);
+    }
     load_lookup(m, &d, cpc, pctag, rd);
   }
 
@@ -1196,6 +1284,7 @@ static void selection_finish(cpf_model_t *m) {
       next[i].pctag = old->pctag;
     }
     next[i].use = (int)CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_USE_COUNT);
+    next[i].use_low = next[i].use;
   }
   memcpy(m->cand_old, m->cand, sizeof(m->cand));
   memcpy(m->cand, next, sizeof(next));
@@ -1386,6 +1475,7 @@ static void stream_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
 }
 
 static void pattern_store(cpf_model_t *m, const cpf_m_generation_t *g) {
+  cpf_m_pattern_t *entry;
   int i;
   int slot = -1;
   uint32_t own = 1u << g->offset;
@@ -1400,15 +1490,23 @@ static void pattern_store(cpf_model_t *m, const cpf_m_generation_t *g) {
     slot = m->pattern_pointer;
     m->pattern_pointer = (m->pattern_pointer + 1) % CPF_M_SPATIAL_PATTERN;
   }
-  m->pattern_next[slot].prev_valid = m->pattern_next[slot].valid;
-  m->pattern_next[slot].prev_cpc = m->pattern_next[slot].cpc;
-  m->pattern_next[slot].prev_offset = m->pattern_next[slot].offset;
-  m->pattern_next[slot].prev_footprint = m->pattern_next[slot].footprint;
-  m->pattern_next[slot].stored = m->cycle;
-  m->pattern_next[slot].valid = 1;
-  m->pattern_next[slot].cpc = g->cpc;
-  m->pattern_next[slot].offset = g->offset;
-  m->pattern_next[slot].footprint = g->footprint;
+  /* A second store of one key inside the settle window keeps the lines of both earlier
+     versions, because the block can still replay either of them. */
+  entry = &m->pattern_next[slot];
+  if (entry->prev_valid && m->cycle - entry->stored <= CPF_M_PATTERN_SETTLE &&
+      entry->prev_cpc == entry->cpc && entry->prev_offset == entry->offset) {
+    entry->prev_footprint |= entry->footprint;
+  } else {
+    entry->prev_valid = entry->valid;
+    entry->prev_cpc = entry->cpc;
+    entry->prev_offset = entry->offset;
+    entry->prev_footprint = entry->footprint;
+  }
+  entry->stored = m->cycle;
+  entry->valid = 1;
+  entry->cpc = g->cpc;
+  entry->offset = g->offset;
+  entry->footprint = g->footprint;
 }
 
 static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outcome) {
@@ -1715,6 +1813,15 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   origin.ambiguous = ambiguous;
   origin.guess = m->start_guess;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
+
+  /* either level of an unsettled entry */
+  if (m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) {
+    cpf_m_origin_t other = origin;
+    other.level = m->ct[entry].level_alt;
+    other.ambiguous = 1;
+    origin.ambiguous = 1;
+    exec_entry(m, &other, value, entry, budget, -1, 1);
+  }
   exec_entry(m, &origin, value, entry, budget, -1, 1);
 }
 
@@ -1796,6 +1903,13 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     }
     tracker_starts(m, data, hop, 0,
                    (recent && e->conf_prev == 0) || e->conf_low == 0 || entry->ambiguous);
+
+    /* the block can be at zero already, and then this lookup can be its probation turn */
+    if (e->conf_low == 0) {
+      m->start_guess = 1;
+      tracker_starts(m, data, hop, 1, 1);
+      m->start_guess = 0;
+    }
   }
 }
 
@@ -1832,6 +1946,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   int live_demand;
   uint32_t tracker_age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
   int track_ambiguous = 0;
+  int demand_unsure = 0;
 
   (void)prefetched;
   (void)requester;
@@ -1866,6 +1981,20 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
         matches++;
         found = set * CPF_M_CT_WAYS + way;
       }
+    }
+  }
+
+  /* The block may hold no entry where the model has a possible one (a track-only hop or a
+     trigger that rests on an unsure friendly flag), so the beat continues the entry and also
+     takes the demand path, each as a chain that is not required. */
+  if (track >= 0 && m->track[track].possible) {
+    cpf_m_track_t entry = m->track[track];
+    m->track[track].valid = 0;
+    track = -1;
+    demand_unsure = 1;
+    if (!poison && entry.ctx == m->ctx && entry.priv == m->priv) {
+      entry.ambiguous = 1;
+      cpf_m_continue(m, data, &entry, 0);
     }
   }
 
@@ -1924,12 +2053,14 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
+    if (demand_unsure && e->late_high >= CPF_M_LATE_MAX) m->late_turn_known = 0;
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
         held = late_hold(m, e);
         if (held < 2)
-          chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held, CPF_REQ_CORR_DEMAND);
+          chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held || demand_unsure,
+                      CPF_REQ_CORR_DEMAND);
       } else {
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
         if (e->probation_unsure) {
@@ -1950,7 +2081,13 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     held = late_hold(m, e);
     if (held < 2)
       chain_start(m, found, value, CPF_M_BUDGET, 0,
-                  (recent && e->conf_prev == 0) || e->conf_low == 0 || held, CPF_REQ_CORR_DEMAND);
+                  (recent && e->conf_prev == 0) || e->conf_low == 0 || held || demand_unsure,
+                  CPF_REQ_CORR_DEMAND);
+    if (held < 2 && e->conf_low == 0) {
+      m->start_guess = 1;
+      chain_start(m, found, value, CPF_M_BUDGET, 1, 1, CPF_REQ_CORR_DEMAND);
+      m->start_guess = 0;
+    }
   }
 }
 

@@ -183,6 +183,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     }
     t->alt_valid = 1;
     t->ambiguous = 1;
+    t->possible = 0;
     t->allocated = m->cycle;
     return slot;
   }
@@ -200,6 +201,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].ctx = ctx;
   m->track[slot].priv = priv;
   m->track[slot].ambiguous = 0;
+  m->track[slot].possible = 0;
   m->track[slot].allocated = m->cycle;
   return slot;
 }
@@ -486,6 +488,42 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   m->probe_count++;
 }
 
+/* A hop candidate whose filter hash matches a translated entry of another line, or any issued
+   line in the recent-line filter, becomes a track-only entry. Whether it met them depends on
+   queue timing, so its tracker entry is only possible. */
+static int track_only_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
+  uint32_t hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  uint64_t depth = CPF_M_RECENT_FILTER + CPF_M_PROBE_FIFO;
+  uint64_t seq = m->recent_count > depth ? m->recent_count - depth : 0;
+  int i;
+
+  for (; seq < m->recent_count; seq++) {
+    int slot = (int)(seq % CPF_M_RECENT_RING);
+    if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
+      return 1;
+  }
+
+  if (!m->translated_valid[hash] || m->translated_vline[hash] == p->vline) return 0;
+  for (i = m->pred_hash[pred_bucket(m->translated_vline[hash])]; i >= 0; i = m->pred[i].next) {
+    const cpf_m_pred_t *q = &m->pred[i];
+    if (q->state == PRED_LIVE && q->vline == m->translated_vline[hash] && q->ctx == p->ctx &&
+        !q->probation && q->tlb_seen && q->tlb_status == TLB_HIT && !q->window_bad)
+      return 1;
+  }
+  return 0;
+}
+
+static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
+  uint64_t pline = (p->ppn << 6) | (p->vline & 63);
+  int slot;
+  int i;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+    if (m->track[i].valid && m->track[i].pline == pline) return;
+  slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
+  m->track[slot].possible = 1;
+  p->ambiguous = 1;
+}
+
 void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   cpf_m_probe_t probe;
   cpf_m_xlate_t *x;
@@ -534,9 +572,19 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       p->tlb_status = status;
       p->ppn = ppn;
       p->window_bad = status == TLB_HIT && !cpf_m_window_ok(&m->regs, ppn);
+      if (status == TLB_HIT && !p->window_bad && !p->probation) {
+        uint32_t hash = cpf_model_filter_hash(vline, (uint32_t)p->ctx);
+        if (p->hop_valid && p->level == LEVEL_L1 && cpf_m_engine_enabled(m, ENGINE_CORR) &&
+            track_only_possible(m, p))
+          track_only_allocate(m, p);
+        m->translated_vline[hash] = vline;
+        m->translated_valid[hash] = 1;
+      }
       if (!p->probation && is_corr(p->requester) && demand_filter_possible(m, p)) filtered = 1;
-      /* a probation chain the block may have run can restore its entry */
-      if (p->guess && p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad &&
+      /* Any probation candidate of the page can be the one the block answered, also when the
+         model gives the response to an older candidate or to the confident twin of the same
+         chain, so its restore stays possible. */
+      if (p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad &&
           m->ct[p->root].conf_high < 1)
         m->ct[p->root].conf_high = 1;
       if (!p->resolved && !p->guess && (oldest < 0 || p->created < m->pred[oldest].created))
@@ -648,8 +696,21 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     int same = now_valid == p->friendly_valid &&
                (!now_valid || (now.index == p->friendly.index && now.mask == p->friendly.mask));
     if (p->friendly_valid || now_valid) {
+      int held = cpf_model_tracker_live(m, pline);
       int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
+      uint32_t masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, p->created);
       if (!same) m->track[slot].ambiguous = 1;
+
+      /* words that qualified at some cycle before the issue may be in the block's mask */
+      if (m->track[slot].hop.friendly && !m->track[slot].alt_valid &&
+          (masks & ~m->track[slot].hop.mask)) {
+        m->track[slot].alt = m->track[slot].hop;
+        m->track[slot].alt.mask = masks & ~m->track[slot].hop.mask;
+        m->track[slot].alt_valid = 1;
+        m->track[slot].ambiguous = 1;
+      }
+      /* a friendly flag that only a tree the block may have lost gives may find no trigger */
+      if (!held && (p->friendly_valid == 2 || now_valid == 2)) m->track[slot].possible = 1;
     }
   }
 }
@@ -729,7 +790,12 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   if (rise && m->accuracy_class[requester] == CLASS_LOW) accuracy_rise(m, requester);
   if (requester < CPF_REQ_COUNT) accuracy_issue(m, requester);
 
-  if (known_vline != NEVER) issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);
+  if (known_vline != NEVER) {
+    issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);
+    m->recent_vline[m->recent_count % CPF_M_RECENT_RING] = known_vline;
+    m->recent_ctx[m->recent_count % CPF_M_RECENT_RING] = m->ctx;
+    m->recent_count++;
+  }
   issue_record(m->issue_pline, pline, m->cycle, pline);
   if (result != CPF_CHECK_PREDICTED) m->unpredicted++;
 

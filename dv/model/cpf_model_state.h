@@ -41,6 +41,10 @@
 #define CPF_M_LATE_MAX 3
 #define CPF_M_LATE_TURN 16
 #define CPF_M_FILL_STARTS 16
+#define CPF_M_RECENT_FILTER 32
+#define CPF_M_RECENT_RING 64
+#define CPF_M_MASK_LOG 16
+#define CPF_M_FILTER_HASHES 65536
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
@@ -155,6 +159,10 @@ typedef struct {
   uint64_t conf_up;
   uint64_t conf_down;
   int probation_unsure;
+  int level_alt_valid;
+  int level_alt;
+  int friendly_alt;
+  uint64_t level_settled;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -176,6 +184,7 @@ typedef struct {
   int friendly;
   int level;
   int use;
+  int use_low;
 } cpf_m_cand_t;
 
 typedef struct {
@@ -242,6 +251,9 @@ typedef struct {
   uint32_t cpc;
   int ctx;
   uint32_t count[8];
+  uint32_t mask_log[CPF_M_MASK_LOG];
+  uint64_t mask_cycle[CPF_M_MASK_LOG];
+  int mask_changes;
 } cpf_m_histogram_t;
 
 /* what every candidate of one trigger shares */
@@ -304,6 +316,7 @@ typedef struct {
   int ctx;
   int priv;
   int ambiguous;
+  int possible;
   cpf_m_hop_t hop;
   int alt_valid;
   cpf_m_hop_t alt;
@@ -420,12 +433,16 @@ struct cpf_model {
   cpf_m_sample_t judged[CPF_M_SAMPLE];
   uint8_t alias_epoch[1024];
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
+  uint64_t histogram_cycle;
+  int histogram_lanes;
 
   /* detector */
   cpf_m_tree_t tree;
   int fifo_level;
   int fifo_written;
   uint64_t busy_until;
+  uint64_t insns;
+  uint64_t late_close;
 
   /* tables */
   cpf_m_ct_t ct[CPF_M_CT_MAX];
@@ -504,6 +521,13 @@ struct cpf_model {
   int discard_count;
   int request_waiting;
   uint64_t presented;
+
+  /* recent-line filter as the issues show it, and the last translated line of each hash */
+  uint64_t recent_vline[CPF_M_RECENT_RING];
+  int recent_ctx[CPF_M_RECENT_RING];
+  uint64_t recent_count;
+  uint64_t translated_vline[CPF_M_FILTER_HASHES];
+  int translated_valid[CPF_M_FILTER_HASHES];
   int held_write_done;
 
   /* counters */
@@ -529,6 +553,7 @@ void cpf_m_event(cpf_model_t *m, int code, int count);
 void cpf_m_epoch_cycle_end(cpf_model_t *m);
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger);
+uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since);
 void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,

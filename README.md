@@ -79,32 +79,33 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and cover-point coverage (`COV_REUSE=1` reports from the runs of `make test COVERAGE=1` and runs again only those whose build has changed) |
 | `make sweep` | repeats the directed tests and the trace replays at the parameter sets of `mk/sweep.mk` (each parameter around the default, and two corners) |
-| `make synth` | synthesizes the design with the OpenROAD flow (ASAP7) and times the netlist at the slow corner |
+| `make synth` | synthesizes the design with the OpenROAD flow (ASAP7) and times the netlist at the slow corner, for the whole design and into each unit |
+| `make gates` | runs the directed test `latency_demand` on the netlist of the last `make synth` (Verilator with the ASAP7 cell models of the flow), then starts the netlist with every flop and input at X in Icarus, drives reset and fails if a control output is unknown |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) and fails on negative setup or hold slack, a router DRC violation or an unrouted net |
 
 CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results.
 
 ## Results
 
-The four targets of the statement of work, measured by `make test` (the trace replays of `top_trace` at seed 1 and the directed latency tests), after a warm-up of at least 200,000 instructions per kernel:
+The four targets of the statement of work, measured by the trace replays of `make test TEST=top_trace` at seed 1 and the directed latency tests of `make test`, after a warm-up of at least 200,000 instructions per kernel:
 
 | target | figure | measured | result |
 | --- | --- | --- | --- |
-| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 2.7% | missed |
-| accuracy: correlation prefetches used before eviction | at least 60% | 25.7% of 11,338 requests | missed |
-| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.889 (hash_chain, the worst kernel) | met |
+| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 1.8% | missed |
+| accuracy: correlation prefetches used before eviction | at least 60% | 45.1% of 3,846 requests | missed |
+| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.188 (hash_chain, the worst kernel) | met |
 | latency: fill to request of a three-operation chain with a DTLB hit | at most 12 cycles | demand beat 12, friendly-producer fill 12, hop 12 | met |
 
-Per kernel, from the same run (`make test`, seed 1, measured region only):
+Per kernel, from the same runs (seed 1, measured region only):
 
 | kernel | target misses off / on | coverage | correlation requests issued / used | accuracy | score against Spike | noise per 1,000 |
 | --- | --- | --- | --- | --- | --- | --- |
 | bfs | 17,137 / 17,137 | 0.0% | 0 / 0 | none issued | none issued | 0.003 |
 | cond_gather | 14,228 / 12,767 | 10.3% | 1,558 / 1,527 | 98.0% | 99.5% | 0.000 |
-| csr_spmv | 19,132 / 19,027 | 0.5% | 439 / 115 | 26.2% | 62.9% | 0.000 |
-| hash_chain | 18,153 / 17,150 | 5.5% | 4,180 / 1,069 | 25.6% | 96.3% | 0.889 |
+| csr_spmv | 19,132 / 19,018 | 0.6% | 117 / 115 | 98.3% | 93.2% | 0.000 |
+| hash_chain | 18,177 / 18,177 | 0.0% | 2 / 2 | 100.0% | 100.0% | 0.188 |
 | linked_list | 13,000 / 13,000 | 0.0% | 0 / 0 | none issued | none issued | 0.000 |
-| ptr_array | 49,987 / 49,948 | 0.1% | 5,161 / 202 | 3.9% | 14.0% | 0.000 |
+| ptr_array | 49,990 / 49,970 | 0.0% | 2,169 / 89 | 4.1% | 11.8% | 0.000 |
 
 Target loads are chosen from the trace alone (the non-strided load PCs with the most misses in a prefetch-free L1 model, at most four), so the runs with and without the correlation engine count the same loads. `doc/testbench.rst` explains the figure of each kernel.
 
@@ -115,29 +116,68 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | unit, directed and trace tests | `make test` | 61 passed, and the 11 tests of `dv/known_issues.txt` fail as listed, in 516 s on a loaded eight-core machine |
 | SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 1,281 s on two jobs of a loaded machine |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.6% of lines (993 of 1,017), 98.1% of branches (1,057 of 1,077), 13 of 13 cover points, from every run that passed (a test that fails as a listed known issue stops before it writes data) |
-| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps) |
+| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_pf_tracker` and `cpf_regs`, laid out from the design as it stood before the requester IDs: 12,406 and 21,356 cells, setup +83.7 and +481.4 ps, hold +23.5 and +26.0 ps, every net routed, no DRC violation |
+| gate-level checks of the netlist of `make synth`: the directed test `latency_demand` in Verilator with the ASAP7 cell models of the flow, and the reset from X in Icarus | `make gates` | reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end. `latency_demand` failed: the Verilator build of its testbench with the netlist was stopped unfinished after 33 minutes |
 | mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | not run end to end since the rows were given their own tests. Judged row by row (the verdict column of the table): 21 rows killed by the single test in their row, rows 32 and 33 proved equivalent with eqy, and rows 23 and 29 waived as equivalent by argument. Three rows still name the directed suite and were not run again |
+
+The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
+A path counts for the unit of its end point.
+The flow dissolves `cpf_spatial` and `cpf_reset_sync` into the top level, so the spatial engine appears as its table and its replay, and its own registers count under `cpf_top` with the output ports.
+
+| instance | worst setup slack (ps) | start point | end point |
+| --- | --- | --- | --- |
+| `u_arbiter` | +634.7 | `u_commit_ingest/u_context/current_ctx[2]` | `u_arbiter/arbiter_queue_candidate_s9[121]` |
+| `u_chain_executor` | -271.9 | `u_chain_executor/g_context[1].u_context/state_q[0]` | `u_chain_executor/g_context[3].u_context/succ_q[24]` |
+| `u_commit_ingest` | +577.1 | `u_commit_ingest/record_valid_s1[4]` | `u_commit_ingest/u_context/map_older_q[15]` |
+| `u_corr_detector` | +210.6 | `u_corr_detector/u_build/valid_d1[3]` | `u_corr_detector/u_fifo/storage_q[855]` |
+| `u_corr_table` | +266.5 | `u_commit_ingest/u_context/current_ctx[2]` | `u_corr_table/entry_probation_q[217]` |
+| `u_data_extractor` | +65.2 | `u_commit_ingest/u_context/current_ctx[2]` | `u_data_extractor/buffer_old_q` |
+| `u_pf_tracker` | +441.5 | `u_commit_ingest/u_context/current_ctx[2]` | `u_pf_tracker/flushed_backlog_q[4]` |
+| `u_prefetch_queue` | +273.0 | `dtlb_cpf_rsp_s11[45]` | `u_prefetch_queue/u_events/events_regs_events[68]` |
+| `u_regs` | +773.9 | `apb_cpf_paddr_s0[10]` | `u_regs/regs_apb_prdata_s0[14]` |
+| `u_sample_table` | +234.9 | `u_sample_table/entry_total_q[91]` | `u_sample_table/entry_total_q[53]` |
+| `u_source_predictor` | +73.3 | `u_commit_ingest/ingest_all_lane_s2[434]` | `u_source_predictor/confident_q[1]` |
+| `u_spatial.u_spatial_replay` | +179.1 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.u_spatial_replay/work_valid_q` |
+| `u_spatial.u_spatial_table` | +830.3 | `u_spatial.u_spatial_table/region_s2[14]` | `u_spatial.u_spatial_table/gen_tag_q[250]` |
+| `u_stride_stream` | +280.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_stride_stream/u_stride_generator/work_q[93]` |
+| `cpf_top` | +525.6 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.spatial_regs_events[86]` |
+
+The parameter sweep was measured by `make sweep` and its per-set targets (`make sweep-cw8_ct64_ne8`), with the directed suite of 51 tests at each of the nine sets and three sets built at a time, each Verilator build on one compile job, on an eight-core machine shared with other builds and a layout run. The trace replays of the sweep were not run at any set, because the builds of the directed suite took the time (about 30 minutes per set). A known issue in the table is a test that fails at the set, fails at the default set too and is listed in `dv/known_issues.txt` (`requester_throttle`, `shadow_recover`, `hop_hash_collision`, `hop_filter_collision` and `accuracy_l1_used` at every set). The time is the wall-clock time from the start of the set's build to its last result.
+
+| `COMMIT_WIDTH` | `CT_ENTRIES` | `NODE_ENTRIES` | directed passed / failed | known issues among the failed | trace replays | time | result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| 8 | 64 | 16 | 46 / 5 | 5 | not run | 2,178 s | passed |
+| 8 | 8 | 16 | 46 / 5 | 5 | not run | 2,243 s | passed |
+| 8 | 32 | 16 | 46 / 5 | 5 | not run | 2,059 s | passed |
+| 8 | 128 | 16 | 46 / 5 | 5 | not run | 2,708 s | passed |
+| 8 | 64 | 8 | 46 / 5 | 5 | not run | 2,258 s | passed |
+| 8 | 64 | 32 | 46 / 5 | 5 | not run | 2,497 s | passed |
+| 4 | 64 | 16 | 46 / 5 | 5 | not run | 2,460 s | passed |
+| 4 | 8 | 8 | 46 / 5 | 5 | not run | 1,601 s | passed |
+| 8 | 128 | 32 | 46 / 5 | 5 | not run | 2,735 s | passed |
+
+Four sets (8/64/16, 8/32/16, 8/128/16 and 8/64/32) were run before the reference model kept use counts as ranges and were not run again with it. The small-table layout of `sp_replacement` applies only at `CT_ENTRIES` 8, so it does not change them. The first runs of 8/8/16, 8/64/8 and 4/8/8 failed, and the rows give their second runs. `sp_replacement` could not place its twelve producers in an eight-entry table, and then, with the first layout for small tables, gave two PCs one cPC. `dr1_asid` at `NODE_ENTRIES` 8 saw a request of the second ASID that the model did not predict, because the model had spent the candidate's 15 uses under the first ASID (15 trees recorded, 84 triggers busy) while the block, busy longer after each eight-node tree, had recorded 12 trees with 388 triggers busy and still trained the second ASID.
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
 Every missed target and every missing feature is listed here.
 
-- The coverage and accuracy targets are missed (figures above, from `make test`). The best figures over every measured round are 2.7% coverage (this design) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Three rounds of design changes have now been measured, and the third (per-requester accuracy with the shadow filter, the demand-line filter, the per-entry late counter and the extractor back-pressure) brought the noise target in but lowered accuracy, because a friendly-producer requester on ptr_array and hash_chain rises again through shadow uses (461 uses of 637 shadow entries on ptr_array) while few of its issued lines are used before eviction. A shadow use counts a later demand access to the line at any distance, so it does not measure timeliness. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known.
-- The reference model does not predict every request of six trace replays and five directed tests (`dv/known_issues.txt`). Three of the replays (csr_spmv with the correlation engine on, hash_chain with it off and with random values) passed before this revision and are regressions that are not yet analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires. Three directed tests see 255 requests where 256 are expected and stop before their counters are read.
+- The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Four rounds of design changes have now been measured. In the fourth, a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, because most correlation requests on ptr_array, hash_chain and csr_spmv found their line already in the L1 while hits on those lines counted as shadow uses. Accuracy rose from 25.7% to 45.1% and noise fell from 0.889 to 0.188, but coverage fell from 2.7% to 1.8%, because the friendly-producer requester of hash_chain (about a quarter of its issued lines used) now stays at LOW. On ptr_array that requester still rises out of LOW (15 times in the run, counted by a probe bound to the arbiter that is not part of the testbench, with 734 uses of its 1,579 shadow entries) while 2,079 of the 2,169 correlation requests found their line already in the L1 or in flight, so its candidates reach the arbiter in time but its requests do not leave in time. Where they are held (the queue, which is full 48,516 times, or the request port, which waits for a free L1 MSHR) was not measured. The kernel analysis of `doc/testbench.rst` still gives the figures of the design before this change.
+- The reference model does not predict every request of two trace replays and two directed tests (`dv/known_issues.txt`). One of the replays (hash_chain with random values) passed before this revision and is a regression that is not yet analysed. The replays of csr_spmv, hash_chain and ptr_array with the correlation engine on and of hash_chain with it off now pass at seed 1, with far fewer correlation requests, and the model gaps they showed were not analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires.
 - The model is looser than the specification in three places: it never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start, it allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
-- Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. `make synth` reports the worst path of the whole design, not one per unit.
-- Storage of tables and queues is 3,472 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 101 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
+- Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+65.2 ps) and the source predictor (+73.3 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
+- Storage of tables and queues is 3,489 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 117.9 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
 - The commit ingest (47,319 cells, most of it the committed register file with eight write ports) and the baseline engines were not restructured. The three baseline tables still repeat their demand-lane registration and round-robin victim blocks, and the spatial replay repeats the stride generator's output logic. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest; with the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Three units have been laid out and pass (`cpf_arbiter` of this design, and `cpf_pf_tracker` and `cpf_regs` of the design before the requester IDs), and a layout of `cpf_spatial` had not finished. The other units, the five above 40,000 cells among them, have not been laid out, so the layout sign-off is not done.
-- The synthesized netlist has not been run through a top-level test, and no netlist has been started from X in Icarus, so the gate-level checks of the layout sign-off are not done.
-- `make sweep` has not been run on this design: the sweep runner prints a results table, but no parameter set other than the default was run to its end, so the results at other parameter sets are unknown.
+- The gate-level checks of the layout sign-off are half done. The synthesized netlist leaves reset with every control output known when it is started from X in Icarus (`make gates`), and a run by hand without the reset pulse left four of the five at X, so the check does see a missing reset. The directed test `latency_demand` has not run on the netlist, because Verilator did not finish building the testbench with the 436,702-cell netlist. With inlining on, the build was still in Verilator's inlining pass after 24 minutes, and with inlining off, as `make gates` now builds it, the build was stopped after 33 minutes on a machine shared with other builds and a layout. The failure comes from the build time, not from the netlist, the cell models or an X in the design, and whether the netlist passes the test is not yet known.
+- `make sweep` has run the directed suite at the nine parameter sets (table above), but none of its trace replays, so the replays at parameter sets other than the default have not been run on this design.
 - Mutants: `make mutants` has not been run end to end since the rows were given their own tests, so its result and CI time are not measured. Three rows (22, 28 and 30) still name the whole directed suite, which killed them in the last full run, because there was no time to find their shortest tests. The new tests `hop_alias_marked` and `accuracy_stride_used` kill the two rows that survived because no test had them (the extractor's tracker start and the arbiter's L1 used count). Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are waived by argument without an eqy proof: the order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it, and the tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. They keep the directed suite as their test, and their verdict is the survival of the last full run, in which every directed test then in the suite passed on them. Two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
-- At `NODE_ENTRIES` 8 the reference model cannot predict how a use count splits between two ASIDs, because tree-opening time is left open by the specification.
+- The specification bounds the time in which the detector becomes idle after a tree closes, instead of fixing it, so a trigger inside the bound may open a tree or be counted busy. The reference model accepts both, keeping each candidate's use count as a range. A tree it opens inside the bound is uncertain, and its requests are allowed but not required, so the model checks less of the correlation path in loops whose trees follow each other. The bound itself is checked only through the use counts, because `EV_TRIGGER_BUSY` is not compared.
 - The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
 - CI was not timed end to end on this design, so the aim of half an hour is not shown. Each target was timed alone on this machine while other builds and layouts kept its load at about 24 on eight cores: `make elab` took 27 s, `make lint` 88 s, and one build of the directed testbench 34 minutes of wall time and 10.4 minutes of processor time. `make mutants` needs such a build for each of its 18 top-level rows and one for the unmodified tree, so on an idle eight-core machine it alone is estimated at about 25 minutes, and the eqy proofs of rows 32 and 33 took 8.5 and 13 processor-minutes. `make test COVERAGE=1` followed by `make coverage COV_REUSE=1` runs the suite once instead of twice, but neither has been timed.
