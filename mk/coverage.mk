@@ -168,6 +168,10 @@ cov-test-test-unit_detector: $(COV_DETECTOR_RUNS:%=$(COV_STATUS)/%.txt)
 	echo "unit_detector: $$(( $(words $^) - fail )) passed, $$fail failed"; \
 	test $$fail -eq 0
 
+# the model self-test covers no RTL, so it runs as in make test
+.PHONY: cov-test-test-model_selftest
+cov-test-test-model_selftest: test-model_selftest
+
 cov-test-test-unit_executor: $(COV_STATUS)/executor.txt
 	@grep -E "^(PASS|FAIL|  )" $(COV_LOGS)/executor.log; \
 	grep "^unit_executor: " $(COV_LOGS)/executor.log || echo "unit_executor: 0 passed, 1 failed"; \

@@ -764,6 +764,7 @@ static void test_unsure_attributes(tally_t *t) {
   /* a tree that both record settles the level */
   cpf_model_commit(m, REC_TRAP, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   m->busy_until = 0;
+  m->late_close = 0;
   for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
   walk_tree(m, 0x80040000ull);
   check(t, m->ct[entry].level_settled <= m->cycle + CPF_M_SETTLE, "sure tree settles the level",
