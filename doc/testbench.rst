@@ -315,12 +315,12 @@ Coverage compares the target misses with the run in which the correlation engine
      - two loads of the traversal (PCs 0x8000007e and 0x80000060)
      - friendly producer on ``queue`` for the vertex record, a demand beat of the record for ``visited[u]``
      - 0.0%
-     - 23,480 held back late, 23,081 throttled, 1,540 shadow entries with 137 uses
+     - 23,480 held back late, 2,514 late drops, 23,081 throttled
    * - ``hash_chain``
      - the bucket head and chain-node loads (PCs 0x8000005e and 0x80000054)
      - demand beats and hops along the chain
-     - 5.5%
-     - 11,635 throttled, 8,192 held back late, 7,007 hop requests issued
+     - 0.0%
+     - 21,808 throttled, 9,594 held back late, 1,456 shadow entries with 388 uses
    * - ``cond_gather``
      - ``a[b[i]]``
      - friendly producer on ``b``
@@ -329,30 +329,31 @@ Coverage compares the target misses with the run in which the correlation engine
    * - ``csr_spmv``
      - ``x[col[k]]``
      - friendly producer on ``col``
-     - 0.5%
-     - 7,621 queue full, 6,484 recent-line duplicates, 3,940 held back late
+     - 0.6%
+     - 7,366 queue full, 6,380 recent-line duplicates, 4,249 throttled
    * - ``ptr_array``
      - ``p[i]->weight``
      - friendly producer on ``p``
-     - 0.1%
-     - 48,516 queue full, 32,830 held back late, 29,031 busy line buffers
+     - 0.0%
+     - 48,055 throttled, 45,837 busy line buffers, 22,619 queue full
 
 ``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
 A demand-beat chain can only be late here, which is what the late counter measures: its demand triggers saturate the counter and are held back, and no request is issued in the measured region.
 No friendly producer exists, because nothing walks the list ahead of the core, so a prefetcher of this kind cannot remove these misses, and the kernel counts 0% in the mean of the six.
 
-On ``bfs`` the demand-beat triggers are late for the same reason, and the correlation requesters sit at the LOW class, where 137 shadow uses of 1,540 entries (9%) stay below the rise threshold, so no correlation request issues in the measured region.
-Which requester holds those shadow entries, and whether the ``queue`` chains compute the right record addresses in time, was not measured separately.
+On ``bfs`` the demand-beat chains are late for the same reason: their candidates are dropped by the demand-line filter or held back by the late counter, and no correlation request issues in the measured region.
+Its 1,540 shadow entries belong to the stride and spatial engines, not to a correlation requester.
+No friendly-producer chain on ``queue`` reaches the arbiter, and whether the lines of ``queue`` are ever brought in by a prefetch, which such a chain needs, was not measured.
 
-``hash_chain`` and ``cond_gather`` issue requests whose addresses are right (a Spike score of 96% and 99.5%).
-On ``cond_gather`` almost every issued request is used (98%), and coverage is limited by the 9,426 candidates that the arbiter throttles and the 1,534 triggers that find the entry at zero confidence, which the chains of the negative indices can cause. The split of these drops between the causes was not measured.
-On ``hash_chain`` the hops run, but only a quarter of the requests are used before eviction, and 11,635 candidates are throttled at the LOW class.
+``cond_gather`` issues requests whose addresses are right and used (a Spike score of 99.5%, 98% used).
+Its coverage is limited by the 9,426 candidates that the arbiter throttles and the 1,534 triggers that find the entry at zero confidence, which the chains of the negative indices can cause. The split of these drops between the causes was not measured.
 
-On ``csr_spmv`` and ``ptr_array`` most issued requests are not used, and fewer of their addresses than on the other kernels are future addresses of the target load (a Spike score of 62.9% and 14.0%).
-Each friendly fill of ``p`` or ``col`` starts up to eight or sixteen chains, which fill the 16-entry queue (``EV_QUEUE_FULL``) and the line buffers (``EV_TRIGGER_BUSY``), so the requests that issue are a thinned sample of the chains.
-On ``ptr_array`` the friendly requester keeps rising out of the LOW class through shadow uses (461 uses of 637 entries), because a shadow use counts a later demand access to the line at any distance, while only 3.9% of its issued lines are used before eviction.
+A shadow use counts only a demand miss that comes after the line could have been filled and before the entry expires (the shadow sampling rule of the specification).
+On ``hash_chain`` this keeps the friendly-producer requester at the LOW class, so only 2 correlation requests issue in the measured region and the coverage of 5.5% that the earlier rule gave is lost, while about a quarter of the lines that this requester issued under the earlier rule were used.
+On ``csr_spmv`` almost all of the 117 issued requests are used (98.3%).
+On ``ptr_array`` the friendly requester still rises out of the LOW class (1,106 shadow uses of 3,218 entries), but almost all of its requests find their line already in the L1 or in flight, so they are late rather than wrong.
 
-The unscored requests of these two kernels were split by where the trace loads their lines after the request is accepted.
+The unscored requests of ``csr_spmv`` and ``ptr_array`` were split by where the trace loads their lines after the request is accepted. The split was measured on the design before the shadow rule above, when these kernels issued 439 and 5,161 correlation requests, and was not measured again.
 A line is right when a target load reads it later than the score window, and wrong when no target load reads it again, whether or not another load does.
 The split also counts the lines that a target load read in the 2,000 records before the request, and distances are given in executions of the target loads.
 ``dv/scripts/trace_summary.py --score-split`` computes it from a run log, the request log that ``+pf_log`` writes and the trace, and it reports the split without changing the score.

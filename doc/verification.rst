@@ -622,7 +622,7 @@ The harnesses assume the following of the neighbouring units:
    * - executor_start_queue
      - ``cpf_executor_start_queue``
      - head in push order, nothing lost or duplicated, accepted pushes are the first min(requests, free) ports, room only with RESERVE slots free, empty after clear
-     - 8 entries, 5 push ports, RESERVE 3 (as instantiated), 5-bit payload
+     - 8 entries, 5 push ports, RESERVE 3, 5-bit payload (the executor instantiates one push port with RESERVE 1, which is not proved on its own)
      - smtbmc yices
      - proved
    * - executor_context

@@ -113,9 +113,9 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed and trace tests | `make test` | 61 passed, and the 11 tests of `dv/known_issues.txt` fail as listed, in 516 s on a loaded eight-core machine |
-| SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 1,281 s on two jobs of a loaded machine |
-| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.6% of lines (993 of 1,017), 98.1% of branches (1,057 of 1,077), 13 of 13 cover points, from every run that passed (a test that fails as a listed known issue stops before it writes data) |
+| unit, directed and trace tests | `make test` | 74 tests, none listed as a known issue. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (211 checks). The test phase took 417 s |
+| SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 436 s on three jobs beside the other CI targets |
+| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (986 of 1,008), 98.3% of branches (1,029 of 1,047), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_pf_tracker` and `cpf_regs`, laid out from the design as it stood before the requester IDs: 12,406 and 21,356 cells, setup +83.7 and +481.4 ps, hold +23.5 and +26.0 ps, every net routed, no DRC violation |
 | gate-level checks of the netlist of `make synth`: the directed test `latency_demand` in Verilator with the ASAP7 cell models of the flow, and the reset from X in Icarus | `make gates` | reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end. `latency_demand` failed: the Verilator build of its testbench with the netlist was stopped unfinished after 33 minutes |
@@ -164,12 +164,18 @@ Four sets (8/64/16, 8/32/16, 8/128/16 and 8/64/32) were run before the reference
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
 Every missed target and every missing feature is listed here.
 
-- The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Four rounds of design changes have now been measured. In the fourth, a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, because most correlation requests on ptr_array, hash_chain and csr_spmv found their line already in the L1 while hits on those lines counted as shadow uses. Accuracy rose from 25.7% to 45.1% and noise fell from 0.889 to 0.188, but coverage fell from 2.7% to 1.8%, because the friendly-producer requester of hash_chain (about a quarter of its issued lines used) now stays at LOW. On ptr_array that requester still rises out of LOW (15 times in the run, counted by a probe bound to the arbiter that is not part of the testbench, with 734 uses of its 1,579 shadow entries) while 2,079 of the 2,169 correlation requests found their line already in the L1 or in flight, so its candidates reach the arbiter in time but its requests do not leave in time. Where they are held (the queue, which is full 48,516 times, or the request port, which waits for a free L1 MSHR) was not measured. The kernel analysis of `doc/testbench.rst` still gives the figures of the design before this change.
-- The reference model does not predict every request of two trace replays and two directed tests (`dv/known_issues.txt`). One of the replays (hash_chain with random values) passed before this revision and is a regression that is not yet analysed. The replays of csr_spmv, hash_chain and ptr_array with the correlation engine on and of hash_chain with it off now pass at seed 1, with far fewer correlation requests, and the model gaps they showed were not analysed. The model does not follow a hop candidate that becomes a track-only entry on a hash match with a translated entry, which the specification requires.
-- The model is looser than the specification in three places: it never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start, it allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
+- The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Four rounds of design changes have now been measured. In the fourth, a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, because most correlation requests on ptr_array, hash_chain and csr_spmv found their line already in the L1 while hits on those lines counted as shadow uses. Accuracy rose from 25.7% to 45.1% and noise fell from 0.889 to 0.188, but coverage fell from 2.7% to 1.8%, because the friendly-producer requester of hash_chain (about a quarter of its issued lines used) now stays at LOW. On ptr_array that requester still rises out of LOW (15 times in the run, counted by a probe bound to the arbiter that is not part of the testbench, with 734 uses of its 1,579 shadow entries) while 2,079 of the 2,169 correlation requests found their line already in the L1 or in flight, so its candidates reach the arbiter in time but its requests do not leave in time. Where they are held (the queue, which is full 48,516 times, or the request port, which waits for a free L1 MSHR) was not measured. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known. Measured on the design before this change, the requests of ptr_array and csr_spmv that were not used were nearly all for lines that the target load had read shortly before (`dv/scripts/trace_summary.py --score-split`), so the chains that friendly-producer fills start finish after the core. Either the stride prefetches of `p` and `col` do not run far enough ahead, or the chains behind them wait in the queue and the line buffers, and which of the two was not measured.
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every trace replay and directed test passes its scoreboard at seed 1 at the default parameters, and `dv/known_issues.txt` lists no test, but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
+  - It never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start.
+  - It allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
+  - It counts any demand access to a sampled line as a shadow use, while the block counts only a demand miss after the fill time and before the entry expires, so it cannot catch a requester that rises too early.
+  - After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue.
+  - Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero.
+  - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required.
+  - A successor slot matches on cPC and PC tag only, where the specification also compares the operation, a tracker hit from another context is counted as `EV_CONTEXT` where the specification counts `EV_FLUSHED`, a demand lookup that matches two entries counts no probation (the specification is not clear there), and tracker entries may expire from 1,009 cycles, while the earliest expiry of the specification is 1,025.
 - Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+65.2 ps) and the source predictor (+73.3 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
-- Storage of tables and queues is 3,489 bytes against about 3.2 KB including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths). The correlation table is now inside its share. The prefetch queue with its three filters is 117.9 bytes over, the two verdict FIFOs (40.5 bytes) have no share, and the executor rows were not recounted after its forks moved into the contexts.
-- The commit ingest (47,319 cells, most of it the committed register file with eight write ports) and the baseline engines were not restructured. The three baseline tables still repeat their demand-lane registration and round-robin victim blocks, and the spatial replay repeats the stride generator's output logic. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest; with the flow's default input delay on its own it misses by 295 ps.
+- Storage of tables and queues is 3,467.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 117.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
+- The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Three units have been laid out and pass (`cpf_arbiter` of this design, and `cpf_pf_tracker` and `cpf_regs` of the design before the requester IDs), and a layout of `cpf_spatial` had not finished. The other units, the five above 40,000 cells among them, have not been laid out, so the layout sign-off is not done.
 - The gate-level checks of the layout sign-off are half done. The synthesized netlist leaves reset with every control output known when it is started from X in Icarus (`make gates`), and a run by hand without the reset pulse left four of the five at X, so the check does see a missing reset. The directed test `latency_demand` has not run on the netlist, because Verilator did not finish building the testbench with the 436,702-cell netlist. With inlining on, the build was still in Verilator's inlining pass after 24 minutes, and with inlining off, as `make gates` now builds it, the build was stopped after 33 minutes on a machine shared with other builds and a layout. The failure comes from the build time, not from the netlist, the cell models or an X in the design, and whether the netlist passes the test is not yet known.
 - `make sweep` has run the directed suite at the nine parameter sets (table above), but none of its trace replays, so the replays at parameter sets other than the default have not been run on this design.
