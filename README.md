@@ -119,7 +119,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below. Measured on the design before the shared baseline blocks, the storage reductions and the shadow filter's timers, and not run again since |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_regs`: 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. `cpf_spatial`, laid out from the design before the shared baseline blocks: 21,584 cells, setup +288.1 ps, hold +42.3 ps, 20,961 nets routed, no DRC violation. `cpf_pf_tracker`, laid out from the design before the requester IDs: 12,406 cells, setup +83.7 ps, hold +23.5 ps, every net routed, no DRC violation |
 | gate-level checks of the netlist of `make synth`: the directed test `latency_demand` in Verilator with the ASAP7 cell models of the flow, and the reset from X in Icarus | `make gates` | reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end. `latency_demand` failed: the Verilator build of its testbench with the netlist was stopped unfinished after 33 minutes |
-| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | last CI run, eight copies at once: 28 rows, 21 killed by the single test of their row, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 2,822 s. The target failed on three rows: row 22 did not build because the out-of-memory killer stopped its compile, the unmodified directed suite that judges row 28 ran past the wall-clock limit of 1,200 s, and row 3 survived its test `latency_hop`. Row 3 now sits on the lane-valid register of the spatial table's second stage, and `spatial_replay` kills it (run on the built mutant copy, and it passes on the unmodified design). CI now builds at most one copy per 5 GB of memory (four on this machine) and allows an hour for a test run. The target has not been run again since |
+| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | last CI run, eight copies at once: 28 rows, 21 killed by the single test of their row, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 2,822 s. The target failed on three rows: row 22 did not build because the out-of-memory killer stopped its compile, the unmodified directed suite that judges row 28 ran past the wall-clock limit of 1,200 s, and row 3 survived its test `latency_hop`. Row 3 now sits on the lane-valid register of the spatial table's second stage, and `spatial_replay` kills it (run on the built mutant copy, and it passes on the unmodified design). CI now builds at most one copy per 5 GB of memory (four on this machine) and allows an hour for a test run. A second run on a clean clone, with five copies at once, had killed rows 3 (by `spatial_replay`), 22 and 28 and proved rows 32 and 33 when this table was written, and had not finished |
 
 The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
 A path counts for the unit of its end point.
