@@ -376,6 +376,7 @@ class Baseline:
     def __init__(self):
         self.results = {}
         self.lock = threading.Lock()
+        self.test_locks = {}
         self.build_lock = threading.Lock()
         self.built = {}
 
@@ -389,28 +390,22 @@ class Baseline:
 
     def result(self, test):
         """(passed, seconds) of one test on the unmodified design."""
+        # Rows that share a test wait for its one run, because two runs of one test
+        # in the tree write the same log.
         with self.lock:
-            if test in self.results:
-                return self.results[test]
+            test_lock = self.test_locks.setdefault(test, threading.Lock())
+        with test_lock:
+            if test not in self.results:
+                self.results[test] = self.run(test)
+            return self.results[test]
+
+    def run(self, test):
         if test == EQY_TEST:
-            outcome = (True, float(PROOF_LIMIT))
-        elif not self.build(tuple(build_targets(test))):
-            outcome = (False, 0.0)
-        else:
-            code, took = make(".", [test], RUN_LIMIT,
-                              os.path.join(WORK, f"baseline-{test}.log"))
-            outcome = (code == 0, took)
-        with self.lock:
-            self.results[test] = outcome
-        return outcome
-
-
-def baselines(tests, workers):
-    """Each test on the unmodified design, with its run time."""
-    baseline = Baseline()
-    os.makedirs(WORK, exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        return dict(zip(tests, pool.map(baseline.result, tests)))
+            return True, float(PROOF_LIMIT)
+        if not self.build(tuple(build_targets(test))):
+            return False, 0.0
+        code, took = make(".", [test], RUN_LIMIT, os.path.join(WORK, f"baseline-{test}.log"))
+        return code == 0, took
 
 
 def workers_wanted():

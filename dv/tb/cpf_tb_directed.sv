@@ -238,6 +238,11 @@ module cpf_tb_directed
     end
   end
 
+  // Tasks are kept out of line, because copying each task's body into every
+  // caller made the test process one C++ function of half a million lines.
+  // They read and drive testbench signals, which Verilator reports as IMPURE.
+  // verilator lint_off IMPURE
+
   // result reporting
   function automatic void fail(input string reason);
     if (fail_reason == "") fail_reason = reason;
@@ -252,6 +257,7 @@ module cpf_tb_directed
   // block has gone quiet. A test that has already failed skips the reads,
   // because the watchdog can end it in the middle of an APB access.
   task automatic finish_test();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     if (fail_reason == "") begin
       cycles(QUIET_CYCLES);
@@ -281,6 +287,7 @@ module cpf_tb_directed
   endtask
 
   task automatic stop_if_failed();
+    /*verilator no_inline_task*/
     if (fail_reason != "") finish_test();
   endtask
 
@@ -292,6 +299,7 @@ module cpf_tb_directed
   end
 
   task automatic cycles(input int unsigned count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk);
   endtask
 
@@ -301,6 +309,7 @@ module cpf_tb_directed
   endfunction
 
   task automatic apply_reset(input int unsigned hold_cycles);
+    /*verilator no_inline_task*/
     @(posedge clk);
     #0.3;
     rst_n = 1'b0;
@@ -322,36 +331,42 @@ module cpf_tb_directed
 
   // register access
   task automatic reg_write(input logic [APB_ADDR_W-1:0] offset, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic slverr;
     u_apb.write(offset, data, slverr);
     check(!slverr, $sformatf("PSLVERR on write of 0x%08h to 0x%03h", data, offset));
   endtask
 
   task automatic reg_read(input logic [APB_ADDR_W-1:0] offset, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic slverr;
     u_apb.read(offset, data, slverr);
     check(!slverr, $sformatf("PSLVERR on read of 0x%03h", offset));
   endtask
 
   task automatic read_event(input cpf_event_e code, output int unsigned value);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     reg_read(reg_event(code), data);
     value = data;
   endtask
 
   task automatic snapshot_events();
+    /*verilator no_inline_task*/
     for (int code = 0; code < NUM_EVENTS; code++) begin
       read_event(cpf_event_e'(code), event_snapshot[code]);
     end
   endtask
 
   task automatic event_delta(input cpf_event_e code, output int unsigned delta);
+    /*verilator no_inline_task*/
     int unsigned value;
     read_event(code, value);
     delta = value - event_snapshot[code];
   endtask
 
   task automatic print_events();
+    /*verilator no_inline_task*/
     int unsigned value;
     string line;
     line = "";
@@ -386,6 +401,7 @@ module cpf_tb_directed
   endfunction
 
   task automatic check_registers_at_reset();
+    /*verilator no_inline_task*/
     logic [31:0] expected;
     logic [31:0] writable;
     logic [31:0] data;
@@ -415,10 +431,12 @@ module cpf_tb_directed
   // synthetic program helpers
   task automatic commit(input logic [63:0] pc, input logic [31:0] word, input logic [63:0] value,
                         input logic [63:0] addr);
+    /*verilator no_inline_task*/
     u_core.insn(pc, word, word[11:7], word[19:15], word[24:20], value, addr);
   endtask
 
   task automatic commit_filler(input int unsigned count);
+    /*verilator no_inline_task*/
     for (int unsigned i = 0; i < count; i++) begin
       commit(PC_FILLER + 64'(4 * (i % 16)), insn_nop(), '0, '0);
     end
@@ -427,6 +445,7 @@ module cpf_tb_directed
   // one epoch of demand misses selects the given loads as targets, then epochs stop
   task automatic train_sample(input logic [CPC_W-1:0] cpcs[$], input cpf_outcome_e outcomes[$],
                               input int unsigned use_count = 15);
+    /*verilator no_inline_task*/
     reg_write(REG_EPOCH, (32'(use_count) << 16) | 32'(8 * cpcs.size()));
     for (int round = 0; round < 8; round++) begin
       foreach (cpcs[i]) begin
@@ -440,12 +459,14 @@ module cpf_tb_directed
   endtask
 
   task automatic start_context(input logic [ASID_W-1:0] asid, input logic [PRIV_W-1:0] priv);
+    /*verilator no_inline_task*/
     run_asid = asid;
     run_priv = priv;
     u_core.event_record(REC_CONTEXT_SWITCH, asid, priv);
   endtask
 
   task automatic check_training();
+    /*verilator no_inline_task*/
     int unsigned edges;
     print_events();
     read_event(EV_EDGE_WRITTEN, edges);
@@ -458,6 +479,7 @@ module cpf_tb_directed
   // ld a0,0(a1); slli a2,a0,3; add a3,a2,a4; ld a5,0(a3); addi a1,a1,64; bne a1,a6
   task automatic gather_iteration(input int unsigned index, input logic [63:0] value,
                                   input logic overwrite);
+    /*verilator no_inline_task*/
     logic [63:0] pointer;
     logic [63:0] scaled;
     logic [63:0] target;
@@ -474,12 +496,14 @@ module cpf_tb_directed
   endtask
 
   task automatic set_gather_base(input logic [63:0] base);
+    /*verilator no_inline_task*/
     gather_base = base;
     commit(PC_GATHER_SETUP, insn_lui(A4, base[31:12]), base, '0);
   endtask
 
   task automatic train_gather(input logic [63:0] base, input int unsigned iterations,
                               input logic friendly, input logic overwrite);
+    /*verilator no_inline_task*/
     logic [CPC_W-1:0] cpcs[$];
     cpf_outcome_e outcomes[$];
     cpcs = '{hash_cpc(PC_GATHER_ROOT), hash_cpc(PC_GATHER_TARGET)};
@@ -496,6 +520,7 @@ module cpf_tb_directed
   endtask
 
   task automatic setup(input logic [31:0] ctrl);
+    /*verilator no_inline_task*/
     fail_reason = "";
     apply_reset(5);
     reg_write(REG_CTRL, ctrl);
@@ -506,6 +531,7 @@ module cpf_tb_directed
 
   // a demand beat of the gather root whose index word is value; returns the expected line
   task automatic trigger_gather(input logic [63:0] value, output logic [PLINE_W-1:0] expected);
+    /*verilator no_inline_task*/
     logic [63:0] pointer;
     logic [PLINE_W-1:0] pline;
     trigger_serial++;
@@ -557,6 +583,7 @@ module cpf_tb_directed
   // first edge at which a request for the line was presented, or 0 on timeout
   task automatic wait_presented(input logic [PLINE_W-1:0] pline, input int unsigned timeout,
                                 output longint unsigned present_edge);
+    /*verilator no_inline_task*/
     present_edge = 0;
     for (int unsigned i = 0; i < timeout; i++) begin
       @(posedge clk);
@@ -568,6 +595,7 @@ module cpf_tb_directed
   endtask
 
   task automatic expect_request(input logic [PLINE_W-1:0] pline, input string what);
+    /*verilator no_inline_task*/
     int index;
     index = -1;
     for (int unsigned i = 0; (i < REQUEST_TIMEOUT) && (index < 0); i++) begin
@@ -580,6 +608,7 @@ module cpf_tb_directed
 
   task automatic expect_no_request(input logic [PLINE_W-1:0] pline, input longint unsigned after,
                                    input string what);
+    /*verilator no_inline_task*/
     cycles(QUIET_CYCLES);
     check(find_transfer(pline, after) < 0, $sformatf(
           "%s: request for line 0x%013h issued", what, pline));
@@ -587,6 +616,7 @@ module cpf_tb_directed
 
   // linked list in memory, next pointer at offset 8
   task automatic build_list(input int unsigned length, input logic [63:0] region);
+    /*verilator no_inline_task*/
     logic [63:0] node;
     list_nodes.delete();
     for (int unsigned i = 0; i <= length; i++) begin
@@ -602,6 +632,7 @@ module cpf_tb_directed
   // ld a5,0(a0) optional; ld a0,8(a0); bne a0,zero
   task automatic train_list(input int unsigned iterations, input logic with_value,
                             input logic value_target = 1'b0);
+    /*verilator no_inline_task*/
     logic [CPC_W-1:0] cpcs[$];
     cpf_outcome_e outcomes[$];
     cpcs = '{hash_cpc(PC_LIST_NEXT)};
@@ -626,6 +657,7 @@ module cpf_tb_directed
 
   // demand beat of the list producer at the head of a fresh list
   task automatic trigger_list(input int unsigned length, input logic [63:0] region);
+    /*verilator no_inline_task*/
     logic [PLINE_W-1:0] pline;
     build_list(length, region);
     pline = u_dtlb.physical_line(list_nodes[0]);
@@ -642,6 +674,7 @@ module cpf_tb_directed
   endfunction
 
   task automatic train_hop(input int unsigned iterations);
+    /*verilator no_inline_task*/
     logic [CPC_W-1:0] cpcs[$];
     cpf_outcome_e outcomes[$];
     logic [63:0] index;

@@ -15,6 +15,7 @@ endfunction
 // one lane a cycle, so every access that needs an allocation gets one
 task automatic spatial_access(input logic [63:0] address, input logic [63:0] pc,
                               input cpf_outcome_e outcome);
+  /*verilator no_inline_task*/
   u_core.demand(hash_cpc(pc), address, outcome);
   cycles(3);
 endtask
@@ -22,6 +23,7 @@ endtask
 // region 0 triggers at line 0 and touches lines 3, 5 and 7, then 32 one-line generations
 // pass every generation entry through eviction
 task automatic spatial_learn();
+  /*verilator no_inline_task*/
   spatial_access(spatial_region(0), PC_SPATIAL_TRIGGER, DEMAND_MISS);
   foreach (SPATIAL_LINES[i]) begin
     spatial_access(spatial_region(0) + 64'(SPATIAL_LINES[i]) * 64, PC_SPATIAL_TRIGGER, DEMAND_HIT);
@@ -36,6 +38,7 @@ endtask
 // a trigger at line 0 of a fresh region, and the lines its pattern should bring
 task automatic spatial_replay_check(input int unsigned region, input logic expect_issue,
                                     input string what);
+  /*verilator no_inline_task*/
   longint unsigned start_edge;
   logic [PLINE_W-1:0] pline;
   int index;
@@ -64,6 +67,7 @@ task automatic spatial_replay_check(input int unsigned region, input logic expec
 endtask
 
 task automatic test_spatial_replay();
+  /*verilator no_inline_task*/
   setup(CTRL_SPATIAL_ONLY);
   u_l1.auto_fill = 1'b0;
   spatial_learn();
@@ -73,6 +77,7 @@ task automatic test_spatial_replay();
 endtask
 
 task automatic test_spatial_disabled();
+  /*verilator no_inline_task*/
   int unsigned disabled;
   setup(CTRL_SPATIAL_ONLY);
   u_l1.auto_fill = 1'b0;
@@ -96,6 +101,7 @@ endtask
 // friendly-producer coverage against theta_cov
 
 task automatic gather_loop(input int unsigned iterations);
+  /*verilator no_inline_task*/
   set_gather_base(TARGET_BASE);
   commit(PC_GATHER_SETUP + 4, insn_lui(A1, INDEX_BASE[31:12]), INDEX_BASE, '0);
   commit(PC_GATHER_SETUP + 8, insn_lui(A6, 20'hFFFFF), 64'hFFFF_FFFF_FFFF_F000, '0);
@@ -109,6 +115,7 @@ endtask
 // the root has only prefetch hits and misses, too few misses to be a target
 task automatic theta_case(input int unsigned hits, input int unsigned misses,
                           input logic expect_friendly, input string what);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   int unsigned edges;
   setup(CTRL_CORR_ONLY);
@@ -142,6 +149,7 @@ task automatic theta_case(input int unsigned hits, input int unsigned misses,
 endtask
 
 task automatic test_theta_cov_edge();
+  /*verilator no_inline_task*/
   string first_failure;
 
   // theta_cov 200: 5 of 7 is below, 6 of 7 above
@@ -154,6 +162,7 @@ endtask
 // accuracy class from l1 used feedback alone
 
 task automatic test_accuracy_l1_used();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [PLINE_W-1:0] batch[$];
   int unsigned used;
@@ -227,6 +236,7 @@ endtask
 // queue duplicate checks
 
 task automatic test_tracker_alloc_overlap();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] lines[$];
   int unsigned duplicates;
   setup(CTRL_CORR_ONLY);
@@ -254,6 +264,7 @@ task automatic test_tracker_alloc_overlap();
 endtask
 
 task automatic test_tracker_dup_dead_response();
+  /*verilator no_inline_task*/
   logic [63:0] node;
   logic [63:0] alias_page;
   logic [63:0] address;
@@ -311,6 +322,7 @@ function automatic logic line_listed(input logic [PLINE_W-1:0] pline,
 endfunction
 
 task automatic test_tracker_miss_held();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [PLINE_W-1:0] lines[$];
   logic [PLINE_W-1:0] hops[$];
@@ -365,6 +377,7 @@ endtask
 // two friendly-producer lines are the first fills after reset, so both line buffers hold
 // waiting starts at once, and every start of the older line must leave first
 task automatic test_line_buffer_order();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] stride_lines[$];
   logic [PLINE_W-1:0] targets[2][$];
   logic [63:0] value;

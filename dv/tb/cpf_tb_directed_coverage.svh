@@ -132,6 +132,7 @@ endfunction
 task automatic class_case(input string name, input logic [REG_W-1:0] constant_reg,
                           output logic [31:0] word, output logic [63:0] constant,
                           output logic [63:0] first, output logic [63:0] second);
+  /*verilator no_inline_task*/
   constant = '0;
   case (name)
     "xori": begin
@@ -253,6 +254,7 @@ endfunction
 // commits an instruction that leaves value in the register
 task automatic load_constant(input logic [63:0] pc, input logic [REG_W-1:0] register,
                              input logic [63:0] value);
+  /*verilator no_inline_task*/
   if (($signed(value) >= -2048) && ($signed(value) < 2048)) begin
     commit(pc, insn_addi(register, X0, int'(value)), value, '0);
   end else if ((value[11:0] == 0) && (value < 64'h8000_0000)) begin
@@ -265,6 +267,7 @@ endtask
 // Producers sharing a set beyond its ways would evict each other, so a table too small
 // for the program fails here instead of failing later for a reason that is not the design's.
 task automatic check_set_room(input logic [63:0] producers[$]);
+  /*verilator no_inline_task*/
   int unsigned sets;
   int unsigned load[int unsigned];
   int unsigned set_index;
@@ -287,6 +290,7 @@ endtask
 task automatic class_trigger(input string what, input logic [63:0] root_pc,
                              input logic [63:0] value, input logic [63:0] address,
                              input logic expect_issue);
+  /*verilator no_inline_task*/
   logic [63:0] pointer;
   logic [PLINE_W-1:0] pline;
   logic [PLINE_W-1:0] expected;
@@ -331,6 +335,7 @@ localparam int unsigned TRAINING_USE_COUNT = 15;
 // A target candidate is also a producer candidate, and the shared target commits more often
 // than any root, so it would open most trees. Its use count is spent first on trees of its own.
 task automatic spend_target_uses(input logic [63:0] pc, input logic [31:0] word);
+  /*verilator no_inline_task*/
   int unsigned trees_before;
   int unsigned trees_after;
   read_event(EV_TREE_RECORDED, trees_before);
@@ -357,6 +362,7 @@ endtask
 task automatic class_train_slot(input int unsigned kind, input string name, input int unsigned slot,
                                 input logic [31:0] word, input logic [63:0] constant,
                                 input logic [63:0] first, input logic [63:0] second);
+  /*verilator no_inline_task*/
   logic [63:0] registers[NUM_REGS];
   logic [63:0] pointer;
   logic [63:0] value;
@@ -419,6 +425,7 @@ endtask
 // floating-point load is the target itself, and an unsupported class overwrites a copy of
 // the chain value, so the class alone decides whether the target links.
 task automatic class_group(input int unsigned kind, input string names[$]);
+  /*verilator no_inline_task*/
   logic [CPC_W-1:0] cpcs[$];
   cpf_outcome_e outcomes[$];
   logic [63:0] producers[$];
@@ -524,6 +531,7 @@ task automatic class_group(input int unsigned kind, input string names[$]);
 endtask
 
 task automatic test_decode_classes();
+  /*verilator no_inline_task*/
   string groups[$][$];
   groups = '{
       '{"xori", "ori", "andi"},
@@ -547,6 +555,7 @@ endfunction
 
 task automatic set_producer_train(input int unsigned index, input int unsigned iterations,
                                   input logic [63:0] region);
+  /*verilator no_inline_task*/
   logic [63:0] pc;
   pc = set_producer_pc(index);
   build_list(iterations, region);
@@ -562,6 +571,7 @@ endtask
 
 task automatic set_producer_trigger(input int unsigned index, input logic expect_issue,
                                     input string what, input logic fault = 1'b0);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] pline;
   logic [PLINE_W-1:0] expected;
   longint unsigned start_edge;
@@ -585,6 +595,7 @@ task automatic set_producer_trigger(input int unsigned index, input logic expect
 endtask
 
 task automatic test_table_full_set();
+  /*verilator no_inline_task*/
   logic [CPC_W-1:0] cpcs[$];
   int unsigned sets;
   int unsigned edges;
@@ -692,6 +703,7 @@ endfunction
 
 // the producers that must share the table at once, and the cPCs that must differ
 task automatic sp_check_layout();
+  /*verilator no_inline_task*/
   logic [63:0] producers[$];
   logic [63:0] third[$];
   logic [63:0] pcs[$];
@@ -747,6 +759,7 @@ function automatic logic [63:0] sp_address(input int unsigned root, input logic 
 endfunction
 
 task automatic sp_train(input int unsigned root);
+  /*verilator no_inline_task*/
   logic [63:0] pointer;
   logic [63:0] value;
   logic [63:0] sum;
@@ -788,6 +801,7 @@ task automatic sp_train(input int unsigned root);
 endtask
 
 task automatic test_sp_replacement();
+  /*verilator no_inline_task*/
   logic [CPC_W-1:0] cpcs[$];
   cpf_outcome_e outcomes[$];
   logic [63:0] value;
@@ -838,6 +852,7 @@ endtask
 // asid map
 
 task automatic switch_context(input logic [ASID_W-1:0] asid);
+  /*verilator no_inline_task*/
   start_context(asid, PRIV_U);
   u_core.drain();
   cycles(10);
@@ -848,6 +863,7 @@ function automatic logic [ASID_W-1:0] other_asid(input int unsigned index);
 endfunction
 
 task automatic list_trigger_check(input logic expect_issue, input string what);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   longint unsigned start_edge;
   int unsigned starts_before;
@@ -870,6 +886,7 @@ task automatic list_trigger_check(input logic expect_issue, input string what);
 endtask
 
 task automatic test_asid_map_full();
+  /*verilator no_inline_task*/
   setup(CTRL_CORR_ONLY);
   u_l1.auto_fill = 1'b0;
 
@@ -899,6 +916,7 @@ endtask
 
 task automatic window_trigger(input logic [PPN_W-1:0] ppn, input logic expect_issue,
                               input string what);
+  /*verilator no_inline_task*/
   logic [63:0] value;
   logic [63:0] address;
   logic [PLINE_W-1:0] expected;
@@ -923,6 +941,7 @@ task automatic window_trigger(input logic [PPN_W-1:0] ppn, input logic expect_is
 endtask
 
 task automatic test_window_at_response();
+  /*verilator no_inline_task*/
   logic [PPN_W-1:0] limit;
   int unsigned window_drops;
   setup(CTRL_CORR_ONLY);

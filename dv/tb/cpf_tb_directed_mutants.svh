@@ -3,6 +3,7 @@
 localparam logic [63:0] PC_LIST_ALIAS = PC_LIST_NEXT ^ 64'h1004;
 
 task automatic test_hop_alias_marked();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] node_line;
   logic [PLINE_W-1:0] next_line;
   longint unsigned fill_edge;
@@ -46,6 +47,7 @@ localparam int unsigned STRIDE_USED = 70;
 
 // sixteen accesses one line apart, then feedback for every new stride request
 task automatic stride_batch(inout logic [63:0] address, inout int seen, inout int unsigned issued);
+  /*verilator no_inline_task*/
   for (int i = 0; i < 16; i++) begin
     u_core.demand(hash_cpc(PC_STRIDE_LOAD), address, DEMAND_MISS);
     address += 64;
@@ -70,6 +72,7 @@ endtask
 task automatic stride_level_check(inout logic [63:0] address, inout int seen,
                                   input logic [PRESSURE_W-1:0] pressure, input cpf_level_e expected,
                                   input string what);
+  /*verilator no_inline_task*/
   int unsigned issued;
   int first;
   mem_cpf_pressure_s0 = pressure;
@@ -91,6 +94,7 @@ task automatic stride_level_check(inout logic [63:0] address, inout int seen,
 endtask
 
 task automatic test_accuracy_stride_used();
+  /*verilator no_inline_task*/
   logic [63:0] address;
   int seen;
   int unsigned issued;
@@ -114,6 +118,7 @@ task automatic test_accuracy_stride_used();
 endtask
 
 task automatic run_mutant_test(input string name, output logic found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "hop_alias_marked": test_hop_alias_marked();

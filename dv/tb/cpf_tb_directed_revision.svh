@@ -2,6 +2,7 @@
 
 // a demand access to the target's line ahead of the trigger, so the candidate is late
 task automatic trigger_gather_late(output logic [PLINE_W-1:0] expected);
+  /*verilator no_inline_task*/
   logic [63:0] value;
   value = fresh_index();
   u_core.demand(hash_cpc(PC_FILLER), gather_base + (value << 3), DEMAND_MISS);
@@ -12,6 +13,7 @@ task automatic trigger_gather_late(output logic [PLINE_W-1:0] expected);
 endtask
 
 task automatic test_late_drop();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   int unsigned late;
   int unsigned issued;
@@ -33,6 +35,7 @@ task automatic test_late_drop();
 endtask
 
 task automatic test_late_held();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   longint unsigned start_edge;
   int unsigned late;
@@ -72,6 +75,7 @@ endtask
 // requester IDs and per-requester accuracy
 
 task automatic test_requester_ids();
+  /*verilator no_inline_task*/
   logic [63:0] walk[$];
   logic [PLINE_W-1:0] pline;
   cpf_fill_t beat;
@@ -129,6 +133,7 @@ endtask
 // demand-line filter is dropped late and is not counted by the window, so triggers go on until
 // 256 requests have issued, and every trigger that gave none must be counted EV_LATE.
 task automatic drive_demand_low(input logic keep_walk, output logic [63:0] walk[$]);
+  /*verilator no_inline_task*/
   int unsigned issued_before;
   int unsigned late_before;
   int unsigned late_after;
@@ -178,6 +183,7 @@ task automatic drive_demand_low(input logic keep_walk, output logic [63:0] walk[
 endtask
 
 task automatic test_requester_throttle();
+  /*verilator no_inline_task*/
   logic [63:0] walk[$];
   longint unsigned start_edge;
   int unsigned shadow;
@@ -211,6 +217,7 @@ task automatic test_requester_throttle();
 endtask
 
 task automatic test_shadow_recover();
+  /*verilator no_inline_task*/
   logic [63:0] walk[$];
   logic [63:0] batch[$];
   longint unsigned start_edge;
@@ -267,6 +274,7 @@ endtask
 
 // one demand beat a cycle, each of a fresh root line
 task automatic gather_burst(input int unsigned count, output logic [PLINE_W-1:0] lines[$]);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   lines.delete();
   for (int unsigned i = 0; i < count; i++) begin
@@ -277,6 +285,7 @@ task automatic gather_burst(input int unsigned count, output logic [PLINE_W-1:0]
 endtask
 
 task automatic test_extractor_backpressure();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] lines[$];
   int unsigned start_full;
   int unsigned busy;
@@ -323,12 +332,14 @@ endtask
 // a two-node list whose first node is given
 task automatic link_list(input logic [63:0] head, input logic [63:0] first,
                          input logic [63:0] second);
+  /*verilator no_inline_task*/
   u_l1.write_word({u_dtlb.physical_line(head), 6'd8}, first);
   u_l1.write_word({u_dtlb.physical_line(first), 6'd8}, second);
   u_l1.write_word({u_dtlb.physical_line(second), 6'd8}, 64'h0);
 endtask
 
 task automatic push_list_head(input logic [63:0] head);
+  /*verilator no_inline_task*/
   u_l1.push_fill(u_l1.demand_beat(
                  u_dtlb.physical_line(head), 6'd8, hash_cpc(PC_LIST_NEXT), run_asid, run_priv), 0);
 endtask
@@ -339,6 +350,7 @@ function automatic logic [63:0] filter_twin(input logic [63:0] address);
 endfunction
 
 task automatic test_hop_hash_collision();
+  /*verilator no_inline_task*/
   logic [63:0] head_a;
   logic [63:0] head_b;
   logic [63:0] first_a;
@@ -399,6 +411,7 @@ endtask
 
 // a gather request brings the line of a list node before the list's chain reaches it
 task automatic issue_gather_line(input logic [63:0] address);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   trigger_gather((address - gather_base) >> 3, expected);
   check(expected == u_dtlb.physical_line(address), "test setup: gather target misplaced");
@@ -406,6 +419,7 @@ task automatic issue_gather_line(input logic [63:0] address);
 endtask
 
 task automatic hop_after_issued(input logic collide);
+  /*verilator no_inline_task*/
   logic [63:0] head;
   logic [63:0] first;
   logic [63:0] second;
@@ -454,16 +468,19 @@ task automatic hop_after_issued(input logic collide);
 endtask
 
 task automatic test_hop_sibling_issued();
+  /*verilator no_inline_task*/
   hop_after_issued(1'b0);
 endtask
 
 task automatic test_hop_filter_collision();
+  /*verilator no_inline_task*/
   hop_after_issued(1'b1);
 endtask
 
 // hops on an entry whose demand triggers are late
 
 task automatic test_hop_after_late();
+  /*verilator no_inline_task*/
   logic [63:0] walk[$];
   logic [63:0] head;
   int unsigned late;
@@ -516,6 +533,7 @@ endtask
 // held window write with a translated entry and responses in flight
 
 task automatic test_dr2_window_second_entry();
+  /*verilator no_inline_task*/
   logic [63:0] value;
   logic [PLINE_W-1:0] first_line;
   logic [PLINE_W-1:0] expected;

@@ -1,6 +1,7 @@
 // reset
 
 task automatic test_reset_alone();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   logic slverr;
   longint unsigned release_edge;
@@ -34,6 +35,7 @@ task automatic test_reset_alone();
 endtask
 
 task automatic test_reset_mid_traffic();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   int unsigned value;
   setup(CTRL_ALL);
@@ -78,6 +80,7 @@ endtask
 
 // inputs sampled at the second edge after release are ignored, at the third they are seen
 task automatic test_first_access_after_reset();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   logic slverr;
   int unsigned busy_before;
@@ -159,6 +162,7 @@ endtask
 // registers
 
 task automatic test_regs_reset();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   logic [31:0] previous;
   logic slverr;
@@ -188,6 +192,7 @@ task automatic test_regs_reset();
 endtask
 
 task automatic test_regs_rw();
+  /*verilator no_inline_task*/
   logic [31:0] expected;
   logic [31:0] writable;
   logic [31:0] data;
@@ -223,6 +228,7 @@ endtask
 // latency
 
 task automatic measure_latency_demand(output int latency);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   longint unsigned present_edge;
   setup(CTRL_CORR_ONLY);
@@ -242,6 +248,7 @@ task automatic measure_latency_demand(output int latency);
 endtask
 
 task automatic measure_latency_hop(output int latency);
+  /*verilator no_inline_task*/
   logic [63:0] first;
   logic [63:0] second;
   logic [63:0] third;
@@ -281,6 +288,7 @@ task automatic measure_latency_hop(output int latency);
 endtask
 
 task automatic measure_latency_baseline(output int latency);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [PLINE_W-1:0] stride_line;
   logic [63:0] value;
@@ -337,11 +345,13 @@ endfunction
 
 // requester of the request presented now
 task automatic check_requester(input cpf_requester_e expected, input string what);
+  /*verilator no_inline_task*/
   check(cpf_l1_req_s12.requester == expected, $sformatf(
         "%s carries requester %0d, expected %0d", what, cpf_l1_req_s12.requester, expected));
 endtask
 
 task automatic check_latency(input string what, input int latency);
+  /*verilator no_inline_task*/
   if (latency >= 0) begin
     check(latency <= LATENCY_LIMIT, $sformatf(
           "%s fill-to-request latency %0d cycles, limit %0d", what, latency, LATENCY_LIMIT));
@@ -349,24 +359,28 @@ task automatic check_latency(input string what, input int latency);
 endtask
 
 task automatic test_latency_demand();
+  /*verilator no_inline_task*/
   int latency;
   measure_latency_demand(latency);
   check_latency("demand", latency);
 endtask
 
 task automatic test_latency_hop();
+  /*verilator no_inline_task*/
   int latency;
   measure_latency_hop(latency);
   check_latency("hop", latency);
 endtask
 
 task automatic test_latency_baseline();
+  /*verilator no_inline_task*/
   int latency;
   measure_latency_baseline(latency);
   check_latency("baseline", latency);
 endtask
 
 task automatic test_dr10_latency();
+  /*verilator no_inline_task*/
   int demand_latency;
   int hop_latency;
   int baseline_latency;
@@ -388,6 +402,7 @@ endtask
 // design review cases
 
 task automatic test_dr1_asid();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] pline;
   longint unsigned switch_edge;
   int unsigned context_before;
@@ -449,6 +464,7 @@ task automatic test_dr1_asid();
 endtask
 
 task automatic test_dr2_window_hold();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] first_line;
   logic [PLINE_W-1:0] expected;
   logic slverr;
@@ -507,6 +523,7 @@ task automatic test_dr2_window_hold();
 endtask
 
 task automatic test_dr3_phys_dup();
+  /*verilator no_inline_task*/
   logic [63:0] value;
   logic [PLINE_W-1:0] first_line;
   logic [PLINE_W-1:0] second_line;
@@ -540,6 +557,7 @@ task automatic test_dr3_phys_dup();
 endtask
 
 task automatic zero_confidence_trigger_run(input string what);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   int unsigned probation_before;
   int unsigned probation_after;
@@ -579,6 +597,7 @@ task automatic zero_confidence_trigger_run(input string what);
 endtask
 
 task automatic drive_to_zero(input string what, input logic use_fault);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [63:0] value;
   int unsigned zero_before;
@@ -603,6 +622,7 @@ task automatic drive_to_zero(input string what, input logic use_fault);
 endtask
 
 task automatic test_dr5_confidence();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [63:0] value;
   int unsigned count;
@@ -644,6 +664,7 @@ task automatic test_dr5_confidence();
 endtask
 
 task automatic test_dr7_merged_target();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] pline;
   setup(CTRL_CORR_ONLY);
   train_list(200, 1'b1);
@@ -661,6 +682,7 @@ task automatic test_dr7_merged_target();
 endtask
 
 task automatic test_dr8_tracker();
+  /*verilator no_inline_task*/
   int unsigned full_before;
   int unsigned full_after;
   int unsigned demoted;
@@ -715,6 +737,7 @@ task automatic test_dr8_tracker();
 endtask
 
 task automatic test_dr12_demotion();
+  /*verilator no_inline_task*/
   int unsigned demoted;
   int unsigned previous;
   setup(CTRL_CORR_ONLY);
@@ -740,6 +763,7 @@ endtask
 // corner cases
 
 task automatic test_corner_overwrite();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   int unsigned edges;
   setup(CTRL_CORR_ONLY);
@@ -753,6 +777,7 @@ task automatic test_corner_overwrite();
 endtask
 
 task automatic test_corner_self_feeding();
+  /*verilator no_inline_task*/
   int unsigned hops;
   setup(CTRL_CORR_ONLY);
   train_list(200, 1'b0);
@@ -773,6 +798,7 @@ task automatic test_corner_self_feeding();
 endtask
 
 task automatic test_corner_abort();
+  /*verilator no_inline_task*/
   logic [CPC_W-1:0] cpcs[$];
   cpf_outcome_e outcomes[$];
   logic [PLINE_W-1:0] expected;
@@ -815,6 +841,7 @@ task automatic test_corner_abort();
 endtask
 
 task automatic test_corner_base_change();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [63:0] value;
   logic [63:0] old_base;
@@ -853,6 +880,7 @@ task automatic test_corner_base_change();
 endtask
 
 task automatic test_corner_alias();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   int unsigned aliases;
   setup(CTRL_CORR_ONLY);
@@ -880,6 +908,7 @@ endtask
 
 task automatic kill_inflight(input string what, input cpf_rec_kind_e kind,
                              input logic [ASID_W-1:0] asid, input logic [PRIV_W-1:0] priv);
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] hop_line;
   longint unsigned kill_edge;
   int presented;
@@ -925,6 +954,7 @@ task automatic kill_inflight(input string what, input cpf_rec_kind_e kind,
 endtask
 
 task automatic test_flush_ctx_inflight();
+  /*verilator no_inline_task*/
   int unsigned flushed;
   setup(CTRL_CORR_ONLY);
   train_list(200, 1'b0);
@@ -940,6 +970,7 @@ task automatic test_flush_ctx_inflight();
 endtask
 
 task automatic test_priv_change();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   setup(CTRL_CORR_ONLY);
   start_context(ASID_A, PRIV_S);
@@ -958,6 +989,7 @@ task automatic test_priv_change();
 endtask
 
 task automatic test_hop_duplicate();
+  /*verilator no_inline_task*/
   int unsigned hops;
   setup(CTRL_CORR_ONLY);
   train_list(400, 1'b1, 1'b1);
@@ -975,6 +1007,7 @@ task automatic test_hop_duplicate();
 endtask
 
 task automatic test_dtlb_miss_fault();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [63:0] value;
   int unsigned misses;
@@ -1003,6 +1036,7 @@ task automatic test_dtlb_miss_fault();
 endtask
 
 task automatic test_queue_full_ready_low();
+  /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [PLINE_W-1:0] lines[$];
   int unsigned full;
@@ -1047,6 +1081,7 @@ task automatic test_queue_full_ready_low();
 endtask
 
 task automatic test_noise();
+  /*verilator no_inline_task*/
   logic [63:0] value;
   logic [63:0] pointer;
   logic [PLINE_W-1:0] pline;
@@ -1087,6 +1122,7 @@ task automatic test_noise();
 endtask
 
 task automatic run_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "reset_alone": test_reset_alone();
     "reset_mid_traffic": test_reset_mid_traffic();
