@@ -571,11 +571,18 @@ Formal proofs
 The harness instantiates the unit, constrains its inputs with assumptions and states every property as a one-expression assertion.
 Proofs use k-induction (smtbmc with yices or bitwuzla) or PDR (abc), and a bounded check states its depth.
 A proof that ends undecided or runs past its time limit is a failure.
-The target prints ``formal <name>: PASS (prove)``, ``PASS (bmc depth N)`` or ``FAIL`` for each proof and closes with the totals.
+The target prints ``formal <name>: PASS (prove, T s)``, ``PASS (bmc depth N, T s)`` or ``FAIL`` for each proof, with its wall-clock time, and closes with the totals.
+A cut point that matches no wire or module also fails the proof.
 
 The FIFOs and the start queue never look at their payload, so the harness pushes a running sequence number that tells every stored entry apart.
 Order, loss and duplication then reduce to one comparison at the head and one at the occupancy.
 The executor proofs replace the ALU result by a free value, which can only add behaviour.
+Yosys flattens the design as it reads it, so a cut is made on the result wire of each context rather than on the ALU module.
+The detector proof cuts the detector FIFO in the same way and assumes only what the FIFO's own proof establishes.
+
+The data extractor harness gives every beat an origin: a live tracker entry hit by a clean beat, a clean demand beat whose root lookup matched exactly one entry, or none.
+The origin follows the job on the extractor's own write enables through the second stage, the line buffers and the start register, so every start is compared with the beat it came from and not with any earlier one.
+A tracker entry is live when it hits and its context tag and privilege are the current ones outside a flush, and a tracked job also needs its table read by index to hit an entry that is not alias-marked and has confidence or a probation turn.
 
 Every trace starts in reset, and reset can be asserted again in any later cycle.
 The harnesses assume the following of the neighbouring units:
@@ -591,6 +598,8 @@ The harnesses assume the following of the neighbouring units:
      - the DTLB answers only an outstanding probe, one or more cycles after accepting it, and a control or window write reaches the configuration only when the queue acknowledges the hold
    * - executor, executor context
      - one trigger is followed, its start budget is at most 13, and only an idle context is loaded
+   * - correlation detector
+     - the detector FIFO holds at most 64 records, offers min(count, 4) of them to the node table, and accepts only offered lanes
 
 .. list-table::
    :header-rows: 1
@@ -681,8 +690,20 @@ The harnesses assume the following of the neighbouring units:
      - proved
    * - data_extractor
      - ``cpf_data_extractor``
-     - a demand start follows a clean matching demand beat and a tracked start a clean tracker hit, and a poisoned beat makes no root lookup
-     - full, in a form that holds since reset rather than per start, without the tracker entry's liveness
+     - every start has its own origin: a demand start a clean demand beat of the current ASID and privilege whose root lookup matched one entry, a hop or friendly-producer start a clean beat on a live tracker entry of that kind, with the origin's cPC, context tag and privilege in the start; never a poisoned beat; the root lookup only for a clean demand beat with its key, and the tracker lookup with the beat's line
+     - full
+     - smtbmc bitwuzla
+     - proved
+   * - sample_table
+     - ``cpf_sample_table``
+     - a selection ends within 51 cycles of its start, the epoch ends exactly one cycle after the candidate commit, and every cycle of the selection is accounted for by its state and position
+     - full
+     - smtbmc bitwuzla
+     - proved
+   * - corr_detector
+     - ``cpf_corr_detector`` without its FIFO
+     - node count at most NODE_ENTRIES including the nodes made in the cycle, every produce map entry names a valid node and x0 is never mapped, a tree opens only from idle, an aborted tree writes no edge, allocation or record, no cycle both aborts and records, edges only in the record phase, a source predictor allocation only beside an edge, the record phase lasts at most NODE_ENTRIES + 1 cycles
+     - COMMIT_WIDTH 4, NODE_ENTRIES 8
      - smtbmc bitwuzla
      - proved
    * - stride_generator, spatial_replay

@@ -8,7 +8,8 @@ smtbmc yices
 [script]
 read_slang cpf_pkg.sv cpf_event_carry.sv cpf_executor_alu.sv cpf_executor_start_queue.sv cpf_executor_context.sv cpf_chain_executor.sv cpf_formal_chain_executor.sv --top cpf_formal_chain_executor
 prep -top cpf_formal_chain_executor
-cutpoint cpf_executor_alu
+cutpoint w:*u_context.result_s3
+opt_clean
 
 [files]
 ../rtl/cpf_pkg.sv

@@ -105,13 +105,16 @@ module cpf_formal_chain_executor
       end
     end
     consumed_new += operations_new;
-    for (int slot = 0; slot < START_QUEUE_ENTRIES; slot++) begin
-      if (slot < 32'(u_executor.u_start_queue.count_q)) begin
-        outstanding += LEDGER_W'(u_executor.dequeue(
-            u_executor.u_start_queue.data_q[u_executor.u_start_queue.head_q + PTR_W'(slot)]
-        ).budget);
-      end
+    // one trigger leaves at most one start in the queue, at its head
+    if (u_executor.u_start_queue.count_q != '0) begin
+      outstanding += LEDGER_W'(u_executor.queue_head_s3.budget);
     end
+  end
+
+  logic [CHAIN_CONTEXTS-1:0] context_quiet;
+
+  for (genvar index = 0; index < CHAIN_CONTEXTS; index++) begin : g_quiet
+    assign context_quiet[index] = (state[index] == STATE_IDLE) && !fork_pending[index];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,7 +156,10 @@ module cpf_formal_chain_executor
       granted_bound_a : assert (granted_q <= LEDGER_W'(CHAIN_BUDGET));
       consumed_bound_a : assert (consumed_q <= granted_q);
       outstanding_bound_a : assert (outstanding <= granted_q);
-      idle_before_start_a : assert (start_taken_q || (granted_q == '0 && outstanding == '0));
+      idle_before_start_a :
+      assert (start_taken_q || (granted_q == '0 && consumed_q == '0 && (&context_quiet) &&
+                                u_executor.u_start_queue.count_q == '0));
+      queue_single_a : assert (u_executor.u_start_queue.count_q <= 1);
       queue_pointers_a :
       assert (u_executor.u_start_queue.tail_q ==
               u_executor.u_start_queue.head_q + PTR_W'(u_executor.u_start_queue.count_q));

@@ -34,16 +34,21 @@ for proof in "$@"; do
   status=$(cut -d' ' -f1 "$build/$name/status" 2>/dev/null)
   mode=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="mode"{print $2}' "$here/$file")
   depth=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o&&$1=="depth"{print $2}' "$here/$file")
-  if [ "$(cat "$build/$name.rc" 2>/dev/null)" = 0 ] && [ "$status" = PASS ]; then
+  # a cut point that matches nothing leaves the logic in place, and the proof says less than it claims
+  unmatched=$(grep -h "did not match any" "$build/$name/model/design.log" 2>/dev/null | head -n 1)
+  seconds=$(sed -n 's/.*summary: Elapsed clock time \[H:MM:SS (secs)\]: [0-9:]* (\([0-9]*\)).*/\1/p' \
+    "$build/$name.log" 2>/dev/null | tail -n 1)
+  if [ -z "$unmatched" ] && [ "$(cat "$build/$name.rc" 2>/dev/null)" = 0 ] && [ "$status" = PASS ]; then
     pass=$((pass + 1))
     if [ "$mode" = prove ]; then
-      echo "formal $name: PASS (prove)"
+      echo "formal $name: PASS (prove, ${seconds:-?} s)"
     else
-      echo "formal $name: PASS (bmc depth ${depth:-20})"
+      echo "formal $name: PASS (bmc depth ${depth:-20}, ${seconds:-?} s)"
     fi
   else
     fail=$((fail + 1))
     echo "formal $name: FAIL"
+    [ -n "$unmatched" ] && echo "      $unmatched"
     grep -hE "Assert failed|summary: +failed|ERROR|error:|DONE" "$build/$name.log" 2>/dev/null |
       head -n 8 | sed 's/^/      /'
     echo "      log $build/$name.log"

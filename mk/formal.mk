@@ -5,12 +5,13 @@ FORMAL_JOBS ?= 4
 
 # name:file[:task], in rough order of run time so the long ones start first.
 # The whole-executor check is bounded at depth 8 (cpf_chain_executor.sby), because
-# k-induction on it did not finish within ten minutes, and the per-context and
-# start-queue proofs carry the unbounded part of the budget argument.
+# neither k-induction nor PDR decided it within fifteen minutes, and the per-context
+# and start-queue proofs carry the unbounded part of the budget argument.
 FORMAL_PROOFS := \
   detector_fifo_lanes:cpf_detector_fifo.sby:lanes \
   prefetch_queue_bmc:cpf_prefetch_queue.sby \
   chain_executor_bmc:cpf_chain_executor.sby \
+  corr_detector:cpf_corr_detector.sby \
   executor_start_queue:cpf_executor_start_queue.sby \
   pf_tracker:cpf_pf_tracker.sby \
   regs:cpf_regs.sby \
@@ -23,6 +24,7 @@ FORMAL_PROOFS := \
   reset_sync:cpf_reset_sync.sby \
   corr_table:cpf_corr_table.sby \
   data_extractor:cpf_data_extractor.sby \
+  sample_table:cpf_sample_table.sby \
   commit_ingest:cpf_commit_ingest.sby \
   stride_generator:cpf_stride_generator.sby \
   spatial_replay:cpf_spatial_replay.sby

@@ -23,7 +23,9 @@ module cpf_corr_detector_chk
     input logic tree_kill,
     input logic tree_recorded,
     input logic edge_valid,
-    input logic sp_alloc_valid
+    input logic sp_alloc_valid,
+    input logic [NODE_ENTRIES-1:0] walk_pending,
+    input logic walk_child_valid
 );
 
   localparam logic [1:0] PHASE_IDLE = 2'd0;
@@ -107,6 +109,18 @@ module cpf_corr_detector_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       record_cycles_q <= (NODE_COUNT_W + 1)'(NODE_ENTRIES + 1));
 
+  // the walk takes one pending node a cycle, and an aborted tree walks nothing
+  record_walk_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == PHASE_RECORD |-> !walk_pending[0] &&
+      (32'(record_cycles_q) + $countones(walk_pending) + 32'(walk_child_valid)) <= NODE_ENTRIES &&
+      (record_cycles_q == '0 || walk_child_valid || walk_pending == '0));
+
+  abort_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aborted_q |-> phase != PHASE_RECORD && walk_pending == '0 && !walk_child_valid &&
+      (phase == PHASE_IDLE || tree_open));
+
 endmodule
 
 bind cpf_corr_detector cpf_corr_detector_chk #(
@@ -129,7 +143,9 @@ bind cpf_corr_detector cpf_corr_detector_chk #(
     .tree_kill(tree_kill),
     .tree_recorded(tree_recorded),
     .edge_valid(detector_table_edge_valid_s4),
-    .sp_alloc_valid(detector_sp_alloc_valid_s4)
+    .sp_alloc_valid(detector_sp_alloc_valid_s4),
+    .walk_pending(u_walk.pending_q),
+    .walk_child_valid(u_walk.child_valid_w1)
 );
 
 module cpf_detector_fifo_chk #(
