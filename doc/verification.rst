@@ -637,13 +637,13 @@ The harnesses assume the following of the neighbouring units:
    * - executor_context
      - ``cpf_executor_context``
      - operations plus fork and hop budgets given away plus budget still held never exceed the loaded budget (at most 13), no live path with zero budget, forks and hop continuations carry budget
-     - full, ALU cut
+     - full, ALU result cut
      - smtbmc bitwuzla
      - proved
    * - chain_executor_bmc
      - ``cpf_chain_executor``
-     - operations of all four contexts for one trigger, forks included, plus hop budgets never exceed the trigger budget
-     - full, ALU cut
+     - operations of all four contexts for one trigger, forks included, plus hop budgets never exceed the trigger budget, and the start queue holds at most that trigger's start
+     - full, ALU result cut
      - smtbmc yices
      - bmc depth 8
    * - source_predictor
@@ -715,6 +715,19 @@ The harnesses assume the following of the neighbouring units:
 
 The 13-operation budget rests on three results.
 ``executor_context`` proves the budget of one path, ``executor_start_queue`` proves that the queue neither loses, duplicates nor invents a start, and ``chain_executor_bmc`` checks the whole executor for one trigger over 8 cycles.
-k-induction on the whole executor did not finish within 10 minutes, so the whole-executor bound is bounded at depth 8 only.
-The sample table and the detector outside its FIFO have no proofs.
+The whole executor stays bounded because neither k-induction nor PDR decided it: yices at depth 4 was stopped after 15 minutes, yices and bitwuzla at depths 1 and 2 (the last with the single queued start and the idle state before the trigger as added invariants) after 2 to 5 minutes, and PDR after 17 minutes.
+A deeper bound more than doubles the time of each further step (step 9 alone took about 90 seconds).
+Depth 8 does not cover a whole trigger.
+A path issues its first operation in the cycle of the intake and every later one two cycles after the one before it, so a trigger of budget 13 that never forks needs 25 cycles, and one that forks needs fewer cycles but more than 8 to spend its whole budget.
+Within 8 cycles the check covers the intake, the first four operations of a path, the forks they make and the intake of those forks.
+The bound on a whole trigger therefore comes from the per-path proof and the start-queue proof, which are unbounded, together with the intake, which passes a fork's budget on unchanged (read from the design, not proved).
+The whole-executor ledger holds for one trigger only, which a simulation cannot isolate, so its twin in the executor checker is the per-path budget conservation.
+
+The prefetch queue check is bounded at depth 10 because PDR did not decide it within 20 minutes.
+An entry moves from the arbiter (s9) to the request port (s12) in about four cycles when the DTLB answers in the next cycle, so depth 10 covers the whole life of the first entries and several overlapping ones.
+It does not reach a full queue, which takes 16 candidates at one a cycle, nor a full verdict FIFO, so the drop paths of a full queue are checked by simulation only.
+
+The sample table proof covers the selection's progress bound.
+Its unique cPCs, and one destination entry for every counted event, were tried and left out, because both rest on the victim ranks of the 16 entries being distinct, a counting argument that neither k-induction (bitwuzla, 10 minutes) nor PDR (5 minutes) decided.
+The unique cPCs are checked in simulation by the sample table checker.
 The correlation table, data extractor and candidate-buffer proofs read some internal signals so that the induction closes.

@@ -17,7 +17,9 @@ module cpf_sample_table_chk
     input cpf_cand_t [CAND_ENTRIES-1:0] sample_ingest_cand_s1,
     input logic sample_table_epoch_end_s1,
     input logic detector_sample_use_valid_s3,
-    input logic [CAND_IDX_W-1:0] detector_sample_use_index_s3
+    input logic [CAND_IDX_W-1:0] detector_sample_use_index_s3,
+    input logic [2:0] select_state,
+    input logic [$clog2(4 * CAND_ENTRIES)-1:0] select_position
 );
 
   int unsigned select_age_q;
@@ -65,6 +67,18 @@ module cpf_sample_table_chk
 
   a_epoch_end_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n) sample_table_epoch_end_s1 == commit_q);
+
+  // the age follows the selection state and position: scan 16, drain 1, merge 32, commit 1
+  a_select_age_explained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (select_state == 3'd0 -> (select_age_q == 0 || (select_age_q == SELECT_BOUND && commit_q))) &&
+      (select_state == 3'd1 -> int'(select_position) < SAMPLE_ENTRIES &&
+       select_age_q == select_position + 1) &&
+      (select_state == 3'd2 -> select_age_q == SAMPLE_ENTRIES + 1) &&
+      (select_state == 3'd3 -> int'(select_position) < 4 * CAND_ENTRIES &&
+       select_age_q == select_position + SAMPLE_ENTRIES + 2) &&
+      (select_state == 3'd4 -> select_age_q == SELECT_BOUND - 1) &&
+      select_state <= 3'd4);
 
   // unique cpcs
   for (genvar i = 0; i < SAMPLE_ENTRIES; i++) begin : g_entry
@@ -140,5 +154,7 @@ bind cpf_sample_table cpf_sample_table_chk u_cpf_sample_table_chk (
     .sample_ingest_cand_s1(sample_ingest_cand_s1),
     .sample_table_epoch_end_s1(sample_table_epoch_end_s1),
     .detector_sample_use_valid_s3(detector_sample_use_valid_s3),
-    .detector_sample_use_index_s3(detector_sample_use_index_s3)
+    .detector_sample_use_index_s3(detector_sample_use_index_s3),
+    .select_state(u_select.state_q),
+    .select_position(u_select.position_q)
 );

@@ -180,7 +180,7 @@ Every missed target and every missing feature is listed here.
 - The gate-level checks of the layout sign-off are half done. The synthesized netlist leaves reset with every control output known when it is started from X in Icarus (`make gates`), and a run by hand without the reset pulse left four of the five at X, so the check does see a missing reset. The directed test `latency_demand` has not run on the netlist, because Verilator did not finish building the testbench with the 436,702-cell netlist. With inlining on, the build was still in Verilator's inlining pass after 24 minutes, and with inlining off, as `make gates` now builds it, the build was stopped after 33 minutes on a machine shared with other builds and a layout. The failure comes from the build time, not from the netlist, the cell models or an X in the design, and whether the netlist passes the test is not yet known.
 - `make sweep` has run the directed suite at the nine parameter sets (table above), but none of its trace replays, so the replays at parameter sets other than the default have not been run on this design.
 - Mutants: the last CI run of `make mutants` failed on three rows, for the causes given in the results above, and has not been run again since the fixes. Three rows (22, 28 and 30) still name the whole directed suite rather than their shortest test. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved: the order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it, and the tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Two rows left the table earlier because their lines are gone.
-- Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
+- Formal: the whole-executor budget check stays bounded at depth 8 and the queue check at depth 10, after k-induction and PDR failed to decide either. Depth 8 does not cover a whole trigger (a budget of 13 without forks runs 25 cycles), so the bound on a whole trigger rests on the per-path and start-queue proofs, and depth 10 does not reach a full queue. The whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
 - The specification bounds the time in which the detector becomes idle after a tree closes, instead of fixing it, so a trigger inside the bound may open a tree or be counted busy. The reference model accepts both, keeping each candidate's use count as a range. A tree it opens inside the bound is uncertain, and its requests are allowed but not required, so the model checks less of the correlation path in loops whose trees follow each other. The bound itself is checked only through the use counts, because `EV_TRIGGER_BUSY` is not compared.
