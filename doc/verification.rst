@@ -716,7 +716,7 @@ The harnesses assume the following of the neighbouring units:
 The 13-operation budget rests on three results.
 ``executor_context`` proves the budget of one path, ``executor_start_queue`` proves that the queue neither loses, duplicates nor invents a start, and ``chain_executor_bmc`` checks the whole executor for one trigger over 8 cycles.
 The whole executor stays bounded because neither k-induction nor PDR decided it: yices at depth 4 was stopped after 15 minutes, yices and bitwuzla at depths 1 and 2 (the last with the single queued start and the idle state before the trigger as added invariants) after 2 to 5 minutes, and PDR after 17 minutes.
-A deeper bound more than doubles the time of each further step (step 9 alone took about 90 seconds).
+A deeper bound more than doubles its time with every step (depth 8 took 42 s, and the ninth step alone about 90 s).
 Depth 8 does not cover a whole trigger.
 A path issues its first operation in the cycle of the intake and every later one two cycles after the one before it, so a trigger of budget 13 that never forks needs 25 cycles, and one that forks needs fewer cycles but more than 8 to spend its whole budget.
 Within 8 cycles the check covers the intake, the first four operations of a path, the forks they make and the intake of those forks.

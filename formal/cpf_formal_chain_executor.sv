@@ -129,7 +129,7 @@ module cpf_formal_chain_executor
         granted_q <= LEDGER_W'(extractor_executor_start_s2.budget);
       end
       operations_q <= operations_q + operations_new;
-      consumed_q <= consumed_q + consumed_new;
+      consumed_q   <= consumed_q + consumed_new;
     end
   end
 
@@ -165,8 +165,7 @@ module cpf_formal_chain_executor
               u_executor.u_start_queue.head_q + PTR_W'(u_executor.u_start_queue.count_q));
       active_budget_a : assert (budget_live_empty == '0);
       last_unit_no_successor_a : assert (last_unit_successor == '0);
-      queue_bound_a :
-      assert (u_executor.u_start_queue.count_q <= START_QUEUE_ENTRIES);
+      queue_bound_a : assert (u_executor.u_start_queue.count_q <= START_QUEUE_ENTRIES);
     end
   end
 

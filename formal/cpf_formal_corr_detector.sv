@@ -106,11 +106,11 @@ module cpf_formal_corr_detector
 
   always_comb begin
     if (rst_n) begin
-      node_count_bound_a :
-      assert (u_detector.u_build.node_count_q <= NODE_COUNT_W'(NODE_ENTRIES));
+      node_count_bound_a : assert (u_detector.u_build.node_count_q <= NODE_COUNT_W'(NODE_ENTRIES));
       node_insert_room_a :
-      assert (($countones(u_detector.u_build.made_d2) + 32'(u_detector.u_build.node_count_q)) <=
-              NODE_ENTRIES);
+      assert (($countones(
+          u_detector.u_build.made_d2
+      ) + 32'(u_detector.u_build.node_count_q)) <= NODE_ENTRIES);
       map_valid_node_a : assert (&map_kept);
       x0_unmapped_a : assert (!u_detector.u_build.map_valid_q[0]);
       open_when_idle_a : assert (!detector_sample_use_valid_s3 || idle_q);
@@ -128,10 +128,10 @@ module cpf_formal_corr_detector
                              ((u_detector.phase_q == PHASE_IDLE) || detector_sample_use_valid_s3)));
       record_walk_a :
       assert ((u_detector.phase_q != PHASE_RECORD) || (!walk_pending[0] &&
-              ((32'(record_cycles_q) + $countones(walk_pending) +
-                32'(u_detector.u_walk.child_valid_w1)) <= NODE_ENTRIES) &&
-              ((record_cycles_q == '0) || u_detector.u_walk.child_valid_w1 ||
-               (walk_pending == '0))));
+              ((32'(record_cycles_q) + $countones(
+          walk_pending
+      ) + 32'(u_detector.u_walk.child_valid_w1)) <= NODE_ENTRIES) &&
+          ((record_cycles_q == '0) || u_detector.u_walk.child_valid_w1 || (walk_pending == '0))));
     end
   end
 

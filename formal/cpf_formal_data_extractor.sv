@@ -122,8 +122,8 @@ module cpf_formal_data_extractor
                  beat_asid_match_q && table_extractor_result_s1[0].hit &&
                  !table_extractor_result_s1[0].multiple) begin
       origin_s1.kind = ORIGIN_DEMAND;
-      origin_s1.cpc = table_extractor_result_s1[0].entry.key.cpc;
-      origin_s1.ctx = beat_ctx_q;
+      origin_s1.cpc  = table_extractor_result_s1[0].entry.key.cpc;
+      origin_s1.ctx  = beat_ctx_q;
       origin_s1.priv = beat_q.priv;
     end
   end
@@ -186,8 +186,9 @@ module cpf_formal_data_extractor
        (origin_s2_q.priv == u_extractor.track_q.priv));
 
   for (genvar index = 0; index < LINE_BUFFERS; index++) begin : g_buffer
-    assign buffer_explained[index] = !u_extractor.buffer_valid_q[index] ||
-        origin_matches(buffer_origin_q[index], u_extractor.buffer_q[index].start);
+    assign buffer_explained[index] = !u_extractor.buffer_valid_q[index] || origin_matches(
+        buffer_origin_q[index], u_extractor.buffer_q[index].start
+    );
   end
 
   logic started_q = 1'b0;
@@ -205,8 +206,9 @@ module cpf_formal_data_extractor
   always_comb begin
     if (rst_n) begin
       start_origin_a :
-      assert (!extractor_executor_start_valid_s2 ||
-              origin_matches(start_origin_q, extractor_executor_start_s2));
+      assert (!extractor_executor_start_valid_s2 || origin_matches(
+          start_origin_q, extractor_executor_start_s2
+      ));
       root_lookup_clean_a :
       assert (!extractor_table_lookup_valid_s1[0] ||
               (beat_clean_s1 && beat_q.demand &&

@@ -89,8 +89,8 @@ module cpf_formal_sample_table
 
   always_comb begin
     case (select_state)
-      SELECT_IDLE: age_explained = (select_age_q == '0) ||
-          ((select_age_q == AGE_W'(SELECT_BOUND)) && commit_q);
+      SELECT_IDLE:
+      age_explained = (select_age_q == '0) || ((select_age_q == AGE_W'(SELECT_BOUND)) && commit_q);
       SELECT_SCAN:
       age_explained = (select_position < AGE_W'(SAMPLE_ENTRIES)) &&
           (select_age_q == select_position + 1'b1);

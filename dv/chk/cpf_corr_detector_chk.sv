@@ -113,7 +113,9 @@ module cpf_corr_detector_chk
   record_walk_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase == PHASE_RECORD |-> !walk_pending[0] &&
-      (32'(record_cycles_q) + $countones(walk_pending) + 32'(walk_child_valid)) <= NODE_ENTRIES &&
+      (32'(record_cycles_q) + $countones(
+      walk_pending
+  ) + 32'(walk_child_valid)) <= NODE_ENTRIES &&
       (record_cycles_q == '0 || walk_child_valid || walk_pending == '0));
 
   abort_quiet_a :

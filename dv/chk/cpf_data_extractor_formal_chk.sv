@@ -100,8 +100,8 @@ module cpf_data_extractor_formal_chk
                  beat_asid_match_q && table_extractor_result_s1[0].hit &&
                  !table_extractor_result_s1[0].multiple) begin
       origin_s1.kind = ORIGIN_DEMAND;
-      origin_s1.cpc = table_extractor_result_s1[0].entry.key.cpc;
-      origin_s1.ctx = beat_ctx_q;
+      origin_s1.cpc  = table_extractor_result_s1[0].entry.key.cpc;
+      origin_s1.ctx  = beat_ctx_q;
       origin_s1.priv = beat_q.priv;
     end
   end
@@ -146,14 +146,16 @@ module cpf_data_extractor_formal_chk
 
   // every start comes from its own clean beat and live tracker entry or matching demand root
   start_origin_a :
-  assert property (extractor_executor_start_valid_s2 |->
-                   origin_matches(start_origin_q, extractor_executor_start_s2))
+  assert property (extractor_executor_start_valid_s2 |-> origin_matches(
+      start_origin_q, extractor_executor_start_s2
+  ))
   else $error("extractor start without a live tracker entry or matching demand beat behind it");
 
   for (genvar index = 0; index < LINE_BUFFERS; index++) begin : g_buffer
     buffer_origin_a :
-    assert property (buffer_valid_q[index] |->
-                     origin_matches(buffer_origin_q[index], buffer_start_q[index]))
+    assert property (buffer_valid_q[index] |-> origin_matches(
+        buffer_origin_q[index], buffer_start_q[index]
+    ))
     else $error("extractor line buffer %0d holds a job without an origin", index);
   end
 

@@ -114,7 +114,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
 | unit, directed and trace tests | `make test` | 74 tests, none listed as a known issue. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (211 checks). The test phase took 417 s |
-| SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 436 s on three jobs beside the other CI targets |
+| SymbiYosys proofs (20, see `doc/verification.rst`) | `make formal` | 20 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10). On two jobs with the default limit of 540 s a proof, 18 passed in 1,079 s and the queue check and the start-queue proof ran past the limit, on a machine shared at a load of 20 to 30. Run again with the CI limit of 1,800 s, those two passed in 1,100 s and 667 s. The last CI run, before the sample table and detector proofs, took 436 s on three jobs |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (986 of 1,008), 98.3% of branches (1,029 of 1,047), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below. Measured on the design before the shared baseline blocks, the storage reductions and the shadow filter's timers, and not run again since |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_regs`: 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. `cpf_spatial`, laid out from the design before the shared baseline blocks: 21,584 cells, setup +288.1 ps, hold +42.3 ps, 20,961 nets routed, no DRC violation. `cpf_pf_tracker`, laid out from the design before the requester IDs: 12,406 cells, setup +83.7 ps, hold +23.5 ps, every net routed, no DRC violation |
