@@ -1605,6 +1605,7 @@ void cpf_model_demand(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
   stream_access(m, (uint32_t)cpc, addr, outcome);
   spatial_access(m, (uint32_t)cpc, addr, outcome);
   cpf_m_demand_filter(m, addr);
+  cpf_m_shadow_demand(m, addr, outcome);
 
   m->epoch_count++;
 }

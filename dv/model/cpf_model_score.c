@@ -71,18 +71,68 @@ static uint32_t history_now(const cpf_model_t *m) {
 
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr) {
   uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
-  int r;
   m->demand_hash[m->demand_count % CPF_M_DEMAND_RING] = hash;
   m->demand_cycle[m->demand_count % CPF_M_DEMAND_RING] = m->cycle;
   m->demand_count++;
   m->demand_last[hash] = m->demand_count;
+}
 
-  /* every shadow entry of the line can count one use */
+/* shadow filter */
+
+static void shadow_record(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr) {
+  uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
+  uint64_t seq = ++m->shadow_count;
+  cpf_m_shadow_t *s = &m->shadow[(seq - 1) % CPF_M_SHADOW_RECORDS];
+  s->seq = seq;
+  s->next_seq = m->shadow_head[origin->requester][hash];
+  s->created = origin->created;
+  s->slack = m->slack;
+  s->misses = m->demand_misses;
+  s->matched = 0;
+  m->shadow_head[origin->requester][hash] = seq;
+  m->shadow_candidates[origin->requester]++;
+}
+
+/* The insert cycle of a candidate is not visible, only that it lies between its trigger and
+   the end of its match window. A record therefore gives a use to a demand miss from 18 cycles
+   after its trigger, is taken by any access once it must have been inserted, and expires
+   after 513 demand misses counted from the latest insert that the window allows. */
+void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome) {
+  uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
+  int r;
+
   for (r = 0; r < CPF_M_REQUESTERS; r++) {
-    if (m->accuracy_class[r] != CLASS_LOW || m->shadow_lines[r][hash] == 0) continue;
-    m->shadow_uses[r] += m->shadow_lines[r][hash];
-    m->shadow_lines[r][hash] = 0;
+    uint64_t *link = &m->shadow_head[r][hash];
+    if (m->accuracy_class[r] != CLASS_LOW) continue;
+    while (*link != 0) {
+      cpf_m_shadow_t *s = &m->shadow[(*link - 1) % CPF_M_SHADOW_RECORDS];
+      uint64_t busy = m->slack - s->slack;
+      uint64_t free_cycles = (m->cycle - s->created) - busy;
+      uint64_t life = CPF_M_SHADOW_LIFE + 2 * (CPF_M_MATCH_WINDOW + busy);
+      int done = 0;
+
+      /* older records of the line are overwritten or have expired too */
+      if (s->seq != *link || m->demand_misses - s->misses >= life) {
+        *link = 0;
+        break;
+      }
+      if (s->matched != 0 && s->matched != m->cycle + 1) {
+        done = 1;
+      } else if (outcome == DEMAND_MISS && m->cycle >= s->created + CPF_M_SHADOW_FILL) {
+        if (m->shadow_uses[r] < 0xFFFF) m->shadow_uses[r]++;
+        done = 1;
+      } else if (free_cycles > CPF_M_MATCH_WINDOW) {
+        /* the other lane of this cycle can still make the match a use */
+        s->matched = m->cycle + 1;
+      }
+      if (done) {
+        *link = s->next_seq;
+      } else {
+        link = &s->next_seq;
+      }
+    }
   }
+  if (outcome == DEMAND_MISS) m->demand_misses++;
 }
 
 /* A demand access that was in the filter before the candidate existed and that fewer than
@@ -332,12 +382,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   }
 
   /* a LOW requester's candidate can enter the shadow filter, one in 16 at most */
-  if (m->accuracy_class[origin->requester] == CLASS_LOW) {
-    uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
-    m->shadow_candidates[origin->requester]++;
-    if (m->shadow_lines[origin->requester][hash] < 0xFFFF)
-      m->shadow_lines[origin->requester][hash]++;
-  }
+  if (m->accuracy_class[origin->requester] == CLASS_LOW) shadow_record(m, origin, addr);
   if (origin->ctx != m->ctx || origin->priv != m->priv) {
     cpf_m_event(m, CPF_EV_CONTEXT, 1);
     return;
@@ -620,7 +665,7 @@ static void accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
     m->shadow_candidates[requester] = 0;
     m->shadow_uses[requester] = 0;
     m->shadow_rise[requester] = 0;
-    memset(m->shadow_lines[requester], 0, sizeof(m->shadow_lines[requester]));
+    memset(m->shadow_head[requester], 0, sizeof(m->shadow_head[requester]));
   }
   m->accuracy_class[requester] = accuracy_class;
 }

@@ -517,10 +517,39 @@ static void test_accuracy_and_shadow(tally_t *t) {
   }
   step(m);
   EXPECT(t, "no rise without uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
-  for (i = 0; i < 9; i++) cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * (uint64_t)i, 1);
+
+  /* a miss before the line could have been filled and a hit are no uses */
+  cpf_model_demand(m, 0x3FF, 0x80100008ull, DEMAND_MISS);
+  for (i = 0; i < CPF_M_SHADOW_FILL; i++) step(m);
+  cpf_model_demand(m, 0x3FF, 0x80101008ull, DEMAND_HIT);
+  cpf_model_demand(m, 0x3FF, 0x80102008ull, DEMAND_PREFETCH_HIT);
+  step(m);
+  EXPECT(t, "no use before the fill time or from a hit", m->shadow_uses[CPF_REQ_CORR_DEMAND], 0);
+
+  /* once the insert must have happened, a hit takes the entry without a use */
+  for (i = 0; i < CPF_M_MATCH_WINDOW; i++) step(m);
+  cpf_model_demand(m, 0x3FF, 0x80102008ull, DEMAND_HIT);
+  step(m);
+  cpf_model_demand(m, 0x3FF, 0x80102008ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "a hit after the insert takes the entry", m->shadow_uses[CPF_REQ_CORR_DEMAND], 0);
+
+  /* both lanes of one cycle are one match, a use when one of them misses */
+  cpf_model_demand(m, 0x3FF, 0x80103008ull, DEMAND_HIT);
+  cpf_model_demand(m, 0x3FF, 0x80103008ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "a hit and a miss of one cycle are a use", m->shadow_uses[CPF_REQ_CORR_DEMAND], 1);
+
+  for (i = 4; i < 12; i++) {
+    if (i == 11) continue;
+    cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * (uint64_t)i, DEMAND_MISS);
+  }
+  step(m);
+  EXPECT(t, "no rise with eight uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+  cpf_model_demand(m, 0x3FF, 0x80100008ull, DEMAND_MISS);
   step(m);
   EXPECT(t, "no rise with nine uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
-  cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * 9ull, 1);
+  cpf_model_demand(m, 0x3FF, 0x80101008ull, DEMAND_MISS);
   step(m);
   EXPECT(t, "shadow uses", m->shadow_uses[CPF_REQ_CORR_DEMAND], 10);
   EXPECT(t, "rise possible", m->shadow_rise[CPF_REQ_CORR_DEMAND], 1);
@@ -533,6 +562,40 @@ static void test_accuracy_and_shadow(tally_t *t) {
   EXPECT(t, "MID demotes at pressure 2", r, CPF_CHECK_PREDICTED);
   EXPECT(t, "a second issue does not restart the window", m->accuracy_issued[CPF_REQ_CORR_DEMAND], 2);
   m->pressure = 0;
+  cpf_model_destroy(m);
+}
+
+/* a shadow entry expires after 513 demand misses from its insert */
+static void test_shadow_life(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  cpf_m_origin_t origin;
+  uint64_t life = CPF_M_SHADOW_LIFE + 2 * CPF_M_MATCH_WINDOW;
+  uint64_t i;
+
+  step(m);
+  m->accuracy_class[CPF_REQ_CORR_HOP] = CLASS_LOW;
+  memset(&origin, 0, sizeof(origin));
+  origin.created = cycle_of(m);
+  origin.priv = 3;
+  origin.engine = ENGINE_CORR;
+  origin.requester = CPF_REQ_CORR_HOP;
+  origin.root = -1;
+  cpf_m_predict(m, &origin, 0x80200000ull, 0, NULL);
+  cpf_m_predict(m, &origin, 0x80201000ull, 0, NULL);
+  EXPECT(t, "shadow candidates recorded", m->shadow_candidates[CPF_REQ_CORR_HOP], 2);
+  for (i = 0; i < CPF_M_SHADOW_FILL; i++) step(m);
+
+  /* misses of other lines age the entries, one short of the life */
+  for (i = 0; i + 1 < life; i++) {
+    cpf_model_demand(m, 0x3FF, 0x90000000ull + 64 * i, DEMAND_MISS);
+    if (i % 2) step(m);
+  }
+  cpf_model_demand(m, 0x3FF, 0x80200000ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "use within the life", m->shadow_uses[CPF_REQ_CORR_HOP], 1);
+  cpf_model_demand(m, 0x3FF, 0x80201000ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "no use after the life", m->shadow_uses[CPF_REQ_CORR_HOP], 1);
   cpf_model_destroy(m);
 }
 
@@ -910,6 +973,7 @@ int main(void) {
   test_probation_guess(&tally);
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
+  test_shadow_life(&tally);
   test_demand_filter_and_late(&tally);
   test_track_only(&tally);
   test_unsure_attributes(&tally);

@@ -36,6 +36,8 @@
 #define CPF_M_CONTEXT_SETTLE 4
 #define CPF_M_HISTOGRAM 16
 #define CPF_M_SHADOW_INSERTS 16
+#define CPF_M_SHADOW_FILL 18
+#define CPF_M_SHADOW_LIFE 513
 #define CPF_M_DEMAND_FILTER 32
 #define CPF_M_LINE_HASHES 4096
 #define CPF_M_LATE_MAX 3
@@ -69,6 +71,7 @@
 #define CPF_M_PROBE_FIFO 8
 #define CPF_M_READ_HISTORY 8
 #define CPF_M_DEMAND_RING 4096
+#define CPF_M_SHADOW_RECORDS 16384
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -395,6 +398,16 @@ typedef struct {
   uint64_t mark;
 } cpf_m_probe_t;
 
+/* a candidate of a LOW requester that may have entered the shadow filter */
+typedef struct {
+  uint64_t seq;
+  uint64_t next_seq;
+  uint64_t created;
+  uint64_t slack;
+  uint64_t misses;
+  uint64_t matched;
+} cpf_m_shadow_t;
+
 struct cpf_model {
   int commit_width;
   int ct_entries;
@@ -482,7 +495,10 @@ struct cpf_model {
   uint64_t shadow_candidates[CPF_M_REQUESTERS];
   uint64_t shadow_uses[CPF_M_REQUESTERS];
   int shadow_rise[CPF_M_REQUESTERS];
-  uint16_t shadow_lines[CPF_M_REQUESTERS][CPF_M_LINE_HASHES];
+  uint64_t shadow_head[CPF_M_REQUESTERS][CPF_M_LINE_HASHES];
+  cpf_m_shadow_t shadow[CPF_M_SHADOW_RECORDS];
+  uint64_t shadow_count;
+  uint64_t demand_misses;
 
   /* demand-line filter: every demand access in order, with its sequence number */
   uint32_t demand_hash[CPF_M_DEMAND_RING];
@@ -566,6 +582,7 @@ void cpf_m_confidence(cpf_model_t *m, int root, int change);
 void cpf_m_confidence_maybe(cpf_model_t *m, int root);
 void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure);
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr);
+void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome);
 int cpf_m_requester_engine(int requester);
 int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pctag);
 int cpf_m_ct_find_load(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv);

@@ -168,7 +168,7 @@ Every missed target and every missing feature is listed here.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every trace replay and directed test passes its scoreboard at seed 1 at the default parameters, and `dv/known_issues.txt` lists no test, but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
   - It never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start.
   - It allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
-  - It counts any demand access to a sampled line as a shadow use, while the block counts only a demand miss after the fill time and before the entry expires, so it cannot catch a requester that rises too early.
+  - It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window.
   - After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue.
   - Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero.
   - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required.
