@@ -79,18 +79,18 @@ void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr) {
 
 /* shadow filter */
 
-static void shadow_record(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr) {
-  uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
+static void shadow_record(cpf_model_t *m, int requester, uint64_t created, uint64_t vline) {
+  uint32_t hash = cpf_model_line_hash(vline);
   uint64_t seq = ++m->shadow_count;
   cpf_m_shadow_t *s = &m->shadow[(seq - 1) % CPF_M_SHADOW_RECORDS];
   s->seq = seq;
-  s->next_seq = m->shadow_head[origin->requester][hash];
-  s->created = origin->created;
+  s->next_seq = m->shadow_head[requester][hash];
+  s->created = created;
   s->slack = m->slack;
   s->misses = m->demand_misses;
   s->matched = 0;
-  m->shadow_head[origin->requester][hash] = seq;
-  m->shadow_candidates[origin->requester]++;
+  m->shadow_head[requester][hash] = seq;
+  m->shadow_candidates[requester]++;
 }
 
 /* The insert cycle of a candidate is not visible, only that it lies between its trigger and
@@ -382,7 +382,8 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   }
 
   /* a LOW requester's candidate can enter the shadow filter, one in 16 at most */
-  if (m->accuracy_class[origin->requester] == CLASS_LOW) shadow_record(m, origin, addr);
+  if (m->accuracy_class[origin->requester] == CLASS_LOW)
+    shadow_record(m, origin->requester, origin->created, (addr >> 6) & VLINE_MASK);
   if (origin->ctx != m->ctx || origin->priv != m->priv) {
     cpf_m_event(m, CPF_EV_CONTEXT, 1);
     return;
@@ -496,12 +497,11 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
 
   cpf_m_epoch_cycle_end(m);
 
-  /* A shadow rise needs 16 inserts and enough uses. The block can also insert candidates of
-     chains that the model judged not to run, so only 16 candidates are required, not the 241
-     that one insert in 16 would take. */
+  /* A shadow rise needs the 16th insert, which one insert in 16 candidates gives at the 241st,
+     and enough uses. The uses are summed over every window of the LOW stay. */
   for (r = 0; r < CPF_M_REQUESTERS; r++)
     m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW &&
-                        m->shadow_candidates[r] >= CPF_M_SHADOW_INSERTS &&
+                        m->shadow_candidates[r] >= CPF_M_SHADOW_FIRST_RISE &&
                         m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high;
 
   /* the match window only runs while the queue side is idle */
@@ -662,10 +662,18 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
 
 static void accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
   if (accuracy_class == CLASS_LOW && m->accuracy_class[requester] != CLASS_LOW) {
+    int i;
     m->shadow_candidates[requester] = 0;
     m->shadow_uses[requester] = 0;
     m->shadow_rise[requester] = 0;
     memset(m->shadow_head[requester], 0, sizeof(m->shadow_head[requester]));
+
+    /* candidates made before the class change can still reach the arbiter after it */
+    for (i = 0; i < m->order_count; i++) {
+      const cpf_m_pred_t *p = &m->pred[m->pred_order[(m->order_head + i) % CPF_M_PRED_POOL]];
+      if (p->state == PRED_LIVE && p->requester == requester)
+        shadow_record(m, requester, p->created, p->vline);
+    }
   }
   m->accuracy_class[requester] = accuracy_class;
 }

@@ -552,6 +552,19 @@ static void test_accuracy_and_shadow(tally_t *t) {
   cpf_model_demand(m, 0x3FF, 0x80101008ull, DEMAND_MISS);
   step(m);
   EXPECT(t, "shadow uses", m->shadow_uses[CPF_REQ_CORR_DEMAND], 10);
+
+  /* the 16th insert, one in 16 candidates, needs 241 of them */
+  EXPECT(t, "no rise before the 16th insert", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+  for (i = 16; m->shadow_candidates[CPF_REQ_CORR_DEMAND] < CPF_M_SHADOW_FIRST_RISE; i++) {
+    if (m->shadow_candidates[CPF_REQ_CORR_DEMAND] + 1 == CPF_M_SHADOW_FIRST_RISE) {
+      step(m);
+      EXPECT(t, "no rise at 240 candidates", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+    }
+    fill_line(line, 8, 0x80100000ull + 0x1000 * (uint64_t)i);
+    cpf_model_fill(m, line, 0x200000 + (uint64_t)i, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    m->ct[entry].conf = 3;
+  }
+  step(m);
   EXPECT(t, "rise possible", m->shadow_rise[CPF_REQ_CORR_DEMAND], 1);
   r = walk_request(m, 0x80022008ull, 0x90022, CPF_REQ_CORR_DEMAND, LEVEL_L1);
   EXPECT(t, "risen requester issues at MID", r, CPF_CHECK_PREDICTED);
@@ -562,6 +575,33 @@ static void test_accuracy_and_shadow(tally_t *t) {
   EXPECT(t, "MID demotes at pressure 2", r, CPF_CHECK_PREDICTED);
   EXPECT(t, "a second issue does not restart the window", m->accuracy_issued[CPF_REQ_CORR_DEMAND], 2);
   m->pressure = 0;
+  cpf_model_destroy(m);
+}
+
+/* live candidates of a requester that falls to LOW are shadow candidates */
+static void test_shadow_at_low_entry(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  cpf_m_origin_t origin;
+  int i;
+
+  step(m);
+  memset(&origin, 0, sizeof(origin));
+  origin.created = cycle_of(m);
+  origin.priv = 3;
+  origin.engine = ENGINE_STRIDE;
+  origin.requester = CPF_REQ_STRIDE;
+  origin.root = -1;
+  origin.page = 0x80300ull;
+  cpf_m_predict(m, &origin, 0x80300040ull, 0, NULL);
+  EXPECT(t, "no shadow candidate above LOW", m->shadow_candidates[CPF_REQ_STRIDE], 0);
+  for (i = 0; i < CPF_M_ACCURACY_WINDOW; i++)
+    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_STRIDE, 0, 0);
+  EXPECT(t, "LOW after a window without uses", m->accuracy_class[CPF_REQ_STRIDE], CLASS_LOW);
+  EXPECT(t, "live candidate becomes a shadow candidate", m->shadow_candidates[CPF_REQ_STRIDE], 1);
+  for (i = 0; i < CPF_M_SHADOW_FILL; i++) step(m);
+  cpf_model_demand(m, 0x3FF, 0x80300040ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "its line gives a use", m->shadow_uses[CPF_REQ_STRIDE], 1);
   cpf_model_destroy(m);
 }
 
@@ -974,6 +1014,7 @@ int main(void) {
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
   test_shadow_life(&tally);
+  test_shadow_at_low_entry(&tally);
   test_demand_filter_and_late(&tally);
   test_track_only(&tally);
   test_unsure_attributes(&tally);
