@@ -1945,7 +1945,6 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   int matches = 0;
   int found = -1;
   int live_demand;
-  uint32_t tracker_age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
   int track_ambiguous = 0;
   int demand_unsure = 0;
 
@@ -1962,11 +1961,11 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   for (i = 0; i < CPF_M_MODEL_TRACKER && track < 0; i++) {
     cpf_m_track_t *t = &m->track[i];
     if (!t->valid || t->pline != pline) continue;
-    if (m->cycle - t->allocated > (uint64_t)tracker_age + CPF_M_TRACKER_SLACK) {
+    if (m->cycle - t->allocated > cpf_m_tracker_life(m, 1)) {
       t->valid = 0;
       continue;
     }
-    if (m->cycle - t->allocated + CPF_M_TRACKER_SLACK > (uint64_t)tracker_age) track_ambiguous = 1;
+    if (m->cycle - t->allocated > cpf_m_tracker_life(m, 0)) track_ambiguous = 1;
     track = i;
   }
 
@@ -2103,12 +2102,19 @@ void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
 
 void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }
 
+/* An entry allocated for a request accepted at edge a matches beats up to edge a + L, where
+   L depends on the phase of the age timer. */
+uint64_t cpf_m_tracker_life(const cpf_model_t *m, int longest) {
+  uint64_t ticks = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE) / CPF_M_TRACKER_TICK;
+  return CPF_M_TRACKER_TICK * ticks + (longest ? CPF_M_TRACKER_TICK : 1);
+}
+
 int cpf_model_tracker_live(const cpf_model_t *model, uint64_t pline) {
   int i;
-  uint32_t age = CPF_M_FIELD(model->regs.tracker, CPF_TRACKER_AGE);
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++) {
     const cpf_m_track_t *t = &model->track[i];
-    if (t->valid && t->pline == pline && model->cycle - t->allocated <= age) return 1;
+    if (t->valid && t->pline == pline && model->cycle - t->allocated <= cpf_m_tracker_life(model, 1))
+      return 1;
   }
   return 0;
 }

@@ -450,8 +450,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   /* a hop that duplicates a line already issued hands its continuation to the tracker */
   if (hop_valid && !origin->probation && origin->level == LEVEL_L1) {
     const cpf_m_issue_t *issued = issue_find(m->issue_vline, vline_key(p->vline, p->asid));
-    uint32_t age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
-    if (issued != NULL && issued->cycle + age >= m->cycle)
+    if (issued != NULL && issued->cycle + cpf_m_tracker_life(m, 1) >= m->cycle)
       tracker_allocate(m, issued->pline, hop, origin->ctx, origin->priv);
   }
 }

@@ -398,6 +398,46 @@ static void test_discard_and_probation(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* at the reset age an entry matches beats 1 to 1,025 cycles after its request for sure, and
+   up to 1,040 cycles after it depending on the timer phase */
+static void test_tracker_expiry(tally_t *t) {
+  static const int delay[3] = {1025, 1026, 1040};
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  int k;
+  int i;
+
+  /* the walk's tree is recorded for sure here, so only the age can make a chain optional */
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  for (k = 0; k < 4; k++) {
+    uint64_t root = 0x80400000ull + 0x10000ull * (uint64_t)k;
+    uint64_t vpn = (root + 8) >> 12;
+    uint64_t pline = ((0x90400ull + (uint64_t)k) << 6) | (((root + 8) >> 6) & 63);
+    uint64_t next = 0x80800000ull + 0x10000ull * (uint64_t)k;
+    fill_line(line, 8, root);
+    cpf_model_fill(m, line, 0xA00 + (uint64_t)k, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    step(m);
+    cpf_model_probe(m, vpn, 0, 3);
+    step(m);
+    cpf_model_response(m, TLB_HIT, 0x90400ull + (uint64_t)k);
+    EXPECT(t, "request for the expiry test",
+           cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0), CPF_CHECK_PREDICTED);
+    for (i = 0; i < (k < 3 ? delay[k] : 1041); i++) step(m);
+    fill_line(line, 8, next);
+    cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
+    i = find_pred(m, next + 8);
+    if (k == 0)
+      check(t, i >= 0 && !m->pred[i].ambiguous, "hop 1,025 cycles after the request is required",
+            (unsigned long long)i, 0);
+    else if (k < 3)
+      check(t, i >= 0 && m->pred[i].ambiguous, "hop after 1,025 cycles is only allowed",
+            (unsigned long long)i, 0);
+    else
+      EXPECT(t, "no hop 1,041 cycles after the request", i, -1);
+  }
+  cpf_model_destroy(m);
+}
+
 static void test_tracker_age_and_split(tally_t *t) {
   cpf_model_t *m = walk_model();
   uint32_t line[16];
@@ -417,7 +457,7 @@ static void test_tracker_age_and_split(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90008);
   EXPECT(t, "request for the age test", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0),
          CPF_CHECK_PREDICTED);
-  for (i = 0; i < 100 + CPF_M_TRACKER_SLACK + 1; i++) step(m);
+  for (i = 0; i < 96 + CPF_M_TRACKER_TICK + 1; i++) step(m);
   EXPECT(t, "tracker entry ages out", cpf_model_tracker_live(m, pline), 0);
   fill_line(line, 8, 0x80009000ull);
   cpf_model_fill(m, line, pline, 0, 1, ENGINE_CORR, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
@@ -1008,6 +1048,7 @@ int main(void) {
   test_chain(&tally);
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
+  test_tracker_expiry(&tally);
   test_stride(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);

@@ -54,7 +54,7 @@
 #define CPF_M_MATCH_WINDOW 128
 #define CPF_M_SETTLE 64
 #define CPF_M_EPOCH_SETTLE 64
-#define CPF_M_TRACKER_SLACK 16
+#define CPF_M_TRACKER_TICK 16
 #define CPF_M_DUP_LIFE 4096
 #define CPF_M_TRIGGER_LIMIT 256
 #define CPF_M_PATTERN_SETTLE 4
@@ -590,6 +590,7 @@ int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pcta
 int cpf_m_ct_find_load(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv);
 int cpf_m_engine_enabled(const cpf_model_t *m, int engine);
 int cpf_m_window_ok(const cpf_m_regs_t *regs, uint64_t ppn);
+uint64_t cpf_m_tracker_life(const cpf_model_t *m, int longest);
 
 #define CPF_M_FIELD(value, name) (((value) & name##_MASK) >> name##_SHIFT)
 
