@@ -717,7 +717,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   if (m->alias_epoch[e->cpc]) e->alias = 1;
 
   for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
-    if (e->slot[s].valid && e->slot[s].succ.cpc == succ.cpc && e->slot[s].succ.pctag == succ.pctag)
+    if (e->slot[s].valid && e->slot[s].succ.cpc == succ.cpc &&
+        e->slot[s].succ.pctag == succ.pctag && e->slot[s].succ.op == succ.op)
       slot = s;
   if (slot >= 0) {
     if (e->slot[slot].count < 3) e->slot[slot].count++;

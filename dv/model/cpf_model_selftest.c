@@ -193,6 +193,7 @@ static void test_registers(tally_t *t) {
 /* a self-feeding list walk: ld a0, 8(a0) at one PC is both producer and target */
 #define WALK_PC 0x80001234ull
 #define WALK_LD 0x00853503u /* ld x10, 8(x10) */
+#define WALK_ADDI 0x00850513u /* addi x10, x10, 8 */
 #define WALK_CPC 0x119
 
 static void fill_line(uint32_t *line, int offset, uint64_t value) {
@@ -435,6 +436,32 @@ static void test_tracker_expiry(tally_t *t) {
     else
       EXPECT(t, "no hop 1,041 cycles after the request", i, -1);
   }
+  cpf_model_destroy(m);
+}
+
+/* an edge with the successor's cPC and PC tag but another operation takes the other slot */
+static void test_successor_operation(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint64_t node = 0x80600000ull;
+  int i;
+
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node, node - 0x100 + 8, 3, 0);
+  step(m);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_ADDI, 10, 10, 0, node + 8, 0, 3, 0);
+  step(m);
+  node += 8;
+  for (i = 0; i < 14; i++) {
+    cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 0);
+    node += 0x100;
+    step(m);
+  }
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  EXPECT(t, "second tree recorded", m->model_event[CPF_EV_TREE_RECORDED], 2);
+  EXPECT(t, "load successor keeps slot 0", m->ct[entry].slot[0].succ.op, CPF_OP_LOAD);
+  EXPECT(t, "add successor takes slot 1", m->ct[entry].slot[1].valid, 1);
+  EXPECT(t, "slot 1 holds the add", m->ct[entry].slot[1].succ.op, CPF_OP_ADD);
+  EXPECT(t, "add successor count", m->ct[entry].slot[1].count, 1);
   cpf_model_destroy(m);
 }
 
@@ -1049,6 +1076,7 @@ int main(void) {
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
   test_tracker_expiry(&tally);
+  test_successor_operation(&tally);
   test_stride(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);
