@@ -473,6 +473,12 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
     if (m->histogram[i].valid && m->histogram[i].ctx == ctx) m->histogram[i].valid = 0;
 }
 
+/* A tracker entry dropped by an event sampled at edge t still consumes a beat sampled at
+   edge t + 1, which starts nothing. */
+static void track_drop(cpf_model_t *m, cpf_m_track_t *t) {
+  if (t->valid && t->dropped == 0) t->dropped = m->cycle + 1;
+}
+
 static void tree_abort(cpf_model_t *m) {
   if (m->tree.open) {
     m->tree.open = 0;
@@ -538,7 +544,7 @@ static void context_change(cpf_model_t *m, int asid, int priv, int switch_record
   m->priv = priv;
 
   /* old-context tracker entries can only end as context drops */
-  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) m->track[i].valid = 0;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) track_drop(m, &m->track[i]);
   cpf_m_discard_event(m);
 }
 
@@ -1093,7 +1099,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
     tree_abort(m);
     /* entries with a friendly trigger survive a flush */
     for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-      if (!m->track[i].hop.friendly) m->track[i].valid = 0;
+      if (!m->track[i].hop.friendly) track_drop(m, &m->track[i]);
     cpf_m_discard_event(m);
     return;
   }
@@ -1961,6 +1967,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 
   for (i = 0; i < CPF_M_MODEL_TRACKER && track < 0; i++) {
     cpf_m_track_t *t = &m->track[i];
+    if (t->valid && t->dropped != 0 && m->cycle > t->dropped) t->valid = 0;
     if (!t->valid || t->pline != pline) continue;
     if (m->cycle - t->allocated > cpf_m_tracker_life(m, 1)) {
       t->valid = 0;
@@ -1988,7 +1995,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   /* The block may hold no entry where the model has a possible one (a track-only hop or a
      trigger that rests on an unsure friendly flag), so the beat continues the entry and also
      takes the demand path, each as a chain that is not required. */
-  if (track >= 0 && m->track[track].possible) {
+  if (track >= 0 && m->track[track].possible && m->track[track].dropped == 0) {
     cpf_m_track_t entry = m->track[track];
     m->track[track].valid = 0;
     track = -1;
@@ -2007,8 +2014,8 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     m->track[track].valid = 0;
     if (poison) {
       cpf_m_event(m, CPF_EV_POISON, 1);
-    } else if (entry.ctx != m->ctx || entry.priv != m->priv) {
-      cpf_m_event(m, CPF_EV_CONTEXT, 1);
+    } else if (entry.dropped != 0 || entry.ctx != m->ctx || entry.priv != m->priv) {
+      cpf_m_event(m, CPF_EV_FLUSHED, 1);
     } else if (track_ambiguous && !entry.hop.friendly) {
       const cpf_m_hop_t *hop = &entry.hop;
       if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
@@ -2114,7 +2121,8 @@ int cpf_model_tracker_live(const cpf_model_t *model, uint64_t pline) {
   int i;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++) {
     const cpf_m_track_t *t = &model->track[i];
-    if (t->valid && t->pline == pline && model->cycle - t->allocated <= cpf_m_tracker_life(model, 1))
+    if (t->valid && t->dropped == 0 && t->pline == pline &&
+        model->cycle - t->allocated <= cpf_m_tracker_life(model, 1))
       return 1;
   }
   return 0;

@@ -219,7 +219,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   int slot = -1;
   uint64_t oldest = NEVER;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
-    if (m->track[i].valid && m->track[i].pline == pline) slot = i;
+    if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) slot = i;
 
   /* A merge keeps a continuation and takes one over a friendly trigger. Which allocation
      comes first depends on queue timing, so the other one is kept as a guess. */
@@ -239,7 +239,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   }
 
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
-    if (!m->track[i].valid) slot = i;
+    if (!m->track[i].valid || m->track[i].dropped != 0) slot = i;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
     if (m->track[i].allocated < oldest) oldest = m->track[i].allocated;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
@@ -253,6 +253,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].ambiguous = 0;
   m->track[slot].possible = 0;
   m->track[slot].allocated = m->cycle;
+  m->track[slot].dropped = 0;
   return slot;
 }
 
@@ -562,7 +563,7 @@ static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
   int slot;
   int i;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-    if (m->track[i].valid && m->track[i].pline == pline) return;
+    if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) return;
   slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
   m->track[slot].possible = 1;
   p->ambiguous = 1;

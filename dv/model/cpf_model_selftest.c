@@ -439,6 +439,49 @@ static void test_tracker_expiry(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a beat sampled in the cycle after a context switch consumes an old-context tracker entry and
+   counts EV_FLUSHED, and a later beat finds the entry freed */
+static void test_tracker_context(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint64_t pline[2];
+  uint64_t flushed;
+  uint64_t context;
+  int k;
+
+  for (k = 0; k < 2; k++) {
+    uint64_t root = 0x80500000ull + 0x10000ull * (uint64_t)k;
+    pline[k] = ((0x90500ull + (uint64_t)k) << 6) | (((root + 8) >> 6) & 63);
+    fill_line(line, 8, root);
+    cpf_model_fill(m, line, 0xB00 + (uint64_t)k, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    step(m);
+    cpf_model_probe(m, (root + 8) >> 12, 0, 3);
+    step(m);
+    cpf_model_response(m, TLB_HIT, 0x90500ull + (uint64_t)k);
+    EXPECT(t, "request for the context test",
+           cpf_model_request(m, pline[k], LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+           CPF_CHECK_PREDICTED);
+    step(m);
+  }
+  cpf_model_commit(m, REC_CONTEXT_SWITCH, WALK_PC + 4, 0, 0, 0, 0, 0, 0, 3, 5);
+  flushed = m->model_event[CPF_EV_FLUSHED];
+  context = m->model_event[CPF_EV_CONTEXT];
+  step(m);
+  fill_line(line, 8, 0x80580000ull);
+  cpf_model_fill(m, line, pline[0], 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
+  EXPECT(t, "old-context tracker hit counts EV_FLUSHED", m->model_event[CPF_EV_FLUSHED],
+         flushed + 1);
+  EXPECT(t, "old-context tracker hit is no EV_CONTEXT", m->model_event[CPF_EV_CONTEXT], context);
+  EXPECT(t, "old-context tracker hit starts nothing", find_pred(m, 0x80580008ull), -1);
+  step(m);
+  fill_line(line, 8, 0x80590000ull);
+  cpf_model_fill(m, line, pline[1], 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
+  EXPECT(t, "old-context entry freed after the settle cycle", m->model_event[CPF_EV_FLUSHED],
+         flushed + 1);
+  EXPECT(t, "freed entry starts nothing", find_pred(m, 0x80590008ull), -1);
+  cpf_model_destroy(m);
+}
+
 /* an edge with the successor's cPC and PC tag but another operation takes the other slot */
 static void test_successor_operation(tally_t *t) {
   cpf_model_t *m = walk_model();
@@ -1077,6 +1120,7 @@ int main(void) {
   test_tracker_age_and_split(&tally);
   test_tracker_expiry(&tally);
   test_successor_operation(&tally);
+  test_tracker_context(&tally);
   test_stride(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);

@@ -326,6 +326,7 @@ typedef struct {
   int alt_valid;
   cpf_m_hop_t alt;
   uint64_t allocated;
+  uint64_t dropped;
 } cpf_m_track_t;
 
 typedef struct {
