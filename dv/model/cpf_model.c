@@ -421,6 +421,7 @@ static void counters_clear(cpf_model_t *m) {
   m->window_writes = 0;
   m->table_divergence = 0;
   m->trees_uncertain = 0;
+  m->late_held_possible = 0;
 }
 
 int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t rdata, int error) {
@@ -1921,25 +1922,31 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
   }
 }
 
-/* Late-counter hold of a demand start that would run: 0 runs, 2 held, 1 either, when the
-   counter or the shared turn counter is not known exactly. */
-static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e) {
-  if (e->late_high < CPF_M_LATE_MAX) return 0;
-  if (e->late_low < CPF_M_LATE_MAX) {
-    m->late_turn_known = 0;
-    return 1;
+/* Late-counter hold of a demand lookup that would start a chain: 0 runs, 2 starts nothing,
+   1 either. The block's counter may still differ from the model's bounds for some cycles after
+   a verdict, and the shared turn count is kept as the set of values it can have. A lookup that
+   is not surely a late candidate in the block (sure clear) may leave the count unchanged. */
+static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
+  uint32_t top = 1u << (CPF_M_LATE_TURN - 1);
+  uint32_t every = (1u << CPF_M_LATE_TURN) - 1;
+  uint32_t turns = m->late_turns;
+  uint32_t next = ((turns << 1) & every) | ((turns & top) ? 1u : 0u);
+  int recent = e->late_changed != 0 && m->cycle - e->late_changed <= CPF_M_LATE_SETTLE;
+  int saturated = e->late_low >= CPF_M_LATE_MAX && !recent;
+  if (e->late_high < CPF_M_LATE_MAX && !(recent && e->late_prev_high >= CPF_M_LATE_MAX)) return 0;
+
+  m->late_turns = saturated && sure ? next : (turns | next);
+  if (saturated && !(turns & top)) {
+    if (sure) {
+      cpf_m_event(m, CPF_EV_LATE_HELD, 1);
+    } else {
+      m->late_held_possible++;
+    }
+    return 2;
   }
-  if (!m->late_turn_known) {
-    cpf_m_event(m, CPF_EV_LATE_HELD, 1);
-    return 1;
-  }
-  if (m->late_turn == CPF_M_LATE_TURN - 1) {
-    m->late_turn = 0;
-    return 0;
-  }
-  m->late_turn++;
-  cpf_m_event(m, CPF_EV_LATE_HELD, 1);
-  return 2;
+  if (saturated && sure && turns == top) return 0;
+  m->late_held_possible++;
+  return 1;
 }
 
 /* fill snoop */
@@ -2061,22 +2068,25 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
-    if (demand_unsure && e->late_high >= CPF_M_LATE_MAX) m->late_turn_known = 0;
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
-        held = late_hold(m, e);
+        held = late_hold(m, e, !e->probation_unsure && !demand_unsure);
         if (held < 2)
           chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held || demand_unsure,
                       CPF_REQ_CORR_DEMAND);
       } else {
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
-        if (e->probation_unsure) {
+        held = 0;
+        if (e->probation_unsure || (recent && e->conf_prev != 0) || high > 0 || e->conf_guess)
+          held = late_hold(m, e, 0);
+        if (e->probation_unsure && held < 2) {
           m->start_guess = 1;
           chain_start(m, found, value, CPF_M_BUDGET, 1, 1, CPF_REQ_CORR_DEMAND);
           m->start_guess = 0;
         }
       }
+      if (held == 2) return;
       if ((recent && e->conf_prev != 0) || high > 0) {
         chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
       } else if (e->conf_guess) {
@@ -2086,7 +2096,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       }
       return;
     }
-    held = late_hold(m, e);
+    held = late_hold(m, e, e->conf_low > 0 && !demand_unsure);
     if (held < 2)
       chain_start(m, found, value, CPF_M_BUDGET, 0,
                   (recent && e->conf_prev == 0) || e->conf_low == 0 || held || demand_unsure,

@@ -49,7 +49,7 @@ void cpf_m_scoreboard_reset(cpf_model_t *m) {
   m->order_count = 0;
   for (i = 0; i < CPF_M_XLATE_HASH; i++) m->xlate_by_ppn[i] = -1;
   for (i = 0; i < CPF_M_REQUESTERS; i++) m->accuracy_class[i] = CLASS_HIGH;
-  m->late_turn_known = 1;
+  m->late_turns = 1;
 }
 
 static int is_corr(int requester) {
@@ -162,6 +162,12 @@ void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure) {
   cpf_m_ct_t *e;
   if (root < 0) return;
   e = &m->ct[root];
+
+  /* the block's counter takes the verdict some cycles later */
+  if (e->late_changed == 0 || m->cycle - e->late_changed > CPF_M_LATE_SETTLE ||
+      e->late_high > e->late_prev_high)
+    e->late_prev_high = e->late_high;
+  e->late_changed = m->cycle;
   if (late) {
     if (e->late_high < CPF_M_LATE_MAX) e->late_high++;
     if (sure && e->late_low < CPF_M_LATE_MAX) e->late_low++;
@@ -347,8 +353,9 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
   }
   m->why[why]++;
 
-  /* a late drop of the own path of a demand start raises its entry's late counter */
-  if (p->late_report && !p->probation && demand_filter_possible(m, p))
+  /* a late drop of the own path of a demand start raises its entry's late counter, normally
+     counted at the probe of its page */
+  if (p->late_report && !p->probation && !p->late_possible && demand_filter_possible(m, p))
     cpf_m_late_verdict(m, p->root, 1, 0);
 }
 
@@ -521,6 +528,8 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
 
 /* dtlb */
 
+static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe);
+
 void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   cpf_m_probe_t *slot;
   if (m->probe_count >= CPF_M_PROBE_FIFO) return;
@@ -531,6 +540,7 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   slot->cycle = m->cycle;
   slot->mark = m->demand_count;
   m->probe_count++;
+  late_probe(m, slot);
 }
 
 /* A hop candidate whose filter hash matches a translated entry of another line, or any issued
@@ -556,6 +566,77 @@ static int track_only_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
       return 1;
   }
   return 0;
+}
+
+/* an issue recent enough to be in the recent-line filter has the candidate's hash */
+static int recent_hash_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
+  uint32_t hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  uint64_t depth = CPF_M_RECENT_FILTER + CPF_M_PROBE_FIFO;
+  uint64_t seq = m->recent_count > depth ? m->recent_count - depth : 0;
+  for (; seq < m->recent_count; seq++) {
+    int slot = (int)(seq % CPF_M_RECENT_RING);
+    if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
+      return 1;
+  }
+  return 0;
+}
+
+/* The only candidate of a probed page owns the probe, so when it reached the queue for sure and
+   its line is surely in the demand-line filter, it is dropped EV_LATE. */
+static int late_drop_sure(const cpf_model_t *m, const cpf_m_pred_t *p, const cpf_m_probe_t *probe) {
+  int throttled = 0;
+  int k;
+  if (p->ambiguous || p->guess || p->tlb_seen) return 0;
+  if (discard_after(m, p->created, 0) != NEVER) return 0;
+  if (!history_allows(m, p, p->level, &throttled) || throttled) return 0;
+  if (!cpf_m_engine_enabled(m, p->engine)) return 0;
+  if (recent_hash_possible(m, p)) return 0;
+  if (p->hop_valid && track_only_possible(m, p)) return 0;
+  for (k = 0; k < m->probe_count; k++) {
+    const cpf_m_probe_t *other = &m->probe_fifo[(m->probe_head + k) % CPF_M_PROBE_FIFO];
+    if (other != probe && other->vpn == probe->vpn && other->asid == probe->asid &&
+        other->priv == probe->priv && other->cycle >= p->created)
+      return 0;
+  }
+  return demand_filter_sure(m, p, probe->mark);
+}
+
+/* Every reporting candidate of a probed page may be dropped late in its probe cycle, and its
+   late verdict is counted here rather than when it leaves the match window. */
+static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe) {
+  cpf_m_pred_t *late[CPF_M_FILL_STARTS];
+  cpf_m_pred_t *only = NULL;
+  int candidates = 0;
+  int count = 0;
+  int line;
+  int k;
+
+  for (line = 0; line < 64; line++) {
+    uint64_t vline = (probe->vpn << 6) | (uint64_t)line;
+    int i;
+    for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
+      cpf_m_pred_t *p = &m->pred[i];
+      if (p->state != PRED_LIVE || p->vline != vline || p->asid != probe->asid ||
+          p->priv != probe->priv)
+        continue;
+      candidates++;
+      only = p;
+      if (!p->late_report || p->probation || p->late_possible || !is_corr(p->requester) ||
+          !demand_filter_possible(m, p))
+        continue;
+      p->late_possible = 1;
+      if (count < CPF_M_FILL_STARTS) {
+        late[count++] = p;
+      } else {
+        cpf_m_late_verdict(m, p->root, 1, 0);
+      }
+    }
+  }
+  for (k = 0; k < count; k++) {
+    int sure = candidates == 1 && late[k] == only && late_drop_sure(m, only, probe);
+    late[k]->late_sure = sure;
+    cpf_m_late_verdict(m, late[k]->root, 1, sure);
+  }
 }
 
 static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
@@ -931,6 +1012,18 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
              "discard)\n",
              (unsigned long long)m->dut_event[CPF_EV_TLB_FAULT],
              (unsigned long long)m->tlb_response_fault, (unsigned long long)m->tlb_near_discard);
+      mismatches++;
+    }
+
+    /* a hold the model is sure of must be counted, and the others may be */
+    printf("refmodel: EV_LATE_HELD sure %llu possible %llu\n",
+           (unsigned long long)m->model_event[CPF_EV_LATE_HELD],
+           (unsigned long long)m->late_held_possible);
+    if (!counter_read(m, CPF_EV_LATE_HELD) ||
+        m->dut_event[CPF_EV_LATE_HELD] < (uint32_t)m->model_event[CPF_EV_LATE_HELD]) {
+      printf("refmodel: mismatch: EV_LATE_HELD %llu, the model is sure of %llu holds\n",
+             (unsigned long long)m->dut_event[CPF_EV_LATE_HELD],
+             (unsigned long long)m->model_event[CPF_EV_LATE_HELD]);
       mismatches++;
     }
 

@@ -777,8 +777,8 @@ static void test_demand_filter_and_late(tally_t *t) {
   cpf_model_demand(m, 0x3FF, 0x80032008ull, 1);
   for (i = 0; i < 2 * CPF_M_MATCH_WINDOW; i++) step(m);
   EXPECT(t, "unissued late candidate explained", m->why[WHY_LATE], 1);
-  /* both late candidates count, the first after the issue that came later */
-  EXPECT(t, "late counter may have risen", m->ct[entry].late_high, 2);
+  /* the first late drop counts at its probe, before the issue, and the second when it leaves */
+  EXPECT(t, "late counter may have risen", m->ct[entry].late_high, 1);
   EXPECT(t, "late counter need not have risen", m->ct[entry].late_low, 0);
 
   /* a saturated counter holds 15 demand starts in 16 */
@@ -794,7 +794,7 @@ static void test_demand_filter_and_late(tally_t *t) {
   cpf_model_fill(m, line, 0x500000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
   p = find_pred(m, 0x80050008ull);
   check(t, p >= 0, "the 16th start runs", (unsigned long long)p, 0);
-  EXPECT(t, "turn counter wraps", m->late_turn, 0);
+  EXPECT(t, "turn counter wraps", m->late_turns, 1);
 
   /* a hop never reads the late counter */
   if (p >= 0) {
@@ -812,8 +812,62 @@ static void test_demand_filter_and_late(tally_t *t) {
     fill_line(line, 8, 0x80060000ull);
     cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
     check(t, find_pred(m, 0x80060008ull) >= 0, "hop runs on a saturated entry", 0, 0);
-    EXPECT(t, "hop leaves the turn counter", m->late_turn, 0);
+    EXPECT(t, "hop leaves the turn counter", m->late_turns, 1);
   }
+  cpf_model_destroy(m);
+}
+
+/* three sure late drops saturate the counter, and the next demand starts are held */
+static void test_late_saturation(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint32_t line[16];
+  uint64_t held;
+  int i;
+  int k;
+
+  /* the walk's tree is recorded for sure here, so its chains are required */
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  for (k = 0; k < 3; k++) {
+    uint64_t node = 0x80700000ull + 0x10000ull * (uint64_t)k;
+    cpf_model_demand(m, 0x3FF, node + 8, DEMAND_MISS);
+    for (i = 0; i < 4; i++) step(m);
+    EXPECT(t, "late drop request refused",
+           walk_request(m, node + 8, 0x90700 + 0x10 * (uint64_t)k, CPF_REQ_CORR_DEMAND, LEVEL_L1),
+           CPF_CHECK_DEMAND_FILTER);
+    step(m);
+  }
+  EXPECT(t, "sure late drops raise the lower bound", m->ct[entry].late_low, CPF_M_LATE_MAX);
+
+  /* right after the last verdict the block may not have it yet */
+  fill_line(line, 8, 0x80740000ull);
+  cpf_model_fill(m, line, 0x740000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  i = find_pred(m, 0x80740008ull);
+  check(t, i >= 0 && m->pred[i].ambiguous, "start right after the verdict is only allowed",
+        (unsigned long long)i, 0);
+  EXPECT(t, "turn count unsure after it", m->late_turns, 3);
+
+  /* once settled, a lookup is held unless the turn count can be 15 */
+  for (i = 0; i < CPF_M_LATE_SETTLE; i++) step(m);
+  held = m->model_event[CPF_EV_LATE_HELD];
+  fill_line(line, 8, 0x80750000ull);
+  cpf_model_fill(m, line, 0x750000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "settled saturated counter holds the start", find_pred(m, 0x80750008ull), -1);
+  EXPECT(t, "sure hold counted", m->model_event[CPF_EV_LATE_HELD], held + 1);
+  EXPECT(t, "turn count advances", m->late_turns, 6);
+
+  /* a second candidate in the page can own the probe, so the drop is not sure */
+  m->ct[entry].late_low = 0;
+  m->ct[entry].late_high = 0;
+  cpf_model_demand(m, 0x3FF, 0x80760008ull, DEMAND_MISS);
+  for (i = 0; i < 4; i++) step(m);
+  fill_line(line, 8, 0x80760F00ull);
+  cpf_model_fill(m, line, 0x760001, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "late drop of a shared page request refused",
+         walk_request(m, 0x80760008ull, 0x90760, CPF_REQ_CORR_DEMAND, LEVEL_L1),
+         CPF_CHECK_DEMAND_FILTER);
+  EXPECT(t, "shared page late drop is possible", m->ct[entry].late_high, 1);
+  EXPECT(t, "shared page late drop is not sure", m->ct[entry].late_low, 0);
   cpf_model_destroy(m);
 }
 
@@ -1129,6 +1183,7 @@ int main(void) {
   test_shadow_life(&tally);
   test_shadow_at_low_entry(&tally);
   test_demand_filter_and_late(&tally);
+  test_late_saturation(&tally);
   test_track_only(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);

@@ -44,6 +44,7 @@
 #define CPF_M_LINE_HASHES 4096
 #define CPF_M_LATE_MAX 3
 #define CPF_M_LATE_TURN 16
+#define CPF_M_LATE_SETTLE 24
 #define CPF_M_FILL_STARTS 16
 #define CPF_M_RECENT_FILTER 32
 #define CPF_M_RECENT_RING 64
@@ -159,6 +160,8 @@ typedef struct {
   int uncertain;
   int late_low;
   int late_high;
+  int late_prev_high;
+  uint64_t late_changed;
   int conf_low;
   int conf_high;
   uint64_t conf_up;
@@ -509,9 +512,9 @@ struct cpf_model {
   uint64_t demand_count;
   uint64_t demand_last[CPF_M_LINE_HASHES];
 
-  /* late-turn counter of the table, exact while turn_known */
-  int late_turn;
-  int late_turn_known;
+  /* late-turn count of the table, as the set of values it can have */
+  uint32_t late_turns;
+  uint64_t late_held_possible;
   uint64_t fill_count;
   uint64_t fill_capacity;
   uint64_t fill_capacity_last;
