@@ -884,6 +884,7 @@ Every fill lookup that hits a zero-confidence entry is counted in that entry's p
 The lookup is a probation turn when the count before it is at least ``probation_period``, and the count then restarts at 0.
 The count is 0 whenever confidence is nonzero, so the (``probation_period`` + 1)-th counted lookup after the entry reaches zero is the first probation turn, and every (``probation_period`` + 1)-th after that.
 Lookups of alias-marked entries are counted too.
+A demand lookup that matches two entries is counted in each of them, and a turn of either restarts its count but starts nothing.
 
 An entry is alias-marked by an alias mark for its cPC (every context, privilege and PC tag), or by a demand lookup that matches it together with another entry.
 The mark is kept through the end of the epoch in which it was set and is cleared at the end of the next epoch unless it is set again.

@@ -1849,6 +1849,19 @@ static int probation_turn(cpf_model_t *m, cpf_m_ct_t *e) {
   return 0;
 }
 
+/* A demand lookup that matches two entries counts in the probation count of each, and a turn
+   restarts the count but starts nothing. */
+static void probation_count(cpf_model_t *m, cpf_m_ct_t *e) {
+  int period = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_PROBATION_PERIOD);
+  if (e->conf_low == 0 && e->conf_high > 0) e->probation_unsure = 1;
+  if (e->conf != 0) return;
+  if (e->probation >= period) {
+    e->probation = 0;
+  } else if (e->probation < 15) {
+    e->probation++;
+  }
+}
+
 /* the chains of one tracker hit, one per qualifying word and per 32-bit half of a 4-byte
    producer for a friendly trigger */
 static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop_t *hop,
@@ -1958,6 +1971,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   int track = -1;
   int matches = 0;
   int found = -1;
+  int matched[CPF_M_CT_WAYS];
   int live_demand;
   int track_ambiguous = 0;
   int demand_unsure = 0;
@@ -1993,8 +2007,8 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
       if (e->valid && e->is_load && e->cpc == (uint32_t)cpc && e->ctx == m->ctx &&
           e->priv == m->priv) {
-        matches++;
         found = set * CPF_M_CT_WAYS + way;
+        matched[matches++] = found;
       }
     }
   }
@@ -2015,6 +2029,9 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 
   /* the demand lookup is counted before the tracker lookup of the same beat */
   if (track >= 0 && matches == 1 && !poison) (void)probation_turn(m, &m->ct[found]);
+  if (matches >= 2 && !poison) {
+    for (i = 0; i < matches; i++) probation_count(m, &m->ct[matched[i]]);
+  }
 
   if (track >= 0) {
     cpf_m_track_t entry = m->track[track];

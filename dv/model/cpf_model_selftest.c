@@ -817,6 +817,41 @@ static void test_demand_filter_and_late(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a demand lookup that matches two zero-confidence entries counts in both probation counts */
+static void test_probation_two_matches(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int twin = entry ^ 1;
+  uint32_t line[16];
+  uint64_t alias;
+  int i;
+
+  m->ct[twin] = m->ct[entry];
+  m->ct[twin].pctag ^= 1;
+  for (i = 0; i < 2; i++) {
+    cpf_m_ct_t *e = &m->ct[i ? twin : entry];
+    e->conf = 0;
+    e->conf_low = 0;
+    e->conf_high = 0;
+    e->probation = 0;
+  }
+  alias = m->model_event[CPF_EV_ALIAS];
+  fill_line(line, 8, 0x80780000ull);
+  cpf_model_fill(m, line, 0x780000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "two matches count EV_ALIAS", m->model_event[CPF_EV_ALIAS], alias + 1);
+  EXPECT(t, "first match counts a lookup", m->ct[entry].probation, 1);
+  EXPECT(t, "second match counts a lookup", m->ct[twin].probation, 1);
+
+  /* at the period the count restarts and nothing starts */
+  m->ct[entry].probation = 15;
+  fill_line(line, 8, 0x80790000ull);
+  cpf_model_fill(m, line, 0x790000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "turn of a double match restarts the count", m->ct[entry].probation, 0);
+  EXPECT(t, "other entry counts on", m->ct[twin].probation, 2);
+  EXPECT(t, "double match starts nothing", find_pred(m, 0x80790008ull), -1);
+  cpf_model_destroy(m);
+}
+
 /* three sure late drops saturate the counter, and the next demand starts are held */
 static void test_late_saturation(tally_t *t) {
   cpf_model_t *m = walk_model();
@@ -1184,6 +1219,7 @@ int main(void) {
   test_shadow_at_low_entry(&tally);
   test_demand_filter_and_late(&tally);
   test_late_saturation(&tally);
+  test_probation_two_matches(&tally);
   test_track_only(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
