@@ -582,11 +582,12 @@ static int recent_hash_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
 }
 
 /* The only candidate of a probed page owns the probe, so when it reached the queue for sure and
-   its line is surely in the demand-line filter, it is dropped EV_LATE. */
+   its line is surely in the demand-line filter, it is dropped EV_LATE. A candidate that the block
+   need not have made counts too, because a probe of its page shows that the block made it. */
 static int late_drop_sure(const cpf_model_t *m, const cpf_m_pred_t *p, const cpf_m_probe_t *probe) {
   int throttled = 0;
   int k;
-  if (p->ambiguous || p->guess || p->tlb_seen) return 0;
+  if (p->guess || p->tlb_seen) return 0;
   if (discard_after(m, p->created, 0) != NEVER) return 0;
   if (!history_allows(m, p, p->level, &throttled) || throttled) return 0;
   if (!cpf_m_engine_enabled(m, p->engine)) return 0;
