@@ -131,6 +131,8 @@ At the end of a test the model compares its counts with the 36 event counters re
      - the counter exceeds the miss or fault responses, or trails them by more than the responses that met a discard event
    * - ``EV_TREE_RECORDED``
      - the block recorded more trees than the model
+   * - ``EV_LATE_HELD``
+     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15
    * - capacity
      - predictions that were neither issued nor explained by a check exceed 13 for each ``EV_START_FULL``, ``EV_TRACKER_FULL`` and ``EV_QUEUE_FULL`` plus 32 for each ``EV_ENGINE_FULL``
 
