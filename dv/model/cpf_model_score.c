@@ -511,6 +511,10 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
                         m->shadow_candidates[r] >= CPF_M_SHADOW_FIRST_RISE &&
                         m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high;
 
+  /* a probe presented after this edge is first presented in this cycle */
+  if (!probe_valid || m->probe_accepted) m->probe_load_cycle = m->cycle;
+  m->probe_accepted = 0;
+
   /* the match window only runs while the queue side is idle */
   if (request_valid || probe_valid || probes_outstanding > 0) m->slack++;
 
@@ -539,7 +543,9 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   slot->priv = priv & 3;
   slot->cycle = m->cycle;
   slot->mark = m->demand_count;
+  slot->first = m->probe_load_cycle;
   m->probe_count++;
+  m->probe_accepted = 1;
   late_probe(m, slot);
 }
 
@@ -581,6 +587,20 @@ static int recent_hash_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
   return 0;
 }
 
+/* The demand-line filter holds the candidate's line hash in the first cycle in which its probe
+   is presented, which saw the accesses sampled before that cycle. */
+static int demand_filter_held(const cpf_model_t *m, const cpf_m_pred_t *p, uint64_t first) {
+  uint64_t end = m->demand_count;
+  uint64_t k;
+  while (end > 0 && m->demand_count - end < CPF_M_DEMAND_RING - CPF_M_DEMAND_FILTER &&
+         m->demand_cycle[(end - 1) % CPF_M_DEMAND_RING] >= first)
+    end--;
+  if (m->demand_count - end >= CPF_M_DEMAND_RING - CPF_M_DEMAND_FILTER) return 0;
+  for (k = 0; k < CPF_M_DEMAND_FILTER && k < end; k++)
+    if (m->demand_hash[(end - 1 - k) % CPF_M_DEMAND_RING] == p->line_hash) return 1;
+  return 0;
+}
+
 /* The only candidate of a probed page owns the probe, so when it reached the queue for sure and
    its line is surely in the demand-line filter, it is dropped EV_LATE. A candidate that the block
    need not have made counts too, because a probe of its page shows that the block made it. */
@@ -599,7 +619,7 @@ static int late_drop_sure(const cpf_model_t *m, const cpf_m_pred_t *p, const cpf
         other->priv == probe->priv && other->cycle >= p->created)
       return 0;
   }
-  return demand_filter_sure(m, p, probe->mark);
+  return demand_filter_held(m, p, probe->first);
 }
 
 /* Every reporting candidate of a probed page may be dropped late in its probe cycle, and its

@@ -903,6 +903,25 @@ static void test_late_saturation(tally_t *t) {
          CPF_CHECK_DEMAND_FILTER);
   EXPECT(t, "shared page late drop is possible", m->ct[entry].late_high, 1);
   EXPECT(t, "shared page late drop is not sure", m->ct[entry].late_low, 0);
+
+  /* an access after the candidate and before the probe's first cycle makes the drop sure, and
+     one sampled at the edge that starts that cycle does not */
+  for (k = 0; k < 2; k++) {
+    uint64_t node = 0x80770000ull + 0x10000ull * (uint64_t)k;
+    m->ct[entry].late_low = 0;
+    m->ct[entry].late_high = 0;
+    fill_line(line, 8, node);
+    cpf_model_fill(m, line, 0x770000 + (uint64_t)k, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    step(m);
+    if (k == 0) cpf_model_demand(m, 0x3FF, node + 8, DEMAND_MISS);
+    step(m);
+    if (k == 1) cpf_model_demand(m, 0x3FF, node + 8, DEMAND_MISS);
+    cpf_model_probe(m, (node + 8) >> 12, 0, 3);
+    EXPECT(t, "late drop possible after the candidate", m->ct[entry].late_high, 1);
+    EXPECT(t, k == 0 ? "access before the probe cycle is held" : "access of the probe cycle is not",
+           m->ct[entry].late_low, k == 0 ? 1 : 0);
+    step(m);
+  }
   cpf_model_destroy(m);
 }
 

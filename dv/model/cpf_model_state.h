@@ -402,6 +402,7 @@ typedef struct {
   int priv;
   uint64_t cycle;
   uint64_t mark;
+  uint64_t first;
 } cpf_m_probe_t;
 
 /* a candidate of a LOW requester that may have entered the shadow filter */
@@ -532,6 +533,8 @@ struct cpf_model {
   cpf_m_probe_t probe_fifo[CPF_M_PROBE_FIFO];
   int probe_head;
   int probe_count;
+  uint64_t probe_load_cycle;
+  int probe_accepted;
   cpf_m_xlate_t xlate[CPF_M_XLATE_RING];
   int xlate_head;
   int xlate_by_ppn[CPF_M_XLATE_HASH];
