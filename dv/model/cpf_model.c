@@ -421,6 +421,7 @@ static void counters_clear(cpf_model_t *m) {
   m->window_writes = 0;
   m->table_divergence = 0;
   m->trees_uncertain = 0;
+  m->late_held_possible = 0;
 }
 
 int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t rdata, int error) {
@@ -471,6 +472,12 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
     if (m->track[i].valid && m->track[i].ctx == ctx) m->track[i].valid = 0;
   for (i = 0; i < CPF_M_HISTOGRAM; i++)
     if (m->histogram[i].valid && m->histogram[i].ctx == ctx) m->histogram[i].valid = 0;
+}
+
+/* A tracker entry dropped by an event sampled at edge t still consumes a beat sampled at
+   edge t + 1, which starts nothing. */
+static void track_drop(cpf_model_t *m, cpf_m_track_t *t) {
+  if (t->valid && t->dropped == 0) t->dropped = m->cycle + 1;
 }
 
 static void tree_abort(cpf_model_t *m) {
@@ -538,7 +545,7 @@ static void context_change(cpf_model_t *m, int asid, int priv, int switch_record
   m->priv = priv;
 
   /* old-context tracker entries can only end as context drops */
-  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) m->track[i].valid = 0;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) track_drop(m, &m->track[i]);
   cpf_m_discard_event(m);
 }
 
@@ -717,7 +724,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   if (m->alias_epoch[e->cpc]) e->alias = 1;
 
   for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
-    if (e->slot[s].valid && e->slot[s].succ.cpc == succ.cpc && e->slot[s].succ.pctag == succ.pctag)
+    if (e->slot[s].valid && e->slot[s].succ.cpc == succ.cpc &&
+        e->slot[s].succ.pctag == succ.pctag && e->slot[s].succ.op == succ.op)
       slot = s;
   if (slot >= 0) {
     if (e->slot[slot].count < 3) e->slot[slot].count++;
@@ -1092,7 +1100,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
     tree_abort(m);
     /* entries with a friendly trigger survive a flush */
     for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-      if (!m->track[i].hop.friendly) m->track[i].valid = 0;
+      if (!m->track[i].hop.friendly) track_drop(m, &m->track[i]);
     cpf_m_discard_event(m);
     return;
   }
@@ -1605,6 +1613,7 @@ void cpf_model_demand(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
   stream_access(m, (uint32_t)cpc, addr, outcome);
   spatial_access(m, (uint32_t)cpc, addr, outcome);
   cpf_m_demand_filter(m, addr);
+  cpf_m_shadow_demand(m, addr, outcome);
 
   m->epoch_count++;
 }
@@ -1840,6 +1849,19 @@ static int probation_turn(cpf_model_t *m, cpf_m_ct_t *e) {
   return 0;
 }
 
+/* A demand lookup that matches two entries counts in the probation count of each, and a turn
+   restarts the count but starts nothing. */
+static void probation_count(cpf_model_t *m, cpf_m_ct_t *e) {
+  int period = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_PROBATION_PERIOD);
+  if (e->conf_low == 0 && e->conf_high > 0) e->probation_unsure = 1;
+  if (e->conf != 0) return;
+  if (e->probation >= period) {
+    e->probation = 0;
+  } else if (e->probation < 15) {
+    e->probation++;
+  }
+}
+
 /* the chains of one tracker hit, one per qualifying word and per 32-bit half of a 4-byte
    producer for a friendly trigger */
 static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop_t *hop,
@@ -1913,25 +1935,31 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
   }
 }
 
-/* Late-counter hold of a demand start that would run: 0 runs, 2 held, 1 either, when the
-   counter or the shared turn counter is not known exactly. */
-static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e) {
-  if (e->late_high < CPF_M_LATE_MAX) return 0;
-  if (e->late_low < CPF_M_LATE_MAX) {
-    m->late_turn_known = 0;
-    return 1;
+/* Late-counter hold of a demand lookup that would start a chain: 0 runs, 2 starts nothing,
+   1 either. The block's counter may still differ from the model's bounds for some cycles after
+   a verdict, and the shared turn count is kept as the set of values it can have. A lookup that
+   is not surely a late candidate in the block (sure clear) may leave the count unchanged. */
+static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
+  uint32_t top = 1u << (CPF_M_LATE_TURN - 1);
+  uint32_t every = (1u << CPF_M_LATE_TURN) - 1;
+  uint32_t turns = m->late_turns;
+  uint32_t next = ((turns << 1) & every) | ((turns & top) ? 1u : 0u);
+  int recent = e->late_changed != 0 && m->cycle - e->late_changed <= CPF_M_LATE_SETTLE;
+  int saturated = e->late_low >= CPF_M_LATE_MAX && !recent;
+  if (e->late_high < CPF_M_LATE_MAX && !(recent && e->late_prev_high >= CPF_M_LATE_MAX)) return 0;
+
+  m->late_turns = saturated && sure ? next : (turns | next);
+  if (saturated && !(turns & top)) {
+    if (sure) {
+      cpf_m_event(m, CPF_EV_LATE_HELD, 1);
+    } else {
+      m->late_held_possible++;
+    }
+    return 2;
   }
-  if (!m->late_turn_known) {
-    cpf_m_event(m, CPF_EV_LATE_HELD, 1);
-    return 1;
-  }
-  if (m->late_turn == CPF_M_LATE_TURN - 1) {
-    m->late_turn = 0;
-    return 0;
-  }
-  m->late_turn++;
-  cpf_m_event(m, CPF_EV_LATE_HELD, 1);
-  return 2;
+  if (saturated && sure && turns == top) return 0;
+  m->late_held_possible++;
+  return 1;
 }
 
 /* fill snoop */
@@ -1943,8 +1971,8 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   int track = -1;
   int matches = 0;
   int found = -1;
+  int matched[CPF_M_CT_WAYS];
   int live_demand;
-  uint32_t tracker_age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
   int track_ambiguous = 0;
   int demand_unsure = 0;
 
@@ -1960,12 +1988,13 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 
   for (i = 0; i < CPF_M_MODEL_TRACKER && track < 0; i++) {
     cpf_m_track_t *t = &m->track[i];
+    if (t->valid && t->dropped != 0 && m->cycle > t->dropped) t->valid = 0;
     if (!t->valid || t->pline != pline) continue;
-    if (m->cycle - t->allocated > (uint64_t)tracker_age + CPF_M_TRACKER_SLACK) {
+    if (m->cycle - t->allocated > cpf_m_tracker_life(m, 1)) {
       t->valid = 0;
       continue;
     }
-    if (m->cycle - t->allocated + CPF_M_TRACKER_SLACK > (uint64_t)tracker_age) track_ambiguous = 1;
+    if (m->cycle - t->allocated > cpf_m_tracker_life(m, 0)) track_ambiguous = 1;
     track = i;
   }
 
@@ -1978,8 +2007,8 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
       if (e->valid && e->is_load && e->cpc == (uint32_t)cpc && e->ctx == m->ctx &&
           e->priv == m->priv) {
-        matches++;
         found = set * CPF_M_CT_WAYS + way;
+        matched[matches++] = found;
       }
     }
   }
@@ -1987,7 +2016,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   /* The block may hold no entry where the model has a possible one (a track-only hop or a
      trigger that rests on an unsure friendly flag), so the beat continues the entry and also
      takes the demand path, each as a chain that is not required. */
-  if (track >= 0 && m->track[track].possible) {
+  if (track >= 0 && m->track[track].possible && m->track[track].dropped == 0) {
     cpf_m_track_t entry = m->track[track];
     m->track[track].valid = 0;
     track = -1;
@@ -2000,14 +2029,17 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 
   /* the demand lookup is counted before the tracker lookup of the same beat */
   if (track >= 0 && matches == 1 && !poison) (void)probation_turn(m, &m->ct[found]);
+  if (matches >= 2 && !poison) {
+    for (i = 0; i < matches; i++) probation_count(m, &m->ct[matched[i]]);
+  }
 
   if (track >= 0) {
     cpf_m_track_t entry = m->track[track];
     m->track[track].valid = 0;
     if (poison) {
       cpf_m_event(m, CPF_EV_POISON, 1);
-    } else if (entry.ctx != m->ctx || entry.priv != m->priv) {
-      cpf_m_event(m, CPF_EV_CONTEXT, 1);
+    } else if (entry.dropped != 0 || entry.ctx != m->ctx || entry.priv != m->priv) {
+      cpf_m_event(m, CPF_EV_FLUSHED, 1);
     } else if (track_ambiguous && !entry.hop.friendly) {
       const cpf_m_hop_t *hop = &entry.hop;
       if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
@@ -2053,22 +2085,25 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       return;
     }
-    if (demand_unsure && e->late_high >= CPF_M_LATE_MAX) m->late_turn_known = 0;
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
-        held = late_hold(m, e);
+        held = late_hold(m, e, !e->probation_unsure && !demand_unsure);
         if (held < 2)
           chain_start(m, found, value, CPF_M_BUDGET, 1, recent || held || demand_unsure,
                       CPF_REQ_CORR_DEMAND);
       } else {
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
-        if (e->probation_unsure) {
+        held = 0;
+        if (e->probation_unsure || (recent && e->conf_prev != 0) || high > 0 || e->conf_guess)
+          held = late_hold(m, e, 0);
+        if (e->probation_unsure && held < 2) {
           m->start_guess = 1;
           chain_start(m, found, value, CPF_M_BUDGET, 1, 1, CPF_REQ_CORR_DEMAND);
           m->start_guess = 0;
         }
       }
+      if (held == 2) return;
       if ((recent && e->conf_prev != 0) || high > 0) {
         chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
       } else if (e->conf_guess) {
@@ -2078,7 +2113,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       }
       return;
     }
-    held = late_hold(m, e);
+    held = late_hold(m, e, e->conf_low > 0 && !demand_unsure);
     if (held < 2)
       chain_start(m, found, value, CPF_M_BUDGET, 0,
                   (recent && e->conf_prev == 0) || e->conf_low == 0 || held || demand_unsure,
@@ -2102,12 +2137,20 @@ void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
 
 void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }
 
+/* An entry allocated for a request accepted at edge a matches beats up to edge a + L, where
+   L depends on the phase of the age timer. */
+uint64_t cpf_m_tracker_life(const cpf_model_t *m, int longest) {
+  uint64_t ticks = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE) / CPF_M_TRACKER_TICK;
+  return CPF_M_TRACKER_TICK * ticks + (longest ? CPF_M_TRACKER_TICK : 1);
+}
+
 int cpf_model_tracker_live(const cpf_model_t *model, uint64_t pline) {
   int i;
-  uint32_t age = CPF_M_FIELD(model->regs.tracker, CPF_TRACKER_AGE);
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++) {
     const cpf_m_track_t *t = &model->track[i];
-    if (t->valid && t->pline == pline && model->cycle - t->allocated <= age) return 1;
+    if (t->valid && t->dropped == 0 && t->pline == pline &&
+        model->cycle - t->allocated <= cpf_m_tracker_life(model, 1))
+      return 1;
   }
   return 0;
 }

@@ -49,7 +49,7 @@ void cpf_m_scoreboard_reset(cpf_model_t *m) {
   m->order_count = 0;
   for (i = 0; i < CPF_M_XLATE_HASH; i++) m->xlate_by_ppn[i] = -1;
   for (i = 0; i < CPF_M_REQUESTERS; i++) m->accuracy_class[i] = CLASS_HIGH;
-  m->late_turn_known = 1;
+  m->late_turns = 1;
 }
 
 static int is_corr(int requester) {
@@ -71,18 +71,68 @@ static uint32_t history_now(const cpf_model_t *m) {
 
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr) {
   uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
-  int r;
   m->demand_hash[m->demand_count % CPF_M_DEMAND_RING] = hash;
   m->demand_cycle[m->demand_count % CPF_M_DEMAND_RING] = m->cycle;
   m->demand_count++;
   m->demand_last[hash] = m->demand_count;
+}
 
-  /* every shadow entry of the line can count one use */
+/* shadow filter */
+
+static void shadow_record(cpf_model_t *m, int requester, uint64_t created, uint64_t vline) {
+  uint32_t hash = cpf_model_line_hash(vline);
+  uint64_t seq = ++m->shadow_count;
+  cpf_m_shadow_t *s = &m->shadow[(seq - 1) % CPF_M_SHADOW_RECORDS];
+  s->seq = seq;
+  s->next_seq = m->shadow_head[requester][hash];
+  s->created = created;
+  s->slack = m->slack;
+  s->misses = m->demand_misses;
+  s->matched = 0;
+  m->shadow_head[requester][hash] = seq;
+  m->shadow_candidates[requester]++;
+}
+
+/* The insert cycle of a candidate is not visible, only that it lies between its trigger and
+   the end of its match window. A record therefore gives a use to a demand miss from 18 cycles
+   after its trigger, is taken by any access once it must have been inserted, and expires
+   after 513 demand misses counted from the latest insert that the window allows. */
+void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome) {
+  uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
+  int r;
+
   for (r = 0; r < CPF_M_REQUESTERS; r++) {
-    if (m->accuracy_class[r] != CLASS_LOW || m->shadow_lines[r][hash] == 0) continue;
-    m->shadow_uses[r] += m->shadow_lines[r][hash];
-    m->shadow_lines[r][hash] = 0;
+    uint64_t *link = &m->shadow_head[r][hash];
+    if (m->accuracy_class[r] != CLASS_LOW) continue;
+    while (*link != 0) {
+      cpf_m_shadow_t *s = &m->shadow[(*link - 1) % CPF_M_SHADOW_RECORDS];
+      uint64_t busy = m->slack - s->slack;
+      uint64_t free_cycles = (m->cycle - s->created) - busy;
+      uint64_t life = CPF_M_SHADOW_LIFE + 2 * (CPF_M_MATCH_WINDOW + busy);
+      int done = 0;
+
+      /* older records of the line are overwritten or have expired too */
+      if (s->seq != *link || m->demand_misses - s->misses >= life) {
+        *link = 0;
+        break;
+      }
+      if (s->matched != 0 && s->matched != m->cycle + 1) {
+        done = 1;
+      } else if (outcome == DEMAND_MISS && m->cycle >= s->created + CPF_M_SHADOW_FILL) {
+        if (m->shadow_uses[r] < 0xFFFF) m->shadow_uses[r]++;
+        done = 1;
+      } else if (free_cycles > CPF_M_MATCH_WINDOW) {
+        /* the other lane of this cycle can still make the match a use */
+        s->matched = m->cycle + 1;
+      }
+      if (done) {
+        *link = s->next_seq;
+      } else {
+        link = &s->next_seq;
+      }
+    }
   }
+  if (outcome == DEMAND_MISS) m->demand_misses++;
 }
 
 /* A demand access that was in the filter before the candidate existed and that fewer than
@@ -112,6 +162,12 @@ void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure) {
   cpf_m_ct_t *e;
   if (root < 0) return;
   e = &m->ct[root];
+
+  /* the block's counter takes the verdict some cycles later */
+  if (e->late_changed == 0 || m->cycle - e->late_changed > CPF_M_LATE_SETTLE ||
+      e->late_high > e->late_prev_high)
+    e->late_prev_high = e->late_high;
+  e->late_changed = m->cycle;
   if (late) {
     if (e->late_high < CPF_M_LATE_MAX) e->late_high++;
     if (sure && e->late_low < CPF_M_LATE_MAX) e->late_low++;
@@ -169,7 +225,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   int slot = -1;
   uint64_t oldest = NEVER;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
-    if (m->track[i].valid && m->track[i].pline == pline) slot = i;
+    if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) slot = i;
 
   /* A merge keeps a continuation and takes one over a friendly trigger. Which allocation
      comes first depends on queue timing, so the other one is kept as a guess. */
@@ -189,7 +245,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   }
 
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
-    if (!m->track[i].valid) slot = i;
+    if (!m->track[i].valid || m->track[i].dropped != 0) slot = i;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
     if (m->track[i].allocated < oldest) oldest = m->track[i].allocated;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
@@ -203,6 +259,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].ambiguous = 0;
   m->track[slot].possible = 0;
   m->track[slot].allocated = m->cycle;
+  m->track[slot].dropped = 0;
   return slot;
 }
 
@@ -296,8 +353,9 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
   }
   m->why[why]++;
 
-  /* a late drop of the own path of a demand start raises its entry's late counter */
-  if (p->late_report && !p->probation && demand_filter_possible(m, p))
+  /* a late drop of the own path of a demand start raises its entry's late counter, normally
+     counted at the probe of its page */
+  if (p->late_report && !p->probation && !p->late_possible && demand_filter_possible(m, p))
     cpf_m_late_verdict(m, p->root, 1, 0);
 }
 
@@ -332,12 +390,8 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   }
 
   /* a LOW requester's candidate can enter the shadow filter, one in 16 at most */
-  if (m->accuracy_class[origin->requester] == CLASS_LOW) {
-    uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
-    m->shadow_candidates[origin->requester]++;
-    if (m->shadow_lines[origin->requester][hash] < 0xFFFF)
-      m->shadow_lines[origin->requester][hash]++;
-  }
+  if (m->accuracy_class[origin->requester] == CLASS_LOW)
+    shadow_record(m, origin->requester, origin->created, (addr >> 6) & VLINE_MASK);
   if (origin->ctx != m->ctx || origin->priv != m->priv) {
     cpf_m_event(m, CPF_EV_CONTEXT, 1);
     return;
@@ -404,8 +458,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   /* a hop that duplicates a line already issued hands its continuation to the tracker */
   if (hop_valid && !origin->probation && origin->level == LEVEL_L1) {
     const cpf_m_issue_t *issued = issue_find(m->issue_vline, vline_key(p->vline, p->asid));
-    uint32_t age = CPF_M_FIELD(m->regs.tracker, CPF_TRACKER_AGE);
-    if (issued != NULL && issued->cycle + age >= m->cycle)
+    if (issued != NULL && issued->cycle + cpf_m_tracker_life(m, 1) >= m->cycle)
       tracker_allocate(m, issued->pline, hop, origin->ctx, origin->priv);
   }
 }
@@ -451,13 +504,16 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
 
   cpf_m_epoch_cycle_end(m);
 
-  /* A shadow rise needs 16 inserts and enough uses. The block can also insert candidates of
-     chains that the model judged not to run, so only 16 candidates are required, not the 241
-     that one insert in 16 would take. */
+  /* A shadow rise needs the 16th insert, which one insert in 16 candidates gives at the 241st,
+     and enough uses. The uses are summed over every window of the LOW stay. */
   for (r = 0; r < CPF_M_REQUESTERS; r++)
     m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW &&
-                        m->shadow_candidates[r] >= CPF_M_SHADOW_INSERTS &&
+                        m->shadow_candidates[r] >= CPF_M_SHADOW_FIRST_RISE &&
                         m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high;
+
+  /* a probe presented after this edge is first presented in this cycle */
+  if (!probe_valid || m->probe_accepted) m->probe_load_cycle = m->cycle;
+  m->probe_accepted = 0;
 
   /* the match window only runs while the queue side is idle */
   if (request_valid || probe_valid || probes_outstanding > 0) m->slack++;
@@ -476,6 +532,8 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
 
 /* dtlb */
 
+static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe);
+
 void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   cpf_m_probe_t *slot;
   if (m->probe_count >= CPF_M_PROBE_FIFO) return;
@@ -485,7 +543,10 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   slot->priv = priv & 3;
   slot->cycle = m->cycle;
   slot->mark = m->demand_count;
+  slot->first = m->probe_load_cycle;
   m->probe_count++;
+  m->probe_accepted = 1;
+  late_probe(m, slot);
 }
 
 /* A hop candidate whose filter hash matches a translated entry of another line, or any issued
@@ -513,12 +574,98 @@ static int track_only_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
   return 0;
 }
 
+/* an issue recent enough to be in the recent-line filter has the candidate's hash */
+static int recent_hash_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
+  uint32_t hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  uint64_t depth = CPF_M_RECENT_FILTER + CPF_M_PROBE_FIFO;
+  uint64_t seq = m->recent_count > depth ? m->recent_count - depth : 0;
+  for (; seq < m->recent_count; seq++) {
+    int slot = (int)(seq % CPF_M_RECENT_RING);
+    if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
+      return 1;
+  }
+  return 0;
+}
+
+/* The demand-line filter holds the candidate's line hash in the first cycle in which its probe
+   is presented, which saw the accesses sampled before that cycle. */
+static int demand_filter_held(const cpf_model_t *m, const cpf_m_pred_t *p, uint64_t first) {
+  uint64_t end = m->demand_count;
+  uint64_t k;
+  while (end > 0 && m->demand_count - end < CPF_M_DEMAND_RING - CPF_M_DEMAND_FILTER &&
+         m->demand_cycle[(end - 1) % CPF_M_DEMAND_RING] >= first)
+    end--;
+  if (m->demand_count - end >= CPF_M_DEMAND_RING - CPF_M_DEMAND_FILTER) return 0;
+  for (k = 0; k < CPF_M_DEMAND_FILTER && k < end; k++)
+    if (m->demand_hash[(end - 1 - k) % CPF_M_DEMAND_RING] == p->line_hash) return 1;
+  return 0;
+}
+
+/* The only candidate of a probed page owns the probe, so when it reached the queue for sure and
+   its line is surely in the demand-line filter, it is dropped EV_LATE. A candidate that the block
+   need not have made counts too, because a probe of its page shows that the block made it. */
+static int late_drop_sure(const cpf_model_t *m, const cpf_m_pred_t *p, const cpf_m_probe_t *probe) {
+  int throttled = 0;
+  int k;
+  if (p->guess || p->tlb_seen) return 0;
+  if (discard_after(m, p->created, 0) != NEVER) return 0;
+  if (!history_allows(m, p, p->level, &throttled) || throttled) return 0;
+  if (!cpf_m_engine_enabled(m, p->engine)) return 0;
+  if (recent_hash_possible(m, p)) return 0;
+  if (p->hop_valid && track_only_possible(m, p)) return 0;
+  for (k = 0; k < m->probe_count; k++) {
+    const cpf_m_probe_t *other = &m->probe_fifo[(m->probe_head + k) % CPF_M_PROBE_FIFO];
+    if (other != probe && other->vpn == probe->vpn && other->asid == probe->asid &&
+        other->priv == probe->priv && other->cycle >= p->created)
+      return 0;
+  }
+  return demand_filter_held(m, p, probe->first);
+}
+
+/* Every reporting candidate of a probed page may be dropped late in its probe cycle, and its
+   late verdict is counted here rather than when it leaves the match window. */
+static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe) {
+  cpf_m_pred_t *late[CPF_M_FILL_STARTS];
+  cpf_m_pred_t *only = NULL;
+  int candidates = 0;
+  int count = 0;
+  int line;
+  int k;
+
+  for (line = 0; line < 64; line++) {
+    uint64_t vline = (probe->vpn << 6) | (uint64_t)line;
+    int i;
+    for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
+      cpf_m_pred_t *p = &m->pred[i];
+      if (p->state != PRED_LIVE || p->vline != vline || p->asid != probe->asid ||
+          p->priv != probe->priv)
+        continue;
+      candidates++;
+      only = p;
+      if (!p->late_report || p->probation || p->late_possible || !is_corr(p->requester) ||
+          !demand_filter_possible(m, p))
+        continue;
+      p->late_possible = 1;
+      if (count < CPF_M_FILL_STARTS) {
+        late[count++] = p;
+      } else {
+        cpf_m_late_verdict(m, p->root, 1, 0);
+      }
+    }
+  }
+  for (k = 0; k < count; k++) {
+    int sure = candidates == 1 && late[k] == only && late_drop_sure(m, only, probe);
+    late[k]->late_sure = sure;
+    cpf_m_late_verdict(m, late[k]->root, 1, sure);
+  }
+}
+
 static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
   uint64_t pline = (p->ppn << 6) | (p->vline & 63);
   int slot;
   int i;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-    if (m->track[i].valid && m->track[i].pline == pline) return;
+    if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) return;
   slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
   m->track[slot].possible = 1;
   p->ambiguous = 1;
@@ -617,10 +764,18 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
 
 static void accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
   if (accuracy_class == CLASS_LOW && m->accuracy_class[requester] != CLASS_LOW) {
+    int i;
     m->shadow_candidates[requester] = 0;
     m->shadow_uses[requester] = 0;
     m->shadow_rise[requester] = 0;
-    memset(m->shadow_lines[requester], 0, sizeof(m->shadow_lines[requester]));
+    memset(m->shadow_head[requester], 0, sizeof(m->shadow_head[requester]));
+
+    /* candidates made before the class change can still reach the arbiter after it */
+    for (i = 0; i < m->order_count; i++) {
+      const cpf_m_pred_t *p = &m->pred[m->pred_order[(m->order_head + i) % CPF_M_PRED_POOL]];
+      if (p->state == PRED_LIVE && p->requester == requester)
+        shadow_record(m, requester, p->created, p->vline);
+    }
   }
   m->accuracy_class[requester] = accuracy_class;
 }
@@ -878,6 +1033,18 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
              "discard)\n",
              (unsigned long long)m->dut_event[CPF_EV_TLB_FAULT],
              (unsigned long long)m->tlb_response_fault, (unsigned long long)m->tlb_near_discard);
+      mismatches++;
+    }
+
+    /* a hold the model is sure of must be counted, and the others may be */
+    printf("refmodel: EV_LATE_HELD sure %llu possible %llu\n",
+           (unsigned long long)m->model_event[CPF_EV_LATE_HELD],
+           (unsigned long long)m->late_held_possible);
+    if (!counter_read(m, CPF_EV_LATE_HELD) ||
+        m->dut_event[CPF_EV_LATE_HELD] < (uint32_t)m->model_event[CPF_EV_LATE_HELD]) {
+      printf("refmodel: mismatch: EV_LATE_HELD %llu, the model is sure of %llu holds\n",
+             (unsigned long long)m->dut_event[CPF_EV_LATE_HELD],
+             (unsigned long long)m->model_event[CPF_EV_LATE_HELD]);
       mismatches++;
     }
 

@@ -193,6 +193,7 @@ static void test_registers(tally_t *t) {
 /* a self-feeding list walk: ld a0, 8(a0) at one PC is both producer and target */
 #define WALK_PC 0x80001234ull
 #define WALK_LD 0x00853503u /* ld x10, 8(x10) */
+#define WALK_ADDI 0x00850513u /* addi x10, x10, 8 */
 #define WALK_CPC 0x119
 
 static void fill_line(uint32_t *line, int offset, uint64_t value) {
@@ -398,6 +399,115 @@ static void test_discard_and_probation(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* at the reset age an entry matches beats 1 to 1,025 cycles after its request for sure, and
+   up to 1,040 cycles after it depending on the timer phase */
+static void test_tracker_expiry(tally_t *t) {
+  static const int delay[3] = {1025, 1026, 1040};
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  int k;
+  int i;
+
+  /* the walk's tree is recorded for sure here, so only the age can make a chain optional */
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  for (k = 0; k < 4; k++) {
+    uint64_t root = 0x80400000ull + 0x10000ull * (uint64_t)k;
+    uint64_t vpn = (root + 8) >> 12;
+    uint64_t pline = ((0x90400ull + (uint64_t)k) << 6) | (((root + 8) >> 6) & 63);
+    uint64_t next = 0x80800000ull + 0x10000ull * (uint64_t)k;
+    fill_line(line, 8, root);
+    cpf_model_fill(m, line, 0xA00 + (uint64_t)k, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    step(m);
+    cpf_model_probe(m, vpn, 0, 3);
+    step(m);
+    cpf_model_response(m, TLB_HIT, 0x90400ull + (uint64_t)k);
+    EXPECT(t, "request for the expiry test",
+           cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0), CPF_CHECK_PREDICTED);
+    for (i = 0; i < (k < 3 ? delay[k] : 1041); i++) step(m);
+    fill_line(line, 8, next);
+    cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
+    i = find_pred(m, next + 8);
+    if (k == 0)
+      check(t, i >= 0 && !m->pred[i].ambiguous, "hop 1,025 cycles after the request is required",
+            (unsigned long long)i, 0);
+    else if (k < 3)
+      check(t, i >= 0 && m->pred[i].ambiguous, "hop after 1,025 cycles is only allowed",
+            (unsigned long long)i, 0);
+    else
+      EXPECT(t, "no hop 1,041 cycles after the request", i, -1);
+  }
+  cpf_model_destroy(m);
+}
+
+/* a beat sampled in the cycle after a context switch consumes an old-context tracker entry and
+   counts EV_FLUSHED, and a later beat finds the entry freed */
+static void test_tracker_context(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint64_t pline[2];
+  uint64_t flushed;
+  uint64_t context;
+  int k;
+
+  for (k = 0; k < 2; k++) {
+    uint64_t root = 0x80500000ull + 0x10000ull * (uint64_t)k;
+    pline[k] = ((0x90500ull + (uint64_t)k) << 6) | (((root + 8) >> 6) & 63);
+    fill_line(line, 8, root);
+    cpf_model_fill(m, line, 0xB00 + (uint64_t)k, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    step(m);
+    cpf_model_probe(m, (root + 8) >> 12, 0, 3);
+    step(m);
+    cpf_model_response(m, TLB_HIT, 0x90500ull + (uint64_t)k);
+    EXPECT(t, "request for the context test",
+           cpf_model_request(m, pline[k], LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+           CPF_CHECK_PREDICTED);
+    step(m);
+  }
+  cpf_model_commit(m, REC_CONTEXT_SWITCH, WALK_PC + 4, 0, 0, 0, 0, 0, 0, 3, 5);
+  flushed = m->model_event[CPF_EV_FLUSHED];
+  context = m->model_event[CPF_EV_CONTEXT];
+  step(m);
+  fill_line(line, 8, 0x80580000ull);
+  cpf_model_fill(m, line, pline[0], 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
+  EXPECT(t, "old-context tracker hit counts EV_FLUSHED", m->model_event[CPF_EV_FLUSHED],
+         flushed + 1);
+  EXPECT(t, "old-context tracker hit is no EV_CONTEXT", m->model_event[CPF_EV_CONTEXT], context);
+  EXPECT(t, "old-context tracker hit starts nothing", find_pred(m, 0x80580008ull), -1);
+  step(m);
+  fill_line(line, 8, 0x80590000ull);
+  cpf_model_fill(m, line, pline[1], 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
+  EXPECT(t, "old-context entry freed after the settle cycle", m->model_event[CPF_EV_FLUSHED],
+         flushed + 1);
+  EXPECT(t, "freed entry starts nothing", find_pred(m, 0x80590008ull), -1);
+  cpf_model_destroy(m);
+}
+
+/* an edge with the successor's cPC and PC tag but another operation takes the other slot */
+static void test_successor_operation(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint64_t node = 0x80600000ull;
+  int i;
+
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node, node - 0x100 + 8, 3, 0);
+  step(m);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_ADDI, 10, 10, 0, node + 8, 0, 3, 0);
+  step(m);
+  node += 8;
+  for (i = 0; i < 14; i++) {
+    cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 0);
+    node += 0x100;
+    step(m);
+  }
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  EXPECT(t, "second tree recorded", m->model_event[CPF_EV_TREE_RECORDED], 2);
+  EXPECT(t, "load successor keeps slot 0", m->ct[entry].slot[0].succ.op, CPF_OP_LOAD);
+  EXPECT(t, "add successor takes slot 1", m->ct[entry].slot[1].valid, 1);
+  EXPECT(t, "slot 1 holds the add", m->ct[entry].slot[1].succ.op, CPF_OP_ADD);
+  EXPECT(t, "add successor count", m->ct[entry].slot[1].count, 1);
+  cpf_model_destroy(m);
+}
+
 static void test_tracker_age_and_split(tally_t *t) {
   cpf_model_t *m = walk_model();
   uint32_t line[16];
@@ -417,7 +527,7 @@ static void test_tracker_age_and_split(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90008);
   EXPECT(t, "request for the age test", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0),
          CPF_CHECK_PREDICTED);
-  for (i = 0; i < 100 + CPF_M_TRACKER_SLACK + 1; i++) step(m);
+  for (i = 0; i < 96 + CPF_M_TRACKER_TICK + 1; i++) step(m);
   EXPECT(t, "tracker entry ages out", cpf_model_tracker_live(m, pline), 0);
   fill_line(line, 8, 0x80009000ull);
   cpf_model_fill(m, line, pline, 0, 1, ENGINE_CORR, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
@@ -517,12 +627,54 @@ static void test_accuracy_and_shadow(tally_t *t) {
   }
   step(m);
   EXPECT(t, "no rise without uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
-  for (i = 0; i < 9; i++) cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * (uint64_t)i, 1);
+
+  /* a miss before the line could have been filled and a hit are no uses */
+  cpf_model_demand(m, 0x3FF, 0x80100008ull, DEMAND_MISS);
+  for (i = 0; i < CPF_M_SHADOW_FILL; i++) step(m);
+  cpf_model_demand(m, 0x3FF, 0x80101008ull, DEMAND_HIT);
+  cpf_model_demand(m, 0x3FF, 0x80102008ull, DEMAND_PREFETCH_HIT);
+  step(m);
+  EXPECT(t, "no use before the fill time or from a hit", m->shadow_uses[CPF_REQ_CORR_DEMAND], 0);
+
+  /* once the insert must have happened, a hit takes the entry without a use */
+  for (i = 0; i < CPF_M_MATCH_WINDOW; i++) step(m);
+  cpf_model_demand(m, 0x3FF, 0x80102008ull, DEMAND_HIT);
+  step(m);
+  cpf_model_demand(m, 0x3FF, 0x80102008ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "a hit after the insert takes the entry", m->shadow_uses[CPF_REQ_CORR_DEMAND], 0);
+
+  /* both lanes of one cycle are one match, a use when one of them misses */
+  cpf_model_demand(m, 0x3FF, 0x80103008ull, DEMAND_HIT);
+  cpf_model_demand(m, 0x3FF, 0x80103008ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "a hit and a miss of one cycle are a use", m->shadow_uses[CPF_REQ_CORR_DEMAND], 1);
+
+  for (i = 4; i < 12; i++) {
+    if (i == 11) continue;
+    cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * (uint64_t)i, DEMAND_MISS);
+  }
+  step(m);
+  EXPECT(t, "no rise with eight uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+  cpf_model_demand(m, 0x3FF, 0x80100008ull, DEMAND_MISS);
   step(m);
   EXPECT(t, "no rise with nine uses", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
-  cpf_model_demand(m, 0x3FF, 0x80100008ull + 0x1000 * 9ull, 1);
+  cpf_model_demand(m, 0x3FF, 0x80101008ull, DEMAND_MISS);
   step(m);
   EXPECT(t, "shadow uses", m->shadow_uses[CPF_REQ_CORR_DEMAND], 10);
+
+  /* the 16th insert, one in 16 candidates, needs 241 of them */
+  EXPECT(t, "no rise before the 16th insert", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+  for (i = 16; m->shadow_candidates[CPF_REQ_CORR_DEMAND] < CPF_M_SHADOW_FIRST_RISE; i++) {
+    if (m->shadow_candidates[CPF_REQ_CORR_DEMAND] + 1 == CPF_M_SHADOW_FIRST_RISE) {
+      step(m);
+      EXPECT(t, "no rise at 240 candidates", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+    }
+    fill_line(line, 8, 0x80100000ull + 0x1000 * (uint64_t)i);
+    cpf_model_fill(m, line, 0x200000 + (uint64_t)i, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    m->ct[entry].conf = 3;
+  }
+  step(m);
   EXPECT(t, "rise possible", m->shadow_rise[CPF_REQ_CORR_DEMAND], 1);
   r = walk_request(m, 0x80022008ull, 0x90022, CPF_REQ_CORR_DEMAND, LEVEL_L1);
   EXPECT(t, "risen requester issues at MID", r, CPF_CHECK_PREDICTED);
@@ -533,6 +685,67 @@ static void test_accuracy_and_shadow(tally_t *t) {
   EXPECT(t, "MID demotes at pressure 2", r, CPF_CHECK_PREDICTED);
   EXPECT(t, "a second issue does not restart the window", m->accuracy_issued[CPF_REQ_CORR_DEMAND], 2);
   m->pressure = 0;
+  cpf_model_destroy(m);
+}
+
+/* live candidates of a requester that falls to LOW are shadow candidates */
+static void test_shadow_at_low_entry(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  cpf_m_origin_t origin;
+  int i;
+
+  step(m);
+  memset(&origin, 0, sizeof(origin));
+  origin.created = cycle_of(m);
+  origin.priv = 3;
+  origin.engine = ENGINE_STRIDE;
+  origin.requester = CPF_REQ_STRIDE;
+  origin.root = -1;
+  origin.page = 0x80300ull;
+  cpf_m_predict(m, &origin, 0x80300040ull, 0, NULL);
+  EXPECT(t, "no shadow candidate above LOW", m->shadow_candidates[CPF_REQ_STRIDE], 0);
+  for (i = 0; i < CPF_M_ACCURACY_WINDOW; i++)
+    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_STRIDE, 0, 0);
+  EXPECT(t, "LOW after a window without uses", m->accuracy_class[CPF_REQ_STRIDE], CLASS_LOW);
+  EXPECT(t, "live candidate becomes a shadow candidate", m->shadow_candidates[CPF_REQ_STRIDE], 1);
+  for (i = 0; i < CPF_M_SHADOW_FILL; i++) step(m);
+  cpf_model_demand(m, 0x3FF, 0x80300040ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "its line gives a use", m->shadow_uses[CPF_REQ_STRIDE], 1);
+  cpf_model_destroy(m);
+}
+
+/* a shadow entry expires after 513 demand misses from its insert */
+static void test_shadow_life(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  cpf_m_origin_t origin;
+  uint64_t life = CPF_M_SHADOW_LIFE + 2 * CPF_M_MATCH_WINDOW;
+  uint64_t i;
+
+  step(m);
+  m->accuracy_class[CPF_REQ_CORR_HOP] = CLASS_LOW;
+  memset(&origin, 0, sizeof(origin));
+  origin.created = cycle_of(m);
+  origin.priv = 3;
+  origin.engine = ENGINE_CORR;
+  origin.requester = CPF_REQ_CORR_HOP;
+  origin.root = -1;
+  cpf_m_predict(m, &origin, 0x80200000ull, 0, NULL);
+  cpf_m_predict(m, &origin, 0x80201000ull, 0, NULL);
+  EXPECT(t, "shadow candidates recorded", m->shadow_candidates[CPF_REQ_CORR_HOP], 2);
+  for (i = 0; i < CPF_M_SHADOW_FILL; i++) step(m);
+
+  /* misses of other lines age the entries, one short of the life */
+  for (i = 0; i + 1 < life; i++) {
+    cpf_model_demand(m, 0x3FF, 0x90000000ull + 64 * i, DEMAND_MISS);
+    if (i % 2) step(m);
+  }
+  cpf_model_demand(m, 0x3FF, 0x80200000ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "use within the life", m->shadow_uses[CPF_REQ_CORR_HOP], 1);
+  cpf_model_demand(m, 0x3FF, 0x80201000ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "no use after the life", m->shadow_uses[CPF_REQ_CORR_HOP], 1);
   cpf_model_destroy(m);
 }
 
@@ -564,8 +777,8 @@ static void test_demand_filter_and_late(tally_t *t) {
   cpf_model_demand(m, 0x3FF, 0x80032008ull, 1);
   for (i = 0; i < 2 * CPF_M_MATCH_WINDOW; i++) step(m);
   EXPECT(t, "unissued late candidate explained", m->why[WHY_LATE], 1);
-  /* both late candidates count, the first after the issue that came later */
-  EXPECT(t, "late counter may have risen", m->ct[entry].late_high, 2);
+  /* the first late drop counts at its probe, before the issue, and the second when it leaves */
+  EXPECT(t, "late counter may have risen", m->ct[entry].late_high, 1);
   EXPECT(t, "late counter need not have risen", m->ct[entry].late_low, 0);
 
   /* a saturated counter holds 15 demand starts in 16 */
@@ -581,7 +794,7 @@ static void test_demand_filter_and_late(tally_t *t) {
   cpf_model_fill(m, line, 0x500000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
   p = find_pred(m, 0x80050008ull);
   check(t, p >= 0, "the 16th start runs", (unsigned long long)p, 0);
-  EXPECT(t, "turn counter wraps", m->late_turn, 0);
+  EXPECT(t, "turn counter wraps", m->late_turns, 1);
 
   /* a hop never reads the late counter */
   if (p >= 0) {
@@ -599,7 +812,115 @@ static void test_demand_filter_and_late(tally_t *t) {
     fill_line(line, 8, 0x80060000ull);
     cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
     check(t, find_pred(m, 0x80060008ull) >= 0, "hop runs on a saturated entry", 0, 0);
-    EXPECT(t, "hop leaves the turn counter", m->late_turn, 0);
+    EXPECT(t, "hop leaves the turn counter", m->late_turns, 1);
+  }
+  cpf_model_destroy(m);
+}
+
+/* a demand lookup that matches two zero-confidence entries counts in both probation counts */
+static void test_probation_two_matches(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int twin = entry ^ 1;
+  uint32_t line[16];
+  uint64_t alias;
+  int i;
+
+  m->ct[twin] = m->ct[entry];
+  m->ct[twin].pctag ^= 1;
+  for (i = 0; i < 2; i++) {
+    cpf_m_ct_t *e = &m->ct[i ? twin : entry];
+    e->conf = 0;
+    e->conf_low = 0;
+    e->conf_high = 0;
+    e->probation = 0;
+  }
+  alias = m->model_event[CPF_EV_ALIAS];
+  fill_line(line, 8, 0x80780000ull);
+  cpf_model_fill(m, line, 0x780000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "two matches count EV_ALIAS", m->model_event[CPF_EV_ALIAS], alias + 1);
+  EXPECT(t, "first match counts a lookup", m->ct[entry].probation, 1);
+  EXPECT(t, "second match counts a lookup", m->ct[twin].probation, 1);
+
+  /* at the period the count restarts and nothing starts */
+  m->ct[entry].probation = 15;
+  fill_line(line, 8, 0x80790000ull);
+  cpf_model_fill(m, line, 0x790000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "turn of a double match restarts the count", m->ct[entry].probation, 0);
+  EXPECT(t, "other entry counts on", m->ct[twin].probation, 2);
+  EXPECT(t, "double match starts nothing", find_pred(m, 0x80790008ull), -1);
+  cpf_model_destroy(m);
+}
+
+/* three sure late drops saturate the counter, and the next demand starts are held */
+static void test_late_saturation(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint32_t line[16];
+  uint64_t held;
+  int i;
+  int k;
+
+  /* the walk's tree is recorded for sure here, so its chains are required */
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  for (k = 0; k < 3; k++) {
+    uint64_t node = 0x80700000ull + 0x10000ull * (uint64_t)k;
+    cpf_model_demand(m, 0x3FF, node + 8, DEMAND_MISS);
+    for (i = 0; i < 4; i++) step(m);
+    EXPECT(t, "late drop request refused",
+           walk_request(m, node + 8, 0x90700 + 0x10 * (uint64_t)k, CPF_REQ_CORR_DEMAND, LEVEL_L1),
+           CPF_CHECK_DEMAND_FILTER);
+    step(m);
+  }
+  EXPECT(t, "sure late drops raise the lower bound", m->ct[entry].late_low, CPF_M_LATE_MAX);
+
+  /* right after the last verdict the block may not have it yet */
+  fill_line(line, 8, 0x80740000ull);
+  cpf_model_fill(m, line, 0x740000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  i = find_pred(m, 0x80740008ull);
+  check(t, i >= 0 && m->pred[i].ambiguous, "start right after the verdict is only allowed",
+        (unsigned long long)i, 0);
+  EXPECT(t, "turn count unsure after it", m->late_turns, 3);
+
+  /* once settled, a lookup is held unless the turn count can be 15 */
+  for (i = 0; i < CPF_M_LATE_SETTLE; i++) step(m);
+  held = m->model_event[CPF_EV_LATE_HELD];
+  fill_line(line, 8, 0x80750000ull);
+  cpf_model_fill(m, line, 0x750000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "settled saturated counter holds the start", find_pred(m, 0x80750008ull), -1);
+  EXPECT(t, "sure hold counted", m->model_event[CPF_EV_LATE_HELD], held + 1);
+  EXPECT(t, "turn count advances", m->late_turns, 6);
+
+  /* a second candidate in the page can own the probe, so the drop is not sure */
+  m->ct[entry].late_low = 0;
+  m->ct[entry].late_high = 0;
+  cpf_model_demand(m, 0x3FF, 0x80760008ull, DEMAND_MISS);
+  for (i = 0; i < 4; i++) step(m);
+  fill_line(line, 8, 0x80760F00ull);
+  cpf_model_fill(m, line, 0x760001, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "late drop of a shared page request refused",
+         walk_request(m, 0x80760008ull, 0x90760, CPF_REQ_CORR_DEMAND, LEVEL_L1),
+         CPF_CHECK_DEMAND_FILTER);
+  EXPECT(t, "shared page late drop is possible", m->ct[entry].late_high, 1);
+  EXPECT(t, "shared page late drop is not sure", m->ct[entry].late_low, 0);
+
+  /* an access after the candidate and before the probe's first cycle makes the drop sure, and
+     one sampled at the edge that starts that cycle does not */
+  for (k = 0; k < 2; k++) {
+    uint64_t node = 0x80770000ull + 0x10000ull * (uint64_t)k;
+    m->ct[entry].late_low = 0;
+    m->ct[entry].late_high = 0;
+    fill_line(line, 8, node);
+    cpf_model_fill(m, line, 0x770000 + (uint64_t)k, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    step(m);
+    if (k == 0) cpf_model_demand(m, 0x3FF, node + 8, DEMAND_MISS);
+    step(m);
+    if (k == 1) cpf_model_demand(m, 0x3FF, node + 8, DEMAND_MISS);
+    cpf_model_probe(m, (node + 8) >> 12, 0, 3);
+    EXPECT(t, "late drop possible after the candidate", m->ct[entry].late_high, 1);
+    EXPECT(t, k == 0 ? "access before the probe cycle is held" : "access of the probe cycle is not",
+           m->ct[entry].late_low, k == 0 ? 1 : 0);
+    step(m);
   }
   cpf_model_destroy(m);
 }
@@ -905,12 +1226,19 @@ int main(void) {
   test_chain(&tally);
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
+  test_tracker_expiry(&tally);
+  test_successor_operation(&tally);
+  test_tracker_context(&tally);
   test_stride(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
+  test_shadow_life(&tally);
+  test_shadow_at_low_entry(&tally);
   test_demand_filter_and_late(&tally);
+  test_late_saturation(&tally);
+  test_probation_two_matches(&tally);
   test_track_only(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);

@@ -36,10 +36,15 @@
 #define CPF_M_CONTEXT_SETTLE 4
 #define CPF_M_HISTOGRAM 16
 #define CPF_M_SHADOW_INSERTS 16
+#define CPF_M_SHADOW_SAMPLE 16
+#define CPF_M_SHADOW_FIRST_RISE ((CPF_M_SHADOW_INSERTS - 1) * CPF_M_SHADOW_SAMPLE + 1)
+#define CPF_M_SHADOW_FILL 18
+#define CPF_M_SHADOW_LIFE 513
 #define CPF_M_DEMAND_FILTER 32
 #define CPF_M_LINE_HASHES 4096
 #define CPF_M_LATE_MAX 3
 #define CPF_M_LATE_TURN 16
+#define CPF_M_LATE_SETTLE 24
 #define CPF_M_FILL_STARTS 16
 #define CPF_M_RECENT_FILTER 32
 #define CPF_M_RECENT_RING 64
@@ -50,7 +55,7 @@
 #define CPF_M_MATCH_WINDOW 128
 #define CPF_M_SETTLE 64
 #define CPF_M_EPOCH_SETTLE 64
-#define CPF_M_TRACKER_SLACK 16
+#define CPF_M_TRACKER_TICK 16
 #define CPF_M_DUP_LIFE 4096
 #define CPF_M_TRIGGER_LIMIT 256
 #define CPF_M_PATTERN_SETTLE 4
@@ -69,6 +74,7 @@
 #define CPF_M_PROBE_FIFO 8
 #define CPF_M_READ_HISTORY 8
 #define CPF_M_DEMAND_RING 4096
+#define CPF_M_SHADOW_RECORDS 16384
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -154,6 +160,8 @@ typedef struct {
   int uncertain;
   int late_low;
   int late_high;
+  int late_prev_high;
+  uint64_t late_changed;
   int conf_low;
   int conf_high;
   uint64_t conf_up;
@@ -321,6 +329,7 @@ typedef struct {
   int alt_valid;
   cpf_m_hop_t alt;
   uint64_t allocated;
+  uint64_t dropped;
 } cpf_m_track_t;
 
 typedef struct {
@@ -393,7 +402,18 @@ typedef struct {
   int priv;
   uint64_t cycle;
   uint64_t mark;
+  uint64_t first;
 } cpf_m_probe_t;
+
+/* a candidate of a LOW requester that may have entered the shadow filter */
+typedef struct {
+  uint64_t seq;
+  uint64_t next_seq;
+  uint64_t created;
+  uint64_t slack;
+  uint64_t misses;
+  uint64_t matched;
+} cpf_m_shadow_t;
 
 struct cpf_model {
   int commit_width;
@@ -482,7 +502,10 @@ struct cpf_model {
   uint64_t shadow_candidates[CPF_M_REQUESTERS];
   uint64_t shadow_uses[CPF_M_REQUESTERS];
   int shadow_rise[CPF_M_REQUESTERS];
-  uint16_t shadow_lines[CPF_M_REQUESTERS][CPF_M_LINE_HASHES];
+  uint64_t shadow_head[CPF_M_REQUESTERS][CPF_M_LINE_HASHES];
+  cpf_m_shadow_t shadow[CPF_M_SHADOW_RECORDS];
+  uint64_t shadow_count;
+  uint64_t demand_misses;
 
   /* demand-line filter: every demand access in order, with its sequence number */
   uint32_t demand_hash[CPF_M_DEMAND_RING];
@@ -490,9 +513,9 @@ struct cpf_model {
   uint64_t demand_count;
   uint64_t demand_last[CPF_M_LINE_HASHES];
 
-  /* late-turn counter of the table, exact while turn_known */
-  int late_turn;
-  int late_turn_known;
+  /* late-turn count of the table, as the set of values it can have */
+  uint32_t late_turns;
+  uint64_t late_held_possible;
   uint64_t fill_count;
   uint64_t fill_capacity;
   uint64_t fill_capacity_last;
@@ -510,6 +533,8 @@ struct cpf_model {
   cpf_m_probe_t probe_fifo[CPF_M_PROBE_FIFO];
   int probe_head;
   int probe_count;
+  uint64_t probe_load_cycle;
+  int probe_accepted;
   cpf_m_xlate_t xlate[CPF_M_XLATE_RING];
   int xlate_head;
   int xlate_by_ppn[CPF_M_XLATE_HASH];
@@ -566,11 +591,13 @@ void cpf_m_confidence(cpf_model_t *m, int root, int change);
 void cpf_m_confidence_maybe(cpf_model_t *m, int root);
 void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure);
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr);
+void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome);
 int cpf_m_requester_engine(int requester);
 int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pctag);
 int cpf_m_ct_find_load(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv);
 int cpf_m_engine_enabled(const cpf_model_t *m, int engine);
 int cpf_m_window_ok(const cpf_m_regs_t *regs, uint64_t ppn);
+uint64_t cpf_m_tracker_life(const cpf_model_t *m, int longest);
 
 #define CPF_M_FIELD(value, name) (((value) & name##_MASK) >> name##_SHIFT)
 

@@ -113,7 +113,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed and trace tests | `make test` | 74 tests, none listed as a known issue. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (211 checks). The test phase took 417 s |
+| unit, directed and trace tests | `make test` | 74 tests, none listed as a known issue. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (now 266 checks). The test phase took 417 s |
 | SymbiYosys proofs (20, see `doc/verification.rst`) | `make formal` | 20 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10). On two jobs with the default limit of 540 s a proof, 18 passed in 1,079 s and the queue check and the start-queue proof ran past the limit, on a machine shared at a load of 20 to 30. Run again with the CI limit of 1,800 s, those two passed in 1,100 s and 667 s. The last CI run, before the sample table and detector proofs, took 436 s on three jobs |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (986 of 1,008), 98.3% of branches (1,029 of 1,047), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below. Measured on the design before the shared baseline blocks, the storage reductions and the shadow filter's timers, and not run again since |
@@ -165,14 +165,13 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target and every missing feature is listed here.
 
 - The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Four rounds of design changes have now been measured. In the fourth, a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, because most correlation requests on ptr_array, hash_chain and csr_spmv found their line already in the L1 while hits on those lines counted as shadow uses. Accuracy rose from 25.7% to 45.1% and noise fell from 0.889 to 0.188, but coverage fell from 2.7% to 1.8%, because the friendly-producer requester of hash_chain (about a quarter of its issued lines used) now stays at LOW. On ptr_array that requester still rises out of LOW (15 times in the run, counted by a probe bound to the arbiter that is not part of the testbench, with 734 uses of its 1,579 shadow entries) while 2,079 of the 2,169 correlation requests found their line already in the L1 or in flight, so its candidates reach the arbiter in time but its requests do not leave in time. Where they are held (the queue, which is full 48,516 times, or the request port, which waits for a free L1 MSHR) was not measured. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known. Measured on the design before this change, the requests of ptr_array and csr_spmv that were not used were nearly all for lines that the target load had read shortly before (`dv/scripts/trace_summary.py --score-split`), so the chains that friendly-producer fills start finish after the core. Either the stride prefetches of `p` and `col` do not run far enough ahead, or the chains behind them wait in the queue and the line buffers, and which of the two was not measured.
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every trace replay and directed test passes its scoreboard at seed 1 at the default parameters, and `dv/known_issues.txt` lists no test, but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
-  - It never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start.
-  - It allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
-  - It counts any demand access to a sampled line as a shadow use, while the block counts only a demand miss after the fill time and before the entry expires, so it cannot catch a requester that rises too early.
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, every directed test and the 18 trace replays (each kernel with the correlation engine off, on and under noise) pass their scoreboards at seed 1 at the default parameters, and `dv/known_issues.txt` lists no test, but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
+  - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must reach the number of holds that the model is sure of, and it has no upper bound. At seed 1 the model was sure of all 15 holds of the directed test `late_held`, but only of 7 of the 2,066 holds on csr_spmv and 3 of the 23,480 on bfs, and of none on the other replays.
+  - It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. It does not see feedback between a rise and the requester's first issue, so it starts the new issue window at that issue with no used events.
+  - It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window.
   - After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue.
   - Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero.
   - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required.
-  - A successor slot matches on cPC and PC tag only, where the specification also compares the operation, a tracker hit from another context is counted as `EV_CONTEXT` where the specification counts `EV_FLUSHED`, a demand lookup that matches two entries counts no probation (the specification is not clear there), and tracker entries may expire from 1,009 cycles, while the earliest expiry of the specification is 1,025.
 - Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+65.2 ps) and the source predictor (+73.3 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
 - Storage of tables and queues is 3,467.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 117.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
