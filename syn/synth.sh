@@ -66,5 +66,7 @@ if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ] || [ -z "$tns" ]; then
 fi
 echo "synth: cells $cells, area $area um2, worst setup slack $wns ps, total negative slack $tns ps (slow corner, before placement)"
 grep '^unit ' sta.log | sed 's/^/synth: /' > units.txt || { echo "synth: the per-unit report is missing"; exit 1; }
-cat units.txt
+"$root/syn/synth_units.py" reports/asap7/cpf_top/base/synth_stat.txt | sed 's/^/synth: /' > unit_cells.txt ||
+  { echo "synth: the per-unit cell count failed"; exit 1; }
+cat unit_cells.txt units.txt
 awk '$1 + 0 < 0 {bad = 1} END {exit bad}' <<< "$wns" || { echo "synth: negative slack at 533 MHz"; exit 1; }
