@@ -485,8 +485,10 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
 Cells per unit
 ==============
 
-``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7.
-Its last run gave 436,702 cells and 56,140 um2, with a worst setup slack of -271.9 ps at the slow corner before placement, on a path from one chain context's state register to another context's successor register.
+``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
+Its last run gave 432,016 cells and 55,629 um2, with a worst setup slack of -254.1 ps at the slow corner before placement.
+The failing path starts at one chain context's state register, passes the executor's lookup selection and a chain lookup port of the correlation table, and ends at another context's successor register.
+That run was made on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to this path.
 
 .. list-table::
    :header-rows: 1
@@ -498,47 +500,52 @@ Its last run gave 436,702 cells and 56,140 um2, with a worst setup slack of -271
      - 74,713
      - 7,302
    * - commit ingest
-     - 46,902
+     - 47,008
      - 4,622
    * - correlation detector
-     - 46,574
-     - 5,968
+     - 44,801
+     - 5,648
    * - data extractor
      - 42,761
      - 4,019
    * - prefetch queue
-     - 39,058
-     - 3,842
+     - 38,186
+     - 3,665
    * - chain executor
-     - 37,030
-     - 3,434
+     - 36,094
+     - 3,343
    * - source predictor
      - 35,876
      - 769
    * - stride and stream engine
-     - 27,901
+     - 27,600
      - 3,860
    * - sample table
      - 26,883
      - 1,786
-   * - spatial engine
-     - 21,297
-     - 3,906
+   * - spatial engine (table and replay issue block)
+     - 20,974
+     - 3,762
    * - registers and counters
      - 17,565
      - 1,665
    * - issued-prefetch tracker
-     - 10,952
+     - 10,934
      - 1,556
    * - arbiter
-     - 7,488
-     - 837
+     - 8,147
+     - 974
+   * - top level
+     - 474
+     - 146
+   * - total
+     - 432,016
+     - 43,117
 
-The rows of the commit ingest, the stride and stream engine and the spatial engine come from unit runs of the same flow, which synthesize one unit alone (hierarchically, with the same SDC) and time it at the slow corner before placement, and not from ``make synth``.
-Unit runs of the design before its baseline engines shared their submodules gave 47,428 cells for the commit ingest, 28,685 for the stride and stream engine and 21,070 for the spatial engine.
-Each of the three meets 533 MHz in its unit run, with a worst setup slack of +474.9 ps, +402.8 ps and +797.6 ps.
-The flop count of 43,553 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
-The commit ingest keeps 29,114 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
+The flow keeps a module as its own level only above a minimum size and dissolves the smaller ones into their parents.
+The spatial engine and its replay are dissolved into the top level, so the spatial row holds the region table and the replay's issue block, and the engine's own registers count in the top-level row with the reset synchronizer.
+The flop count of 43,117 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
+The commit ingest keeps 28,777 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
 
 *****
 Units

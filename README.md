@@ -79,7 +79,7 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and cover-point coverage (`COV_REUSE=1` reports from the runs of `make test COVERAGE=1` and runs again only those whose build has changed) |
 | `make sweep` | repeats the directed tests and the trace replays at the parameter sets of `mk/sweep.mk` (each parameter around the default, and two corners) |
-| `make synth` | synthesizes the design with the OpenROAD flow (ASAP7) and times the netlist at the slow corner, for the whole design and into each unit |
+| `make synth` | synthesizes the design with the OpenROAD flow (ASAP7), counts the cells and flops of each unit and times the netlist at the slow corner, for the whole design and into each unit |
 | `make gates` | runs the directed test `latency_demand` on the netlist of the last `make synth` (Verilator with the ASAP7 cell models of the flow), then starts the netlist with every flop and input at X in Icarus, drives reset and fails if a control output is unknown |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) and fails on negative setup or hold slack, a router DRC violation or an unrouted net |
 
@@ -116,32 +116,32 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | unit, directed and trace tests | `make test` | 74 tests, none listed as a known issue. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (211 checks). The test phase took 417 s |
 | SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 436 s on three jobs beside the other CI targets |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (986 of 1,008), 98.3% of branches (1,029 of 1,047), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
-| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below. Measured on the design before the shared baseline blocks, the storage reductions and the shadow filter's timers, and not run again since |
+| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 432,016 cells (43,117 flops), 55,629 um2, worst setup slack -254.1 ps, total negative slack -95,436 ps, the cells and flops of each unit in the table of `doc/microarchitecture.rst`, and the worst path into each unit in the table below. Measured on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to the chain executor's failing path. The run before it, on the design before those three changes, gave 436,702 cells and -271.9 ps |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_regs`: 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. `cpf_spatial`, laid out from the design before the shared baseline blocks: 21,584 cells, setup +288.1 ps, hold +42.3 ps, 20,961 nets routed, no DRC violation. `cpf_pf_tracker`, laid out from the design before the requester IDs: 12,406 cells, setup +83.7 ps, hold +23.5 ps, every net routed, no DRC violation |
 | gate-level checks of the netlist of `make synth`: the directed test `latency_demand` in Verilator with the ASAP7 cell models of the flow, and the reset from X in Icarus | `make gates` | reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end. `latency_demand` failed: the Verilator build of its testbench with the netlist was stopped unfinished after 33 minutes |
 | mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | last CI run, eight copies at once: 28 rows, 21 killed by the single test of their row, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 2,822 s. The target failed on three rows: row 22 did not build because the out-of-memory killer stopped its compile, the unmodified directed suite that judges row 28 ran past the wall-clock limit of 1,200 s, and row 3 survived its test `latency_hop`. Row 3 now sits on the lane-valid register of the spatial table's second stage, and `spatial_replay` kills it (run on the built mutant copy, and it passes on the unmodified design). CI now builds at most one copy per 5 GB of memory (four on this machine) and allows an hour for a test run. A second run on a clean clone, with five copies at once, had killed rows 3 (by `spatial_replay`), 22 and 28 and proved rows 32 and 33 when this table was written, and had not finished |
 
 The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
 A path counts for the unit of its end point.
-The flow dissolves `cpf_spatial` and `cpf_reset_sync` into the top level, so the spatial engine appears as its table and its replay, and its own registers count under `cpf_top` with the output ports.
+The flow keeps a module as its own level only above a minimum size, so `cpf_spatial`, `cpf_spatial_replay` and `cpf_reset_sync` are dissolved into the top level. The spatial engine appears as its table and its replay's issue block, and its own registers count under `cpf_top` with the output ports.
 
 | instance | worst setup slack (ps) | start point | end point |
 | --- | --- | --- | --- |
-| `u_arbiter` | +634.7 | `u_commit_ingest/u_context/current_ctx[2]` | `u_arbiter/arbiter_queue_candidate_s9[121]` |
-| `u_chain_executor` | -271.9 | `u_chain_executor/g_context[1].u_context/state_q[0]` | `u_chain_executor/g_context[3].u_context/succ_q[24]` |
-| `u_commit_ingest` | +577.1 | `u_commit_ingest/record_valid_s1[4]` | `u_commit_ingest/u_context/map_older_q[15]` |
-| `u_corr_detector` | +210.6 | `u_corr_detector/u_build/valid_d1[3]` | `u_corr_detector/u_fifo/storage_q[855]` |
-| `u_corr_table` | +266.5 | `u_commit_ingest/u_context/current_ctx[2]` | `u_corr_table/entry_probation_q[217]` |
-| `u_data_extractor` | +65.2 | `u_commit_ingest/u_context/current_ctx[2]` | `u_data_extractor/buffer_old_q` |
-| `u_pf_tracker` | +441.5 | `u_commit_ingest/u_context/current_ctx[2]` | `u_pf_tracker/flushed_backlog_q[4]` |
-| `u_prefetch_queue` | +273.0 | `dtlb_cpf_rsp_s11[45]` | `u_prefetch_queue/u_events/events_regs_events[68]` |
+| `u_arbiter` | +588.3 | `u_commit_ingest/u_context/current_ctx[2]` | `u_arbiter/arbiter_regs_events[76]` |
+| `u_chain_executor` | -254.1 | `u_chain_executor/g_context[1].u_context/state_q[1]` | `u_chain_executor/g_context[2].u_context/succ_q[25]` |
+| `u_commit_ingest` | +570.6 | `u_commit_ingest/record_s1[423]` | `u_commit_ingest/u_cand_match/ingest_sample_tag_s2[18]` |
+| `u_corr_detector` | +237.3 | `u_corr_detector/u_build/valid_d1[3]` | `u_corr_detector/u_fifo/count[4]` |
+| `u_corr_table` | +245.1 | `u_commit_ingest/u_context/current_ctx[2]` | `u_corr_table/entry_probation_q[217]` |
+| `u_data_extractor` | +43.8 | `u_commit_ingest/u_context/current_ctx[2]` | `u_data_extractor/buffer_old_q` |
+| `u_pf_tracker` | +470.0 | `u_commit_ingest/u_context/current_ctx[1]` | `u_pf_tracker/flushed_backlog_q[3]` |
+| `u_prefetch_queue` | +206.6 | `dtlb_cpf_rsp_s11[22]` | `u_prefetch_queue/u_verdict_fifo/storage_q[70]` |
 | `u_regs` | +773.9 | `apb_cpf_paddr_s0[10]` | `u_regs/regs_apb_prdata_s0[14]` |
 | `u_sample_table` | +234.9 | `u_sample_table/entry_total_q[91]` | `u_sample_table/entry_total_q[53]` |
-| `u_source_predictor` | +73.3 | `u_commit_ingest/ingest_all_lane_s2[434]` | `u_source_predictor/confident_q[1]` |
-| `u_spatial.u_spatial_replay` | +179.1 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.u_spatial_replay/work_valid_q` |
-| `u_spatial.u_spatial_table` | +830.3 | `u_spatial.u_spatial_table/region_s2[14]` | `u_spatial.u_spatial_table/gen_tag_q[250]` |
-| `u_stride_stream` | +280.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_stride_stream/u_stride_generator/work_q[93]` |
-| `cpf_top` | +525.6 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.spatial_regs_events[86]` |
+| `u_source_predictor` | +58.7 | `u_commit_ingest/lane_valid_s2[1]` | `u_source_predictor/confident_q[1]` |
+| `u_spatial.u_spatial_replay.u_issue` | +379.6 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.u_spatial_replay.u_issue/issue_parent_work[43]` |
+| `u_spatial.u_spatial_table` | +772.4 | `u_spatial.u_spatial_table/tag_s2[8]` | `u_spatial.u_spatial_table/evict_key_s3[13]` |
+| `u_stride_stream` | +277.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_stride_stream/stride_regs_events[87]` |
+| `cpf_top` | +445.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.spatial_regs_events[85]` |
 
 The parameter sweep was measured by `make sweep` and its per-set targets (`make sweep-cw8_ct64_ne8`), with the directed suite of 51 tests at each of the nine sets and three sets built at a time, each Verilator build on one compile job, on an eight-core machine shared with other builds and a layout run. The trace replays of the sweep were not run at any set, because the builds of the directed suite took the time (about 30 minutes per set). A known issue in the table is a test that fails at the set, fails at the default set too and is listed in `dv/known_issues.txt` (`requester_throttle`, `shadow_recover`, `hop_hash_collision`, `hop_filter_collision` and `accuracy_l1_used` at every set). The time is the wall-clock time from the start of the set's build to its last result.
 
@@ -173,7 +173,7 @@ Every missed target and every missing feature is listed here.
   - Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero.
   - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required.
   - A successor slot matches on cPC and PC tag only, where the specification also compares the operation, a tracker hit from another context is counted as `EV_CONTEXT` where the specification counts `EV_FLUSHED`, a demand lookup that matches two entries counts no probation (the specification is not clear there), and tracker entries may expire from 1,009 cycles, while the earliest expiry of the specification is 1,025.
-- Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -271.9 ps at the slow corner before placement, from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+65.2 ps) and the source predictor (+73.3 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
+- Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -254.1 ps at the slow corner before placement (-271.9 ps on the design before the shared baseline blocks), from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702, and to 432,016 on this design. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+43.8 ps) and the source predictor (+58.7 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
 - Storage of tables and queues is 3,467.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 117.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Four units have been laid out and pass: `cpf_arbiter` and `cpf_regs` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. The last run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran, and `cpf_stride_stream` had not finished. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
