@@ -1,7 +1,6 @@
 # synthesis of the whole design and the gate-level checks of its netlist
 
 SYNTH_WORK = $(or $(SYNTH_DIR),$(or $(TMPDIR),/tmp)/cpf-synth)
-GATES_TEST ?= latency_demand
 
 .PHONY: synth gates
 
@@ -10,4 +9,4 @@ synth:
 
 # the netlist of the last make synth in SYNTH_WORK, at the default parameters
 gates:
-	GATES_TB="$(DIRECTED_TB)" GATES_C="$(CURDIR)/$(DIRECTED_C)" syn/gates.sh $(SYNTH_WORK) $(BUILD)/gates $(GATES_TEST)
+	VERILATOR=$(VERILATOR) syn/gates.sh $(SYNTH_WORK) $(BUILD)/gates

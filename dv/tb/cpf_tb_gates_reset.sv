@@ -42,7 +42,7 @@ module cpf_tb_gates_reset;
   assign handshake_low = inputs_idle ? 1'b0 : 1'bx;
   assign handshake_high = inputs_idle ? 1'b1 : 1'bx;
 
-  cpf_top_netlist u_dut (
+  cpf_top u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .core_cpf_commit_valid_s0(commit_valid),
