@@ -60,7 +60,8 @@ if grep 'expects [0-9]* bit' "$build/demand_build.log"; then
   echo "gates: a port of the demand testbench does not match the netlist"
   exit 1
 fi
-vvp -n "$build/demand.vvp" > "$build/netlist_demand.log" 2>&1
+# about 3 cycles a second, so an hour is far beyond the test's 900 cycles
+timeout 3600 vvp -n "$build/demand.vvp" > "$build/netlist_demand.log" 2>&1
 netlist_result=$(result_of "$build/netlist_demand.log")
 grep '^gates_demand: ' "$build/netlist_demand.log" | sed 's/^gates_demand: /gates: netlist: /'
 if [ -z "$netlist_result" ]; then
