@@ -535,7 +535,8 @@ module cpf_tb_gates_demand;
         $display("gates_demand: error latency %0d cycles, limit %0d", latency, LATENCY_LIMIT);
         error_count++;
       end
-      if ((request_requester != REQ_CORR_DEMAND) || (request_asid != ASID_A) || request_cancel) begin
+      if ((request_requester != REQ_CORR_DEMAND) || (request_asid != ASID_A) ||
+          request_cancel) begin
         $display("gates_demand: error request carries requester %0d, asid 0x%04h, cancel %0d",
                  request_requester, request_asid, request_cancel);
         error_count++;
