@@ -116,7 +116,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | unit, directed and trace tests | `make test` | 74 tests, none listed as a known issue. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (211 checks). The test phase took 417 s |
 | SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 436 s on three jobs beside the other CI targets |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (986 of 1,008), 98.3% of branches (1,029 of 1,047), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
-| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 432,016 cells (43,117 flops), 55,629 um2, worst setup slack -254.1 ps, total negative slack -95,436 ps, the cells and flops of each unit in the table of `doc/microarchitecture.rst`, and the worst path into each unit in the table below. Measured on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to the chain executor's failing path. The run before it, on the design before those three changes, gave 436,702 cells and -271.9 ps |
+| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 432,016 cells (43,117 flops), 55,629 um2, worst setup slack -254.1 ps, total negative slack -95,436 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. Measured on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to the chain executor's failing path. The run before it, on the design before those three changes, gave 436,702 cells and -271.9 ps |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_regs`: 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. `cpf_spatial`, laid out from the design before the shared baseline blocks: 21,584 cells, setup +288.1 ps, hold +42.3 ps, 20,961 nets routed, no DRC violation. `cpf_pf_tracker`, laid out from the design before the requester IDs: 12,406 cells, setup +83.7 ps, hold +23.5 ps, every net routed, no DRC violation |
 | gate-level checks of the netlist of `make synth`: a top-level demand test on the RTL and on the netlist, and the reset from X in Icarus | `make gates` | passed on the 432,016-cell netlist above, in about 13 minutes. The demand test trains for 777 cycles (three correlation edges written), and both the RTL and the netlist present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. The netlist run took 361 s in Icarus, the compile included, and the RTL run 259 s, most of it the Verilator build. Reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end |
 | mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | last CI run, eight copies at once: 28 rows, 21 killed by the single test of their row, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 2,822 s. The target failed on three rows: row 22 did not build because the out-of-memory killer stopped its compile, the unmodified directed suite that judges row 28 ran past the wall-clock limit of 1,200 s, and row 3 survived its test `latency_hop`. Row 3 now sits on the lane-valid register of the spatial table's second stage, and `spatial_replay` kills it (run on the built mutant copy, and it passes on the unmodified design). CI now builds at most one copy per 5 GB of memory (four on this machine) and allows an hour for a test run. A second run on a clean clone, with five copies at once, had killed rows 3 (by `spatial_replay`), 22 and 28 and proved rows 32 and 33 when this table was written, and had not finished |
