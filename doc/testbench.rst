@@ -312,13 +312,13 @@ Coverage compares the target misses with the run in which the correlation engine
      - 0.0%
      - 23,482 demand triggers held back by the late counter, 3,136 late drops
    * - ``bfs``
-     - two loads of the traversal (PCs 0x8000007e and 0x80000060)
-     - friendly producer on ``queue`` for the vertex record, a demand beat of the record for ``visited[u]``
+     - ``visited[u]`` and the vertex record (PCs 0x8000007e and 0x80000060)
+     - friendly producer on ``queue`` for the vertex record, and a hop from the record for ``visited[u]``
      - 0.0%
      - 23,480 held back late, 2,514 late drops, 23,081 throttled
    * - ``hash_chain``
-     - the bucket head and chain-node loads (PCs 0x8000005e and 0x80000054)
-     - demand beats and hops along the chain
+     - the chain-node and bucket-head loads (PCs 0x8000005e and 0x80000054)
+     - friendly producer on the query key for the bucket head, and a hop from the bucket line for the node
      - 0.0%
      - 21,808 throttled, 9,594 held back late, 1,456 shadow entries with 388 uses
    * - ``cond_gather``
@@ -337,21 +337,110 @@ Coverage compares the target misses with the run in which the correlation engine
      - 0.0%
      - 48,055 throttled, 45,837 busy line buffers, 22,619 queue full
 
-``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
-A demand-beat chain can only be late here, which is what the late counter measures: its demand triggers saturate the counter and are held back, and no request is issued in the measured region.
-No friendly producer exists, because nothing walks the list ahead of the core, so a prefetcher of this kind cannot remove these misses, and the kernel counts 0% in the mean of the six.
+Stages of the correlation path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On ``bfs`` the demand-beat chains are late for the same reason: their candidates are dropped by the demand-line filter or held back by the late counter, and no correlation request issues in the measured region.
-Its 1,540 shadow entries belong to the stride and spatial engines, not to a correlation requester.
-No friendly-producer chain on ``queue`` reaches the arbiter, and whether the lines of ``queue`` are ever brought in by a prefetch, which such a chain needs, was not measured.
+The table follows the four kernels with the lowest coverage through the correlation path, from the event counters of the whole run (warm-up and measured region) and the request log that ``+pf_log`` writes.
+It was measured with the testbench run directly at seed 1, which gives the same figures as ``make test``.
+The arbiter's classes are not visible at the ports or in the counters, so the class of a requester is read from the times of its requests in the log.
+The log names the engine of a request and not its requester ID, so the correlation requests of the three trigger kinds are counted together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - ``linked_list``
+     - ``bfs``
+     - ``hash_chain``
+     - ``ptr_array``
+   * - trees recorded
+     - 3,159
+     - 677
+     - 994
+     - 696
+   * - edges written
+     - 4,312
+     - 2,859
+     - 1,827
+     - 348
+   * - demand triggers held back by the late counter
+     - 23,482
+     - 23,480
+     - 9,594
+     - 1,171
+   * - chain starts
+     - 1,568
+     - 2,053
+     - 22,186
+     - 69,442
+   * - ``EV_TRIGGER_BUSY`` (detector busy, or both line buffers taken)
+     - 84,812
+     - 10,887
+     - 24,174
+     - 45,837
+   * - late drops (demand-line filter)
+     - 3,136
+     - 2,514
+     - 1,076
+     - 2,827
+   * - throttled by the arbiter
+     - 0
+     - 23,081
+     - 21,808
+     - 48,055
+   * - shadow entries / shadow uses
+     - 0 / 0
+     - 1,540 / 106
+     - 1,456 / 388
+     - 3,218 / 1,106
+   * - queue full / duplicates (queue, filter)
+     - 0 / 0, 0
+     - 0 / 630, 120
+     - 0 / 742, 5,005
+     - 22,619 / 18,734, 5,595
+   * - correlation requests issued, whole run (used, redundant)
+     - 0
+     - 0
+     - 908 (245, 550)
+     - 4,690 (149, 4,538)
+   * - correlation requests in the measured region (used)
+     - 0
+     - 0
+     - 2 (2)
+     - 2,169 (89)
+   * - baseline requests, whole run: stride, stream, spatial
+     - 0, 0, 112
+     - 257, 43, 257
+     - 2,794, 20, 512
+     - 7,378, 1,942, 258
+
+A redundant request found its line already in the L1 or in flight, so the L1 dropped it and it brought no fill.
+
+``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
+Every one of the 1,568 demand-beat chains that ran produced a late candidate (3,136 late drops, two candidates per chain), the late counters of the node entries saturated, and the other 23,482 demand beats were held back.
+No friendly producer exists, because nothing walks the list ahead of the core, and no prefetch fill carries a hop, so a prefetcher of this kind cannot remove these misses, and the kernel counts 0% in the mean of the six.
+
+On ``bfs`` the correlation path is lost before the correlation engine.
+The vertex record can only be fetched early by a friendly-producer chain, which starts from a baseline prefetch fill of a line of ``queue``.
+The stride engine follows ``queue``, but it also triggered on the neighbor load (PC 0x80000070), whose accesses step 4 bytes through one 64-byte record and merge into the record's MSHR with the outcome ``DEMAND_MISS``.
+Each of those triggers offered lines 12 and 13 lines past the record, in the unused space between records, so the stride requester's first 256 requests had 6 uses.
+It fell to LOW at the end of that first issue window and issued nothing after cycle 26,090, through the remaining 1.09 million cycles, because its shadow entries were mostly those useless lines (106 uses of 1,540 entries, counted over the stride and spatial requesters together).
+The lines of ``queue`` were therefore never prefetched (3 prefetch hits in the measured region), no friendly trigger was captured, and every chain was a demand-beat chain, late for the same reason as on ``linked_list``.
+
+On ``hash_chain`` the friendly chains from the query key reach the bucket head, and the chain node follows as a hop from the bucket line's fill.
+The bucket array is 64 KB, the size of the L1, and 70% of the bucket-head loads hit (4,169 misses in 14,000 lookups), so 550 of the 908 correlation requests were redundant.
+A redundant bucket request brings no fill, so its hop to the chain node, the load with 14,008 of the 18,177 target misses, is lost with it.
+The correlation requests stop at cycle 204,600, in the warm-up, where the friendly requester fell to LOW for the last time, and it stayed LOW through the measured region, where 2 correlation requests issued.
+The shadow filter counted 388 uses of 1,456 entries (27%), close to the miss rate of the bucket head, while a rise needs 10 uses in 16 inserts. These counts include the spatial requester, which was LOW too (136 of its 512 requests used), and the split between the two was not measured.
+
+On ``ptr_array`` the friendly requester rises out of LOW, but 4,538 of its 4,690 requests were redundant, so they were late rather than wrong (see the split below).
+The loop is bound by the L1 MSHRs. 49,970 of the 50,000 weight loads of the measured region miss, the core keeps about 57 iterations in its window, and the measured region takes 2.03 cycles per iteration, which is what 16 MSHRs give at the 31-cycle latency of a line that hits in the L3.
+The request port is ready only while an MSHR is free, so the stride prefetches of ``p`` and the correlation requests behind them wait in the queue (22,619 candidates found it full) while the core's own misses take the MSHRs as they free.
+How long each correlation request waited in the queue, and how much of the delay came from the 45,837 jobs dropped with both line buffers busy, was not measured.
 
 ``cond_gather`` issues requests whose addresses are right and used (a Spike score of 99.5%, 98% used).
 Its coverage is limited by the 9,426 candidates that the arbiter throttles and the 1,534 triggers that find the entry at zero confidence, which the chains of the negative indices can cause. The split of these drops between the causes was not measured.
-
-A shadow use counts only a demand miss that comes after the line could have been filled and before the entry expires (the shadow sampling rule of the specification).
-On ``hash_chain`` this keeps the friendly-producer requester at the LOW class, so only 2 correlation requests issue in the measured region and the coverage of 5.5% that the earlier rule gave is lost, while about a quarter of the lines that this requester issued under the earlier rule were used.
 On ``csr_spmv`` almost all of the 117 issued requests are used (98.3%).
-On ``ptr_array`` the friendly requester still rises out of the LOW class (1,106 shadow uses of 3,218 entries), but almost all of its requests find their line already in the L1 or in flight, so they are late rather than wrong.
 
 The unscored requests of ``csr_spmv`` and ``ptr_array`` were split by where the trace loads their lines after the request is accepted. The split was measured on the design before the shadow rule above, when these kernels issued 439 and 5,161 correlation requests, and was not measured again.
 A line is right when a target load reads it later than the score window, and wrong when no target load reads it again, whether or not another load does.
