@@ -422,27 +422,34 @@ No friendly producer exists, because nothing walks the list ahead of the core, a
 
 On ``bfs`` the correlation path is lost before the correlation engine.
 The vertex record can only be fetched early by a friendly-producer chain, which starts from a baseline prefetch fill of a line of ``queue``.
-The stride engine follows ``queue``, but it also triggered on the neighbor load (PC 0x80000070), whose accesses step 4 bytes through one 64-byte record and merge into the record's MSHR with the outcome ``DEMAND_MISS``.
+The stride engine trains on ``queue``, but it also triggered on the neighbor load (PC 0x80000070), whose accesses step 4 bytes through one 64-byte record and merge into the record's MSHR with the outcome ``DEMAND_MISS``.
 Each of those triggers offered lines 12 and 13 lines past the record, in the unused space between records, so the stride requester's first 256 requests had 6 uses.
 It fell to LOW at the end of that first issue window and issued nothing after cycle 26,090, through the remaining 1.09 million cycles, because its shadow entries were mostly those useless lines (106 uses of 1,540 entries, counted over the stride and spatial requesters together).
 The lines of ``queue`` were therefore never prefetched (3 prefetch hits in the measured region), no friendly trigger was captured, and every chain was a demand-beat chain, late for the same reason as on ``linked_list``.
 
+A stride trigger rule that ignores a miss in the line of the entry's previous access was tried on this kernel, and it is not part of the design.
+With it the stride requester stayed out of LOW (415 stride requests in the whole run, 248 of them used), the arbiter throttled 7,966 candidates instead of 23,081, and the chain starts rose from 2,053 to 5,070, with 255 requests carrying a hop.
+The 294 correlation requests of that run issued between cycles 154,712 and 309,661, in the warm-up, and 21 of them were used, 7 redundant and 266 evicted unused, mostly lines of ``visited``, so the correlation requesters fell to LOW and none issued in the measured region.
+The target misses were 17,170 with the correlation engine on and off, a coverage of 0.0%.
+Whether those lines of ``visited`` were right and evicted before the core reached them, or computed from lines of ``queue`` that the traversal had not yet written, was not measured.
+The reference model did not predict 37 of the hop requests of that run (the first at cycle 154,859), so the run failed, and the disagreement was not resolved.
+
 On ``hash_chain`` the friendly chains from the query key reach the bucket head, and the chain node follows as a hop from the bucket line's fill.
 The bucket array is 64 KB, the size of the L1, and 70% of the bucket-head loads hit (4,169 misses in 14,000 lookups), so 550 of the 908 correlation requests were redundant.
 A redundant bucket request brings no fill, so its hop to the chain node, the load with 14,008 of the 18,177 target misses, is lost with it.
-The correlation requests stop at cycle 204,600, in the warm-up, where the friendly requester fell to LOW for the last time, and it stayed LOW through the measured region, where 2 correlation requests issued.
+After cycle 204,600, in the warm-up, only 2 correlation requests issued, both in the measured region, while the arbiter throttled 21,808 candidates and sampled 1,456 into the shadow filter, so the friendly requester was at LOW.
 The shadow filter counted 388 uses of 1,456 entries (27%), close to the miss rate of the bucket head, while a rise needs 10 uses in 16 inserts. These counts include the spatial requester, which was LOW too (136 of its 512 requests used), and the split between the two was not measured.
 
-On ``ptr_array`` the friendly requester rises out of LOW, but 4,538 of its 4,690 requests were redundant, so they were late rather than wrong (see the split below).
-The loop is bound by the L1 MSHRs. 49,970 of the 50,000 weight loads of the measured region miss, the core keeps about 57 iterations in its window, and the measured region takes 2.03 cycles per iteration, which is what 16 MSHRs give at the 31-cycle latency of a line that hits in the L3.
+On ``ptr_array`` the friendly requester rises out of LOW, but 4,538 of the 4,690 correlation requests were redundant, so they were late rather than wrong (see the split below).
+The loop is bound by the L1 MSHRs. 49,970 of the 50,000 weight loads of the measured region miss, the core keeps about 57 iterations in its window, and the measured region takes 2.03 cycles per iteration, close to the 1.9 cycles per miss that 16 MSHRs give at the 31-cycle latency of an L3 hit.
 The request port is ready only while an MSHR is free, so the stride prefetches of ``p`` and the correlation requests behind them wait in the queue (22,619 candidates found it full) while the core's own misses take the MSHRs as they free.
-How long each correlation request waited in the queue, and how much of the delay came from the 45,837 jobs dropped with both line buffers busy, was not measured.
+How long each correlation request waited in the queue, and how many of the 45,837 ``EV_TRIGGER_BUSY`` counts were extractor jobs dropped with both line buffers busy rather than tree triggers, was not measured.
 
 ``cond_gather`` issues requests whose addresses are right and used (a Spike score of 99.5%, 98% used).
 Its coverage is limited by the 9,426 candidates that the arbiter throttles and the 1,534 triggers that find the entry at zero confidence, which the chains of the negative indices can cause. The split of these drops between the causes was not measured.
 On ``csr_spmv`` almost all of the 117 issued requests are used (98.3%).
 
-The unscored requests of ``csr_spmv`` and ``ptr_array`` were split by where the trace loads their lines after the request is accepted. The split was measured on the design before the shadow rule above, when these kernels issued 439 and 5,161 correlation requests, and was not measured again.
+The unscored requests of ``csr_spmv`` and ``ptr_array`` were split by where the trace loads their lines after the request is accepted. The split was measured on the design before a shadow use had to be a demand miss after the fill time and before the entry expires, when these kernels issued 439 and 5,161 correlation requests, and was not measured again.
 A line is right when a target load reads it later than the score window, and wrong when no target load reads it again, whether or not another load does.
 The split also counts the lines that a target load read in the 2,000 records before the request, and distances are given in executions of the target loads.
 ``dv/scripts/trace_summary.py --score-split`` computes it from a run log, the request log that ``+pf_log`` writes and the trace, and it reports the split without changing the score.
