@@ -342,8 +342,8 @@ Stages of the correlation path
 
 The table follows the four kernels with the lowest coverage through the correlation path, from the event counters of the whole run (warm-up and measured region) and the request log that ``+pf_log`` writes.
 It was measured with the testbench run directly at seed 1, which gives the same figures as ``make test``.
-The arbiter's classes are not visible at the ports or in the counters, so the class of a requester is read from the times of its requests in the log.
-The log names the engine of a request and not its requester ID, so the correlation requests of the three trigger kinds are counted together.
+The log names the engine of a request and not its requester ID, so the correlation requests of the three trigger kinds are counted together there.
+The arbiter's classes and the time a request waits in the queue are visible neither at the ports nor in the counters, so they were counted on ``hash_chain`` and ``ptr_array`` by a probe bound to the arbiter and the queue in a build of its own, which is not part of the testbench and gave the same result lines (second table).
 
 .. list-table::
    :header-rows: 1
@@ -416,6 +416,55 @@ The log names the engine of a request and not its requester ID, so the correlati
 
 A redundant request found its line already in the L1 or in flight, so the L1 dropped it and it brought no fill.
 
+.. list-table:: Correlation requesters by the probe (whole run)
+   :header-rows: 1
+
+   * - kernel, requester
+     - cycles at LOW
+     - falls / rises
+     - shadow inserts / uses
+     - throttled
+     - issued (used)
+     - mean wait in the queue (cycles)
+   * - ``hash_chain``, friendly
+     - 540,698 of 621,249
+     - 3 / 2
+     - 1,293 / 361
+     - 19,366
+     - 775 (188)
+     - 3.0
+   * - ``hash_chain``, hop
+     - 0
+     - 0 / 0
+     - 0 / 0
+     - 0
+     - 130 (54)
+     - 3.0
+   * - ``hash_chain``, demand beat
+     - 0
+     - 0 / 0
+     - 0 / 0
+     - 0
+     - 3 (3)
+     - 3.0
+   * - ``ptr_array``, friendly
+     - 96,064 of 224,495
+     - 16 / 15
+     - 1,579 / 734
+     - 23,460
+     - 4,174 (149)
+     - 229.2
+   * - ``ptr_array``, demand beat
+     - 163,461 of 224,495
+     - 2 / 1
+     - 1,233 / 249
+     - 18,471
+     - 516 (0)
+     - 609.3
+
+The wait runs from the insertion of the candidate into the queue to the acceptance of its request.
+The used counts are the feedback events that the arbiter counted while the requester was not LOW.
+
 ``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
 Every one of the 1,568 demand-beat chains that ran produced a late candidate (3,136 late drops, two candidates per chain), the late counters of the node entries saturated, and the other 23,482 demand beats were held back.
 No friendly producer exists, because nothing walks the list ahead of the core, and no prefetch fill carries a hop, so a prefetcher of this kind cannot remove these misses, and the kernel counts 0% in the mean of the six.
@@ -438,12 +487,14 @@ On ``hash_chain`` the friendly chains from the query key reach the bucket head, 
 The bucket array is 64 KB, the size of the L1, and 70% of the bucket-head loads hit (4,169 misses in 14,000 lookups), so 550 of the 908 correlation requests were redundant.
 A redundant bucket request brings no fill, so its hop to the chain node, the load with 14,008 of the 18,177 target misses, is lost with it.
 After cycle 204,600, in the warm-up, only 2 correlation requests issued, both in the measured region, while the arbiter throttled 21,808 candidates and sampled 1,456 into the shadow filter, so the friendly requester was at LOW.
-The shadow filter counted 388 uses of 1,456 entries (27%), close to the miss rate of the bucket head, while a rise needs 10 uses in 16 inserts. These counts include the spatial requester, which was LOW too (136 of its 512 requests used), and the split between the two was not measured.
+The friendly requester's shadow entries were used 361 times in 1,293 (28%), close to the miss rate of the bucket head, while a rise needs 10 uses in 16 inserts, and it was LOW for 540,698 of the 621,249 cycles of the run. The other 163 shadow entries, with 27 uses, belong to the spatial requester.
 
 On ``ptr_array`` the friendly requester rises out of LOW, but 4,538 of the 4,690 correlation requests were redundant, so they were late rather than wrong (see the split below).
 The loop is bound by the L1 MSHRs. 49,970 of the 50,000 weight loads of the measured region miss, the core keeps about 57 iterations in its window, and the measured region takes 2.03 cycles per iteration, close to the 1.9 cycles per miss that 16 MSHRs give at the 31-cycle latency of an L3 hit.
-The request port is ready only while an MSHR is free, so the stride prefetches of ``p`` and the correlation requests behind them wait in the queue (22,619 candidates found it full) while the core's own misses take the MSHRs as they free.
-How long each correlation request waited in the queue, and how many of the 45,837 ``EV_TRIGGER_BUSY`` counts were extractor jobs dropped with both line buffers busy rather than tree triggers, was not measured.
+The request port is ready only while an MSHR is free, and the probe found a request presented and waiting for ready in 194,967 of the 224,495 cycles of the run.
+The friendly requests therefore waited 229 cycles in the queue on average (2,958 of 4,174 waited 128 cycles or more), about 113 iterations of the loop, while the stride prefetches of ``p`` that start these chains run 96 iterations ahead, and 14,866 friendly candidates found the queue full.
+The requests are therefore held at the request port, behind the MSHRs that the core's own misses take, and not in the extractor or the executor.
+How many of the 45,837 ``EV_TRIGGER_BUSY`` counts were extractor jobs dropped with both line buffers busy rather than tree triggers was not measured.
 
 ``cond_gather`` issues requests whose addresses are right and used (a Spike score of 99.5%, 98% used).
 Its coverage is limited by the 9,426 candidates that the arbiter throttles and the 1,534 triggers that find the entry at zero confidence, which the chains of the negative indices can cause. The split of these drops between the causes was not measured.

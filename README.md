@@ -164,7 +164,7 @@ Four sets (8/64/16, 8/32/16, 8/128/16 and 8/64/32) were run before the reference
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
 Every missed target and every missing feature is listed here.
 
-- The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). In the last round a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, which raised accuracy from 25.7% to 45.1% and lowered noise from 0.889 to 0.188, and lowered coverage from 2.7% to 1.8%. The kernel analysis of `doc/testbench.rst` follows the correlation path of linked_list, bfs, hash_chain and ptr_array stage by stage with the event counters and the request log. On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late (3,136 late drops) and the late counters then hold back 23,482 demand beats. On bfs the path is lost before the correlation engine. The stride engine also triggers on the neighbor load, which steps through one 64-byte record, and its first 256 requests had 6 uses, so it falls to LOW and issues nothing after cycle 26,090, never prefetches `queue` and gives the friendly producer on `queue` no fill to start from. On hash_chain 70% of the bucket-head loads hit, so 550 of the 908 correlation requests were redundant and brought no fill for the hop to the chain node, and after cycle 204,600, in the warm-up, 2 correlation requests issued while the friendly requester was at LOW (388 shadow uses of 1,456 entries, the spatial requester's included, against 10 of 16 needed to rise). On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), and 4,538 of the 4,690 correlation requests found their line already in the L1 or in flight. Where they waited (the queue, full for 22,619 candidates, or the request port) was not measured. A stride trigger rule that ignores a miss in the line of the entry's previous access was tried on bfs. The stride requester then stayed out of LOW and friendly and hop chains ran, but 266 of their 294 requests, all in the warm-up, were evicted unused, no correlation request issued in the measured region, coverage stayed at 0.0%, and the reference model did not predict 37 of the hop requests, so the run failed and the rule is not part of the design.
+- The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). In the last round a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, which raised accuracy from 25.7% to 45.1% and lowered noise from 0.889 to 0.188, and lowered coverage from 2.7% to 1.8%. The kernel analysis of `doc/testbench.rst` follows the correlation path of linked_list, bfs, hash_chain and ptr_array stage by stage with the event counters and the request log. On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late (3,136 late drops) and the late counters then hold back 23,482 demand beats. On bfs the path is lost before the correlation engine. The stride engine also triggers on the neighbor load, which steps through one 64-byte record, and its first 256 requests had 6 uses, so it falls to LOW and issues nothing after cycle 26,090, never prefetches `queue` and gives the friendly producer on `queue` no fill to start from. On hash_chain 70% of the bucket-head loads hit, so 550 of the 908 correlation requests were redundant and brought no fill for the hop to the chain node, and after cycle 204,600, in the warm-up, 2 correlation requests issued while the friendly requester was at LOW (LOW for 540,698 of the 621,249 cycles of the run, with 361 shadow uses of 1,293 entries against 10 of 16 needed to rise). On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), and 4,538 of the 4,690 correlation requests found their line already in the L1 or in flight. A probe bound to the queue in a build outside the testbench found a request waiting at the request port for a free MSHR in 194,967 of the 224,495 cycles of the run, and the friendly requests waited 229 cycles in the queue on average, more than the 96 iterations (about 195 cycles) by which the stride prefetches of `p` run ahead. A stride trigger rule that ignores a miss in the line of the entry's previous access was tried on bfs. The stride requester then stayed out of LOW and friendly and hop chains ran, but 266 of their 294 requests, all in the warm-up, were evicted unused, no correlation request issued in the measured region, coverage stayed at 0.0%, and the reference model did not predict 37 of the hop requests, so the run failed and the rule is not part of the design.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every trace replay and directed test passes its scoreboard at seed 1 at the default parameters, and `dv/known_issues.txt` lists no test, but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
   - It never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start.
   - It allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
