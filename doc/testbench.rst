@@ -463,7 +463,7 @@ A redundant request found its line already in the L1 or in flight, so the L1 dro
      - 609.3
 
 The wait runs from the insertion of the candidate into the queue to the acceptance of its request.
-The used counts are the feedback events that the arbiter counted while the requester was not LOW.
+The used counts are the feedback events of either level that carry the requester, and together the three requesters of a kernel give the used and issued counts of the request log.
 
 ``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
 Every one of the 1,568 demand-beat chains that ran produced a late candidate (3,136 late drops, two candidates per chain), the late counters of the node entries saturated, and the other 23,482 demand beats were held back.
