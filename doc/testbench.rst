@@ -343,7 +343,7 @@ Stages of the correlation path
 The table follows the four kernels with the lowest coverage through the correlation path, from the event counters of the whole run (warm-up and measured region) and the request log that ``+pf_log`` writes.
 It was measured with the testbench run directly at seed 1, which gives the same figures as ``make test``.
 The log names the engine of a request and not its requester ID, so the correlation requests of the three trigger kinds are counted together there.
-The arbiter's classes and the time a request waits in the queue are visible neither at the ports nor in the counters, so they were counted on ``hash_chain`` and ``ptr_array`` by a probe bound to the arbiter and the queue in a build of its own, which is not part of the testbench and gave the same result lines (second table).
+The arbiter's classes and the time a request waits in the queue are visible neither at the ports nor in the counters, so they were counted on ``bfs``, ``hash_chain`` and ``ptr_array`` by a probe bound to the arbiter and the queue in a build of its own, which is not part of the testbench and gave the same result lines (second table).
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +416,7 @@ The arbiter's classes and the time a request waits in the queue are visible neit
 
 A redundant request found its line already in the L1 or in flight, so the L1 dropped it and it brought no fill.
 
-.. list-table:: Correlation requesters by the probe (whole run)
+.. list-table:: Requesters by the probe (whole run)
    :header-rows: 1
 
    * - kernel, requester
@@ -426,6 +426,20 @@ A redundant request found its line already in the L1 or in flight, so the L1 dro
      - throttled
      - issued (used)
      - mean wait in the queue (cycles)
+   * - ``bfs``, stride
+     - 1,090,822 of 1,116,917
+     - 1 / 0
+     - 1,366 / 93
+     - 20,484
+     - 257 (6)
+     - 3.0
+   * - ``bfs``, demand beat
+     - 0
+     - 0 / 0
+     - 0 / 0
+     - 0
+     - 0 (0)
+     - none issued
    * - ``hash_chain``, friendly
      - 540,698 of 621,249
      - 3 / 2
@@ -463,7 +477,8 @@ A redundant request found its line already in the L1 or in flight, so the L1 dro
      - 609.3
 
 The wait runs from the insertion of the candidate into the queue to the acceptance of its request.
-The used counts are the feedback events of either level that carry the requester, and together the three requesters of a kernel give the used and issued counts of the request log.
+The used counts are the feedback events of either level that carry the requester, and together the correlation requesters of a kernel give the used and issued counts of the request log.
+On ``bfs`` the friendly and hop requesters had no candidate, and the 2,532 queued candidates of the demand-beat requester were all dropped, 2,514 of them as late.
 
 ``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
 Every one of the 1,568 demand-beat chains that ran produced a late candidate (3,136 late drops, two candidates per chain), the late counters of the node entries saturated, and the other 23,482 demand beats were held back.
@@ -473,7 +488,7 @@ On ``bfs`` the correlation path is lost before the correlation engine.
 The vertex record can only be fetched early by a friendly-producer chain, which starts from a baseline prefetch fill of a line of ``queue``.
 The stride engine trains on ``queue``, but it also triggered on the neighbor load (PC 0x80000070), whose accesses step 4 bytes through one 64-byte record and merge into the record's MSHR with the outcome ``DEMAND_MISS``.
 Each of those triggers offered lines 12 and 13 lines past the record, in the unused space between records, so the stride requester's first 256 requests had 6 uses.
-It fell to LOW at the end of that first issue window and issued nothing after cycle 26,090, through the remaining 1.09 million cycles, because its shadow entries were mostly those useless lines (106 uses of 1,540 entries, counted over the stride and spatial requesters together).
+It fell to LOW at the end of that first issue window and never rose, so it issued nothing after cycle 26,090 and was LOW for 1,090,822 of the 1,116,917 cycles, because its shadow entries were mostly those useless lines (93 uses of 1,366 entries).
 The lines of ``queue`` were therefore never prefetched (3 prefetch hits in the measured region), no friendly trigger was captured, and every chain was a demand-beat chain, late for the same reason as on ``linked_list``.
 
 A stride trigger rule that ignores a miss in the line of the entry's previous access was tried on this kernel, and it is not part of the design.
