@@ -312,13 +312,13 @@ Coverage compares the target misses with the run in which the correlation engine
      - 0.0%
      - 23,482 demand triggers held back by the late counter, 3,136 late drops
    * - ``bfs``
-     - two loads of the traversal (PCs 0x8000007e and 0x80000060)
-     - friendly producer on ``queue`` for the vertex record, a demand beat of the record for ``visited[u]``
+     - ``visited[u]`` and the vertex record (PCs 0x8000007e and 0x80000060)
+     - friendly producer on ``queue`` for the vertex record, and a hop from the record for ``visited[u]``
      - 0.0%
      - 23,480 held back late, 2,514 late drops, 23,081 throttled
    * - ``hash_chain``
-     - the bucket head and chain-node loads (PCs 0x8000005e and 0x80000054)
-     - demand beats and hops along the chain
+     - the chain-node and bucket-head loads (PCs 0x8000005e and 0x80000054)
+     - friendly producer on the query key for the bucket head, and a hop from the bucket line for the node
      - 0.0%
      - 21,808 throttled, 9,594 held back late, 1,456 shadow entries with 388 uses
    * - ``cond_gather``
@@ -337,23 +337,185 @@ Coverage compares the target misses with the run in which the correlation engine
      - 0.0%
      - 48,055 throttled, 45,837 busy line buffers, 22,619 queue full
 
-``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
-A demand-beat chain can only be late here, which is what the late counter measures: its demand triggers saturate the counter and are held back, and no request is issued in the measured region.
-No friendly producer exists, because nothing walks the list ahead of the core, so a prefetcher of this kind cannot remove these misses, and the kernel counts 0% in the mean of the six.
+Stages of the correlation path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On ``bfs`` the demand-beat chains are late for the same reason: their candidates are dropped by the demand-line filter or held back by the late counter, and no correlation request issues in the measured region.
-Its 1,540 shadow entries belong to the stride and spatial engines, not to a correlation requester.
-No friendly-producer chain on ``queue`` reaches the arbiter, and whether the lines of ``queue`` are ever brought in by a prefetch, which such a chain needs, was not measured.
+The table follows the four kernels with the lowest coverage through the correlation path, from the event counters of the whole run (warm-up and measured region) and the request log that ``+pf_log`` writes.
+It was measured with the testbench run directly at seed 1, which gives the same figures as ``make test``.
+The log names the engine of a request and not its requester ID, so the correlation requests of the three trigger kinds are counted together there.
+The arbiter's classes and the time a request waits in the queue are visible neither at the ports nor in the counters, so they were counted on ``bfs``, ``hash_chain`` and ``ptr_array`` by a probe bound to the arbiter and the queue in a build of its own, which is not part of the testbench and gave the same result lines (second table).
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - ``linked_list``
+     - ``bfs``
+     - ``hash_chain``
+     - ``ptr_array``
+   * - trees recorded
+     - 3,159
+     - 677
+     - 994
+     - 696
+   * - edges written
+     - 4,312
+     - 2,859
+     - 1,827
+     - 348
+   * - demand triggers held back by the late counter
+     - 23,482
+     - 23,480
+     - 9,594
+     - 1,171
+   * - chain starts
+     - 1,568
+     - 2,053
+     - 22,186
+     - 69,442
+   * - ``EV_TRIGGER_BUSY`` (detector busy, or both line buffers taken)
+     - 84,812
+     - 10,887
+     - 24,174
+     - 45,837
+   * - late drops (demand-line filter)
+     - 3,136
+     - 2,514
+     - 1,076
+     - 2,827
+   * - throttled by the arbiter
+     - 0
+     - 23,081
+     - 21,808
+     - 48,055
+   * - shadow entries / shadow uses
+     - 0 / 0
+     - 1,540 / 106
+     - 1,456 / 388
+     - 3,218 / 1,106
+   * - queue full / duplicates (queue, filter)
+     - 0 / 0, 0
+     - 0 / 630, 120
+     - 0 / 742, 5,005
+     - 22,619 / 18,734, 5,595
+   * - correlation requests issued, whole run (used, redundant)
+     - 0
+     - 0
+     - 908 (245, 550)
+     - 4,690 (149, 4,538)
+   * - correlation requests in the measured region (used)
+     - 0
+     - 0
+     - 2 (2)
+     - 2,169 (89)
+   * - baseline requests, whole run: stride, stream, spatial
+     - 0, 0, 112
+     - 257, 43, 257
+     - 2,794, 20, 512
+     - 7,378, 1,942, 258
+
+A redundant request found its line already in the L1 or in flight, so the L1 dropped it and it brought no fill.
+
+.. list-table:: Requesters by the probe (whole run)
+   :header-rows: 1
+
+   * - kernel, requester
+     - cycles at LOW
+     - falls / rises
+     - shadow inserts / uses
+     - throttled
+     - issued (used)
+     - mean wait in the queue (cycles)
+   * - ``bfs``, stride
+     - 1,090,822 of 1,116,917
+     - 1 / 0
+     - 1,366 / 93
+     - 20,484
+     - 257 (6)
+     - 3.0
+   * - ``bfs``, demand beat
+     - 0
+     - 0 / 0
+     - 0 / 0
+     - 0
+     - 0 (0)
+     - none issued
+   * - ``hash_chain``, friendly
+     - 540,698 of 621,249
+     - 3 / 2
+     - 1,293 / 361
+     - 19,366
+     - 775 (188)
+     - 3.0
+   * - ``hash_chain``, hop
+     - 0
+     - 0 / 0
+     - 0 / 0
+     - 0
+     - 130 (54)
+     - 3.0
+   * - ``hash_chain``, demand beat
+     - 0
+     - 0 / 0
+     - 0 / 0
+     - 0
+     - 3 (3)
+     - 3.0
+   * - ``ptr_array``, friendly
+     - 96,064 of 224,495
+     - 16 / 15
+     - 1,579 / 734
+     - 23,460
+     - 4,174 (149)
+     - 229.2
+   * - ``ptr_array``, demand beat
+     - 163,461 of 224,495
+     - 2 / 1
+     - 1,233 / 249
+     - 18,471
+     - 516 (0)
+     - 609.3
+
+The wait runs from the insertion of the candidate into the queue to the acceptance of its request.
+The used counts are the feedback events of either level that carry the requester, and together the correlation requesters of a kernel give the used and issued counts of the request log.
+On ``bfs`` the friendly and hop requesters had no candidate, and the 2,532 queued candidates of the demand-beat requester were all dropped, 2,514 of them as late.
+
+``linked_list`` is a serial walk over a circular list, so the only fill that knows the next node's address is the demand fill of the current node, and the core issues the load of the next node in the cycle after that same fill.
+Every one of the 1,568 demand-beat chains that ran produced a late candidate (3,136 late drops, two candidates per chain), the late counters of the node entries saturated, and the other 23,482 demand beats were held back.
+No friendly producer exists, because nothing walks the list ahead of the core, and no prefetch fill carries a hop, so a prefetcher of this kind cannot remove these misses, and the kernel counts 0% in the mean of the six.
+
+On ``bfs`` the correlation path is lost before the correlation engine.
+The vertex record can only be fetched early by a friendly-producer chain, which starts from a baseline prefetch fill of a line of ``queue``.
+The stride engine trains on ``queue``, but it also triggered on the neighbor load (PC 0x80000070), whose accesses step 4 bytes through one 64-byte record and merge into the record's MSHR with the outcome ``DEMAND_MISS``.
+Each of those triggers offered lines 12 and 13 lines past the record, in the unused space between records, so the stride requester's first 256 requests had 6 uses.
+It fell to LOW at the end of that first issue window and never rose, so it issued nothing after cycle 26,090 and was LOW for 1,090,822 of the 1,116,917 cycles, because its shadow entries were mostly those useless lines (93 uses of 1,366 entries).
+The lines of ``queue`` were therefore never prefetched (3 prefetch hits in the measured region), no friendly trigger was captured, and every chain was a demand-beat chain, late for the same reason as on ``linked_list``.
+
+A stride trigger rule that ignores a miss in the line of the entry's previous access was tried on this kernel, and it is not part of the design.
+With it the stride requester stayed out of LOW (415 stride requests in the whole run, 248 of them used), the arbiter throttled 7,966 candidates instead of 23,081, and the chain starts rose from 2,053 to 5,070, with 255 requests carrying a hop.
+The 294 correlation requests of that run issued between cycles 154,712 and 309,661, in the warm-up, and 21 of them were used, 7 redundant and 266 evicted unused, mostly lines of ``visited``, so the correlation requesters fell to LOW and none issued in the measured region.
+The target misses were 17,170 with the correlation engine on and off, a coverage of 0.0%.
+Whether those lines of ``visited`` were right and evicted before the core reached them, or computed from lines of ``queue`` that the traversal had not yet written, was not measured.
+The reference model did not predict 37 of the hop requests of that run (the first at cycle 154,859), so the run failed, and the disagreement was not resolved.
+
+On ``hash_chain`` the friendly chains from the query key reach the bucket head, and the chain node follows as a hop from the bucket line's fill.
+The bucket array is 64 KB, the size of the L1, and 70% of the bucket-head loads hit (4,169 misses in 14,000 lookups), so 550 of the 908 correlation requests were redundant.
+A redundant bucket request brings no fill, so its hop to the chain node, the load with 14,008 of the 18,177 target misses, is lost with it.
+After cycle 204,600, in the warm-up, only 2 correlation requests issued, both in the measured region, while the arbiter throttled 21,808 candidates and sampled 1,456 into the shadow filter, so the friendly requester was at LOW.
+The friendly requester's shadow entries were used 361 times in 1,293 (28%), close to the miss rate of the bucket head, while a rise needs 10 uses in 16 inserts, and it was LOW for 540,698 of the 621,249 cycles of the run. The other 163 shadow entries, with 27 uses, belong to the spatial requester.
+
+On ``ptr_array`` the friendly requester rises out of LOW, but 4,538 of the 4,690 correlation requests were redundant, so they were late rather than wrong (see the split below).
+The loop is bound by the L1 MSHRs. 49,970 of the 50,000 weight loads of the measured region miss, the core keeps about 57 iterations in its window, and the measured region takes 2.03 cycles per iteration, close to the 1.9 cycles per miss that 16 MSHRs give at the 31-cycle latency of an L3 hit.
+The request port is ready only while an MSHR is free, and the probe found a request presented and waiting for ready in 194,967 of the 224,495 cycles of the run.
+The friendly requests therefore waited 229 cycles in the queue on average (2,958 of 4,174 waited 128 cycles or more), about 113 iterations of the loop, while the stride prefetches of ``p`` that start these chains run 96 iterations ahead, and 14,866 friendly candidates found the queue full.
+The requests are therefore held at the request port, behind the MSHRs that the core's own misses take, and not in the extractor or the executor.
+How many of the 45,837 ``EV_TRIGGER_BUSY`` counts were extractor jobs dropped with both line buffers busy rather than tree triggers was not measured.
 
 ``cond_gather`` issues requests whose addresses are right and used (a Spike score of 99.5%, 98% used).
 Its coverage is limited by the 9,426 candidates that the arbiter throttles and the 1,534 triggers that find the entry at zero confidence, which the chains of the negative indices can cause. The split of these drops between the causes was not measured.
-
-A shadow use counts only a demand miss that comes after the line could have been filled and before the entry expires (the shadow sampling rule of the specification).
-On ``hash_chain`` this keeps the friendly-producer requester at the LOW class, so only 2 correlation requests issue in the measured region and the coverage of 5.5% that the earlier rule gave is lost, while about a quarter of the lines that this requester issued under the earlier rule were used.
 On ``csr_spmv`` almost all of the 117 issued requests are used (98.3%).
-On ``ptr_array`` the friendly requester still rises out of the LOW class (1,106 shadow uses of 3,218 entries), but almost all of its requests find their line already in the L1 or in flight, so they are late rather than wrong.
 
-The unscored requests of ``csr_spmv`` and ``ptr_array`` were split by where the trace loads their lines after the request is accepted. The split was measured on the design before the shadow rule above, when these kernels issued 439 and 5,161 correlation requests, and was not measured again.
+The unscored requests of ``csr_spmv`` and ``ptr_array`` were split by where the trace loads their lines after the request is accepted. The split was measured on the design before a shadow use had to be a demand miss after the fill time and before the entry expires, when these kernels issued 439 and 5,161 correlation requests, and was not measured again.
 A line is right when a target load reads it later than the score window, and wrong when no target load reads it again, whether or not another load does.
 The split also counts the lines that a target load read in the 2,000 records before the request, and distances are given in executions of the target loads.
 ``dv/scripts/trace_summary.py --score-split`` computes it from a run log, the request log that ``+pf_log`` writes and the trace, and it reports the split without changing the score.
