@@ -119,7 +119,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 432,016 cells (43,117 flops), 55,629 um2, worst setup slack -254.1 ps, total negative slack -95,436 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. Measured on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to the chain executor's failing path. The run before it, on the design before those three changes, gave 436,702 cells and -271.9 ps |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_regs`: 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. `cpf_spatial`, laid out from the design before the shared baseline blocks: 21,584 cells, setup +288.1 ps, hold +42.3 ps, 20,961 nets routed, no DRC violation. `cpf_pf_tracker`, laid out from the design before the requester IDs: 12,406 cells, setup +83.7 ps, hold +23.5 ps, every net routed, no DRC violation |
 | gate-level checks of the netlist of `make synth`: a top-level demand test on the RTL and on the netlist, and the reset from X in Icarus | `make gates` | passed on the 432,016-cell netlist above, in about 13 minutes. The demand test trains for 777 cycles (three correlation edges written), and both the RTL and the netlist present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. The netlist run took 361 s in Icarus, the compile included, and the RTL run 259 s, most of it the Verilator build. Reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end |
-| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | last CI run, eight copies at once: 28 rows, 21 killed by the single test of their row, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 2,822 s. The target failed on three rows: row 22 did not build because the out-of-memory killer stopped its compile, the unmodified directed suite that judges row 28 ran past the wall-clock limit of 1,200 s, and row 3 survived its test `latency_hop`. Row 3 now sits on the lane-valid register of the spatial table's second stage, and `spatial_replay` kills it (run on the built mutant copy, and it passes on the unmodified design). CI now builds at most one copy per 5 GB of memory (four on this machine) and allows an hour for a test run. A second run on a clean clone, with five copies at once, had killed rows 3 (by `spatial_replay`), 22 and 28 and proved rows 32 and 33 when this table was written, and had not finished |
+| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 28 rows, each judged by one directed or unit test or by eqy: 24 killed, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers. Run on a clean clone with three copies at once, in 1,905 s on a machine shared with other builds at a load of 20 to 30 |
 
 The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
 A path counts for the unit of its end point.
@@ -178,7 +178,7 @@ Every missed target and every missing feature is listed here.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Four units have been laid out and pass: `cpf_arbiter` and `cpf_regs` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. The last run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran, and `cpf_stride_stream` had not finished. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
 - `make sweep` has run the directed suite at the nine parameter sets (table above), but none of its trace replays, so the replays at parameter sets other than the default have not been run on this design.
-- Mutants: the last CI run of `make mutants` failed on three rows, for the causes given in the results above, and has not been run again since the fixes. Three rows (22, 28 and 30) still name the whole directed suite rather than their shortest test. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved: the order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it, and the tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Two rows left the table earlier because their lines are gone.
+- Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy, and two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check stays bounded at depth 8 and the queue check at depth 10, after k-induction and PDR failed to decide either. Depth 8 does not cover a whole trigger (a budget of 13 without forks runs 25 cycles), so the bound on a whole trigger rests on the per-path and start-queue proofs, and depth 10 does not reach a full queue. The whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
