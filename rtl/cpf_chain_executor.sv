@@ -145,6 +145,10 @@ module cpf_chain_executor
   logic [REQUESTERS-1:0] grant_port_s3;
   logic [REQ_IDX_W-1:0] pointer_q;
   logic [REQ_IDX_W-1:0] pointer_next_s3;
+  logic [REQUESTERS-1:0] pointer_select_s3;
+  logic [REQUESTERS-1:0] ahead_one_s3;
+  logic [REQUESTERS-1:0] ahead_two_s3;
+  logic [CT_LOOKUP_PORTS-1:0][REQUESTERS-1:0] port_select_s3;
   cpf_ct_lookup_t intake_lookup_s3;
 
   // configuration is applied downstream of the executor
@@ -241,23 +245,55 @@ module cpf_chain_executor
   end
 
   // round-robin over the two lookup ports
+  // The grant of each requester is taken from the requests ahead of it in the round-robin
+  // order, one mux of constant masks by the pointer, so the port selects that steer the lookup
+  // key into the table's compare stay a few gates deep.
   assign request_s3 = {idle_any_s3 && intake_offered_s3, context_request_s3};
 
   always_comb begin
-    int candidate;
-    logic [1:0] granted;
-    grant_s3 = '0;
-    grant_port_s3 = '0;
-    granted = '0;
+    pointer_select_s3 = '0;
+    pointer_select_s3[pointer_q] = 1'b1;
+  end
+
+  always_comb begin
+    for (int index = 0; index < REQUESTERS; index++) begin
+      ahead_one_s3[index] = 1'b0;
+      ahead_two_s3[index] = 1'b0;
+      for (int pointer = 0; pointer < REQUESTERS; pointer++) begin
+        logic seen_one;
+        logic seen_two;
+        seen_one = 1'b0;
+        seen_two = 1'b0;
+        for (int other = 0; other < REQUESTERS; other++) begin
+          // other is ahead when it comes earlier counting from the pointer
+          if ((other - pointer + REQUESTERS) % REQUESTERS <
+              (index - pointer + REQUESTERS) % REQUESTERS) begin
+            seen_two = seen_two | (seen_one & request_s3[other]);
+            seen_one = seen_one | request_s3[other];
+          end
+        end
+        ahead_one_s3[index] = ahead_one_s3[index] | (pointer_select_s3[pointer] & seen_one);
+        ahead_two_s3[index] = ahead_two_s3[index] | (pointer_select_s3[pointer] & seen_two);
+      end
+    end
+  end
+
+  // the first requester takes port 0 and the second port 1
+  always_comb begin
+    for (int index = 0; index < REQUESTERS; index++) begin
+      grant_s3[index] = request_s3[index] & ~ahead_two_s3[index];
+      grant_port_s3[index] = grant_s3[index] & ahead_one_s3[index];
+      port_select_s3[0][index] = grant_s3[index] & ~ahead_one_s3[index];
+      port_select_s3[1][index] = grant_s3[index] & ahead_one_s3[index];
+    end
+  end
+
+  // the pointer moves past the last grant
+  always_comb begin
     pointer_next_s3 = pointer_q;
-    for (int step = 0; step < REQUESTERS; step++) begin
-      candidate = int'(pointer_q) + step;
-      if (candidate >= REQUESTERS) candidate = candidate - REQUESTERS;
-      if (request_s3[candidate] && (granted < 2'(CT_LOOKUP_PORTS))) begin
-        grant_s3[candidate] = 1'b1;
-        grant_port_s3[candidate] = granted[0];
-        granted = granted + 2'd1;
-        pointer_next_s3 = (candidate == REQUESTERS - 1) ? '0 : REQ_IDX_W'(candidate + 1);
+    for (int index = 0; index < REQUESTERS; index++) begin
+      if (grant_s3[index] && (grant_port_s3[index] || (port_select_s3[1] == '0))) begin
+        pointer_next_s3 = (index == REQUESTERS - 1) ? '0 : REQ_IDX_W'(index + 1);
       end
     end
   end
@@ -271,13 +307,13 @@ module cpf_chain_executor
   end
 
   always_comb begin
-    executor_table_lookup_valid_s3 = '0;
-    executor_table_lookup_s3 = '0;
-    for (int index = 0; index < REQUESTERS; index++) begin
-      if (grant_s3[index]) begin
-        executor_table_lookup_valid_s3[grant_port_s3[index]] = 1'b1;
-        executor_table_lookup_s3[grant_port_s3[index]] = (index == INTAKE) ? intake_lookup_s3 :
-            context_lookup_s3[index];
+    for (int port = 0; port < CT_LOOKUP_PORTS; port++) begin
+      executor_table_lookup_valid_s3[port] = |port_select_s3[port];
+      executor_table_lookup_s3[port] = intake_lookup_s3 &
+          {$bits(cpf_ct_lookup_t){port_select_s3[port][INTAKE]}};
+      for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
+        executor_table_lookup_s3[port] = executor_table_lookup_s3[port] |
+            (context_lookup_s3[index] & {$bits(cpf_ct_lookup_t){port_select_s3[port][index]}});
       end
     end
   end

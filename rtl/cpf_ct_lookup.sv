@@ -106,6 +106,32 @@ module cpf_ct_lookup
       end
     end
 
+    // payload read
+    // The set is chosen from the request alone, in parallel with the compare, so only the way
+    // select follows the match. Every matching entry lies in the request's set.
+    logic [SET_W-1:0] read_set;
+    logic [CT_WAYS-1:0] read_way;
+    logic [CT_WAYS-1:0][PAYLOAD_W-1:0] set_payload;
+
+    assign read_set = by_index ? lookup_request.index[IDX_W-1:WAY_W] :
+        lookup_request.key.cpc[SET_W-1:0];
+
+    always_comb begin
+      for (int way = 0; way < CT_WAYS; way++) begin
+        read_way[way] = by_index ? (lookup_valid & index_in_range &
+            (lookup_request.index[WAY_W-1:0] == WAY_W'(way))) : way_first[way];
+        set_payload[way] = '0;
+        for (int set = 0; set < SETS; set++) begin
+          set_payload[way] = set_payload[way] |
+              (table_payload[set*CT_WAYS+way] & {PAYLOAD_W{read_set == SET_W'(set)}});
+        end
+      end
+      lookup_payload = '0;
+      for (int way = 0; way < CT_WAYS; way++) begin
+        lookup_payload = lookup_payload | (set_payload[way] & {PAYLOAD_W{read_way[way]}});
+      end
+    end
+
   end else begin : g_read
     cpf_ct_key_t key_read;
     logic live_read;
@@ -125,17 +151,17 @@ module cpf_ct_lookup
       lookup_match = '0;
       lookup_select = index_select;
     end
+
+    // payload read through the one-hot select
+    always_comb begin
+      lookup_payload = '0;
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        lookup_payload = lookup_payload | (table_payload[i] & {PAYLOAD_W{index_select[i]}});
+      end
+    end
   end
 
   logic unused_request;
   assign unused_request = lookup_request.by_index;
-
-  // payload read through the one-hot select
-  always_comb begin
-    lookup_payload = '0;
-    for (int i = 0; i < CT_ENTRIES; i++) begin
-      lookup_payload = lookup_payload | (table_payload[i] & {PAYLOAD_W{lookup_select[i]}});
-    end
-  end
 
 endmodule

@@ -101,6 +101,9 @@ module cpf_executor_context
   endfunction
 
   state_e state_q;
+  state_e state_d;
+  logic idle_copy_q;
+  logic exec1_copy_q;
   logic [XLEN-1:0] value_q;
   logic [BUDGET_W-1:0] budget_q;
   logic [CTX_W-1:0] ctx_q;
@@ -204,8 +207,8 @@ module cpf_executor_context
   assign load_budget_s3 = executor_context_start_s3.budget - (load_fork_s3 ? load_split_s3 : '0);
   assign load_go_s3 = executor_context_load_s3 && load_hit_s3 && load_choice_s3.live &&
       (executor_context_start_s3.budget != '0);
-  assign load_exec_s3 = load_direct_s3 && load_choice_s3.live &&
-      (executor_context_start_s3.budget != '0);
+  assign load_exec_s3 = load_direct_s3 && direct_choice_s3.live &&
+      (executor_context_arrival_s3.budget != '0);
 
   // Stage 1 works on the path registers, or in IDLE on the start itself. The operand select
   // reads the state flop and the carried slots only, which keeps the grant and the table
@@ -239,7 +242,7 @@ module cpf_executor_context
       ((succ_q.op != OP_LOAD) || (level_q == LEVEL_L1));
   // The request leaves out the context check, so the broadcast compare stays off the grant.
   // A path that dies in this cycle can hold a port for that cycle only.
-  assign context_executor_lookup_request_s3 = (state_q == STATE_EXEC1) && lookup_wanted_s3;
+  assign context_executor_lookup_request_s3 = exec1_copy_q && lookup_wanted_s3;
   always_comb begin
     context_executor_lookup_s3 = '0;
     context_executor_lookup_s3.key.cpc = succ_q.cpc;
@@ -297,39 +300,51 @@ module cpf_executor_context
   assign stage2_done_s3 = (state_q == STATE_EXEC2) && context_match_s3 &&
       (!done_any_load_s3 || candidate_free_s3);
 
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      STATE_IDLE: begin
+        if (load_exec_s3) begin
+          state_d = stage1_go_s3 ? STATE_EXEC2 : STATE_IDLE;
+        end else if (load_go_s3) begin
+          state_d = STATE_EXEC1;
+        end
+      end
+      STATE_EXEC1: begin
+        if (!context_match_s3 || !operand_ready_s3 ||
+            (!successor_any_load_s3 && budget_last_s3)) begin
+          state_d = STATE_IDLE;
+        end else if (stage1_go_s3) begin
+          state_d = STATE_EXEC2;
+        end
+      end
+      STATE_EXEC2: begin
+        if (!context_match_s3) begin
+          state_d = STATE_IDLE;
+        end else if (stage2_done_s3) begin
+          if (done_any_load_s3 || !next_hit_q || !next_choice_q.live) begin
+            state_d = STATE_IDLE;
+          end else begin
+            state_d = STATE_EXEC1;
+          end
+        end
+      end
+      default: state_d = STATE_IDLE;
+    endcase
+  end
+
+  // The idle and EXEC1 flags are kept again in their own flops for the port requests, because
+  // the state register also drives every operand select and its buffer tree would otherwise
+  // sit in front of the port grant.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= STATE_IDLE;
+      idle_copy_q <= 1'b1;
+      exec1_copy_q <= 1'b0;
     end else begin
-      case (state_q)
-        STATE_IDLE: begin
-          if (load_exec_s3) begin
-            state_q <= stage1_go_s3 ? STATE_EXEC2 : STATE_IDLE;
-          end else if (load_go_s3) begin
-            state_q <= STATE_EXEC1;
-          end
-        end
-        STATE_EXEC1: begin
-          if (!context_match_s3 || !operand_ready_s3 ||
-              (!successor_any_load_s3 && budget_last_s3)) begin
-            state_q <= STATE_IDLE;
-          end else if (stage1_go_s3) begin
-            state_q <= STATE_EXEC2;
-          end
-        end
-        STATE_EXEC2: begin
-          if (!context_match_s3) begin
-            state_q <= STATE_IDLE;
-          end else if (stage2_done_s3) begin
-            if (done_any_load_s3 || !next_hit_q || !next_choice_q.live) begin
-              state_q <= STATE_IDLE;
-            end else begin
-              state_q <= STATE_EXEC1;
-            end
-          end
-        end
-        default: state_q <= STATE_IDLE;
-      endcase
+      state_q <= state_d;
+      idle_copy_q <= (state_d == STATE_IDLE);
+      exec1_copy_q <= (state_d == STATE_EXEC1);
     end
   end
 
@@ -344,8 +359,10 @@ module cpf_executor_context
     end
   end
 
+  // The intake loads the path on its grant alone, and a start that misses leaves the context
+  // in IDLE, where nothing reads these registers, so the table answer stays off the enables.
   always_ff @(posedge clk) begin
-    if (load_go_s3) begin
+    if (executor_context_load_s3) begin
       budget_q <= load_budget_s3;
       ctx_q <= executor_context_start_s3.ctx;
       priv_q <= executor_context_start_s3.priv;
@@ -515,7 +532,7 @@ module cpf_executor_context
 
   assign context_arbiter_valid_s8 = candidate_valid_q;
   assign context_arbiter_candidate_s8 = candidate_q;
-  assign context_executor_idle_s3 = (state_q == STATE_IDLE);
+  assign context_executor_idle_s3 = idle_copy_q;
   assign context_executor_operation_s3 = stage2_done_s3;
 
   // path ends

@@ -51,6 +51,15 @@ A context in EXEC1 that needs a lookup waits until a port is granted. The lookup
 floating-point load successor, for an integer load successor of an L2 path, and when no budget
 would remain after the operation.
 
+The port grant, the table search and the use of its answer by the granted context fall in one
+cycle, so the grant is kept shallow. Each requester's grant and port are taken from the requests
+ahead of it in round-robin order, through a multiplexer of constant masks on the decoded pointer,
+and the lookup keys are steered onto the ports by an AND-OR tree on the grants. The port requests
+read their own copies of the idle and EXEC1 states, because the state register also drives every
+operand select and its buffer tree would otherwise sit in front of the grant. The intake loads a
+context's path registers on the grant alone. A start whose entry misses leaves the context in
+IDLE, where these registers are not read.
+
 The ALU stage register loads in every cycle in which the context is not in EXEC2, from the path
 registers or, in IDLE, from the start and its carried slots. Its enable therefore depends on
 neither the port grant nor the context check, and EXEC2 reads it only after a stage-1 step.
@@ -197,7 +206,8 @@ holds one context tag and privilege, those of the last start pushed, because a s
 only under the current ones and a change empties the queue. A fork keeps no late report, which
 forks always clear. The queue, the fork registers and the path state come to 1,809 bits (226.1
 bytes). The entry-read, ALU, lane and event
-registers are pipeline registers and add 1,644 bits (205.5 bytes).
+registers are pipeline registers and add 1,644 bits (205.5 bytes). The idle and EXEC1 copies of
+the state (2 bits a context) repeat the state register and are not counted.
 
 Collisions and ordering
 -----------------------

@@ -195,11 +195,12 @@ that the extractor asks them that way.
 
 Every port uses ``cpf_ct_lookup``. For a search, each entry compares its own key with the
 request in parallel, and because the set bits of the cPC take part in the compare only the
-request's set can match, so the four way matches are folded across sets. The lowest matching
-way gives a one-hot select, and the port's fields are read through an AND-OR tree on that
-select rather than through a binary multiplexer on an encoded index. A by-index read decodes
-the index into the same one-hot select. The tracker port compares the key after the read,
-since it never searches. A chain port does both and checks a by-index read against the
+request's set can match, so the four way matches are folded across sets. The fields of the
+four ways of the request's set are read through an AND-OR tree on the decoded set while the
+compare runs, and only a four-way select on the lowest matching way follows the compare, so a
+chain port's answer is ready early enough for the context that uses it in the same cycle. A
+by-index read takes its set and way from the index. The tracker port reads through a one-hot
+select decoded from the index and compares the key after the read, since it never searches. A chain port does both and checks a by-index read against the
 parallel compare. A search that matches two or more ways returns hit clear, multiple set and
 the lowest matching way in index and fields. An index at or above CT_ENTRIES misses.
 
