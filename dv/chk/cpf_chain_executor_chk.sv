@@ -97,7 +97,9 @@ module cpf_executor_context_chk
     input logic stage1_go_s3,
     input logic done_any_load_s3,
     input logic [BUDGET_W-1:0] budget_after_s3,
-    input logic next_hit_q
+    input logic next_hit_q,
+    input logic idle_copy_q,
+    input logic exec1_copy_q
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -198,6 +200,10 @@ module cpf_executor_context_chk
   hop_only_l1_a :
   assert property (context_arbiter_valid_s8 && context_arbiter_candidate_s8.hop_valid |->
       context_arbiter_candidate_s8.level == LEVEL_L1);
+  // the request copies of the state follow the state register
+  state_copies_a :
+  assert property ((idle_copy_q == (state_q == STATE_IDLE)) &&
+      (exec1_copy_q == (state_q == STATE_EXEC1)));
 
 endmodule
 
@@ -336,5 +342,7 @@ bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
     .stage1_go_s3(stage1_go_s3),
     .done_any_load_s3(done_any_load_s3),
     .budget_after_s3(budget_after_s3),
-    .next_hit_q(next_hit_q)
+    .next_hit_q(next_hit_q),
+    .idle_copy_q(idle_copy_q),
+    .exec1_copy_q(exec1_copy_q)
 );
