@@ -310,10 +310,10 @@ module cpf_chain_executor
     for (int port = 0; port < CT_LOOKUP_PORTS; port++) begin
       executor_table_lookup_valid_s3[port] = |port_select_s3[port];
       executor_table_lookup_s3[port] = intake_lookup_s3 &
-          {$bits(cpf_ct_lookup_t){port_select_s3[port][INTAKE]}};
+          {$bits(cpf_ct_lookup_t) {port_select_s3[port][INTAKE]}};
       for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
         executor_table_lookup_s3[port] = executor_table_lookup_s3[port] |
-            (context_lookup_s3[index] & {$bits(cpf_ct_lookup_t){port_select_s3[port][index]}});
+            (context_lookup_s3[index] & {$bits(cpf_ct_lookup_t) {port_select_s3[port][index]}});
       end
     end
   end
