@@ -181,6 +181,7 @@ With the correlation engine off, ``CT_ENTRIES`` and ``NODE_ENTRIES`` do not reac
 Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status, log and run time of each test go to ``build/sweep/<set>/``.
 ``make sweep`` starts from an empty ``build/sweep/``.
 The target of one set (``make sweep-cw8_ct64_ne8``) keeps the results already in the set's folder and runs only the tests that have none, so the directed suite of every set can be run first (``SWEEP_TRACE_MODES=`` on the command line) and the trace runs added set by set.
+The replay target of one set (``make sweep-traces-cw8_ct64_ne8``) builds only the trace testbench and runs only the trace runs, and its line counts only those, with the directed column at 0/0.
 A change of the design, the testbench or the model rebuilds the set's binaries but does not run the kept tests again, so the set's folder must be deleted after such a change to run it again from the start.
 
 The sweep prints one line per set and a closing line ``sweep: N sets passed, M failed``, and it exits non-zero when a set fails.

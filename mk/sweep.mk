@@ -32,7 +32,7 @@ SWEEP_TESTS = $(SWEEP_DIRECTED) $(SWEEP_TRACE_RUNS)
 SWEEP_RESULTS = $(SWEEP_TESTS:%=$(SWEEP_SET_DIR)/%.rc)
 SWEEP_KNOWN := $(shell sed -n 's/^\([a-z0-9_-]*\).*/\1/p' dv/known_issues.txt 2>/dev/null)
 
-.PHONY: sweep-run sweep-set $(SWEEP_NAMES:%=sweep-%)
+.PHONY: sweep-run sweep-set $(SWEEP_NAMES:%=sweep-%) $(SWEEP_NAMES:%=sweep-traces-%)
 
 # A set passes when every test passes, except those that are listed as known
 # issues and also fail at the default set (or the default set was not run).
@@ -64,6 +64,12 @@ SWEEP_BUILD_JOBS ?= 2
 $(foreach set,$(SWEEP_SETS),$(eval sweep-$(call sweep_name,$(set)): ; \
 	@$$(MAKE) --no-print-directory JOBS=$(SWEEP_BUILD_JOBS) $(call sweep_vars,$(set)) sweep-set))
 
+# The replay target of a set builds only the trace testbench and runs only the
+# trace replays, and its line counts only them.
+$(foreach set,$(SWEEP_SETS),$(eval sweep-traces-$(call sweep_name,$(set)): ; \
+	@$$(MAKE) --no-print-directory JOBS=$(SWEEP_BUILD_JOBS) $(call sweep_vars,$(set)) \
+	  SWEEP_DIRECTED= sweep-set))
+
 # The builds come first, so that parallel runs never build one binary twice.
 # A test whose exit status is already in the set's folder is not run again, so
 # the directed tests and the trace runs of a set can be run one after the
@@ -72,7 +78,7 @@ $(foreach set,$(SWEEP_SETS),$(eval sweep-$(call sweep_name,$(set)): ; \
 sweep-set:
 	@mkdir -p $(SWEEP_SET_DIR)
 	@built=1; start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $(DIRECTED_BIN) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
+	if $(MAKE) --no-print-directory $(if $(strip $(SWEEP_DIRECTED)),$(DIRECTED_BIN)) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
 	  > $(SWEEP_SET_DIR)/build.log 2>&1; \
 	then echo $$(( $$(date +%s) - start )) >> $(SWEEP_SET_DIR)/build.time; \
 	  $(MAKE) --no-print-directory -k $(SWEEP_RESULTS) > $(SWEEP_SET_DIR)/make.log 2>&1; \
