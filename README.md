@@ -151,7 +151,7 @@ The trace replays are the six kernels with the correlation engine on at seed 1, 
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | 8 | 64 | 16 | 46 / 5 | 5 | 2,178 s | not run | none | directed passed, replays not run |
 | 8 | 8 | 16 | 46 / 5 | 5 | 2,243 s | 6 / 0 | 1,950 s | passed |
-| 8 | 32 | 16 | 46 / 5 | 5 | 2,059 s | not run | none | directed passed, replays not run |
+| 8 | 32 | 16 | 46 / 5 | 5 | 2,059 s | 6 / 0 | 1,204 s | passed |
 | 8 | 128 | 16 | 46 / 5 | 5 | 2,708 s | not run | none | directed passed, replays not run |
 | 8 | 64 | 8 | 46 / 5 | 5 | 2,258 s | 6 / 0 | 2,512 s | passed |
 | 8 | 64 | 32 | 46 / 5 | 5 | 2,497 s | not run | none | directed passed, replays not run |
@@ -180,7 +180,7 @@ Every missed target and every missing feature is listed here.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Four units have been laid out and pass: `cpf_arbiter` and `cpf_regs` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. The last run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran, and `cpf_stride_stream` had not finished. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level checks of the layout sign-off are half done. The synthesized netlist leaves reset with every control output known when it is started from X in Icarus (`make gates`), and a run by hand without the reset pulse left four of the five at X, so the check does see a missing reset. The directed test `latency_demand` has not run on the netlist, because Verilator did not finish building the testbench with the 436,702-cell netlist. With inlining on, the build was still in Verilator's inlining pass after 24 minutes, and with inlining off, as `make gates` now builds it, the build was stopped after 33 minutes on a machine shared with other builds and a layout. The failure comes from the build time, not from the netlist, the cell models or an X in the design, and whether the netlist passes the test is not yet known.
-- `make sweep` has run its trace replays on this design at four of the nine parameter sets (4/8/8, 8/128/32, 8/8/16 and 8/64/8), where all passed. The replays at 8/32/16, 8/128/16, 8/64/32 and 4/64/16 have not been run, and the sweep has not run them at the default set. The directed suite of the sweep was run at all nine sets on an earlier revision and not again on this design (table above). Over the six replays of a set the reference model recorded 3.5 to 7.2 times as many trees as the block (22,323 against 6,346 at 8/128/32, and 46,086 against 6,364 at 4/8/8), because a tree that it opens inside the detector's idle bound counts as uncertain. The replays at `NODE_ENTRIES` 8 therefore check the least of the correlation path.
+- `make sweep` has run its trace replays on this design at five of the nine parameter sets (4/8/8, 8/128/32, 8/8/16, 8/64/8 and 8/32/16), where all passed. The replays at 8/128/16, 8/64/32 and 4/64/16 have not been run, and the sweep has not run them at the default set. The directed suite of the sweep was run at all nine sets on an earlier revision and not again on this design (table above). Over the six replays of a set the reference model recorded 3.5 to 7.2 times as many trees as the block (22,323 against 6,346 at 8/128/32, and 46,086 against 6,364 at 4/8/8), because a tree that it opens inside the detector's idle bound counts as uncertain. The replays at `NODE_ENTRIES` 8 therefore check the least of the correlation path. The replays at 8/8/16 and 8/32/16 gave the same requests and event counters on every kernel, so the kernels never meet a table replacement that an eight-entry table changes, and the table size is exercised only by the directed tests.
 - Mutants: the last CI run of `make mutants` failed on three rows, for the causes given in the results above, and has not been run again since the fixes. Three rows (22, 28 and 30) still name the whole directed suite rather than their shortest test. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved: the order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it, and the tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
