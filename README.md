@@ -113,7 +113,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed and trace tests | `make test` | 74 tests, none listed as a known issue. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (211 checks). The test phase took 417 s |
+| unit, directed and trace tests | `make test` | 74 tests. The one test listed as a known issue, the cond_gather replay, fails only at the sweep set 4/64/16. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (211 checks). The test phase took 417 s |
 | SymbiYosys proofs (18, see `doc/verification.rst`) | `make formal` | 18 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 436 s on three jobs beside the other CI targets |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (986 of 1,008), 98.3% of branches (1,029 of 1,047), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 436,702 cells, 56,140 um2, worst setup slack -271.9 ps, total negative slack -112,462 ps (before this revision: 604,619 cells, -1,190 ps, -3,602,336 ps), and the worst path into each unit in the table below. Measured on the design before the shared baseline blocks, the storage reductions and the shadow filter's timers, and not run again since |
@@ -145,7 +145,7 @@ The flow dissolves `cpf_spatial` and `cpf_reset_sync` into the top level, so the
 
 The parameter sweep was measured by `make sweep` and its per-set targets. The directed suite of 51 tests was run by the target of each set (`make sweep-cw8_ct64_ne8`) at the nine sets, three sets built at a time, each Verilator build on one compile job. That run was made on an earlier revision of the design, when five of the directed tests failed at every set and were listed in `dv/known_issues.txt` (`requester_throttle`, `shadow_recover`, `hop_hash_collision`, `hop_filter_collision` and `accuracy_l1_used`). They are no longer listed, and the directed columns have not been measured again on this design. The directed time is the wall-clock time from the start of the set's build to its last result.
 
-The trace replays are the six kernels with the correlation engine on at seed 1, each checked by the port monitor and the reference model. They were run on this design by the replay target of each set (`make sweep-traces-cw4_ct8_ne8`), which builds only the trace testbench, with one build at a time on two compile jobs and two replays at a time, and the build of the next set overlapped the replays of the set before. The replay time is the wall-clock time from the start of the set's build to its last result. The eight-core machine was shared with other builds and a layout run at a load average of 16 to 30, so these times are well above those of an idle machine (at 4/8/8, under the lightest load, the build took 350 s and the replays 35 to 159 s each). The six replays of a set checked 36,741 to 47,955 requests against the model, and none was unpredicted. Sets marked not run were not reached in the time available. At the default set the replays belong to `make test` (results above) and were not run again by the sweep.
+The trace replays are the six kernels with the correlation engine on at seed 1, each checked by the port monitor and the reference model. They were run on this design by the replay target of each set (`make sweep-traces-cw4_ct8_ne8`), which builds only the trace testbench, with one build at a time on two compile jobs and two replays at a time, and the build of the next set overlapped the replays of the set before. The replay time is the wall-clock time from the start of the set's build to its last result. The eight-core machine was shared with other builds and a layout run at a load average of 16 to 30, so these times are well above those of an idle machine (at 4/8/8, under the lightest load, the build took 350 s and the replays 35 to 159 s each). At the five sets that passed, the six replays of a set checked 36,741 to 47,955 requests against the model, and none was unpredicted. Sets marked not run were not reached in the time available. At the default set the replays belong to `make test` (results above) and were not run again by the sweep.
 
 | `COMMIT_WIDTH` | `CT_ENTRIES` | `NODE_ENTRIES` | directed passed / failed | known issues among the failed | directed time | trace replays passed / failed | replay time | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -155,7 +155,7 @@ The trace replays are the six kernels with the correlation engine on at seed 1, 
 | 8 | 128 | 16 | 46 / 5 | 5 | 2,708 s | not run | none | directed passed, replays not run |
 | 8 | 64 | 8 | 46 / 5 | 5 | 2,258 s | 6 / 0 | 2,512 s | passed |
 | 8 | 64 | 32 | 46 / 5 | 5 | 2,497 s | not run | none | directed passed, replays not run |
-| 4 | 64 | 16 | 46 / 5 | 5 | 2,460 s | not run | none | directed passed, replays not run |
+| 4 | 64 | 16 | 46 / 5 | 5 | 2,460 s | 5 / 1 | 617 s | failed (cond_gather, four friendly-producer requests the model did not predict, listed as a known issue) |
 | 4 | 8 | 8 | 46 / 5 | 5 | 1,601 s | 6 / 0 | 613 s | passed |
 | 8 | 128 | 32 | 46 / 5 | 5 | 2,735 s | 6 / 0 | 2,245 s | passed |
 
@@ -167,7 +167,7 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target and every missing feature is listed here.
 
 - The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). Four rounds of design changes have now been measured. In the fourth, a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, because most correlation requests on ptr_array, hash_chain and csr_spmv found their line already in the L1 while hits on those lines counted as shadow uses. Accuracy rose from 25.7% to 45.1% and noise fell from 0.889 to 0.188, but coverage fell from 2.7% to 1.8%, because the friendly-producer requester of hash_chain (about a quarter of its issued lines used) now stays at LOW. On ptr_array that requester still rises out of LOW (15 times in the run, counted by a probe bound to the arbiter that is not part of the testbench, with 734 uses of its 1,579 shadow entries) while 2,079 of the 2,169 correlation requests found their line already in the L1 or in flight, so its candidates reach the arbiter in time but its requests do not leave in time. Where they are held (the queue, which is full 48,516 times, or the request port, which waits for a free L1 MSHR) was not measured. The kernel analysis of `doc/testbench.rst` gives the cause per kernel where it is known. Measured on the design before this change, the requests of ptr_array and csr_spmv that were not used were nearly all for lines that the target load had read shortly before (`dv/scripts/trace_summary.py --score-split`), so the chains that friendly-producer fills start finish after the core. Either the stride prefetches of `p` and `col` do not run far enough ahead, or the chains behind them wait in the queue and the line buffers, and which of the two was not measured.
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every trace replay and directed test passes its scoreboard at seed 1 at the default parameters, and `dv/known_issues.txt` lists no test, but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every trace replay and directed test passes its scoreboard at seed 1 at the default parameters, and `dv/known_issues.txt` lists only the cond_gather replay of the sweep at 4/64/16 (below), but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
   - It never knows that a late counter is saturated, so it does not check that `EV_LATE_HELD` holds a start.
   - It allows a LOW requester to rise after 16 of its candidates instead of the inserts the block made, and it does not see feedback between a rise and the requester's first issue.
   - It counts any demand access to a sampled line as a shadow use, while the block counts only a demand miss after the fill time and before the entry expires, so it cannot catch a requester that rises too early.
@@ -180,7 +180,7 @@ Every missed target and every missing feature is listed here.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Four units have been laid out and pass: `cpf_arbiter` and `cpf_regs` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. The last run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran, and `cpf_stride_stream` had not finished. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level checks of the layout sign-off are half done. The synthesized netlist leaves reset with every control output known when it is started from X in Icarus (`make gates`), and a run by hand without the reset pulse left four of the five at X, so the check does see a missing reset. The directed test `latency_demand` has not run on the netlist, because Verilator did not finish building the testbench with the 436,702-cell netlist. With inlining on, the build was still in Verilator's inlining pass after 24 minutes, and with inlining off, as `make gates` now builds it, the build was stopped after 33 minutes on a machine shared with other builds and a layout. The failure comes from the build time, not from the netlist, the cell models or an X in the design, and whether the netlist passes the test is not yet known.
-- `make sweep` has run its trace replays on this design at five of the nine parameter sets (4/8/8, 8/128/32, 8/8/16, 8/64/8 and 8/32/16), where all passed. The replays at 8/128/16, 8/64/32 and 4/64/16 have not been run, and the sweep has not run them at the default set. The directed suite of the sweep was run at all nine sets on an earlier revision and not again on this design (table above). Over the six replays of a set the reference model recorded 3.5 to 7.2 times as many trees as the block (22,323 against 6,346 at 8/128/32, and 46,086 against 6,364 at 4/8/8), because a tree that it opens inside the detector's idle bound counts as uncertain. The replays at `NODE_ENTRIES` 8 therefore check the least of the correlation path. The replays at 8/8/16 and 8/32/16 gave the same requests and event counters on every kernel, so the kernels never meet a table replacement that an eight-entry table changes, and the table size is exercised only by the directed tests.
+- `make sweep` has run its trace replays on this design at six of the nine parameter sets. They passed at 4/8/8, 8/128/32, 8/8/16, 8/64/8 and 8/32/16. At 4/64/16 the cond_gather replay failed on four `REQ_CORR_FRIENDLY` requests within 13 cycles (from cycle 388,207, line 0x300eb95 first) that the reference model did not predict, and it is listed in `dv/known_issues.txt`. Whether the design or the model is wrong there has not been determined. The replays at 8/128/16 and 8/64/32 have not been run, and the sweep has not run them at the default set. The directed suite of the sweep was run at all nine sets on an earlier revision and not again on this design (table above). Over the six replays of a set the reference model recorded 3.5 to 7.2 times as many trees as the block (22,323 against 6,346 at 8/128/32, and 46,086 against 6,364 at 4/8/8), because a tree that it opens inside the detector's idle bound counts as uncertain. The replays at `NODE_ENTRIES` 8 therefore check the least of the correlation path. The replays at 8/8/16 and 8/32/16 gave the same requests and event counters on every kernel, so the kernels never meet a table replacement that an eight-entry table changes, and the table size is exercised only by the directed tests.
 - Mutants: the last CI run of `make mutants` failed on three rows, for the causes given in the results above, and has not been run again since the fixes. Three rows (22, 28 and 30) still name the whole directed suite rather than their shortest test. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved: the order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it, and the tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check is bounded at depth 8 because k-induction did not finish within ten minutes, and the queue check at depth 10. The sample table and the detector outside its FIFO have no proofs. The data extractor proof holds in a form that counts since reset rather than per start and does not check that the tracker entry is live.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
