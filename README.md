@@ -145,7 +145,7 @@ The flow dissolves `cpf_spatial` and `cpf_reset_sync` into the top level, so the
 
 The parameter sweep was measured by `make sweep` and its per-set targets. The directed suite of 51 tests was run by the target of each set (`make sweep-cw8_ct64_ne8`) at the nine sets, three sets built at a time, each Verilator build on one compile job. That run was made on an earlier revision of the design, when five of the directed tests failed at every set and were listed in `dv/known_issues.txt` (`requester_throttle`, `shadow_recover`, `hop_hash_collision`, `hop_filter_collision` and `accuracy_l1_used`). They are no longer listed, and the directed columns have not been measured again on this design. The directed time is the wall-clock time from the start of the set's build to its last result.
 
-The trace replays are the six kernels with the correlation engine on at seed 1, each checked by the port monitor and the reference model. They were run on this design by the replay target of each set (`make sweep-traces-cw4_ct8_ne8`), which builds only the trace testbench, with one build at a time on two compile jobs and two replays at a time, and the build of the next set overlapped the replays of the set before. The replay time is the wall-clock time from the start of the set's build to its last result. The eight-core machine was shared with other builds and a layout run at a load average of 16 to 30, so these times are well above those of an idle machine (at 4/8/8, under the lightest load, the build took 350 s and the replays 35 to 159 s each). At the five sets that passed, the six replays of a set checked 36,741 to 47,955 requests against the model, and none was unpredicted. Sets marked not run were not reached in the time available. At the default set the replays belong to `make test` (results above) and were not run again by the sweep.
+The trace replays are the six kernels with the correlation engine on at seed 1, each checked by the port monitor and the reference model. They were run on this design by the replay target of each set (`make sweep-traces-cw4_ct8_ne8`), which builds only the trace testbench, with one build at a time on two compile jobs and two replays at a time, and from 8/8/16 to 8/32/16 the build of each set overlapped the replays of the set before. The replay time is the wall-clock time from the start of the set's build to its last result. The eight-core machine was shared with other builds and a layout run at a load average of 10 to 30, so these times are well above those of an idle machine (at 4/8/8, under the lightest load, the build took 350 s and the replays 35 to 159 s each). At the five sets that passed, the six replays of a set checked 36,741 to 47,955 requests against the model, and none was unpredicted. Sets marked not run were not reached in the time available. At the default set the replays belong to `make test` (results above) and were not run again by the sweep.
 
 | `COMMIT_WIDTH` | `CT_ENTRIES` | `NODE_ENTRIES` | directed passed / failed | known issues among the failed | directed time | trace replays passed / failed | replay time | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
