@@ -113,7 +113,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed and trace tests | `make test` | 74 tests. The one test listed as a known issue, the cond_gather replay, fails only at the sweep set 4/64/16. In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (266 checks). The test phase took 417 s |
+| unit, directed and trace tests | `make test` | 74 tests, none listed as a known issue (the cond_gather replay that fails at the sweep set 4/64/16 passes at the default set). In the last CI run 73 passed and the model self-test failed on a make rule missing for coverage runs (`make test COVERAGE=1`), and after that fix it passes alone (266 checks). The test phase took 417 s |
 | SymbiYosys proofs (20, see `doc/verification.rst`) | `make formal` | 20 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10). On two jobs with the default limit of 540 s a proof, 18 passed in 1,079 s and the queue check and the start-queue proof ran past the limit, on a machine shared at a load of 20 to 30. Run again with the CI limit of 1,800 s, those two passed in 1,100 s and 667 s. The last CI run, before the sample table and detector proofs, took 436 s on three jobs |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (986 of 1,008), 98.3% of branches (1,029 of 1,047), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 432,016 cells (43,117 flops), 55,629 um2, worst setup slack -254.1 ps, total negative slack -95,436 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. Measured on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to the chain executor's failing path. The run before it, on the design before those three changes, gave 436,702 cells and -271.9 ps |
@@ -155,7 +155,7 @@ The trace replays are the six kernels with the correlation engine on at seed 1, 
 | 8 | 128 | 16 | 46 / 5 | 5 | 2,708 s | not run | none | directed passed, replays not run |
 | 8 | 64 | 8 | 46 / 5 | 5 | 2,258 s | 6 / 0 | 2,512 s | passed |
 | 8 | 64 | 32 | 46 / 5 | 5 | 2,497 s | not run | none | directed passed, replays not run |
-| 4 | 64 | 16 | 46 / 5 | 5 | 2,460 s | 5 / 1 | 617 s | failed (cond_gather, four friendly-producer requests the model did not predict, listed as a known issue) |
+| 4 | 64 | 16 | 46 / 5 | 5 | 2,460 s | 5 / 1 | 617 s | failed (cond_gather, four friendly-producer requests the model did not predict) |
 | 4 | 8 | 8 | 46 / 5 | 5 | 1,601 s | 6 / 0 | 613 s | passed |
 | 8 | 128 | 32 | 46 / 5 | 5 | 2,735 s | 6 / 0 | 2,245 s | passed |
 
@@ -167,7 +167,7 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target and every missing feature is listed here.
 
 - The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). In the last round a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, which raised accuracy from 25.7% to 45.1% and lowered noise from 0.889 to 0.188, and lowered coverage from 2.7% to 1.8%. The kernel analysis of `doc/testbench.rst` follows the correlation path of linked_list, bfs, hash_chain and ptr_array stage by stage with the event counters and the request log. On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late (3,136 late drops) and the late counters then hold back 23,482 demand beats. On bfs the path is lost before the correlation engine. The stride engine also triggers on the neighbor load, which steps through one 64-byte record, and its first 256 requests had 6 uses, so it falls to LOW and issues nothing after cycle 26,090, never prefetches `queue` and gives the friendly producer on `queue` no fill to start from. On hash_chain 70% of the bucket-head loads hit, so 550 of the 908 correlation requests were redundant and brought no fill for the hop to the chain node, and after cycle 204,600, in the warm-up, 2 correlation requests issued while the friendly requester was at LOW (LOW for 540,698 of the 621,249 cycles of the run, with 361 shadow uses of 1,293 entries against 10 of 16 needed to rise). On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), and 4,538 of the 4,690 correlation requests found their line already in the L1 or in flight. A probe bound to the queue in a build outside the testbench found a request waiting at the request port for a free MSHR in 194,967 of the 224,495 cycles of the run, and the friendly requests waited 229 cycles in the queue on average, more than the 96 iterations (about 195 cycles) by which the stride prefetches of `p` run ahead. A stride trigger rule that ignores a miss in the line of the entry's previous access was tried on bfs. The stride requester then stayed out of LOW and friendly and hop chains ran, but 266 of their 294 requests, all in the warm-up, were evicted unused, no correlation request issued in the measured region, coverage stayed at 0.0%, and the reference model did not predict 37 of the hop requests, so the run failed and the rule is not part of the design.
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, every directed test and the 18 trace replays (each kernel with the correlation engine off, on and under noise) pass their scoreboards at seed 1 at the default parameters, and `dv/known_issues.txt` lists only the cond_gather replay at the sweep set 4/64/16, but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, every directed test and the 18 trace replays (each kernel with the correlation engine off, on and under noise) pass their scoreboards at seed 1 at the default parameters, and `dv/known_issues.txt` lists no test (the cond_gather replay fails at the sweep set 4/64/16, see below), but the replays of csr_spmv, hash_chain and ptr_array now issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. The model is looser than the specification in these places:
   - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must reach the number of holds that the model is sure of, and it has no upper bound. At seed 1 the model was sure of all 15 holds of the directed test `late_held`, but only of 7 of the 2,066 holds on csr_spmv and 3 of the 23,480 on bfs, and of none on the other replays.
   - It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. It does not see feedback between a rise and the requester's first issue, so it starts the new issue window at that issue with no used events.
   - It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window.
@@ -179,7 +179,7 @@ Every missed target and every missing feature is listed here.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Four units have been laid out and pass: `cpf_arbiter` and `cpf_regs` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. The last run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran, and `cpf_stride_stream` had not finished. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
-- `make sweep` has run its trace replays on this design at six of the nine parameter sets. They passed at 4/8/8, 8/128/32, 8/8/16, 8/64/8 and 8/32/16. At 4/64/16 the cond_gather replay failed on four `REQ_CORR_FRIENDLY` requests within 13 cycles (from cycle 388,207, line 0x300eb95 first) that the reference model did not predict, and it is listed in `dv/known_issues.txt`. Whether the design or the model is wrong there has not been determined. The replays at 8/128/16 and 8/64/32 have not been run, and the sweep has not run them at the default set. The directed suite of the sweep was run at all nine sets on an earlier revision and not again on this design (table above). Over the six replays of a set the reference model recorded 3.5 to 7.2 times as many trees as the block (22,323 against 6,346 at 8/128/32, and 46,086 against 6,364 at 4/8/8), because a tree that it opens inside the detector's idle bound counts as uncertain. The replays at `NODE_ENTRIES` 8 therefore check the least of the correlation path. The replays at 8/8/16 and 8/32/16 gave the same requests and event counters on every kernel, so the kernels never meet a table replacement that an eight-entry table changes, and the table size is exercised only by the directed tests.
+- `make sweep` has run its trace replays on this design at six of the nine parameter sets. They passed at 4/8/8, 8/128/32, 8/8/16, 8/64/8 and 8/32/16. At 4/64/16 the cond_gather replay failed on four `REQ_CORR_FRIENDLY` requests within 13 cycles (from cycle 388,207, line 0x300eb95 first) that the reference model did not predict. The replay passes at the default set, so it is not listed in `dv/known_issues.txt`, which lists the tests that `make test` runs. Whether the design or the model is wrong there has not been determined. The replays at 8/128/16 and 8/64/32 have not been run, and the sweep has not run them at the default set. The directed suite of the sweep was run at all nine sets on an earlier revision and not again on this design (table above). Over the six replays of a set the reference model recorded 3.5 to 7.2 times as many trees as the block (22,323 against 6,346 at 8/128/32, and 46,086 against 6,364 at 4/8/8), because a tree that it opens inside the detector's idle bound counts as uncertain. The replays at `NODE_ENTRIES` 8 therefore check the least of the correlation path. The replays at 8/8/16 and 8/32/16 gave the same requests and event counters on every kernel, so the kernels never meet a table replacement that an eight-entry table changes, and the table size is exercised only by the directed tests.
 - Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy, and two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check stays bounded at depth 8 and the queue check at depth 10, after k-induction and PDR failed to decide either. Depth 8 does not cover a whole trigger (a budget of 13 without forks runs 25 cycles), so the bound on a whole trigger rests on the per-path and start-queue proofs, and depth 10 does not reach a full queue. The whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
