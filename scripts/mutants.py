@@ -313,7 +313,10 @@ def prove(root, row):
                      "[strategy induction]\nuse sby\ndepth 5\nengine smtbmc yices\n")
     env = environment()
     env["TMPDIR"] = "/tmp"
-    with subprocess.Popen(["eqy", "-f", "-j", str(build_jobs()), "-d", "run", config], cwd=work,
+    # The proofs start first and end last, so they take half the cores rather than a
+    # copy's share, which would leave them on one core once the builds are done.
+    jobs = max(build_jobs(), (os.cpu_count() or 2) // 2)
+    with subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", "run", config], cwd=work,
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, env=env,
                           start_new_session=True) as process:
         try:
