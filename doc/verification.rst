@@ -184,6 +184,8 @@ Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where 
 ``make sweep`` starts from an empty ``build/sweep/``.
 The target of one set (``make sweep-cw8_ct64_ne8``) keeps the results already in the set's folder and runs only the tests that have none, so the directed suite of every set can be run first (``SWEEP_TRACE_MODES=`` on the command line) and the trace runs added set by set.
 The replay target of one set (``make sweep-traces-cw8_ct64_ne8``) builds only the trace testbench and runs only the trace runs, and its line counts only those, with the directed column at 0/0.
+The directed target of one set (``make sweep-directed-cw8_ct64_ne8``) likewise builds only the directed testbench and runs only the directed suite, with the trace column at 0/0.
+The build target of one set (``make sweep-build-cw8_ct64_ne8``, with ``SWEEP_TRACE_MODES=`` for the directed testbench alone) makes the set's binaries and adds the build time to the set's folder, so that the next set can be built while the tests of one set run (``make -j2 sweep-directed-<set>`` in the background), keeping one Verilator build at a time.
 A change of the design, the testbench or the model rebuilds the set's binaries but does not run the kept tests again, so the set's folder must be deleted after such a change to run it again from the start.
 
 The sweep prints one line per set and a closing line ``sweep: N sets passed, M failed``, and it exits non-zero when a set fails.

@@ -32,7 +32,8 @@ SWEEP_TESTS = $(SWEEP_DIRECTED) $(SWEEP_TRACE_RUNS)
 SWEEP_RESULTS = $(SWEEP_TESTS:%=$(SWEEP_SET_DIR)/%.rc)
 SWEEP_KNOWN := $(shell sed -n 's/^\([a-z0-9_-]*\).*/\1/p' dv/known_issues.txt 2>/dev/null)
 
-.PHONY: sweep-run sweep-set $(SWEEP_NAMES:%=sweep-%) $(SWEEP_NAMES:%=sweep-traces-%)
+.PHONY: sweep-run sweep-set sweep-build $(SWEEP_NAMES:%=sweep-%) $(SWEEP_NAMES:%=sweep-traces-%) \
+  $(SWEEP_NAMES:%=sweep-directed-%) $(SWEEP_NAMES:%=sweep-build-%)
 
 # A set passes when every test passes, except those that are listed as known
 # issues and also fail at the default set (or the default set was not run).
@@ -70,6 +71,27 @@ $(foreach set,$(SWEEP_SETS),$(eval sweep-traces-$(call sweep_name,$(set)): ; \
 	@$$(MAKE) --no-print-directory JOBS=$(SWEEP_BUILD_JOBS) $(call sweep_vars,$(set)) \
 	  SWEEP_DIRECTED= sweep-set))
 
+# The directed target of a set builds only the directed testbench and runs
+# only the directed tests.
+$(foreach set,$(SWEEP_SETS),$(eval sweep-directed-$(call sweep_name,$(set)): ; \
+	@$$(MAKE) --no-print-directory JOBS=$(SWEEP_BUILD_JOBS) $(call sweep_vars,$(set)) \
+	  SWEEP_TRACE_MODES= sweep-set))
+
+# The build target of a set makes the binaries that its set target would
+# build and adds the build time to the set's folder, so that the next set can
+# be built while the tests of this one run (make sweep-build-<set> followed by
+# make -j2 sweep-directed-<set> in the background).
+$(foreach set,$(SWEEP_SETS),$(eval sweep-build-$(call sweep_name,$(set)): ; \
+	@$$(MAKE) --no-print-directory JOBS=$(SWEEP_BUILD_JOBS) $(call sweep_vars,$(set)) sweep-build))
+
+sweep-build:
+	@mkdir -p $(SWEEP_SET_DIR)
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $(if $(strip $(SWEEP_DIRECTED)),$(DIRECTED_BIN)) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
+	  >> $(SWEEP_SET_DIR)/build.log 2>&1; \
+	then echo $$(( $$(date +%s) - start )) >> $(SWEEP_SET_DIR)/build.time; \
+	else echo "sweep: build failed, log $(SWEEP_SET_DIR)/build.log"; exit 1; fi
+
 # The builds come first, so that parallel runs never build one binary twice.
 # A test whose exit status is already in the set's folder is not run again, so
 # the directed tests and the trace runs of a set can be run one after the
@@ -77,12 +99,10 @@ $(foreach set,$(SWEEP_SETS),$(eval sweep-traces-$(call sweep_name,$(set)): ; \
 # set, in whichever run they were made.
 sweep-set:
 	@mkdir -p $(SWEEP_SET_DIR)
-	@built=1; start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $(if $(strip $(SWEEP_DIRECTED)),$(DIRECTED_BIN)) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
-	  > $(SWEEP_SET_DIR)/build.log 2>&1; \
-	then echo $$(( $$(date +%s) - start )) >> $(SWEEP_SET_DIR)/build.time; \
-	  $(MAKE) --no-print-directory -k $(SWEEP_RESULTS) > $(SWEEP_SET_DIR)/make.log 2>&1; \
-	else built=0; echo "sweep: build failed, log $(SWEEP_SET_DIR)/build.log"; fi; \
+	@built=1; \
+	if $(MAKE) --no-print-directory sweep-build; \
+	then $(MAKE) --no-print-directory -k $(SWEEP_RESULTS) > $(SWEEP_SET_DIR)/make.log 2>&1; \
+	else built=0; fi; \
 	directed_pass=0; directed_run=0; trace_pass=0; trace_run=0; known=0; failing=""; \
 	for test in $(SWEEP_TESTS); do \
 	  case $$test in test-*) kind=directed;; *) kind=trace;; esac; \
