@@ -677,6 +677,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   int index;
   int line;
   int oldest = -1;
+  int owners = 0;
   int filtered = 0;
   uint64_t recent = last_discard(m);
 
@@ -734,6 +735,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       if (p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad &&
           m->ct[p->root].conf_high < 1)
         m->ct[p->root].conf_high = 1;
+      if (!p->resolved && !p->guess) owners++;
       if (!p->resolved && !p->guess && (oldest < 0 || p->created < m->pred[oldest].created))
         oldest = i;
     }
@@ -749,6 +751,16 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
     if (p->root >= 0 && (status == TLB_FAULT || p->window_bad)) cpf_m_confidence_maybe(m, p->root);
+  } else if (oldest >= 0 && m->pred[oldest].ambiguous && m->pred[oldest].root >= 0 && owners > 1) {
+    /* The block may not have made this candidate, and then the probe is another one's of
+       the page, so its decrement or restore is only possible. */
+    cpf_m_pred_t *p = &m->pred[oldest];
+    p->resolved = 1;
+    if (status == TLB_FAULT || p->window_bad) {
+      cpf_m_confidence_maybe(m, p->root);
+    } else if (status == TLB_HIT && m->ct[p->root].conf_high < 1) {
+      m->ct[p->root].conf_high = 1;
+    }
   } else if (oldest >= 0) {
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
@@ -757,6 +769,11 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       cpf_m_confidence(m, p->root, 0);
       cpf_m_event(m, CPF_EV_PROBATION, 1);
     }
+
+    /* a chain that is only allowed may be a probation chain in the block */
+    if (p->root >= 0 && p->ambiguous && !p->probation && status == TLB_HIT && !p->window_bad &&
+        m->ct[p->root].conf_high < 1)
+      m->ct[p->root].conf_high = 1;
   }
 }
 

@@ -396,6 +396,39 @@ static void test_discard_and_probation(tally_t *t) {
   i = find_pred(m, 0x80220008ull);
   check(t, i >= 0 && !m->pred[i].probation && m->pred[i].ambiguous,
         "lookup after a turn predicts a chain that is not required", (unsigned long long)i, 0);
+
+  /* a fault shared by two allowed candidates of one page is only a possible decrement */
+  fill_line(line, 8, 0x80220040ull);
+  cpf_model_fill(m, line, 0x906, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  i = find_pred(m, 0x80220048ull);
+  check(t, i >= 0 && m->pred[i].ambiguous, "second allowed candidate of the page",
+        (unsigned long long)i, 0);
+  m->ct[entry].conf = 1;
+  m->ct[entry].conf_low = 1;
+  m->ct[entry].conf_high = 1;
+  step(m);
+  cpf_model_probe(m, 0x80220, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_FAULT, 0x90220);
+  EXPECT(t, "shared fault keeps the confidence", m->ct[entry].conf, 1);
+  EXPECT(t, "shared fault lowers the lower bound", m->ct[entry].conf_low, 0);
+  EXPECT(t, "shared fault keeps the upper bound", m->ct[entry].conf_high, 1);
+
+  /* the hit of an allowed chain may be a probation chain's restore in the block */
+  fill_line(line, 8, 0x80230000ull);
+  cpf_model_fill(m, line, 0x907, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  i = find_pred(m, 0x80230008ull);
+  if (i >= 0) m->pred[i].ambiguous = 1;
+  m->ct[entry].conf = 0;
+  m->ct[entry].conf_low = 0;
+  m->ct[entry].conf_high = 0;
+  step(m);
+  cpf_model_probe(m, 0x80230, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90230);
+  EXPECT(t, "allowed chain's hit leaves the confidence", m->ct[entry].conf, 0);
+  EXPECT(t, "allowed chain's hit makes a restore possible", m->ct[entry].conf_high, 1);
+  EXPECT(t, "allowed chain's hit counts no probation drop", m->model_event[CPF_EV_PROBATION], 1);
   cpf_model_destroy(m);
 }
 
