@@ -143,23 +143,21 @@ The flow keeps a module as its own level only above a minimum size, so `cpf_spat
 | `u_stride_stream` | +277.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_stride_stream/stride_regs_events[87]` |
 | `cpf_top` | +445.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.spatial_regs_events[85]` |
 
-The parameter sweep was measured by `make sweep` and its per-set targets. The directed suite of 51 tests was run by the target of each set (`make sweep-cw8_ct64_ne8`) at the nine sets, three sets built at a time, each Verilator build on one compile job. That run was made on an earlier revision of the design, when five of the directed tests failed at every set and were listed in `dv/known_issues.txt` (`requester_throttle`, `shadow_recover`, `hop_hash_collision`, `hop_filter_collision` and `accuracy_l1_used`). They are no longer listed, and the directed columns have not been measured again on this design. The directed time is the wall-clock time from the start of the set's build to its last result.
+The parameter sweep below was measured on this design by the per-set targets of `make sweep`, with one Verilator build at a time on two compile jobs, on the eight-core machine while a CI run, a synthesis and a layout shared it (load average 15 to 20). The directed suite of 53 tests was run at each set by `make sweep-build-<set> SWEEP_TRACE_MODES=` and then `make -j2 sweep-directed-<set>`, with the next set's build beside the tests of the set before. The trace replays are the six kernels with the correlation engine on at seed 1, each checked by the port monitor and the reference model, run two at a time by `make -j2 sweep-traces-<set>`. A time column adds up the build time and the run time of every test of the set, as the sweep counts it, so it is above the wall-clock time when two tests ran at once.
 
-The trace replays are the six kernels with the correlation engine on at seed 1, each checked by the port monitor and the reference model. They were run on this design by the replay target of each set (`make sweep-traces-cw4_ct8_ne8`), which builds only the trace testbench, with one build at a time on two compile jobs and two replays at a time, and from 8/8/16 to 8/32/16 the build of each set overlapped the replays of the set before. The replay time is the wall-clock time from the start of the set's build to its last result. The eight-core machine was shared with other builds and a layout run at a load average of 10 to 30, so these times are well above those of an idle machine (at 4/8/8, under the lightest load, the build took 350 s and the replays 35 to 159 s each). At the five sets that passed, the six replays of a set checked 36,741 to 47,955 requests against the model, and none was unpredicted. Sets marked not run were not reached in the time available. At the default set the replays belong to `make test` (results above) and were not run again by the sweep.
+| `COMMIT_WIDTH` | `CT_ENTRIES` | `NODE_ENTRIES` | directed passed / failed | directed time | trace replays passed / failed | replay time | result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| 8 | 64 | 16 | 53 / 0 | 223 s | not run | none | directed passed (model before the change), replays not run |
+| 8 | 8 | 16 | 53 / 0 | 202 s | not run | none | directed passed (model before the change) |
+| 8 | 32 | 16 | 53 / 0 | 196 s | not run | none | directed passed (model before the change) |
+| 8 | 128 | 16 | 53 / 0 | 303 s | not run | none | directed passed (model before the change) |
+| 8 | 64 | 8 | 53 / 0 | 207 s | not run | none | directed passed (model before the change) |
+| 8 | 64 | 32 | not measured | none | not run | none | not measured |
+| 4 | 64 | 16 | 53 / 0 | 181 s | 5 / 1 | 431 s | directed passed, cond_gather replay failed (model before the change) |
+| 4 | 8 | 8 | 53 / 0 | 140 s | not run | none | directed passed |
+| 8 | 128 | 32 | 53 / 0 | 288 s | not run | none | directed passed |
 
-| `COMMIT_WIDTH` | `CT_ENTRIES` | `NODE_ENTRIES` | directed passed / failed | known issues among the failed | directed time | trace replays passed / failed | replay time | result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 8 | 64 | 16 | 46 / 5 | 5 | 2,178 s | not run | none | directed passed, replays not run |
-| 8 | 8 | 16 | 46 / 5 | 5 | 2,243 s | 6 / 0 | 1,950 s | passed |
-| 8 | 32 | 16 | 46 / 5 | 5 | 2,059 s | 6 / 0 | 1,204 s | passed |
-| 8 | 128 | 16 | 46 / 5 | 5 | 2,708 s | not run | none | directed passed, replays not run |
-| 8 | 64 | 8 | 46 / 5 | 5 | 2,258 s | 6 / 0 | 2,512 s | passed |
-| 8 | 64 | 32 | 46 / 5 | 5 | 2,497 s | not run | none | directed passed, replays not run |
-| 4 | 64 | 16 | 46 / 5 | 5 | 2,460 s | 5 / 1 | 617 s | failed (cond_gather, four friendly-producer requests the model did not predict) |
-| 4 | 8 | 8 | 46 / 5 | 5 | 1,601 s | 6 / 0 | 613 s | passed |
-| 8 | 128 | 32 | 46 / 5 | 5 | 2,735 s | 6 / 0 | 2,245 s | passed |
-
-In the directed runs, four sets (8/64/16, 8/32/16, 8/128/16 and 8/64/32) were run before the reference model kept use counts as ranges and were not run again with it. The small-table layout of `sp_replacement` applies only at `CT_ENTRIES` 8, so it does not change them. The first runs of 8/8/16, 8/64/8 and 4/8/8 failed, and the rows give their second runs. `sp_replacement` could not place its twelve producers in an eight-entry table, and then, with the first layout for small tables, gave two PCs one cPC. `dr1_asid` at `NODE_ENTRIES` 8 saw a request of the second ASID that the model did not predict, because the model had spent the candidate's 15 uses under the first ASID (15 trees recorded, 84 triggers busy) while the block, busy longer after each eight-node tree, had recorded 12 trees with 388 triggers busy and still trained the second ASID.
+The directed time adds the wall time of the set's Verilator build and the run time of each test, and the replay time adds the run time of each replay (the trace testbench build is given apart). The directed suite ran at 8/8/16, 8/32/16, 8/128/16 and 8/64/8 and 8/64/16 with the reference model before the change to its DTLB-response verdicts (see Known issues), and at the other sets with the model of this revision. At 8/64/32 the run was spoiled, because the model changed during its build and its tests rebuilt the binary while others ran it (five tests could not start), and it was not repeated. The replays at 8/8/16, 8/32/16, 8/64/8, 4/8/8 and 8/128/32 passed on an earlier revision of the design and the model and were not run on this one, and the replays at 8/128/16 and 8/64/32 have never been run. These were not reached in the time available. At 4/64/16 the replays ran with the model before the change, when cond_gather failed on four requests that the model did not predict (see Known issues) and the other five passed, and the trace testbench build took 385 s. They have not been run with the model of this revision.
 
 ## Known issues
 
@@ -173,13 +171,14 @@ Every missed target and every missing feature is listed here.
   - It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window.
   - After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue.
   - Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero.
+  - A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain.
   - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required.
 - Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -254.1 ps at the slow corner before placement (-271.9 ps on the design before the shared baseline blocks), from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702, and to 432,016 on this design. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+43.8 ps) and the source predictor (+58.7 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
 - Storage of tables and queues is 3,467.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 117.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Four units have been laid out and pass: `cpf_arbiter` and `cpf_regs` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. The last run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran, and `cpf_stride_stream` had not finished. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
-- `make sweep` has run its trace replays on this design at six of the nine parameter sets. They passed at 4/8/8, 8/128/32, 8/8/16, 8/64/8 and 8/32/16. At 4/64/16 the cond_gather replay failed on four `REQ_CORR_FRIENDLY` requests within 13 cycles (from cycle 388,207, line 0x300eb95 first) that the reference model did not predict. The replay passes at the default set, so it is not listed in `dv/known_issues.txt`, which lists the tests that `make test` runs. Whether the design or the model is wrong there has not been determined. The replays at 8/128/16 and 8/64/32 have not been run, and the sweep has not run them at the default set. The directed suite of the sweep was run at all nine sets on an earlier revision and not again on this design (table above). Over the six replays of a set the reference model recorded 3.5 to 7.2 times as many trees as the block (22,323 against 6,346 at 8/128/32, and 46,086 against 6,364 at 4/8/8), because a tree that it opens inside the detector's idle bound counts as uncertain. The replays at `NODE_ENTRIES` 8 therefore check the least of the correlation path. The replays at 8/8/16 and 8/32/16 gave the same requests and event counters on every kernel, so the kernels never meet a table replacement that an eight-entry table changes, and the table size is exercised only by the directed tests.
+- `make sweep` was run on this design with the directed suite at eight of the nine parameter sets and the trace replays at 4/64/16 only (table above). The replays at 8/8/16, 8/32/16, 8/64/8, 4/8/8 and 8/128/32 passed on an earlier revision and were not run again, and those at 8/128/16 and 8/64/32 have never been run. The cond_gather replay at 4/64/16 failed on four `REQ_CORR_FRIENDLY` requests from cycle 388,207 (line 0x300eb95 first) because the reference model was wrong. At cycle 387,389 it took a DTLB hit on page 0x200fc as the probe of a probation candidate of the friendly producer's table entry, a candidate that it only allowed, and restored the entry's confidence for sure, although a spatial candidate of the same page was queued and the block sent that entry no verdict. The model then saw the block's probation turn at the friendly fill of cycle 388,071 as confident chains, which it also only allowed, and took their DTLB faults as sure decrements to 0. In the block the restores and decrements of that turn left the entry at 1, so the friendly fill of cycle 388,194 started the chains of the four requests. The block's verdicts and confidence were read at the correlation table's verdict port by a display added to a copy of the table's checker. The model now gives only a possible decrement or restore for a response that it assigns to an allowed candidate while another candidate shares the page, and a possible restore for the hit of an allowed chain (listed above). With this model a copy of the testbench at 4/64/16, whose model objects alone were rebuilt, passes the cond_gather replay (10,896 requests checked, none unpredicted), but the replay target of that set has not been run again with it. The directed runs at 8/8/16, 8/32/16, 8/128/16 and 8/64/8 were made with the model before this change and were not repeated with it, and the replays with the correlation engine off and under noise were not run again after it. Over the six replays at 4/64/16 the model recorded 25,302 trees against the block's 6,351, because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
 - Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy, and two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check stays bounded at depth 8 and the queue check at depth 10, after k-induction and PDR failed to decide either. Depth 8 does not cover a whole trigger (a budget of 13 without forks runs 25 cycles), so the bound on a whole trigger rests on the per-path and start-queue proofs, and depth 10 does not reach a full queue. The whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
