@@ -83,7 +83,7 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make gates` | runs the top-level test `cpf_tb_gates_demand` (a gather loop trained through the commit port, then one demand beat, with the request's line, requester and fill-to-request latency checked against values computed from the stimulus and the 12-cycle limit) on the RTL in Verilator and on the netlist of the last `make synth` in Icarus with the ASAP7 cell models of the flow, and fails unless both pass with the same request and latency. It then starts the netlist with every flop and input at X in Icarus, drives reset and fails if a control output is unknown |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) and fails on negative setup or hold slack, a router DRC violation or an unrouted net |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run on this eight-core machine took 1,619 s while a layout, a synthesis and a parameter sweep ran beside it: `make elab` 23 s, `make lint` 80 s beside it, `make test COVERAGE=1` 776 s, `make coverage COV_REUSE=1` 3 s, `make mutants` 760 s, and `make formal` 518 s beside the others.
 
 ## Results
 
@@ -113,13 +113,13 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed and trace tests | `make test` | 74 tests, 74 passed in the last CI run, none listed as a known issue. The tests ran for 592 s on eight jobs, after 436 s of coverage builds and kernel traces |
-| SymbiYosys proofs (20, see `doc/verification.rst`) | `make formal` | 20 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 690 s on three jobs beside the other CI targets. The queue check is the longest proof (688 s) |
+| unit, directed and trace tests | `make test` | 74 tests, 74 passed in the last CI run, none listed as a known issue. The tests ran for 432 s on eight jobs, after 344 s of coverage builds and kernel traces |
+| SymbiYosys proofs (20, see `doc/verification.rst`) | `make formal` | 20 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 518 s on three jobs beside the other CI targets. The queue check is the longest proof (516 s) |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (1,000 of 1,022), 98.3% of branches (1,029 of 1,047), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 432,016 cells (43,117 flops), 55,629 um2, worst setup slack -254.1 ps, total negative slack -95,436 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. Measured on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to the chain executor's failing path. The run before it, on the design before those three changes, gave 436,702 cells and -271.9 ps |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_regs`: 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. `cpf_spatial`, laid out from the design before the shared baseline blocks: 21,584 cells, setup +288.1 ps, hold +42.3 ps, 20,961 nets routed, no DRC violation. `cpf_pf_tracker`, laid out from the design before the requester IDs: 12,406 cells, setup +83.7 ps, hold +23.5 ps, every net routed, no DRC violation. `cpf_stride_stream`: 26,233 cells, setup +146.7 ps, hold +44.1 ps, 25,561 nets routed, no DRC violation |
 | gate-level checks of the netlist of `make synth`: a top-level demand test on the RTL and on the netlist, and the reset from X in Icarus | `make gates` | passed on the 432,016-cell netlist above, in about 13 minutes. The demand test trains for 777 cycles (three correlation edges written), and both the RTL and the netlist present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. The netlist run took 361 s in Icarus, the compile included, and the RTL run 259 s, most of it the Verilator build. Reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end |
-| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 28 rows, each judged by one directed or unit test or by eqy: 24 killed, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 868 s with eight copies at once |
+| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 28 rows, each judged by one directed or unit test or by eqy: 24 killed, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 760 s with eight copies at once |
 
 The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
 A path counts for the unit of its end point.
@@ -178,7 +178,7 @@ Every missed target and every missing feature is listed here.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Five units have been laid out and pass: `cpf_arbiter`, `cpf_regs` and `cpf_stride_stream` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. A run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
-- `make sweep` was run on this design with the directed suite at all nine parameter sets and the trace replays at 4/64/16 and the default set (table above). The replays at 8/8/16, 8/32/16, 8/64/8, 4/8/8 and 8/128/32 passed on an earlier revision and were not run again, and those at 8/128/16 and 8/64/32 have never been run. The cond_gather replay at 4/64/16 failed on four `REQ_CORR_FRIENDLY` requests from cycle 388,207 (line 0x300eb95 first) because the reference model was wrong. At cycle 387,389 it took a DTLB hit on page 0x200fc as the probe of a probation candidate of the friendly producer's table entry, a candidate that it only allowed, and restored the entry's confidence for sure, although a spatial candidate of the same page was queued and the block sent that entry no verdict. The model then saw the block's probation turn at the friendly fill of cycle 388,071 as confident chains, which it also only allowed, and took their DTLB faults as sure decrements to 0. In the block the restores and decrements of that turn left the entry at 1, so the friendly fill of cycle 388,194 started the chains of the four requests. The block's verdicts and confidence were read at the correlation table's verdict port by a display added to a copy of the table's checker. The model now gives only a possible decrement or restore for a response that it assigns to an allowed candidate while another candidate shares the page, and a possible restore for the hit of an allowed chain (listed above). With this model a copy of the testbench at 4/64/16, whose model objects alone were rebuilt, passes the cond_gather replay (10,896 requests checked, none unpredicted), but the replay target of that set has not been run again with it. The directed runs at 8/64/16, 8/8/16, 8/32/16, 8/128/16 and 8/64/8 were made with the model before this change and were not repeated with it, and the replays with the correlation engine off and under noise were not run again after it. Over the six replays at 4/64/16 the model recorded 25,302 trees against the block's 6,351, because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
+- `make sweep` was run on this design with the directed suite at all nine parameter sets and the trace replays at 4/64/16 and the default set (table above). The replays at 8/8/16, 8/32/16, 8/64/8, 4/8/8 and 8/128/32 passed on an earlier revision and were not run again, and those at 8/128/16 and 8/64/32 have never been run. The cond_gather replay at 4/64/16 failed on four `REQ_CORR_FRIENDLY` requests from cycle 388,207 (line 0x300eb95 first) because the reference model was wrong. At cycle 387,389 it took a DTLB hit on page 0x200fc as the probe of a probation candidate of the friendly producer's table entry, a candidate that it only allowed, and restored the entry's confidence for sure, although a spatial candidate of the same page was queued and the block sent that entry no verdict. The model then saw the block's probation turn at the friendly fill of cycle 388,071 as confident chains, which it also only allowed, and took their DTLB faults as sure decrements to 0. In the block the restores and decrements of that turn left the entry at 1, so the friendly fill of cycle 388,194 started the chains of the four requests. The block's verdicts and confidence were read at the correlation table's verdict port by a display added to a copy of the table's checker. The model now gives only a possible decrement or restore for a response that it assigns to an allowed candidate while another candidate shares the page, and a possible restore for the hit of an allowed chain (listed above). With this model a copy of the testbench at 4/64/16, whose model objects alone were rebuilt, passes the cond_gather replay (10,896 requests checked, none unpredicted), but the replay target of that set has not been run again with it. The directed runs at 8/64/16, 8/8/16, 8/32/16, 8/128/16 and 8/64/8 were made with the model before this change and were not repeated with it, and the replays with the correlation engine off and under noise passed with it at the default set only (`make test` in the last CI run). Over the six replays at 4/64/16 the model recorded 25,302 trees against the block's 6,351, because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
 - Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy, and two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check stays bounded at depth 8 and the queue check at depth 10, after k-induction and PDR failed to decide either. Depth 8 does not cover a whole trigger (a budget of 13 without forks runs 25 cycles), so the bound on a whole trigger rests on the per-path and start-queue proofs, and depth 10 does not reach a full queue. The whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
@@ -186,4 +186,3 @@ Every missed target and every missing feature is listed here.
 - The specification bounds the time in which the detector becomes idle after a tree closes, instead of fixing it, so a trigger inside the bound may open a tree or be counted busy. The reference model accepts both, keeping each candidate's use count as a range. A tree it opens inside the bound is uncertain, and its requests are allowed but not required, so the model checks less of the correlation path in loops whose trees follow each other. The bound itself is checked only through the use counts, because `EV_TRIGGER_BUSY` is not compared.
 - The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
-- CI takes a little over half an hour. The last full run of `.ci/run` on this eight-core machine took 1,991 s while a layout, a synthesis and a sweep ran beside it: `make elab` 28 s, `make lint` 91 s beside it, `make test COVERAGE=1` 1,028 s, `make coverage COV_REUSE=1` 4 s, `make mutants` 868 s, and `make formal` 690 s beside the others. The time of `make test` is the coverage builds, the six kernel traces and the 18 trace replays on the coverage build, the longest of which sets the end.
