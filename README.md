@@ -173,7 +173,7 @@ Every missed target and every missing feature is listed here.
   - Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero.
   - A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain.
   - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required.
-- Timing at 533 MHz is not met by the whole design. `make synth` gives a worst setup slack of -254.1 ps at the slow corner before placement (-271.9 ps on the design before the shared baseline blocks), from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702, and to 432,016 on this design. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+43.8 ps) and the source predictor (+58.7 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest.
+- Timing at 533 MHz is not met by the whole design as last measured. `make synth` gives a worst setup slack of -254.1 ps at the slow corner before placement (-271.9 ps on the design before the shared baseline blocks), from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702, and to 432,016 on this design. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+43.8 ps) and the source predictor (+58.7 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest. That path was then restructured (a shallow port grant, copies of the idle and EXEC1 states for the port requests, and the table's set read beside the compare), and the executor and the chain lookup were proved equivalent to the earlier ones with Yosys equivalence and SAT checks. A synthesis of the executor and the table alone, with the flow script and SDC of `make synth` on a wrapper that is not part of the repository, moved the path from -262.4 ps to +137.3 ps, with the wrapper's remaining negative paths starting at an input that the SDC delays by 469 ps and that the design drives from a flop. `make synth` has not been run on the design with this change, so whether the whole design meets 533 MHz is not known.
 - Storage of tables and queues is 3,467.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 117.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Five units have been laid out and pass: `cpf_arbiter`, `cpf_regs` and `cpf_stride_stream` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. A run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
