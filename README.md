@@ -153,11 +153,11 @@ The parameter sweep below was measured on this design by the per-set targets of 
 | 8 | 128 | 16 | 53 / 0 | 303 s | not run | none | directed passed (model before the change) |
 | 8 | 64 | 8 | 53 / 0 | 207 s | not run | none | directed passed (model before the change) |
 | 8 | 64 | 32 | 53 / 0 | 369 s | not run | none | directed passed |
-| 4 | 64 | 16 | 53 / 0 | 181 s | 5 / 1 | 431 s | directed passed, cond_gather replay failed (model before the change) |
+| 4 | 64 | 16 | 53 / 0 | 181 s | 6 / 0 | 641 s | passed |
 | 4 | 8 | 8 | 53 / 0 | 140 s | not run | none | directed passed |
 | 8 | 128 | 32 | 53 / 0 | 288 s | not run | none | directed passed |
 
-The directed time adds the wall time of the set's Verilator build and the run time of each test, and the replay time adds the run time of each replay (the trace testbench build is given apart). The directed suite ran at 8/64/16, 8/8/16, 8/32/16, 8/128/16 and 8/64/8 with the reference model before the change to its DTLB-response verdicts (see Known issues), and at the other sets with the model of this revision. At 8/64/32 a first run was spoiled, because the model changed during its build and its tests relinked the binary while others ran it (five tests could not start), and the row gives the run after it, whose time includes the 105 s build of the first run and a 3 s relink. The replays at 8/8/16, 8/32/16, 8/64/8, 4/8/8 and 8/128/32 passed on an earlier revision of the design and the model and were not run on this one, and the replays at 8/128/16 and 8/64/32 have never been run. These were not reached in the time available. At 4/64/16 the replays ran with the model before the change, when cond_gather failed on four requests that the model did not predict (see Known issues) and the other five passed, and the trace testbench build took 385 s. They have not been run with the model of this revision. At the default set the replays ran with the model of this revision after a trace testbench build of 772 s, and checked 43,889 requests against the model, none unpredicted.
+The directed time adds the wall time of the set's Verilator build and the run time of each test, and the replay time adds the run time of each replay (the trace testbench build is given apart). The directed suite ran at 8/64/16, 8/8/16, 8/32/16, 8/128/16 and 8/64/8 with the reference model before the change to its DTLB-response verdicts (see Known issues), and at the other sets with the model of this revision. At 8/64/32 a first run was spoiled, because the model changed during its build and its tests relinked the binary while others ran it (five tests could not start), and the row gives the run after it, whose time includes the 105 s build of the first run and a 3 s relink. The replays at 8/8/16, 8/32/16, 8/64/8, 4/8/8 and 8/128/32 passed on an earlier revision of the design and the model and were not run on this one, and the replays at 8/128/16 and 8/64/32 have never been run. These were not reached in the time available. At 4/64/16 the replays first ran with the model before the change, when cond_gather failed on four requests that the model did not predict (see Known issues) and the other five passed. With the model of this revision all six passed (`make -j2 sweep-traces-cw4_ct64_ne16`, with its trace testbench build of 1,715 s beside a CI run and a synthesis), and cond_gather checked 10,896 requests against the model, none unpredicted. At the default set the replays ran with the model of this revision after a trace testbench build of 772 s, and checked 43,889 requests against the model, none unpredicted.
 
 ## Known issues
 
@@ -178,7 +178,7 @@ Every missed target and every missing feature is listed here.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Five units have been laid out and pass: `cpf_arbiter`, `cpf_regs` and `cpf_stride_stream` of this design, `cpf_spatial` of the design before the shared baseline blocks, and `cpf_pf_tracker` of the design before the requester IDs. A run of `cpf_pf_tracker` on this design was stopped in detailed routing by the out-of-memory killer (6.1 GB) while eight other builds ran. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
-- `make sweep` was run on this design with the directed suite at all nine parameter sets and the trace replays at 4/64/16 and the default set (table above). The replays at 8/8/16, 8/32/16, 8/64/8, 4/8/8 and 8/128/32 passed on an earlier revision and were not run again, and those at 8/128/16 and 8/64/32 have never been run. The cond_gather replay at 4/64/16 failed on four `REQ_CORR_FRIENDLY` requests from cycle 388,207 (line 0x300eb95 first) because the reference model was wrong. At cycle 387,389 it took a DTLB hit on page 0x200fc as the probe of a probation candidate of the friendly producer's table entry, a candidate that it only allowed, and restored the entry's confidence for sure, although a spatial candidate of the same page was queued and the block sent that entry no verdict. The model then saw the block's probation turn at the friendly fill of cycle 388,071 as confident chains, which it also only allowed, and took their DTLB faults as sure decrements to 0. In the block the restores and decrements of that turn left the entry at 1, so the friendly fill of cycle 388,194 started the chains of the four requests. The block's verdicts and confidence were read at the correlation table's verdict port by a display added to a copy of the table's checker. The model now gives only a possible decrement or restore for a response that it assigns to an allowed candidate while another candidate shares the page, and a possible restore for the hit of an allowed chain (listed above). With this model a copy of the testbench at 4/64/16, whose model objects alone were rebuilt, passes the cond_gather replay (10,896 requests checked, none unpredicted), but the replay target of that set has not been run again with it. The directed runs at 8/64/16, 8/8/16, 8/32/16, 8/128/16 and 8/64/8 were made with the model before this change and were not repeated with it, and the replays with the correlation engine off and under noise passed with it at the default set only (`make test` in the last CI run). Over the six replays at 4/64/16 the model recorded 25,302 trees against the block's 6,351, because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
+- `make sweep` was run on this design with the directed suite at all nine parameter sets and the trace replays at 4/64/16 and the default set (table above). The replays at 8/8/16, 8/32/16, 8/64/8, 4/8/8 and 8/128/32 passed on an earlier revision and were not run again, and those at 8/128/16 and 8/64/32 have never been run. The cond_gather replay at 4/64/16 failed on four `REQ_CORR_FRIENDLY` requests from cycle 388,207 (line 0x300eb95 first) because the reference model was wrong. At cycle 387,389 it took a DTLB hit on page 0x200fc as the probe of a probation candidate of the friendly producer's table entry, a candidate that it only allowed, and restored the entry's confidence for sure, although a spatial candidate of the same page was queued and the block sent that entry no verdict. The model then saw the block's probation turn at the friendly fill of cycle 388,071 as confident chains, which it also only allowed, and took their DTLB faults as sure decrements to 0. In the block the restores and decrements of that turn left the entry at 1, so the friendly fill of cycle 388,194 started the chains of the four requests. The block's verdicts and confidence were read at the correlation table's verdict port by a display added to a copy of the table's checker. The model now gives only a possible decrement or restore for a response that it assigns to an allowed candidate while another candidate shares the page, and a possible restore for the hit of an allowed chain (listed above). With this model the six replays at 4/64/16 pass (`make sweep-traces-cw4_ct64_ne16`, table above). The directed runs at 8/64/16, 8/8/16, 8/32/16, 8/128/16 and 8/64/8 were made with the model before this change and were not repeated with it, and the replays with the correlation engine off and under noise passed with it at the default set only (`make test` in the last CI run). Over the six replays at 4/64/16 the model recorded 25,302 trees against the block's 6,351, because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
 - Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy, and two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check stays bounded at depth 8 and the queue check at depth 10, after k-induction and PDR failed to decide either. Depth 8 does not cover a whole trigger (a budget of 13 without forks runs 25 cycles), so the bound on a whole trigger rests on the per-path and start-queue proofs, and depth 10 does not reach a full queue. The whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
