@@ -442,6 +442,9 @@ def run(selected, record=False):
         if problem:
             return problem, 0.0
         verdict, took = judge(root, row["test"], row)
+        # a copy's build takes about 250 MB, so only its logs are kept
+        for folder in ("build", "eqy"):
+            shutil.rmtree(os.path.join(root, folder), ignore_errors=True)
         if verdict in ("killed", "survived") and not baseline.result(row["test"])[0]:
             return "test fails unmodified", took
         return verdict, took
