@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang cpf_pkg.sv cpf_ct_pkg.sv cpf_ct_lookup.sv cpf_ct_fill.sv cpf_ct_edge.sv cpf_corr_table.sv cpf_formal_corr_table.sv --top cpf_formal_corr_table
+read_slang cpf_pkg.sv cpf_ct_pkg.sv cpf_ct_lookup.sv cpf_ct_fill.sv cpf_ct_edge.sv cpf_corr_table.sv cpf_corr_table_formal_chk.sv cpf_formal_corr_table.sv --top cpf_formal_corr_table
 prep -top cpf_formal_corr_table
 
 [files]
@@ -16,4 +16,5 @@ prep -top cpf_formal_corr_table
 ../rtl/cpf_ct_fill.sv
 ../rtl/cpf_ct_edge.sv
 ../rtl/cpf_corr_table.sv
+../dv/chk/cpf_corr_table_formal_chk.sv
 cpf_formal_corr_table.sv

@@ -57,51 +57,8 @@ module cpf_formal_corr_table
       .table_regs_events(table_regs_events)
   );
 
-  // a cycle in which no input can change an entry
-  logic quiet;
-  assign quiet = !detector_table_edge_valid_s4 && !queue_table_verdict_valid_s12 &&
-      !queue_table_late_valid_s12 && !sample_table_alias_valid_s1 && !sample_table_epoch_end_s1 &&
-      !ingest_all_control_s2.invalidate && !ingest_all_control_s2.flush &&
-      !ingest_all_control_s2.trap && !ingest_all_control_s2.context_switch &&
-      (extractor_table_lookup_valid_s1 == '0);
-
-  // port 0 lookup of the previous cycle
-  logic live_q;
-  logic quiet_q;
-  logic lookup_valid_q;
-  cpf_ct_lookup_t lookup_q;
-  cpf_ct_result_t result_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-      quiet_q <= 1'b0;
-      lookup_valid_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-      quiet_q <= quiet;
-      lookup_valid_q <= executor_table_lookup_valid_s3[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    lookup_q <= executor_table_lookup_s3[0];
-    result_q <= table_executor_result_s3[0];
-  end
-
-  logic same_lookup;
-  assign same_lookup = live_q && quiet_q && lookup_valid_q && executor_table_lookup_valid_s3[0] &&
-      lookup_q.by_index && (executor_table_lookup_s3[0] == lookup_q);
-
-  // two index lookups of one key at different entries
-  logic two_entries_one_key;
-  assign two_entries_one_key = (&executor_table_lookup_valid_s3) &&
-      executor_table_lookup_s3[0].by_index && executor_table_lookup_s3[1].by_index &&
-      (executor_table_lookup_s3[0].index != executor_table_lookup_s3[1].index) &&
-      (executor_table_lookup_s3[0].key == executor_table_lookup_s3[1].key) &&
-      table_executor_result_s3[0].hit && table_executor_result_s3[1].hit;
-
-  // induction strengthening on the stored keys
+  // The properties come from the bound simulation checker, read from its own file, so this
+  // harness only adds the reset and the induction strengthening on the stored keys.
   logic duplicate_key;
 
   always_comb begin
@@ -130,8 +87,6 @@ module cpf_formal_corr_table
 
   always_comb begin
     if (rst_n) begin
-      one_entry_per_key_a : assert (!two_entries_one_key);
-      old_contents_a : assert (!same_lookup || (table_executor_result_s3[0] == result_q));
       stored_keys_distinct_a : assert (!duplicate_key);
     end
   end

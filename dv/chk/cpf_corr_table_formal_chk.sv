@@ -34,15 +34,43 @@ module cpf_corr_table_formal_chk
   assert property (@(posedge clk) disable iff (!rst_n) !two_entries_one_key)
   else $error("correlation table holds one key in two entries");
 
-  // a write in the cycle of a lookup is seen only by the next lookup
+  // lookups of the previous cycle
+  logic live_q;
+  logic quiet_q;
+  logic [CT_LOOKUP_PORTS-1:0] lookup_valid_q;
+  cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] lookup_q;
+  cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+      quiet_q <= 1'b0;
+      lookup_valid_q <= '0;
+    end else begin
+      live_q <= 1'b1;
+      quiet_q <= quiet;
+      lookup_valid_q <= executor_table_lookup_valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_q <= executor_table_lookup_s3;
+    result_q <= table_executor_result_s3;
+  end
+
+  // A write in the cycle of a lookup is seen only by the next lookup. Each property is one
+  // expression under an explicit clock, because the proof binds this checker and SymbiYosys
+  // reads no sequences.
+  logic [CT_LOOKUP_PORTS-1:0] same_lookup;
+
   for (genvar port = 0; port < CT_LOOKUP_PORTS; port++) begin : g_port
+    assign same_lookup[port] = live_q && quiet_q && lookup_valid_q[port] &&
+        executor_table_lookup_valid_s3[port] && lookup_q[port].by_index &&
+        (executor_table_lookup_s3[port] == lookup_q[port]);
+
     old_contents_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     quiet && executor_table_lookup_valid_s3[port] &&
-                     executor_table_lookup_s3[port].by_index ##1
-                     executor_table_lookup_valid_s3[port] &&
-                     executor_table_lookup_s3[port] == $past(executor_table_lookup_s3[port])
-                     |-> table_executor_result_s3[port] == $past(table_executor_result_s3[port]))
+                     !same_lookup[port] || (table_executor_result_s3[port] == result_q[port]))
     else $error("correlation table lookup saw a write of its own cycle");
   end
 

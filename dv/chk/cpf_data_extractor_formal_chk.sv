@@ -16,7 +16,11 @@ module cpf_data_extractor_formal_chk
     input logic extractor_executor_start_valid_s2,
     input cpf_start_t extractor_executor_start_s2,
     input logic demand_valid_q,
+    input logic [CPC_W-1:0] root_cpc_q,
+    input logic [CTX_W-1:0] demand_ctx_q,
+    input logic [PRIV_W-1:0] demand_priv_q,
     input logic track_valid_q,
+    input cpf_track_t track_q,
     input logic [LINE_BUFFERS-1:0] buffer_valid_q,
     input cpf_start_t [LINE_BUFFERS-1:0] buffer_start_q,
     input logic [LINE_BUFFERS-1:0] buffer_write_s2,
@@ -24,10 +28,6 @@ module cpf_data_extractor_formal_chk
     input logic buffer_head_s2,
     input logic start_free_s2
 );
-
-  default clocking cb @(posedge clk);
-  endclocking
-  default disable iff (!rst_n);
 
   // the beat one cycle after the port
   logic beat_valid_q;
@@ -144,45 +144,62 @@ module cpf_data_extractor_formal_chk
     end
   end
 
-  // every start comes from its own clean beat and live tracker entry or matching demand root
+  // the jobs of the second stage against the origin of their beat
+  logic demand_explained_s2;
+  logic track_explained_s2;
+
+  assign demand_explained_s2 = (origin_s2_q.kind == ORIGIN_DEMAND) &&
+      (origin_s2_q.cpc == root_cpc_q) && (origin_s2_q.ctx == demand_ctx_q) &&
+      (origin_s2_q.priv == demand_priv_q);
+  assign track_explained_s2 = (origin_s2_q.kind == ((track_q.trigger.kind == TRACK_HOP) ?
+      ORIGIN_HOP : ORIGIN_FRIENDLY)) && (origin_s2_q.cpc == track_q.trigger.cpc) &&
+      (origin_s2_q.ctx == track_q.ctx) && (origin_s2_q.priv == track_q.priv);
+
+  // Each property is one expression under an explicit clock, because the proof binds this
+  // checker and SymbiYosys reads neither implications nor a default clocking block.
   start_origin_a :
-  assert property (extractor_executor_start_valid_s2 |-> origin_matches(
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !extractor_executor_start_valid_s2 ||
+                   origin_matches(
       start_origin_q, extractor_executor_start_s2
   ))
   else $error("extractor start without a live tracker entry or matching demand beat behind it");
 
   for (genvar index = 0; index < LINE_BUFFERS; index++) begin : g_buffer
     buffer_origin_a :
-    assert property (buffer_valid_q[index] |-> origin_matches(
+    assert property (@(posedge clk) disable iff (!rst_n) !buffer_valid_q[index] || origin_matches(
         buffer_origin_q[index], buffer_start_q[index]
     ))
     else $error("extractor line buffer %0d holds a job without an origin", index);
   end
 
   demand_origin_a :
-  assert property (demand_valid_q |-> origin_s2_q.kind == ORIGIN_DEMAND)
+  assert property (@(posedge clk) disable iff (!rst_n) !demand_valid_q || demand_explained_s2)
   else $error("extractor demand job without a matching clean demand beat");
 
   track_origin_a :
-  assert property (track_valid_q |->
-                   origin_s2_q.kind == ORIGIN_HOP || origin_s2_q.kind == ORIGIN_FRIENDLY)
+  assert property (@(posedge clk) disable iff (!rst_n) !track_valid_q || track_explained_s2)
   else $error("extractor tracker job without a clean beat on a live tracker entry");
 
   single_job_a :
-  assert property (!(demand_valid_q && track_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !(demand_valid_q && track_valid_q))
+  else $error("extractor holds a demand and a tracker job at once");
 
   // lookups are made for the beat of the cycle, and no root lookup for a poisoned beat
   root_lookup_clean_a :
-  assert property (extractor_table_lookup_valid_s1[0] |->
-                   beat_clean_s1 && beat_q.demand &&
-                   extractor_table_lookup_s1[0].key.cpc == beat_q.cpc &&
-                   extractor_table_lookup_s1[0].key.ctx == beat_ctx_q &&
-                   extractor_table_lookup_s1[0].key.priv == beat_q.priv)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !extractor_table_lookup_valid_s1[0] ||
+                   (beat_clean_s1 && beat_q.demand &&
+                    (extractor_table_lookup_s1[0].key.cpc == beat_q.cpc) &&
+                    (extractor_table_lookup_s1[0].key.ctx == beat_ctx_q) &&
+                    (extractor_table_lookup_s1[0].key.priv == beat_q.priv)))
   else $error("extractor looked up a root for a poisoned or foreign beat");
 
   tracker_lookup_beat_a :
-  assert property (extractor_tracker_lookup_valid_s1 == beat_valid_q &&
-                   (!beat_valid_q || extractor_tracker_pline_s1 == beat_q.pline));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (extractor_tracker_lookup_valid_s1 == beat_valid_q) &&
+                   (!beat_valid_q || (extractor_tracker_pline_s1 == beat_q.pline)))
+  else $error("extractor tracker lookup is not the one of the beat");
 
 endmodule
 
@@ -202,7 +219,11 @@ bind cpf_data_extractor cpf_data_extractor_formal_chk u_data_extractor_formal_ch
     .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
     .extractor_executor_start_s2(extractor_executor_start_s2),
     .demand_valid_q(demand_valid_q),
+    .root_cpc_q(root_q.cpc),
+    .demand_ctx_q(demand_ctx_q),
+    .demand_priv_q(demand_priv_q),
     .track_valid_q(track_valid_q),
+    .track_q(track_q),
     .buffer_valid_q(buffer_valid_q),
     .buffer_start_q({buffer_q[1].start, buffer_q[0].start}),
     .buffer_write_s2(buffer_write_s2),
