@@ -12,11 +12,9 @@ dv/chk/cpf_regs_chk.sv
 dv/chk/cpf_reset_sync_chk.sv
 dv/chk/cpf_sample_table_chk.sv
 dv/chk/cpf_source_predictor_chk.sv
-dv/chk/cpf_spatial_chk.sv
-dv/chk/cpf_stride_stream_chk.sv
+dv/chk/cpf_baseline_candidate_chk.sv
 dv/chk/cpf_cover.sv
 dv/chk/cpf_commit_ingest_formal_chk.sv
 dv/chk/cpf_corr_table_formal_chk.sv
 dv/chk/cpf_data_extractor_formal_chk.sv
-dv/chk/cpf_stride_generator_formal_chk.sv
-dv/chk/cpf_spatial_replay_formal_chk.sv
+dv/chk/cpf_baseline_ledger_chk.sv
