@@ -17,8 +17,6 @@ module cpf_formal_spatial_replay
     input logic arbiter_replay_ready_s8
 );
 
-  localparam int unsigned LEDGER_W = 6;
-
   logic replay_arbiter_valid_s8;
   cpf_candidate_t replay_arbiter_candidate_s8;
   cpf_events_t replay_parent_events;
@@ -45,32 +43,8 @@ module cpf_formal_spatial_replay
     return (mask != '0) && ((mask & (mask - 1'b1)) == '0);
   endfunction
 
-  // candidates offered, granted and counted as dropped
-  logic [LEDGER_W-1:0] offered;
-  logic [LEDGER_W-1:0] counted;
-  logic granted;
-  logic [LEDGER_W-1:0] outstanding_q;
-  logic [LEDGER_W-1:0] held;
-
-  always_comb begin
-    offered = '0;
-    held = LEDGER_W'(u_replay.u_issue.work_valid_q) + LEDGER_W'(replay_arbiter_valid_s8);
-    for (int lane = 0; lane < LANES; lane++) begin
-      offered += LEDGER_W'(table_replay_valid_s3[lane]);
-      held += LEDGER_W'(u_replay.u_issue.fifo_count[lane]);
-    end
-    counted = LEDGER_W'(replay_parent_events[EV_ENGINE_FULL]) +
-        LEDGER_W'(replay_parent_events[EV_FLUSHED]);
-    granted = replay_arbiter_valid_s8 && arbiter_replay_ready_s8;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= '0;
-    end else begin
-      outstanding_q <= outstanding_q + offered - counted - LEDGER_W'(granted);
-    end
-  end
+  // The candidate ledger is bound into the issue stage from its own file, so this harness adds
+  // only the strengthening that depends on the engine.
 
   // induction strengthening, every stored footprint has one line left
   // the mask sits above the cpc in a buffered replay
@@ -118,9 +92,6 @@ module cpf_formal_spatial_replay
 
   always_comb begin
     if (rst_n) begin
-      granted_or_counted_a : assert (outstanding_q == held);
-      no_extra_grant_a : assert (outstanding_q + offered >= counted + LEDGER_W'(granted));
-      capacity_a : assert (outstanding_q <= LEDGER_W'(LANES + 2));
       stored_single_a : assert (stored_single);
       pointers_home_a : assert (&pointers_home);
     end

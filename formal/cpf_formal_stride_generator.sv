@@ -17,8 +17,6 @@ module cpf_formal_stride_generator
     input logic arbiter_generator_ready_s8
 );
 
-  localparam int unsigned LEDGER_W = 6;
-
   logic generator_arbiter_valid_s8;
   cpf_candidate_t generator_arbiter_candidate_s8;
   cpf_events_t generator_parent_events;
@@ -49,34 +47,8 @@ module cpf_formal_stride_generator
       .generator_parent_events(generator_parent_events)
   );
 
-  // candidates offered, granted and counted as dropped
-  logic [LEDGER_W-1:0] offered;
-  logic [LEDGER_W-1:0] counted;
-  logic granted;
-  logic [LEDGER_W-1:0] outstanding_q;
-  logic [LEDGER_W-1:0] outstanding_next;
-  logic [LEDGER_W-1:0] held;
-
-  always_comb begin
-    offered = '0;
-    held = LEDGER_W'(u_generator.u_issue.work_valid_q) + LEDGER_W'(generator_arbiter_valid_s8);
-    for (int lane = 0; lane < LANES; lane++) begin
-      offered += LEDGER_W'(trigger_generator_valid_s4[lane]);
-      held += LEDGER_W'(u_generator.u_issue.fifo_count[lane]);
-    end
-    counted = LEDGER_W'(generator_parent_events[EV_ENGINE_FULL]) +
-        LEDGER_W'(generator_parent_events[EV_FLUSHED]);
-    granted = generator_arbiter_valid_s8 && arbiter_generator_ready_s8;
-    outstanding_next = outstanding_q + offered - counted - LEDGER_W'(granted);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding_q <= '0;
-    end else begin
-      outstanding_q <= outstanding_next;
-    end
-  end
+  // The candidate ledger is bound into the issue stage from its own file, so this harness adds
+  // only the strengthening that depends on the engine.
 
   // induction strengthening, every stored trigger has one candidate left
   // the count sits above the cpc and the crossed bit in a buffered trigger
@@ -114,9 +86,6 @@ module cpf_formal_stride_generator
 
   always_comb begin
     if (rst_n) begin
-      granted_or_counted_a : assert (outstanding_q == held);
-      no_extra_grant_a : assert (outstanding_q + offered >= counted + LEDGER_W'(granted));
-      capacity_a : assert (outstanding_q <= LEDGER_W'(LANES + 2));
       stored_single_a : assert (stored_single);
       pointers_home_a : assert (&pointers_home);
     end

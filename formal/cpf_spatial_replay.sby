@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang cpf_pkg.sv cpf_fifo.sv cpf_baseline_issue.sv cpf_spatial_replay.sv cpf_formal_spatial_replay.sv --top cpf_formal_spatial_replay
+read_slang cpf_pkg.sv cpf_fifo.sv cpf_baseline_issue.sv cpf_spatial_replay.sv cpf_formal_issue_ledger.sv cpf_formal_spatial_replay.sv --top cpf_formal_spatial_replay
 prep -top cpf_formal_spatial_replay
 
 [files]
@@ -14,4 +14,5 @@ prep -top cpf_formal_spatial_replay
 ../rtl/cpf_fifo.sv
 ../rtl/cpf_baseline_issue.sv
 ../rtl/cpf_spatial_replay.sv
+cpf_formal_issue_ledger.sv
 cpf_formal_spatial_replay.sv

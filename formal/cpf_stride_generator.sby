@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang cpf_pkg.sv cpf_fifo.sv cpf_baseline_issue.sv cpf_stride_generator.sv cpf_formal_stride_generator.sv --top cpf_formal_stride_generator
+read_slang cpf_pkg.sv cpf_fifo.sv cpf_baseline_issue.sv cpf_stride_generator.sv cpf_formal_issue_ledger.sv cpf_formal_stride_generator.sv --top cpf_formal_stride_generator
 prep -top cpf_formal_stride_generator
 
 [files]
@@ -14,4 +14,5 @@ prep -top cpf_formal_stride_generator
 ../rtl/cpf_fifo.sv
 ../rtl/cpf_baseline_issue.sv
 ../rtl/cpf_stride_generator.sv
+cpf_formal_issue_ledger.sv
 cpf_formal_stride_generator.sv
