@@ -573,7 +573,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on one small harness per unit (``formal/cpf_formal_<unit>.sv`` with its ``.sby`` file).
-The harness instantiates the unit, constrains its inputs with assumptions and states every property as a one-expression assertion.
+The harness instantiates the unit and constrains its inputs with assumptions, and every proved property is a one-expression assertion.
+The commit ingest, correlation table and data extractor proofs read the unit's bound simulation checker (``dv/chk/cpf_<unit>_formal_chk.sv``) and prove its assertions, so each of these properties is written once and checked by both runs.
+Their harnesses add only the reset, the input assumptions and the invariants that close the induction.
+These checkers therefore write each assertion as one clocked expression, without the implications, sequences and default clocking block that SymbiYosys does not read.
+The stride generator and spatial replay proofs share one candidate ledger (``formal/cpf_formal_issue_ledger.sv``), which is bound into the issue stage that both engines instantiate.
 Proofs use k-induction (smtbmc with yices or bitwuzla) or PDR (abc), and a bounded check states its depth.
 A proof that ends undecided or runs past its time limit is a failure.
 The target prints ``formal <name>: PASS (prove, T s)``, ``PASS (bmc depth N, T s)`` or ``FAIL`` for each proof, with its wall-clock time, and closes with the totals.
@@ -585,7 +589,7 @@ The executor proofs replace the ALU result by a free value, which can only add b
 Yosys flattens the design as it reads it, so a cut is made on the result wire of each context rather than on the ALU module.
 The detector proof cuts the detector FIFO in the same way and assumes only what the FIFO's own proof establishes.
 
-The data extractor harness gives every beat an origin: a live tracker entry hit by a clean beat, a clean demand beat whose root lookup matched exactly one entry, or none.
+The data extractor checker gives every beat an origin: a live tracker entry hit by a clean beat, a clean demand beat whose root lookup matched exactly one entry, or none.
 The origin follows the job on the extractor's own write enables through the second stage, the line buffers and the start register, so every start is compared with the beat it came from and not with any earlier one.
 A tracker entry is live when it hits and its context tag and privilege are the current ones outside a flush, and a tracked job also needs its table read by index to hit an entry that is not alias-marked and has confidence or a probation turn.
 
