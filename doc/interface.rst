@@ -372,7 +372,7 @@ Prefetch request
 
 A request is presented with ``cpf_l1_req_valid_s12`` and held, with the same payload, until ``l1_cpf_req_ready_s12`` is high at a rising edge.
 Valid is never withdrawn.
-When a flush, a context switch or a privilege change kills the presented request, ``cpf_l1_req_cancel_s12`` rises and stays high with valid until the handshake completes.
+When a flush, a context switch or a privilege change kills the presented request, or the core demands the line of a presented correlation request (see Demanded entries), ``cpf_l1_req_cancel_s12`` rises and stays high with valid until the handshake completes.
 The receiver accepts a cancelled request and discards it.
 Cancel is never high without valid.
 It can be high from the first cycle of valid, when the event reaches the block in the cycle in which the request is loaded.
@@ -673,7 +673,7 @@ The counters also count a few events that are not drops.
      - an issued request carried a hop continuation (not a drop)
    * - 32
      - ``EV_LATE``
-     - a correlation entry matched the demand-line filter
+     - a correlation entry matched the demand-line filter in its probe cycle, or a demand access while it was queued
    * - 33
      - ``EV_LATE_HELD``
      - a demand-beat trigger was held back by its entry's saturated late counter
@@ -1308,7 +1308,7 @@ Each response is checked in this order:
      - none
 
 An entry that passes becomes ready.
-The oldest ready entry that is neither presented nor waiting for a recheck is loaded into the request register, or the entry that passes its response checks in that cycle when there is none.
+The oldest ready entry that is neither presented, nor waiting for a recheck, nor demanded is loaded into the request register, or the entry that passes its response checks in that cycle when there is none and it is not demanded.
 The request carries the requester ID of its candidate and the ASID current when it is loaded.
 
 When a request is accepted with cancel low, the queue frees its entry, writes its hash into the recent-line filter, sends an increment verdict for a correlation request, counts ``EV_ISSUED`` (and ``EV_HOP_ISSUED`` when it carries a continuation) and counts the issue for the arbiter's accuracy window in the next cycle.
@@ -1322,6 +1322,21 @@ An issued line with no tracker entry can be requested again, from another virtua
 
 In every cycle, every entry of another context tag or privilege than the current, or of a tag being invalidated, is dropped and counted ``EV_FLUSHED``, and a flush drops every entry.
 The presented request of such an entry is cancelled and counted ``EV_FLUSHED`` when it is accepted.
+
+Demanded entries
+^^^^^^^^^^^^^^^^
+
+A correlation request that waits in the queue after the core has asked for its line only repeats the core's own miss, so the queue watches the demand accesses while its correlation entries wait.
+Every live entry of requester 0, 4 or 5 that is neither a probation entry nor a track-only entry is compared with each demand access, of both lanes and any outcome.
+A demand access sampled at edge t is compared in cycle t+1 with the entries live in that cycle, by the recent-line filter hash of its virtual line and the current context tag, and a matching entry is demanded from cycle t+2 until it leaves the queue.
+An entry is demanded whatever its state, but only a ready entry is dropped for it.
+An untranslated demanded entry is probed and checked as usual, and drops by its own checks still apply.
+
+In every cycle, the lowest-numbered demanded entry that is ready, not presented and not dropped by the flush and context rule in that cycle is dropped and counted ``EV_LATE``, with a late verdict (late = 1) when its candidate has ``late_report`` set.
+At most one entry a cycle is dropped this way, and the drop sends no confidence verdict.
+A demanded entry is never loaded into the request register.
+When the entry of the presented request is demanded, the request is cancelled from that cycle and counted ``EV_LATE`` when it is accepted, with the same late verdict, unless the flush and context rule cancels it first, in which case it counts ``EV_FLUSHED`` only.
+A hop continuation or a friendly-producer trigger held by an entry dropped or cancelled this way is lost with it.
 
 Hop continuations
 ^^^^^^^^^^^^^^^^^
@@ -1339,7 +1354,7 @@ A track-only entry that fails a check is not counted again.
 Late verdicts
 ^^^^^^^^^^^^^
 
-An entry whose candidate has ``late_report`` set sends one late verdict (``cpf_late_verdict_t``) for its root index: late = 1 when it is dropped ``EV_LATE``, and late = 0 when its request is accepted with cancel low.
+An entry whose candidate has ``late_report`` set sends one late verdict (``cpf_late_verdict_t``) for its root index: late = 1 when it is dropped ``EV_LATE`` (in its probe cycle, as a demanded entry, or as a demanded request accepted with cancel high), and late = 0 when its request is accepted with cancel low.
 No other outcome sends one.
 A candidate's late verdict and its confidence verdict pass together through one FIFO of 17 entries, which the queue never overflows, and one entry a cycle reaches the correlation table, its late verdict on ``queue_table_late_valid_s12`` and its confidence verdict in the same cycle.
 The verdict of a drop in cycle c, or of an acceptance at edge c+1, is presented in cycle c+2 at the earliest.
@@ -1348,13 +1363,13 @@ When an issue and an ``EV_LATE`` drop send verdicts in one cycle, the issue's ve
 Same-cycle order
 ^^^^^^^^^^^^^^^^
 
-In one cycle the queue can insert one candidate, run the probe-cycle checks of one entry, check one response, recheck one entry and accept one request, each on a different entry.
+In one cycle the queue can insert one candidate, run the probe-cycle checks of one entry, check one response, recheck one entry, drop one demanded entry and accept one request, each on a different entry.
 
 * A drop by the flush and context rule wins over every other action on the entry.
 * Insertion, the probe-cycle checks and the response checks see the entries and both filters as they were at the start of the cycle.
 * An issued request allocates the tracker before a track-only entry.
 * A friendly-producer trigger captured in the cycle of an attach, or for an entry that already holds a continuation, is discarded.
-* The verdicts of one cycle enter the FIFO in the order issue, response, probe-cycle drop, insertion.
+* The verdicts of one cycle enter the FIFO in the order issue (or a cancelled demanded request), response, probe-cycle drop, demanded drop, insertion.
 
 Issued-prefetch tracker
 ~~~~~~~~~~~~~~~~~~~~~~~
