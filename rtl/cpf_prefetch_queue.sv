@@ -56,11 +56,12 @@ module cpf_prefetch_queue
   localparam int unsigned SELECT_PRESENT = 1;
   localparam int unsigned SELECT_TRACK = 2;
   localparam int unsigned SELECT_RECHECK = 3;
-  localparam int unsigned VERDICT_LANES = 4;
+  localparam int unsigned VERDICT_LANES = 5;
   localparam int unsigned VERDICT_ISSUE = 0;
   localparam int unsigned VERDICT_RESPONSE = 1;
   localparam int unsigned VERDICT_PROBE = 2;
-  localparam int unsigned VERDICT_INSERT = 3;
+  localparam int unsigned VERDICT_DEMANDED = 3;
+  localparam int unsigned VERDICT_INSERT = 4;
 
   // what one candidate reports to the correlation table when it leaves
   typedef enum logic [2:0] {
@@ -124,6 +125,7 @@ module cpf_prefetch_queue
   queue_entry_t issue_entry;
   queue_entry_t track_entry;
   queue_entry_t check_entry;
+  queue_entry_t drop_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign control = ingest_all_control_s2;
@@ -162,6 +164,42 @@ module cpf_prefetch_queue
   assign context_kill = control.flush || (control.ctx != control_ctx_q) ||
       (control.priv != control_priv_q) ||
       (control.invalidate && (control.invalidate_ctx == control_ctx_q));
+
+  // entries whose line the core has demanded
+  logic [1:0] filter_demanded_valid_s1;
+  logic [1:0][VLINE_W-1:0] filter_demanded_vline_s1;
+  logic [QUEUE_ENTRIES-1:0] demanded_watched;
+  logic [QUEUE_ENTRIES-1:0][FILTER_HASH_W-1:0] demanded_hash;
+  logic [QUEUE_ENTRIES-1:0] demanded;
+  logic demand_drop_valid;
+  logic [QUEUE_ENTRIES-1:0] demand_drop_onehot;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      demanded_watched[i] = entry_live[i] && !entry_q[i].probation && !entry_q[i].track_only &&
+          (cpf_requester_engine(entry_q[i].requester) == ENGINE_CORR);
+      demanded_hash[i] = entry_q[i].hash;
+    end
+  end
+
+  cpf_queue_demanded #(
+      .ENTRIES(QUEUE_ENTRIES)
+  ) u_demanded (
+      .clk(clk),
+      .rst_n(rst_n),
+      .filter_demanded_valid_s1(filter_demanded_valid_s1),
+      .filter_demanded_vline_s1(filter_demanded_vline_s1),
+      .queue_demanded_ctx(control.ctx),
+      .queue_demanded_live(entry_live),
+      .queue_demanded_watched(demanded_watched),
+      .queue_demanded_hash(demanded_hash),
+      .queue_demanded_ready(entry_ready),
+      .queue_demanded_presented(presented_q),
+      .queue_demanded_kill(context_kill),
+      .demanded_queue_demanded(demanded),
+      .demanded_queue_drop_valid(demand_drop_valid),
+      .demanded_queue_drop_onehot(demand_drop_onehot)
+  );
 
   // insertion checks
   logic [LINE_TAG_W-1:0] candidate_line;
@@ -286,7 +324,7 @@ module cpf_prefetch_queue
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
       select_mask[SELECT_PROBE][i] = (state_q[i] == ENTRY_PENDING);
       select_mask[SELECT_PRESENT][i] = entry_ready[i] && !entry_q[i].track_only &&
-          !recheck_q[i] && !presented_q[i];
+          !recheck_q[i] && !presented_q[i] && !demanded[i];
       select_mask[SELECT_TRACK][i] = entry_ready[i] && entry_q[i].track_only;
       select_mask[SELECT_RECHECK][i] = entry_ready[i] && recheck_q[i];
     end
@@ -398,7 +436,9 @@ module cpf_prefetch_queue
       .l1_filter_demand_valid_s0(l1_queue_demand_valid_s0),
       .l1_filter_demand_s0(l1_queue_demand_s0),
       .queue_filter_check_hash_s10(cpf_line_hash(check_vline)),
-      .filter_queue_check_hit_s10(demand_hit)
+      .filter_queue_check_hit_s10(demand_hit),
+      .filter_demanded_valid_s1(filter_demanded_valid_s1),
+      .filter_demanded_vline_s1(filter_demanded_vline_s1)
   );
 
   always_comb begin
@@ -495,9 +535,12 @@ module cpf_prefetch_queue
   logic [PRIV_W-1:0] port_priv_q;
   cpf_request_t port_req_q;
   logic port_kill;
+  logic port_flush_cancel;
+  logic port_late_cancel;
   logic port_cancel;
   logic port_accept;
   logic port_issue;
+  logic port_late_accept;
   logic port_room;
   logic port_load_entry;
   logic port_load_bypass;
@@ -506,16 +549,23 @@ module cpf_prefetch_queue
   assign port_kill = control.flush || (port_ctx_q != control.ctx) ||
       (port_priv_q != control.priv) ||
       (control.invalidate && (port_ctx_q == control.invalidate_ctx));
-  assign port_cancel = port_valid_q && (port_cancel_q || port_kill);
+  assign port_flush_cancel = port_valid_q && (port_cancel_q || port_kill);
+
+  // the entry stays live and demanded until the request is taken, unless a kill frees it, and
+  // the kill then holds cancel through port_cancel_q
+  assign port_late_cancel = port_valid_q && presented_q[port_index_q] && demanded[port_index_q];
+  assign port_cancel = port_flush_cancel || port_late_cancel;
   assign port_accept = port_valid_q && l1_queue_req_ready_s12;
   assign port_issue = port_accept && !port_cancel;
+  assign port_late_accept = port_accept && !port_flush_cancel && port_late_cancel;
 
   // nothing new is presented while a control or window write waits, nor in the
   // cycle its new setting first applies, when the recheck flags are still being set
   assign port_room = (!port_valid_q || port_accept) && !regs_queue_hold_req &&
       !regs_queue_cfg_changed;
   assign port_load_entry = port_room && select_any[SELECT_PRESENT];
-  assign port_load_bypass = port_room && !select_any[SELECT_PRESENT] && response_ready;
+  assign port_load_bypass = port_room && !select_any[SELECT_PRESENT] && response_ready &&
+      !demanded[response_index];
   assign present_index = onehot_index(select_onehot[SELECT_PRESENT]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -581,7 +631,8 @@ module cpf_prefetch_queue
   logic track_fire;
   logic [ENTRY_IDX_W-1:0] track_index;
 
-  assign track_fire  = !issue_track && select_any[SELECT_TRACK];
+  assign track_fire = !issue_track && select_any[SELECT_TRACK] &&
+      !(|(select_onehot[SELECT_TRACK] & demand_drop_onehot));
   assign track_index = onehot_index(select_onehot[SELECT_TRACK]);
   assign track_entry = entry_q[track_index];
 
@@ -619,9 +670,10 @@ module cpf_prefetch_queue
   logic recheck_inside;
   logic recheck_drop;
 
-  assign recheck_fire  = select_any[SELECT_RECHECK];
+  assign recheck_fire = select_any[SELECT_RECHECK] &&
+      !(|(select_onehot[SELECT_RECHECK] & demand_drop_onehot));
   assign recheck_index = onehot_index(select_onehot[SELECT_RECHECK]);
-  assign recheck_drop  = recheck_fire && !(recheck_enabled && recheck_inside);
+  assign recheck_drop = recheck_fire && !(recheck_enabled && recheck_inside);
 
   cpf_queue_window_check u_recheck_window (
       .regs_all_cfg(regs_all_cfg),
@@ -681,9 +733,12 @@ module cpf_prefetch_queue
           presented_q[i] <= port_load_bypass;
         end else if (port_load_entry && select_onehot[SELECT_PRESENT][i]) begin
           presented_q[i] <= 1'b1;
-        end else if (port_issue && (port_index_q == ENTRY_IDX_W'(i))) begin
+        end else if ((port_issue || port_late_accept) && (port_index_q == ENTRY_IDX_W'(i))) begin
           state_q[i] <= ENTRY_FREE;
           presented_q[i] <= 1'b0;
+        end else if (demand_drop_onehot[i]) begin
+          state_q[i]   <= ENTRY_FREE;
+          recheck_q[i] <= 1'b0;
         end else if (track_fire && select_onehot[SELECT_TRACK][i]) begin
           state_q[i] <= ENTRY_FREE;
         end else if (recheck_fire && select_onehot[SELECT_RECHECK][i]) begin
@@ -692,7 +747,7 @@ module cpf_prefetch_queue
         end
         if (regs_queue_cfg_changed && !entry_killed[i] && entry_ready[i] &&
             !entry_q[i].track_only && !presented_q[i] &&
-            !(recheck_drop && select_onehot[SELECT_RECHECK][i])) begin
+            !(recheck_drop && select_onehot[SELECT_RECHECK][i]) && !demand_drop_onehot[i]) begin
           recheck_q[i] <= 1'b1;
         end
       end
@@ -727,6 +782,8 @@ module cpf_prefetch_queue
   end
 
   // verdicts
+  assign drop_entry = entry_q[onehot_index(demand_drop_onehot)];
+
   // Each candidate reports at most once, when it leaves, so one fifo carries both the confidence
   // and the late verdict of the report.
   logic [VERDICT_LANES-1:0] report_valid;
@@ -739,8 +796,12 @@ module cpf_prefetch_queue
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    report_valid[VERDICT_ISSUE] = port_issue && (issue_entry.root_valid || issue_entry.late_report);
-    if (!issue_entry.late_report) begin
+    report_valid[VERDICT_ISSUE] = (port_issue &&
+        (issue_entry.root_valid || issue_entry.late_report)) ||
+        (port_late_accept && issue_entry.late_report);
+    if (port_late_accept) begin
+      report[VERDICT_ISSUE].kind = REPORT_LATE;
+    end else if (!issue_entry.late_report) begin
       report[VERDICT_ISSUE].kind = REPORT_INCREMENT;
     end else if (issue_entry.root_valid) begin
       report[VERDICT_ISSUE].kind = REPORT_INCREMENT_ON_TIME;
@@ -755,6 +816,9 @@ module cpf_prefetch_queue
     report_valid[VERDICT_PROBE] = check_late_drop && check_entry.late_report;
     report[VERDICT_PROBE].kind = REPORT_LATE;
     report[VERDICT_PROBE].index = check_entry.root_index;
+    report_valid[VERDICT_DEMANDED] = demand_drop_valid && drop_entry.late_report;
+    report[VERDICT_DEMANDED].kind = REPORT_LATE;
+    report[VERDICT_DEMANDED].index = drop_entry.root_index;
     report_valid[VERDICT_INSERT] = arbiter_queue_valid_s9 && !insert_flushed &&
         !insert_context && insert_noncanonical && candidate.root_valid;
     report[VERDICT_INSERT].kind = REPORT_DECREMENT;
@@ -810,7 +874,9 @@ module cpf_prefetch_queue
       .queue_events_recheck_disabled_s12(!recheck_enabled),
       .queue_events_issue_s12(port_issue),
       .queue_events_issue_hop_s12(issue_hop_valid),
-      .queue_events_cancel_s12(port_accept && port_cancel),
+      .queue_events_demanded_drop_s12(demand_drop_valid),
+      .queue_events_late_cancel_s12(port_late_accept),
+      .queue_events_cancel_s12(port_accept && port_flush_cancel),
       .queue_events_killed(entry_killed & ~presented_q),
       .events_regs_events(queue_regs_events)
   );

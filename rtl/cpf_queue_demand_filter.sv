@@ -9,14 +9,17 @@ module cpf_queue_demand_filter
     input cpf_demand_t [1:0] l1_filter_demand_s0,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [LINE_HASH_W-1:0] queue_filter_check_hash_s10,
-    output logic filter_queue_check_hit_s10
+    output logic filter_queue_check_hit_s10,
+    output logic [1:0] filter_demanded_valid_s1,
+    output logic [1:0][VLINE_W-1:0] filter_demanded_vline_s1
 );
 
   localparam int unsigned LANES = 2;
   localparam int unsigned FILTER_IDX_W = $clog2(DEMAND_FILTER_ENTRIES);
 
   logic [LANES-1:0] lane_valid_q;
-  logic [LANES-1:0][LINE_HASH_W-1:0] lane_hash_q;
+  logic [LANES-1:0][VLINE_W-1:0] lane_vline_q;
+  logic [LANES-1:0][LINE_HASH_W-1:0] lane_hash;
   logic wrapped_q;
   logic [DEMAND_FILTER_ENTRIES-1:0] valid;
   logic [DEMAND_FILTER_ENTRIES-1:0][LINE_HASH_W-1:0] hash_q;
@@ -34,10 +37,19 @@ module cpf_queue_demand_filter
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (l1_filter_demand_valid_s0[lane]) begin
-        lane_hash_q[lane] <= cpf_line_hash(l1_filter_demand_s0[lane].addr[VA_W-1:LINE_OFF_W]);
+        lane_vline_q[lane] <= l1_filter_demand_s0[lane].addr[VA_W-1:LINE_OFF_W];
       end
     end
   end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_hash[lane] = cpf_line_hash(lane_vline_q[lane]);
+    end
+  end
+
+  assign filter_demanded_valid_s1 = lane_valid_q;
+  assign filter_demanded_vline_s1 = lane_vline_q;
 
   // The filter is written in order from entry 0 and never cleared, so an entry is valid once
   // the pointer has passed it.
@@ -77,7 +89,7 @@ module cpf_queue_demand_filter
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_valid_q[lane]) begin
-        hash_q[write_slot[lane]] <= lane_hash_q[lane];
+        hash_q[write_slot[lane]] <= lane_hash[lane];
       end
     end
   end

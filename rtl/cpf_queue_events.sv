@@ -16,6 +16,8 @@ module cpf_queue_events
     input logic queue_events_recheck_disabled_s12,
     input logic queue_events_issue_s12,
     input logic queue_events_issue_hop_s12,
+    input logic queue_events_demanded_drop_s12,
+    input logic queue_events_late_cancel_s12,
     input logic queue_events_cancel_s12,
     input logic [ENTRIES-1:0] queue_events_killed,
     output cpf_events_t events_regs_events
@@ -34,13 +36,11 @@ module cpf_queue_events
     if (queue_events_insert_drop_s9) begin
       events_next[queue_events_insert_event_s9] = events_next[queue_events_insert_event_s9] + 1'b1;
     end
-    if (queue_events_check_drop_s10) begin
-      if (queue_events_check_late_s10) begin
-        events_next[EV_LATE] = events_next[EV_LATE] + 1'b1;
-      end else begin
-        events_next[EV_DUP_FILTER] = events_next[EV_DUP_FILTER] + 1'b1;
-      end
+    if (queue_events_check_drop_s10 && !queue_events_check_late_s10) begin
+      events_next[EV_DUP_FILTER] = events_next[EV_DUP_FILTER] + 1'b1;
     end
+    events_next[EV_LATE] = EVENT_INC_W'(queue_events_check_drop_s10 && queue_events_check_late_s10) +
+        EVENT_INC_W'(queue_events_demanded_drop_s12) + EVENT_INC_W'(queue_events_late_cancel_s12);
     if (queue_events_response_drop_s11) begin
       events_next[queue_events_response_event_s11] =
           events_next[queue_events_response_event_s11] + 1'b1;

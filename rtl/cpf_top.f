@@ -42,6 +42,7 @@ rtl/cpf_spatial.sv
 rtl/cpf_queue_age.sv
 rtl/cpf_queue_filter.sv
 rtl/cpf_queue_demand_filter.sv
+rtl/cpf_queue_demanded.sv
 rtl/cpf_queue_window_check.sv
 rtl/cpf_queue_verdict_fifo.sv
 rtl/cpf_queue_probe.sv

@@ -47,7 +47,14 @@ module cpf_prefetch_queue_chk
     input logic friendly_request_load,
     input logic friendly_request_valid_q,
     input logic [$clog2(QUEUE_ENTRIES)-1:0] friendly_request_index_q,
-    input logic friendly_capture
+    input logic friendly_capture,
+    input logic context_kill,
+    input logic [QUEUE_ENTRIES-1:0] demanded,
+    input logic [QUEUE_ENTRIES-1:0] demand_drop_onehot,
+    input logic port_load_entry,
+    input logic port_load_bypass,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] present_index,
+    input logic port_late_accept
 );
 
   localparam logic [1:0] STATE_FREE = 2'd0;
@@ -177,8 +184,9 @@ module cpf_prefetch_queue_chk
       late_pending <= '0;
     end else begin
       late_pending <= late_pending + 6'(request_issue && entry_late_report[port_index_q]) +
-          6'(check_late_drop && entry_late_report[check_index]) -
-          6'(queue_table_late_valid_s12);
+          6'(check_late_drop && entry_late_report[check_index]) +
+          6'($countones(demand_drop_onehot & entry_late_report)) +
+          6'(port_late_accept && entry_late_report[port_index_q]) - 6'(queue_table_late_valid_s12);
     end
   end
 
@@ -186,6 +194,48 @@ module cpf_prefetch_queue_chk
                    queue_table_late_valid_s12 |-> late_pending != '0);
 
   assert property (@(posedge clk) disable iff (!rst_n) late_pending <= 6'(QUEUE_ENTRIES + 4));
+
+  // demanded entries
+  logic [QUEUE_ENTRIES-1:0] entry_live;
+  logic [QUEUE_ENTRIES-1:0] entry_droppable;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      entry_live[i] = state_q[i] != STATE_FREE;
+      entry_droppable[i] = demanded[i] && (state_q[i] == STATE_READY) && !presented_q[i];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (demanded & ~entry_live) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (demanded & entry_probation) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ((($past(
+      demanded
+  ) & entry_live) & ~demanded) == '0));
+
+  assert property (@(posedge clk) disable iff (!rst_n) port_load_entry |-> !demanded[present_index]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_load_bypass |-> !demanded[response_index]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) request_issue |-> !demanded[port_index_q]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(demand_drop_onehot));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (demand_drop_onehot & ~entry_droppable) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (entry_droppable != '0) && !context_kill |-> demand_drop_onehot != '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (demand_drop_onehot != '0) |=> (($past(
+      demand_drop_onehot
+  ) & entry_live) == '0));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_l1_req_valid_s12 && presented_q[port_index_q] && demanded[port_index_q]
+                   |-> queue_l1_req_cancel_s12);
 
   // dtlb probe handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -365,5 +415,12 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .friendly_request_load(u_friendly.request_load),
     .friendly_request_valid_q(u_friendly.request_valid_q),
     .friendly_request_index_q(u_friendly.request_index_q),
-    .friendly_capture(u_friendly.capture)
+    .friendly_capture(u_friendly.capture),
+    .context_kill(context_kill),
+    .demanded(demanded),
+    .demand_drop_onehot(demand_drop_onehot),
+    .port_load_entry(port_load_entry),
+    .port_load_bypass(port_load_bypass),
+    .present_index(present_index),
+    .port_late_accept(port_late_accept)
 );

@@ -1,0 +1,95 @@
+module cpf_queue_demanded
+  import cpf_pkg::*;
+#(
+    parameter int unsigned ENTRIES = QUEUE_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] filter_demanded_valid_s1,
+    input logic [1:0][VLINE_W-1:0] filter_demanded_vline_s1,
+    input logic [CTX_W-1:0] queue_demanded_ctx,
+    input logic [ENTRIES-1:0] queue_demanded_live,
+    input logic [ENTRIES-1:0] queue_demanded_watched,
+    input logic [ENTRIES-1:0][FILTER_HASH_W-1:0] queue_demanded_hash,
+    input logic [ENTRIES-1:0] queue_demanded_ready,
+    input logic [ENTRIES-1:0] queue_demanded_presented,
+    input logic queue_demanded_kill,
+    output logic [ENTRIES-1:0] demanded_queue_demanded,
+    output logic demanded_queue_drop_valid,
+    output logic [ENTRIES-1:0] demanded_queue_drop_onehot
+);
+
+  localparam int unsigned LANES = 2;
+
+  // access hash register
+  // The fold of the line is registered without the context tag, which is added at the compare,
+  // so the access is matched with the tag current in the compare cycle.
+  logic [LANES-1:0] access_valid_s2;
+  logic [LANES-1:0][FILTER_HASH_W-1:0] access_fold_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_valid_s2 <= '0;
+    end else begin
+      access_valid_s2 <= filter_demanded_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (filter_demanded_valid_s1[lane]) begin
+        access_fold_s2[lane] <= cpf_filter_hash(filter_demanded_vline_s1[lane], CTX_W'(0));
+      end
+    end
+  end
+
+  // compare with every watched entry
+  logic [LANES-1:0][FILTER_HASH_W-1:0] access_hash_s2;
+  logic [ENTRIES-1:0] match_s2;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      access_hash_s2[lane] = access_fold_s2[lane] ^ FILTER_HASH_W'(queue_demanded_ctx);
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      match_s2[i] = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        match_s2[i] = match_s2[i] |
+            (access_valid_s2[lane] && (access_hash_s2[lane] == queue_demanded_hash[i]));
+      end
+      match_s2[i] = match_s2[i] && queue_demanded_watched[i];
+    end
+  end
+
+  // demanded bits
+  // A bit is kept only while its entry is live, and an entry is allocated only when it was free
+  // for a whole cycle, so a new entry never sees the bit of the one before.
+  logic [ENTRIES-1:0] demanded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demanded_q <= '0;
+    end else begin
+      demanded_q <= queue_demanded_live & (demanded_q | match_s2);
+    end
+  end
+
+  assign demanded_queue_demanded = demanded_q & queue_demanded_live;
+
+  // one drop a cycle, lowest-numbered entry first
+  logic [ENTRIES-1:0] droppable;
+
+  always_comb begin
+    droppable = demanded_queue_demanded & queue_demanded_ready & ~queue_demanded_presented;
+    demanded_queue_drop_onehot = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (droppable[i]) begin
+        demanded_queue_drop_onehot = '0;
+        demanded_queue_drop_onehot[i] = !queue_demanded_kill;
+      end
+    end
+  end
+
+  assign demanded_queue_drop_valid = |demanded_queue_drop_onehot;
+
+endmodule
