@@ -94,6 +94,7 @@ A requester at the lowest class issues nothing, and one in 16 of its candidates 
 
 The prefetch queue (``cpf_prefetch_queue``) checks each granted candidate, keeps up to 16 entries in age order, probes the DTLB with up to four probes outstanding, checks the physical line and the windows, and presents one request at a time.
 It owns the 32-entry recent-line filter, the 32-entry demand-line filter that drops correlation requests the core has already made, and the FIFO of confidence and late verdicts, and it holds control and window writes until no request checked under the old setting is presented.
+It also compares every demand access with its waiting correlation entries, and drops, or cancels on the request port, an entry whose line the core demands before the request is accepted.
 
 The issued-prefetch tracker (``cpf_pf_tracker``) remembers the L1 requests whose fill must continue a chain or start friendly-producer chains, so a prefetch fill needs one match and a read by index.
 
@@ -364,11 +365,11 @@ Tables and queues
      - 
      - 
    * - prefetch queue
-     - 16 x 123, plus a 120-bit age matrix
-     - 2,088
-     - 261
+     - 16 x 124, plus a 120-bit age matrix
+     - 2,104
+     - 263
      - 306 (with the three filters)
-     - +117.9
+     - +119.9
    * - recent-line filter
      - 32 x 16, plus a 5-bit pointer and a wrap flag
      - 518
@@ -401,17 +402,17 @@ Tables and queues
      - +8
    * - total
      -
-     - 27,740
-     - 3,467.5
+     - 27,756
+     - 3,469.5
      - 3,190
-     - +277.5
+     - +279.5
 
-The tables and queues come to 3,467.5 bytes, 277.5 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,469.5 bytes, 279.5 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
 The detector FIFO meets its share because a record keeps rs2 in the field of the immediate, since a register-register operation reads no immediate and no other record reads rs2.
 One verdict FIFO of 17 entries carries both the confidence and the late verdict of a candidate, which sends them together when it leaves, and it cannot fill because one candidate arrives and one verdict entry leaves each cycle, so at most the 16 live entries and the candidate of the cycle can wait.
 The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries.
-Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, and in the chain executor, whose four fork registers come on top of the start queue.
+Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts, the demanded bit and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, and in the chain executor, whose four fork registers come on top of the start queue.
 The trigger stays in every entry because all 16 entries can hold one at once, as when the queue fills with baseline L1 candidates whose trigger load is a friendly producer, and a smaller table of triggers would lose some of them.
 
 The correlation table scales with ``CT_ENTRIES`` because the set index replaces cPC bits in every entry, and the node table takes 448 bits (56 bytes) at 8 nodes and 2,560 bits (320 bytes) at 32 nodes.

@@ -6,10 +6,11 @@ it, translates it with a DTLB probe, checks the physical line and presents it on
 request port. It holds 16 entries, a 32-entry recent-line filter, a 32-entry demand-line filter
 and a small FIFO of verdicts for the correlation table. Entries leave in age order at each
 stage. Submodules are ``cpf_queue_age`` (age matrix), ``cpf_queue_filter`` (recent-line filter),
-``cpf_queue_demand_filter`` (demand-line filter and its port register), ``cpf_queue_probe``
-(DTLB probe register and outstanding probes), ``cpf_queue_window_check`` (enable and window
-check), ``cpf_queue_friendly`` (friendly lookup register and capture), ``cpf_queue_events``
-(event counts and the ``EV_FLUSHED`` carry) and ``cpf_queue_verdict_fifo`` (verdict FIFO).
+``cpf_queue_demand_filter`` (demand-line filter and its port register), ``cpf_queue_demanded``
+(demanded bits, access hash register and the demanded drop), ``cpf_queue_probe`` (DTLB probe
+register and outstanding probes), ``cpf_queue_window_check`` (enable and window check),
+``cpf_queue_friendly`` (friendly lookup register and capture), ``cpf_queue_events`` (event
+counts and the ``EV_FLUSHED`` carry) and ``cpf_queue_verdict_fifo`` (verdict FIFO).
 
 Entries
 -------
@@ -24,6 +25,7 @@ Field               Bits   Content
 state               2      free, pending, probing, ready
 presented           1      the entry is on the request port
 recheck             1      the entry must be checked again after a control or window write
+demanded            1      a demand access has matched the entry's filter hash
 line                50     virtual line (address bits 47 to 6) until the entry is ready,
                            then the physical line
 hash                16     recent-line filter hash of the virtual line and context tag
@@ -56,12 +58,12 @@ friendly trigger adds its 8-bit qualifying-word mask in the same bits.
 ==================  =======================================  ===========  =======
 Structure           Count                                    Bits         Bytes
 ==================  =======================================  ===========  =======
-entries             16 x 123                                 1,968        246
+entries             16 x 124                                 1,984        248
 age matrix          one bit per pair of entries              120          15
 recent-line filter  32 x 16-bit hash, pointer 5, wrap 1      518          64.75
 demand-line filter  32 x 12-bit hash, pointer 5, wrap 1      390          48.75
 verdict FIFO        17 x 10                                  170          21.25
-total                                                        3,166        395.75
+total                                                        3,182        397.75
 ==================  =======================================  ===========  =======
 
 Both filters are written in order from entry 0 after reset and never cleared, so an entry is
@@ -70,7 +72,8 @@ valid once the pointer has passed it or the pointer has wrapped, and no valid bi
 The probe register and outstanding probes (94 bits, with the line bits and first-cycle flag of
 the probe-cycle checks), the request port register (80 bits), the tracker allocation register
 (93 bits), the friendly lookup register (valid 1, entry index 4, cPC 10, context tag 3,
-privilege 2, 20 bits), the demand port register (2 x 13 bits), the pointers, count and output
+privilege 2, 20 bits), the demand port register (2 x 43 bits, valid and virtual line), the
+access hash register of the demanded compare (2 x 17 bits), the pointers, count and output
 register of the verdict FIFO (26 bits) and the copy of the previous context tag and privilege
 (5 bits) are pipeline state.
 
@@ -158,10 +161,10 @@ Any other entry that fails a check is freed at the end of the cycle. Its probe s
 and the entry's outstanding slot is marked dead so that the response is discarded. The late
 verdict is sent only when the entry has ``late_report``.
 
-The demand-line filter takes both lanes of the demand port into a register, with their 12-bit
-line hashes, and writes the valid lanes at the next edge, lane 0 first, so an access sampled at
-edge t can be matched from cycle t+1. The recent-line filter is written at the edge that accepts
-a request, so a request accepted at edge a can be matched from cycle a.
+The demand-line filter takes both lanes of the demand port into a register, forms their 12-bit
+line hashes from it, and writes the valid lanes at the next edge, lane 0 first, so an access
+sampled at edge t can be matched from cycle t+1. The recent-line filter is written at the edge
+that accepts a request, so a request accepted at edge a can be matched from cycle a.
 
 The response is checked in this order:
 
@@ -186,17 +189,20 @@ including the one on the request port.
 Request port
 ------------
 
-The oldest ready entry that is not presented and not waiting for a recheck is loaded into the
-request register. When no such entry exists, the entry that passes its response checks in the
-same cycle is loaded directly. The request carries the physical line, level, requester ID
-and the current ASID at the time it is loaded. Valid is never withdrawn and the payload is stable until
+The oldest ready entry that is not presented, not waiting for a recheck and not demanded is
+loaded into the request register. When no such entry exists, the entry that passes its response
+checks in the same cycle is loaded directly, unless it is demanded. The request carries the
+physical line, level, requester ID and the current ASID at the time it is loaded. Valid is never withdrawn and the payload is stable until
 the L1 accepts it.
 
 ``cpf_l1_req_cancel_s12`` is raised, with valid held, from the first cycle in which the presented
-request is killed by a flush or by a change of context tag or privilege, and stays raised until
-the L1 accepts. Cancel is combinational from the request register and
-``ingest_all_control_s2``, so a request is cancelled in the same cycle as the event. A request
-accepted with cancel set is not an issue and is counted ``EV_FLUSHED``.
+request is killed by a flush or by a change of context tag or privilege, or its entry is
+demanded, and stays raised until the L1 accepts. Cancel is combinational from the request
+register, the presented entry's demanded bit and ``ingest_all_control_s2``, so a request is
+cancelled in the same cycle as the event. A request accepted with cancel set is not an issue.
+It is counted ``EV_FLUSHED`` when a flush or context change cancelled it at any time before the
+acceptance, and otherwise ``EV_LATE``, in which case its entry is freed at the acceptance and
+a late verdict with late = 1 is sent when the entry has ``late_report``.
 
 On acceptance without cancel the queue:
 
@@ -210,6 +216,30 @@ On acceptance without cancel the queue:
 
 The tracker allocation is presented in the cycle after acceptance. A physical line in that
 allocation counts as held by the tracker for the duplicate check of that cycle.
+
+Demanded entries
+----------------
+
+A correlation request still queued when the core demands its line would only follow the core's
+own miss, so every demand access is compared with the waiting correlation entries.
+``cpf_queue_demanded`` forms the 16-bit filter fold of each lane's registered virtual line in the
+cycle after the port register (s1) and registers it (s2). In s2 the current context tag is folded
+in and each lane is compared with the filter hash of every live entry of requester 0, 4 or 5
+that is neither a probation nor a track-only entry. A match sets the entry's demanded bit at the
+end of s2, so an access sampled at edge t demands the entry from cycle t+2. The bit stays set
+until the entry leaves, whatever its state. The compare is fed from registers only, and the
+presentation choice, the drop and the cancel all read the registered bit.
+
+A demanded entry is never loaded into the request register. In every cycle without a flush or
+context kill, the lowest-numbered demanded entry that is ready and not presented is freed and
+counted ``EV_LATE``, with a late verdict (late = 1) when it has ``late_report`` and no confidence
+verdict. An untranslated demanded entry is probed and checked as usual and can still be dropped
+by those checks. A demanded presented request is cancelled as described above. A continuation or
+friendly trigger held by a demanded entry is lost with it.
+
+The compare uses the filter hash because a translated entry no longer holds its virtual line.
+A different line with the same hash therefore also demands an entry, which then loses its
+prefetch.
 
 Friendly-producer capture
 -------------------------
@@ -291,7 +321,7 @@ Because an entry is inserted only with the current context tag and privilege, ev
 holds those of the previous cycle. The queue therefore compares the broadcast with a registered
 copy of the previous cycle's tag and privilege, and a difference, a flush or an invalidate of the
 previous tag drops all live entries at once. In that cycle no entry is probed, presented, posted
-as a track-only continuation or rechecked.
+as a track-only continuation, rechecked or dropped as demanded.
 A dropped entry whose probe is presented or outstanding leaves the probe in place, and its
 response is discarded. The presented request is cancelled as described above and counted when
 it is accepted.
@@ -308,14 +338,19 @@ Same-cycle rules
 * A hop continuation attached to a baseline entry replaces its friendly trigger. A friendly
   capture in the same cycle as an attach, or for an entry that already holds a continuation,
   is discarded.
+* The demanded drop can choose a demanded track-only entry or an entry waiting for a recheck.
+  The drop then wins, and the track-only handover or the recheck does nothing in that cycle.
 * A candidate sends its confidence and late verdicts together, as one FIFO entry, when it
-  leaves. The entries of one cycle enter the FIFO in the order issue, response, probe-cycle
-  drop, insertion, and one leaves each cycle with both its verdicts. The FIFO holds 17, because
-  every entry ends the life of a distinct candidate and only one candidate arrives a cycle, so at
-  most the 16 live entries and the candidate of the cycle can wait.
+  leaves. The entries of one cycle enter the FIFO in the order issue (or a demanded request
+  accepted with cancel), response, probe-cycle drop, demanded drop, insertion, and one leaves
+  each cycle with both its verdicts. The FIFO holds 17, because every entry ends the life of a
+  distinct candidate and only one candidate arrives a cycle, so at most the 16 live entries and
+  the candidate of the cycle can wait.
 
 Events
 ------
 
 Events are reported one cycle after they occur. A flush can drop up to 18 items in one cycle.
+``EV_LATE`` can count three in one cycle, from a probe-cycle drop, a demanded drop and a
+demanded request accepted with cancel.
 ``EV_FLUSHED`` reports at most 15 a cycle and carries the rest into the following cycles.
