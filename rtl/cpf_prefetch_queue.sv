@@ -177,29 +177,10 @@ module cpf_prefetch_queue
   always_comb begin
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
       demanded_watched[i] = entry_live[i] && !entry_q[i].probation && !entry_q[i].track_only &&
-          (cpf_requester_engine(entry_q[i].requester) == ENGINE_CORR);
+          !entry_hop[i] && (cpf_requester_engine(entry_q[i].requester) == ENGINE_CORR);
       demanded_hash[i] = entry_q[i].hash;
     end
   end
-
-  cpf_queue_demanded #(
-      .ENTRIES(QUEUE_ENTRIES)
-  ) u_demanded (
-      .clk(clk),
-      .rst_n(rst_n),
-      .filter_demanded_valid_s1(filter_demanded_valid_s1),
-      .filter_demanded_vline_s1(filter_demanded_vline_s1),
-      .queue_demanded_ctx(control.ctx),
-      .queue_demanded_live(entry_live),
-      .queue_demanded_watched(demanded_watched),
-      .queue_demanded_hash(demanded_hash),
-      .queue_demanded_ready(entry_ready),
-      .queue_demanded_presented(presented_q),
-      .queue_demanded_kill(context_kill),
-      .demanded_queue_demanded(demanded),
-      .demanded_queue_drop_valid(demand_drop_valid),
-      .demanded_queue_drop_onehot(demand_drop_onehot)
-  );
 
   // insertion checks
   logic [LINE_TAG_W-1:0] candidate_line;
@@ -326,7 +307,7 @@ module cpf_prefetch_queue
       select_mask[SELECT_PRESENT][i] = entry_ready[i] && !entry_q[i].track_only &&
           !recheck_q[i] && !presented_q[i] && !demanded[i];
       select_mask[SELECT_TRACK][i] = entry_ready[i] && entry_q[i].track_only;
-      select_mask[SELECT_RECHECK][i] = entry_ready[i] && recheck_q[i];
+      select_mask[SELECT_RECHECK][i] = entry_ready[i] && recheck_q[i] && !demanded[i];
     end
     for (int select = 0; select < SELECTS; select++) begin
       select_any[select] = (|select_mask[select]) && !context_kill;
@@ -451,6 +432,27 @@ module cpf_prefetch_queue
     check_track_onehot = '0;
     check_track_onehot[check_index] = check_recent_track;
   end
+
+  // a continuation taken by an entry ends its demand, so hop entries keep their own rules
+  cpf_queue_demanded #(
+      .ENTRIES(QUEUE_ENTRIES)
+  ) u_demanded (
+      .clk(clk),
+      .rst_n(rst_n),
+      .filter_demanded_valid_s1(filter_demanded_valid_s1),
+      .filter_demanded_vline_s1(filter_demanded_vline_s1),
+      .queue_demanded_ctx(control.ctx),
+      .queue_demanded_live(entry_live),
+      .queue_demanded_watched(demanded_watched),
+      .queue_demanded_hash(demanded_hash),
+      .queue_demanded_release(check_track_onehot | attach_onehot),
+      .queue_demanded_ready(entry_ready),
+      .queue_demanded_presented(presented_q),
+      .queue_demanded_kill(context_kill),
+      .demanded_queue_demanded(demanded),
+      .demanded_queue_drop_valid(demand_drop_valid),
+      .demanded_queue_drop_onehot(demand_drop_onehot)
+  );
 
   // dtlb response checks
   logic [PLINE_W-1:0] response_pline;
@@ -631,8 +633,7 @@ module cpf_prefetch_queue
   logic track_fire;
   logic [ENTRY_IDX_W-1:0] track_index;
 
-  assign track_fire = !issue_track && select_any[SELECT_TRACK] &&
-      !(|(select_onehot[SELECT_TRACK] & demand_drop_onehot));
+  assign track_fire  = !issue_track && select_any[SELECT_TRACK];
   assign track_index = onehot_index(select_onehot[SELECT_TRACK]);
   assign track_entry = entry_q[track_index];
 
@@ -670,10 +671,9 @@ module cpf_prefetch_queue
   logic recheck_inside;
   logic recheck_drop;
 
-  assign recheck_fire = select_any[SELECT_RECHECK] &&
-      !(|(select_onehot[SELECT_RECHECK] & demand_drop_onehot));
+  assign recheck_fire  = select_any[SELECT_RECHECK];
   assign recheck_index = onehot_index(select_onehot[SELECT_RECHECK]);
-  assign recheck_drop = recheck_fire && !(recheck_enabled && recheck_inside);
+  assign recheck_drop  = recheck_fire && !(recheck_enabled && recheck_inside);
 
   cpf_queue_window_check u_recheck_window (
       .regs_all_cfg(regs_all_cfg),

@@ -11,6 +11,7 @@ module cpf_queue_demanded
     input logic [ENTRIES-1:0] queue_demanded_live,
     input logic [ENTRIES-1:0] queue_demanded_watched,
     input logic [ENTRIES-1:0][FILTER_HASH_W-1:0] queue_demanded_hash,
+    input logic [ENTRIES-1:0] queue_demanded_release,
     input logic [ENTRIES-1:0] queue_demanded_ready,
     input logic [ENTRIES-1:0] queue_demanded_presented,
     input logic queue_demanded_kill,
@@ -63,14 +64,15 @@ module cpf_queue_demanded
 
   // demanded bits
   // A bit is kept only while its entry is live, and an entry is allocated only when it was free
-  // for a whole cycle, so a new entry never sees the bit of the one before.
+  // for a whole cycle, so a new entry never sees the bit of the one before. The release clears the
+  // bit of an entry that takes a continuation in this cycle, even when it matches now.
   logic [ENTRIES-1:0] demanded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       demanded_q <= '0;
     end else begin
-      demanded_q <= queue_demanded_live & (demanded_q | match_s2);
+      demanded_q <= queue_demanded_live & ~queue_demanded_release & (demanded_q | match_s2);
     end
   end
 

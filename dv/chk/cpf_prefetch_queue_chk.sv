@@ -50,6 +50,7 @@ module cpf_prefetch_queue_chk
     input logic friendly_capture,
     input logic context_kill,
     input logic [QUEUE_ENTRIES-1:0] demanded,
+    input logic [QUEUE_ENTRIES-1:0] entry_hop,
     input logic [QUEUE_ENTRIES-1:0] demand_drop_onehot,
     input logic port_load_entry,
     input logic port_load_bypass,
@@ -210,10 +211,15 @@ module cpf_prefetch_queue_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) (demanded & entry_probation) == '0);
 
-  assert property (@(posedge clk) disable iff (!rst_n) ((($past(
-      demanded
-  ) & entry_live) & ~demanded) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (demanded & (entry_track_only | entry_hop)) == '0);
 
+  // a demanded entry stays demanded until it leaves or takes a continuation
+  assert property (@(posedge clk) disable iff (!rst_n) (($past(
+      demanded
+  ) & entry_live & ~entry_track_only & ~entry_hop) & ~demanded) == '0);
+
+  // never loaded, never issued
   assert property (@(posedge clk) disable iff (!rst_n) port_load_entry |-> !demanded[present_index]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -221,6 +227,7 @@ module cpf_prefetch_queue_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) request_issue |-> !demanded[port_index_q]);
 
+  // at most one drop a cycle, of a ready entry that is not presented
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(demand_drop_onehot));
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -233,6 +240,7 @@ module cpf_prefetch_queue_chk
       demand_drop_onehot
   ) & entry_live) == '0));
 
+  // cancel from the first demanded cycle, held to the handshake by the port assertions above
   assert property (@(posedge clk) disable iff (!rst_n)
                    queue_l1_req_valid_s12 && presented_q[port_index_q] && demanded[port_index_q]
                    |-> queue_l1_req_cancel_s12);
@@ -418,6 +426,7 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .friendly_capture(u_friendly.capture),
     .context_kill(context_kill),
     .demanded(demanded),
+    .entry_hop(entry_hop),
     .demand_drop_onehot(demand_drop_onehot),
     .port_load_entry(port_load_entry),
     .port_load_bypass(port_load_bypass),
