@@ -200,9 +200,9 @@ request is killed by a flush or by a change of context tag or privilege, or its 
 demanded, and stays raised until the L1 accepts. Cancel is combinational from the request
 register, the presented entry's demanded bit and ``ingest_all_control_s2``, so a request is
 cancelled in the same cycle as the event. A request accepted with cancel set is not an issue.
-It is counted ``EV_FLUSHED`` when a flush or context change cancelled it at any time before the
-acceptance, and otherwise ``EV_LATE``, in which case its entry is freed at the acceptance and
-a late verdict with late = 1 is sent when the entry has ``late_report``.
+It is counted ``EV_FLUSHED`` when a flush or context change cancelled it at any time up to the
+acceptance, with no verdict, and otherwise ``EV_LATE``, in which case its entry is freed at the
+acceptance and a late verdict with late = 1 is sent when the entry has ``late_report``.
 
 On acceptance without cancel the queue:
 
@@ -225,17 +225,21 @@ own miss, so every demand access is compared with the waiting correlation entrie
 ``cpf_queue_demanded`` forms the 16-bit filter fold of each lane's registered virtual line in the
 cycle after the port register (s1) and registers it (s2). In s2 the current context tag is folded
 in and each lane is compared with the filter hash of every live entry of requester 0, 4 or 5
-that is neither a probation nor a track-only entry. A match sets the entry's demanded bit at the
-end of s2, so an access sampled at edge t demands the entry from cycle t+2. The bit stays set
-until the entry leaves, whatever its state. The compare is fed from registers only, and the
-presentation choice, the drop and the cancel all read the registered bit.
+that is not a probation entry, not a track-only entry and holds no hop continuation. A match sets
+the entry's demanded bit at the end of s2, so an access sampled at edge t demands the entry from
+cycle t+2. The bit stays set, whatever the entry's state, until the entry leaves, becomes
+track-only in its probe cycle or takes a continuation by an attach. It is cleared in those cycles
+even when a lane matches, so an entry with a continuation always follows the rules of Hop
+continuations. The compare is fed from registers only, and the presentation choice, the recheck,
+the drop and the cancel all read the registered bit.
 
 A demanded entry is never loaded into the request register. In every cycle without a flush or
 context kill, the lowest-numbered demanded entry that is ready and not presented is freed and
 counted ``EV_LATE``, with a late verdict (late = 1) when it has ``late_report`` and no confidence
-verdict. An untranslated demanded entry is probed and checked as usual and can still be dropped
-by those checks. A demanded presented request is cancelled as described above. A continuation or
-friendly trigger held by a demanded entry is lost with it.
+verdict. The recheck skips demanded entries, so an entry waiting for a recheck is dropped this
+way and counted ``EV_LATE`` only. An untranslated demanded entry is probed and checked as usual
+and can still be dropped by those checks. A demanded presented request is cancelled as described
+above, and its entry stays until the edge that accepts the request.
 
 The compare uses the filter hash because a translated entry no longer holds its virtual line.
 A different line with the same hash therefore also demands an entry, which then loses its
@@ -338,8 +342,8 @@ Same-cycle rules
 * A hop continuation attached to a baseline entry replaces its friendly trigger. A friendly
   capture in the same cycle as an attach, or for an entry that already holds a continuation,
   is discarded.
-* The demanded drop can choose a demanded track-only entry or an entry waiting for a recheck.
-  The drop then wins, and the track-only handover or the recheck does nothing in that cycle.
+* The demanded drop never meets the recheck or the track-only handover on one entry, because
+  the recheck skips demanded entries and a track-only entry is never demanded.
 * A candidate sends its confidence and late verdicts together, as one FIFO entry, when it
   leaves. The entries of one cycle enter the FIFO in the order issue (or a demanded request
   accepted with cancel), response, probe-cycle drop, demanded drop, insertion, and one leaves
