@@ -236,10 +236,10 @@ the drop and the cancel all read the registered bit.
 A demanded entry is never loaded into the request register. In every cycle without a flush or
 context kill, the lowest-numbered demanded entry that is ready and not presented is freed and
 counted ``EV_LATE``, with a late verdict (late = 1) when it has ``late_report`` and no confidence
-verdict. The recheck skips demanded entries, so an entry waiting for a recheck is dropped this
-way and counted ``EV_LATE`` only. An untranslated demanded entry is probed and checked as usual
-and can still be dropped by those checks. A demanded presented request is cancelled as described
-above, and its entry stays until the edge that accepts the request.
+verdict. The recheck skips demanded entries, so a demanded entry waiting for a recheck is dropped
+this way and counted ``EV_LATE`` only. An untranslated demanded entry is probed and checked as
+usual and can still be dropped by those checks. A demanded presented request is cancelled as
+described above, and its entry stays until the edge that accepts the request.
 
 The compare uses the filter hash because a translated entry no longer holds its virtual line.
 A different line with the same hash therefore also demands an entry, which then loses its
