@@ -56,7 +56,9 @@ module cpf_tb_monitor
   // a context event sampled at edge t governs the request port from edge t + CONTEXT_SETTLE
   localparam int unsigned CONTEXT_SETTLE = 4;
   localparam int unsigned DTLB_OUTSTANDING_MAX = 4;
-  localparam int unsigned TRANSLATION_KEEP = 64;
+  // Hits of entries dropped after translation stay until a later request passes them, and
+  // entries can translate and drop as demanded many times while one request waits.
+  localparam int unsigned TRANSLATION_KEEP = 4096;
   localparam int unsigned TRANSFER_KEEP = 64;
   localparam int unsigned KILL_KEEP = 8;
   localparam int unsigned MESSAGE_LIMIT = 20;
