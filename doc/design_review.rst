@@ -5,6 +5,7 @@ The microarchitecture plan was reviewed against the requirements before design w
 Each finding below was shown with a concrete failing case, and the plan was changed before the RTL was written.
 Findings 14 to 17 came from a second review of the plan, and the design was built with their fixes.
 Findings 18 to 22 came from a review of the revision that added requester IDs, the demand-line filter, the late counter, the shadow filter, extractor back-pressure and full-line continuation attach.
+Findings 23 to 29 came from a review of the revision that drops or cancels a queued correlation entry once the core demands its line, made on its specification before the RTL was changed.
 The last column names the test or run that covers the finding; the tests are described in the verification plan.
 
 .. list-table::
@@ -103,3 +104,31 @@ The last column names the test or run that covers the finding; the tests are des
      - clock or latency target missed
      - The recent-line and demand-line filters are matched in the DTLB probe cycle beside the probe, a match drops the entry before it is presented, and the insertion cycle keeps only the full-line compare.
      - ``make synth``, ``latency_demand``, ``latency_hop``, ``latency_baseline``
+   * - 23. A demand cancels the presented request of a correlation entry, and a flush then drops the entry before the request is accepted. The request would count both ``EV_LATE`` and ``EV_FLUSHED``, and a late verdict kept for a freed entry lets a refilled queue put 18 verdicts into the FIFO of 17.
+     - counted wrong
+     - A cancelled demanded request whose entry the flush and context rule drops before acceptance counts ``EV_FLUSHED`` only and sends no late verdict.
+     - ``demanded_cancel_flush``, queue checker verdict count
+   * - 24. An entry waits for a recheck after a held enable write and is also the lowest demanded ready entry, so in one cycle it fails the recheck (``EV_DISABLED``) and is dropped as demanded (``EV_LATE``).
+     - counted wrong
+     - The recheck skips demanded entries, so such an entry is dropped ``EV_LATE`` only.
+     - ``demanded_recheck_skipped``
+   * - 25. A demanded entry with a hop continuation hits the recent-line filter in its probe cycle and becomes track-only, and is then dropped as demanded while it waits to hand its continuation to the tracker, counted a second time and with the continuation lost.
+     - counted wrong, function lost
+     - An entry stops being demanded when it becomes track-only or takes a continuation.
+     - ``demanded_attach_kept``, ``demanded_hop_kept``
+   * - 26. A list node is read by one load long before the load of its next pointer. The chain's request for the node line waits with ready low and carries a hop continuation. Dropping it when the first load misses loses the continuation, although the issued request would have allocated the tracker and the first load's fill would have continued the chain.
+     - function lost in normal use
+     - An entry that holds a hop continuation is never demanded and keeps the rules of hop continuations, and it issues as before.
+     - ``demanded_hop_kept``, ``demanded_attach_kept``
+   * - 27. A demand access is sampled one edge before its line's candidate is inserted, and the text did not say whether the new entry is compared with it.
+     - ambiguity
+     - An entry inserted in cycle c is live from cycle c+1, so it is compared only with accesses sampled from edge c on, and older accesses are seen only through the demand-line filter in its probe cycle. The remaining window is accepted, because only a correlation request that comes too late is issued through it.
+     - ``demanded_entry_dropped``
+   * - 28. Nothing said when the entry of a cancelled demanded request is freed, and freeing it at the cancel would change later queue-full and duplicate outcomes and let the verdict FIFO overflow.
+     - ambiguity
+     - A cancelled demanded request keeps its entry until the edge that accepts it.
+     - ``demanded_cancel_entry_held``
+   * - 29. The event description of ``EV_LATE`` also covered demanded entries that issue, miss in the DTLB or are flushed.
+     - ambiguity
+     - ``EV_LATE`` counts a probe-cycle match or a demanded entry that is dropped or whose request is cancelled.
+     - ``demanded_entry_dropped``, ``demanded_request_cancel``
