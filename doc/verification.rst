@@ -28,6 +28,8 @@ Environment
      - tests of the late counter, the requester IDs, the shadow filter, extractor back-pressure and continuation attach
    * - ``dv/tb/cpf_tb_directed_baseline.svh``
      - tests of the spatial engine, the classifier threshold, the accuracy window and the queue and extractor duplicate paths
+   * - ``dv/tb/cpf_tb_directed_demanded.svh``
+     - tests of the demanded-entry rule of the queue
    * - ``dv/tb/cpf_tb_directed_core.sv``
      - commit and demand driver (records queued, up to ``COMMIT_WIDTH`` lanes and two demand lanes a cycle)
    * - ``dv/tb/cpf_tb_directed_l1.sv``
@@ -512,6 +514,50 @@ Their expected values come from the rules of the specification, and the referenc
    * - ``dr2_window_second_entry``
      - R1 in window 0 presented with ready low, R2 in window 1 translated behind it, three window-1 responses delayed, then a write disabling window 1
      - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
+
+Demanded-entry tests
+--------------------
+
+These tests cover the demanded-entry rule of the queue (Queue, translation and issue, Demanded entries) and the edits it made to the request port's cancel, ``EV_LATE``, the loading of the request register, the late verdicts and the same-cycle order.
+Most of them hold ``l1_cpf_req_ready_s12`` low after one gather request has been presented, so that later entries are translated and wait behind it, and then drive a demand access to the line of a waiting entry from a load PC that trains nothing.
+A waiting entry that is never presented while the port is held, and is not transferred once ready is high again, was never presented.
+A late verdict cannot be seen at the ports, so the tests that need one give the root entry three of them and then show through ``EV_LATE_HELD`` that its next demand trigger is held back (Correlation table, late counter).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - rule
+   * - ``demanded_entry_dropped``
+     - three ready demand-beat entries behind the held request, each demanded once: lane 0 with a miss, lane 1 with a hit beside a miss of another line, lane 0 with a prefetch hit
+     - ``EV_LATE`` rises by one for each, the held request stays presented without cancel, none of the three is ever transferred, the next trigger of the entry is held (three late verdicts), and only the held request is issued
+     - Demanded entries, Late verdicts
+   * - ``demanded_friendly_dropped``
+     - a friendly gather root with stride prefetches in the tracker, then two friendly candidates behind the held request from the fills of two stride lines, and a demand access of the first candidate's line beside one of another line
+     - ``EV_LATE`` 1, the demanded friendly entry is never transferred, the other one issues as ``REQ_CORR_FRIENDLY``
+     - Demanded entries
+   * - ``demanded_request_cancel``
+     - three rounds, each a gather request presented with ready low and then a demand access of its line (a miss, a hit on lane 1, a prefetch hit), in the first round after a demand access of another line
+     - no cancel for the other line, cancel low up to edge t+2 and high from edge t+3 for a demand sampled at edge t and held until ready rises, one transfer with cancel high that the L1 model neither fills nor records, ``EV_LATE`` one a round and no ``EV_ISSUED``, then the next trigger held (three late verdicts)
+     - Prefetch request, Demanded entries, Late verdicts
+   * - ``demanded_baseline_kept``
+     - six misses one line apart with stride and stream enabled and ready low (stride lines 15 to 18, stream lines 6 to 10 of the page), a gather entry behind them, then demand hits on all ten lines
+     - ``EV_LATE`` 1 for the gather entry only, every stride and stream line issued once with its own requester, no cancelled transfer, the gather line never transferred
+     - Demanded entries
+   * - ``demanded_probation_kept``
+     - ``conf_init`` and ``probation_period`` 0, DTLB responses 20 cycles late, a probation entry demanded while its probe waits, then an ordinary entry demanded in the same way, then a trigger with prompt responses
+     - the probation entry counts ``EV_PROBATION`` and not ``EV_LATE``, the ordinary entry is translated and then dropped ``EV_LATE`` without being presented, the last trigger issues (confidence restored and not lowered)
+     - Demanded entries, Response checks
+   * - ``demanded_one_per_cycle``
+     - three rounds, each two ready entries behind the held request demanded in one cycle on both lanes, while ``EV_LATE`` is read over APB every three cycles, each round one cycle later against the reads
+     - every round ends with ``EV_LATE`` 2 higher and no read more than 2 higher, at least one read between the two drops shows exactly 1, none of the six entries is ever transferred
+     - Demanded entries (at most one a cycle)
+   * - ``demanded_cancel_flush``
+     - two late drops in the probe cycle, then a request presented with ready low, demanded, cancelled, and a flush before it is accepted
+     - one transfer with cancel high, ``EV_FLUSHED`` 1, no ``EV_LATE`` and no ``EV_ISSUED``, and the next trigger issues (no late verdict, so the counter stayed at 2)
+     - Demanded entries, Flush, context and privilege
 
 Mutants
 -------

@@ -23,7 +23,7 @@ DIRECTED_C = dv/tb/cpf_tb_directed_regs.c $(abspath $(REFMODEL_SRC))
 DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(REFMODEL_HDR) \
   dv/tb/cpf_tb_directed_tests.svh dv/tb/cpf_tb_directed_coverage.svh \
   dv/tb/cpf_tb_directed_revision.svh dv/tb/cpf_tb_directed_baseline.svh \
-  dv/tb/cpf_tb_directed_mutants.svh sw/include/cpf_regs.h \
+  dv/tb/cpf_tb_directed_mutants.svh dv/tb/cpf_tb_directed_demanded.svh sw/include/cpf_regs.h \
   $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
   $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
 
@@ -43,7 +43,9 @@ DIRECTED_TEST_NAMES := \
   hop_hash_collision hop_sibling_issued hop_filter_collision hop_after_late \
   dr2_window_second_entry spatial_replay spatial_disabled theta_cov_edge accuracy_l1_used \
   tracker_alloc_overlap tracker_dup_dead_response tracker_miss_held line_buffer_order \
-  hop_alias_marked accuracy_stride_used
+  hop_alias_marked accuracy_stride_used \
+  demanded_entry_dropped demanded_friendly_dropped demanded_request_cancel \
+  demanded_baseline_kept demanded_probation_kept demanded_one_per_cycle demanded_cancel_flush
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)

@@ -702,6 +702,7 @@ module cpf_tb_directed
   `include "cpf_tb_directed_baseline.svh"
   `include "cpf_tb_directed_tests.svh"
   `include "cpf_tb_directed_mutants.svh"
+  `include "cpf_tb_directed_demanded.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start
   initial begin
@@ -716,6 +717,7 @@ module cpf_tb_directed
       finish_test();
     end
     run_mutant_test(test_name, found);
+    if (!found) run_demanded_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end
