@@ -224,6 +224,58 @@ task automatic test_demanded_friendly_dropped();
   check(late == 1, $sformatf("EV_LATE %0d after the release", late));
 endtask
 
+task automatic test_demanded_hop_dropped();
+  /*verilator no_inline_task*/
+  logic [63:0] walk[$];
+  logic [PLINE_W-1:0] held_line;
+  logic [PLINE_W-1:0] hop_line;
+  longint unsigned present_edge;
+  longint unsigned sample_edge;
+  longint unsigned fill_edge;
+  int unsigned late;
+  setup(CTRL_CORR_ONLY);
+  train_list(200, 1'b0);
+  check_training();
+  u_l1.auto_fill = 1'b0;
+
+  // node 1 of a walk issued with its continuation
+  trigger_list(4, list_region(1));
+  walk = list_nodes;
+  expect_request(u_dtlb.physical_line(walk[1]), "first node of the walk");
+  stop_if_failed();
+  snapshot_events();
+
+  // another walk holds the port, the hop to node 2 waits behind it
+  u_l1.ready_mode = u_l1.READY_NEVER;
+  trigger_list(2, list_region(2));
+  held_line = u_dtlb.physical_line(list_nodes[1]);
+  wait_presented(held_line, REQUEST_TIMEOUT, present_edge);
+  if (present_edge == 0) begin
+    fail("test setup: the request that holds the port was never presented");
+    return;
+  end
+  hop_line = u_dtlb.physical_line(walk[2]);
+  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(walk[1]), REQ_CORR_DEMAND), 0);
+  cycles(DEMANDED_WAIT);
+  demand_one(walk[2] + 8, DEMAND_MISS, sample_edge);
+  cycles(DEMANDED_WAIT);
+  event_delta(EV_LATE, late);
+  check(late == 1, $sformatf("EV_LATE %0d for one demanded hop entry", late));
+  check_held_request(held_line, "demanded hop entry");
+
+  release_port();
+  check(count_transfers(held_line, 0) == 1, "the request holding the port did not issue once");
+  check(count_any_transfers(hop_line) == 0, "demanded hop entry was presented");
+
+  // its continuation was lost with it, so the line's fill continues nothing
+  fill_edge = edge_count;
+  u_l1.push_fill(u_l1.prefetch_beat(hop_line, REQ_CORR_HOP), 0);
+  cycles(QUIET_CYCLES);
+  check(issued_after(fill_edge) == 0, "fill of the demanded hop line continued the walk");
+  event_delta(EV_LATE, late);
+  check(late == 1, $sformatf("EV_LATE %0d after the release", late));
+endtask
+
 task automatic test_demanded_request_cancel();
   /*verilator no_inline_task*/
   logic [PLINE_W-1:0] pline;
@@ -574,6 +626,7 @@ task automatic run_demanded_test(input string name, output logic found);
   case (name)
     "demanded_entry_dropped": test_demanded_entry_dropped();
     "demanded_friendly_dropped": test_demanded_friendly_dropped();
+    "demanded_hop_dropped": test_demanded_hop_dropped();
     "demanded_request_cancel": test_demanded_request_cancel();
     "demanded_baseline_kept": test_demanded_baseline_kept();
     "demanded_probation_kept": test_demanded_probation_kept();
