@@ -497,7 +497,8 @@ endtask
 
 // Two entries demanded in one cycle are dropped in two cycles. The counter is polled over APB
 // every three cycles, so each round starts one cycle later in the poll and a single drop shows
-// between the two in at least one of them.
+// between the two in at least one of them. Each round ends with two issues, whose verdicts take
+// the root entry's late counter back down, so that its triggers are never held.
 task automatic test_demanded_one_per_cycle();
   /*verilator no_inline_task*/
   logic [PLINE_W-1:0] held_line;
@@ -512,14 +513,15 @@ task automatic test_demanded_one_per_cycle();
   int unsigned late;
   int unsigned single_rounds;
   logic single;
+  string seen;
   setup(CTRL_CORR_ONLY);
   train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
   check_training();
   snapshot_events();
-  hold_port(held_line);
   single_rounds = 0;
 
   for (int round = 0; round < 3; round++) begin
+    hold_port(held_line);
     queue_gather(first, pline);
     lines.push_back(pline);
     queue_gather(second, pline);
@@ -527,6 +529,7 @@ task automatic test_demanded_one_per_cycle();
     cycles(DEMANDED_WAIT);
     read_event(EV_LATE, base);
 
+    // poll while both lanes demand the two waiting lines
     poll_samples.delete();
     poll_running = 1'b1;
     fork
@@ -549,17 +552,23 @@ task automatic test_demanded_one_per_cycle();
     end
     check(samples[$] - base == 2, $sformatf(
           "round %0d: EV_LATE rose by %0d for two demanded entries", round, samples[$] - base));
-    $display("%s measured round %0d: EV_LATE polled %0d times, single drop %s", test_name, round,
-             samples.size(), single ? "seen" : "not seen");
+    seen = single ? "seen" : "not seen";
+    $display("%s measured round %0d: EV_LATE polled %0d times from %0d, single drop %s", test_name,
+             round, samples.size(), base, seen);
     if (single) single_rounds++;
     check_held_request(held_line, $sformatf("round %0d", round));
+    stop_if_failed();
+
+    // the held request and one more issue
+    release_port();
+    check(count_transfers(held_line, 0) == 1, $sformatf(
+          "round %0d: the request holding the port did not issue once", round));
+    queue_gather(first, pline);
+    expect_request(pline, $sformatf("round %0d: trigger after the release", round));
     stop_if_failed();
   end
   check(single_rounds != 0,
         "EV_LATE never showed one of two entries demanded in one cycle, so both dropped at once");
-
-  release_port();
-  check(count_transfers(held_line, 0) == 1, "the request holding the port did not issue once");
   foreach (lines[i]) begin
     check(count_any_transfers(lines[i]) == 0, $sformatf("demanded entry %0d was presented", i));
   end
