@@ -22,11 +22,59 @@ task automatic poll_late_counter();
   end
 endtask
 
+// line hashes of the last demand accesses, a superset of what the demand-line filter holds
+logic [11:0] recent_demand_hashes[$];
+
+function automatic logic [11:0] demand_line_hash(input logic [63:0] address);
+  logic [41:0] line;
+  line = address[47:6];
+  return line[11:0] ^ line[23:12] ^ line[35:24] ^ {6'd0, line[41:36]};
+endfunction
+
+always @(posedge clk) begin
+  for (int lane = 0; lane < 2; lane++) begin
+    if (l1_cpf_demand_valid_s0[lane]) begin
+      recent_demand_hashes.push_back(demand_line_hash(l1_cpf_demand_s0[lane].addr));
+    end
+  end
+  while (recent_demand_hashes.size() > 64) void'(recent_demand_hashes.pop_front());
+end
+
+function automatic logic recently_demanded(input logic [63:0] address);
+  foreach (recent_demand_hashes[i]) begin
+    if (recent_demand_hashes[i] == demand_line_hash(address)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// An index word whose target line shares no line hash with a recent demand access, so that the
+// entry is not dropped late in its probe cycle.
+function automatic logic [63:0] fresh_gather_value();
+  logic [63:0] value;
+  value = fresh_index();
+  while (recently_demanded(gather_base + (value << 3))) value = fresh_index();
+  return value;
+endfunction
+
+// the first list region from serial whose first nodes share no line hash with a recent access
+function automatic int unsigned quiet_list_region(input int unsigned serial,
+                                                  input int unsigned nodes);
+  logic quiet;
+  for (int unsigned candidate = serial; candidate < serial + 64; candidate++) begin
+    quiet = 1'b1;
+    for (int unsigned i = 1; i <= nodes; i++) begin
+      if (recently_demanded(list_region(candidate) + 64'(i) * 64'h1040)) quiet = 1'b0;
+    end
+    if (quiet) return candidate;
+  end
+  return serial;
+endfunction
+
 // a gather trigger; returns the virtual address and the physical line of its target
 task automatic queue_gather(output logic [63:0] target, output logic [PLINE_W-1:0] pline);
   /*verilator no_inline_task*/
   logic [63:0] value;
-  value  = fresh_index();
+  value  = fresh_gather_value();
   target = gather_base + (value << 3);
   trigger_gather(value, pline);
 endtask
@@ -196,7 +244,7 @@ task automatic test_demanded_friendly_dropped();
 
   // two friendly candidates wait, the core demands the first one's line
   foreach (friendly_targets[i]) begin
-    value = fresh_index();
+    value = fresh_gather_value();
     u_l1.write_word({stride_lines[i], 6'd0}, value);
     friendly_targets[i] = gather_base + (value << 3);
     friendly_lines[i]   = u_dtlb.physical_line(friendly_targets[i]);
@@ -233,13 +281,15 @@ task automatic test_demanded_hop_dropped();
   longint unsigned sample_edge;
   longint unsigned fill_edge;
   int unsigned late;
+  int unsigned serial;
   setup(CTRL_CORR_ONLY);
   train_list(200, 1'b0);
   check_training();
   u_l1.auto_fill = 1'b0;
 
   // node 1 of a walk issued with its continuation
-  trigger_list(4, list_region(1));
+  serial = quiet_list_region(1, 2);
+  trigger_list(4, list_region(serial));
   walk = list_nodes;
   expect_request(u_dtlb.physical_line(walk[1]), "first node of the walk");
   stop_if_failed();
@@ -247,7 +297,8 @@ task automatic test_demanded_hop_dropped();
 
   // another walk holds the port, the hop to node 2 waits behind it
   u_l1.ready_mode = u_l1.READY_NEVER;
-  trigger_list(2, list_region(2));
+  serial = quiet_list_region(serial + 1, 1);
+  trigger_list(2, list_region(serial));
   held_line = u_dtlb.physical_line(list_nodes[1]);
   wait_presented(held_line, REQUEST_TIMEOUT, present_edge);
   if (present_edge == 0) begin
