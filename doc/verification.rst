@@ -538,10 +538,14 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
      - a friendly gather root with stride prefetches in the tracker, then two friendly candidates behind the held request from the fills of two stride lines, and a demand access of the first candidate's line beside one of another line
      - ``EV_LATE`` 1, the demanded friendly entry is never transferred, the other one issues as ``REQ_CORR_FRIENDLY``
      - Demanded entries
-   * - ``demanded_hop_dropped``
-     - a list node issued with its continuation, another walk's request held at the port, the node's fill, and a demand access of the hop candidate's line while it waits
-     - ``EV_LATE`` 1, the hop entry is never transferred, and the fill of its line continues nothing (the continuation was lost with the entry)
-     - Demanded entries
+   * - ``demanded_hop_kept``
+     - a list node issued with its continuation, another walk's first node presented with ready low, the node's fill, then demand accesses of the presented line and of the waiting hop candidate's line in one cycle
+     - no ``EV_LATE`` and no cancel, because both entries hold a continuation, both lines issue (the hop as ``REQ_CORR_HOP``), and the fill of the hop line continues the walk
+     - Demanded entries (entries with a continuation)
+   * - ``demanded_attach_kept``
+     - gather and list trained, a walk's node 1 issued, a gather entry on node 2's line demanded while its probe waits 40 cycles, then the fill of node 1
+     - the hop is counted ``EV_DUP_QUEUE`` and hands its continuation to the gather entry, which is then no longer demanded, so there is no ``EV_LATE``, the line issues once as ``REQ_CORR_DEMAND``, and its fill continues the walk
+     - Demanded entries, Hop continuations
    * - ``demanded_request_cancel``
      - three rounds, each a gather request presented with ready low and then a demand access of its line (a miss, a hit on lane 1, a prefetch hit), in the first round after a demand access of another line
      - no cancel for the other line, cancel low up to edge t+2 and high from edge t+3 for a demand sampled at edge t and held until ready rises, one transfer with cancel high that the L1 model neither fills nor records, ``EV_LATE`` one a round and no ``EV_ISSUED``, then the next trigger held (three late verdicts)

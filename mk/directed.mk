@@ -44,8 +44,9 @@ DIRECTED_TEST_NAMES := \
   dr2_window_second_entry spatial_replay spatial_disabled theta_cov_edge accuracy_l1_used \
   tracker_alloc_overlap tracker_dup_dead_response tracker_miss_held line_buffer_order \
   hop_alias_marked accuracy_stride_used \
-  demanded_entry_dropped demanded_friendly_dropped demanded_hop_dropped demanded_request_cancel \
-  demanded_baseline_kept demanded_probation_kept demanded_one_per_cycle demanded_cancel_flush
+  demanded_entry_dropped demanded_friendly_dropped demanded_hop_kept demanded_attach_kept \
+  demanded_request_cancel demanded_baseline_kept demanded_probation_kept demanded_one_per_cycle \
+  demanded_cancel_flush
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)

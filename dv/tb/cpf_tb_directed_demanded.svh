@@ -272,30 +272,34 @@ task automatic test_demanded_friendly_dropped();
   check(late == 1, $sformatf("EV_LATE %0d after the release", late));
 endtask
 
-task automatic test_demanded_hop_dropped();
+// list requests carry hop continuations, which keep them from being demanded
+task automatic test_demanded_hop_kept();
   /*verilator no_inline_task*/
   logic [63:0] walk[$];
   logic [PLINE_W-1:0] held_line;
   logic [PLINE_W-1:0] hop_line;
+  logic [PLINE_W-1:0] next_line;
   longint unsigned present_edge;
   longint unsigned sample_edge;
-  longint unsigned fill_edge;
+  longint unsigned start_edge;
   int unsigned late;
   int unsigned serial;
+  int index;
   setup(CTRL_CORR_ONLY);
   train_list(200, 1'b0);
   check_training();
   u_l1.auto_fill = 1'b0;
 
   // node 1 of a walk issued with its continuation
-  serial = quiet_list_region(1, 2);
+  serial = quiet_list_region(1, 3);
   trigger_list(4, list_region(serial));
   walk = list_nodes;
   expect_request(u_dtlb.physical_line(walk[1]), "first node of the walk");
   stop_if_failed();
   snapshot_events();
+  start_edge = edge_count;
 
-  // another walk holds the port, the hop to node 2 waits behind it
+  // another walk's first node holds the port, the hop to node 2 waits behind it
   u_l1.ready_mode = u_l1.READY_NEVER;
   serial = quiet_list_region(serial + 1, 1);
   trigger_list(2, list_region(serial));
@@ -305,26 +309,100 @@ task automatic test_demanded_hop_dropped();
     fail("test setup: the request that holds the port was never presented");
     return;
   end
-  hop_line = u_dtlb.physical_line(walk[2]);
+  hop_line  = u_dtlb.physical_line(walk[2]);
+  next_line = u_dtlb.physical_line(walk[3]);
   u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(walk[1]), REQ_CORR_DEMAND), 0);
   cycles(DEMANDED_WAIT);
-  demand_one(walk[2] + 8, DEMAND_MISS, sample_edge);
+
+  // the core demands both lines
+  demand_pair(list_nodes[1] + 8, DEMAND_MISS, 1'b1, walk[2] + 8, DEMAND_MISS, sample_edge);
   cycles(DEMANDED_WAIT);
   event_delta(EV_LATE, late);
-  check(late == 1, $sformatf("EV_LATE %0d for one demanded hop entry", late));
-  check_held_request(held_line, "demanded hop entry");
+  check(late == 0, $sformatf("EV_LATE %0d for two entries that hold continuations", late));
+  check_held_request(held_line, "demanded request with a continuation");
 
   release_port();
-  check(count_transfers(held_line, 0) == 1, "the request holding the port did not issue once");
-  check(count_any_transfers(hop_line) == 0, "demanded hop entry was presented");
+  check(count_any_transfers(held_line) == 1, "the request holding the port did not transfer once");
+  check(count_transfers(held_line, 0) == 1, "the request holding the port was cancelled");
+  index = find_transfer(hop_line, start_edge);
+  check(count_any_transfers(hop_line) == 1, $sformatf(
+        "%0d transfers of the hop line, expected one issue", count_any_transfers(hop_line)));
+  if (index >= 0) begin
+    check(u_l1.transfers[index].requester == REQ_CORR_HOP, $sformatf(
+          "hop line issued by requester %0d", u_l1.transfers[index].requester));
+  end
+  stop_if_failed();
 
-  // its continuation was lost with it, so the line's fill continues nothing
-  fill_edge = edge_count;
+  // the hop kept its continuation, so its line's fill continues the walk
   u_l1.push_fill(u_l1.prefetch_beat(hop_line, REQ_CORR_HOP), 0);
-  cycles(QUIET_CYCLES);
-  check(issued_after(fill_edge) == 0, "fill of the demanded hop line continued the walk");
+  expect_request(next_line, "hop from the demanded node's line");
   event_delta(EV_LATE, late);
-  check(late == 1, $sformatf("EV_LATE %0d after the release", late));
+  check(late == 0, $sformatf("EV_LATE %0d after the walk went on", late));
+endtask
+
+// a demanded gather entry on a list node's line takes the node's continuation
+task automatic test_demanded_attach_kept();
+  /*verilator no_inline_task*/
+  logic [63:0] walk[$];
+  logic [PLINE_W-1:0] node_line;
+  logic [PLINE_W-1:0] next_line;
+  logic [PLINE_W-1:0] expected;
+  longint unsigned sample_edge;
+  longint unsigned start_edge;
+  int unsigned late;
+  int unsigned duplicates;
+  int unsigned serial;
+  int index;
+  setup(CTRL_CORR_ONLY);
+  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  train_list(200, 1'b0);
+  check_training();
+  u_l1.auto_fill = 1'b0;
+
+  // node 1 of a walk issued with its continuation
+  serial = quiet_list_region(1, 3);
+  trigger_list(4, list_region(serial));
+  walk = list_nodes;
+  expect_request(u_dtlb.physical_line(walk[1]), "first node of the walk");
+  stop_if_failed();
+  node_line = u_dtlb.physical_line(walk[2]);
+  next_line = u_dtlb.physical_line(walk[3]);
+  snapshot_events();
+  start_edge = edge_count;
+
+  // a gather entry for node 2's line, demanded while its probe waits
+  u_dtlb.response_delay = 40;
+  trigger_gather((walk[2] - gather_base) >> 3, expected);
+  check(expected == node_line, "test setup: gather target misplaced");
+  for (int i = 0; (i < REQUEST_TIMEOUT) && (u_dtlb.pending.size() == 0); i++) @(posedge clk);
+  check(u_dtlb.pending.size() != 0, "test setup: the gather entry sent no probe");
+  demand_one(walk[2] + 8, DEMAND_MISS, sample_edge);
+
+  // the hop to node 2 hands its continuation to the untranslated entry
+  u_l1.push_fill(u_l1.prefetch_beat(u_dtlb.physical_line(walk[1]), REQ_CORR_DEMAND), 0);
+  cycles(QUIET_CYCLES);
+  u_dtlb.response_delay = 0;
+  cycles(QUIET_CYCLES);
+  event_delta(EV_DUP_QUEUE, duplicates);
+  event_delta(EV_LATE, late);
+  check(duplicates == 1, $sformatf("EV_DUP_QUEUE %0d for the hop onto the gather entry", duplicates
+        ));
+  check(late == 0, $sformatf("EV_LATE %0d for an entry that took a continuation", late));
+  index = find_transfer(node_line, start_edge);
+  check(count_any_transfers(node_line) == 1, $sformatf(
+        "%0d transfers of node 2's line, expected one issue", count_any_transfers(node_line)));
+  if (index >= 0) begin
+    check(u_l1.transfers[index].requester == REQ_CORR_DEMAND, $sformatf(
+          "node 2's line issued by requester %0d, the gather entry's is %0d",
+          u_l1.transfers[index].requester,
+          REQ_CORR_DEMAND
+          ));
+  end
+  stop_if_failed();
+
+  // the continuation went with the request
+  u_l1.push_fill(u_l1.prefetch_beat(node_line, REQ_CORR_DEMAND), 0);
+  expect_request(next_line, "hop from node 2's line");
 endtask
 
 task automatic test_demanded_request_cancel();
@@ -686,7 +764,8 @@ task automatic run_demanded_test(input string name, output logic found);
   case (name)
     "demanded_entry_dropped": test_demanded_entry_dropped();
     "demanded_friendly_dropped": test_demanded_friendly_dropped();
-    "demanded_hop_dropped": test_demanded_hop_dropped();
+    "demanded_hop_kept": test_demanded_hop_kept();
+    "demanded_attach_kept": test_demanded_attach_kept();
     "demanded_request_cancel": test_demanded_request_cancel();
     "demanded_baseline_kept": test_demanded_baseline_kept();
     "demanded_probation_kept": test_demanded_probation_kept();
