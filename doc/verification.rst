@@ -550,6 +550,10 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
      - three rounds, each a gather request presented with ready low and then a demand access of its line (a miss, a hit on lane 1, a prefetch hit), in the first round after a demand access of another line
      - no cancel for the other line, cancel low up to edge t+2 and high from edge t+3 for a demand sampled at edge t and held until ready rises, one transfer with cancel high that the L1 model neither fills nor records, ``EV_LATE`` one a round and no ``EV_ISSUED``, then the next trigger held (three late verdicts)
      - Prefetch request, Demanded entries, Late verdicts
+   * - ``demanded_cancel_entry_held``
+     - a request presented with ready low and cancelled by a demand access, then 16 gather candidates eight cycles apart
+     - the last candidate finds the queue full (``EV_QUEUE_FULL`` 1) because the cancelled request keeps its entry until it is accepted, then one cancelled transfer, the other 15 lines issued once, ``EV_LATE`` 1 and ``EV_ISSUED`` 15
+     - Demanded entries (entry freed at acceptance)
    * - ``demanded_baseline_kept``
      - six misses one line apart with stride and stream enabled and ready low (stride lines 15 to 18, stream lines 6 to 10 of the page), a gather entry behind them, then demand hits on all ten lines
      - ``EV_LATE`` 1 for the gather entry only, every stride and stream line issued once with its own requester, no cancelled transfer, the gather line never transferred

@@ -492,6 +492,58 @@ task automatic test_demanded_request_cancel();
   expect_trigger_held("after three cancelled demanded requests");
 endtask
 
+// the cancelled request keeps its queue entry until it is accepted
+task automatic test_demanded_cancel_entry_held();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] pline;
+  logic [PLINE_W-1:0] lines[QUEUE_ENTRIES];
+  logic [63:0] target;
+  longint unsigned present_edge;
+  longint unsigned sample_edge;
+  int unsigned full;
+  int unsigned late;
+  int unsigned issued;
+  setup(CTRL_CORR_ONLY);
+  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  check_training();
+  snapshot_events();
+
+  u_l1.ready_mode = u_l1.READY_NEVER;
+  queue_gather(target, pline);
+  wait_presented(pline, REQUEST_TIMEOUT, present_edge);
+  if (present_edge == 0) begin
+    fail("request never presented");
+    return;
+  end
+  demand_one(target, DEMAND_MISS, sample_edge);
+  cycles(DEMANDED_CANCEL_DELAY + 2);
+  check(cpf_l1_req_valid_s12 && cpf_l1_req_cancel_s12, "demanded request not cancelled");
+
+  // fifteen more entries fill the queue, the sixteenth finds it full
+  for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+    queue_gather(target, lines[i]);
+    cycles(8);
+  end
+  cycles(DEMANDED_WAIT);
+  event_delta(EV_QUEUE_FULL, full);
+  check(full == 1, $sformatf(
+        "EV_QUEUE_FULL %0d for %0d candidates behind a cancelled request", full, QUEUE_ENTRIES));
+
+  release_port();
+  check(count_any_transfers(pline) == 1, "the cancelled request did not transfer once");
+  check(count_transfers(pline, 0) == 0, "the cancelled request issued");
+  for (int i = 0; i < QUEUE_ENTRIES - 1; i++) begin
+    check(count_transfers(lines[i], 0) == 1, $sformatf("queued line %0d not issued once", i));
+  end
+  check(count_any_transfers(lines[QUEUE_ENTRIES-1]) == 0,
+        "the candidate that found the queue full issued");
+  event_delta(EV_LATE, late);
+  event_delta(EV_ISSUED, issued);
+  check(late == 1, $sformatf("EV_LATE %0d for one cancelled demanded request", late));
+  check(issued == QUEUE_ENTRIES - 1, $sformatf(
+        "EV_ISSUED %0d, expected %0d", issued, QUEUE_ENTRIES - 1));
+endtask
+
 task automatic test_demanded_baseline_kept();
   /*verilator no_inline_task*/
   logic [PLINE_W-1:0] gather_line;
@@ -767,6 +819,7 @@ task automatic run_demanded_test(input string name, output logic found);
     "demanded_hop_kept": test_demanded_hop_kept();
     "demanded_attach_kept": test_demanded_attach_kept();
     "demanded_request_cancel": test_demanded_request_cancel();
+    "demanded_cancel_entry_held": test_demanded_cancel_entry_held();
     "demanded_baseline_kept": test_demanded_baseline_kept();
     "demanded_probation_kept": test_demanded_probation_kept();
     "demanded_one_per_cycle": test_demanded_one_per_cycle();
