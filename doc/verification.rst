@@ -554,6 +554,10 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
      - a request presented with ready low and cancelled by a demand access, then 16 gather candidates eight cycles apart
      - the last candidate finds the queue full (``EV_QUEUE_FULL`` 1) because the cancelled request keeps its entry until it is accepted, then one cancelled transfer, the other 15 lines issued once, ``EV_LATE`` 1 and ``EV_ISSUED`` 15
      - Demanded entries (entry freed at acceptance)
+   * - ``demanded_recheck_skipped``
+     - ten ready gather entries behind a request presented with ready low, a held write that disables window 0, demand accesses of the six oldest entries over three cycles, and ready raised so that the write completes two cycles after the last of them
+     - the demanded entries still waiting when the write completes are skipped by the recheck, so ``EV_LATE`` 6 and ``EV_WINDOW`` 4, and none of the ten is presented
+     - Demanded entries (recheck), Held writes
    * - ``demanded_baseline_kept``
      - six misses one line apart with stride and stream enabled and ready low (stride lines 15 to 18, stream lines 6 to 10 of the page), a gather entry behind them, then demand hits on all ten lines
      - ``EV_LATE`` 1 for the gather entry only, every stride and stream line issued once with its own requester, no cancelled transfer, the gather line never transferred

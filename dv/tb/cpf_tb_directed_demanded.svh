@@ -544,6 +544,64 @@ task automatic test_demanded_cancel_entry_held();
         "EV_ISSUED %0d, expected %0d", issued, QUEUE_ENTRIES - 1));
 endtask
 
+// Demanded entries still waiting when a held window write completes are skipped by the recheck.
+// Six entries are demanded over three cycles and the write completes two cycles later, so at
+// most three of them are dropped before it and the rest wait through the recheck.
+task automatic test_demanded_recheck_skipped();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] held_line;
+  logic [PLINE_W-1:0] lines[10];
+  logic [63:0] targets[10];
+  logic slverr;
+  longint unsigned sample_edge;
+  int unsigned late;
+  int unsigned window_drops;
+  int unsigned issued;
+  setup(CTRL_CORR_ONLY);
+  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  check_training();
+  snapshot_events();
+  hold_port(held_line);
+  foreach (targets[i]) begin
+    queue_gather(targets[i], lines[i]);
+    cycles(8);
+  end
+  cycles(DEMANDED_WAIT);
+
+  // window 0 disabled while the held request waits
+  fork
+    u_apb.write(reg_window(0, REG_WIN_LIMIT_HI), 32'h0000_0000, slverr);
+  join_none
+  cycles(10);
+  check(u_apb.busy, "window write completed while the held request was presented");
+
+  // the six oldest demanded, then the held request accepted
+  @(negedge clk);
+  for (int i = 0; i < 6; i++) u_core.demand(hash_cpc(PC_FILLER), targets[i], DEMAND_MISS);
+  sample_edge = edge_count + 2;
+  cycles(4);
+  @(negedge clk);
+  u_l1.ready_mode = u_l1.READY_ALWAYS;
+  while (u_apb.busy) @(posedge clk);
+  check(!slverr, "PSLVERR on the held window write");
+  $display("%s measured demands sampled from edge %0d, held write completed at edge %0d",
+           test_name, sample_edge, u_apb.complete_edge);
+  check(u_apb.complete_edge <= sample_edge + 6,
+        "test setup: the write completed after every demanded entry could have been dropped");
+  cycles(2 * QUIET_CYCLES);
+
+  foreach (lines[i]) begin
+    check(count_any_transfers(lines[i]) == 0, $sformatf("queued line %0d presented", i));
+  end
+  event_delta(EV_LATE, late);
+  event_delta(EV_WINDOW, window_drops);
+  event_delta(EV_ISSUED, issued);
+  check(late == 6, $sformatf("EV_LATE %0d for six demanded entries", late));
+  check(window_drops == 4, $sformatf(
+        "EV_WINDOW %0d, expected 4 for the entries that were not demanded", window_drops));
+  check(issued <= 1, $sformatf("EV_ISSUED %0d, only the held request can issue", issued));
+endtask
+
 task automatic test_demanded_baseline_kept();
   /*verilator no_inline_task*/
   logic [PLINE_W-1:0] gather_line;
@@ -820,6 +878,7 @@ task automatic run_demanded_test(input string name, output logic found);
     "demanded_attach_kept": test_demanded_attach_kept();
     "demanded_request_cancel": test_demanded_request_cancel();
     "demanded_cancel_entry_held": test_demanded_cancel_entry_held();
+    "demanded_recheck_skipped": test_demanded_recheck_skipped();
     "demanded_baseline_kept": test_demanded_baseline_kept();
     "demanded_probation_kept": test_demanded_probation_kept();
     "demanded_one_per_cycle": test_demanded_one_per_cycle();
