@@ -28,6 +28,8 @@ Environment
      - tests of the late counter, the requester IDs, the shadow filter, extractor back-pressure and continuation attach
    * - ``dv/tb/cpf_tb_directed_baseline.svh``
      - tests of the spatial engine, the classifier threshold, the accuracy window and the queue and extractor duplicate paths
+   * - ``dv/tb/cpf_tb_directed_demanded.svh``
+     - tests of the demanded-entry rule of the queue
    * - ``dv/tb/cpf_tb_directed_core.sv``
      - commit and demand driver (records queued, up to ``COMMIT_WIDTH`` lanes and two demand lanes a cycle)
    * - ``dv/tb/cpf_tb_directed_l1.sv``
@@ -512,6 +514,66 @@ Their expected values come from the rules of the specification, and the referenc
    * - ``dr2_window_second_entry``
      - R1 in window 0 presented with ready low, R2 in window 1 translated behind it, three window-1 responses delayed, then a write disabling window 1
      - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
+
+Demanded-entry tests
+--------------------
+
+These tests cover the demanded-entry rule of the queue (Queue, translation and issue, Demanded entries) and the edits it made to the request port's cancel, ``EV_LATE``, the loading of the request register, the late verdicts and the same-cycle order.
+Most of them hold ``l1_cpf_req_ready_s12`` low after one gather request has been presented, so that later entries are translated and wait behind it, and then drive a demand access to the line of a waiting entry from a load PC that trains nothing.
+A waiting entry that is never presented while the port is held, and is not transferred once ready is high again, was never presented.
+A late verdict cannot be seen at the ports, so the tests that need one give the root entry three of them and then show through ``EV_LATE_HELD`` that its next demand trigger is held back (Correlation table, late counter).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+     - rule
+   * - ``demanded_entry_dropped``
+     - three ready demand-beat entries behind the held request, each demanded once: lane 0 with a miss, lane 1 with a hit beside a miss of another line, lane 0 with a prefetch hit
+     - ``EV_LATE`` rises by one for each, the held request stays presented without cancel, none of the three is ever transferred, the next trigger of the entry is held (three late verdicts), and only the held request is issued
+     - Demanded entries, Late verdicts
+   * - ``demanded_friendly_dropped``
+     - a friendly gather root with stride prefetches in the tracker, then two friendly candidates behind the held request from the fills of two stride lines, and a demand access of the first candidate's line beside one of another line
+     - ``EV_LATE`` 1, the demanded friendly entry is never transferred, the other one issues as ``REQ_CORR_FRIENDLY``
+     - Demanded entries
+   * - ``demanded_hop_kept``
+     - a list node issued with its continuation, another walk's first node presented with ready low, the node's fill, then demand accesses of the presented line and of the waiting hop candidate's line in one cycle
+     - no ``EV_LATE`` and no cancel, because both entries hold a continuation, both lines issue (the hop as ``REQ_CORR_HOP``), and the fill of the hop line continues the walk
+     - Demanded entries (entries with a continuation)
+   * - ``demanded_attach_kept``
+     - gather and list trained, a walk's node 1 issued, a gather entry on node 2's line demanded while its probe waits 40 cycles, then the fill of node 1
+     - the hop is counted ``EV_DUP_QUEUE`` and hands its continuation to the gather entry, which is then no longer demanded, so there is no ``EV_LATE``, the line issues once as ``REQ_CORR_DEMAND``, and its fill continues the walk
+     - Demanded entries, Hop continuations
+   * - ``demanded_request_cancel``
+     - three rounds, each a gather request presented with ready low and then a demand access of its line (a miss, a hit on lane 1, a prefetch hit), in the first round after a demand access of another line
+     - no cancel for the other line, cancel low up to edge t+2 and high from edge t+3 for a demand sampled at edge t and held until ready rises, one transfer with cancel high that the L1 model neither fills nor records, ``EV_LATE`` one a round and no ``EV_ISSUED``, then the next trigger held (three late verdicts)
+     - Prefetch request, Demanded entries, Late verdicts
+   * - ``demanded_cancel_entry_held``
+     - a request presented with ready low and cancelled by a demand access, then 16 gather candidates eight cycles apart
+     - the last candidate finds the queue full (``EV_QUEUE_FULL`` 1) because the cancelled request keeps its entry until it is accepted, then one cancelled transfer, the other 15 lines issued once, ``EV_LATE`` 1 and ``EV_ISSUED`` 15
+     - Demanded entries (entry freed at acceptance)
+   * - ``demanded_recheck_skipped``
+     - ten ready gather entries behind a request presented with ready low, a held write that disables window 0, demand accesses of the six oldest entries over three cycles, and ready raised so that the write completes two cycles after the last of them
+     - the demanded entries still waiting when the write completes are skipped by the recheck, so ``EV_LATE`` 6 and ``EV_WINDOW`` 4, and none of the ten is presented
+     - Demanded entries (recheck), Held writes
+   * - ``demanded_baseline_kept``
+     - six misses one line apart with stride and stream enabled and ready low (stride lines 15 to 18, stream lines 6 to 10 of the page), a gather entry behind them, then demand hits on all ten lines
+     - ``EV_LATE`` 1 for the gather entry only, every stride and stream line issued once with its own requester, no cancelled transfer, the gather line never transferred
+     - Demanded entries
+   * - ``demanded_probation_kept``
+     - ``conf_init`` and ``probation_period`` 0, DTLB responses 20 cycles late, a probation entry demanded while its probe waits, then an ordinary entry demanded in the same way, then a trigger with prompt responses
+     - the probation entry counts ``EV_PROBATION`` and not ``EV_LATE``, the ordinary entry is translated and then dropped ``EV_LATE`` without being presented, the last trigger issues (confidence restored and not lowered)
+     - Demanded entries, Response checks
+   * - ``demanded_one_per_cycle``
+     - three rounds, each two ready entries behind the held request demanded in one cycle on both lanes, while ``EV_LATE`` is read over APB every three cycles, each round one cycle later against the reads
+     - every round ends with ``EV_LATE`` 2 higher and no read more than 2 higher, at least one read between the two drops shows exactly 1, none of the six entries is ever transferred
+     - Demanded entries (at most one a cycle)
+   * - ``demanded_cancel_flush``
+     - two late drops in the probe cycle, then a request presented with ready low, demanded, cancelled, and a flush before it is accepted
+     - one transfer with cancel high, ``EV_FLUSHED`` 1, no ``EV_LATE`` and no ``EV_ISSUED``, and the next trigger issues (no late verdict, so the counter stayed at 2)
+     - Demanded entries, Flush, context and privilege
 
 Mutants
 -------
