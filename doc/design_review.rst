@@ -115,7 +115,7 @@ The last column names the test or run that covers the finding; the tests are des
    * - 25. A demanded entry with a hop continuation hits the recent-line filter in its probe cycle and becomes track-only, and is then dropped as demanded while it waits to hand its continuation to the tracker, counted a second time and with the continuation lost.
      - counted wrong, function lost
      - An entry stops being demanded when it becomes track-only or takes a continuation.
-     - ``demanded_attach_kept``, ``demanded_hop_kept``
+     - ``demanded_attach_kept`` for the continuation taken, and the queue checker's assertion on the demanded bit. The track-only case has no directed test
    * - 26. A list node is read by one load long before the load of its next pointer. The chain's request for the node line waits with ready low and carries a hop continuation. Dropping it when the first load misses loses the continuation, although the issued request would have allocated the tracker and the first load's fill would have continued the chain.
      - function lost in normal use
      - An entry that holds a hop continuation is never demanded and keeps the rules of hop continuations, and it issues as before.
@@ -123,7 +123,7 @@ The last column names the test or run that covers the finding; the tests are des
    * - 27. A demand access is sampled one edge before its line's candidate is inserted, and the text did not say whether the new entry is compared with it.
      - ambiguity
      - An entry inserted in cycle c is live from cycle c+1, so it is compared only with accesses sampled from edge c on, and older accesses are seen only through the demand-line filter in its probe cycle. The remaining window is accepted, because only a correlation request that comes too late is issued through it.
-     - ``demanded_entry_dropped``
+     - no directed test, because at the ports the case looks like a late drop in the probe cycle
    * - 28. Nothing said when the entry of a cancelled demanded request is freed, and freeing it at the cancel would change later queue-full and duplicate outcomes and let the verdict FIFO overflow.
      - ambiguity
      - A cancelled demanded request keeps its entry until the edge that accepts it.
