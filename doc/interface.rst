@@ -486,7 +486,7 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
    * - 0x008
      - ``THETA``
      - RW
-     - [5:0] theta_miss_l1 (4), [13:8] theta_miss_l2 (4), [23:16] theta_cov (128)
+     - [5:0] theta_miss_l1 (4), [13:8] theta_miss_l2 (4), [23:16] theta_cov (32)
    * - 0x00C
      - ``EPOCH``
      - RW
@@ -1293,7 +1293,7 @@ Each response is checked in this order:
      - none
    * - DTLB fault (any status other than hit or miss)
      - ``EV_TLB_FAULT``
-     - decrement
+     - decrement, or none for requester 4
    * - ``CTRL.enable`` or the engine's enable is 0
      - ``EV_DISABLED``
      - none
@@ -1307,6 +1307,7 @@ Each response is checked in this order:
      - ``EV_DUP_QUEUE``
      - none
 
+A DTLB fault of a friendly-producer chain sends no confidence verdict, because the index array of a gather often holds values that lead to unmapped addresses (negative or sentinel indices) next to good ones, and that requester's accuracy class limits what its chains issue.
 An entry that passes becomes ready.
 The oldest ready entry that is neither presented, nor waiting for a recheck, nor demanded is loaded into the request register, or the entry that passes its response checks in that cycle when there is none and it is not demanded.
 The request carries the requester ID of its candidate and the ASID current when it is loaded.
