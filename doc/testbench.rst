@@ -511,10 +511,6 @@ The friendly requests therefore waited 229 cycles in the queue on average (2,958
 The requests are therefore held at the request port, behind the MSHRs that the core's own misses take, and not in the extractor or the executor.
 How many of the 45,837 ``EV_TRIGGER_BUSY`` counts were extractor jobs dropped with both line buffers busy rather than tree triggers was not measured.
 
-``cond_gather`` issues requests whose addresses are right and used (a Spike score of 99.5%, 98% used).
-Its coverage is limited by the 9,426 candidates that the arbiter throttles and the 1,534 triggers that find the entry at zero confidence, which the chains of the negative indices can cause. The split of these drops between the causes was not measured.
-On ``csr_spmv`` almost all of the 117 issued requests are used (98.3%).
-
 The unscored requests of ``csr_spmv`` and ``ptr_array`` were split by where the trace loads their lines after the request is accepted. The split was measured on the design before a shadow use had to be a demand miss after the fill time and before the entry expires, when these kernels issued 439 and 5,161 correlation requests, and was not measured again.
 A line is right when a target load reads it later than the score window, and wrong when no target load reads it again, whether or not another load does.
 The split also counts the lines that a target load read in the 2,000 records before the request, and distances are given in executions of the target loads.
@@ -549,6 +545,84 @@ On ``csr_spmv`` 152 of the 163 unscored lines had just been read, and the 30 lin
 No request of either kernel is for a line that only another load reads.
 The request fates agree, because 4,955 of the 5,161 requests of ``ptr_array`` and 323 of the 439 of ``csr_spmv`` found their line already in the L1 or in flight, and on ``ptr_array`` 1,026 of the 2,760 used stride requests were themselves late (used by a merge into their MSHR).
 Where the delay between a friendly fill and its requests arises (the queue, which drops 48,516 candidates of ``ptr_array`` as full, or the busy line buffers) was not measured.
+
+Friendly-producer gathers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On ``csr_spmv`` and ``cond_gather`` nearly every correlation request is used (115 of 117 and 1,527 of 1,558), so their coverage is set by how many requests issue, not by their addresses.
+The table follows the friendly producer of each kernel (``col`` at PC 0x8000005c, ``b`` at PC 0x80000036) through the measured region at seed 1.
+It was counted by a probe bound to the block in a build of its own, which is not part of the testbench and gave the same result lines as ``make test``.
+A request's lead is the time from its acceptance to the first demand access of its line.
+
+.. list-table:: Friendly-producer path, measured region
+   :header-rows: 1
+
+   * - stage
+     - ``csr_spmv``
+     - ``cond_gather``
+   * - stride requests for lines of the producer, and their mean lead
+     - 781, 731 cycles
+     - 1,411, 1,335 cycles
+   * - friendly lookups of queued stride candidates of the producer
+     - 1,850
+     - 4,269
+   * - friendly triggers captured
+     - 31
+     - 4,269
+   * - tracker entries allocated for a friendly trigger
+     - 27
+     - 1,822
+   * - friendly fills that hit the tracker
+     - 27
+     - 1,685
+   * - of these, entry at zero confidence (``EV_ZERO_CONFIDENCE``)
+     - 0
+     - 1,327
+   * - of these, dropped with both line buffers busy
+     - 4
+     - 27
+   * - chain starts
+     - 364
+     - 5,316
+   * - friendly candidates, of which throttled, demoted to L2
+     - 364, 0, 0
+     - 5,325, 708, 138
+   * - friendly candidates queued, found the queue full
+     - 117, 247
+     - 4,570, 0
+   * - friendly requests issued (used)
+     - 117 (115)
+     - 1,557 (1,527)
+   * - cycles with a request waiting for ready at the port
+     - 85,305 of 103,433
+     - 1,959 of 191,990
+
+Every captured trigger of either kernel but 80 of 8,257 over the whole run had all eight words of the line qualifying, so each friendly fill gives 16 starts of a 4-byte producer, and the extractor takes every qualifying word.
+The stride engine runs far enough ahead on both producers, and the friendly requests that issue lead the core's load of their line by 574 cycles on average on ``csr_spmv`` and by 1,024 to 2,047 cycles for most of those on ``cond_gather``.
+
+On ``csr_spmv`` the friendly trigger is rarely captured, because ``col`` is not a friendly producer.
+In 10 of the 11 snapshots of the candidate table taken every 20,000 cycles, ``col`` was a target candidate and not a friendly one, and 236 of the 244 edges written from ``col`` carried the friendly flag clear, so the friendly lookups of ``col`` missed the table.
+Its prefetch coverage stays below theta_cov (128, one half), because the lines of ``col`` that are not prefetched in time miss, and every later load of such a line that merges into its MSHR counts as a miss too.
+Stride candidates of every stride entry, ``col`` included, are lost at the queue, where 3,707 of the measured region crossed their page and 3,684 found the queue full.
+Allowing page crosses (``page_cross_allow`` set) alone left ``col`` a target candidate.
+The queue is full because the core's misses on ``x`` hold the 16 L1 MSHRs, and the request port is ready only while one is free.
+The same wait drops 247 of the 364 friendly candidates as queue full.
+The 15,455 duplicates of the stride requester over the whole run (10,072 in the queue, 5,383 in the recent-line filter) come mainly from its degree of 2, because each trigger offers the lines 12 and 13 ahead, and the first of these is the second line of the previous trigger.
+The demand-beat requester was at LOW through the whole measured region, which throttled 3,133 of its candidates and sampled 209, and the spatial requester was at LOW for 67,679 cycles (746 throttled).
+With theta_cov at 32 (``+regs=8:00200404``), ``col`` was a friendly producer in every snapshot, 961 triggers were captured, 3,772 correlation requests issued and 3,648 were used, and the target misses fell from 19,134 to 15,523 against the run with the correlation engine off at the same setting (18.9% coverage).
+7,486 friendly candidates then found the queue full.
+The noise figure of ``csr_spmv`` and ``cond_gather`` stayed at 0.000 at that setting.
+On ``hash_chain`` and ``ptr_array`` it gave the target misses 18,177 and 49,960, but the reference model did not predict 3 and 1 of their requests, so those runs failed, and the disagreement was not resolved.
+
+On ``cond_gather`` the entry of ``b`` is at zero confidence for most friendly fills of the measured region.
+The measured region gathers from ``a_meas``, the lowest array, at 0x80002000, so the chains of the negative indices (half of them) compute addresses below 0x80000000, outside the pages that the DTLB maps.
+Each of those requests faults in the DTLB and, as the response checks of the specification require, decrements the confidence of its root entry, and the run counted 2,321 DTLB faults.
+In the warm-up the same chains land in ``a_meas``, which is mapped but not read until the measured region, so they issue and are evicted unused.
+The friendly requester therefore fell to LOW 13 times in the warm-up (LOW for 75,971 of the 185,251 cycles of the warm-up, 8,718 candidates throttled), and 7,325 of its candidates were demoted to L2 while it was MID at DRAM pressure 2.
+A DTLB fault that sends no confidence verdict for a request of ``REQ_CORR_FRIENDLY`` was tried in a copy of the queue, and it is not part of the design.
+With it the target misses fell from 14,228 to 3,173 (77.7% coverage), 11,515 correlation requests issued and 11,195 were used, and the noise figure was 0.250.
+The reference model, which follows the specification, did not predict 28 of the requests of that run, so it failed.
+On ``csr_spmv`` under noise it issued no correlation request.
 
 Running
 -------
