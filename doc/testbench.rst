@@ -602,7 +602,8 @@ The stride engine runs far enough ahead on both producers, and the friendly requ
 
 On ``csr_spmv`` the friendly trigger is rarely captured, because ``col`` is not a friendly producer.
 In 10 of the 11 snapshots of the candidate table taken every 20,000 cycles, ``col`` was a target candidate and not a friendly one, and 236 of the 244 edges written from ``col`` carried the friendly flag clear, so the friendly lookups of ``col`` missed the table.
-Its prefetch coverage stays below theta_cov (128, one half), because the lines of ``col`` that are not prefetched in time miss, and every later load of such a line that merges into its MSHR counts as a miss too.
+Its prefetch coverage is below theta_cov (128, one half) at most epoch ends, because the lines of ``col`` that are not prefetched in time miss, and every later load of such a line that merges into its MSHR counts as a miss too.
+In the first 150,000 cycles of the run the demand port showed 4,656 misses, 975 prefetch hits and 19,504 hits of ``col`` (a coverage of 17%), and the sample table, whose miss counter saturates at 63, held between 22 and 57 prefetch hits against 31 to 63 misses for ``col`` at the snapshots taken every 10,000 cycles.
 Stride candidates of every stride entry, ``col`` included, are lost at the queue, where 3,707 of the measured region crossed their page and 3,684 found the queue full.
 Allowing page crosses (``page_cross_allow`` set) alone left ``col`` a target candidate.
 The queue is full because the core's misses on ``x`` hold the 16 L1 MSHRs, and the request port is ready only while one is free.
@@ -612,7 +613,7 @@ The demand-beat requester was at LOW through the whole measured region, which th
 With theta_cov at 32 (``+regs=8:00200404``), ``col`` was a friendly producer in every snapshot, 961 triggers were captured, 3,772 correlation requests issued and 3,648 were used, and the target misses fell from 19,134 to 15,523 against the run with the correlation engine off at the same setting (18.9% coverage).
 7,486 friendly candidates then found the queue full.
 The noise figure of ``csr_spmv`` and ``cond_gather`` stayed at 0.000 at that setting.
-On ``hash_chain`` and ``ptr_array`` it gave the target misses 18,177 and 49,960, but the reference model did not predict 3 and 1 of their requests, so those runs failed, and the disagreement was not resolved.
+At that setting ``bfs`` and ``linked_list`` kept their target misses (17,137 and 13,000), and ``hash_chain`` and ``ptr_array`` had 18,177 and 49,960, but the reference model did not predict 3 and 1 of their requests, so those runs failed, and the disagreement was not resolved.
 
 On ``cond_gather`` the entry of ``b`` is at zero confidence for most friendly fills of the measured region.
 The measured region gathers from ``a_meas``, the lowest array, at 0x80002000, so the chains of the negative indices (half of them) compute addresses below 0x80000000, outside the pages that the DTLB maps.
@@ -622,7 +623,7 @@ The friendly requester therefore fell to LOW 13 times in the warm-up (LOW for 75
 A DTLB fault that sends no confidence verdict for a request of ``REQ_CORR_FRIENDLY`` was tried in a copy of the queue, and it is not part of the design.
 With it the target misses fell from 14,228 to 3,173 (77.7% coverage), 11,515 correlation requests issued and 11,195 were used, and the noise figure was 0.250.
 The reference model, which follows the specification, did not predict 28 of the requests of that run, so it failed.
-On ``csr_spmv`` under noise it issued no correlation request.
+On ``csr_spmv`` under noise it issued no correlation request, and on ``bfs``, ``hash_chain`` and ``ptr_array`` it left the target misses unchanged, with every request predicted by the model.
 
 Running
 -------
