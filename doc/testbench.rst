@@ -560,10 +560,10 @@ A request's lead is the time from its acceptance to the first demand access of i
    * - stage
      - ``csr_spmv``
      - ``cond_gather``
-   * - stride requests for lines of the producer, and their mean lead
+   * - stride requests whose line the producer reads first, and their mean lead
      - 781, 731 cycles
      - 1,411, 1,335 cycles
-   * - friendly lookups of queued stride candidates of the producer
+   * - friendly lookups of queued baseline candidates triggered by the producer
      - 1,850
      - 4,269
    * - friendly triggers captured
