@@ -624,6 +624,7 @@ A DTLB fault that sends no confidence verdict for a request of ``REQ_CORR_FRIEND
 With it the target misses fell from 14,228 to 3,173 (77.7% coverage), 11,515 correlation requests issued and 11,195 were used, and the noise figure was 0.250.
 The reference model, which follows the specification, did not predict 28 of the requests of that run, so it failed.
 On ``csr_spmv`` under noise it issued no correlation request, and on ``bfs``, ``hash_chain`` and ``ptr_array`` it left the target misses unchanged, with every request predicted by the model.
+With both changes (the fault rule and theta_cov at 32), ``cond_gather`` and ``csr_spmv`` gave the same target misses as with each change alone (3,173 and 15,523), which with the other four kernels at their figures above would make a mean coverage of 16.1%.
 
 Running
 -------
