@@ -597,7 +597,7 @@ A request's lead is the time from its acceptance to the first demand access of i
      - 85,305 of 103,433
      - 1,959 of 191,990
 
-Every captured trigger of either kernel but 80 of 8,257 over the whole run had all eight words of the line qualifying, so each friendly fill gives 16 starts of a 4-byte producer, and the extractor takes every qualifying word.
+Over the whole run, 8,177 of the 8,257 friendly triggers captured on the two kernels had all eight words of the line qualifying and the others had seven, and each friendly fill gave a start for both halves of every qualifying word (16 for most lines), so the extractor takes every qualifying word.
 The stride engine runs far enough ahead on both producers, and the friendly requests that issue lead the core's load of their line by 574 cycles on average on ``csr_spmv`` and by 1,024 to 2,047 cycles for most of those on ``cond_gather``.
 
 On ``csr_spmv`` the friendly trigger is rarely captured, because ``col`` is not a friendly producer.
