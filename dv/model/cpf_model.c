@@ -654,6 +654,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int index = ct_find(m, parent->cpc, parent->pctag, t->ctx, t->priv);
   int s;
   int slot = -1;
+  int pending;
 
   memset(&succ, 0, sizeof(succ));
   succ.cpc = child->cpc;
@@ -689,7 +690,10 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     }
     index = best;
     e = &m->ct[index];
+    pending = e->late_pending;
     memset(e, 0, sizeof(*e));
+    /* verdicts of the old owner's demanded entries still reach this index */
+    e->late_pending = pending;
     e->valid = 1;
     e->cpc = parent->cpc;
     e->pctag = parent->pctag;
@@ -1937,8 +1941,9 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
 
 /* Late-counter hold of a demand lookup that would start a chain: 0 runs, 2 starts nothing,
    1 either. The block's counter may still differ from the model's bounds for some cycles after
-   a verdict, and the shared turn count is kept as the set of values it can have. A lookup that
-   is not surely a late candidate in the block (sure clear) may leave the count unchanged. */
+   a verdict, and may be higher by the pending verdicts of demanded entries. The shared turn
+   count is kept as the set of values it can have. A lookup that is not surely a late candidate
+   in the block (sure clear) may leave the count unchanged. */
 static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
   uint32_t top = 1u << (CPF_M_LATE_TURN - 1);
   uint32_t every = (1u << CPF_M_LATE_TURN) - 1;
@@ -1946,7 +1951,9 @@ static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
   uint32_t next = ((turns << 1) & every) | ((turns & top) ? 1u : 0u);
   int recent = e->late_changed != 0 && m->cycle - e->late_changed <= CPF_M_LATE_SETTLE;
   int saturated = e->late_low >= CPF_M_LATE_MAX && !recent;
-  if (e->late_high < CPF_M_LATE_MAX && !(recent && e->late_prev_high >= CPF_M_LATE_MAX)) return 0;
+  if (e->late_high + e->late_pending < CPF_M_LATE_MAX &&
+      !(recent && e->late_prev_high >= CPF_M_LATE_MAX))
+    return 0;
 
   m->late_turns = saturated && sure ? next : (turns | next);
   if (saturated && !(turns & top)) {

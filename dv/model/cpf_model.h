@@ -18,7 +18,8 @@ enum {
   CPF_CHECK_PROBATION = 8,
   CPF_CHECK_CANCEL = 9,
   CPF_CHECK_SHADOW = 10,
-  CPF_CHECK_DEMAND_FILTER = 11
+  CPF_CHECK_DEMAND_FILTER = 11,
+  CPF_CHECK_DEMANDED = 12
 };
 
 /* requester IDs, numbered as cpf_requester_e */

@@ -39,6 +39,7 @@ static uint64_t vline_key(uint64_t vline, int asid) { return vline | ((uint64_t)
 void cpf_m_scoreboard_reset(cpf_model_t *m) {
   int i;
   for (i = 0; i < CPF_M_PRED_HASH; i++) m->pred_hash[i] = -1;
+  for (i = 0; i < CPF_M_FILTER_HASHES; i++) m->pred_filter[i] = -1;
   for (i = 0; i < CPF_M_PRED_POOL; i++) {
     m->pred[i].state = PRED_FREE;
     m->pred[i].next = i + 1 < CPF_M_PRED_POOL ? i + 1 : -1;
@@ -69,12 +70,27 @@ static uint32_t history_now(const cpf_model_t *m) {
 
 /* demand-line filter */
 
+static void demand_compare(cpf_model_t *m, const cpf_m_demand_t *access);
+
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr) {
   uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
+  cpf_m_demand_t *access;
   m->demand_hash[m->demand_count % CPF_M_DEMAND_RING] = hash;
   m->demand_cycle[m->demand_count % CPF_M_DEMAND_RING] = m->cycle;
   m->demand_count++;
   m->demand_last[hash] = m->demand_count;
+
+  if (m->demand_delay_count == CPF_M_DEMAND_DELAY) {
+    demand_compare(m, &m->demand_delay[m->demand_delay_head]);
+    m->demand_delay_head = (m->demand_delay_head + 1) % CPF_M_DEMAND_DELAY;
+    m->demand_delay_count--;
+  }
+  access = &m->demand_delay[(m->demand_delay_head + m->demand_delay_count) % CPF_M_DEMAND_DELAY];
+  access->vline = (addr >> 6) & VLINE_MASK;
+  access->cycle = m->cycle;
+  access->ctx = m->ctx;
+  access->priv = m->priv;
+  m->demand_delay_count++;
 }
 
 /* shadow filter */
@@ -177,6 +193,54 @@ void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure) {
   }
 }
 
+/* A demanded entry sends its late verdict when the block drops it, which the ports show only
+   for a presented request. Until the prediction is settled its entry's counter may be one
+   higher than the model's upper bound. */
+static void late_pending_set(cpf_model_t *m, cpf_m_pred_t *p) {
+  if (p->late_pending || p->root < 0) return;
+  p->late_pending = 1;
+  m->ct[p->root].late_pending++;
+}
+
+static void late_pending_clear(cpf_model_t *m, cpf_m_pred_t *p) {
+  if (!p->late_pending) return;
+  p->late_pending = 0;
+  if (p->root >= 0 && m->ct[p->root].late_pending > 0) m->ct[p->root].late_pending--;
+}
+
+/* demanded entries */
+
+/* A demand access sampled at edge t is compared in cycle t+1 with the live correlation entries
+   by filter hash and current context tag, so a request accepted from edge t+3 carries cancel.
+   The model applies the access in cycle t+3, before the requests of that cycle are checked. It
+   does not see when an entry is inserted, so it marks every prediction made by edge t. */
+static void demand_compare(cpf_model_t *m, const cpf_m_demand_t *access) {
+  uint32_t hash = cpf_model_filter_hash(access->vline, (uint32_t)access->ctx);
+  int i;
+
+  m->demand_filter_cycle[hash] = access->cycle + 1;
+  for (i = m->pred_filter[hash]; i >= 0; i = m->pred[i].filter_next) {
+    cpf_m_pred_t *p = &m->pred[i];
+    if (p->state != PRED_LIVE || p->filter_hash != hash || p->probation ||
+        !is_corr(p->requester) || p->created > access->cycle || p->ctx != access->ctx ||
+        p->priv != access->priv)
+      continue;
+    p->demanded = 1;
+    p->demanded_cycle = access->cycle;
+    if (p->late_report && !p->late_sure) late_pending_set(m, p);
+  }
+}
+
+void cpf_m_demanded_cycle(cpf_model_t *m) {
+  while (m->demand_delay_count > 0) {
+    const cpf_m_demand_t *access = &m->demand_delay[m->demand_delay_head];
+    if (access->cycle + CPF_M_DEMANDED_SETTLE > m->cycle) break;
+    demand_compare(m, access);
+    m->demand_delay_head = (m->demand_delay_head + 1) % CPF_M_DEMAND_DELAY;
+    m->demand_delay_count--;
+  }
+}
+
 void cpf_m_discard_event(cpf_model_t *m) {
   int last = (m->discard_head + CPF_M_DISCARD_RING - 1) % CPF_M_DISCARD_RING;
   if (m->discard_count > 0 && m->discard[last] == m->cycle) return;
@@ -275,6 +339,14 @@ static void pred_unlink(cpf_model_t *m, int index) {
     }
     link = &m->pred[*link].next;
   }
+  link = &m->pred_filter[m->pred[index].filter_hash];
+  while (*link >= 0) {
+    if (*link == index) {
+      *link = m->pred[index].filter_next;
+      break;
+    }
+    link = &m->pred[*link].filter_next;
+  }
   m->pred[index].state = PRED_FREE;
   m->pred[index].next = m->pred_free;
   m->pred_free = index;
@@ -340,7 +412,8 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
     why = WHY_THROTTLED;
   } else if (!cpf_m_engine_enabled(m, p->engine)) {
     why = WHY_DISABLED;
-  } else if (is_corr(p->requester) && !p->probation && demand_filter_possible(m, p)) {
+  } else if (is_corr(p->requester) && !p->probation &&
+             (demand_filter_possible(m, p) || p->demanded)) {
     why = WHY_LATE;
   } else if (p->ambiguous) {
     why = WHY_AMBIGUOUS;
@@ -355,7 +428,8 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
 
   /* a late drop of the own path of a demand start raises its entry's late counter, normally
      counted at the probe of its page */
-  if (p->late_report && !p->probation && !p->late_possible && demand_filter_possible(m, p))
+  if (p->late_report && !p->probation && !p->late_possible &&
+      (demand_filter_possible(m, p) || p->demanded))
     cpf_m_late_verdict(m, p->root, 1, 0);
 }
 
@@ -364,6 +438,7 @@ static void pred_retire_oldest(cpf_model_t *m) {
   cpf_m_pred_t *p = &m->pred[index];
   m->order_head = (m->order_head + 1) % CPF_M_PRED_POOL;
   m->order_count--;
+  late_pending_clear(m, p);
   if (p->state == PRED_LIVE) {
     pred_account(m, p);
     /* the line field of a retired entry keeps the cycle the prediction was made */
@@ -451,6 +526,9 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   bucket = pred_bucket(p->vline);
   p->next = m->pred_hash[bucket];
   m->pred_hash[bucket] = index;
+  p->filter_hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  p->filter_next = m->pred_filter[p->filter_hash];
+  m->pred_filter[p->filter_hash] = index;
   m->pred_order[m->order_tail] = index;
   m->order_tail = (m->order_tail + 1) % CPF_M_PRED_POOL;
   m->order_count++;
@@ -488,6 +566,7 @@ void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
   m->generation_hit_mask = 0;
   memcpy(m->pattern, m->pattern_next, sizeof(m->pattern));
   cpf_m_selection_cycle(m);
+  cpf_m_demanded_cycle(m);
 
   while (m->order_count > 0) {
     const cpf_m_pred_t *p = &m->pred[m->pred_order[m->order_head]];
@@ -831,6 +910,7 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   int i;
 
   p->state = PRED_MATCHED;
+  late_pending_clear(m, p);
   if (p->root >= 0) cpf_m_confidence(m, p->root, 1);
   if (p->late_report && !p->probation) cpf_m_late_verdict(m, p->root, 0, 1);
 
@@ -887,6 +967,65 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   }
 }
 
+/* The entry of a request was live from its own DTLB hit until the request was accepted, and
+   that hit is no later than the last hit of its page that maps the line. An access of its
+   filter hash compared in that time, at least three cycles before the acceptance, must have
+   cancelled the request. */
+static int demanded_sure(const cpf_m_pred_t *p, const cpf_m_xlate_t *last_hit) {
+  return p->demanded && p->demanded_cycle + 1 >= last_hit->cycle;
+}
+
+/* A cancelled correlation request is explained by a demand access of its filter hash. Its late
+   verdict is sure only for a single reporting candidate that was surely demanded with no flush,
+   context or privilege event since it was made, because such an event may have cancelled the
+   request first and then it counts EV_FLUSHED and sends no verdict. */
+static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int requester, int asid) {
+  cpf_m_pred_t *chosen = NULL;
+  const cpf_m_xlate_t *chosen_hit = NULL;
+  uint64_t previous = NEVER;
+  int candidates = 0;
+  int hashed = 0;
+  int x;
+
+  for (x = m->xlate_by_ppn[xlate_bucket(ppn)]; x >= 0; x = m->xlate[x].next) {
+    const cpf_m_xlate_t *t = &m->xlate[x];
+    uint64_t vline;
+    uint64_t seen;
+    int i;
+    if (t->cycle > previous) break;
+    previous = t->cycle;
+    if (t->ppn != ppn || t->status != TLB_HIT || t->asid != asid) continue;
+    vline = (t->vpn << 6) | (uint64_t)line;
+
+    /* a line that the model did not predict needs only a recent access of its hash */
+    seen = m->demand_filter_cycle[cpf_model_filter_hash(vline, (uint32_t)m->ctx)];
+    if (seen != 0 && seen + CPF_M_DUP_LIFE > m->cycle) hashed = 1;
+
+    for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
+      cpf_m_pred_t *p = &m->pred[i];
+      if (p->state != PRED_LIVE || p->vline != vline || p->asid != asid ||
+          p->requester != requester || p->priv != t->priv || !p->demanded || p->probation)
+        continue;
+      if (chosen != p) candidates++;
+      if (chosen == NULL) {
+        chosen = p;
+        chosen_hit = t;
+      }
+    }
+  }
+  if (chosen == NULL) return hashed;
+
+  chosen->state = PRED_MATCHED;
+  late_pending_clear(m, chosen);
+  if (chosen->late_report && !chosen->late_sure) {
+    int sure = candidates == 1 && !chosen->ambiguous && !chosen->guess &&
+               demanded_sure(chosen, chosen_hit) && discard_after(m, chosen->created, 0) == NEVER;
+    cpf_m_late_verdict(m, chosen->root, 1, sure);
+    if (sure) m->cancelled_late_sure++;
+  }
+  return 1;
+}
+
 int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, int asid,
                       int cancel) {
   uint64_t ppn = pline >> 6;
@@ -905,8 +1044,11 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
 
   if (cancel) {
     uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
+    int demanded = requester < CPF_REQ_COUNT && is_corr(requester) &&
+                   cancel_demanded(m, ppn, line, requester, asid);
     m->cancelled++;
-    if (t == NEVER || t >= m->cycle) return CPF_CHECK_CANCEL;
+    if (demanded) m->cancelled_demanded++;
+    if (!demanded && (t == NEVER || t >= m->cycle)) return CPF_CHECK_CANCEL;
     return CPF_CHECK_PREDICTED;
   }
 
@@ -948,6 +1090,8 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
             result = m->accuracy_class[requester] == CLASS_LOW ? CPF_CHECK_SHADOW : CPF_CHECK_LEVEL;
         } else if (is_corr(requester) && demand_filter_sure(m, p, t->probe_mark)) {
           if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMAND_FILTER;
+        } else if (is_corr(requester) && demanded_sure(p, t)) {
+          if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMANDED;
         } else {
           request_matched(m, i, pline, level);
           known_vline = vline;
@@ -1005,8 +1149,10 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   printf("\n");
   printf("refmodel: fills with unexplained predictions=%llu\n",
          (unsigned long long)m->fill_capacity);
-  printf("refmodel: cancelled=%llu uncertain_trees=%llu register_mismatches=%llu\n",
-         (unsigned long long)m->cancelled, (unsigned long long)m->trees_uncertain,
+  printf("refmodel: cancelled=%llu (after a demand access %llu, sure late verdicts %llu) "
+         "uncertain_trees=%llu register_mismatches=%llu\n",
+         (unsigned long long)m->cancelled, (unsigned long long)m->cancelled_demanded,
+         (unsigned long long)m->cancelled_late_sure, (unsigned long long)m->trees_uncertain,
          (unsigned long long)m->register_mismatch);
 
   if (!any_read) {

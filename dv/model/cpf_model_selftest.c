@@ -850,6 +850,154 @@ static void test_demand_filter_and_late(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* the walk's node at addr is predicted, probed and translated to ppn, the response last */
+static void walk_translate(cpf_model_t *m, uint64_t addr, uint64_t ppn) {
+  uint32_t line[16];
+  fill_line(line, 8, addr - 8);
+  cpf_model_fill(m, line, 0x100000 + (addr >> 12), 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, addr >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, ppn);
+}
+
+static uint64_t walk_pline(uint64_t addr, uint64_t ppn) { return (ppn << 6) | ((addr >> 6) & 63); }
+
+/* a demand access sampled at edge t cancels a queued correlation request accepted from t + 3 */
+static void test_demanded_entries(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint32_t line[16];
+  uint64_t node;
+  uint64_t possible;
+  uint64_t late;
+  int p;
+  int i;
+
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+
+  /* demanded in the cycle before its response, which it is compared beside */
+  node = 0x80800008ull;
+  fill_line(line, 8, node - 8);
+  cpf_model_fill(m, line, 0x800000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  p = find_pred(m, node);
+  step(m);
+  cpf_model_probe(m, node >> 12, 0, 3);
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90800);
+  step(m);
+  EXPECT(t, "access not compared before two cycles", p >= 0 && m->pred[p].demanded, 0);
+  step(m);
+  EXPECT(t, "access compared with the queued candidate", p >= 0 && m->pred[p].demanded, 1);
+  EXPECT(t, "demanded candidate's verdict is pending", m->ct[entry].late_pending, 1);
+  EXPECT(t, "pending verdict is not applied yet", m->ct[entry].late_high, 0);
+  EXPECT(t, "demanded request without cancel refused",
+         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_DEMANDED);
+  EXPECT(t, "its cancelled request is accepted",
+         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 1),
+         CPF_CHECK_PREDICTED);
+  EXPECT(t, "cancelled demanded request settles the verdict", m->ct[entry].late_pending, 0);
+  EXPECT(t, "sure late verdict raises the upper bound", m->ct[entry].late_high, 1);
+  EXPECT(t, "sure late verdict raises the lower bound", m->ct[entry].late_low, 1);
+  EXPECT(t, "cancelled request leaves the confidence", m->ct[entry].conf, 2);
+
+  /* an acceptance at t + 2 still saw cancel low */
+  node = 0x80810008ull;
+  walk_translate(m, node, 0x90810);
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  step(m);
+  step(m);
+  EXPECT(t, "request two cycles after the access issues",
+         cpf_model_request(m, walk_pline(node, 0x90810), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_PREDICTED);
+  EXPECT(t, "issue settles the pending verdict", m->ct[entry].late_pending, 0);
+
+  /* a hit of the page after the compare cycle may be the entry's own, inserted after it */
+  node = 0x80820008ull;
+  walk_translate(m, node, 0x90820);
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  step(m);
+  cpf_model_probe(m, node >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90820);
+  step(m);
+  EXPECT(t, "access before the last hit of the page may miss the entry",
+         cpf_model_request(m, walk_pline(node, 0x90820), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_PREDICTED);
+
+  /* the compare is by filter hash, so a twin line demands the entry too */
+  node = 0x80830008ull;
+  walk_translate(m, node, 0x90830);
+  cpf_model_demand(m, 0x3FF, node ^ 0x400040ull, DEMAND_HIT);
+  for (i = 0; i < 3; i++) step(m);
+  EXPECT(t, "hash twin's access refuses the request",
+         cpf_model_request(m, walk_pline(node, 0x90830), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_DEMANDED);
+
+  /* an access before the candidate was made is the probe's matter, not a demanded entry */
+  node = 0x80840008ull;
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  step(m);
+  walk_translate(m, node, 0x90840);
+  for (i = 0; i < 3; i++) step(m);
+  p = find_pred(m, node);
+  EXPECT(t, "access before the candidate does not demand it", p >= 0 && !m->pred[p].demanded, 1);
+
+  /* cancel needs a flush or an access of a correlation request's hash */
+  EXPECT(t, "cancel of a baseline request without an event refused",
+         cpf_model_request(m, walk_pline(node, 0x90840), LEVEL_L1, CPF_REQ_STRIDE, 0, 1),
+         CPF_CHECK_CANCEL);
+  EXPECT(t, "cancel of an undemanded correlation request refused",
+         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, 0, 1),
+         CPF_CHECK_CANCEL);
+  cpf_model_demand(m, 0x3FF, 0x80840048ull, DEMAND_HIT);
+  for (i = 0; i < 3; i++) step(m);
+  EXPECT(t, "cancel of an unpredicted line after an access of it",
+         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, 0, 1),
+         CPF_CHECK_PREDICTED);
+
+  /* a pending verdict makes a hold possible one below saturation, and is only possible later */
+  for (i = 0; i < 2 * CPF_M_MATCH_WINDOW; i++) step(m);
+  late = m->why[WHY_LATE];
+  m->ct[entry].late_low = 2;
+  m->ct[entry].late_high = 2;
+  m->ct[entry].late_changed = 0;
+  fill_line(line, 8, 0x80850000ull);
+  cpf_model_fill(m, line, 0x850000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  p = find_pred(m, 0x80850008ull);
+  EXPECT(t, "start below saturation is required", p >= 0 && !m->pred[p].ambiguous, 1);
+  cpf_model_demand(m, 0x3FF, 0x80850008ull, DEMAND_MISS);
+  for (i = 0; i < 3; i++) step(m);
+  possible = m->late_held_possible;
+  fill_line(line, 8, 0x80860000ull);
+  cpf_model_fill(m, line, 0x860000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  p = find_pred(m, 0x80860008ull);
+  EXPECT(t, "start beside a pending verdict is only allowed", p >= 0 && m->pred[p].ambiguous, 1);
+  EXPECT(t, "hold beside a pending verdict is possible", m->late_held_possible, possible + 1);
+  for (i = 0; i < 2 * CPF_M_MATCH_WINDOW; i++) step(m);
+  EXPECT(t, "unissued demanded candidate explained as late", m->why[WHY_LATE], late + 1);
+  EXPECT(t, "its pending verdict is settled", m->ct[entry].late_pending, 0);
+  EXPECT(t, "its drop may have raised the counter", m->ct[entry].late_high, 3);
+  EXPECT(t, "its drop need not have raised the counter", m->ct[entry].late_low, 2);
+
+  /* after a flush the cancel may be the flush's, with no late verdict */
+  m->ct[entry].late_low = 0;
+  m->ct[entry].late_high = 0;
+  node = 0x80870008ull;
+  walk_translate(m, node, 0x90870);
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
+  for (i = 0; i < 3; i++) step(m);
+  EXPECT(t, "cancel after a demand and a flush accepted",
+         cpf_model_request(m, walk_pline(node, 0x90870), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 1),
+         CPF_CHECK_PREDICTED);
+  EXPECT(t, "late verdict possible after a flush", m->ct[entry].late_high, 1);
+  EXPECT(t, "late verdict not sure after a flush", m->ct[entry].late_low, 0);
+  cpf_model_destroy(m);
+}
+
 /* a demand lookup that matches two zero-confidence entries counts in both probation counts */
 static void test_probation_two_matches(tally_t *t) {
   cpf_model_t *m = walk_model();
@@ -1271,6 +1419,7 @@ int main(void) {
   test_shadow_at_low_entry(&tally);
   test_demand_filter_and_late(&tally);
   test_late_saturation(&tally);
+  test_demanded_entries(&tally);
   test_probation_two_matches(&tally);
   test_track_only(&tally);
   test_unsure_attributes(&tally);

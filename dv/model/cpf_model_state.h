@@ -50,6 +50,7 @@
 #define CPF_M_RECENT_RING 64
 #define CPF_M_MASK_LOG 16
 #define CPF_M_FILTER_HASHES 65536
+#define CPF_M_DEMANDED_SETTLE 3
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
@@ -75,6 +76,7 @@
 #define CPF_M_READ_HISTORY 8
 #define CPF_M_DEMAND_RING 4096
 #define CPF_M_SHADOW_RECORDS 16384
+#define CPF_M_DEMAND_DELAY 16
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -162,6 +164,7 @@ typedef struct {
   int late_high;
   int late_prev_high;
   uint64_t late_changed;
+  int late_pending;
   int conf_low;
   int conf_high;
   uint64_t conf_up;
@@ -287,6 +290,8 @@ typedef struct {
 typedef struct {
   int state;
   int next;
+  int filter_next;
+  uint32_t filter_hash;
   uint64_t vline;
   uint64_t created;
   uint64_t slack;
@@ -305,6 +310,9 @@ typedef struct {
   uint64_t demand_mark;
   int late_possible;
   int late_sure;
+  int late_pending;
+  int demanded;
+  uint64_t demanded_cycle;
   uint64_t fill;
   int hop_valid;
   cpf_m_hop_t hop;
@@ -404,6 +412,14 @@ typedef struct {
   uint64_t mark;
   uint64_t first;
 } cpf_m_probe_t;
+
+/* a demand access waiting to be compared with the queued correlation entries */
+typedef struct {
+  uint64_t vline;
+  uint64_t cycle;
+  int ctx;
+  int priv;
+} cpf_m_demand_t;
 
 /* a candidate of a LOW requester that may have entered the shadow filter */
 typedef struct {
@@ -513,6 +529,12 @@ struct cpf_model {
   uint64_t demand_count;
   uint64_t demand_last[CPF_M_LINE_HASHES];
 
+  /* demand accesses against queued correlation entries, compared three cycles late */
+  cpf_m_demand_t demand_delay[CPF_M_DEMAND_DELAY];
+  int demand_delay_head;
+  int demand_delay_count;
+  uint64_t demand_filter_cycle[CPF_M_FILTER_HASHES];
+
   /* late-turn count of the table, as the set of values it can have */
   uint32_t late_turns;
   uint64_t late_held_possible;
@@ -523,6 +545,7 @@ struct cpf_model {
   /* predictions */
   cpf_m_pred_t pred[CPF_M_PRED_POOL];
   int pred_hash[CPF_M_PRED_HASH];
+  int pred_filter[CPF_M_FILTER_HASHES];
   int pred_free;
   int pred_order[CPF_M_PRED_POOL];
   int order_head;
@@ -564,6 +587,8 @@ struct cpf_model {
   uint64_t requests;
   uint64_t unpredicted;
   uint64_t cancelled;
+  uint64_t cancelled_demanded;
+  uint64_t cancelled_late_sure;
   uint64_t register_mismatch;
   uint64_t tlb_response_miss;
   uint64_t tlb_response_fault;
@@ -591,6 +616,7 @@ void cpf_m_confidence(cpf_model_t *m, int root, int change);
 void cpf_m_confidence_maybe(cpf_model_t *m, int root);
 void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure);
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr);
+void cpf_m_demanded_cycle(cpf_model_t *m);
 void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome);
 int cpf_m_requester_engine(int requester);
 int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pctag);

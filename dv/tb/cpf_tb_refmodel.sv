@@ -211,9 +211,10 @@ module cpf_tb_refmodel
       6: return "its level does not follow from the pressure and accuracy class";
       7: return "it left after its match window";
       8: return "it belongs to a probation chain";
-      9: return "cancel without a discard event before it";
+      9: return "cancel without a discard event or a demand access of its line before it";
       10: return "its requester is at the LOW accuracy class with no shadow rise possible";
       11: return "its line was in the demand-line filter when its entry was probed";
+      12: return "a demand access of its line while its entry was queued must have cancelled it";
       default: return "unknown check";
     endcase
   endfunction
