@@ -673,7 +673,7 @@ The counters also count a few events that are not drops.
      - an issued request carried a hop continuation (not a drop)
    * - 32
      - ``EV_LATE``
-     - a correlation entry matched the demand-line filter in its probe cycle, or a demand access while it was queued
+     - a correlation entry matched the demand-line filter in its probe cycle, or a demanded entry was dropped or its request cancelled (see Demanded entries)
    * - 33
      - ``EV_LATE_HELD``
      - a demand-beat trigger was held back by its entry's saturated late counter
@@ -1327,16 +1327,20 @@ Demanded entries
 ^^^^^^^^^^^^^^^^
 
 A correlation request that waits in the queue after the core has asked for its line only repeats the core's own miss, so the queue watches the demand accesses while its correlation entries wait.
-Every live entry of requester 0, 4 or 5 that is neither a probation entry nor a track-only entry is compared with each demand access, of both lanes and any outcome.
+Every live entry of requester 0, 4 or 5 is compared with each demand access, of both lanes and any outcome, unless it is a probation entry or a track-only entry or holds a hop continuation.
 A demand access sampled at edge t is compared in cycle t+1 with the entries live in that cycle, by the recent-line filter hash of its virtual line and the current context tag, and a matching entry is demanded from cycle t+2 until it leaves the queue.
+An entry inserted in cycle c is live from cycle c+1.
 An entry is demanded whatever its state, but only a ready entry is dropped for it.
 An untranslated demanded entry is probed and checked as usual, and drops by its own checks still apply.
+A demanded entry that becomes track-only or takes a hop continuation is no longer demanded, so entries with a continuation keep the rules of Hop continuations.
 
 In every cycle, the lowest-numbered demanded entry that is ready, not presented and not dropped by the flush and context rule in that cycle is dropped and counted ``EV_LATE``, with a late verdict (late = 1) when its candidate has ``late_report`` set.
+The recheck skips demanded entries, so a demanded entry that waits for a recheck is dropped ``EV_LATE`` only.
 At most one entry a cycle is dropped this way, and the drop sends no confidence verdict.
 A demanded entry is never loaded into the request register.
-When the entry of the presented request is demanded, the request is cancelled from that cycle and counted ``EV_LATE`` when it is accepted, with the same late verdict, unless the flush and context rule cancels it first, in which case it counts ``EV_FLUSHED`` only.
-A hop continuation or a friendly-producer trigger held by an entry dropped or cancelled this way is lost with it.
+When the entry of the presented request is demanded, the request is cancelled from that cycle and counted ``EV_LATE`` when it is accepted, with the same late verdict.
+The request keeps its entry until the edge that accepts it, and the entry is freed at that edge.
+When the flush and context rule drops the entry of a cancelled demanded request before its acceptance, the request counts ``EV_FLUSHED`` only and sends no late verdict.
 
 Hop continuations
 ^^^^^^^^^^^^^^^^^
