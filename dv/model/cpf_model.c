@@ -2139,7 +2139,14 @@ void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
   (void)level;
   requester &= 7;
   if (requester >= CPF_REQ_COUNT) return;
-  if (kind == 0 && m->accuracy_used[requester] < 511) m->accuracy_used[requester]++;
+  if (kind != 0) return;
+  if (m->accuracy_used[requester] < CPF_M_USED_MAX) m->accuracy_used[requester]++;
+  if (m->accuracy_used_high[requester] < CPF_M_USED_MAX) m->accuracy_used_high[requester]++;
+
+  /* the block counts the used events after a rise that the model has not seen yet */
+  if (m->accuracy_class[requester] == CLASS_LOW && m->shadow_rise[requester] &&
+      m->rise_used[requester] < CPF_M_USED_MAX)
+    m->rise_used[requester]++;
 }
 
 void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }

@@ -57,13 +57,14 @@ static int is_corr(int requester) {
   return requester == (int)CPF_REQ_CORR_DEMAND || requester >= (int)CPF_REQ_CORR_FRIENDLY;
 }
 
-/* pressure, then class and shadow-rise flag of each requester */
+/* pressure, then class and shadow-rise flag of each requester, then whether HIGH is possible */
 static uint32_t history_now(const cpf_model_t *m) {
   uint32_t h = (uint32_t)m->pressure;
   int r;
   for (r = 0; r < CPF_M_REQUESTERS; r++) {
     h |= (uint32_t)m->accuracy_class[r] << (2 + 3 * r);
     h |= (uint32_t)(m->shadow_rise[r] != 0) << (4 + 3 * r);
+    h |= (uint32_t)(m->accuracy_alt_high[r] != 0) << (20 + r);
   }
   return h;
 }
@@ -366,6 +367,7 @@ static int history_allows(const cpf_model_t *m, const cpf_m_pred_t *p, int level
     int pressure = (int)(h & 3);
     int accuracy = (int)((h >> (2 + 3 * r)) & 3);
     int rise = (int)((h >> (4 + 3 * r)) & 1);
+    int alt_high = (int)((h >> (20 + r)) & 1);
     int action = cpf_model_action(pressure, accuracy);
     if (action == ACTION_ISSUE && level == p->level) allowed = 1;
     if (action == ACTION_DEMOTE && level == LEVEL_L2) allowed = 1;
@@ -376,6 +378,13 @@ static int history_allows(const cpf_model_t *m, const cpf_m_pred_t *p, int level
       int mid = cpf_model_action(pressure, CLASS_MID);
       if ((mid == ACTION_ISSUE && level == p->level) || (mid == ACTION_DEMOTE && level == LEVEL_L2))
         allowed = 2;
+    }
+
+    /* a window that ended on a used count the model knows only as a range may have set HIGH */
+    if (alt_high && allowed != 1) {
+      int top = cpf_model_action(pressure, CLASS_HIGH);
+      if ((top == ACTION_ISSUE && level == p->level) || (top == ACTION_DEMOTE && level == LEVEL_L2))
+        allowed = action == ACTION_SHADOW ? 2 : 1;
     }
   }
   return allowed;
@@ -587,8 +596,9 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
      and enough uses. The uses are summed over every window of the LOW stay. */
   for (r = 0; r < CPF_M_REQUESTERS; r++)
     m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW &&
-                        m->shadow_candidates[r] >= CPF_M_SHADOW_FIRST_RISE &&
-                        m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high;
+                        (m->rise_forced[r] ||
+                         (m->shadow_candidates[r] >= CPF_M_SHADOW_FIRST_RISE &&
+                          m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high));
 
   /* a probe presented after this edge is first presented in this cycle */
   if (!probe_valid || m->probe_accepted) m->probe_load_cycle = m->cycle;
@@ -876,32 +886,45 @@ static void accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
   m->accuracy_class[requester] = accuracy_class;
 }
 
+static int accuracy_of(const cpf_model_t *m, int used) {
+  uint64_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
+  uint64_t low = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_LOW);
+  uint64_t scaled = (uint64_t)used * 256;
+  if (scaled >= high * CPF_M_ACCURACY_WINDOW) return CLASS_HIGH;
+  if (scaled < low * CPF_M_ACCURACY_WINDOW) return CLASS_LOW;
+  return CLASS_MID;
+}
+
+/* The used count of a window that began at a rise is known only as a range. When its two ends
+   give different classes, the lower one is kept and the higher one stays allowed: a possible
+   MID is a rise that the next issue shows, and a possible HIGH allows its action for the next
+   window. */
 static void accuracy_issue(cpf_model_t *m, int requester) {
-  uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
-  uint32_t low = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_LOW);
+  int lowest;
+  int highest;
   if (++m->accuracy_issued[requester] < CPF_M_ACCURACY_WINDOW) return;
-  {
-    uint64_t used = (uint64_t)m->accuracy_used[requester] * 256;
-    uint64_t issued = CPF_M_ACCURACY_WINDOW;
-    if (used >= high * issued) {
-      accuracy_set(m, requester, CLASS_HIGH);
-    } else if (used < low * issued) {
-      accuracy_set(m, requester, CLASS_LOW);
-    } else {
-      accuracy_set(m, requester, CLASS_MID);
-    }
-  }
+  lowest = accuracy_of(m, m->accuracy_used[requester]);
+  highest = accuracy_of(m, m->accuracy_used_high[requester]);
+  accuracy_set(m, requester, lowest);
+  m->accuracy_alt_high[requester] = highest == CLASS_HIGH && lowest != CLASS_HIGH;
+  m->rise_forced[requester] = lowest == CLASS_LOW && highest != CLASS_LOW;
+  m->rise_used[requester] = 0;
   m->accuracy_issued[requester] = 0;
   m->accuracy_used[requester] = 0;
+  m->accuracy_used_high[requester] = 0;
 }
 
 /* The first issue of a LOW requester shows that a shadow rise happened, which restarted its
-   window. Used events between the rise and this issue are not seen here. */
+   window. The rise is not visible, so the used events since it was first possible may be in
+   the new window. A possible HIGH of an unsure window end stays allowed. */
 static void accuracy_rise(cpf_model_t *m, int requester) {
   accuracy_set(m, requester, CLASS_MID);
   m->shadow_rise[requester] = 0;
   m->accuracy_issued[requester] = 0;
   m->accuracy_used[requester] = 0;
+  m->accuracy_used_high[requester] = m->rise_used[requester];
+  m->rise_forced[requester] = 0;
+  m->rise_used[requester] = 0;
 }
 
 static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {

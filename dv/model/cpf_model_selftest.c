@@ -721,6 +721,69 @@ static void test_accuracy_and_shadow(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* 256 issues of a requester with no used events in their window */
+static void issue_window(cpf_model_t *m, int requester, int issues) {
+  int i;
+  for (i = 0; i < issues; i++)
+    cpf_model_request(m, 0x7000 + (uint64_t)i, LEVEL_L1, requester, 0, 0);
+}
+
+/* a possible rise, then used events that the window after the rise may count */
+static void rise_with_uses(cpf_model_t *m, int requester, int uses) {
+  int i;
+  for (i = 0; i < 4; i++) step(m);
+  m->shadow_candidates[requester] = CPF_M_SHADOW_FIRST_RISE;
+  m->shadow_uses[requester] = 10;
+  step(m);
+  for (i = 0; i < uses; i++) cpf_model_feedback(m, i & 1, 0, requester);
+}
+
+/* the window after a rise may count the used events between the rise and the first issue */
+static void test_rise_window(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int req = CPF_REQ_CORR_DEMAND;
+  int r;
+
+  issue_window(m, req, CPF_M_ACCURACY_WINDOW);
+  step(m);
+  EXPECT(t, "LOW before the rise", m->accuracy_class[req], CLASS_LOW);
+  rise_with_uses(m, req, 100);
+  m->ct[entry].conf = 3;
+  r = walk_request(m, 0x80024008ull, 0x90024, req, LEVEL_L1);
+  EXPECT(t, "first issue after a possible rise", r, CPF_CHECK_PREDICTED);
+  EXPECT(t, "uses before the first issue need not count", m->accuracy_used[req], 0);
+  EXPECT(t, "uses since the rise was possible may count", m->accuracy_used_high[req], 100);
+
+  /* 0 and 100 uses give LOW and MID, so the rise stays possible */
+  issue_window(m, req, CPF_M_ACCURACY_WINDOW - 1);
+  EXPECT(t, "unsure window end keeps the lower class", m->accuracy_class[req], CLASS_LOW);
+  EXPECT(t, "HIGH not possible below accuracy_high", m->accuracy_alt_high[req], 0);
+  for (r = 0; r < 4; r++) step(m);
+  EXPECT(t, "MID possible at once", m->shadow_rise[req], 1);
+  m->ct[entry].conf = 3;
+  r = walk_request(m, 0x80025008ull, 0x90025, req, LEVEL_L1);
+  EXPECT(t, "issue at MID after an unsure window end", r, CPF_CHECK_PREDICTED);
+  EXPECT(t, "the issue shows MID", m->accuracy_class[req], CLASS_MID);
+
+  /* 0 and 200 uses give LOW and HIGH */
+  issue_window(m, req, CPF_M_ACCURACY_WINDOW - 1);
+  EXPECT(t, "sure window end", m->shadow_rise[req] == 0 && m->accuracy_class[req] == CLASS_LOW, 1);
+  rise_with_uses(m, req, 200);
+  m->ct[entry].conf = 3;
+  r = walk_request(m, 0x80026008ull, 0x90026, req, LEVEL_L1);
+  EXPECT(t, "second rise", r, CPF_CHECK_PREDICTED);
+  issue_window(m, req, CPF_M_ACCURACY_WINDOW - 1);
+  EXPECT(t, "HIGH possible after the second rise", m->accuracy_alt_high[req], 1);
+  m->pressure = 2;
+  for (r = 0; r < 4; r++) step(m);
+  m->ct[entry].conf = 3;
+  r = walk_request(m, 0x80027008ull, 0x90027, req, LEVEL_L1);
+  EXPECT(t, "HIGH issues at L1 at pressure 2", r, CPF_CHECK_PREDICTED);
+  m->pressure = 0;
+  cpf_model_destroy(m);
+}
+
 /* live candidates of a requester that falls to LOW are shadow candidates */
 static void test_shadow_at_low_entry(tally_t *t) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
@@ -1417,6 +1480,7 @@ int main(void) {
   test_accuracy_and_shadow(&tally);
   test_shadow_life(&tally);
   test_shadow_at_low_entry(&tally);
+  test_rise_window(&tally);
   test_demand_filter_and_late(&tally);
   test_late_saturation(&tally);
   test_demanded_entries(&tally);

@@ -28,6 +28,7 @@
 #define CPF_M_WINDOWS 4
 #define CPF_M_EVENTS 36
 #define CPF_M_ACCURACY_WINDOW 256
+#define CPF_M_USED_MAX 511
 #define CPF_M_STRIDE 16
 #define CPF_M_STREAM 8
 #define CPF_M_SPATIAL_GEN 16
@@ -512,12 +513,16 @@ struct cpf_model {
   int accuracy_class[CPF_M_REQUESTERS];
   int accuracy_issued[CPF_M_REQUESTERS];
   int accuracy_used[CPF_M_REQUESTERS];
+  int accuracy_used_high[CPF_M_REQUESTERS];
+  int accuracy_alt_high[CPF_M_REQUESTERS];
   uint32_t history[CPF_M_HISTORY];
 
   /* shadow window bounds of a LOW requester */
   uint64_t shadow_candidates[CPF_M_REQUESTERS];
   uint64_t shadow_uses[CPF_M_REQUESTERS];
   int shadow_rise[CPF_M_REQUESTERS];
+  int rise_forced[CPF_M_REQUESTERS];
+  int rise_used[CPF_M_REQUESTERS];
   uint64_t shadow_head[CPF_M_REQUESTERS][CPF_M_LINE_HASHES];
   cpf_m_shadow_t shadow[CPF_M_SHADOW_RECORDS];
   uint64_t shadow_count;
