@@ -101,7 +101,8 @@ Reference model
 
 The reference model is written in C from the interface specification and is stepped by ``cpf_tb_refmodel`` on the port transactions of every cycle in which the block is out of reset, in the order commit, demand, fill, feedback, pressure, APB, DTLB response, DTLB probe and request.
 It predicts the candidates of every engine with the virtual line, engine, ASID and privilege that the queue would insert, applies the insertion checks in the specified order, and records each DTLB response against the predictions of its page.
-Each request accepted with cancel low must match a live prediction through a DTLB hit of its ASID, and a cancelled request must follow a flush, context or privilege event.
+Each request accepted with cancel low must match a live prediction through a DTLB hit of its ASID.
+A cancelled request must follow a flush, context or privilege event, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance.
 A reset of the block resets the model and keeps its error counts.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
@@ -116,11 +117,11 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - check
      - fails when
    * - unpredicted request
-     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, or one whose level does not follow from the pressure and the requester's accuracy class
+     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line), or one whose level does not follow from the pressure and the requester's accuracy class
    * - window and enable
      - an issued line lies outside every enabled window, or its engine was disabled, under the registers of its cycle
    * - cancel
-     - a cancelled transfer follows no flush, context or privilege event
+     - a cancelled transfer follows no flush, context or privilege event, and, for a correlation request, no demand access of its filter hash
    * - registers
      - an APB access ends with PRDATA or PSLVERR other than the register map gives
    * - counters read
