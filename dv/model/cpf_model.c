@@ -1659,6 +1659,17 @@ static void sp_reeval(cpf_model_t *m, int index) {
   }
 }
 
+/* A tree that the block may have lost can have taken the way of an entry that the block
+   kept, so a lookup that misses in such a set may hit in the block. */
+static int set_uncertain(const cpf_model_t *m, uint32_t cpc) {
+  int set = (int)(cpc % (uint32_t)m->ct_sets);
+  int way;
+  for (way = 0; way < CPF_M_CT_WAYS; way++)
+    if (m->ct[set * CPF_M_CT_WAYS + way].valid && m->ct[set * CPF_M_CT_WAYS + way].uncertain)
+      return 1;
+  return 0;
+}
+
 static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
                       const cpf_m_succ_t *s, int budget, int alternatives) {
   if (origin->predictions >= CPF_M_TRIGGER_LIMIT) return;
@@ -1672,6 +1683,7 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
     if (left == 0) cpf_m_event(m, CPF_EV_BUDGET, 1);
     if (s->op == CPF_OP_LOAD && left >= 1 && origin->level == 0) {
       int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
+      m->hop_unsure = next < 0 && set_uncertain(m, s->cpc);
       if (next >= 0) {
         hop_valid = 1;
         hop.index = next;
@@ -1684,6 +1696,7 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
       }
     }
     cpf_m_predict(m, origin, addr, hop_valid, &hop);
+    m->hop_unsure = 0;
     return;
   }
 

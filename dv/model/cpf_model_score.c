@@ -526,6 +526,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   p->guess = origin->guess;
   p->root = origin->root;
   p->hop_valid = hop_valid;
+  p->hop_unsure = m->hop_unsure;
   if (hop_valid) p->hop = *hop;
 
   /* a baseline candidate at L1 records the friendly producer of its trigger */
@@ -998,11 +999,29 @@ static int demanded_sure(const cpf_m_pred_t *p, const cpf_m_xlate_t *last_hit) {
   return p->demanded && p->demanded_cycle + 1 >= last_hit->cycle;
 }
 
+/* An entry that holds a hop continuation is not compared. A request at L2 holds none, because
+   a demoted hop loses its continuation and an attach raises the entry to L1. At L1 the entry
+   may hold the prediction's own continuation, one that the block's table gives where the
+   model's misses, or one handed over by a hop candidate of the same line. */
+static int continuation_possible(const cpf_model_t *m, const cpf_m_pred_t *p, int level) {
+  int i;
+  if (level == LEVEL_L2) return 0;
+  if (p->hop_valid || p->hop_unsure) return 1;
+  for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+    const cpf_m_pred_t *other = &m->pred[i];
+    if (other != p && other->state == PRED_LIVE && other->vline == p->vline &&
+        other->ctx == p->ctx && other->hop_valid && !other->probation)
+      return 1;
+  }
+  return 0;
+}
+
 /* A cancelled correlation request is explained by a demand access of its filter hash. Its late
    verdict is sure only for a single reporting candidate that was surely demanded with no flush,
    context or privilege event since it was made, because such an event may have cancelled the
    request first and then it counts EV_FLUSHED and sends no verdict. */
-static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int requester, int asid) {
+static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int level, int requester,
+                           int asid) {
   cpf_m_pred_t *chosen = NULL;
   const cpf_m_xlate_t *chosen_hit = NULL;
   uint64_t previous = NEVER;
@@ -1042,7 +1061,8 @@ static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int requester
   late_pending_clear(m, chosen);
   if (chosen->late_report && !chosen->late_sure) {
     int sure = candidates == 1 && !chosen->ambiguous && !chosen->guess &&
-               demanded_sure(chosen, chosen_hit) && discard_after(m, chosen->created, 0) == NEVER;
+               demanded_sure(chosen, chosen_hit) && !continuation_possible(m, chosen, level) &&
+               discard_after(m, chosen->created, 0) == NEVER;
     cpf_m_late_verdict(m, chosen->root, 1, sure);
     if (sure) m->cancelled_late_sure++;
   }
@@ -1068,7 +1088,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   if (cancel) {
     uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
     int demanded = requester < CPF_REQ_COUNT && is_corr(requester) &&
-                   cancel_demanded(m, ppn, line, requester, asid);
+                   cancel_demanded(m, ppn, line, level, requester, asid);
     m->cancelled++;
     if (demanded) m->cancelled_demanded++;
     if (!demanded && (t == NEVER || t >= m->cycle)) return CPF_CHECK_CANCEL;
@@ -1113,7 +1133,8 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
             result = m->accuracy_class[requester] == CLASS_LOW ? CPF_CHECK_SHADOW : CPF_CHECK_LEVEL;
         } else if (is_corr(requester) && demand_filter_sure(m, p, t->probe_mark)) {
           if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMAND_FILTER;
-        } else if (is_corr(requester) && demanded_sure(p, t)) {
+        } else if (is_corr(requester) && demanded_sure(p, t) &&
+                   !continuation_possible(m, p, level)) {
           if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMANDED;
         } else {
           request_matched(m, i, pline, level);

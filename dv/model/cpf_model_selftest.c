@@ -926,6 +926,12 @@ static void walk_translate(cpf_model_t *m, uint64_t addr, uint64_t ppn) {
 
 static uint64_t walk_pline(uint64_t addr, uint64_t ppn) { return (ppn << 6) | ((addr >> 6) & 63); }
 
+/* the walk's candidates carry a continuation, which keeps an entry from being demanded */
+static void drop_continuation(cpf_model_t *m, uint64_t addr) {
+  int p = find_pred(m, addr);
+  if (p >= 0) m->pred[p].hop_valid = 0;
+}
+
 /* a demand access sampled at edge t cancels a queued correlation request accepted from t + 3 */
 static void test_demanded_entries(tally_t *t) {
   cpf_model_t *m = walk_model();
@@ -943,6 +949,7 @@ static void test_demanded_entries(tally_t *t) {
   node = 0x80800008ull;
   fill_line(line, 8, node - 8);
   cpf_model_fill(m, line, 0x800000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  drop_continuation(m, node);
   p = find_pred(m, node);
   step(m);
   cpf_model_probe(m, node >> 12, 0, 3);
@@ -969,6 +976,7 @@ static void test_demanded_entries(tally_t *t) {
   /* an acceptance at t + 2 still saw cancel low */
   node = 0x80810008ull;
   walk_translate(m, node, 0x90810);
+  drop_continuation(m, node);
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   step(m);
   step(m);
@@ -980,6 +988,7 @@ static void test_demanded_entries(tally_t *t) {
   /* a hit of the page after the compare cycle may be the entry's own, inserted after it */
   node = 0x80820008ull;
   walk_translate(m, node, 0x90820);
+  drop_continuation(m, node);
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   step(m);
   cpf_model_probe(m, node >> 12, 0, 3);
@@ -993,11 +1002,61 @@ static void test_demanded_entries(tally_t *t) {
   /* the compare is by filter hash, so a twin line demands the entry too */
   node = 0x80830008ull;
   walk_translate(m, node, 0x90830);
+  drop_continuation(m, node);
   cpf_model_demand(m, 0x3FF, node ^ 0x400040ull, DEMAND_HIT);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "hash twin's access refuses the request",
          cpf_model_request(m, walk_pline(node, 0x90830), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
          CPF_CHECK_DEMANDED);
+
+  /* an entry that holds a continuation is not compared */
+  node = 0x80880008ull;
+  walk_translate(m, node, 0x90880);
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  for (i = 0; i < 3; i++) step(m);
+  EXPECT(t, "demanded line with a continuation issues",
+         cpf_model_request(m, walk_pline(node, 0x90880), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_PREDICTED);
+
+  /* nor one that a twin hop candidate of its line may have handed a continuation */
+  node = 0x80890008ull;
+  walk_translate(m, node, 0x90890);
+  drop_continuation(m, node);
+  fill_line(line, 8, node - 8);
+  cpf_model_fill(m, line, 0x890001, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  for (i = 0; i < CPF_M_PRED_POOL; i++)
+    if (m->pred[i].state == PRED_LIVE && m->pred[i].vline == (node >> 6) && m->pred[i].hop_valid)
+      m->pred[i].requester = CPF_REQ_CORR_HOP;
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  for (i = 0; i < 3; i++) step(m);
+  EXPECT(t, "demanded line with a hop twin issues",
+         cpf_model_request(m, walk_pline(node, 0x90890), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_PREDICTED);
+
+  /* nor one whose table lookup may have hit in the block */
+  node = 0x808A0008ull;
+  walk_translate(m, node, 0x908A0);
+  drop_continuation(m, node);
+  p = find_pred(m, node);
+  if (p >= 0) m->pred[p].hop_unsure = 1;
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  for (i = 0; i < 3; i++) step(m);
+  EXPECT(t, "demanded line with a possible continuation issues",
+         cpf_model_request(m, walk_pline(node, 0x908A0), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_PREDICTED);
+
+  /* a demoted hop has lost its continuation, so its request at L2 is compared */
+  m->pressure = 3;
+  for (i = 0; i < 4; i++) step(m);
+  node = 0x808B0008ull;
+  walk_translate(m, node, 0x908B0);
+  cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
+  for (i = 0; i < 3; i++) step(m);
+  EXPECT(t, "demanded demoted request refused",
+         cpf_model_request(m, walk_pline(node, 0x908B0), LEVEL_L2, CPF_REQ_CORR_DEMAND, 0, 0),
+         CPF_CHECK_DEMANDED);
+  m->pressure = 0;
+  for (i = 0; i < 4; i++) step(m);
 
   /* an access before the candidate was made is the probe's matter, not a demanded entry */
   node = 0x80840008ull;
@@ -1029,6 +1088,7 @@ static void test_demanded_entries(tally_t *t) {
   m->ct[entry].late_changed = 0;
   fill_line(line, 8, 0x80850000ull);
   cpf_model_fill(m, line, 0x850000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  drop_continuation(m, 0x80850008ull);
   p = find_pred(m, 0x80850008ull);
   EXPECT(t, "start below saturation is required", p >= 0 && !m->pred[p].ambiguous, 1);
   cpf_model_demand(m, 0x3FF, 0x80850008ull, DEMAND_MISS);
@@ -1050,6 +1110,7 @@ static void test_demanded_entries(tally_t *t) {
   m->ct[entry].late_high = 0;
   node = 0x80870008ull;
   walk_translate(m, node, 0x90870);
+  drop_continuation(m, node);
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   for (i = 0; i < 3; i++) step(m);

@@ -316,6 +316,7 @@ typedef struct {
   uint64_t demanded_cycle;
   uint64_t fill;
   int hop_valid;
+  int hop_unsure;
   cpf_m_hop_t hop;
   uint32_t cpc;
   int friendly_valid;
@@ -466,6 +467,7 @@ struct cpf_model {
   int epoch_seen;
   int selecting;
   int start_guess;
+  int hop_unsure;
   uint64_t scan_start;
   cpf_m_sample_t judged[CPF_M_SAMPLE];
   uint8_t alias_epoch[1024];
