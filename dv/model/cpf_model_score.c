@@ -1084,6 +1084,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   requester &= 7;
   level &= 1;
   engine = cpf_model_requester_engine(requester);
+  m->request_calls++;
 
   if (cancel) {
     uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
@@ -1123,7 +1124,12 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
         if (p->state != PRED_LIVE || p->vline != vline || p->asid != asid ||
             p->requester != requester || p->priv != t->priv)
           continue;
-        allowed = history_allows(m, p, level, NULL);
+        /* every hit of a hot page leads to the same predictions again */
+        if (p->allowed_request != m->request_calls) {
+          p->allowed_request = m->request_calls;
+          p->allowed = history_allows(m, p, level, NULL);
+        }
+        allowed = p->allowed;
         if (p->probation) {
           result = CPF_CHECK_PROBATION;
         } else if (pred_killed(m, p)) {

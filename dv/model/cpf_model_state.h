@@ -314,6 +314,8 @@ typedef struct {
   int late_pending;
   int demanded;
   uint64_t demanded_cycle;
+  uint64_t allowed_request;
+  int allowed;
   uint64_t fill;
   int hop_valid;
   int hop_unsure;
@@ -592,6 +594,7 @@ struct cpf_model {
   uint64_t issued_history[CPF_M_READ_HISTORY];
   uint64_t why[WHY_COUNT];
   uint64_t requests;
+  uint64_t request_calls;
   uint64_t unpredicted;
   uint64_t cancelled;
   uint64_t cancelled_demanded;
