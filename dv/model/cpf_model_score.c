@@ -1003,17 +1003,24 @@ static int demanded_sure(const cpf_m_pred_t *p, const cpf_m_xlate_t *last_hit) {
    a demoted hop loses its continuation and an attach raises the entry to L1. At L1 the entry
    may hold the prediction's own continuation, one that the block's table gives where the
    model's misses, or one handed over by a hop candidate of the same line. */
-static int continuation_possible(const cpf_model_t *m, const cpf_m_pred_t *p, int level) {
+static int line_has_hop(const cpf_model_t *m, uint64_t vline, int ctx) {
   int i;
-  if (level == LEVEL_L2) return 0;
-  if (p->hop_valid || p->hop_unsure) return 1;
-  for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+  for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
     const cpf_m_pred_t *other = &m->pred[i];
-    if (other != p && other->state == PRED_LIVE && other->vline == p->vline &&
-        other->ctx == p->ctx && other->hop_valid && !other->probation)
+    if (other->state == PRED_LIVE && other->vline == vline && other->ctx == ctx &&
+        other->hop_valid && !other->probation)
       return 1;
   }
   return 0;
+}
+
+/* hop is the line's answer of line_has_hop, or -1 before it is asked */
+static int continuation_possible(const cpf_model_t *m, const cpf_m_pred_t *p, int level,
+                                 int *hop) {
+  if (level == LEVEL_L2) return 0;
+  if (p->hop_valid || p->hop_unsure) return 1;
+  if (*hop < 0) *hop = line_has_hop(m, p->vline, p->ctx);
+  return *hop;
 }
 
 /* A cancelled correlation request is explained by a demand access of its filter hash. Its late
@@ -1027,6 +1034,7 @@ static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int level, in
   uint64_t previous = NEVER;
   int candidates = 0;
   int hashed = 0;
+  int hop = -1;
   int x;
 
   for (x = m->xlate_by_ppn[xlate_bucket(ppn)]; x >= 0; x = m->xlate[x].next) {
@@ -1061,7 +1069,7 @@ static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int level, in
   late_pending_clear(m, chosen);
   if (chosen->late_report && !chosen->late_sure) {
     int sure = candidates == 1 && !chosen->ambiguous && !chosen->guess &&
-               demanded_sure(chosen, chosen_hit) && !continuation_possible(m, chosen, level) &&
+               demanded_sure(chosen, chosen_hit) && !continuation_possible(m, chosen, level, &hop) &&
                discard_after(m, chosen->created, 0) == NEVER;
     cpf_m_late_verdict(m, chosen->root, 1, sure);
     if (sure) m->cancelled_late_sure++;
@@ -1111,6 +1119,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
          x = m->xlate[x].next) {
       const cpf_m_xlate_t *t = &m->xlate[x];
       uint64_t vline;
+      int hop = -1;
       int i;
       if (t->cycle > previous) break;
       previous = t->cycle;
@@ -1140,7 +1149,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
         } else if (is_corr(requester) && demand_filter_sure(m, p, t->probe_mark)) {
           if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMAND_FILTER;
         } else if (is_corr(requester) && demanded_sure(p, t) &&
-                   !continuation_possible(m, p, level)) {
+                   !continuation_possible(m, p, level, &hop)) {
           if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMANDED;
         } else {
           request_matched(m, i, pline, level);
