@@ -168,6 +168,7 @@ Every missed target and every missing feature is listed here.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, on the design with the demanded-entry rule, the 53 directed tests of `make test-mutant_top` and the 18 trace replays of `make test` (each kernel with the correlation engine off, on and under noise) were run one by one at seed 1 at the default parameters. Every run passes the reference model's checks, and every run but the ptr_array replay with the correlation engine on passes. That replay fails on eight errors of the port monitor, whose memory of 64 DTLB hits loses the hits of requests that wait long (listed in `dv/known_issues.txt`). The replays of csr_spmv, hash_chain and ptr_array issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. None of the cancelled requests of these runs (1 on cond_gather, 68 on csr_spmv, 488 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places:
   - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must reach the number of holds that the model is sure of, and it has no upper bound. At seed 1 the model was sure of all 15 holds of the directed test `late_held`, but only of 65 of the 404 holds on cond_gather and 7 of the 6,378 on csr_spmv, and of none on the other replays.
   - It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it.
+  - Its request check is slow when the block issues many requests that it refuses. On the design before the demanded-entry rule, the ptr_array replay with this model had not ended after seven minutes, with the time spent in the model's request check, against 38 to 64 s on the design with the rule. The cond_gather and csr_spmv replays on that earlier design ended and failed as they should, with 23 and 245 requests refused because a demand access of their line should have cancelled them.
   - It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window.
   - It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window.
   - After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue.
