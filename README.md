@@ -168,13 +168,13 @@ Every missed target and every missing feature is listed here.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, on the design with the demanded-entry rule, the 53 directed tests of `make test-mutant_top` and the 18 trace replays of `make test` (each kernel with the correlation engine off, on and under noise) were run one by one at seed 1 at the default parameters. Every run passes the reference model's checks, and every run but the ptr_array replay with the correlation engine on passes. That replay fails on eight errors of the port monitor, whose memory of 64 DTLB hits loses the hits of requests that wait long (listed in `dv/known_issues.txt`). The replays of csr_spmv, hash_chain and ptr_array issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. None of the cancelled requests of these runs (1 on cond_gather, 68 on csr_spmv, 488 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places:
   - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must reach the number of holds that the model is sure of, and it has no upper bound. At seed 1 the model was sure of all 15 holds of the directed test `late_held`, but only of 65 of the 404 holds on cond_gather and 7 of the 6,378 on csr_spmv, and of none on the other replays.
   - It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it.
-  - Its request check is slow when the block issues many requests that it refuses. On the design before the demanded-entry rule, the ptr_array replay with this model had not ended after seven minutes, with the time spent in the model's request check, against 38 to 64 s on the design with the rule. The cond_gather and csr_spmv replays on that earlier design ended and failed as they should, with 23 and 245 requests refused because a demand access of their line should have cancelled them.
   - It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window.
   - It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window.
   - After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue.
   - Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero.
   - A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain.
   - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required.
+- The reference model's request check is slow when the block issues many requests that it refuses. On the design before the demanded-entry rule, the ptr_array replay with this model had not ended after seven minutes, with the time spent in the model's request check, against 38 to 64 s on the design with the rule. The cond_gather and csr_spmv replays on that earlier design ended and failed as they should, with 23 and 245 requests refused because a demand access of their line should have cancelled them.
 - Timing at 533 MHz is not met by the whole design as last measured. `make synth` gives a worst setup slack of -254.1 ps at the slow corner before placement (-271.9 ps on the design before the shared baseline blocks), from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702, and to 432,016 on this design. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+43.8 ps) and the source predictor (+58.7 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest. That path was then restructured (a shallow port grant, copies of the idle and EXEC1 states for the port requests, and the table's set read beside the compare), and the executor and the chain lookup were proved equivalent to the earlier ones with Yosys equivalence and SAT checks. A synthesis of the executor and the table alone, with the flow script and SDC of `make synth` on a wrapper that is not part of the repository, moved the path from -262.4 ps to +137.3 ps, with the wrapper's remaining negative paths starting at an input that the SDC delays by 469 ps and that the design drives from a flop. `make synth` has not been run on the design with this change, so whether the whole design meets 533 MHz is not known.
 - Storage of tables and queues is 3,467.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter and the late counters (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 117.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
