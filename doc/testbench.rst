@@ -550,6 +550,7 @@ Friendly-producer gathers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On ``csr_spmv`` and ``cond_gather`` nearly every correlation request is used (115 of 117 and 1,527 of 1,558), so their coverage is set by how many requests issue, not by their addresses.
+The analysis was made on the design before the two changes that it led to, when theta_cov was reset to 128 and every DTLB fault of a correlation request decremented its root entry.
 The table follows the friendly producer of each kernel (``col`` at PC 0x8000005c, ``b`` at PC 0x80000036) through the measured region at seed 1.
 It was counted by a probe bound to the block in a build of its own, which is not part of the testbench and gave the same result lines as ``make test``.
 A request's lead is the time from its acceptance to the first demand access of its line.
@@ -620,11 +621,12 @@ The measured region gathers from ``a_meas``, the lowest array, at 0x80002000, so
 Each of those requests faults in the DTLB and, as the response checks of the specification require, decrements the confidence of its root entry, and the run counted 2,321 DTLB faults.
 In the warm-up the same chains land in ``a_meas``, which is mapped but not read until the measured region, so they issue and are evicted unused.
 The friendly requester therefore fell to LOW 13 times in the warm-up (LOW for 75,971 of the 185,251 cycles of the warm-up, 8,718 candidates throttled), and 7,325 of its candidates were demoted to L2 while it was MID at DRAM pressure 2.
-A DTLB fault that sends no confidence verdict for a request of ``REQ_CORR_FRIENDLY`` was tried in a copy of the queue, and it is not part of the design.
+A DTLB fault that sends no confidence verdict for a request of ``REQ_CORR_FRIENDLY`` was first tried in a copy of the queue.
 With it the target misses fell from 14,228 to 3,173 (77.7% coverage), 11,515 correlation requests issued and 11,195 were used, and the noise figure was 0.250.
 The reference model, which follows the specification, did not predict 28 of the requests of that run, so it failed.
 On ``csr_spmv`` under noise it issued no correlation request, and on ``bfs``, ``hash_chain`` and ``ptr_array`` it left the target misses unchanged, with every request predicted by the model.
 With both changes (the fault rule and theta_cov at 32), ``cond_gather`` and ``csr_spmv`` gave the same target misses as with each change alone (3,173 and 15,523), which with the other four kernels at their figures above would make a mean coverage of 16.1%.
+Both changes are now part of the specification and the design, and the figures of this revision are those of the README, from ``make test``.
 
 Running
 -------
