@@ -173,6 +173,7 @@ module cpf_prefetch_queue
   logic [QUEUE_ENTRIES-1:0] demanded;
   logic demand_drop_valid;
   logic [QUEUE_ENTRIES-1:0] demand_drop_onehot;
+  logic [QUEUE_ENTRIES-1:0] demand_pick_onehot;
 
   always_comb begin
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
@@ -451,7 +452,8 @@ module cpf_prefetch_queue
       .queue_demanded_kill(context_kill),
       .demanded_queue_demanded(demanded),
       .demanded_queue_drop_valid(demand_drop_valid),
-      .demanded_queue_drop_onehot(demand_drop_onehot)
+      .demanded_queue_drop_onehot(demand_drop_onehot),
+      .demanded_queue_pick_onehot(demand_pick_onehot)
   );
 
   // dtlb response checks
@@ -782,7 +784,7 @@ module cpf_prefetch_queue
   end
 
   // verdicts
-  assign drop_entry = entry_q[onehot_index(demand_drop_onehot)];
+  assign drop_entry = entry_q[onehot_index(demand_pick_onehot)];
 
   // Each candidate reports at most once, when it leaves, so one fifo carries both the confidence
   // and the late verdict of the report.

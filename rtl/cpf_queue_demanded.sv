@@ -17,7 +17,8 @@ module cpf_queue_demanded
     input logic queue_demanded_kill,
     output logic [ENTRIES-1:0] demanded_queue_demanded,
     output logic demanded_queue_drop_valid,
-    output logic [ENTRIES-1:0] demanded_queue_drop_onehot
+    output logic [ENTRIES-1:0] demanded_queue_drop_onehot,
+    output logic [ENTRIES-1:0] demanded_queue_pick_onehot
 );
 
   localparam int unsigned LANES = 2;
@@ -79,19 +80,22 @@ module cpf_queue_demanded
   assign demanded_queue_demanded = demanded_q & queue_demanded_live;
 
   // one drop a cycle, lowest-numbered entry first
+  // The pick is made from flops only and the kill gates just the drop, so the late context
+  // compare stays off the path that selects the dropped entry's verdict.
   logic [ENTRIES-1:0] droppable;
 
   always_comb begin
     droppable = demanded_queue_demanded & queue_demanded_ready & ~queue_demanded_presented;
-    demanded_queue_drop_onehot = '0;
+    demanded_queue_pick_onehot = '0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (droppable[i]) begin
-        demanded_queue_drop_onehot = '0;
-        demanded_queue_drop_onehot[i] = !queue_demanded_kill;
+        demanded_queue_pick_onehot = '0;
+        demanded_queue_pick_onehot[i] = 1'b1;
       end
     end
   end
 
-  assign demanded_queue_drop_valid = |demanded_queue_drop_onehot;
+  assign demanded_queue_drop_onehot = queue_demanded_kill ? '0 : demanded_queue_pick_onehot;
+  assign demanded_queue_drop_valid = (|demanded_queue_pick_onehot) && !queue_demanded_kill;
 
 endmodule
