@@ -809,8 +809,11 @@ module cpf_prefetch_queue
       report[VERDICT_ISSUE].kind = REPORT_ON_TIME;
     end
     report[VERDICT_ISSUE].index = issue_entry.root_index;
+    // a friendly chain's dtlb fault sends no verdict, because gather indices often lead to
+    // unmapped pages next to good ones
     report_valid[VERDICT_RESPONSE] = response_entry.root_valid &&
-        (response_fault || response_window || response_probation);
+        ((response_fault && (response_entry.requester != REQ_CORR_FRIENDLY)) ||
+         response_window || response_probation);
     report[VERDICT_RESPONSE].kind = response_probation ? REPORT_RESTORE : REPORT_DECREMENT;
     report[VERDICT_RESPONSE].index = response_entry.root_index;
     report_valid[VERDICT_PROBE] = check_late_drop && check_entry.late_report;

@@ -94,7 +94,7 @@ module cpf_regs
     value.page_cross_allow = 1'b0;
     value.theta_miss_l1 = SAMPLE_CNT_W'(4);
     value.theta_miss_l2 = SAMPLE_CNT_W'(4);
-    value.theta_cov = THETA_COV_W'(128);
+    value.theta_cov = THETA_COV_W'(32);
     value.epoch_length = EPOCH_W'(2048);
     value.use_count = USE_CNT_W'(4);
     value.offset_div = OFFSET_DIV_W'(10);

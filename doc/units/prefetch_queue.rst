@@ -172,13 +172,18 @@ The response is checked in this order:
 Check                                                 Event              Verdict
 ====================================================  =================  ===========
 DTLB miss                                             ``EV_TLB_MISS``    none
-DTLB fault (any status other than hit or miss)        ``EV_TLB_FAULT``   decrement
+DTLB fault (any status other than hit or miss)        ``EV_TLB_FAULT``   decrement, or none
+                                                                         for requester 4
 ``cfg.enable`` or the engine's enable clear           ``EV_DISABLED``    none
 physical page in no enabled window                    ``EV_WINDOW``      decrement
 probation candidate                                   ``EV_PROBATION``   restore
 physical line held by a ready entry, by the tracker   ``EV_DUP_QUEUE``   none
 or by the tracker allocation in flight
 ====================================================  =================  ===========
+
+A DTLB fault of a friendly-producer chain (``REQ_CORR_FRIENDLY``) sends no verdict, because the
+index array of a gather often holds negative or sentinel values that lead to unmapped pages next
+to good ones. Every other correlation requester's fault decrements its root.
 
 A window *w* contains a page when ``window[w].enable`` is set and
 ``window[w].base <= ppn <= window[w].limit``. A probation candidate is dropped after it passes

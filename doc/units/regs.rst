@@ -89,7 +89,7 @@ read as zero and ignore writes.
    * - 0x008
      - THETA
      - RW
-     - 0x00800404
+     - 0x00200404
    * - 0x00C
      - EPOCH
      - RW
@@ -176,7 +176,7 @@ Fields
    * - THETA
      - [23:16]
      - theta_cov, fraction of 256
-     - 128
+     - 32
    * - EPOCH
      - [15:0]
      - epoch_length

@@ -33,6 +33,10 @@ module cpf_prefetch_queue_chk
     input logic [QUEUE_ENTRIES-1:0] allocate_onehot,
     input logic response_active,
     input logic [$clog2(QUEUE_ENTRIES)-1:0] response_index,
+    input logic response_fault,
+    input logic response_root_valid,
+    input cpf_requester_e response_requester,
+    input logic response_verdict_valid,
     input logic [2:0] probe_outstanding,
     input logic verdict_overflow,
     input logic queue_table_late_valid_s12,
@@ -160,6 +164,11 @@ module cpf_prefetch_queue_chk
                    state_q[$past(
       response_index
   )] == STATE_FREE);
+
+  // a fault decrements the root of every requester but a friendly producer
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   response_fault |-> response_verdict_valid == (response_root_valid &&
+                       (response_requester != REQ_CORR_FRIENDLY)));
 
   // one physical line once between the dtlb and the port
   assert property (@(posedge clk) disable iff (!rst_n) !pline_twice);
@@ -392,6 +401,10 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .allocate_onehot(allocate_onehot),
     .response_active(response_active),
     .response_index(response_index),
+    .response_fault(response_fault),
+    .response_root_valid(response_entry.root_valid),
+    .response_requester(response_entry.requester),
+    .response_verdict_valid(report_valid[VERDICT_RESPONSE]),
     .probe_outstanding(u_probe.slot_count_q),
     .verdict_overflow(verdict_overflow),
     .queue_table_late_valid_s12(queue_table_late_valid_s12),

@@ -43,7 +43,7 @@
 #define CPF_THETA_MISS_L2_MASK     0x00003F00u
 #define CPF_THETA_COV_SHIFT        16u
 #define CPF_THETA_COV_MASK         0x00FF0000u
-#define CPF_THETA_RESET            0x00800404u
+#define CPF_THETA_RESET            0x00200404u
 
 /* EPOCH */
 #define CPF_EPOCH_LENGTH_SHIFT     0u
