@@ -654,6 +654,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int index = ct_find(m, parent->cpc, parent->pctag, t->ctx, t->priv);
   int s;
   int slot = -1;
+  int pending;
 
   memset(&succ, 0, sizeof(succ));
   succ.cpc = child->cpc;
@@ -689,7 +690,10 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     }
     index = best;
     e = &m->ct[index];
+    pending = e->late_pending;
     memset(e, 0, sizeof(*e));
+    /* verdicts of the old owner's demanded entries still reach this index */
+    e->late_pending = pending;
     e->valid = 1;
     e->cpc = parent->cpc;
     e->pctag = parent->pctag;
@@ -1655,6 +1659,17 @@ static void sp_reeval(cpf_model_t *m, int index) {
   }
 }
 
+/* A tree that the block may have lost can have taken the way of an entry that the block
+   kept, so a lookup that misses in such a set may hit in the block. */
+static int set_uncertain(const cpf_model_t *m, uint32_t cpc) {
+  int set = (int)(cpc % (uint32_t)m->ct_sets);
+  int way;
+  for (way = 0; way < CPF_M_CT_WAYS; way++)
+    if (m->ct[set * CPF_M_CT_WAYS + way].valid && m->ct[set * CPF_M_CT_WAYS + way].uncertain)
+      return 1;
+  return 0;
+}
+
 static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
                       const cpf_m_succ_t *s, int budget, int alternatives) {
   if (origin->predictions >= CPF_M_TRIGGER_LIMIT) return;
@@ -1668,6 +1683,7 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
     if (left == 0) cpf_m_event(m, CPF_EV_BUDGET, 1);
     if (s->op == CPF_OP_LOAD && left >= 1 && origin->level == 0) {
       int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
+      m->hop_unsure = next < 0 && set_uncertain(m, s->cpc);
       if (next >= 0) {
         hop_valid = 1;
         hop.index = next;
@@ -1680,6 +1696,7 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
       }
     }
     cpf_m_predict(m, origin, addr, hop_valid, &hop);
+    m->hop_unsure = 0;
     return;
   }
 
@@ -1937,8 +1954,9 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
 
 /* Late-counter hold of a demand lookup that would start a chain: 0 runs, 2 starts nothing,
    1 either. The block's counter may still differ from the model's bounds for some cycles after
-   a verdict, and the shared turn count is kept as the set of values it can have. A lookup that
-   is not surely a late candidate in the block (sure clear) may leave the count unchanged. */
+   a verdict, and may be higher by the pending verdicts of demanded entries. The shared turn
+   count is kept as the set of values it can have. A lookup that is not surely a late candidate
+   in the block (sure clear) may leave the count unchanged. */
 static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
   uint32_t top = 1u << (CPF_M_LATE_TURN - 1);
   uint32_t every = (1u << CPF_M_LATE_TURN) - 1;
@@ -1946,7 +1964,9 @@ static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
   uint32_t next = ((turns << 1) & every) | ((turns & top) ? 1u : 0u);
   int recent = e->late_changed != 0 && m->cycle - e->late_changed <= CPF_M_LATE_SETTLE;
   int saturated = e->late_low >= CPF_M_LATE_MAX && !recent;
-  if (e->late_high < CPF_M_LATE_MAX && !(recent && e->late_prev_high >= CPF_M_LATE_MAX)) return 0;
+  if (e->late_high + e->late_pending < CPF_M_LATE_MAX &&
+      !(recent && e->late_prev_high >= CPF_M_LATE_MAX))
+    return 0;
 
   m->late_turns = saturated && sure ? next : (turns | next);
   if (saturated && !(turns & top)) {
@@ -2132,7 +2152,14 @@ void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
   (void)level;
   requester &= 7;
   if (requester >= CPF_REQ_COUNT) return;
-  if (kind == 0 && m->accuracy_used[requester] < 511) m->accuracy_used[requester]++;
+  if (kind != 0) return;
+  if (m->accuracy_used[requester] < CPF_M_USED_MAX) m->accuracy_used[requester]++;
+  if (m->accuracy_used_high[requester] < CPF_M_USED_MAX) m->accuracy_used_high[requester]++;
+
+  /* the block counts the used events after a rise that the model has not seen yet */
+  if (m->accuracy_class[requester] == CLASS_LOW && m->shadow_rise[requester] &&
+      m->rise_used[requester] < CPF_M_USED_MAX)
+    m->rise_used[requester]++;
 }
 
 void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }

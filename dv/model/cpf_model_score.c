@@ -39,6 +39,7 @@ static uint64_t vline_key(uint64_t vline, int asid) { return vline | ((uint64_t)
 void cpf_m_scoreboard_reset(cpf_model_t *m) {
   int i;
   for (i = 0; i < CPF_M_PRED_HASH; i++) m->pred_hash[i] = -1;
+  for (i = 0; i < CPF_M_FILTER_HASHES; i++) m->pred_filter[i] = -1;
   for (i = 0; i < CPF_M_PRED_POOL; i++) {
     m->pred[i].state = PRED_FREE;
     m->pred[i].next = i + 1 < CPF_M_PRED_POOL ? i + 1 : -1;
@@ -56,25 +57,41 @@ static int is_corr(int requester) {
   return requester == (int)CPF_REQ_CORR_DEMAND || requester >= (int)CPF_REQ_CORR_FRIENDLY;
 }
 
-/* pressure, then class and shadow-rise flag of each requester */
+/* pressure, then class and shadow-rise flag of each requester, then whether HIGH is possible */
 static uint32_t history_now(const cpf_model_t *m) {
   uint32_t h = (uint32_t)m->pressure;
   int r;
   for (r = 0; r < CPF_M_REQUESTERS; r++) {
     h |= (uint32_t)m->accuracy_class[r] << (2 + 3 * r);
     h |= (uint32_t)(m->shadow_rise[r] != 0) << (4 + 3 * r);
+    h |= (uint32_t)(m->accuracy_alt_high[r] != 0) << (20 + r);
   }
   return h;
 }
 
 /* demand-line filter */
 
+static void demand_compare(cpf_model_t *m, const cpf_m_demand_t *access);
+
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr) {
   uint32_t hash = cpf_model_line_hash((addr >> 6) & VLINE_MASK);
+  cpf_m_demand_t *access;
   m->demand_hash[m->demand_count % CPF_M_DEMAND_RING] = hash;
   m->demand_cycle[m->demand_count % CPF_M_DEMAND_RING] = m->cycle;
   m->demand_count++;
   m->demand_last[hash] = m->demand_count;
+
+  if (m->demand_delay_count == CPF_M_DEMAND_DELAY) {
+    demand_compare(m, &m->demand_delay[m->demand_delay_head]);
+    m->demand_delay_head = (m->demand_delay_head + 1) % CPF_M_DEMAND_DELAY;
+    m->demand_delay_count--;
+  }
+  access = &m->demand_delay[(m->demand_delay_head + m->demand_delay_count) % CPF_M_DEMAND_DELAY];
+  access->vline = (addr >> 6) & VLINE_MASK;
+  access->cycle = m->cycle;
+  access->ctx = m->ctx;
+  access->priv = m->priv;
+  m->demand_delay_count++;
 }
 
 /* shadow filter */
@@ -177,6 +194,54 @@ void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure) {
   }
 }
 
+/* A demanded entry sends its late verdict when the block drops it, which the ports show only
+   for a presented request. Until the prediction is settled its entry's counter may be one
+   higher than the model's upper bound. */
+static void late_pending_set(cpf_model_t *m, cpf_m_pred_t *p) {
+  if (p->late_pending || p->root < 0) return;
+  p->late_pending = 1;
+  m->ct[p->root].late_pending++;
+}
+
+static void late_pending_clear(cpf_model_t *m, cpf_m_pred_t *p) {
+  if (!p->late_pending) return;
+  p->late_pending = 0;
+  if (p->root >= 0 && m->ct[p->root].late_pending > 0) m->ct[p->root].late_pending--;
+}
+
+/* demanded entries */
+
+/* A demand access sampled at edge t is compared in cycle t+1 with the live correlation entries
+   by filter hash and current context tag, so a request accepted from edge t+3 carries cancel.
+   The model applies the access in cycle t+3, before the requests of that cycle are checked. It
+   does not see when an entry is inserted, so it marks every prediction made by edge t. */
+static void demand_compare(cpf_model_t *m, const cpf_m_demand_t *access) {
+  uint32_t hash = cpf_model_filter_hash(access->vline, (uint32_t)access->ctx);
+  int i;
+
+  m->demand_filter_cycle[hash] = access->cycle + 1;
+  for (i = m->pred_filter[hash]; i >= 0; i = m->pred[i].filter_next) {
+    cpf_m_pred_t *p = &m->pred[i];
+    if (p->state != PRED_LIVE || p->filter_hash != hash || p->probation ||
+        !is_corr(p->requester) || p->created > access->cycle || p->ctx != access->ctx ||
+        p->priv != access->priv)
+      continue;
+    p->demanded = 1;
+    p->demanded_cycle = access->cycle;
+    if (p->late_report && !p->late_sure) late_pending_set(m, p);
+  }
+}
+
+void cpf_m_demanded_cycle(cpf_model_t *m) {
+  while (m->demand_delay_count > 0) {
+    const cpf_m_demand_t *access = &m->demand_delay[m->demand_delay_head];
+    if (access->cycle + CPF_M_DEMANDED_SETTLE > m->cycle) break;
+    demand_compare(m, access);
+    m->demand_delay_head = (m->demand_delay_head + 1) % CPF_M_DEMAND_DELAY;
+    m->demand_delay_count--;
+  }
+}
+
 void cpf_m_discard_event(cpf_model_t *m) {
   int last = (m->discard_head + CPF_M_DISCARD_RING - 1) % CPF_M_DISCARD_RING;
   if (m->discard_count > 0 && m->discard[last] == m->cycle) return;
@@ -275,6 +340,14 @@ static void pred_unlink(cpf_model_t *m, int index) {
     }
     link = &m->pred[*link].next;
   }
+  link = &m->pred_filter[m->pred[index].filter_hash];
+  while (*link >= 0) {
+    if (*link == index) {
+      *link = m->pred[index].filter_next;
+      break;
+    }
+    link = &m->pred[*link].filter_next;
+  }
   m->pred[index].state = PRED_FREE;
   m->pred[index].next = m->pred_free;
   m->pred_free = index;
@@ -294,6 +367,7 @@ static int history_allows(const cpf_model_t *m, const cpf_m_pred_t *p, int level
     int pressure = (int)(h & 3);
     int accuracy = (int)((h >> (2 + 3 * r)) & 3);
     int rise = (int)((h >> (4 + 3 * r)) & 1);
+    int alt_high = (int)((h >> (20 + r)) & 1);
     int action = cpf_model_action(pressure, accuracy);
     if (action == ACTION_ISSUE && level == p->level) allowed = 1;
     if (action == ACTION_DEMOTE && level == LEVEL_L2) allowed = 1;
@@ -304,6 +378,13 @@ static int history_allows(const cpf_model_t *m, const cpf_m_pred_t *p, int level
       int mid = cpf_model_action(pressure, CLASS_MID);
       if ((mid == ACTION_ISSUE && level == p->level) || (mid == ACTION_DEMOTE && level == LEVEL_L2))
         allowed = 2;
+    }
+
+    /* a window that ended on a used count the model knows only as a range may have set HIGH */
+    if (alt_high && allowed != 1) {
+      int top = cpf_model_action(pressure, CLASS_HIGH);
+      if ((top == ACTION_ISSUE && level == p->level) || (top == ACTION_DEMOTE && level == LEVEL_L2))
+        allowed = action == ACTION_SHADOW ? 2 : 1;
     }
   }
   return allowed;
@@ -340,7 +421,8 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
     why = WHY_THROTTLED;
   } else if (!cpf_m_engine_enabled(m, p->engine)) {
     why = WHY_DISABLED;
-  } else if (is_corr(p->requester) && !p->probation && demand_filter_possible(m, p)) {
+  } else if (is_corr(p->requester) && !p->probation &&
+             (demand_filter_possible(m, p) || p->demanded)) {
     why = WHY_LATE;
   } else if (p->ambiguous) {
     why = WHY_AMBIGUOUS;
@@ -355,7 +437,8 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
 
   /* a late drop of the own path of a demand start raises its entry's late counter, normally
      counted at the probe of its page */
-  if (p->late_report && !p->probation && !p->late_possible && demand_filter_possible(m, p))
+  if (p->late_report && !p->probation && !p->late_possible &&
+      (demand_filter_possible(m, p) || p->demanded))
     cpf_m_late_verdict(m, p->root, 1, 0);
 }
 
@@ -364,6 +447,7 @@ static void pred_retire_oldest(cpf_model_t *m) {
   cpf_m_pred_t *p = &m->pred[index];
   m->order_head = (m->order_head + 1) % CPF_M_PRED_POOL;
   m->order_count--;
+  late_pending_clear(m, p);
   if (p->state == PRED_LIVE) {
     pred_account(m, p);
     /* the line field of a retired entry keeps the cycle the prediction was made */
@@ -442,6 +526,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   p->guess = origin->guess;
   p->root = origin->root;
   p->hop_valid = hop_valid;
+  p->hop_unsure = m->hop_unsure;
   if (hop_valid) p->hop = *hop;
 
   /* a baseline candidate at L1 records the friendly producer of its trigger */
@@ -451,6 +536,9 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   bucket = pred_bucket(p->vline);
   p->next = m->pred_hash[bucket];
   m->pred_hash[bucket] = index;
+  p->filter_hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  p->filter_next = m->pred_filter[p->filter_hash];
+  m->pred_filter[p->filter_hash] = index;
   m->pred_order[m->order_tail] = index;
   m->order_tail = (m->order_tail + 1) % CPF_M_PRED_POOL;
   m->order_count++;
@@ -488,6 +576,7 @@ void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
   m->generation_hit_mask = 0;
   memcpy(m->pattern, m->pattern_next, sizeof(m->pattern));
   cpf_m_selection_cycle(m);
+  cpf_m_demanded_cycle(m);
 
   while (m->order_count > 0) {
     const cpf_m_pred_t *p = &m->pred[m->pred_order[m->order_head]];
@@ -508,8 +597,9 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
      and enough uses. The uses are summed over every window of the LOW stay. */
   for (r = 0; r < CPF_M_REQUESTERS; r++)
     m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW &&
-                        m->shadow_candidates[r] >= CPF_M_SHADOW_FIRST_RISE &&
-                        m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high;
+                        (m->rise_forced[r] ||
+                         (m->shadow_candidates[r] >= CPF_M_SHADOW_FIRST_RISE &&
+                          m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high));
 
   /* a probe presented after this edge is first presented in this cycle */
   if (!probe_valid || m->probe_accepted) m->probe_load_cycle = m->cycle;
@@ -797,32 +887,45 @@ static void accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
   m->accuracy_class[requester] = accuracy_class;
 }
 
+static int accuracy_of(const cpf_model_t *m, int used) {
+  uint64_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
+  uint64_t low = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_LOW);
+  uint64_t scaled = (uint64_t)used * 256;
+  if (scaled >= high * CPF_M_ACCURACY_WINDOW) return CLASS_HIGH;
+  if (scaled < low * CPF_M_ACCURACY_WINDOW) return CLASS_LOW;
+  return CLASS_MID;
+}
+
+/* The used count of a window that began at a rise is known only as a range. When its two ends
+   give different classes, the lower one is kept and the higher one stays allowed: a possible
+   MID is a rise that the next issue shows, and a possible HIGH allows its action for the next
+   window. */
 static void accuracy_issue(cpf_model_t *m, int requester) {
-  uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
-  uint32_t low = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_LOW);
+  int lowest;
+  int highest;
   if (++m->accuracy_issued[requester] < CPF_M_ACCURACY_WINDOW) return;
-  {
-    uint64_t used = (uint64_t)m->accuracy_used[requester] * 256;
-    uint64_t issued = CPF_M_ACCURACY_WINDOW;
-    if (used >= high * issued) {
-      accuracy_set(m, requester, CLASS_HIGH);
-    } else if (used < low * issued) {
-      accuracy_set(m, requester, CLASS_LOW);
-    } else {
-      accuracy_set(m, requester, CLASS_MID);
-    }
-  }
+  lowest = accuracy_of(m, m->accuracy_used[requester]);
+  highest = accuracy_of(m, m->accuracy_used_high[requester]);
+  accuracy_set(m, requester, lowest);
+  m->accuracy_alt_high[requester] = highest == CLASS_HIGH && lowest != CLASS_HIGH;
+  m->rise_forced[requester] = lowest == CLASS_LOW && highest != CLASS_LOW;
+  m->rise_used[requester] = 0;
   m->accuracy_issued[requester] = 0;
   m->accuracy_used[requester] = 0;
+  m->accuracy_used_high[requester] = 0;
 }
 
 /* The first issue of a LOW requester shows that a shadow rise happened, which restarted its
-   window. Used events between the rise and this issue are not seen here. */
+   window. The rise is not visible, so the used events since it was first possible may be in
+   the new window. A possible HIGH of an unsure window end stays allowed. */
 static void accuracy_rise(cpf_model_t *m, int requester) {
   accuracy_set(m, requester, CLASS_MID);
   m->shadow_rise[requester] = 0;
   m->accuracy_issued[requester] = 0;
   m->accuracy_used[requester] = 0;
+  m->accuracy_used_high[requester] = m->rise_used[requester];
+  m->rise_forced[requester] = 0;
+  m->rise_used[requester] = 0;
 }
 
 static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {
@@ -831,6 +934,7 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   int i;
 
   p->state = PRED_MATCHED;
+  late_pending_clear(m, p);
   if (p->root >= 0) cpf_m_confidence(m, p->root, 1);
   if (p->late_report && !p->probation) cpf_m_late_verdict(m, p->root, 0, 1);
 
@@ -887,6 +991,92 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   }
 }
 
+/* The entry of a request was live from its own DTLB hit until the request was accepted, and
+   that hit is no later than the last hit of its page that maps the line. An access of its
+   filter hash compared in that time, at least three cycles before the acceptance, must have
+   cancelled the request. */
+static int demanded_sure(const cpf_m_pred_t *p, const cpf_m_xlate_t *last_hit) {
+  return p->demanded && p->demanded_cycle + 1 >= last_hit->cycle;
+}
+
+/* An entry that holds a hop continuation is not compared. A request at L2 holds none, because
+   a demoted hop loses its continuation and an attach raises the entry to L1. At L1 the entry
+   may hold the prediction's own continuation, one that the block's table gives where the
+   model's misses, or one handed over by a hop candidate of the same line. */
+static int line_has_hop(const cpf_model_t *m, uint64_t vline, int ctx) {
+  int i;
+  for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
+    const cpf_m_pred_t *other = &m->pred[i];
+    if (other->state == PRED_LIVE && other->vline == vline && other->ctx == ctx &&
+        other->hop_valid && !other->probation)
+      return 1;
+  }
+  return 0;
+}
+
+/* hop is the line's answer of line_has_hop, or -1 before it is asked */
+static int continuation_possible(const cpf_model_t *m, const cpf_m_pred_t *p, int level,
+                                 int *hop) {
+  if (level == LEVEL_L2) return 0;
+  if (p->hop_valid || p->hop_unsure) return 1;
+  if (*hop < 0) *hop = line_has_hop(m, p->vline, p->ctx);
+  return *hop;
+}
+
+/* A cancelled correlation request is explained by a demand access of its filter hash. Its late
+   verdict is sure only for a single reporting candidate that was surely demanded with no flush,
+   context or privilege event since it was made, because such an event may have cancelled the
+   request first and then it counts EV_FLUSHED and sends no verdict. */
+static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int level, int requester,
+                           int asid) {
+  cpf_m_pred_t *chosen = NULL;
+  const cpf_m_xlate_t *chosen_hit = NULL;
+  uint64_t previous = NEVER;
+  int candidates = 0;
+  int hashed = 0;
+  int hop = -1;
+  int x;
+
+  for (x = m->xlate_by_ppn[xlate_bucket(ppn)]; x >= 0; x = m->xlate[x].next) {
+    const cpf_m_xlate_t *t = &m->xlate[x];
+    uint64_t vline;
+    uint64_t seen;
+    int i;
+    if (t->cycle > previous) break;
+    previous = t->cycle;
+    if (t->ppn != ppn || t->status != TLB_HIT || t->asid != asid) continue;
+    vline = (t->vpn << 6) | (uint64_t)line;
+
+    /* a line that the model did not predict needs only a recent access of its hash */
+    seen = m->demand_filter_cycle[cpf_model_filter_hash(vline, (uint32_t)m->ctx)];
+    if (seen != 0 && seen + CPF_M_DUP_LIFE > m->cycle) hashed = 1;
+
+    for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
+      cpf_m_pred_t *p = &m->pred[i];
+      if (p->state != PRED_LIVE || p->vline != vline || p->asid != asid ||
+          p->requester != requester || p->priv != t->priv || !p->demanded || p->probation)
+        continue;
+      if (chosen != p) candidates++;
+      if (chosen == NULL) {
+        chosen = p;
+        chosen_hit = t;
+      }
+    }
+  }
+  if (chosen == NULL) return hashed;
+
+  chosen->state = PRED_MATCHED;
+  late_pending_clear(m, chosen);
+  if (chosen->late_report && !chosen->late_sure) {
+    int sure = candidates == 1 && !chosen->ambiguous && !chosen->guess &&
+               demanded_sure(chosen, chosen_hit) && !continuation_possible(m, chosen, level, &hop) &&
+               discard_after(m, chosen->created, 0) == NEVER;
+    cpf_m_late_verdict(m, chosen->root, 1, sure);
+    if (sure) m->cancelled_late_sure++;
+  }
+  return 1;
+}
+
 int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, int asid,
                       int cancel) {
   uint64_t ppn = pline >> 6;
@@ -902,11 +1092,15 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   requester &= 7;
   level &= 1;
   engine = cpf_model_requester_engine(requester);
+  m->request_calls++;
 
   if (cancel) {
     uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
+    int demanded = requester < CPF_REQ_COUNT && is_corr(requester) &&
+                   cancel_demanded(m, ppn, line, level, requester, asid);
     m->cancelled++;
-    if (t == NEVER || t >= m->cycle) return CPF_CHECK_CANCEL;
+    if (demanded) m->cancelled_demanded++;
+    if (!demanded && (t == NEVER || t >= m->cycle)) return CPF_CHECK_CANCEL;
     return CPF_CHECK_PREDICTED;
   }
 
@@ -925,6 +1119,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
          x = m->xlate[x].next) {
       const cpf_m_xlate_t *t = &m->xlate[x];
       uint64_t vline;
+      int hop = -1;
       int i;
       if (t->cycle > previous) break;
       previous = t->cycle;
@@ -938,7 +1133,12 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
         if (p->state != PRED_LIVE || p->vline != vline || p->asid != asid ||
             p->requester != requester || p->priv != t->priv)
           continue;
-        allowed = history_allows(m, p, level, NULL);
+        /* every hit of a hot page leads to the same predictions again */
+        if (p->allowed_request != m->request_calls) {
+          p->allowed_request = m->request_calls;
+          p->allowed = history_allows(m, p, level, NULL);
+        }
+        allowed = p->allowed;
         if (p->probation) {
           result = CPF_CHECK_PROBATION;
         } else if (pred_killed(m, p)) {
@@ -948,6 +1148,9 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
             result = m->accuracy_class[requester] == CLASS_LOW ? CPF_CHECK_SHADOW : CPF_CHECK_LEVEL;
         } else if (is_corr(requester) && demand_filter_sure(m, p, t->probe_mark)) {
           if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMAND_FILTER;
+        } else if (is_corr(requester) && demanded_sure(p, t) &&
+                   !continuation_possible(m, p, level, &hop)) {
+          if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMANDED;
         } else {
           request_matched(m, i, pline, level);
           known_vline = vline;
@@ -1005,8 +1208,10 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   printf("\n");
   printf("refmodel: fills with unexplained predictions=%llu\n",
          (unsigned long long)m->fill_capacity);
-  printf("refmodel: cancelled=%llu uncertain_trees=%llu register_mismatches=%llu\n",
-         (unsigned long long)m->cancelled, (unsigned long long)m->trees_uncertain,
+  printf("refmodel: cancelled=%llu (after a demand access %llu, sure late verdicts %llu) "
+         "uncertain_trees=%llu register_mismatches=%llu\n",
+         (unsigned long long)m->cancelled, (unsigned long long)m->cancelled_demanded,
+         (unsigned long long)m->cancelled_late_sure, (unsigned long long)m->trees_uncertain,
          (unsigned long long)m->register_mismatch);
 
   if (!any_read) {
