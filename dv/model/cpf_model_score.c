@@ -57,6 +57,12 @@ static int is_corr(int requester) {
   return requester == (int)CPF_REQ_CORR_DEMAND || requester >= (int)CPF_REQ_CORR_FRIENDLY;
 }
 
+/* decrement verdict of a response; a friendly-producer chain's DTLB fault sends none */
+static int response_decrements(const cpf_m_pred_t *p, int status) {
+  if (p->window_bad) return 1;
+  return status == TLB_FAULT && p->requester != (int)CPF_REQ_CORR_FRIENDLY;
+}
+
 /* pressure, then class and shadow-rise flag of each requester, then whether HIGH is possible */
 static uint32_t history_now(const cpf_model_t *m) {
   uint32_t h = (uint32_t)m->pressure;
@@ -840,13 +846,13 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       demand_filter_possible(m, &m->pred[oldest])) {
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
-    if (p->root >= 0 && (status == TLB_FAULT || p->window_bad)) cpf_m_confidence_maybe(m, p->root);
+    if (p->root >= 0 && response_decrements(p, status)) cpf_m_confidence_maybe(m, p->root);
   } else if (oldest >= 0 && m->pred[oldest].ambiguous && m->pred[oldest].root >= 0 && owners > 1) {
     /* The block may not have made this candidate, and then the probe is another one's of
        the page, so its decrement or restore is only possible. */
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
-    if (status == TLB_FAULT || p->window_bad) {
+    if (response_decrements(p, status)) {
       cpf_m_confidence_maybe(m, p->root);
     } else if (status == TLB_HIT && m->ct[p->root].conf_high < 1) {
       m->ct[p->root].conf_high = 1;
@@ -854,7 +860,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   } else if (oldest >= 0) {
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
-    if (p->root >= 0 && (status == TLB_FAULT || p->window_bad)) cpf_m_confidence(m, p->root, -1);
+    if (p->root >= 0 && response_decrements(p, status)) cpf_m_confidence(m, p->root, -1);
     if (p->root >= 0 && p->probation && status == TLB_HIT && !p->window_bad) {
       cpf_m_confidence(m, p->root, 0);
       cpf_m_event(m, CPF_EV_PROBATION, 1);

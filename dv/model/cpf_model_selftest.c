@@ -163,6 +163,7 @@ static void test_registers(tally_t *t) {
   EXPECT(t, "ID", cpf_model_register(m, CPF_REG_ID), CPF_ID_VALUE);
   EXPECT(t, "CTRL reset", cpf_model_register(m, CPF_REG_CTRL), 0x1F);
   EXPECT(t, "ARBITER reset", cpf_model_register(m, CPF_REG_ARBITER), 0x00409A57);
+  EXPECT(t, "THETA reset", cpf_model_register(m, CPF_REG_THETA), 0x00200404);
   EXPECT(t, "WIN0 LIMIT_HI reset", cpf_model_register(m, CPF_REG_WIN_LIMIT_HI(0)), 0x80000FFF);
   EXPECT(t, "write to ID errors", cpf_model_apb(m, 1, CPF_REG_ID, 0, 0, 1), 0);
   EXPECT(t, "write to ID without error mismatches", cpf_model_apb(m, 1, CPF_REG_ID, 0, 0, 0), 1);
@@ -429,6 +430,123 @@ static void test_discard_and_probation(tally_t *t) {
   EXPECT(t, "allowed chain's hit leaves the confidence", m->ct[entry].conf, 0);
   EXPECT(t, "allowed chain's hit makes a restore possible", m->ct[entry].conf_high, 1);
   EXPECT(t, "allowed chain's hit counts no probation drop", m->model_event[CPF_EV_PROBATION], 1);
+  cpf_model_destroy(m);
+}
+
+/* one friendly-producer chain from word 1 of a prefetched line, for the walk entry */
+static void friendly_start(cpf_model_t *m, int entry, uint64_t value) {
+  uint32_t line[16];
+  cpf_m_track_t track;
+  memset(&track, 0, sizeof(track));
+  track.valid = 1;
+  track.ctx = 0;
+  track.priv = 3;
+  track.hop.index = entry;
+  track.hop.cpc = WALK_CPC;
+  track.hop.pctag = cpf_model_pctag(WALK_PC);
+  track.hop.width = 3;
+  track.hop.friendly = 1;
+  track.hop.mask = 1u << 1;
+  fill_line(line, 8, value);
+  cpf_m_continue(m, line, &track, 1);
+}
+
+static void confidence_set(cpf_model_t *m, int entry, int value) {
+  m->ct[entry].conf = value;
+  m->ct[entry].conf_low = value;
+  m->ct[entry].conf_high = value;
+}
+
+static void fault_of(cpf_model_t *m, uint64_t vpn) {
+  step(m);
+  cpf_model_probe(m, vpn, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_FAULT, 0);
+  step(m);
+}
+
+static void test_fault_verdicts(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int p;
+  check(t, entry >= 0, "fault walk recorded its entry", (unsigned long long)entry, 0);
+  if (entry < 0) {
+    cpf_model_destroy(m);
+    return;
+  }
+  m->ct[entry].conf_up = 0;
+  m->ct[entry].conf_down = 0;
+
+  /* friendly chain: the fault is counted and sends no verdict */
+  confidence_set(m, entry, 2);
+  friendly_start(m, entry, 0x80400000ull);
+  p = find_pred(m, 0x80400008ull);
+  check(t, p >= 0, "friendly start predicts the node", (unsigned long long)p, 0);
+  if (p >= 0) EXPECT(t, "friendly start requester", m->pred[p].requester, CPF_REQ_CORR_FRIENDLY);
+  fault_of(m, 0x80400);
+  EXPECT(t, "friendly fault counted", m->tlb_response_fault, 1);
+  EXPECT(t, "friendly fault keeps the confidence", m->ct[entry].conf, 2);
+  EXPECT(t, "friendly fault keeps the lower bound", m->ct[entry].conf_low, 2);
+  EXPECT(t, "friendly fault keeps the upper bound", m->ct[entry].conf_high, 2);
+  if (p >= 0) EXPECT(t, "friendly fault drop reason", m->pred[p].tlb_status, TLB_FAULT);
+
+  /* a friendly chain at confidence 1 still starts after its fault */
+  confidence_set(m, entry, 1);
+  friendly_start(m, entry, 0x80410000ull);
+  fault_of(m, 0x80410);
+  EXPECT(t, "friendly fault at one keeps one", m->ct[entry].conf, 1);
+  friendly_start(m, entry, 0x80420000ull);
+  p = find_pred(m, 0x80420008ull);
+  check(t, p >= 0 && !m->pred[p].probation, "friendly chain after its fault is not probation",
+        (unsigned long long)p, 0);
+
+  /* the friendly chain's window drop still decrements */
+  cpf_model_apb(m, 1, CPF_REG_WIN_LIMIT_HI(0), 0x00000FFF, 0, 0);
+  cpf_model_apb(m, 1, CPF_REG_WIN_BASE_LO(1), 0x100, 0, 0);
+  cpf_model_apb(m, 1, CPF_REG_WIN_LIMIT_LO(1), 0x1FF, 0, 0);
+  cpf_model_apb(m, 1, CPF_REG_WIN_LIMIT_HI(1), 0x80000000u, 0, 0);
+  for (p = 0; p < CPF_M_SETTLE; p++) step(m);
+  confidence_set(m, entry, 2);
+  friendly_start(m, entry, 0x80430000ull);
+  step(m);
+  cpf_model_probe(m, 0x80430, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90430);
+  EXPECT(t, "friendly window drop decrements", m->ct[entry].conf, 1);
+  cpf_model_apb(m, 1, CPF_REG_WIN_LIMIT_HI(0), 0x80000FFFu, 0, 0);
+  for (p = 0; p < CPF_M_SETTLE; p++) step(m);
+
+  /* a demand-beat chain's fault still decrements */
+  confidence_set(m, entry, 2);
+  fill_line(line, 8, 0x80440000ull);
+  cpf_model_fill(m, line, 0x944, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  p = find_pred(m, 0x80440008ull);
+  check(t, p >= 0, "demand start predicts the node", (unsigned long long)p, 0);
+  fault_of(m, 0x80440);
+  EXPECT(t, "demand fault decrements", m->ct[entry].conf, 1);
+
+  /* and so does a hop's fault */
+  confidence_set(m, entry, 2);
+  {
+    cpf_m_track_t track;
+    memset(&track, 0, sizeof(track));
+    track.valid = 1;
+    track.priv = 3;
+    track.hop.index = entry;
+    track.hop.cpc = WALK_CPC;
+    track.hop.pctag = cpf_model_pctag(WALK_PC);
+    track.hop.offset = 8;
+    track.hop.width = 3;
+    track.hop.budget = 10;
+    fill_line(line, 8, 0x80450000ull);
+    cpf_m_continue(m, line, &track, 1);
+  }
+  p = find_pred(m, 0x80450008ull);
+  if (p >= 0) EXPECT(t, "hop start requester", m->pred[p].requester, CPF_REQ_CORR_HOP);
+  fault_of(m, 0x80450);
+  EXPECT(t, "hop fault decrements", m->ct[entry].conf, 1);
+  EXPECT(t, "every fault counted", m->tlb_response_fault, 4);
   cpf_model_destroy(m);
 }
 
@@ -1550,6 +1668,7 @@ int main(void) {
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
+  test_fault_verdicts(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }
