@@ -351,6 +351,10 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
      - one target page missing, one faulting
      - no request, one ``EV_TLB_MISS`` and one ``EV_TLB_FAULT``, a later trigger issues
      - DTLB probe, Queue, translation and issue
+   * - ``friendly_fault_kept``
+     - a friendly gather root with stride prefetches in the tracker, the fills of three stride lines whose targets fault, the fills of two more stride lines, then demand-beat triggers whose targets fault
+     - ``EV_TLB_FAULT`` 3 and no request for the friendly faults, both later friendly fills issue as ``REQ_CORR_FRIENDLY`` with no ``EV_ZERO_CONFIDENCE``, and exactly three demand-beat faults take the entry from 3 to zero confidence
+     - Response checks
    * - ``queue_full_ready_low``
      - 40 triggers while ready is low for 1,000 cycles
      - ``EV_QUEUE_FULL`` counted, no line twice, issued plus dropped equals chain starts, ``EV_ISSUED`` equals the port count

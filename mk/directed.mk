@@ -46,7 +46,8 @@ DIRECTED_TEST_NAMES := \
   hop_alias_marked accuracy_stride_used \
   demanded_entry_dropped demanded_friendly_dropped demanded_hop_kept demanded_attach_kept \
   demanded_request_cancel demanded_baseline_kept demanded_probation_kept demanded_one_per_cycle \
-  demanded_cancel_flush demanded_cancel_entry_held demanded_recheck_skipped
+  demanded_cancel_flush demanded_cancel_entry_held demanded_recheck_skipped \
+  friendly_fault_kept
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)

@@ -601,3 +601,85 @@ task automatic test_dr2_window_second_entry();
   event_delta(EV_WINDOW, window_drops);
   check(window_drops == 4, $sformatf("EV_WINDOW %0d for four requests of window 1", window_drops));
 endtask
+
+// dtlb fault of a friendly-producer chain
+
+localparam int unsigned FRIENDLY_FAULTS = 3;
+localparam int unsigned FRIENDLY_ISSUES = 2;
+
+// a stride prefetch fill whose index word is value, for the friendly trigger it carries
+task automatic friendly_fill(input logic [PLINE_W-1:0] stride_line, input logic [63:0] value,
+                             output logic [PLINE_W-1:0] expected);
+  /*verilator no_inline_task*/
+  u_l1.write_word({stride_line, 6'd0}, value);
+  u_l1.push_fill(u_l1.prefetch_beat(stride_line, REQ_STRIDE), 0);
+  expected = u_dtlb.physical_line(gather_base + (value << 3));
+endtask
+
+task automatic test_friendly_fault_kept();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] stride_lines[$];
+  logic [PLINE_W-1:0] expected;
+  logic [63:0] value;
+  int unsigned faults;
+  int unsigned zero;
+  int index;
+  setup(CTRL_CORR_STRIDE);
+  train_gather(TARGET_BASE, 300, 1'b1, 1'b0);
+  check_training();
+
+  // stride prefetches of the friendly root carry its trigger into the tracker
+  u_l1.auto_fill = 1'b0;
+  for (int i = 0; i < 16; i++) begin
+    u_core.demand(hash_cpc(PC_GATHER_ROOT), INDEX_BASE + 64'h0200_0000 + 64'(i) * 64, DEMAND_MISS);
+    cycles(4);
+  end
+  cycles(QUIET_CYCLES);
+  foreach (u_l1.transfers[i]) begin
+    if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == REQ_STRIDE) &&
+        (u_l1.transfers[i].level == LEVEL_L1) &&
+        (stride_lines.size() < FRIENDLY_FAULTS + FRIENDLY_ISSUES)) begin
+      stride_lines.push_back(u_l1.transfers[i].pline);
+    end
+  end
+  if (stride_lines.size() < FRIENDLY_FAULTS + FRIENDLY_ISSUES) begin
+    fail($sformatf("test setup: %0d stride prefetches to carry friendly triggers, expected %0d",
+                   stride_lines.size(), FRIENDLY_FAULTS + FRIENDLY_ISSUES));
+    return;
+  end
+  snapshot_events();
+
+  // three faults would take the new entry from conf_init to zero if they were verdicts
+  for (int i = 0; i < FRIENDLY_FAULTS; i++) begin
+    value = fresh_index();
+    u_dtlb.set_status(gather_base + (value << 3), TLB_FAULT);
+    friendly_fill(stride_lines[i], value, expected);
+    cycles(QUIET_CYCLES / 2);
+    check(find_transfer(expected, 0) < 0, $sformatf("friendly fault %0d: request issued", i));
+  end
+  event_delta(EV_TLB_FAULT, faults);
+  check(faults == FRIENDLY_FAULTS, $sformatf(
+        "EV_TLB_FAULT %0d for %0d friendly faults", faults, FRIENDLY_FAULTS));
+
+  // later friendly fills still issue
+  for (int i = FRIENDLY_FAULTS; i < FRIENDLY_FAULTS + FRIENDLY_ISSUES; i++) begin
+    value = fresh_index();
+    friendly_fill(stride_lines[i], value, expected);
+    expect_request(expected, $sformatf("friendly fill %0d after the faults", i));
+    index = find_transfer(expected, 0);
+    if (index >= 0) begin
+      check(u_l1.transfers[index].requester == REQ_CORR_FRIENDLY, $sformatf(
+            "friendly request carries requester %0d", u_l1.transfers[index].requester));
+    end
+    cycles(QUIET_CYCLES / 2);
+  end
+  event_delta(EV_ZERO_CONFIDENCE, zero);
+  check(zero == 0, $sformatf("EV_ZERO_CONFIDENCE %0d after friendly faults", zero));
+  stop_if_failed();
+
+  // the two issues saturate confidence at 3, and three demand-beat faults take it to zero
+  snapshot_events();
+  drive_to_zero("demand-beat DTLB faults", 1'b1);
+  event_delta(EV_TLB_FAULT, faults);
+  check(faults == 3, $sformatf("EV_TLB_FAULT %0d demand-beat faults to zero, expected 3", faults));
+endtask

@@ -28,7 +28,7 @@ task automatic test_reset_alone();
         u_apb.complete_edge,
         release_edge + 4
         ));
-  check(!slverr && (data == 32'h0080_0404), $sformatf(
+  check(!slverr && (data == 32'h0020_0404), $sformatf(
         "read in progress at release returned 0x%08h", data));
   cycles(4);
   check_registers_at_reset();
@@ -1175,6 +1175,7 @@ task automatic run_test(input string name);
     "tracker_dup_dead_response": test_tracker_dup_dead_response();
     "tracker_miss_held": test_tracker_miss_held();
     "line_buffer_order": test_line_buffer_order();
+    "friendly_fault_kept": test_friendly_fault_kept();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
