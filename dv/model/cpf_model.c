@@ -746,6 +746,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
         e->slot[slot].prev_valid = 1;
         e->slot[slot].prev = e->slot[slot].succ;
         e->slot[slot].replaced = m->cycle;
+        e->slot[slot].prev_unsure = t->uncertain;
       }
     }
     if (slot >= 0) {
@@ -1781,9 +1782,11 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
     return;
   }
 
-  /* a successor replaced a moment ago may still be the one the hardware reads */
+  /* A successor replaced a moment ago may still be the one the hardware reads, and so may
+     one that a tree the block may not have recorded replaced. */
   for (s = 0; s < CPF_M_SLOTS && alternatives; s++) {
-    if (e->slot[s].prev_valid && m->cycle - e->slot[s].replaced < CPF_M_SETTLE) {
+    if (e->slot[s].prev_valid &&
+        (m->cycle - e->slot[s].replaced < CPF_M_SETTLE || e->slot[s].prev_unsure)) {
       cpf_m_origin_t alt = *origin;
       cpf_m_succ_t prev = e->slot[s].prev;
       alt.ambiguous = 1;

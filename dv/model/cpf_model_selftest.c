@@ -550,6 +550,39 @@ static void test_fault_verdicts(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a successor that an unsure tree replaced stays possible after the settling time */
+static void test_unsure_replacement(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int p;
+  check(t, entry >= 0, "replacement walk recorded its entry", (unsigned long long)entry, 0);
+  if (entry < 0) {
+    cpf_model_destroy(m);
+    return;
+  }
+  m->ct[entry].slot[0].prev_valid = 1;
+  m->ct[entry].slot[0].prev = m->ct[entry].slot[0].succ;
+  m->ct[entry].slot[0].prev.imm = 0x48;
+  m->ct[entry].slot[0].replaced = 1;
+  m->ct[entry].slot[0].prev_unsure = 0;
+  fill_line(line, 8, 0x80500000ull);
+  cpf_model_fill(m, line, 0x950, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "settled replacement runs the new successor only", find_pred(m, 0x80500048ull), -1);
+  check(t, find_pred(m, 0x80500008ull) >= 0, "settled replacement predicts the new successor",
+        (unsigned long long)find_pred(m, 0x80500008ull), 0);
+
+  m->ct[entry].slot[0].prev_unsure = 1;
+  fill_line(line, 8, 0x80510000ull);
+  cpf_model_fill(m, line, 0x951, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  p = find_pred(m, 0x80510048ull);
+  check(t, p >= 0 && m->pred[p].ambiguous, "unsure replacement keeps the old successor possible",
+        (unsigned long long)p, 0);
+  check(t, find_pred(m, 0x80510008ull) >= 0, "unsure replacement predicts the new successor",
+        (unsigned long long)find_pred(m, 0x80510008ull), 0);
+  cpf_model_destroy(m);
+}
+
 /* at the reset age an entry matches beats 1 to 1,025 cycles after its request for sure, and
    up to 1,040 cycles after it depending on the timer phase */
 static void test_tracker_expiry(tally_t *t) {
@@ -1669,6 +1702,7 @@ int main(void) {
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
   test_fault_verdicts(&tally);
+  test_unsure_replacement(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

@@ -139,6 +139,7 @@ typedef struct {
   int prev_valid;
   cpf_m_succ_t prev;
   uint64_t replaced;
+  int prev_unsure;
 } cpf_m_slot_t;
 
 typedef struct {
