@@ -767,6 +767,25 @@ static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
   p->ambiguous = 1;
 }
 
+/* The ring reuses its oldest entry, which is the last of its bucket's list, and that list
+   must end before it, or a reuse at the head of the same bucket would point to itself. */
+static void xlate_unlink(cpf_model_t *m, int index) {
+  unsigned bucket = xlate_bucket(m->xlate[index].ppn);
+  int x = m->xlate_by_ppn[bucket];
+  int steps;
+  if (x == index) {
+    m->xlate_by_ppn[bucket] = -1;
+    return;
+  }
+  for (steps = 0; x >= 0 && steps < CPF_M_XLATE_RING; steps++) {
+    if (m->xlate[x].next == index) {
+      m->xlate[x].next = -1;
+      return;
+    }
+    x = m->xlate[x].next;
+  }
+}
+
 void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   cpf_m_probe_t probe;
   cpf_m_xlate_t *x;
@@ -789,6 +808,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   index = m->xlate_head;
   m->xlate_head = (m->xlate_head + 1) % CPF_M_XLATE_RING;
   x = &m->xlate[index];
+  xlate_unlink(m, index);
   x->vpn = probe.vpn;
   x->ppn = ppn;
   x->asid = probe.asid;

@@ -583,6 +583,31 @@ static void test_unsure_replacement(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* the translation ring reuses entries at the head of their own bucket */
+static void test_translation_ring(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  int i;
+  int x;
+  int steps = 0;
+  step(m);
+  for (i = 0; i < 2 * CPF_M_XLATE_RING + 3; i++) {
+    cpf_model_probe(m, 0x80600, 0, 3);
+    step(m);
+    cpf_model_response(m, TLB_HIT, 0x90600);
+  }
+  for (i = 0; i < CPF_M_XLATE_HASH; i++) {
+    for (x = m->xlate_by_ppn[i]; x >= 0 && steps <= CPF_M_XLATE_RING; x = m->xlate[x].next)
+      steps++;
+  }
+  check(t, steps <= CPF_M_XLATE_RING, "translation lists end", (unsigned long long)steps,
+        CPF_M_XLATE_RING);
+  EXPECT(t, "request after the ring wrapped",
+         cpf_model_request(m, (0x90600ull << 6) | 5, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 1) ==
+             CPF_CHECK_PREDICTED,
+         0);
+  cpf_model_destroy(m);
+}
+
 /* at the reset age an entry matches beats 1 to 1,025 cycles after its request for sure, and
    up to 1,040 cycles after it depending on the timer phase */
 static void test_tracker_expiry(tally_t *t) {
@@ -1703,6 +1728,7 @@ int main(void) {
   test_histogram_lanes(&tally);
   test_fault_verdicts(&tally);
   test_unsure_replacement(&tally);
+  test_translation_ring(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }
