@@ -165,7 +165,7 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target and every missing feature is listed here.
 
 - The coverage and accuracy targets are missed (figures above). The best figures over every measured round are 2.7% coverage (the design before the shadow filter counted only timely misses) and 50.1% accuracy (the design before the requester IDs, with 2.3% coverage and 1.27 noise). In the last round a shadow use counts only a demand miss that comes after the line could have been filled and within about 512 demand misses of the candidate, which raised accuracy from 25.7% to 45.1% and lowered noise from 0.889 to 0.188, and lowered coverage from 2.7% to 1.8%. The kernel analysis of `doc/testbench.rst` follows the correlation path of linked_list, bfs, hash_chain and ptr_array stage by stage with the event counters and the request log. On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late (3,136 late drops) and the late counters then hold back 23,482 demand beats. On bfs the path is lost before the correlation engine. The stride engine also triggers on the neighbor load, which steps through one 64-byte record, and its first 256 requests had 6 uses, so it falls to LOW and issues nothing after cycle 26,090, never prefetches `queue` and gives the friendly producer on `queue` no fill to start from. On hash_chain 70% of the bucket-head loads hit, so 550 of the 908 correlation requests were redundant and brought no fill for the hop to the chain node, and after cycle 204,600, in the warm-up, 2 correlation requests issued while the friendly requester was at LOW (LOW for 540,698 of the 621,249 cycles of the run, with 361 shadow uses of 1,293 entries against 10 of 16 needed to rise). On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), and 4,538 of the 4,690 correlation requests found their line already in the L1 or in flight. A probe bound to the queue in a build outside the testbench found a request waiting at the request port for a free MSHR in 194,967 of the 224,495 cycles of the run, and the friendly requests waited 229 cycles in the queue on average, more than the 96 iterations (about 195 cycles) by which the stride prefetches of `p` run ahead. A stride trigger rule that ignores a miss in the line of the entry's previous access was tried on bfs. The stride requester then stayed out of LOW and friendly and hop chains ran, but 266 of their 294 requests, all in the warm-up, were evicted unused, no correlation request issued in the measured region, coverage stayed at 0.0%, and the reference model did not predict 37 of the hop requests, so the run failed and the rule is not part of the design.
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, on the design with the demanded-entry rule, the 53 directed tests of `make test-mutant_top` and the 18 trace replays of `make test` (each kernel with the correlation engine off, on and under noise) were run one by one at seed 1 at the default parameters. Every run passes the reference model's checks, and every run but the ptr_array replay with the correlation engine on passes. That replay fails on eight errors of the port monitor, whose memory of 64 DTLB hits loses the hits of requests that wait long (listed in `dv/known_issues.txt`). The replays of csr_spmv, hash_chain and ptr_array issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. None of the cancelled requests of these runs (1 on cond_gather, 68 on csr_spmv, 488 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places:
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, on the design with the friendly fault rule and the theta_cov reset of 32, the 65 directed tests of `make test-mutant_top` and eight trace replays of `make test` (all six kernels with the correlation engine on, and cond_gather and csr_spmv under noise) were run at seed 1 at the default parameters. Every one of these runs passes, with no error of the reference model or the port monitor. The replays with the correlation engine off and the other four noise replays were not run with this revision. The replays of csr_spmv, hash_chain and ptr_array issue far fewer correlation requests than before the shadow rule, so they check less of the correlation path. None of the cancelled requests of these runs (2 on cond_gather, 42 on csr_spmv, 466 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places:
   - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must reach the number of holds that the model is sure of, and it has no upper bound. At seed 1 the model was sure of all 15 holds of the directed test `late_held`, but only of 65 of the 404 holds on cond_gather and 7 of the 6,378 on csr_spmv, and of none on the other replays.
   - It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it.
   - It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window.
