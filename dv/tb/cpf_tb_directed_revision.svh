@@ -643,8 +643,11 @@ task automatic test_friendly_fault_kept();
     end
   end
   if (stride_lines.size() < FRIENDLY_FAULTS + FRIENDLY_ISSUES) begin
-    fail($sformatf("test setup: %0d stride prefetches to carry friendly triggers, expected %0d",
-                   stride_lines.size(), FRIENDLY_FAULTS + FRIENDLY_ISSUES));
+    fail($sformatf(
+         "test setup: %0d stride prefetches to carry friendly triggers, expected %0d",
+         stride_lines.size(),
+         FRIENDLY_FAULTS + FRIENDLY_ISSUES
+         ));
     return;
   end
   snapshot_events();
