@@ -57,6 +57,12 @@ static int is_corr(int requester) {
   return requester == (int)CPF_REQ_CORR_DEMAND || requester >= (int)CPF_REQ_CORR_FRIENDLY;
 }
 
+/* decrement verdict of a response; a friendly-producer chain's DTLB fault sends none */
+static int response_decrements(const cpf_m_pred_t *p, int status) {
+  if (p->window_bad) return 1;
+  return status == TLB_FAULT && p->requester != (int)CPF_REQ_CORR_FRIENDLY;
+}
+
 /* pressure, then class and shadow-rise flag of each requester, then whether HIGH is possible */
 static uint32_t history_now(const cpf_model_t *m) {
   uint32_t h = (uint32_t)m->pressure;
@@ -761,6 +767,25 @@ static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
   p->ambiguous = 1;
 }
 
+/* The ring reuses its oldest entry, which is the last of its bucket's list, and that list
+   must end before it, or a reuse at the head of the same bucket would point to itself. */
+static void xlate_unlink(cpf_model_t *m, int index) {
+  unsigned bucket = xlate_bucket(m->xlate[index].ppn);
+  int x = m->xlate_by_ppn[bucket];
+  int steps;
+  if (x == index) {
+    m->xlate_by_ppn[bucket] = -1;
+    return;
+  }
+  for (steps = 0; x >= 0 && steps < CPF_M_XLATE_RING; steps++) {
+    if (m->xlate[x].next == index) {
+      m->xlate[x].next = -1;
+      return;
+    }
+    x = m->xlate[x].next;
+  }
+}
+
 void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   cpf_m_probe_t probe;
   cpf_m_xlate_t *x;
@@ -783,6 +808,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   index = m->xlate_head;
   m->xlate_head = (m->xlate_head + 1) % CPF_M_XLATE_RING;
   x = &m->xlate[index];
+  xlate_unlink(m, index);
   x->vpn = probe.vpn;
   x->ppn = ppn;
   x->asid = probe.asid;
@@ -840,13 +866,13 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       demand_filter_possible(m, &m->pred[oldest])) {
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
-    if (p->root >= 0 && (status == TLB_FAULT || p->window_bad)) cpf_m_confidence_maybe(m, p->root);
+    if (p->root >= 0 && response_decrements(p, status)) cpf_m_confidence_maybe(m, p->root);
   } else if (oldest >= 0 && m->pred[oldest].ambiguous && m->pred[oldest].root >= 0 && owners > 1) {
     /* The block may not have made this candidate, and then the probe is another one's of
        the page, so its decrement or restore is only possible. */
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
-    if (status == TLB_FAULT || p->window_bad) {
+    if (response_decrements(p, status)) {
       cpf_m_confidence_maybe(m, p->root);
     } else if (status == TLB_HIT && m->ct[p->root].conf_high < 1) {
       m->ct[p->root].conf_high = 1;
@@ -854,7 +880,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   } else if (oldest >= 0) {
     cpf_m_pred_t *p = &m->pred[oldest];
     p->resolved = 1;
-    if (p->root >= 0 && (status == TLB_FAULT || p->window_bad)) cpf_m_confidence(m, p->root, -1);
+    if (p->root >= 0 && response_decrements(p, status)) cpf_m_confidence(m, p->root, -1);
     if (p->root >= 0 && p->probation && status == TLB_HIT && !p->window_bad) {
       cpf_m_confidence(m, p->root, 0);
       cpf_m_event(m, CPF_EV_PROBATION, 1);
