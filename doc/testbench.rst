@@ -296,6 +296,7 @@ Kernel analysis
 ---------------
 
 The figures below come from ``make test`` at seed 1 (measured region, correlation engine on), with the event counts of the whole run.
+They were measured on the design before the demanded-entry rule, the friendly-producer fault rule and the theta_cov reset value of 32, which this analysis led to, and the README gives the figures of the current design.
 Coverage compares the target misses with the run in which the correlation engine is disabled.
 
 .. list-table::
