@@ -117,7 +117,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | SymbiYosys proofs (20, see `doc/verification.rst`) | `make formal` | 20 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 376 s on three jobs beside the other CI targets. The queue check is the longest proof (374 s) |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.9% of lines (1,016 of 1,038), 98.4% of branches (1,038 of 1,055), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 432,016 cells (43,117 flops), 55,629 um2, worst setup slack -254.1 ps, total negative slack -95,436 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. Measured on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to the chain executor's failing path. The run before it, on the design before those three changes, gave 436,702 cells and -271.9 ps |
-| layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_stride_stream`: 26,233 cells, setup +146.7 ps, hold +44.1 ps, 25,561 nets routed, no DRC violation. `cpf_pf_tracker`: 11,981 cells, setup +81.9 ps, hold +16.0 ps, 11,936 nets routed, no DRC violation. `cpf_spatial`: 22,430 cells, setup +238.3 ps, hold +36.2 ps, 21,787 nets routed, no DRC violation. `cpf_regs`, laid out before theta_cov's reset value changed from 128 to 32 (one constant): 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. None of these units changed in this revision otherwise |
+| layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_stride_stream`: 26,233 cells, setup +146.7 ps, hold +44.1 ps, 25,561 nets routed, no DRC violation. `cpf_pf_tracker`: 11,981 cells, setup +81.9 ps, hold +16.0 ps, 11,936 nets routed, no DRC violation. `cpf_spatial`: 22,430 cells, setup +238.3 ps, hold +36.2 ps, 21,787 nets routed, no DRC violation. `cpf_regs`, laid out before theta_cov's reset value changed from 128 to 32 (one constant): 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. None of these units changed in this revision otherwise. `cpf_sample_table` of this design failed: 27,089 cells, setup -0.6 ps (one endpoint), hold +38.2 ps, no DRC violation, and the check of routed nets failed because detailed routing reported 27,209 nets against the 27,196 of global routing |
 | gate-level checks of the netlist of `make synth`: a top-level demand test on the RTL and on the netlist, and the reset from X in Icarus | `make gates` | passed on the 432,016-cell netlist above, in about 13 minutes. The demand test trains for 777 cycles (three correlation edges written), and both the RTL and the netlist present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. The netlist run took 361 s in Icarus, the compile included, and the RTL run 259 s, most of it the Verilator build. Reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end |
 | mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 28 rows, each judged by one directed or unit test or by eqy: 24 killed, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 572 s with eight copies at once |
 
@@ -179,7 +179,7 @@ Every missed target and every missing feature is listed here.
 - Timing at 533 MHz is not met by the whole design as last measured. `make synth` gives a worst setup slack of -254.1 ps at the slow corner before placement (-271.9 ps on the design before the shared baseline blocks), from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702, and to 432,016 on this design. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+43.8 ps) and the source predictor (+58.7 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest. That path was then restructured (a shallow port grant, copies of the idle and EXEC1 states for the port requests, and the table's set read beside the compare), and the executor and the chain lookup were proved equivalent to the earlier ones with Yosys equivalence and SAT checks. A synthesis of the executor and the table alone, with the flow script and SDC of `make synth` on a wrapper that is not part of the repository, moved the path from -262.4 ps to +137.3 ps, with the wrapper's remaining negative paths starting at an input that the SDC delays by 469 ps and that the design drives from a flop. `make synth` has not been run on the design with this change, so whether the whole design meets 533 MHz is not known.
 - Storage of tables and queues is 3,469.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter, the late counters and the queue's 16 demanded bits (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 119.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
-- `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Five units have been laid out and pass (table above). The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
+- `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Five units have been laid out and pass (table above). `cpf_sample_table` missed setup by 0.6 ps at one endpoint, and its net count after detailed routing (27,209) differs from global routing's (27,196), which the layout check counts as a failure. Whether the 13 extra nets are buffers added by the timing repair after global routing was not checked. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
 - `make sweep` has not been run on this revision. On the previous revision every directed test and every trace replay passed at all nine parameter sets (table above), the replays with the correlation engine off and under noise ran at the default set only, and the `CT_ENTRIES` sets change nothing in the replays because the six traces never fill an 8-entry correlation table. The reference model records more trees than the block where the detector may be busy (25,302 against 6,351 over the six replays at 4/64/16), because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
 - Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy, and two rows left the table earlier because their lines are gone.
