@@ -487,9 +487,9 @@ Cells per unit
 ==============
 
 ``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
-Its last run gave 432,016 cells and 55,629 um2, with a worst setup slack of -254.1 ps at the slow corner before placement.
-The failing path starts at one chain context's state register, passes the executor's lookup selection and a chain lookup port of the correlation table, and ends at another context's successor register.
-That run was made on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to this path.
+Its last run gave 433,906 cells and 55,892 um2, with a worst setup slack of -45.9 ps at the slow corner before placement.
+The failing paths start at the DTLB response input and end in the storage of the queue's verdict FIFO, whose fifth write lane carries the verdicts of demanded drops.
+The run before it, on the design without the demanded-entry rule, had no negative setup slack.
 
 .. list-table::
    :header-rows: 1
@@ -498,34 +498,34 @@ That run was made on the design with the shared baseline blocks, the storage red
      - cells
      - flops
    * - correlation table
-     - 74,713
+     - 71,960
      - 7,302
    * - commit ingest
-     - 47,008
+     - 47,127
      - 4,622
    * - correlation detector
-     - 44,801
+     - 44,583
      - 5,648
    * - data extractor
      - 42,761
      - 4,019
    * - prefetch queue
-     - 38,186
-     - 3,665
+     - 41,146
+     - 3,807
    * - chain executor
-     - 36,094
-     - 3,343
+     - 37,096
+     - 3,351
    * - source predictor
      - 35,876
      - 769
    * - stride and stream engine
-     - 27,600
+     - 27,784
      - 3,860
    * - sample table
      - 26,883
      - 1,786
    * - spatial engine (table and replay issue block)
-     - 20,974
+     - 21,542
      - 3,762
    * - registers and counters
      - 17,565
@@ -534,18 +534,18 @@ That run was made on the design with the shared baseline blocks, the storage red
      - 10,934
      - 1,556
    * - arbiter
-     - 8,147
+     - 8,175
      - 974
    * - top level
      - 474
      - 146
    * - total
-     - 432,016
-     - 43,117
+     - 433,906
+     - 43,267
 
 The flow keeps a module as its own level only above a minimum size and dissolves the smaller ones into their parents.
 The spatial engine and its replay are dissolved into the top level, so the spatial row holds the region table and the replay's issue block, and the engine's own registers count in the top-level row with the reset synchronizer.
-The flop count of 43,117 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
+The flop count of 43,267 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
 The commit ingest keeps 28,777 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
 
 *****

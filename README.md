@@ -116,9 +116,9 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | unit, directed and trace tests | `make test` | 86 tests, 86 passed in the last CI run, none listed as a known issue. The tests ran for 416 s on eight jobs, after 258 s of coverage builds and kernel traces |
 | SymbiYosys proofs (20, see `doc/verification.rst`) | `make formal` | 20 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 376 s on three jobs beside the other CI targets. The queue check is the longest proof (374 s) |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.9% of lines (1,016 of 1,038), 98.4% of branches (1,038 of 1,055), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
-| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 432,016 cells (43,117 flops), 55,629 um2, worst setup slack -254.1 ps, total negative slack -95,436 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. Measured on the design with the shared baseline blocks, the storage reductions and the shadow filter's timers, and without any change to the chain executor's failing path. The run before it, on the design before those three changes, gave 436,702 cells and -271.9 ps |
+| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 433,906 cells (43,267 flops), 55,892 um2, worst setup slack -45.9 ps, total negative slack -4,077 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. The failing paths run from the DTLB response input to the queue's verdict FIFO. The run before it, on the design before the demanded-entry rule (the same design otherwise, with the chain executor's restructured path), had no negative setup slack: 430,397 cells, 43,125 flops, the smallest slack +58.7 ps into the source predictor |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_stride_stream`: 26,233 cells, setup +146.7 ps, hold +44.1 ps, 25,561 nets routed, no DRC violation. `cpf_pf_tracker`: 11,981 cells, setup +81.9 ps, hold +16.0 ps, 11,936 nets routed, no DRC violation. `cpf_spatial`: 22,430 cells, setup +238.3 ps, hold +36.2 ps, 21,787 nets routed, no DRC violation. `cpf_regs`, laid out before theta_cov's reset value changed from 128 to 32 (one constant): 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. None of these units changed in this revision otherwise. `cpf_sample_table` of this design failed: 27,089 cells, setup -0.6 ps (one endpoint), hold +38.2 ps, no DRC violation, and the check of routed nets failed because detailed routing reported 27,209 nets against the 27,196 of global routing |
-| gate-level checks of the netlist of `make synth`: a top-level demand test on the RTL and on the netlist, and the reset from X in Icarus | `make gates` | passed on the 432,016-cell netlist above, in about 13 minutes. The demand test trains for 777 cycles (three correlation edges written), and both the RTL and the netlist present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. The netlist run took 361 s in Icarus, the compile included, and the RTL run 259 s, most of it the Verilator build. Reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end |
+| gate-level checks of the netlist of `make synth`: a top-level demand test on the RTL and on the netlist, and the reset from X in Icarus | `make gates` | passed on the 432,016-cell netlist of an earlier revision (before the chain executor's restructured path and the demanded-entry rule), in about 13 minutes, and not run on a netlist of this revision. The demand test trains for 777 cycles (three correlation edges written), and both the RTL and the netlist present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. The netlist run took 361 s in Icarus, the compile included, and the RTL run 259 s, most of it the Verilator build. Reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end |
 | mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 28 rows, each judged by one directed or unit test or by eqy: 24 killed, rows 32 and 33 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 572 s with eight copies at once |
 
 The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
@@ -127,21 +127,21 @@ The flow keeps a module as its own level only above a minimum size, so `cpf_spat
 
 | instance | worst setup slack (ps) | start point | end point |
 | --- | --- | --- | --- |
-| `u_arbiter` | +588.3 | `u_commit_ingest/u_context/current_ctx[2]` | `u_arbiter/arbiter_regs_events[76]` |
-| `u_chain_executor` | -254.1 | `u_chain_executor/g_context[1].u_context/state_q[1]` | `u_chain_executor/g_context[2].u_context/succ_q[25]` |
-| `u_commit_ingest` | +570.6 | `u_commit_ingest/record_s1[423]` | `u_commit_ingest/u_cand_match/ingest_sample_tag_s2[18]` |
-| `u_corr_detector` | +237.3 | `u_corr_detector/u_build/valid_d1[3]` | `u_corr_detector/u_fifo/count[4]` |
-| `u_corr_table` | +245.1 | `u_commit_ingest/u_context/current_ctx[2]` | `u_corr_table/entry_probation_q[217]` |
-| `u_data_extractor` | +43.8 | `u_commit_ingest/u_context/current_ctx[2]` | `u_data_extractor/buffer_old_q` |
-| `u_pf_tracker` | +470.0 | `u_commit_ingest/u_context/current_ctx[1]` | `u_pf_tracker/flushed_backlog_q[3]` |
-| `u_prefetch_queue` | +206.6 | `dtlb_cpf_rsp_s11[22]` | `u_prefetch_queue/u_verdict_fifo/storage_q[70]` |
+| `u_arbiter` | +555.6 | `u_commit_ingest/u_context/current_ctx[1]` | `u_arbiter/arbiter_queue_candidate_s9[0]` |
+| `u_chain_executor` | +103.9 | `u_chain_executor/g_context[1].u_context/budget_q[0]` | `u_chain_executor/g_context[2].u_context/context_executor_lookup_s3[16]` |
+| `u_commit_ingest` | +577.0 | `u_commit_ingest/record_valid_s1[4]` | `u_commit_ingest/u_context/map_older_q[15]` |
+| `u_corr_detector` | +237.0 | `u_corr_detector/u_build/valid_d1[3]` | `u_corr_detector/u_fifo/count[4]` |
+| `u_corr_table` | +292.5 | `u_commit_ingest/u_context/current_ctx[2]` | `u_corr_table/entry_probation_q[222]` |
+| `u_data_extractor` | +67.7 | `u_commit_ingest/u_context/current_ctx[2]` | `u_data_extractor/buffer_old_q` |
+| `u_pf_tracker` | +454.4 | `u_commit_ingest/u_context/current_ctx[1]` | `u_pf_tracker/flushed_backlog_q[3]` |
+| `u_prefetch_queue` | -45.9 | `dtlb_cpf_rsp_s11[22]` | `u_prefetch_queue/u_verdict_fifo/storage_q[150]` |
 | `u_regs` | +773.9 | `apb_cpf_paddr_s0[10]` | `u_regs/regs_apb_prdata_s0[14]` |
 | `u_sample_table` | +234.9 | `u_sample_table/entry_total_q[91]` | `u_sample_table/entry_total_q[53]` |
-| `u_source_predictor` | +58.7 | `u_commit_ingest/lane_valid_s2[1]` | `u_source_predictor/confident_q[1]` |
-| `u_spatial.u_spatial_replay.u_issue` | +379.6 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.u_spatial_replay.u_issue/issue_parent_work[43]` |
-| `u_spatial.u_spatial_table` | +772.4 | `u_spatial.u_spatial_table/tag_s2[8]` | `u_spatial.u_spatial_table/evict_key_s3[13]` |
-| `u_stride_stream` | +277.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_stride_stream/stride_regs_events[87]` |
-| `cpf_top` | +445.0 | `u_commit_ingest/u_context/current_ctx[2]` | `u_spatial.spatial_regs_events[85]` |
+| `u_source_predictor` | +73.4 | `u_commit_ingest/ingest_all_lane_s2[434]` | `u_source_predictor/confident_q[1]` |
+| `u_spatial.u_spatial_replay.u_issue` | +345.3 | `u_commit_ingest/u_context/current_ctx[1]` | `u_spatial.u_spatial_replay.u_issue/issue_parent_work[73]` |
+| `u_spatial.u_spatial_table` | +810.7 | `u_spatial.u_spatial_table/region_s2[13]` | `u_spatial.u_spatial_table/gen_valid_q[5]` |
+| `u_stride_stream` | +266.3 | `u_commit_ingest/u_context/current_ctx[1]` | `u_stride_stream/stride_regs_events[87]` |
+| `cpf_top` | +394.5 | `u_commit_ingest/u_context/current_ctx[1]` | `u_spatial.spatial_regs_events[85]` |
 
 The parameter sweep below was run by the per-set targets of `make sweep` on the design and reference model of the previous revision of this README, before the demanded-entry rule, the friendly-producer fault rule and the theta_cov reset value of 32. It has not been run on this revision. The directed suite of that revision (53 tests) was run at each set by `make sweep-build-<set> SWEEP_TRACE_MODES=` and `make sweep-directed-<set>`, and the trace replays (the six kernels with the correlation engine on at seed 1, each checked by the port monitor and the reference model) by `make sweep-traces-<set>`, on the eight-core machine while other builds shared it (load average 12 to 35), so the times are not comparable between sets. The directed time adds the set's Verilator build and the run time of each test, and the replay time adds the run time of the six replays, without the trace testbench build.
 
@@ -176,7 +176,7 @@ Every missed target and every missing feature is listed here.
   - A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain.
   - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required.
 - The reference model's request check is slow when the block issues many requests that it refuses. On the design before the demanded-entry rule, the ptr_array replay with this model had not ended after seven minutes, with the time spent in the model's request check, against 38 to 64 s on the design with the rule. The cond_gather and csr_spmv replays on that earlier design ended and failed as they should, with 23 and 245 requests refused because a demand access of their line should have cancelled them.
-- Timing at 533 MHz is not met by the whole design as last measured. `make synth` gives a worst setup slack of -254.1 ps at the slow corner before placement (-271.9 ps on the design before the shared baseline blocks), from a chain context's state register to another context's successor register, after two attempts at the clock (the retiming of the last revision, and the restructured executor, extractor, table and detector of this one). Unit-level runs of the same flow met in every restructured unit (correlation table +33 ps, data extractor +212 ps, chain executor +133 ps, queue +200 ps, arbiter +103 ps, detector +188 ps, sample table +240 ps), so the remaining paths cross unit boundaries. The cells went from 604,619 to 436,702, and to 432,016 on this design. By its end point the failing path belongs to the chain executor, but it leaves the executor for the correlation table's lookup and comes back. Every other unit has positive slack before placement, the smallest in the data extractor (+43.8 ps) and the source predictor (+58.7 ps), and seven of the fifteen worst paths per unit start at the current-context register of the commit ingest. That path was then restructured (a shallow port grant, copies of the idle and EXEC1 states for the port requests, and the table's set read beside the compare), and the executor and the chain lookup were proved equivalent to the earlier ones with Yosys equivalence and SAT checks. A synthesis of the executor and the table alone, with the flow script and SDC of `make synth` on a wrapper that is not part of the repository, moved the path from -262.4 ps to +137.3 ps, with the wrapper's remaining negative paths starting at an input that the SDC delays by 469 ps and that the design drives from a flop. `make synth` has not been run on the design with this change, so whether the whole design meets 533 MHz is not known.
+- Timing at 533 MHz is not met by the whole design of this revision, after three attempts at the clock. `make synth` gives a worst setup slack of -45.9 ps at the slow corner before placement (total -4,077 ps), from the DTLB response input, which the SDC delays by a quarter of the clock (469 ps), to the storage of the queue's verdict FIFO. The FIFO takes a fifth write lane for the demanded-entry drops in this revision, and the path through the response checks and the placement of five lanes into the FIFO is now about 250 ps longer than before. The best figure is that of the design before the demanded-entry rule, the same design otherwise, which had no negative setup slack before placement (smallest +58.7 ps into the source predictor). That run was the first whole-design synthesis after the chain executor's cross-context path was restructured (a shallow port grant, copies of the idle and EXEC1 states, and the table's set read beside the compare), which took that path from -254.1 ps to +103.9 ps. A first version of the demanded drop gave -294.7 ps, from the ingest's context register through the context kill to the dropped entry's verdict, and selecting that verdict from flops only, with the kill gating just the drop, removed that path. Registering the demanded lane before the FIFO, or a FIFO that does not compact its lanes, would shorten the remaining path, and neither has been tried.
 - Storage of tables and queues is 3,469.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter, the late counters and the queue's 16 demanded bits (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 119.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Five units have been laid out and pass (table above). `cpf_sample_table` missed setup by 0.6 ps at one endpoint, and its net count after detailed routing (27,209) differs from global routing's (27,196), which the layout check counts as a failure. Whether the 13 extra nets are buffers added by the timing repair after global routing was not checked. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
