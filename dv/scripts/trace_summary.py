@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Print the stated targets from top_trace result lines (and a latency line)."""
-
 import argparse
-import bisect
-import statistics
 import sys
 
 COVERAGE_MIN = 40.0
@@ -30,168 +26,14 @@ def verdict(met):
     return "MET" if met else "MISSED"
 
 
-class SplitError(Exception):
-    pass
-
-
-SPLIT_ROWS = {
-    "outside": "right, loaded after the window",
-    "other_load": "wrong, loaded by another load only",
-    "no_load": "wrong, loaded by no later load",
-}
-
-
-def trace_loads(path, target_pcs):
-    """Record indices of the replayed loads, by virtual line, as the testbench numbers them."""
-    markers = {}
-    loads = []
-    index = 0
-    with open(path) as trace:
-        for number, line in enumerate(trace, 1):
-            if not line.strip() or line.startswith("#"):
-                continue
-            fields = line.split()
-            if len(fields) != 9:
-                raise SplitError(f"{path}:{number}: unparsed trace line")
-            kind, pc, _, _, _, value, addr = fields[:7]
-            if kind == "R" and value != "-" and int(value, 16) < 4:
-                markers[int(value, 16)] = index
-            elif kind in ("L", "A"):
-                loads.append((index, int(pc, 16), int(addr, 16) >> 6))
-            index += 1
-    if any(m not in markers for m in (1, 2, 3)):
-        raise SplitError(f"{path}: a region marker is missing")
-    any_load = {}
-    target = {}
-    target_runs = []
-    for index, pc, vline in loads:
-        if not markers[1] < index < markers[3]:
-            continue
-        any_load.setdefault(vline, []).append(index)
-        if pc in target_pcs:
-            target.setdefault(vline, []).append(index)
-            target_runs.append(index)
-    return any_load, target, target_runs
-
-
-def first_at(positions, start):
-    """First record index at or after start, or None."""
-    if not positions:
-        return None
-    k = bisect.bisect_left(positions, start)
-    return positions[k] if k < len(positions) else None
-
-
-def score_split(run_log, pf_log, trace):
-    """Split the unscored correlation requests of one run by where their line is loaded."""
-    results = [r for r in result_lines(run_log) if r.get("test") == "top_trace"]
-    if not results:
-        raise SplitError(f"{run_log}: no result line")
-    result = results[-1]
-    window = int(result["score_window"])
-    target_pcs = set()
-    with open(run_log) as log:
-        for line in log:
-            if line.startswith("CPF_TARGET "):
-                fields = dict(f.split("=", 1) for f in line.split()[1:] if "=" in f)
-                target_pcs.add(int(fields["pc"], 16))
-    if not target_pcs:
-        raise SplitError(f"{run_log}: no target load")
-    any_load, target, target_runs = trace_loads(trace, target_pcs)
-
-    counts = {"issued": 0, "scored": 0}
-    rows = {kind: {"requests": 0, "behind": 0, "distance": [], "records": [], "back": []}
-            for kind in SPLIT_ROWS}
-    with open(pf_log) as requests:
-        for number, line in enumerate(requests, 1):
-            if line.startswith("#") or not line.strip():
-                continue
-            fields = line.split()
-            if len(fields) != 12:
-                raise SplitError(f"{pf_log}:{number}: unparsed request line")
-            head, engine = int(fields[1]), int(fields[2])
-            vline = int(fields[5], 16)
-            measured, scored = int(fields[9]), int(fields[10])
-            if engine != 0 or not measured:
-                continue
-            counts["issued"] += 1
-            if scored:
-                counts["scored"] += 1
-                continue
-            positions = target.get(vline, [])
-            later = first_at(positions, head)
-            if later is not None and later < head + window:
-                raise SplitError(f"{pf_log}:{number}: unscored request that the trace scores")
-            if later is not None:
-                row = rows["outside"]
-                row["distance"].append(bisect.bisect_left(target_runs, later) -
-                                       bisect.bisect_left(target_runs, head))
-                row["records"].append(later - head)
-            elif first_at(any_load.get(vline), head) is not None:
-                row = rows["other_load"]
-            else:
-                row = rows["no_load"]
-            row["requests"] += 1
-
-            # a line that the target load read shortly before the request came too late
-            k = bisect.bisect_left(positions, head)
-            if k > 0 and positions[k - 1] >= head - window:
-                row["behind"] += 1
-                row["back"].append(bisect.bisect_left(target_runs, head) -
-                                   bisect.bisect_left(target_runs, positions[k - 1]))
-    if counts["issued"] != int(result["corr_issued"]) or \
-            counts["scored"] != int(result["corr_scored"]):
-        raise SplitError(f"{pf_log}: {counts['issued']} requests and {counts['scored']} scored, "
-                         f"the result line gives {result['corr_issued']} and "
-                         f"{result['corr_scored']}")
-    return result, window, counts, rows
-
-
-def spread(values):
-    if not values:
-        return "-"
-    middle = statistics.median(values)
-    return f"{min(values)} / {middle:.0f} / {max(values)}"
-
-
-def print_split(run_log, pf_log, trace):
-    result, window, counts, rows = score_split(run_log, pf_log, trace)
-    unscored = counts["issued"] - counts["scored"]
-    print(f"score split of {result['kernel']} (seed {result['seed']}, window {window}): "
-          f"{counts['issued']} correlation requests, {counts['scored']} scored, "
-          f"{unscored} not scored")
-    print(f"  {'unscored line':<34} {'requests':>8} {'ahead min/median/max':>24} "
-          f"{'read before':>11} {'behind min/median/max':>22}")
-    for kind, text in SPLIT_ROWS.items():
-        row = rows[kind]
-        print(f"  {text:<34} {row['requests']:>8} {spread(row['distance']):>24} "
-              f"{row['behind']:>11} {spread(row['back']):>22}")
-    print("  ahead and behind count executions of the target loads from the request to the next "
-          "and from the last read before it, within the window")
-
-
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser()
     parser.add_argument("logs", nargs="*", help="top_trace run logs")
     parser.add_argument("--latency", nargs="*", default=None,
                         help="logs holding 'CPF_RESULT test=latency trigger=KIND ... latency=N' lines")
-    parser.add_argument("--score-split", nargs=3, action="append", default=[],
-                        metavar=("RUN_LOG", "PF_LOG", "TRACE"),
-                        help="split the unscored correlation requests of one run, from its "
-                             "+pf_log request log and its trace")
     args = parser.parse_args()
-    if not args.logs and not args.score_split:
-        parser.error("no run log")
-
-    # the split reads the request log and the trace, and never changes the score
-    for run_log, pf_log, trace in args.score_split:
-        try:
-            print_split(run_log, pf_log, trace)
-        except (OSError, KeyError, ValueError, SplitError) as error:
-            print(f"score split of {run_log}: {error}", file=sys.stderr)
-            sys.exit(1)
     if not args.logs:
-        sys.exit(0)
+        parser.error("no run log")
 
     runs = {}
     missing = []
@@ -271,10 +113,11 @@ def main():
         figures = ", ".join(f"{kind} {latency[kind]}" if kind in latency else f"{kind} -"
                             for kind in LATENCY_TRIGGERS)
         if all(kind in latency for kind in LATENCY_TRIGGERS):
-            worst = max(latency[kind] for kind in LATENCY_TRIGGERS)
-            result = verdict(worst <= LATENCY_MAX)
+            result = verdict(max(latency[kind] for kind in LATENCY_TRIGGERS) <= LATENCY_MAX)
         else:
             result = "FAILED"
+            missing += [f"the latency logs ({kind})" for kind in LATENCY_TRIGGERS
+                        if kind not in latency]
         print(f"{'latency':<10} {'<= 12 cycles (worst)':<22} {figures:<28} {result}")
     else:
         print(f"{'latency':<10} {'<= 12 cycles (worst)':<22} {'measured by the directed tests':<28} -")
