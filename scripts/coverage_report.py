@@ -82,7 +82,7 @@ def main():
     for run in args.runs:
         status = os.path.join(args.status, run + ".txt")
         fields = open(status, encoding="utf-8").read().split() if os.path.isfile(status) else []
-        target, result = fields if len(fields) == 2 else (run, "missing")
+        target, result = fields if len(fields) == 2 else (run, "none")
         data = os.path.join(args.data, run + ".dat")
         if result == "FAIL" and target in known:
             known_runs += 1
@@ -90,7 +90,7 @@ def main():
             continue
         if result != "PASS":
             incomplete.add(run)
-            errors.append(f"test failed in {run} ({target}, status {result})")
+            errors.append(f"test failed in {run} ({target}, result {result})")
         if not os.path.isfile(data) or os.path.getsize(data) == 0:
             incomplete.add(run)
             errors.append(f"{run} produced no coverage data")
