@@ -37,6 +37,7 @@ def main():
 
     runs = {}
     missing = []
+    failed = False
     for path in args.logs:
         try:
             found = [r for r in result_lines(path) if r.get("test") == "top_trace"]
@@ -116,13 +117,12 @@ def main():
             result = verdict(max(latency[kind] for kind in LATENCY_TRIGGERS) <= LATENCY_MAX)
         else:
             result = "FAILED"
-            missing += [f"the latency logs ({kind})" for kind in LATENCY_TRIGGERS
-                        if kind not in latency]
+            failed = True
         print(f"{'latency':<10} {'<= 12 cycles (worst)':<22} {figures:<28} {result}")
     else:
         print(f"{'latency':<10} {'<= 12 cycles (worst)':<22} {'measured by the directed tests':<28} -")
 
-    failed = bool(missing) or not coverage or not noise
+    failed |= bool(missing) or not coverage or not noise
     for path in missing:
         print(f"no result line in {path}", file=sys.stderr)
     sys.exit(1 if failed else 0)
