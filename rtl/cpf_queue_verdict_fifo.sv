@@ -16,6 +16,7 @@ module cpf_queue_verdict_fifo
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned RANKS = LANES + 1;
 
   function automatic logic [PTR_W-1:0] wrap_add(input logic [PTR_W-1:0] base,
                                                 input logic [PTR_W-1:0] offset);
@@ -32,37 +33,79 @@ module cpf_queue_verdict_fifo
   logic [PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
   logic pop;
-  logic [LANES-1:0] push_accept;
-  logic [LANES-1:0][PTR_W-1:0] push_slot;
-  logic [PTR_W-1:0] tail_next;
   logic [COUNT_W-1:0] count_after_pop;
+  logic [COUNT_W-1:0] space;
+  logic [RANKS-1:0] rank_room;
+  logic [RANKS-1:0][PTR_W-1:0] rank_tail;
+  logic [RANKS-1:0][COUNT_W-1:0] rank_count;
+  logic [RANKS-1:0][DEPTH-1:0] rank_row;
+  logic [LANES:0][RANKS-1:0] lane_rank;
+  logic [LANES-1:0] push_accept;
+  logic [DEPTH-1:0][LANES-1:0] row_write;
+  logic [DEPTH-1:0][WIDTH-1:0] row_verdict;
+  logic [PTR_W-1:0] tail_next;
   logic [COUNT_W-1:0] count_next;
 
   assign pop = count_q != '0;
   assign count_after_pop = count_q - COUNT_W'(pop);
+  assign space = COUNT_W'(DEPTH) - count_after_pop;
 
-  // pack the pushes of this cycle behind the tail
+  // slot, count and room of each rank, from the flops
   always_comb begin
-    logic [  PTR_W-1:0] offset;
-    logic [COUNT_W-1:0] space;
-    offset = '0;
-    space = COUNT_W'(DEPTH) - count_after_pop;
-    count_next = count_after_pop;
-    fifo_queue_overflow = 1'b0;
-    for (int k = 0; k < LANES; k++) begin
-      push_slot[k]   = wrap_add(tail_q, offset);
-      push_accept[k] = 1'b0;
-      if (queue_fifo_push_valid[k]) begin
-        if (int'(offset) < int'(space)) begin
-          push_accept[k] = 1'b1;
-          offset = offset + 1'b1;
-          count_next = count_next + 1'b1;
-        end else begin
-          fifo_queue_overflow = 1'b1;
-        end
+    for (int j = 0; j < RANKS; j++) begin
+      rank_room[j]  = j < int'(space);
+      rank_tail[j]  = wrap_add(tail_q, PTR_W'(j));
+      rank_count[j] = count_after_pop + COUNT_W'(j);
+      for (int r = 0; r < DEPTH; r++) begin
+        rank_row[j][r] = rank_tail[j] == PTR_W'(r);
       end
     end
-    tail_next = wrap_add(tail_q, offset);
+  end
+
+  // pack the pushes of this cycle behind the tail
+  // Each lane's rank among the accepted pushes is kept one-hot and moves up by one mux a lane,
+  // so a late push valid reaches the storage enables through muxes rather than an adder chain.
+  always_comb begin
+    logic [RANKS-1:0] rank;
+    logic [RANKS-1:0] rank_next;
+    rank = RANKS'(1);
+    fifo_queue_overflow = 1'b0;
+    for (int k = 0; k < LANES; k++) begin
+      lane_rank[k] = rank;
+      push_accept[k] = queue_fifo_push_valid[k] && (|(rank & rank_room));
+      fifo_queue_overflow = fifo_queue_overflow ||
+          (queue_fifo_push_valid[k] && !(|(rank & rank_room)));
+      for (int j = 0; j < RANKS; j++) begin
+        rank_next[j] = rank[j] && !(queue_fifo_push_valid[k] && rank_room[j]);
+        if (j > 0) begin
+          rank_next[j] = rank_next[j] || (queue_fifo_push_valid[k] && rank[j-1] && rank_room[j-1]);
+        end
+      end
+      rank = rank_next;
+    end
+    lane_rank[LANES] = rank;
+  end
+
+  // the ranks of one cycle are distinct, so at most one lane writes a row
+  always_comb begin
+    for (int r = 0; r < DEPTH; r++) begin
+      row_verdict[r] = '0;
+      for (int k = 0; k < LANES; k++) begin
+        row_write[r][k] = 1'b0;
+        for (int j = 0; j < RANKS; j++) begin
+          row_write[r][k] = row_write[r][k] || (lane_rank[k][j] && rank_row[j][r]);
+        end
+        row_write[r][k] = row_write[r][k] && push_accept[k];
+        row_verdict[r]  = row_verdict[r] | (row_write[r][k] ? queue_fifo_push_verdict[k] : '0);
+      end
+    end
+
+    tail_next  = '0;
+    count_next = '0;
+    for (int j = 0; j < RANKS; j++) begin
+      tail_next  = tail_next | (lane_rank[LANES][j] ? rank_tail[j] : '0);
+      count_next = count_next | (lane_rank[LANES][j] ? rank_count[j] : '0);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,9 +125,9 @@ module cpf_queue_verdict_fifo
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      if (push_accept[k]) begin
-        storage_q[push_slot[k]] <= queue_fifo_push_verdict[k];
+    for (int r = 0; r < DEPTH; r++) begin
+      if (|row_write[r]) begin
+        storage_q[r] <= row_verdict[r];
       end
     end
     if (pop) begin

@@ -355,6 +355,11 @@ Same-cycle rules
   each cycle with both its verdicts. The FIFO holds 17, because every entry ends the life of a
   distinct candidate and only one candidate arrives a cycle, so at most the 16 live entries and
   the candidate of the cycle can wait.
+* The FIFO keeps the rank of each lane among the accepted pushes of the cycle one-hot, and
+  each lane moves it up by one 2:1 mux. The slot, count and room of every rank are decoded
+  from the pointer and count flops beforehand, so a late lane valid (the response lane follows
+  the DTLB response port) reaches the storage write enables through those muxes and an AND-OR
+  with the decoded slots, not through an adder chain and a slot decode.
 
 Events
 ------
