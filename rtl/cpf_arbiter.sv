@@ -285,16 +285,11 @@ module cpf_arbiter
       upper_eligible[i] = request_eligible[i] && (INPUT_W'(i) >= pointer_q);
     end
     grant = '0;
-    grant_index = '0;
     grant_valid = |request_eligible;
     if (|upper_eligible) begin
-      for (int i = INPUTS - 1; i >= 0; i--) begin
-        if (upper_eligible[i]) grant_index = INPUT_W'(i);
-      end
+      grant_index = INPUT_W'(cpf_lowest_index(PICK_W'(upper_eligible)));
     end else begin
-      for (int i = INPUTS - 1; i >= 0; i--) begin
-        if (request_eligible[i]) grant_index = INPUT_W'(i);
-      end
+      grant_index = INPUT_W'(cpf_lowest_index(PICK_W'(request_eligible)));
     end
     if (grant_valid) grant[grant_index] = 1'b1;
   end

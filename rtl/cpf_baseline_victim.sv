@@ -1,4 +1,6 @@
-module cpf_baseline_victim #(
+module cpf_baseline_victim
+  import cpf_pkg::*;
+#(
     parameter  int unsigned ENTRIES = 16,
     parameter  int unsigned LANES   = 2,
     localparam int unsigned IDX_W   = $clog2(ENTRIES)
@@ -37,11 +39,9 @@ module cpf_baseline_victim #(
         victim_table_index_s2 = candidate;
       end
     end
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (!table_victim_valid[entry]) begin
-        victim_table_free_s2  = 1'b1;
-        victim_table_index_s2 = IDX_W'(entry);
-      end
+    if (!(&table_victim_valid)) begin
+      victim_table_free_s2  = 1'b1;
+      victim_table_index_s2 = IDX_W'(cpf_lowest_index(PICK_W'(~table_victim_valid)));
     end
   end
 

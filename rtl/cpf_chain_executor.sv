@@ -168,26 +168,14 @@ module cpf_chain_executor
 
   // intake to the lowest idle context
   always_comb begin
-    idle_any_s3   = 1'b0;
-    idle_index_s3 = '0;
-    for (int index = CHAIN_CONTEXTS - 1; index >= 0; index--) begin
-      if (context_idle_s3[index]) begin
-        idle_any_s3   = 1'b1;
-        idle_index_s3 = CTX_IDX_W'(index);
-      end
-    end
+    idle_any_s3   = |context_idle_s3;
+    idle_index_s3 = CTX_IDX_W'(cpf_lowest_index(PICK_W'(context_idle_s3)));
   end
 
   // waiting forks go first, lowest context first, then the queue head, then the arriving start
   always_comb begin
-    fork_any_s3   = 1'b0;
-    fork_index_s3 = '0;
-    for (int index = CHAIN_CONTEXTS - 1; index >= 0; index--) begin
-      if (context_fork_pending_s3[index]) begin
-        fork_any_s3   = 1'b1;
-        fork_index_s3 = CTX_IDX_W'(index);
-      end
-    end
+    fork_any_s3   = |context_fork_pending_s3;
+    fork_index_s3 = CTX_IDX_W'(cpf_lowest_index(PICK_W'(context_fork_pending_s3)));
   end
 
   assign intake_from_fork_s3 = fork_any_s3 && context_fork_valid_s3[fork_index_s3];

@@ -50,14 +50,8 @@ module cpf_ct_edge
                                                    input logic [CT_WAYS-1:0][WAY_W-1:0] age);
     logic [WAY_W-1:0] best;
     logic found;
-    best  = '0;
-    found = 1'b0;
-    for (int way = 0; way < CT_WAYS; way++) begin
-      if (!found && !valid[way]) begin
-        best  = WAY_W'(way);
-        found = 1'b1;
-      end
-    end
+    best  = WAY_W'(cpf_lowest_index(PICK_W'(~valid)));
+    found = !(&valid);
     if (!found) begin
       for (int way = 1; way < CT_WAYS; way++) begin
         if (conf[way] < conf[best] || (conf[way] == conf[best] && age[way] > age[best])) begin

@@ -71,16 +71,9 @@ module cpf_ct_lookup
 
     // lowest matching way
     always_comb begin
-      way_first = '0;
-      way_index = '0;
+      way_first = CT_WAYS'(cpf_lowest_onehot(PICK_W'(way_match)));
+      way_index = WAY_W'(cpf_lowest_index(PICK_W'(way_match)));
       way_count = '0;
-      for (int way = CT_WAYS - 1; way >= 0; way--) begin
-        if (way_match[way]) begin
-          way_first = '0;
-          way_first[way] = 1'b1;
-          way_index = WAY_W'(way);
-        end
-      end
       for (int way = 0; way < CT_WAYS; way++) begin
         way_count = way_count + (WAY_W + 1)'(way_match[way]);
       end

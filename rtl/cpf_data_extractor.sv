@@ -49,15 +49,6 @@ module cpf_data_extractor
     cpf_slot_t [SLOTS-1:0] slot;
   } root_t;
 
-  function automatic logic [LINE_OFF_W-1:0] first_offset(input logic [LINE_BYTES-1:0] offsets);
-    logic [LINE_OFF_W-1:0] offset;
-    offset = '0;
-    for (int index = LINE_BYTES - 1; index >= 0; index--) begin
-      if (offsets[index]) offset = LINE_OFF_W'(index);
-    end
-    return offset;
-  endfunction
-
   function automatic logic context_live(input logic [CTX_W-1:0] ctx, input logic [PRIV_W-1:0] priv,
                                         input logic flush, input logic [CTX_W-1:0] current_ctx,
                                         input logic [PRIV_W-1:0] current_priv);
@@ -315,7 +306,7 @@ module cpf_data_extractor
   logic [XLEN-1:0] select_value_s2;
 
   assign select_job_s2 = buffer_any_s2 ? buffer_q[buffer_head_s2] : new_job_s2;
-  assign select_offset_s2 = first_offset(select_job_s2.offsets);
+  assign select_offset_s2 = cpf_lowest_index(select_job_s2.offsets);
   assign select_rest_s2 = select_job_s2.offsets & ~(LINE_BYTES'(1) << select_offset_s2);
 
   cpf_extractor_word_select u_select (

@@ -42,14 +42,8 @@ module cpf_detector_walk
 
   // lowest marked node first, which is program order
   always_comb begin
-    pick_w0  = '0;
+    pick_w0  = NODE_ENTRIES'(cpf_lowest_onehot(PICK_W'(pending_q)));
     child_w0 = '0;
-    for (int e = NODE_ENTRIES - 1; e >= 0; e--) begin
-      if (pending_q[e]) begin
-        pick_w0 = '0;
-        pick_w0[e] = 1'b1;
-      end
-    end
     for (int e = 0; e < NODE_ENTRIES; e++) begin
       if (pick_w0[e]) begin
         child_w0 = child_w0 | build_walk_node[e];

@@ -101,13 +101,8 @@ module cpf_ingest_context
       end
     end
 
-    any_invalid_s1   = ~&map_valid_q;
-    first_invalid_s1 = '0;
-    for (int e = ASID_MAP_ENTRIES - 1; e >= 0; e--) begin
-      if (!map_valid_q[e]) begin
-        first_invalid_s1 = CTX_W'(e);
-      end
-    end
+    any_invalid_s1 = ~&map_valid_q;
+    first_invalid_s1 = CTX_W'(cpf_lowest_index(PICK_W'(~map_valid_q)));
 
     lru_index_s1 = '0;
     fallback_index_s1 = '0;

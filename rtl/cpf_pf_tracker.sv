@@ -141,13 +141,7 @@ module cpf_pf_tracker
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
       merge_match[i] = valid_q[i] && !entry_freed[i] && (entry_q[i].pline == alloc.pline);
     end
-    free_onehot = '0;
-    for (int i = TRACKER_ENTRIES - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        free_onehot = '0;
-        free_onehot[i] = 1'b1;
-      end
-    end
+    free_onehot = TRACKER_ENTRIES'(cpf_lowest_onehot(PICK_W'(~valid_q)));
     alloc_merge = queue_tracker_alloc_valid_s12 && !alloc_stale && (|merge_match);
     alloc_write = queue_tracker_alloc_valid_s12 && !alloc_stale && !(|merge_match) &&
         (|free_onehot);

@@ -117,6 +117,10 @@ package cpf_pkg;
   localparam int unsigned EVENT_INC_W = 4;
   localparam int unsigned COUNTER_W = 32;
 
+  // widest vector of a lowest-bit pick (the byte offsets of a line)
+  localparam int unsigned PICK_W = 64;
+  localparam int unsigned PICK_IDX_W = $clog2(PICK_W);
+
   // privilege levels
   localparam logic [PRIV_W-1:0] PRIV_U = 2'd0;
   localparam logic [PRIV_W-1:0] PRIV_S = 2'd1;
@@ -702,6 +706,32 @@ package cpf_pkg;
     logic [FILTER_HASH_W-1:0] fold;
     fold = vline[15:0] ^ vline[31:16] ^ {vline[41:32], 6'b000000} ^ {13'd0, ctx};
     return fold;
+  endfunction
+
+  // lowest set bit, one-hot and as an index
+  // A narrower vector is passed zero-extended, so its upper bits never win, and the result is
+  // cut back to the vector's width.
+  function automatic logic [PICK_W-1:0] cpf_lowest_onehot(input logic [PICK_W-1:0] bits);
+    logic [PICK_W-1:0] onehot;
+    onehot = '0;
+    for (int i = PICK_W - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        onehot = '0;
+        onehot[i] = 1'b1;
+      end
+    end
+    return onehot;
+  endfunction
+
+  function automatic logic [PICK_IDX_W-1:0] cpf_lowest_index(input logic [PICK_W-1:0] bits);
+    logic [PICK_IDX_W-1:0] index;
+    index = '0;
+    for (int i = PICK_W - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = PICK_IDX_W'(i);
+      end
+    end
+    return index;
   endfunction
 
 endpackage

@@ -213,13 +213,7 @@ module cpf_prefetch_queue
       duplicate_match[i] = candidate_context_match && (line_match[i] || hash_match[i]);
       attach_target[i] = candidate_context_match && line_match[i] && !entry_hop[i];
     end
-    free_onehot = '0;
-    for (int i = QUEUE_ENTRIES - 1; i >= 0; i--) begin
-      if (!entry_live[i]) begin
-        free_onehot = '0;
-        free_onehot[i] = 1'b1;
-      end
-    end
+    free_onehot = QUEUE_ENTRIES'(cpf_lowest_onehot(PICK_W'(~entry_live)));
   end
 
   assign queue_full = &entry_live;

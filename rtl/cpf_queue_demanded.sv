@@ -86,16 +86,10 @@ module cpf_queue_demanded
 
   always_comb begin
     droppable = demanded_queue_demanded & queue_demanded_ready & ~queue_demanded_presented;
-    demanded_queue_pick_onehot = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (droppable[i]) begin
-        demanded_queue_pick_onehot = '0;
-        demanded_queue_pick_onehot[i] = 1'b1;
-      end
-    end
+    demanded_queue_pick_onehot = ENTRIES'(cpf_lowest_onehot(PICK_W'(droppable)));
   end
 
   assign demanded_queue_drop_onehot = queue_demanded_kill ? '0 : demanded_queue_pick_onehot;
-  assign demanded_queue_drop_valid = (|demanded_queue_pick_onehot) && !queue_demanded_kill;
+  assign demanded_queue_drop_valid  = (|demanded_queue_pick_onehot) && !queue_demanded_kill;
 
 endmodule

@@ -117,13 +117,8 @@ module cpf_source_predictor
       end
     end
 
-    any_invalid_s4   = ~&valid_q;
-    first_invalid_s4 = '0;
-    for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
-      if (!valid_q[e]) begin
-        first_invalid_s4 = SP_IDX_W'(e);
-      end
-    end
+    any_invalid_s4 = ~&valid_q;
+    first_invalid_s4 = SP_IDX_W'(cpf_lowest_index(PICK_W'(~valid_q)));
     victim_s4 = any_invalid_s4 ? first_invalid_s4 : oldest_index_s4;
   end
 

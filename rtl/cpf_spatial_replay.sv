@@ -49,12 +49,7 @@ module cpf_spatial_replay
 
   // lowest line first
   always_comb begin
-    next_line = '0;
-    for (int line = SPATIAL_REGION_LINES - 1; line >= 0; line--) begin
-      if (work_q.mask[line]) begin
-        next_line = REGION_OFF_W'(line);
-      end
-    end
+    next_line = REGION_OFF_W'(cpf_lowest_index(PICK_W'(work_q.mask)));
     next_bit = '0;
     next_bit[next_line] = 1'b1;
     work_next = work_q;

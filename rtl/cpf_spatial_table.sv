@@ -314,11 +314,9 @@ module cpf_spatial_table
         pattern_index_s3 = pattern_index_s3 | PATTERN_IDX_W'(entry);
       end
     end
-    for (int entry = SPATIAL_PATTERN_ENTRIES - 1; entry >= 0; entry--) begin
-      if (!pattern_valid_q[entry]) begin
-        pattern_free_s3 = 1'b1;
-        pattern_free_index_s3 = PATTERN_IDX_W'(entry);
-      end
+    if (!(&pattern_valid_q)) begin
+      pattern_free_s3 = 1'b1;
+      pattern_free_index_s3 = PATTERN_IDX_W'(cpf_lowest_index(PICK_W'(~pattern_valid_q)));
     end
     evict_trigger_bit_s3 = '0;
     evict_trigger_bit_s3[evict_key_s3.offset] = 1'b1;
