@@ -626,6 +626,25 @@ package cpf_pkg;
     cpf_track_trigger_t trigger;
   } cpf_track_t;
 
+  // prefetch queue entry
+  // Line holds va[47:6] until the DTLB answers and the physical line after. va[47:6] fixes
+  // every upper bit of a canonical address, and the filter hash stands in for the virtual
+  // line once it is gone. Context and privilege are not stored, because every live entry
+  // carries the context and privilege that the queue registered from the broadcast.
+  typedef struct packed {
+    logic [PLINE_W-1:0] line;
+    logic [FILTER_HASH_W-1:0] hash;
+    cpf_requester_e requester;
+    cpf_level_e level;
+    logic probation;
+    logic root_valid;
+    logic [CT_IDX_W-1:0] root_index;
+    logic late_report;
+    logic trigger_valid;
+    cpf_track_trigger_t trigger;
+    logic track_only;
+  } cpf_queue_entry_t;
+
   // compressed PC: 10-bit xor fold of pc[47:1]
   function automatic logic [CPC_W-1:0] cpf_cpc(input logic [VA_W-1:0] pc);
     logic [CPC_W-1:0] fold;

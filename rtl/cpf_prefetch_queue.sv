@@ -56,27 +56,6 @@ module cpf_prefetch_queue
   localparam int unsigned SELECT_PRESENT = 1;
   localparam int unsigned SELECT_TRACK = 2;
   localparam int unsigned SELECT_RECHECK = 3;
-  localparam int unsigned VERDICT_LANES = 5;
-  localparam int unsigned VERDICT_ISSUE = 0;
-  localparam int unsigned VERDICT_RESPONSE = 1;
-  localparam int unsigned VERDICT_PROBE = 2;
-  localparam int unsigned VERDICT_DEMANDED = 3;
-  localparam int unsigned VERDICT_INSERT = 4;
-
-  // what one candidate reports to the correlation table when it leaves
-  typedef enum logic [2:0] {
-    REPORT_INCREMENT         = 3'd0,
-    REPORT_INCREMENT_ON_TIME = 3'd1,
-    REPORT_ON_TIME           = 3'd2,
-    REPORT_DECREMENT         = 3'd3,
-    REPORT_RESTORE           = 3'd4,
-    REPORT_LATE              = 3'd5
-  } report_e;
-
-  typedef struct packed {
-    report_e kind;
-    logic [CT_IDX_W-1:0] index;
-  } report_t;
 
   typedef enum logic [1:0] {
     ENTRY_FREE    = 2'd0,
@@ -84,24 +63,6 @@ module cpf_prefetch_queue
     ENTRY_PROBING = 2'd2,
     ENTRY_READY   = 2'd3
   } entry_state_e;
-
-  // Line holds va[47:6] until the DTLB answers and the physical line after. va[47:6] fixes
-  // every upper bit of a canonical address, and the filter hash stands in for the virtual
-  // line once it is gone. Context and privilege are not stored, because every live entry
-  // carries the registered broadcast (control_ctx_q, control_priv_q).
-  typedef struct packed {
-    logic [PLINE_W-1:0] line;
-    logic [FILTER_HASH_W-1:0] hash;
-    cpf_requester_e requester;
-    cpf_level_e level;
-    logic probation;
-    logic root_valid;
-    logic [CT_IDX_W-1:0] root_index;
-    logic late_report;
-    logic trigger_valid;
-    cpf_track_trigger_t trigger;
-    logic track_only;
-  } queue_entry_t;
 
   function automatic logic [ENTRY_IDX_W-1:0] onehot_index(input logic [QUEUE_ENTRIES-1:0] onehot);
     logic [ENTRY_IDX_W-1:0] index;
@@ -115,17 +76,16 @@ module cpf_prefetch_queue
   entry_state_e [QUEUE_ENTRIES-1:0] state_q;
   logic [QUEUE_ENTRIES-1:0] presented_q;
   logic [QUEUE_ENTRIES-1:0] recheck_q;
-  queue_entry_t [QUEUE_ENTRIES-1:0] entry_q;
+  cpf_queue_entry_t [QUEUE_ENTRIES-1:0] entry_q;
 
   // views of shared structs and entries, each read only in part
   /* verilator lint_off UNUSEDSIGNAL */
   cpf_control_t control;
   cpf_candidate_t candidate;
-  queue_entry_t response_entry;
-  queue_entry_t issue_entry;
-  queue_entry_t track_entry;
-  queue_entry_t check_entry;
-  queue_entry_t drop_entry;
+  cpf_queue_entry_t response_entry;
+  cpf_queue_entry_t issue_entry;
+  cpf_queue_entry_t check_entry;
+  cpf_queue_entry_t drop_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign control = ingest_all_control_s2;
@@ -184,110 +144,40 @@ module cpf_prefetch_queue
   end
 
   // insertion checks
-  logic [LINE_TAG_W-1:0] candidate_line;
-  logic [VPN_W-1:0] candidate_vpn;
-  logic [FILTER_HASH_W-1:0] candidate_hash;
-  logic candidate_context_match;
-  logic [QUEUE_ENTRIES-1:0] line_match;
-  logic [QUEUE_ENTRIES-1:0] hash_match;
-  logic [QUEUE_ENTRIES-1:0] duplicate_match;
-  logic [QUEUE_ENTRIES-1:0] attach_target;
   logic [QUEUE_ENTRIES-1:0] free_onehot;
-  logic queue_full;
-
-  assign candidate = arbiter_queue_candidate_s9;
-  assign candidate_line = candidate.addr[SV48_VA_W-1:LINE_OFF_W];
-  assign candidate_vpn = candidate.addr[SV48_VA_W-1:PAGE_OFF_W];
-  assign candidate_hash = cpf_filter_hash(candidate.addr[VA_W-1:LINE_OFF_W], candidate.ctx);
-
-  assign candidate_context_match = candidate.ctx == control_ctx_q;
-
-  // A translated entry keeps only the filter hash of its virtual line and is matched by it,
-  // so a continuation attaches to untranslated entries only, on the full line.
-  always_comb begin
-    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
-      line_match[i] = entry_live[i] && !entry_ready[i] && !entry_q[i].probation &&
-          (entry_q[i].line[LINE_TAG_W-1:0] == candidate_line);
-      hash_match[i] = entry_ready[i] && !entry_q[i].probation &&
-          (entry_q[i].hash == candidate_hash);
-      duplicate_match[i] = candidate_context_match && (line_match[i] || hash_match[i]);
-      attach_target[i] = candidate_context_match && line_match[i] && !entry_hop[i];
-    end
-    free_onehot = QUEUE_ENTRIES'(cpf_lowest_onehot(PICK_W'(~entry_live)));
-  end
-
-  assign queue_full = &entry_live;
-
-  logic insert_flushed;
-  logic insert_context;
-  logic insert_noncanonical;
-  logic insert_first_page;
-  logic insert_page_cross;
-  logic insert_duplicate_queue;
-  logic insert_duplicate_line;
-  logic insert_checked;
   logic insert_new;
-  logic insert_track_only;
   logic insert_allocate;
   logic [QUEUE_ENTRIES-1:0] allocate_onehot;
-  logic attach_hop;
+  cpf_queue_entry_t insert_entry;
   logic [QUEUE_ENTRIES-1:0] attach_onehot;
+  logic insert_flushed;
+  logic insert_decrement;
   cpf_event_e insert_event;
-  queue_entry_t insert_entry;
 
-  always_comb begin
-    insert_flushed = control.flush ||
-        (control.invalidate && (candidate.ctx == control.invalidate_ctx));
-    insert_context = (candidate.ctx != control.ctx) || (candidate.priv != control.priv);
-    insert_noncanonical = !cpf_canonical(candidate.addr);
-    insert_first_page = candidate.addr[VA_W-1:PAGE_OFF_W] == '0;
-    insert_page_cross = (candidate.engine != ENGINE_CORR) && !regs_all_cfg.page_cross_allow &&
-        candidate.page_cross;
-    insert_duplicate_queue = !candidate.probation && (|duplicate_match);
-    insert_duplicate_line = candidate_context_match && (|line_match);
+  assign candidate = arbiter_queue_candidate_s9;
 
-    insert_checked = arbiter_queue_valid_s9 && !insert_flushed && !insert_context &&
-        !insert_noncanonical && !insert_first_page && !insert_page_cross;
-    insert_new = insert_checked && !insert_duplicate_queue && !queue_full;
-
-    // a hop at l1 that meets only translated entries by hash keeps its continuation in a
-    // track-only entry, since the hash cannot tell whether the line is its own
-    insert_track_only = insert_checked && insert_duplicate_queue && !insert_duplicate_line &&
-        candidate.hop_valid && (candidate.level == LEVEL_L1) && !queue_full;
-    insert_allocate = insert_new || insert_track_only;
-    allocate_onehot = insert_allocate ? free_onehot : '0;
-
-    // a hop that duplicates an untranslated line hands its continuation to that entry
-    attach_hop = insert_checked && !candidate.probation && candidate.hop_valid && (|attach_target);
-    attach_onehot = attach_hop ? attach_target : '0;
-
-    if (insert_context) begin
-      insert_event = EV_CONTEXT;
-    end else if (insert_noncanonical) begin
-      insert_event = EV_NONCANONICAL;
-    end else if (insert_first_page) begin
-      insert_event = EV_FIRST_PAGE;
-    end else if (insert_page_cross) begin
-      insert_event = EV_PAGE_CROSS;
-    end else if (insert_duplicate_queue) begin
-      insert_event = EV_DUP_QUEUE;
-    end else begin
-      insert_event = EV_QUEUE_FULL;
-    end
-
-    insert_entry.line = PLINE_W'(candidate_line);
-    insert_entry.hash = candidate_hash;
-    insert_entry.requester = cpf_candidate_requester(candidate.engine, candidate.trigger);
-    insert_entry.level = candidate.level;
-    insert_entry.probation = candidate.probation;
-    insert_entry.root_valid = candidate.root_valid;
-    insert_entry.root_index = candidate.root_index;
-    insert_entry.late_report = candidate.late_report;
-    insert_entry.trigger_valid = candidate.hop_valid || candidate.friendly_valid;
-    insert_entry.trigger = candidate.hop_valid ? cpf_track_hop(candidate.hop) :
-        cpf_track_friendly(candidate.friendly);
-    insert_entry.track_only = insert_track_only;
-  end
+  cpf_queue_insert #(
+      .ENTRIES(QUEUE_ENTRIES)
+  ) u_insert (
+      .regs_all_cfg(regs_all_cfg),
+      .ingest_all_control_s2(ingest_all_control_s2),
+      .queue_insert_entry(entry_q),
+      .queue_insert_ctx(control_ctx_q),
+      .queue_insert_live(entry_live),
+      .queue_insert_ready(entry_ready),
+      .queue_insert_hop(entry_hop),
+      .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
+      .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
+      .insert_queue_free_onehot_s9(free_onehot),
+      .insert_queue_new_s9(insert_new),
+      .insert_queue_allocate_s9(insert_allocate),
+      .insert_queue_allocate_onehot_s9(allocate_onehot),
+      .insert_queue_entry_s9(insert_entry),
+      .insert_queue_attach_onehot_s9(attach_onehot),
+      .insert_queue_flushed_s9(insert_flushed),
+      .insert_queue_decrement_s9(insert_decrement),
+      .insert_queue_event_s9(insert_event)
+  );
 
   // entry selection by age
   // The masks leave out the kill, which is applied to each selection's fire instead, so the age
@@ -349,9 +239,9 @@ module cpf_prefetch_queue
       probe_req.priv = control_priv_q;
       probe_line = entry_q[probe_select_index].line[PAGE_LINE_W-1:0];
     end else begin
-      probe_req.vpn = candidate_vpn;
+      probe_req.vpn = candidate.addr[SV48_VA_W-1:PAGE_OFF_W];
       probe_req.priv = candidate.priv;
-      probe_line = candidate_line[PAGE_LINE_W-1:0];
+      probe_line = candidate.addr[PAGE_OFF_W-1:LINE_OFF_W];
     end
   end
 
@@ -453,168 +343,104 @@ module cpf_prefetch_queue
   // dtlb response checks
   logic [PLINE_W-1:0] response_pline;
   logic response_active;
-  logic response_enabled;
-  logic response_inside;
   logic response_hit;
-  logic response_miss;
   logic response_fault;
-  logic response_disabled;
   logic response_window;
   logic response_probation;
   logic response_track;
-  logic response_duplicate;
   logic response_ready;
-  logic [QUEUE_ENTRIES-1:0] response_line_match;
-  logic alloc_line_match;
   cpf_event_e response_event;
 
   assign response_entry = entry_q[response_index];
-  assign response_pline = {dtlb_queue_rsp_s11.ppn, response_entry.line[PAGE_LINE_W-1:0]};
-  assign response_active = dtlb_queue_rsp_valid_s11 && response_live &&
-      !entry_killed[response_index];
 
-  cpf_queue_window_check u_response_window (
+  cpf_queue_response #(
+      .ENTRIES(QUEUE_ENTRIES)
+  ) u_response (
       .regs_all_cfg(regs_all_cfg),
-      .queue_window_ppn(dtlb_queue_rsp_s11.ppn),
-      .queue_window_engine(cpf_requester_engine(response_entry.requester)),
-      .window_queue_enabled(response_enabled),
-      .window_queue_inside(response_inside)
+      .queue_response_entries(entry_q),
+      .queue_response_entry_s11(response_entry),
+      .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
+      .queue_response_ready(entry_ready),
+      .queue_response_live_s11(response_live),
+      .queue_response_killed_s11(entry_killed[response_index]),
+      .dtlb_queue_rsp_valid_s11(dtlb_queue_rsp_valid_s11),
+      .dtlb_queue_rsp_s11(dtlb_queue_rsp_s11),
+      .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
+      .queue_tracker_check_valid_s11(queue_tracker_check_valid_s11),
+      .queue_tracker_check_pline_s11(queue_tracker_check_pline_s11),
+      .tracker_queue_check_hit_s11(tracker_queue_check_hit_s11),
+      .response_queue_pline_s11(response_pline),
+      .response_queue_active_s11(response_active),
+      .response_queue_hit_s11(response_hit),
+      .response_queue_fault_s11(response_fault),
+      .response_queue_window_s11(response_window),
+      .response_queue_probation_s11(response_probation),
+      .response_queue_track_s11(response_track),
+      .response_queue_ready_s11(response_ready),
+      .response_queue_event_s11(response_event)
   );
 
-  // the tracker check is driven from the dtlb response port, not from a flop, because a
-  // register here would cost the request cycle
-  assign queue_tracker_check_valid_s11 = dtlb_queue_rsp_valid_s11 && response_live &&
-      (dtlb_queue_rsp_s11.status == TLB_HIT);
-  assign queue_tracker_check_pline_s11 = response_pline;
-
-  always_comb begin
-    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
-      response_line_match[i] = entry_ready[i] && !entry_q[i].track_only &&
-          (entry_q[i].line == response_pline);
-    end
-    alloc_line_match = queue_tracker_alloc_valid_s12 &&
-        (queue_tracker_alloc_s12.pline == response_pline);
-
-    response_hit = response_active && (dtlb_queue_rsp_s11.status == TLB_HIT);
-    response_miss = response_active && (dtlb_queue_rsp_s11.status == TLB_MISS);
-    response_fault = response_active && !response_hit && !response_miss;
-    response_disabled = response_hit && !response_enabled;
-    response_window = response_hit && response_enabled && !response_inside;
-    response_probation = response_hit && response_enabled && response_inside &&
-        response_entry.probation;
-    response_track = response_hit && response_enabled && response_inside &&
-        !response_entry.probation && response_entry.track_only;
-    response_duplicate = response_hit && response_enabled && response_inside &&
-        !response_entry.probation && !response_entry.track_only &&
-        ((|response_line_match) || alloc_line_match || tracker_queue_check_hit_s11);
-    response_ready = response_hit && response_enabled && response_inside &&
-        !response_entry.probation && !response_entry.track_only && !response_duplicate;
-
-    if (response_miss) begin
-      response_event = EV_TLB_MISS;
-    end else if (response_fault) begin
-      response_event = EV_TLB_FAULT;
-    end else if (response_disabled) begin
-      response_event = EV_DISABLED;
-    end else if (response_window) begin
-      response_event = EV_WINDOW;
-    end else if (response_probation) begin
-      response_event = EV_PROBATION;
-    end else begin
-      response_event = EV_DUP_QUEUE;
-    end
-  end
-
-  // request port
-  logic port_valid_q;
-  logic port_cancel_q;
-  logic [ENTRY_IDX_W-1:0] port_index_q;
-  logic [CTX_W-1:0] port_ctx_q;
-  logic [PRIV_W-1:0] port_priv_q;
-  cpf_request_t port_req_q;
-  logic port_kill;
-  logic port_flush_cancel;
-  logic port_late_cancel;
-  logic port_cancel;
-  logic port_accept;
-  logic port_issue;
-  logic port_late_accept;
-  logic port_room;
+  // request port and tracker allocation
   logic port_load_entry;
   logic port_load_bypass;
+  logic [ENTRY_IDX_W-1:0] port_index_q;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CTX_W-1:0] port_ctx_q;
+  logic [PRIV_W-1:0] port_priv_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic port_accept;
+  logic port_flush_cancel;
+  logic port_issue;
+  logic port_late_accept;
+  logic track_fire;
   logic [ENTRY_IDX_W-1:0] present_index;
 
-  assign port_kill = control.flush || (port_ctx_q != control.ctx) ||
-      (port_priv_q != control.priv) ||
-      (control.invalidate && (port_ctx_q == control.invalidate_ctx));
-  assign port_flush_cancel = port_valid_q && (port_cancel_q || port_kill);
-
-  // the entry stays live and demanded until the request is taken, unless a kill frees it, and
-  // the kill then holds cancel through port_cancel_q
-  assign port_late_cancel = port_valid_q && presented_q[port_index_q] && demanded[port_index_q];
-  assign port_cancel = port_flush_cancel || port_late_cancel;
-  assign port_accept = port_valid_q && l1_queue_req_ready_s12;
-  assign port_issue = port_accept && !port_cancel;
-  assign port_late_accept = port_accept && !port_flush_cancel && port_late_cancel;
-
-  // nothing new is presented while a control or window write waits, nor in the
-  // cycle its new setting first applies, when the recheck flags are still being set
-  assign port_room = (!port_valid_q || port_accept) && !regs_queue_hold_req &&
-      !regs_queue_cfg_changed;
-  assign port_load_entry = port_room && select_any[SELECT_PRESENT];
-  assign port_load_bypass = port_room && !select_any[SELECT_PRESENT] && response_ready &&
-      !demanded[response_index];
   assign present_index = onehot_index(select_onehot[SELECT_PRESENT]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_valid_q <= 1'b0;
-      port_cancel_q <= 1'b0;
-      port_index_q <= '0;
-      port_ctx_q <= '0;
-      port_priv_q <= '0;
-    end else if (port_load_entry || port_load_bypass) begin
-      port_valid_q <= 1'b1;
-      port_cancel_q <= 1'b0;
-      port_index_q <= port_load_entry ? present_index : response_index;
-      port_ctx_q <= control_ctx_q;
-      port_priv_q <= control_priv_q;
-    end else if (port_accept) begin
-      port_valid_q  <= 1'b0;
-      port_cancel_q <= 1'b0;
-    end else if (port_kill) begin
-      port_cancel_q <= port_valid_q;
-    end
-  end
+  cpf_queue_port #(
+      .ENTRIES(QUEUE_ENTRIES)
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ingest_all_control_s2(ingest_all_control_s2),
+      .queue_port_ctx(control_ctx_q),
+      .queue_port_priv(control_priv_q),
+      .queue_port_entry(entry_q),
+      .queue_port_presented(presented_q),
+      .queue_port_demanded(demanded),
+      .queue_port_present_valid(select_any[SELECT_PRESENT]),
+      .queue_port_present_index(present_index),
+      .queue_port_bypass_valid(response_ready),
+      .queue_port_bypass_index(response_index),
+      .queue_port_bypass_pline(response_pline),
+      .queue_port_track_valid(select_any[SELECT_TRACK]),
+      .queue_port_track_index(onehot_index(select_onehot[SELECT_TRACK])),
+      .port_queue_load_entry(port_load_entry),
+      .port_queue_load_bypass(port_load_bypass),
+      .port_queue_index_s12(port_index_q),
+      .port_queue_ctx_s12(port_ctx_q),
+      .port_queue_priv_s12(port_priv_q),
+      .port_queue_accept_s12(port_accept),
+      .port_queue_flush_cancel_s12(port_flush_cancel),
+      .port_queue_issue_s12(port_issue),
+      .port_queue_late_accept_s12(port_late_accept),
+      .port_queue_track_fire(track_fire),
+      .queue_l1_req_valid_s12(queue_l1_req_valid_s12),
+      .l1_queue_req_ready_s12(l1_queue_req_ready_s12),
+      .queue_l1_req_s12(queue_l1_req_s12),
+      .queue_l1_req_cancel_s12(queue_l1_req_cancel_s12),
+      .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
+      .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
+      .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
+      .queue_arbiter_issued_requester_s12(queue_arbiter_issued_requester_s12),
+      .regs_queue_hold_req(regs_queue_hold_req),
+      .queue_regs_hold_ack(queue_regs_hold_ack),
+      .regs_queue_cfg_changed(regs_queue_cfg_changed)
+  );
 
-  always_ff @(posedge clk) begin
-    if (port_load_entry) begin
-      port_req_q.pline <= entry_q[present_index].line;
-      port_req_q.level <= entry_q[present_index].level;
-      port_req_q.requester <= entry_q[present_index].requester;
-      port_req_q.asid <= control.asid;
-    end else if (port_load_bypass) begin
-      port_req_q.pline <= response_pline;
-      port_req_q.level <= response_entry.level;
-      port_req_q.requester <= response_entry.requester;
-      port_req_q.asid <= control.asid;
-    end
-  end
-
-  assign queue_l1_req_valid_s12 = port_valid_q;
-  assign queue_l1_req_s12 = port_req_q;
-  assign queue_l1_req_cancel_s12 = port_cancel;
-  assign queue_regs_hold_ack = regs_queue_hold_req && (!port_valid_q || l1_queue_req_ready_s12);
-
-  // issue
-  logic [FILTER_HASH_W-1:0] issue_hash;
-  logic issue_hop_valid;
-  logic issue_track;
-
+  // recent-line filter, written at issue
   assign issue_entry = entry_q[port_index_q];
-  assign issue_hash = issue_entry.hash;
-  assign issue_hop_valid = entry_hop[port_index_q];
-  assign issue_track = port_issue && (port_req_q.level == LEVEL_L1) && issue_entry.trigger_valid;
 
   cpf_queue_filter u_filter (
       .clk(clk),
@@ -622,43 +448,8 @@ module cpf_prefetch_queue
       .queue_filter_check_hash_s10(cpf_filter_hash(check_vline, control_ctx_q)),
       .filter_queue_check_hit_s10(recent_hit),
       .queue_filter_insert_valid_s12(port_issue),
-      .queue_filter_insert_hash_s12(issue_hash)
+      .queue_filter_insert_hash_s12(issue_entry.hash)
   );
-
-  // track-only entries post their continuation when the issue path leaves the slot free
-  logic track_fire;
-  logic [ENTRY_IDX_W-1:0] track_index;
-
-  assign track_fire  = !issue_track && select_any[SELECT_TRACK];
-  assign track_index = onehot_index(select_onehot[SELECT_TRACK]);
-  assign track_entry = entry_q[track_index];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_tracker_alloc_valid_s12  <= 1'b0;
-      queue_arbiter_issued_valid_s12 <= 1'b0;
-    end else begin
-      queue_tracker_alloc_valid_s12  <= issue_track || track_fire;
-      queue_arbiter_issued_valid_s12 <= port_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_track) begin
-      queue_tracker_alloc_s12.pline <= port_req_q.pline;
-      queue_tracker_alloc_s12.ctx <= port_ctx_q;
-      queue_tracker_alloc_s12.priv <= port_priv_q;
-      queue_tracker_alloc_s12.trigger <= issue_entry.trigger;
-    end else if (track_fire) begin
-      queue_tracker_alloc_s12.pline <= track_entry.line;
-      queue_tracker_alloc_s12.ctx <= control_ctx_q;
-      queue_tracker_alloc_s12.priv <= control_priv_q;
-      queue_tracker_alloc_s12.trigger <= track_entry.trigger;
-    end
-    if (port_issue) begin
-      queue_arbiter_issued_requester_s12 <= port_req_q.requester;
-    end
-  end
 
   // recheck after a control or window write
   logic recheck_fire;
@@ -778,83 +569,37 @@ module cpf_prefetch_queue
   end
 
   // verdicts
-  assign drop_entry = entry_q[onehot_index(demand_pick_onehot)];
-
-  // Each candidate reports at most once, when it leaves, so one fifo carries both the confidence
-  // and the late verdict of the report.
-  logic [VERDICT_LANES-1:0] report_valid;
-  report_t [VERDICT_LANES-1:0] report;
-  logic report_out_valid;
-  report_t report_out;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  logic response_verdict_valid;
   logic verdict_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    report_valid[VERDICT_ISSUE] = (port_issue &&
-        (issue_entry.root_valid || issue_entry.late_report)) ||
-        (port_late_accept && issue_entry.late_report);
-    if (port_late_accept) begin
-      report[VERDICT_ISSUE].kind = REPORT_LATE;
-    end else if (!issue_entry.late_report) begin
-      report[VERDICT_ISSUE].kind = REPORT_INCREMENT;
-    end else if (issue_entry.root_valid) begin
-      report[VERDICT_ISSUE].kind = REPORT_INCREMENT_ON_TIME;
-    end else begin
-      report[VERDICT_ISSUE].kind = REPORT_ON_TIME;
-    end
-    report[VERDICT_ISSUE].index = issue_entry.root_index;
-    // a friendly chain's dtlb fault sends no verdict, because gather indices often lead to
-    // unmapped pages next to good ones
-    report_valid[VERDICT_RESPONSE] = response_entry.root_valid &&
-        ((response_fault && (response_entry.requester != REQ_CORR_FRIENDLY)) ||
-         response_window || response_probation);
-    report[VERDICT_RESPONSE].kind = response_probation ? REPORT_RESTORE : REPORT_DECREMENT;
-    report[VERDICT_RESPONSE].index = response_entry.root_index;
-    report_valid[VERDICT_PROBE] = check_late_drop && check_entry.late_report;
-    report[VERDICT_PROBE].kind = REPORT_LATE;
-    report[VERDICT_PROBE].index = check_entry.root_index;
-    report_valid[VERDICT_DEMANDED] = demand_drop_valid && drop_entry.late_report;
-    report[VERDICT_DEMANDED].kind = REPORT_LATE;
-    report[VERDICT_DEMANDED].index = drop_entry.root_index;
-    report_valid[VERDICT_INSERT] = arbiter_queue_valid_s9 && !insert_flushed &&
-        !insert_context && insert_noncanonical && candidate.root_valid;
-    report[VERDICT_INSERT].kind = REPORT_DECREMENT;
-    report[VERDICT_INSERT].index = candidate.root_index;
-  end
+  assign drop_entry = entry_q[onehot_index(demand_pick_onehot)];
 
-  // One report is pushed per candidate, and only one candidate arrives a cycle, so a wait of
-  // more than the 16 entries and the candidate of the cycle cannot build up.
-  cpf_queue_verdict_fifo #(
-      .DEPTH(QUEUE_ENTRIES + 1),
-      .LANES(VERDICT_LANES),
-      .WIDTH($bits(report_t))
-  ) u_verdict_fifo (
+  cpf_queue_verdicts u_verdicts (
       .clk(clk),
       .rst_n(rst_n),
-      .queue_fifo_push_valid(report_valid),
-      .queue_fifo_push_verdict(report),
-      .fifo_queue_overflow(verdict_overflow),
-      .fifo_table_verdict_valid(report_out_valid),
-      .fifo_table_verdict(report_out)
+      .queue_verdicts_issue_s12(port_issue),
+      .queue_verdicts_late_accept_s12(port_late_accept),
+      .queue_verdicts_issue_entry_s12(issue_entry),
+      .queue_verdicts_response_entry_s11(response_entry),
+      .queue_verdicts_response_fault_s11(response_fault),
+      .queue_verdicts_response_window_s11(response_window),
+      .queue_verdicts_response_probation_s11(response_probation),
+      .queue_verdicts_probe_late_s10(check_late_drop),
+      .queue_verdicts_probe_entry_s10(check_entry),
+      .queue_verdicts_demanded_drop_s12(demand_drop_valid),
+      .queue_verdicts_demanded_entry_s12(drop_entry),
+      .queue_verdicts_insert_decrement_s9(insert_decrement),
+      .queue_verdicts_insert_index_s9(candidate.root_index),
+      .verdicts_queue_response_report_s11(response_verdict_valid),
+      .verdicts_queue_overflow(verdict_overflow),
+      .queue_table_verdict_valid_s12(queue_table_verdict_valid_s12),
+      .queue_table_verdict_s12(queue_table_verdict_s12),
+      .queue_table_late_valid_s12(queue_table_late_valid_s12),
+      .queue_table_late_s12(queue_table_late_s12)
   );
-
-  always_comb begin
-    queue_table_verdict_valid_s12 = report_out_valid && (report_out.kind != REPORT_ON_TIME) &&
-        (report_out.kind != REPORT_LATE);
-    case (report_out.kind)
-      REPORT_DECREMENT: queue_table_verdict_s12.kind = VERDICT_DECREMENT;
-      REPORT_RESTORE: queue_table_verdict_s12.kind = VERDICT_RESTORE;
-      default: queue_table_verdict_s12.kind = VERDICT_INCREMENT;
-    endcase
-    queue_table_verdict_s12.index = report_out.index;
-    queue_table_late_valid_s12 = report_out_valid &&
-        ((report_out.kind == REPORT_INCREMENT_ON_TIME) || (report_out.kind == REPORT_ON_TIME) ||
-         (report_out.kind == REPORT_LATE));
-    queue_table_late_s12.late = report_out.kind == REPORT_LATE;
-    queue_table_late_s12.index = report_out.index;
-  end
 
   // events
   cpf_queue_events #(
@@ -872,7 +617,7 @@ module cpf_prefetch_queue
       .queue_events_recheck_drop_s12(recheck_drop),
       .queue_events_recheck_disabled_s12(!recheck_enabled),
       .queue_events_issue_s12(port_issue),
-      .queue_events_issue_hop_s12(issue_hop_valid),
+      .queue_events_issue_hop_s12(entry_hop[port_index_q]),
       .queue_events_demanded_drop_s12(demand_drop_valid),
       .queue_events_late_cancel_s12(port_late_accept),
       .queue_events_cancel_s12(port_accept && port_flush_cancel),

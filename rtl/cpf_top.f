@@ -48,6 +48,10 @@ rtl/cpf_queue_verdict_fifo.sv
 rtl/cpf_queue_probe.sv
 rtl/cpf_queue_friendly.sv
 rtl/cpf_queue_events.sv
+rtl/cpf_queue_insert.sv
+rtl/cpf_queue_response.sv
+rtl/cpf_queue_port.sv
+rtl/cpf_queue_verdicts.sv
 rtl/cpf_arbiter_accuracy.sv
 rtl/cpf_arbiter_shadow.sv
 rtl/cpf_arbiter.sv

@@ -5,12 +5,16 @@ The prefetch queue (``cpf_prefetch_queue``) takes the candidate granted by the a
 it, translates it with a DTLB probe, checks the physical line and presents it on the prefetch
 request port. It holds 16 entries, a 32-entry recent-line filter, a 32-entry demand-line filter
 and a small FIFO of verdicts for the correlation table. Entries leave in age order at each
-stage. Submodules are ``cpf_queue_age`` (age matrix), ``cpf_queue_filter`` (recent-line filter),
+stage. Submodules are ``cpf_queue_insert`` (insertion checks and the free entry),
+``cpf_queue_age`` (age matrix), ``cpf_queue_filter`` (recent-line filter),
 ``cpf_queue_demand_filter`` (demand-line filter and its port register), ``cpf_queue_demanded``
 (demanded bits, access hash register and the demanded drop), ``cpf_queue_probe`` (DTLB probe
-register and outstanding probes), ``cpf_queue_window_check`` (enable and window check),
-``cpf_queue_friendly`` (friendly lookup register and capture), ``cpf_queue_events`` (event
-counts and the ``EV_FLUSHED`` carry) and ``cpf_queue_verdict_fifo`` (verdict FIFO).
+register and outstanding probes), ``cpf_queue_response`` (DTLB response checks and the tracker
+check), ``cpf_queue_window_check`` (enable and window check), ``cpf_queue_port`` (request
+register, cancel and tracker allocation), ``cpf_queue_friendly`` (friendly lookup register and
+capture), ``cpf_queue_events`` (event counts and the ``EV_FLUSHED`` carry) and
+``cpf_queue_verdicts`` (the five verdict lanes, the verdict FIFO ``cpf_queue_verdict_fifo`` and
+the table outputs). The entry record ``cpf_queue_entry_t`` is in the package.
 
 Entries
 -------

@@ -196,8 +196,8 @@ bind cpf_top cpf_cover u_cpf_cover (
     .tracker_regs_full_event(tracker_regs_events[cpf_pkg::EV_TRACKER_FULL]),
     .arbiter_regs_demoted_event(arbiter_regs_events[cpf_pkg::EV_HOP_DEMOTED]),
     .executor_regs_budget_event(executor_regs_events[cpf_pkg::EV_BUDGET]),
-    .queue_response_duplicate_s11(u_prefetch_queue.response_duplicate),
-    .queue_response_line_match_s11(u_prefetch_queue.response_line_match),
+    .queue_response_duplicate_s11(u_prefetch_queue.u_response.response_duplicate),
+    .queue_response_line_match_s11(u_prefetch_queue.u_response.response_line_match),
     .tracker_entry_expired(u_pf_tracker.entry_expired),
     .extractor_demand_go_s1(u_data_extractor.demand_go_s1)
 );

@@ -404,7 +404,7 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .response_fault(response_fault),
     .response_root_valid(response_entry.root_valid),
     .response_requester(response_entry.requester),
-    .response_verdict_valid(report_valid[VERDICT_RESPONSE]),
+    .response_verdict_valid(response_verdict_valid),
     .probe_outstanding(u_probe.slot_count_q),
     .verdict_overflow(verdict_overflow),
     .queue_table_late_valid_s12(queue_table_late_valid_s12),
