@@ -41,6 +41,9 @@ While the synchronized reset is asserted every input is ignored and every output
 An APB access whose setup phase was sampled while the logic was in reset is taken at the first sampled edge and completes one cycle later, with one wait state.
 A commit record, demand access, fill beat, feedback event or DTLB response presented during reset, or in the cycle in which ``rst_n`` rises, is not seen.
 Inputs are sampled from the first rising edge after the synchronized reset is released, which is the third rising edge after ``rst_n`` rises.
+A reset in mid-traffic ends every transfer in flight.
+A presented probe or request is withdrawn when ``rst_n`` falls, even though valid is otherwise never withdrawn, and the receiver must drop it.
+A probe accepted before the reset must get no response after it, so the DTLB is reset with the block.
 There is one clock domain, so a reset of one domain alone is the whole-block reset described here.
 
 After reset every table is empty, every counter is zero and every register holds its reset value.
@@ -154,14 +157,38 @@ The stage suffix is the cycle of the fill-to-request path at which the port sits
      - in
      - ``[1:0]``
      - DRAM pressure level, 0 (none) to 3 (saturated)
-   * - ``apb_cpf_psel_s0`` ... ``apb_cpf_pwdata_s0``
+   * - ``apb_cpf_psel_s0``
      - in
-     - APB3
-     - PSEL, PENABLE, PWRITE, PADDR (12 bits), PWDATA (32 bits)
-   * - ``cpf_apb_prdata_s0``, ``cpf_apb_pready_s0``, ``cpf_apb_pslverr_s0``
+     - logic
+     - APB3 PSEL
+   * - ``apb_cpf_penable_s0``
+     - in
+     - logic
+     - APB3 PENABLE, not used (see Registers)
+   * - ``apb_cpf_pwrite_s0``
+     - in
+     - logic
+     - APB3 PWRITE
+   * - ``apb_cpf_paddr_s0``
+     - in
+     - ``[11:0]``
+     - APB3 PADDR, byte offset of the register
+   * - ``apb_cpf_pwdata_s0``
+     - in
+     - ``[31:0]``
+     - APB3 PWDATA
+   * - ``cpf_apb_prdata_s0``
      - out
-     - APB3
-     - PRDATA, PREADY, PSLVERR
+     - ``[31:0]``
+     - APB3 PRDATA
+   * - ``cpf_apb_pready_s0``
+     - out
+     - logic
+     - APB3 PREADY
+   * - ``cpf_apb_pslverr_s0``
+     - out
+     - logic
+     - APB3 PSLVERR
 
 Commit port
 ~~~~~~~~~~~
@@ -258,6 +285,9 @@ Demand port
      - 2
      - ``DEMAND_HIT`` (0), ``DEMAND_MISS`` (1), ``DEMAND_PREFETCH_HIT`` (2, hit on a line brought by a prefetch and not yet used)
 
+The outcome value 3 is not defined.
+The sample table and the shadow filter take it as a hit, and the stride, stream and spatial engines as a miss.
+
 Both lanes are accepted every cycle, and lane 0 is older than lane 1.
 Loads and stores may both be presented, and the block does not tell them apart.
 An access that merges into an MSHR already in flight, whether a demand or a prefetch allocated it, has the outcome ``DEMAND_MISS``.
@@ -287,16 +317,16 @@ One beat is accepted every cycle.
      - the beat belongs to a demand target (1) or to a prefetch with no target (0)
    * - ``prefetched``
      - 1
-     - the line was fetched by a request of this block
+     - the line was fetched by a request of this block (not read by the block)
    * - ``requester``
      - 3
-     - requester ID of that request, when ``prefetched`` (ignored otherwise)
+     - requester ID of that request, when ``prefetched`` (not read by the block)
    * - ``poison``
      - 1
      - the data is poisoned
    * - ``source``
      - 2
-     - ``FILL_FROM_L2`` (0), ``FILL_FROM_L2_PREFETCHED`` (1, an L2 line brought by a prefetch), ``FILL_FROM_MEMORY`` (2)
+     - ``FILL_FROM_L2`` (0), ``FILL_FROM_L2_PREFETCHED`` (1, an L2 line brought by a prefetch), ``FILL_FROM_MEMORY`` (2), and the value 3 is taken as ``FILL_FROM_L2``
    * - ``offset``
      - 6
      - byte offset of the target's access (demand beats)
@@ -395,6 +425,7 @@ Feedback
      - requester ID of the prefetch that brought the line
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
+An event with requester 6 or 7 changes nothing.
 Both are registered once, so an event sampled at edge t acts in cycle t+1.
 
 Requester IDs
@@ -457,6 +488,7 @@ Registers
 ---------
 
 The APB3 slave has 12 address bits and 32-bit data.
+It decodes an access at the edge that samples PSEL in the setup phase and answers in the access phase that follows, so PENABLE is not read and the master must keep to the APB3 sequence.
 Accesses complete with zero wait states except the held writes described below.
 Read data are sampled in the setup cycle.
 A written value is used for decisions from the cycle after the access completes.
@@ -474,67 +506,83 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
    * - offset
      - name
      - access
+     - reset
      - fields (reset value)
    * - 0x000
      - ``ID``
      - RO
      - 0x43504601
+     - [31:0] identification, 0x43504601
    * - 0x004
      - ``CTRL``
      - RW, held
+     - 0x0000001F
      - [0] enable (1), [4:1] engine enable, bit 1 + engine ID (0xF), [8] page_cross_allow (0)
    * - 0x008
      - ``THETA``
      - RW
+     - 0x00200404
      - [5:0] theta_miss_l1 (4), [13:8] theta_miss_l2 (4), [23:16] theta_cov (32)
    * - 0x00C
      - ``EPOCH``
      - RW
+     - 0x00040800
      - [15:0] epoch_length in demand accesses (2048), [19:16] use_count (4)
    * - 0x010
      - ``EXTRACT``
      - RW
+     - 0x0000000A
      - [3:0] offset_div (10)
    * - 0x014
      - ``CONF``
      - RW
+     - 0x000000F2
      - [1:0] conf_init (2), [7:4] probation_period (15)
    * - 0x018
      - ``TRACKER``
      - RW
+     - 0x00000400
      - [11:0] tracker_age in cycles (1024)
    * - 0x01C
      - ``ARBITER``
      - RW
+     - 0x00409A57
      - [1:0] correlation priority (3), [3:2] stride (1), [5:4] stream (1), [7:6] spatial (1), [15:8] accuracy_high (154), [23:16] accuracy_low (64)
    * - 0x020
      - ``BASELINE``
      - RW
+     - 0x000042C2
      - [2:0] stride_degree (2), [7:4] stride_distance (12), [10:8] stream_degree (2), [15:12] stream_distance (4)
    * - 0x024
      - ``COUNTER_CLEAR``
      - WO
-     - writing 1 to [0] clears every event counter, and a read returns 0 without an error
+     - 0x00000000
+     - [0] clear, writing 1 clears every event counter, and a read returns 0 without an error
    * - 0x040 + 16w
      - ``WIN<w>_BASE_LO``
      - RW, held
-     - base physical page [31:0] (0)
+     - 0x00000000
+     - [31:0] base physical page [31:0] (0)
    * - 0x044 + 16w
      - ``WIN<w>_BASE_HI``
      - RW, held
+     - 0x00000000
      - [11:0] base physical page [43:32] (0)
    * - 0x048 + 16w
      - ``WIN<w>_LIMIT_LO``
      - RW, held
-     - limit physical page [31:0] (window 0: 0xFFFFFFFF, others 0)
+     - window 0: 0xFFFFFFFF, others 0x00000000
+     - [31:0] limit physical page [31:0]
    * - 0x04C + 16w
      - ``WIN<w>_LIMIT_HI``
      - RW, held
-     - [11:0] limit physical page [43:32] (window 0: 0xFFF, others 0), [31] enable (window 0: 1, others 0)
+     - window 0: 0x80000FFF, others 0x00000000
+     - [11:0] limit physical page [43:32], [31] enable
    * - 0x100 + 4e
      - ``EVENT<e>``
      - RO
-     - 32-bit counter of event code e, wrapping
+     - 0x00000000
+     - [31:0] counter of event code e (0 to 35), wrapping
 
 There are four windows (w = 0 to 3).
 A physical page is cacheable when an enabled window holds it, base and limit included.
