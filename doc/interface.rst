@@ -599,8 +599,46 @@ The write completes in the first cycle of its access phase in which no request i
 While such a write waits, and in the cycle after it completes, the block presents no new request.
 Every queued request that passed a window or enable check under the old setting is then checked again against the new one before it can be presented, oldest first and one a cycle.
 A request that fails the recheck is dropped and counted ``EV_DISABLED`` or ``EV_WINDOW``, with no confidence verdict.
-No request leaves after the write completes that the new setting would refuse.
+No request leaves after the write completes that the new enables or windows would refuse.
+``page_cross_allow`` is checked at insertion only, so a page-crossing candidate queued before a write that clears it can still be issued.
 A held write that writes the value already held behaves the same way.
+
+Writes in operation
+~~~~~~~~~~~~~~~~~~~
+
+A write may arrive while the block is busy.
+Each field is read by the decisions listed below, and a decision made from the cycle after the access completes uses the new value, with the one exception given for ``offset_div``.
+Work decided earlier keeps the value it was decided with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - read by
+   * - enable, engine enable
+     - the tree trigger of a commit record sampled at edge t, in cycle t+1, the arbiter in the cycle it groups a candidate, and the queue at the response check and the recheck. Clearing the correlation enable does not abort an open tree, which is still recorded.
+   * - page_cross_allow
+     - the insertion check
+   * - theta_miss_l1, theta_miss_l2, theta_cov
+     - the judgement of each entry of a selection, made in the cycle after its scan cycle, so a write during a selection applies to the entries judged after it
+   * - epoch_length
+     - the epoch count in every cycle. A value at or below the count of the running epoch ends it in the first cycle in which the value is in force and no selection is running, with or without a demand access in that cycle.
+   * - use_count
+     - the cycle in which a selection rewrites the candidate table. The use counts of the current candidates are not changed.
+   * - offset_div
+     - the word masks of the offset histogram, which are registered every cycle, so a friendly-producer trigger captured in the first cycle after the access completes still gets a mask made with the old value. A captured trigger keeps its word mask.
+   * - conf_init
+     - each allocation of a correlation table entry
+   * - probation_period
+     - each counted fill lookup, against the probation count before it
+   * - tracker_age
+     - every tick of the tracker's age timer, against the ticks each live entry has seen since its allocation or last merge, so a lower value can expire live entries at the next tick
+   * - priorities
+     - every arbitration
+   * - accuracy_high, accuracy_low
+     - the end of each issue window and each shadow window
+   * - window registers
+     - the response check and the recheck
 
 Event counters
 ~~~~~~~~~~~~~~
