@@ -669,13 +669,13 @@ The counters also count a few events that are not drops.
      - a tree is discarded by an event record or a lane of another context or privilege inside its window, or by an invalidate of its context tag
    * - 2
      - ``EV_TRIGGER_BUSY``
-     - a tree trigger arrives while a tree is open, closing or recording, or after the root lane of its own cycle
+     - a tree trigger arrives while a tree is open, closing or recording, or after the root lane of its own cycle, or a new extractor job finds both line buffers holding unfinished jobs
    * - 3
      - ``EV_POISON``
      - every poisoned fill beat
    * - 4
      - ``EV_START_FULL``
-     - a chain start finds no room in the extractor, or a fork finds the start queue full
+     - a fork is made while its context holds an earlier fork that the intake does not take in that cycle
    * - 5
      - ``EV_SOURCE_UNCONFIDENT``
      - a path needs a source prediction that is not confident
