@@ -1567,5 +1567,23 @@ Same-cycle collisions
      - the issued request goes first
    * - a fill hit on a tracker entry and its age-out or flush
      - the fill hit wins
+   * - both demand lanes access one line, or one cPC
+     - each access counts on its own. Both count in the one sample-table entry of the cPC, both hashes are written into the demand-line filter (lane 0 first), lane 1 sees the result of lane 0 in the baseline engines, and a shadow-filter entry that both match is one match
+   * - a fill beat and a demand access of one line
+     - they act independently, because the fill path sees physical lines and the demand port virtual ones. Events of one cPC add up in one sample-table entry, and a cPC in no entry allocates one entry for all of them
+   * - a tree trigger and an event record in one commit cycle
+     - lane order decides. When the first trigger of the cycle lies below the event record, the tree it opens is aborted by the record (``EV_TREE_ABORT``). When it lies above the record, its tree opens after the record, under the context and privilege that the record leaves
+   * - a fill beat sampled at the edge that samples a flush, context switch or privilege change, or one edge later
+     - the beat consumes a matching tracker entry and makes its demand lookup, but every start it would give is discarded
+   * - an L1 and an L2 used event of one requester
+     - both are counted, so the used count rises by two
+   * - two chain contexts offer candidates for one line
+     - the arbiter grants one a cycle, and the later one meets the earlier one at insertion like any duplicate (see Queue, translation and issue)
+   * - a candidate at insertion and an entry freed in that cycle
+     - the freed entry is free from the next cycle, so a queue that was full at the start of the cycle refuses the candidate (``EV_QUEUE_FULL``)
+   * - a tracker allocation and a fill hit, age-out or drop of the live entry of its line
+     - the allocation does not merge into that entry, which is freed, and takes an entry that was free at the start of the cycle, or is refused (``EV_TRACKER_FULL``)
+   * - an APB read of an event counter and an increment of it
+     - the read returns the count at the start of the setup cycle, without the increments of that cycle
    * - a counter clear and an increment
      - the clear wins
