@@ -226,7 +226,7 @@ module cpf_corr_detector
   end
 
   // every lane inside the window carries the root context, so each lane is compared with the
-  // lane ahead of it instead of with a root picked in this cycle.
+  // lane ahead of it instead of with a root picked in this cycle
   always_comb begin
     logic [COMMIT_WIDTH-1:0][ CTX_W-1:0] previous_ctx;
     logic [COMMIT_WIDTH-1:0][PRIV_W-1:0] previous_priv;
@@ -424,7 +424,7 @@ module cpf_corr_detector
     end
   end
 
-  // a record that finds the fifo full is dropped with every later record of the window.
+  // a record that finds the fifo full is dropped with every later record of the window
   assign write_offer_s3 = (build_top_full || tree_kill || drop_q) ? '0 : write_request_s3;
   assign write_drop_s3 = (build_top_full || tree_kill) ? '0 : LANE_COUNT_W'($countones(
       write_request_s3 & ~write_accept_s3

@@ -61,7 +61,7 @@ module cpf_detector_fifo #(
   assign ready_count = (count_q >= COUNT_W'(READ_WIDTH)) ? READ_COUNT_W'(READ_WIDTH) :
       READ_COUNT_W'(count_q);
 
-  // offered lanes take consecutive slots in lane order, and those past the free space are refused.
+  // offered lanes take consecutive slots in lane order, and those past the free space are refused
   always_comb begin
     for (int i = 0; i < WRITE_WIDTH; i++) begin
       logic [WRITE_COUNT_W-1:0] rank;

@@ -57,7 +57,7 @@ module cpf_detector_walk
     end
   end
 
-  // the root is in every ancestor mask but has no edge of its own, so it is never pending.
+  // the root is in every ancestor mask but has no edge of its own, so it is never pending
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
@@ -132,7 +132,7 @@ module cpf_detector_walk
   end
 
   // the source predictor answers the allocation in the same cycle, and its index goes
-  // straight into the edge beside it.
+  // straight into the edge beside it
   always_comb begin
     detector_table_edge_s4 = edge_q;
     detector_table_edge_s4.succ.sp_idx = detector_sp_alloc_valid_s4 ? sp_detector_alloc_index_s4 :

@@ -102,7 +102,8 @@ module cpf_executor_alu
   logic [  XLEN-1:0] shift_result_s2;
   logic [  XLEN-1:0] raw_result_s2;
 
-  assign sum_high_s2 = stage_q.first_high + stage_q.second_high + {{(HALF_W - 1) {1'b0}}, stage_q.carry};
+  assign sum_high_s2 = stage_q.first_high + stage_q.second_high +
+      {{(HALF_W - 1) {1'b0}}, stage_q.carry};
 
   always_comb begin
     shift_source_s2 = stage_q.logic_result;

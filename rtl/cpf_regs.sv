@@ -4,7 +4,8 @@ module cpf_regs
     input logic clk,
     input logic rst_n,
     input logic apb_regs_psel_s0,
-    // the response starts from PSEL alone, so an access whose setup phase fell in reset still completes
+    // the response starts from PSEL alone, so an access whose setup phase fell in reset still
+    // completes
     /* verilator lint_off UNUSEDSIGNAL */
     input logic apb_regs_penable_s0,
     /* verilator lint_on UNUSEDSIGNAL */
