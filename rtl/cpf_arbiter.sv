@@ -50,6 +50,9 @@ module cpf_arbiter
     ACTION_SHADOW = 2'd3
   } pressure_action_e;
 
+  localparam logic [PRESSURE_W-1:0] PRESSURE_HIGH = 2'd2;
+  localparam logic [PRESSURE_W-1:0] PRESSURE_SATURATED = 2'd3;
+
   // input registers
   logic [PRESSURE_W-1:0] pressure_q;
   logic l1_used_valid_q;
@@ -161,8 +164,9 @@ module cpf_arbiter
         requester_action[r] = ACTION_SHADOW;
       end else begin
         case (pressure_q)
-          2'd2: requester_action[r] = requester_high[r] ? ACTION_ISSUE : ACTION_DEMOTE;
-          2'd3: requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
+          PRESSURE_HIGH: requester_action[r] = requester_high[r] ? ACTION_ISSUE : ACTION_DEMOTE;
+          PRESSURE_SATURATED:
+          requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
           default: requester_action[r] = ACTION_ISSUE;
         endcase
       end

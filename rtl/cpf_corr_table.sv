@@ -35,6 +35,7 @@ module cpf_corr_table
   localparam int unsigned CPC_HIGH_W = CPC_W - SET_W;
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
   localparam logic [LATE_CNT_W-1:0] LATE_MAX = '1;
+  localparam int unsigned FILL_PORTS = 2;
 
   typedef struct packed {
     logic [CPC_HIGH_W-1:0] cpc_high;
@@ -82,7 +83,7 @@ module cpf_corr_table
   cpf_ct_entry_t [CT_ENTRIES-1:0] table_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [1:0][CT_ENTRIES-1:0] fill_counted_s1;
+  logic [FILL_PORTS-1:0][CT_ENTRIES-1:0] fill_counted_s1;
   logic [CT_ENTRIES-1:0] fill_alias_mark_s1;
   logic fill_late_held_s1;
 
@@ -290,7 +291,7 @@ module cpf_corr_table
     logic [CONF_W-1:0] entry_conf_d;
     logic [LATE_CNT_W-1:0] entry_late_d;
     logic [PROBATION_W-1:0] entry_probation_d;
-    logic [1:0] entry_counted;
+    logic [FILL_PORTS-1:0] entry_counted;
     logic entry_first_turn;
     logic entry_second_turn;
     logic [PROBATION_W-1:0] entry_after_first;
@@ -322,7 +323,7 @@ module cpf_corr_table
 
       // The count restarts whenever confidence is nonzero, so every stay at zero starts
       // a fresh probation period.
-      for (int port = 0; port < 2; port++) begin
+      for (int port = 0; port < FILL_PORTS; port++) begin
         entry_counted[port] = fill_counted_s1[port][i] & (entry_conf_q[i] == '0);
       end
       entry_first_turn = entry_due_s1[i];
