@@ -460,7 +460,8 @@ The baseline engines use their engine ID, and the correlation engine has one ID 
      - correlation engine, chain continued by a hop
 
 IDs 6 and 7 are not used.
-The engine of an ID is 0 when bit 2 is set and bits 1:0 otherwise.
+The engine IDs are ``ENGINE_CORR`` (0), ``ENGINE_STRIDE`` (1), ``ENGINE_STREAM`` (2) and ``ENGINE_SPATIAL`` (3).
+The engine of a requester ID is 0 when bit 2 is set and bits 1:0 otherwise.
 Enables and priorities are kept per engine.
 
 Hash functions
