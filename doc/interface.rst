@@ -1552,8 +1552,8 @@ Same-cycle collisions
      - both apply
    * - a fill lookup and a detector write on one table entry
      - the lookup sees the old contents
-   * - an edge write that hits an entry, and a verdict
-     - both apply
+   * - an edge write that hits an entry, and a verdict, late verdict, alias mark or probation count for it
+     - all apply
    * - an edge write that allocates over an entry, and a verdict, alias mark or probation count for it
      - the allocation wins
    * - an edge write whose context tag is invalidated in that cycle
@@ -1562,6 +1562,8 @@ Same-cycle collisions
      - the demand lookup is counted first and the tracker lookup sees the count after it
    * - a consumer commit and a source-predictor allocation of one entry
      - the allocation wins
+   * - a source-predictor allocation and an invalidate of a context tag
+     - an allocation of the invalidated tag leaves its entry invalid, and an allocation of another tag over an entry of the invalidated tag takes the entry
    * - an edge write to a root entry after a demand lookup and before its chain's first step
      - the chain follows the slots read by the lookup, unless its start waited in the start queue and reread the entry
    * - an issued request and a track-only entry both allocating the tracker
