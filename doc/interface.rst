@@ -1571,7 +1571,7 @@ Same-cycle collisions
    * - a fill hit on a tracker entry and its age-out or flush
      - the fill hit wins
    * - both demand lanes access one line, or one cPC
-     - each access counts on its own. Both count in the one sample-table entry of the cPC, both hashes are written into the demand-line filter (lane 0 first), lane 1 sees the result of lane 0 in the baseline engines, and a shadow-filter entry that both match is one match
+     - each access counts on its own. Counted events of one cPC add up in one sample-table entry, both line hashes are written into the demand-line filter (lane 0 first), lane 1 sees the result of lane 0 in the baseline engines, and a shadow-filter entry that both match is one match
    * - a fill beat and a demand access of one line
      - they act independently, because the fill path sees physical lines and the demand port virtual ones. Events of one cPC add up in one sample-table entry, and a cPC in no entry allocates one entry for all of them
    * - a tree trigger and an event record in one commit cycle
