@@ -1576,8 +1576,8 @@ Same-cycle collisions
      - they act independently, because the fill path sees physical lines and the demand port virtual ones. Events of one cPC add up in one sample-table entry, and a cPC in no entry allocates one entry for all of them
    * - a tree trigger and an event record in one commit cycle
      - lane order decides. When the first trigger of the cycle lies below the event record, the tree it opens is aborted by the record (``EV_TREE_ABORT``). When it lies above the record, its tree opens after the record, under the context and privilege that the record leaves
-   * - a fill beat sampled at the edge that samples a flush, context switch or privilege change, or one edge later
-     - the beat consumes a matching tracker entry and makes its demand lookup, but every start it would give is discarded
+   * - a fill beat sampled at the edge that samples a flush, context switch or privilege change
+     - the beat consumes a matching tracker entry and makes its demand lookup, but every start it would give is discarded. A beat sampled one edge later also consumes its tracker entry but makes no demand lookup (see Settle delays)
    * - an L1 and an L2 used event of one requester
      - both are counted, so the used count rises by two
    * - two chain contexts offer candidates for one line
