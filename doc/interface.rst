@@ -617,7 +617,7 @@ Work decided earlier keeps the value it was decided with.
    * - field
      - read by
    * - enable, engine enable
-     - the tree trigger of a commit record sampled at edge t, in cycle t+1, the arbiter in the cycle it groups a candidate, and the queue at the response check and the recheck. Clearing the correlation enable does not abort an open tree, which is still recorded.
+     - the tree trigger of a commit record sampled at edge t, in cycle t+1, the stride, stream and spatial engines when they create work (see Baseline engines), the arbiter in the cycle it groups a candidate, and the queue at the response check and the recheck. Clearing the correlation enable does not abort an open tree, which is still recorded.
    * - page_cross_allow
      - the insertion check
    * - theta_miss_l1, theta_miss_l2, theta_cov
