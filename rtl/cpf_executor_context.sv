@@ -381,12 +381,21 @@ module cpf_executor_context
 
   // The successor read is taken in every cycle outside EXEC2, and the cycle that enters EXEC2
   // leaves the one that belongs to the step.
-  always_ff @(posedge clk) begin
-    if (state_q != STATE_EXEC2) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_hit_q <= 1'b0;
+      next_is_load_q <= 1'b0;
+      next_choice_q <= '0;
+    end else if (state_q != STATE_EXEC2) begin
       next_hit_q <= need_lookup_s3 && executor_context_result_s3.hit;
-      next_index_q <= executor_context_result_s3.index;
       next_is_load_q <= executor_context_result_s3.entry.producer.is_load;
       next_choice_q <= choose_slot(executor_context_result_s3.entry.slot, 1'b0, 1'b0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q != STATE_EXEC2) begin
+      next_index_q <= executor_context_result_s3.index;
     end
   end
 
