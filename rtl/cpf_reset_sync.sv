@@ -1,6 +1,4 @@
-module cpf_reset_sync
-  import cpf_pkg::*;
-(
+module cpf_reset_sync (
     input  logic clk,
     input  logic rst_n,
     output logic reset_all_rst_n
