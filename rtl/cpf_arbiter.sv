@@ -42,6 +42,8 @@ module cpf_arbiter
   localparam int unsigned PRIORITY_LEVELS = 1 << PRIORITY_W;
   localparam int unsigned SAMPLE_STEP_W = $clog2(CHAIN_CONTEXTS + 1);
   localparam int unsigned USE_STEP_W = $clog2(SHADOW_ENTRIES + 1);
+  localparam int unsigned FEEDBACK_PORTS = 2;
+  localparam int unsigned USED_STEP_W = $clog2(FEEDBACK_PORTS + 1);
 
   typedef enum logic [1:0] {
     ACTION_ISSUE  = 2'd0,
@@ -108,7 +110,7 @@ module cpf_arbiter
 
   // accuracy per requester
   logic [NUM_REQUESTERS-1:0] requester_issued;
-  logic [NUM_REQUESTERS-1:0][1:0] requester_used;
+  logic [NUM_REQUESTERS-1:0][USED_STEP_W-1:0] requester_used;
   logic [NUM_REQUESTERS-1:0] requester_insert;
   logic [NUM_REQUESTERS-1:0][SAMPLE_STEP_W-1:0] requester_sample_step;
   logic [NUM_REQUESTERS-1:0][USE_STEP_W-1:0] requester_uses_s3;
@@ -127,8 +129,9 @@ module cpf_arbiter
     for (int r = 0; r < NUM_REQUESTERS; r++) begin
       requester_issued[r] = queue_arbiter_issued_valid_s12 &&
           (queue_arbiter_issued_requester_s12 == cpf_requester_e'(r));
-      requester_used[r] = {1'b0, l1_used_valid_q && (l1_used_requester_q == cpf_requester_e'(r))} +
-          {1'b0, l2_used_valid_q && (l2_used_requester_q == cpf_requester_e'(r))};
+      requester_used[r] =
+          USED_STEP_W'(l1_used_valid_q && (l1_used_requester_q == cpf_requester_e'(r))) +
+          USED_STEP_W'(l2_used_valid_q && (l2_used_requester_q == cpf_requester_e'(r)));
       requester_insert[r] = shadow_valid && (shadow_requester == cpf_requester_e'(r));
     end
   end
@@ -136,7 +139,8 @@ module cpf_arbiter
   for (genvar r = 0; r < NUM_REQUESTERS; r++) begin : g_accuracy
     cpf_arbiter_accuracy #(
         .SAMPLE_STEP_W(SAMPLE_STEP_W),
-        .USE_STEP_W(USE_STEP_W)
+        .USE_STEP_W(USE_STEP_W),
+        .USED_STEP_W(USED_STEP_W)
     ) u_accuracy (
         .clk(clk),
         .rst_n(rst_n),

@@ -2,14 +2,15 @@ module cpf_arbiter_accuracy
   import cpf_pkg::*;
 #(
     parameter int unsigned SAMPLE_STEP_W = $clog2(CHAIN_CONTEXTS + 1),
-    parameter int unsigned USE_STEP_W = $clog2(SHADOW_ENTRIES + 1)
+    parameter int unsigned USE_STEP_W = $clog2(SHADOW_ENTRIES + 1),
+    parameter int unsigned USED_STEP_W = 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic [ACCURACY_W-1:0] regs_accuracy_high,
     input logic [ACCURACY_W-1:0] regs_accuracy_low,
     input logic queue_accuracy_issued_s12,
-    input logic [1:0] feedback_accuracy_used_s1,
+    input logic [USED_STEP_W-1:0] feedback_accuracy_used_s1,
     input logic arbiter_accuracy_shadow_insert_s8,
     input logic [SAMPLE_STEP_W-1:0] arbiter_accuracy_sample_step_s8,
     input logic [USE_STEP_W-1:0] shadow_accuracy_uses_s3,

@@ -29,6 +29,9 @@ module cpf_chain_executor
   localparam int unsigned COUNT_W = $clog2(START_QUEUE_ENTRIES + 1);
   localparam int unsigned PENDING_W = 8;
 
+  // path ends of one context in a cycle, at most three
+  localparam int unsigned END_COUNT_W = 2;
+
   // one start in the queue
   // Only the extractor pushes, and its starts begin at their root entry, so the root index is
   // the entry index. Context and privilege are held once for the whole queue.
@@ -135,9 +138,9 @@ module cpf_chain_executor
   logic [CHAIN_CONTEXTS-1:0][CPC_W-1:0] context_fork_new_root_cpc_s3;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CHAIN_CONTEXTS-1:0] context_fork_drop_s3;
-  logic [CHAIN_CONTEXTS-1:0][1:0] context_flushed_s3;
+  logic [CHAIN_CONTEXTS-1:0][END_COUNT_W-1:0] context_flushed_s3;
   logic [CHAIN_CONTEXTS-1:0] context_table_miss_s3;
-  logic [CHAIN_CONTEXTS-1:0][1:0] context_budget_s3;
+  logic [CHAIN_CONTEXTS-1:0][END_COUNT_W-1:0] context_budget_s3;
   logic [CHAIN_CONTEXTS-1:0] context_unconfident_s3;
 
   logic [REQUESTERS-1:0] request_s3;
@@ -372,7 +375,9 @@ module cpf_chain_executor
     assign context_port_s3[index] = context_load_s3[index] ? grant_port_s3[INTAKE] :
         grant_port_s3[index];
 
-    cpf_executor_context u_context (
+    cpf_executor_context #(
+        .END_COUNT_W(END_COUNT_W)
+    ) u_context (
         .clk(clk),
         .rst_n(rst_n),
         .ingest_all_control_s2(ingest_all_control_s2),
@@ -418,9 +423,9 @@ module cpf_chain_executor
   typedef struct packed {
     logic [COUNT_W-1:0] cleared;
     logic [CHAIN_CONTEXTS-1:0] fork_drop;
-    logic [CHAIN_CONTEXTS-1:0][1:0] flushed;
+    logic [CHAIN_CONTEXTS-1:0][END_COUNT_W-1:0] flushed;
     logic [CHAIN_CONTEXTS-1:0] table_miss;
-    logic [CHAIN_CONTEXTS-1:0][1:0] budget;
+    logic [CHAIN_CONTEXTS-1:0][END_COUNT_W-1:0] budget;
     logic [CHAIN_CONTEXTS-1:0] unconfident;
   } event_flags_t;
 

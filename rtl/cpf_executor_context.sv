@@ -1,6 +1,8 @@
 module cpf_executor_context
   import cpf_pkg::*;
-(
+#(
+    parameter int unsigned END_COUNT_W = 2
+) (
     input logic clk,
     input logic rst_n,
     input cpf_control_t ingest_all_control_s2,
@@ -47,9 +49,9 @@ module cpf_executor_context
 
     output logic context_executor_idle_s3,
     output logic context_executor_operation_s3,
-    output logic [1:0] context_executor_flushed_s3,
+    output logic [END_COUNT_W-1:0] context_executor_flushed_s3,
     output logic context_executor_table_miss_s3,
-    output logic [1:0] context_executor_budget_s3,
+    output logic [END_COUNT_W-1:0] context_executor_budget_s3,
     output logic context_executor_unconfident_s3
 );
 
@@ -551,39 +553,39 @@ module cpf_executor_context
     context_executor_budget_s3 = '0;
     context_executor_unconfident_s3 = 1'b0;
     if ((state_q != STATE_IDLE) && !context_match_s3) begin
-      context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
+      context_executor_flushed_s3 = context_executor_flushed_s3 + END_COUNT_W'(1);
     end
     if (candidate_valid_q && !candidate_match_s3) begin
-      context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
+      context_executor_flushed_s3 = context_executor_flushed_s3 + END_COUNT_W'(1);
     end
     if (fork_pending_q && !fork_live_s3) begin
-      context_executor_flushed_s3 = context_executor_flushed_s3 + 2'd1;
+      context_executor_flushed_s3 = context_executor_flushed_s3 + END_COUNT_W'(1);
     end
     if (executor_context_load_s3) begin
       if (!load_hit_s3 || !load_choice_s3.live) begin
         context_executor_table_miss_s3 = 1'b1;
       end else if (executor_context_start_s3.budget == '0) begin
-        context_executor_budget_s3 = 2'd1;
+        context_executor_budget_s3 = END_COUNT_W'(1);
       end else if (load_choice_s3.split && (load_split_s3 == '0)) begin
-        context_executor_budget_s3 = 2'd1;
+        context_executor_budget_s3 = END_COUNT_W'(1);
       end
     end
     if (exec1_active_s3) begin
       if (!operand_ready_s3) begin
         context_executor_unconfident_s3 = 1'b1;
       end else if (!successor_any_load_s3 && budget_last_s3) begin
-        context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
+        context_executor_budget_s3 = context_executor_budget_s3 + END_COUNT_W'(1);
       end
     end
     if (stage2_done_s3 && !done_any_load_s3) begin
       if (!next_hit_q || !next_choice_q.live) begin
         context_executor_table_miss_s3 = 1'b1;
       end else if (next_choice_q.split && (split_budget_s3 == '0)) begin
-        context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
+        context_executor_budget_s3 = context_executor_budget_s3 + END_COUNT_W'(1);
       end
     end
     if (stage2_done_s3 && done_load_s3 && (budget_after_s3 == '0)) begin
-      context_executor_budget_s3 = context_executor_budget_s3 + 2'd1;
+      context_executor_budget_s3 = context_executor_budget_s3 + END_COUNT_W'(1);
     end
   end
 
