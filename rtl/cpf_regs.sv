@@ -30,6 +30,13 @@ module cpf_regs
     input cpf_events_t spatial_regs_events
 );
 
+  // offset decode
+  localparam int unsigned WORD_OFFSET_W = 2;
+  localparam int unsigned WINDOW_WORD_W = 2;
+  localparam int unsigned WINDOW_IDX_W = 2;
+  localparam int unsigned WINDOW_IDX_SHIFT = WORD_OFFSET_W + WINDOW_WORD_W;
+  localparam int unsigned EVENT_IDX_W = $clog2(NUM_EVENTS);
+
   // register offsets
   localparam logic [APB_ADDR_W-1:0] OFFSET_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] OFFSET_CTRL = 12'h004;
@@ -43,16 +50,43 @@ module cpf_regs
   localparam logic [APB_ADDR_W-1:0] OFFSET_COUNTER_CLEAR = 12'h024;
   localparam logic [APB_ADDR_W-1:0] OFFSET_WINDOW = 12'h040;
   localparam logic [APB_ADDR_W-1:0] OFFSET_WINDOW_END =
-      OFFSET_WINDOW + APB_ADDR_W'(16 * NUM_WINDOWS);
+      OFFSET_WINDOW + APB_ADDR_W'(NUM_WINDOWS << WINDOW_IDX_SHIFT);
   localparam logic [APB_ADDR_W-1:0] OFFSET_EVENT = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] OFFSET_EVENT_END = OFFSET_EVENT + APB_ADDR_W'(4 * NUM_EVENTS);
+  localparam logic [APB_ADDR_W-1:0] OFFSET_EVENT_END =
+      OFFSET_EVENT + APB_ADDR_W'(NUM_EVENTS << WORD_OFFSET_W);
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4350_4601;
 
+  // field positions
+  localparam int unsigned CTRL_ENABLE_SHIFT = 0;
+  localparam int unsigned CTRL_ENGINE_ENABLE_SHIFT = 1;
+  localparam int unsigned CTRL_PAGE_CROSS_ALLOW_SHIFT = 8;
+  localparam int unsigned THETA_MISS_L1_SHIFT = 0;
+  localparam int unsigned THETA_MISS_L2_SHIFT = 8;
+  localparam int unsigned THETA_COV_SHIFT = 16;
+  localparam int unsigned EPOCH_LENGTH_SHIFT = 0;
+  localparam int unsigned EPOCH_USE_COUNT_SHIFT = 16;
+  localparam int unsigned EXTRACT_OFFSET_DIV_SHIFT = 0;
+  localparam int unsigned CONF_INIT_SHIFT = 0;
+  localparam int unsigned CONF_PROBATION_PERIOD_SHIFT = 4;
+  localparam int unsigned TRACKER_AGE_SHIFT = 0;
+  localparam int unsigned ARBITER_PRIORITY_SHIFT = 0;
+  localparam int unsigned ARBITER_ACCURACY_HIGH_SHIFT = 8;
+  localparam int unsigned ARBITER_ACCURACY_LOW_SHIFT = 16;
+  localparam int unsigned BASELINE_STRIDE_DEGREE_SHIFT = 0;
+  localparam int unsigned BASELINE_STRIDE_DISTANCE_SHIFT = 4;
+  localparam int unsigned BASELINE_STREAM_DEGREE_SHIFT = 8;
+  localparam int unsigned BASELINE_STREAM_DISTANCE_SHIFT = 12;
+  localparam int unsigned COUNTER_CLEAR_SHIFT = 0;
+  localparam int unsigned WIN_ENABLE_SHIFT = 31;
+
+  // field widths not taken from the configuration
+  localparam int unsigned ARBITER_PRIORITY_W = NUM_ENGINES * PRIORITY_W;
+  localparam int unsigned WIN_LOW_W = APB_DATA_W;
+  localparam int unsigned WIN_HIGH_W = PPN_W - WIN_LOW_W;
+
   localparam int unsigned EVENT_SUM_W = 8;
   localparam int unsigned EVENT_SOURCES = 9;
-  localparam int unsigned WINDOW_WORD_W = 2;
-  localparam int unsigned WINDOW_IDX_W = 2;
 
   typedef enum logic [WINDOW_WORD_W-1:0] {
     WINDOW_BASE_LO  = 2'd0,
@@ -81,7 +115,7 @@ module cpf_regs
     select_e select;
     logic [WINDOW_IDX_W-1:0] window;
     window_word_e window_word;
-    logic [$clog2(NUM_EVENTS)-1:0] event_index;
+    logic [EVENT_IDX_W-1:0] event_index;
   } decode_t;
 
   typedef logic [COUNTER_W-1:0] counter_t;
@@ -120,10 +154,10 @@ module cpf_regs
   function automatic decode_t decode_offset(input logic [APB_ADDR_W-1:0] offset);
     decode_t result;
     result = '0;
-    result.window = offset[5:4];
-    result.window_word = window_word_e'(offset[3:2]);
-    result.event_index = offset[$clog2(NUM_EVENTS)+1:2];
-    if (offset[1:0] != 2'b00) begin
+    result.window = offset[WINDOW_IDX_SHIFT+:WINDOW_IDX_W];
+    result.window_word = window_word_e'(offset[WORD_OFFSET_W+:WINDOW_WORD_W]);
+    result.event_index = offset[WORD_OFFSET_W+:EVENT_IDX_W];
+    if (offset[WORD_OFFSET_W-1:0] != '0) begin
       result.select = SELECT_NONE;
     end else if (offset >= OFFSET_EVENT && offset < OFFSET_EVENT_END) begin
       result.select = SELECT_EVENT;
@@ -187,44 +221,44 @@ module cpf_regs
     case (setup_decode.select)
       SELECT_ID: setup_read_data = ID_VALUE;
       SELECT_CTRL: begin
-        setup_read_data[0]   = cfg_q.enable;
-        setup_read_data[4:1] = cfg_q.engine_enable;
-        setup_read_data[8]   = cfg_q.page_cross_allow;
+        setup_read_data[CTRL_ENABLE_SHIFT] = cfg_q.enable;
+        setup_read_data[CTRL_ENGINE_ENABLE_SHIFT+:NUM_ENGINES] = cfg_q.engine_enable;
+        setup_read_data[CTRL_PAGE_CROSS_ALLOW_SHIFT] = cfg_q.page_cross_allow;
       end
       SELECT_THETA: begin
-        setup_read_data[5:0]   = cfg_q.theta_miss_l1;
-        setup_read_data[13:8]  = cfg_q.theta_miss_l2;
-        setup_read_data[23:16] = cfg_q.theta_cov;
+        setup_read_data[THETA_MISS_L1_SHIFT+:SAMPLE_CNT_W] = cfg_q.theta_miss_l1;
+        setup_read_data[THETA_MISS_L2_SHIFT+:SAMPLE_CNT_W] = cfg_q.theta_miss_l2;
+        setup_read_data[THETA_COV_SHIFT+:THETA_COV_W] = cfg_q.theta_cov;
       end
       SELECT_EPOCH: begin
-        setup_read_data[15:0]  = cfg_q.epoch_length;
-        setup_read_data[19:16] = cfg_q.use_count;
+        setup_read_data[EPOCH_LENGTH_SHIFT+:EPOCH_W] = cfg_q.epoch_length;
+        setup_read_data[EPOCH_USE_COUNT_SHIFT+:USE_CNT_W] = cfg_q.use_count;
       end
-      SELECT_EXTRACT: setup_read_data[3:0] = cfg_q.offset_div;
+      SELECT_EXTRACT: setup_read_data[EXTRACT_OFFSET_DIV_SHIFT+:OFFSET_DIV_W] = cfg_q.offset_div;
       SELECT_CONF: begin
-        setup_read_data[1:0] = cfg_q.conf_init;
-        setup_read_data[7:4] = cfg_q.probation_period;
+        setup_read_data[CONF_INIT_SHIFT+:CONF_W] = cfg_q.conf_init;
+        setup_read_data[CONF_PROBATION_PERIOD_SHIFT+:PROBATION_W] = cfg_q.probation_period;
       end
-      SELECT_TRACKER: setup_read_data[11:0] = cfg_q.tracker_age;
+      SELECT_TRACKER: setup_read_data[TRACKER_AGE_SHIFT+:TRACKER_AGE_W] = cfg_q.tracker_age;
       SELECT_ARBITER: begin
-        setup_read_data[7:0]   = cfg_q.engine_priority;
-        setup_read_data[15:8]  = cfg_q.accuracy_high;
-        setup_read_data[23:16] = cfg_q.accuracy_low;
+        setup_read_data[ARBITER_PRIORITY_SHIFT+:ARBITER_PRIORITY_W] = cfg_q.engine_priority;
+        setup_read_data[ARBITER_ACCURACY_HIGH_SHIFT+:ACCURACY_W] = cfg_q.accuracy_high;
+        setup_read_data[ARBITER_ACCURACY_LOW_SHIFT+:ACCURACY_W] = cfg_q.accuracy_low;
       end
       SELECT_BASELINE: begin
-        setup_read_data[2:0]   = cfg_q.stride_degree;
-        setup_read_data[7:4]   = cfg_q.stride_distance;
-        setup_read_data[10:8]  = cfg_q.stream_degree;
-        setup_read_data[15:12] = cfg_q.stream_distance;
+        setup_read_data[BASELINE_STRIDE_DEGREE_SHIFT+:DEGREE_W] = cfg_q.stride_degree;
+        setup_read_data[BASELINE_STRIDE_DISTANCE_SHIFT+:DISTANCE_W] = cfg_q.stride_distance;
+        setup_read_data[BASELINE_STREAM_DEGREE_SHIFT+:DEGREE_W] = cfg_q.stream_degree;
+        setup_read_data[BASELINE_STREAM_DISTANCE_SHIFT+:DISTANCE_W] = cfg_q.stream_distance;
       end
       SELECT_WINDOW: begin
         unique case (setup_decode.window_word)
-          WINDOW_BASE_LO:  setup_read_data = setup_window.base[31:0];
-          WINDOW_BASE_HI:  setup_read_data[11:0] = setup_window.base[PPN_W-1:32];
-          WINDOW_LIMIT_LO: setup_read_data = setup_window.limit[31:0];
+          WINDOW_BASE_LO:  setup_read_data = setup_window.base[WIN_LOW_W-1:0];
+          WINDOW_BASE_HI:  setup_read_data[WIN_HIGH_W-1:0] = setup_window.base[PPN_W-1:WIN_LOW_W];
+          WINDOW_LIMIT_LO: setup_read_data = setup_window.limit[WIN_LOW_W-1:0];
           WINDOW_LIMIT_HI: begin
-            setup_read_data[11:0] = setup_window.limit[PPN_W-1:32];
-            setup_read_data[31]   = setup_window.enable;
+            setup_read_data[WIN_HIGH_W-1:0]   = setup_window.limit[PPN_W-1:WIN_LOW_W];
+            setup_read_data[WIN_ENABLE_SHIFT] = setup_window.enable;
           end
         endcase
       end
@@ -275,7 +309,7 @@ module cpf_regs
   // register write at access completion
   assign write_fire = (response_valid_q && response_write_q && !response_error_q) || hold_complete;
   assign counter_clear = write_fire && (access_select_q == SELECT_COUNTER_CLEAR) &&
-      apb_regs_pwdata_s0[0];
+      apb_regs_pwdata_s0[COUNTER_CLEAR_SHIFT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,45 +317,49 @@ module cpf_regs
     end else if (write_fire) begin
       case (access_select_q)
         SELECT_CTRL: begin
-          cfg_q.enable <= apb_regs_pwdata_s0[0];
-          cfg_q.engine_enable <= apb_regs_pwdata_s0[4:1];
-          cfg_q.page_cross_allow <= apb_regs_pwdata_s0[8];
+          cfg_q.enable <= apb_regs_pwdata_s0[CTRL_ENABLE_SHIFT];
+          cfg_q.engine_enable <= apb_regs_pwdata_s0[CTRL_ENGINE_ENABLE_SHIFT+:NUM_ENGINES];
+          cfg_q.page_cross_allow <= apb_regs_pwdata_s0[CTRL_PAGE_CROSS_ALLOW_SHIFT];
         end
         SELECT_THETA: begin
-          cfg_q.theta_miss_l1 <= apb_regs_pwdata_s0[5:0];
-          cfg_q.theta_miss_l2 <= apb_regs_pwdata_s0[13:8];
-          cfg_q.theta_cov <= apb_regs_pwdata_s0[23:16];
+          cfg_q.theta_miss_l1 <= apb_regs_pwdata_s0[THETA_MISS_L1_SHIFT+:SAMPLE_CNT_W];
+          cfg_q.theta_miss_l2 <= apb_regs_pwdata_s0[THETA_MISS_L2_SHIFT+:SAMPLE_CNT_W];
+          cfg_q.theta_cov <= apb_regs_pwdata_s0[THETA_COV_SHIFT+:THETA_COV_W];
         end
         SELECT_EPOCH: begin
-          cfg_q.epoch_length <= apb_regs_pwdata_s0[15:0];
-          cfg_q.use_count <= apb_regs_pwdata_s0[19:16];
+          cfg_q.epoch_length <= apb_regs_pwdata_s0[EPOCH_LENGTH_SHIFT+:EPOCH_W];
+          cfg_q.use_count <= apb_regs_pwdata_s0[EPOCH_USE_COUNT_SHIFT+:USE_CNT_W];
         end
-        SELECT_EXTRACT: cfg_q.offset_div <= apb_regs_pwdata_s0[3:0];
+        SELECT_EXTRACT:
+        cfg_q.offset_div <= apb_regs_pwdata_s0[EXTRACT_OFFSET_DIV_SHIFT+:OFFSET_DIV_W];
         SELECT_CONF: begin
-          cfg_q.conf_init <= apb_regs_pwdata_s0[1:0];
-          cfg_q.probation_period <= apb_regs_pwdata_s0[7:4];
+          cfg_q.conf_init <= apb_regs_pwdata_s0[CONF_INIT_SHIFT+:CONF_W];
+          cfg_q.probation_period <= apb_regs_pwdata_s0[CONF_PROBATION_PERIOD_SHIFT+:PROBATION_W];
         end
-        SELECT_TRACKER: cfg_q.tracker_age <= apb_regs_pwdata_s0[11:0];
+        SELECT_TRACKER: cfg_q.tracker_age <= apb_regs_pwdata_s0[TRACKER_AGE_SHIFT+:TRACKER_AGE_W];
         SELECT_ARBITER: begin
-          cfg_q.engine_priority <= apb_regs_pwdata_s0[7:0];
-          cfg_q.accuracy_high <= apb_regs_pwdata_s0[15:8];
-          cfg_q.accuracy_low <= apb_regs_pwdata_s0[23:16];
+          cfg_q.engine_priority <= apb_regs_pwdata_s0[ARBITER_PRIORITY_SHIFT+:ARBITER_PRIORITY_W];
+          cfg_q.accuracy_high <= apb_regs_pwdata_s0[ARBITER_ACCURACY_HIGH_SHIFT+:ACCURACY_W];
+          cfg_q.accuracy_low <= apb_regs_pwdata_s0[ARBITER_ACCURACY_LOW_SHIFT+:ACCURACY_W];
         end
         SELECT_BASELINE: begin
-          cfg_q.stride_degree   <= apb_regs_pwdata_s0[2:0];
-          cfg_q.stride_distance <= apb_regs_pwdata_s0[7:4];
-          cfg_q.stream_degree   <= apb_regs_pwdata_s0[10:8];
-          cfg_q.stream_distance <= apb_regs_pwdata_s0[15:12];
+          cfg_q.stride_degree   <= apb_regs_pwdata_s0[BASELINE_STRIDE_DEGREE_SHIFT+:DEGREE_W];
+          cfg_q.stride_distance <= apb_regs_pwdata_s0[BASELINE_STRIDE_DISTANCE_SHIFT+:DISTANCE_W];
+          cfg_q.stream_degree   <= apb_regs_pwdata_s0[BASELINE_STREAM_DEGREE_SHIFT+:DEGREE_W];
+          cfg_q.stream_distance <= apb_regs_pwdata_s0[BASELINE_STREAM_DISTANCE_SHIFT+:DISTANCE_W];
         end
         SELECT_WINDOW: begin
           unique case (access_window_word_q)
-            WINDOW_BASE_LO: cfg_q.window[access_window_q].base[31:0] <= apb_regs_pwdata_s0;
+            WINDOW_BASE_LO: cfg_q.window[access_window_q].base[WIN_LOW_W-1:0] <= apb_regs_pwdata_s0;
             WINDOW_BASE_HI:
-            cfg_q.window[access_window_q].base[PPN_W-1:32] <= apb_regs_pwdata_s0[11:0];
-            WINDOW_LIMIT_LO: cfg_q.window[access_window_q].limit[31:0] <= apb_regs_pwdata_s0;
+            cfg_q.window[access_window_q].base[PPN_W-1:WIN_LOW_W] <=
+                apb_regs_pwdata_s0[WIN_HIGH_W-1:0];
+            WINDOW_LIMIT_LO:
+            cfg_q.window[access_window_q].limit[WIN_LOW_W-1:0] <= apb_regs_pwdata_s0;
             WINDOW_LIMIT_HI: begin
-              cfg_q.window[access_window_q].limit[PPN_W-1:32] <= apb_regs_pwdata_s0[11:0];
-              cfg_q.window[access_window_q].enable <= apb_regs_pwdata_s0[31];
+              cfg_q.window[access_window_q].limit[PPN_W-1:WIN_LOW_W] <=
+                  apb_regs_pwdata_s0[WIN_HIGH_W-1:0];
+              cfg_q.window[access_window_q].enable <= apb_regs_pwdata_s0[WIN_ENABLE_SHIFT];
             end
           endcase
         end
