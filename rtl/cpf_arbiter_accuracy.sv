@@ -74,8 +74,9 @@ module cpf_arbiter_accuracy
   assign uses_total = uses_sum[USES_W] ? {USES_W{1'b1}} : uses_sum[USES_W-1:0];
   assign shadow_end = class_low && arbiter_accuracy_shadow_insert_s8 && (&insert_q);
 
-  // 16 inserts close the window, so uses*256/16 >= threshold is a shift. The rise needs the
-  // high threshold, because random chains that land in live data still collect a few uses.
+  // 16 inserts close the window, so uses*256/16 >= threshold is a shift
+  // the rise takes the high threshold, because random chains into live data still collect a
+  // few uses
   assign shadow_rise = {uses_total, SHADOW_WINDOW_W'(0)} >=
       (USES_W + SHADOW_WINDOW_W)'(regs_accuracy_high);
 

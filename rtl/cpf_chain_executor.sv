@@ -32,9 +32,9 @@ module cpf_chain_executor
   // path ends of one context in a cycle, at most three
   localparam int unsigned END_COUNT_W = 2;
 
-  // one start in the queue
-  // Only the extractor pushes, and its starts begin at their root entry, so the root index is
-  // the entry index. Context and privilege are held once for the whole queue.
+  // queued start
+  // only the extractor pushes, so the root index is the entry index, and context and privilege
+  // are held once for the whole queue
   typedef struct packed {
     logic [XLEN-1:0] value;
     logic [CT_IDX_W-1:0] index;
@@ -47,8 +47,7 @@ module cpf_chain_executor
     logic late_report;
   } queued_t;
 
-  // The queue keeps no slots, so a queued start reads its entry again at intake. The slots are
-  // dropped on purpose, hence the waiver.
+  // the queue keeps no slots, and a queued start reads its entry again at intake
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic queued_t enqueue(input cpf_start_t start);
     queued_t entry;
@@ -197,8 +196,8 @@ module cpf_chain_executor
   assign intake_from_queue_s3 = !fork_any_s3 && queue_valid_s3 && !queue_clear_s3;
   assign intake_bypass_s3 = !fork_any_s3 && !queue_valid_s3 && start_accept_s3;
 
-  // The intake asks for a port before the context check, which then only gates the load itself,
-  // so the broadcast compare stays off the grant. A dying start can hold a port for one cycle.
+  // the intake asks for a port before the context check, to keep the broadcast compare off the
+  // grant, so a dying start can hold a port for one cycle
   assign intake_offered_s3 = fork_any_s3 || queue_valid_s3 ||
       (extractor_executor_start_valid_s2 && queue_room_s3);
   assign intake_live_s3 = intake_from_fork_s3 || intake_from_queue_s3 || intake_bypass_s3;
@@ -222,8 +221,9 @@ module cpf_chain_executor
     end
   end
 
-  // A start that brings its slots skips the root read: the intake port looks up the chosen
-  // successor's own entry instead, and the context runs its first operation in this cycle.
+  // direct start
+  // a start that brings its slots skips the root read, and the intake port looks up the entry of
+  // the chosen successor instead
   assign intake_direct_s3 = !fork_any_s3 && !queue_valid_s3 &&
       extractor_executor_start_s2.slot_valid;
   assign intake_second_s3 = extractor_executor_start_s2.slot[1].valid &&
@@ -248,9 +248,8 @@ module cpf_chain_executor
   end
 
   // round-robin over the two lookup ports
-  // The grant of each requester is taken from the requests ahead of it in the round-robin
-  // order, one mux of constant masks by the pointer, so the port selects that steer the lookup
-  // key into the table's compare stay a few gates deep.
+  // each grant uses constant masks picked by the pointer, to keep the port selects in front of
+  // the table compare a few gates deep
   assign request_s3 = {idle_any_s3 && intake_offered_s3, context_request_s3};
 
   always_comb begin
@@ -350,8 +349,7 @@ module cpf_chain_executor
       .queue_executor_room_s3(queue_room_s3)
   );
 
-  // A start is accepted only under the current context and privilege, and a change empties the
-  // queue, so every stored start shares those of the last push.
+  // queue context and privilege, from the last push
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_ctx_q  <= '0;
@@ -418,8 +416,7 @@ module cpf_chain_executor
     );
   end
 
-  // The raw event flags are registered before they are summed, so the context decisions end at
-  // a flop and the adders start from one.
+  // raw event flags, registered ahead of the adders
   typedef struct packed {
     logic [COUNT_W-1:0] cleared;
     logic [CHAIN_CONTEXTS-1:0] fork_drop;

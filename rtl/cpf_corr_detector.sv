@@ -45,9 +45,7 @@ module cpf_corr_detector
     cpf_level_e level;
   } detector_record_t;
 
-  // fifo slot
-  // A register-register operation reads no immediate and every other record reads no rs2, so
-  // the two share one field in the fifo.
+  // fifo slot, with rs2 and the immediate in one field
   typedef struct packed {
     cpf_op_e op;
     logic imm_form;

@@ -321,8 +321,7 @@ module cpf_corr_table
         end
       end
 
-      // The count restarts whenever confidence is nonzero, so every stay at zero starts
-      // a fresh probation period.
+      // probation count, restarted whenever confidence is nonzero
       for (int port = 0; port < FILL_PORTS; port++) begin
         entry_counted[port] = fill_counted_s1[port][i] & (entry_conf_q[i] == '0);
       end

@@ -68,8 +68,8 @@ module cpf_ct_edge
     return best;
   endfunction
 
-  // An edge whose context tag is invalidated in the same cycle is dropped, since the tag is
-  // being handed to another address space.
+  // an edge whose context tag is invalidated in the same cycle is dropped, because the tag is
+  // being handed to another address space
   assign edge_drop_s4 = detector_table_edge_valid_s4 & ingest_all_control_s2.invalidate &
       (detector_table_edge_s4.key.ctx == ingest_all_control_s2.invalidate_ctx);
   assign edge_go_s4 = detector_table_edge_valid_s4 & ~edge_drop_s4;
@@ -83,9 +83,9 @@ module cpf_ct_edge
     end
   end
 
-  // key match, reading the slots of the matching way
-  // The match ignores the invalidate, which only gates the write, to keep the context compare
-  // off the slot update.
+  // key match and slot read
+  // the match ignores the invalidate, which gates only the write, to keep the context compare
+  // off the slot update
   cpf_ct_lookup #(
       .CT_ENTRIES(CT_ENTRIES),
       .SEARCH(1'b1),
@@ -106,7 +106,7 @@ module cpf_ct_edge
       .lookup_payload(edge_read_s4)
   );
 
-  // Every set picks its victim from the flops, so the edge's set bits only decode the write.
+  // victim of every set, from the flops, so the set bits of the edge only decode the write
   for (genvar set = 0; set < SETS; set++) begin : g_victim
     logic [CT_WAYS-1:0] victim_valid;
     logic [CT_WAYS-1:0][CONF_W-1:0] victim_conf;

@@ -140,10 +140,9 @@ module cpf_ct_fill
       .lookup_payload(track_read_s1)
   );
 
-  // probation turns
-  // Port 0 counts before port 1, so two hits on one entry in a cycle advance its count by two.
-  // The shared entry is found from the one-hot selects, and port 1 reads both threshold
-  // compares itself, which keeps the encoded index of port 0 off its result.
+  // probation turns, where two hits on one entry in a cycle advance its count by two
+  // port 1 reads both threshold compares itself, to keep the encoded index of port 0 off its
+  // result
   always_comb begin
     fill_conf_s1[0] = demand_read_s1.conf;
     fill_conf_s1[1] = track_read_s1.conf;
@@ -162,9 +161,9 @@ module cpf_ct_fill
     fill_alias_mark_s1 = fill_match_s1[0] & {CT_ENTRIES{fill_multiple_s1[0]}};
   end
 
-  // late hold of a demand start
-  // The hold reads the counter as it was at the start of the cycle, and a beat that also hits
-  // the tracker starts nothing from its demand lookup, so it leaves the turn count alone.
+  // late hold of a demand start, against the counter as it was at the start of the cycle
+  // a beat that also hits the tracker starts nothing from its demand lookup and leaves the turn
+  // count alone
   assign late_candidate_s1 = fill_hit_s1[0] & ~demand_read_s1.alias_mark &
       ((demand_read_s1.conf != '0) | fill_turn_s1[0]) & demand_read_s1.late_full;
   assign late_hold_s1 = late_candidate_s1 & (late_turn_q != LATE_TURN_LAST);

@@ -57,8 +57,7 @@ module cpf_ct_lookup
 
     assign by_index = BY_INDEX && lookup_request.by_index;
 
-    // Every entry compares its own key, and the set bits of the cPC leave only one set able
-    // to match, so the ways can be folded across sets.
+    // key compare, with the ways folded across sets since only one set can match
     always_comb begin
       for (int i = 0; i < CT_ENTRIES; i++) begin
         key_match[i] = table_live[i] & key_equal(table_key[i], lookup_request.key);
@@ -107,8 +106,8 @@ module cpf_ct_lookup
     end
 
     // payload read
-    // The set is chosen from the request alone, in parallel with the compare, so only the way
-    // select follows the match. Every matching entry lies in the request's set.
+    // the set is chosen from the request alone, beside the compare, so only the way select
+    // follows the match
     logic [SET_W-1:0] read_set;
     logic [CT_WAYS-1:0] read_way;
     logic [CT_WAYS-1:0][PAYLOAD_W-1:0] set_payload;

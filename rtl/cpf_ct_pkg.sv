@@ -4,9 +4,9 @@ package cpf_ct_pkg;
   localparam int unsigned FORM_W = 4;
   localparam logic [SLOT_CNT_W-1:0] SLOT_CNT_MAX = '1;
 
-  // A load successor has no operand layout and an operation has no load shape, so both share
-  // the form field. A predicted operand needs no immediate, so its index rides in the
-  // immediate. The target flag is not stored because no reader uses it.
+  // stored slot, with the load shape and the operand layout sharing one form field
+  // a predicted operand keeps its source predictor index in the immediate, and the target flag
+  // is not stored
   typedef struct packed {
     logic [CPC_W-1:0] cpc;
     logic [PCTAG_W-1:0] pctag;

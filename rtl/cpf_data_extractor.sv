@@ -139,8 +139,7 @@ module cpf_data_extractor
   assign demand_go_s1 = demand_try_s1 && root_s1.hit && !root_s1.multiple &&
       !root_s1.entry.alias_mark && ((root_s1.entry.conf != '0) || root_s1.probation);
 
-  // The beat line, the root entry and the tracker entry are registered on every beat, and only
-  // the valid bits depend on the lookups, so the table and tracker answers drive no enable.
+  // stage 1 registers, loaded on every beat to keep the lookup answers off the enables
   logic demand_valid_q;
   logic [LINE_W-1:0] line_q;
   root_t root_q;
@@ -282,8 +281,8 @@ module cpf_data_extractor
   assign new_go_s2 = track_go_s2 || demand_go_s2;
 
   // line buffers, drained oldest first
-  // Every valid buffer holds work of one context and privilege, because a buffer is written only
-  // by a live job and a change kills every buffer of the old context in the cycle it happens.
+  // a change of context or privilege kills every buffer of the old one, so all valid buffers
+  // share one context and privilege
   logic [LINE_BUFFERS-1:0] buffer_valid_q;
   job_t [LINE_BUFFERS-1:0] buffer_q;
   logic buffer_old_q;
@@ -372,8 +371,9 @@ module cpf_data_extractor
     end
   end
 
-  // A new job is written into the lowest free buffer whatever its lookup said, and only the valid
-  // bit takes the verdict. A buffer is free when it is empty, dead, or hands out its last start.
+  // buffer write, to the lowest free buffer whatever the lookup said
+  // only the valid bit takes the verdict, and a buffer is free when it is empty, dead or hands
+  // out its last start
   logic head_advance_s2;
   logic new_direct_s2;
   logic new_store_s2;
@@ -448,14 +448,12 @@ module cpf_data_extractor
       .histogram_extractor_word_mask_s10(extractor_queue_friendly_word_mask_s10)
   );
 
-  // fill fields that belong to the sample table, tracker and root fields already matched, and
-  // the privilege of the histogram lookup, since the histogram is keyed by cpc and context only
+  // fields read elsewhere or already matched
   logic unused_fields;
   assign unused_fields = ^{beat_q, track_q, track_result_s2, root_s1,
                            queue_extractor_friendly_key_s10.priv};
 
-  // The raw event flags are registered before they are summed, so the lookup verdicts and the
-  // buffer popcounts end at a flop and the adders start from one.
+  // raw event flags, registered ahead of the adders
   typedef struct packed {
     logic poison;
     logic tracker_flushed;

@@ -105,9 +105,9 @@ module cpf_detector_build
     end
   end
 
-  // sources resolve against the map, the group in the insert stage and the earlier records
-  // of this group. The insert stage result is forwarded next cycle, so the map read here
-  // never needs the outcome of the group ahead.
+  // source lookup in the map, the insert stage and the earlier records of this group
+  // the insert stage result is forwarded a cycle later, so the map read never waits on the
+  // group ahead
   always_comb begin
     for (int j = 0; j < DETECT_WIDTH; j++) begin
       for (int s = 0; s < SOURCES; s++) begin
@@ -342,8 +342,7 @@ module cpf_detector_build
     end
   end
 
-  // a parent inserted in the same group has its mask built in this cycle, so the masks
-  // chain in lane order. Older parents read the table.
+  // ancestor masks, chained in lane order for parents of the same group
   always_comb begin
     marked_d3 = '0;
     mask_d3   = '0;

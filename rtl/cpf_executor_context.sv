@@ -7,14 +7,14 @@ module cpf_executor_context
     input logic rst_n,
     input cpf_control_t ingest_all_control_s2,
 
-    // new path from the intake, with its entry read this cycle or carried in the start
+    // new path from the intake
     input logic executor_context_load_s3,
     input cpf_start_t executor_context_start_s3,
     input logic executor_context_forced_s3,
     input logic executor_context_forced_slot_s3,
     input logic [CPC_W-1:0] executor_context_root_cpc_s3,
 
-    // arriving start with its slots, taken without a root read when direct is set
+    // arriving start for a direct load
     input logic executor_context_direct_s3,
     input cpf_start_t executor_context_arrival_s3,
 
@@ -30,7 +30,7 @@ module cpf_executor_context
     input logic [XLEN-1:0] sp_context_value_s3,
     input logic sp_context_confident_s3,
 
-    // second slot, waiting in the fork register for the intake
+    // fork register
     output logic context_executor_fork_pending_s3,
     output logic context_executor_fork_valid_s3,
     output cpf_start_t context_executor_fork_s3,
@@ -61,7 +61,7 @@ module cpf_executor_context
     STATE_EXEC2 = 2'd2
   } state_e;
 
-  // waiting fork, which reads its entry again and never reports lateness
+  // waiting fork, without slots or late report
   typedef struct packed {
     logic [XLEN-1:0] value;
     logic [CT_IDX_W-1:0] index;
@@ -76,7 +76,7 @@ module cpf_executor_context
     cpf_trigger_e trigger;
   } fork_t;
 
-  // slot choice made on every entry read
+  // slot choice
   typedef struct packed {
     logic live;
     cpf_succ_t succ;
@@ -174,12 +174,11 @@ module cpf_executor_context
   logic done_any_load_s3;
   logic lookup_wanted_s3;
 
-  // only the context fields of the broadcast matter here, the target flag is the detector's, and
-  // the arriving start gives its operands only, the rest arriving through the intake
+  // inputs read only in part
   logic unused_inputs;
   assign unused_inputs = ^{ingest_all_control_s2, succ_q.target, executor_context_arrival_s3};
 
-  // load shape of the operation is read from succ_q in stage 2
+  // load shape comes from succ_q in stage 2
   logic unused_operation;
   assign unused_operation = ^{op_succ_s3.width, op_succ_s3.sign, op_succ_s3.target};
 
@@ -192,8 +191,8 @@ module cpf_executor_context
   assign candidate_free_s3 = !candidate_valid_q || arbiter_context_ready_s8 || !candidate_match_s3;
 
   // intake of a new path
-  // The direct operands come from the arriving start itself rather than the intake mux, so the
-  // queue and fork selection stays off the ALU path. A direct start is never a fork.
+  // direct operands come from the arriving start rather than the intake mux, to keep the queue
+  // and fork select off the alu path
   assign load_direct_s3 = executor_context_load_s3 && executor_context_direct_s3;
   assign load_slot_s3 = executor_context_result_s3.entry.slot;
   assign load_hit_s3 = executor_context_direct_s3 || executor_context_result_s3.hit;
@@ -212,9 +211,9 @@ module cpf_executor_context
   assign load_exec_s3 = load_direct_s3 && direct_choice_s3.live &&
       (executor_context_arrival_s3.budget != '0);
 
-  // Stage 1 works on the path registers, or in IDLE on the start itself. The operand select
-  // reads the state flop and the carried slots only, which keeps the grant and the table
-  // response off the operand path. Outside a direct load nothing reads the IDLE operands.
+  // operand select, from the arriving start in IDLE
+  // the select reads only the state flop and the carried slots, to keep the grant and the table
+  // response off the operand path
   assign op_succ_s3 = (state_q == STATE_IDLE) ? direct_choice_s3.succ : succ_q;
   assign op_value_s3 = (state_q == STATE_IDLE) ? executor_context_arrival_s3.value : value_q;
   assign op_budget_s3 = (state_q == STATE_IDLE) ? direct_budget_s3 : budget_q;
@@ -226,24 +225,24 @@ module cpf_executor_context
   assign successor_load_s3 = (op_succ_s3.op == OP_LOAD);
   assign successor_any_load_s3 = successor_load_s3 || (op_succ_s3.op == OP_FP_LOAD);
   assign budget_last_s3 = (op_budget_s3 == BUDGET_W'(1));
-  // The lookup after a load only finds its hop entry, and L2 requests are never snooped,
-  // so an L2 path skips it and its candidates carry no continuation.
+  // an l2 path skips the lookup after a load, because that lookup only finds the hop entry and
+  // l2 requests are never snooped
   assign need_lookup_s3 = !budget_last_s3 && (op_succ_s3.op != OP_FP_LOAD) &&
       (!successor_load_s3 || (op_level_s3 == LEVEL_L1));
   assign operand_ready_s3 = successor_any_load_s3 || (op_succ_s3.operand != OPERAND_PREDICTED) ||
       sp_context_confident_s3;
 
-  // source predictor read, keyed by the consumer so a reallocated entry is not used
+  // source predictor read, keyed by consumer to skip a reallocated entry
   assign context_sp_index_s3 = op_succ_s3.sp_idx;
   assign context_sp_consumer_s3.cpc = op_succ_s3.cpc;
   assign context_sp_consumer_s3.pctag = op_succ_s3.pctag;
   assign context_sp_consumer_s3.ctx = op_ctx_s3;
 
-  // the port request reads the path registers only, since the intake grant selects the operands
+  // lookup port request, from the path registers only
   assign lookup_wanted_s3 = (budget_q != BUDGET_W'(1)) && (succ_q.op != OP_FP_LOAD) &&
       ((succ_q.op != OP_LOAD) || (level_q == LEVEL_L1));
-  // The request leaves out the context check, so the broadcast compare stays off the grant.
-  // A path that dies in this cycle can hold a port for that cycle only.
+  // the context check is left out to keep the broadcast compare off the grant, so a path that
+  // dies in this cycle can hold a port for that cycle
   assign context_executor_lookup_request_s3 = exec1_copy_q && lookup_wanted_s3;
   always_comb begin
     context_executor_lookup_s3 = '0;
@@ -279,8 +278,8 @@ module cpf_executor_context
     end
   end
 
-  // The stage register loads on state alone, off the grant and context compare. Stage 2 reads it
-  // only after a stage-1 step, and no step can follow a load without it.
+  // the alu input register loads on state alone, to keep the grant and context compare off its
+  // enable, and stage 2 reads it only after a stage 1 step
   assign alu_enable_s3 = (state_q != STATE_EXEC2);
 
   cpf_executor_alu u_alu (
@@ -335,9 +334,8 @@ module cpf_executor_context
     endcase
   end
 
-  // The idle and EXEC1 flags are kept again in their own flops for the port requests, because
-  // the state register also drives every operand select and its buffer tree would otherwise
-  // sit in front of the port grant.
+  // state, with idle and EXEC1 duplicated for the port requests to keep the fanout of the
+  // state register off the port grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= STATE_IDLE;
@@ -350,9 +348,7 @@ module cpf_executor_context
     end
   end
 
-  // path registers
-  // The value loads on the state alone, because IDLE and EXEC2 never read it, so neither the
-  // grant nor the table answer reaches its enable.
+  // path value, loaded on state alone to keep the grant and the table answer off its enable
   always_ff @(posedge clk) begin
     if (state_q == STATE_IDLE) begin
       value_q <= executor_context_start_s3.value;
@@ -361,8 +357,9 @@ module cpf_executor_context
     end
   end
 
-  // The intake loads the path on its grant alone, and a start that misses leaves the context
-  // in IDLE, where nothing reads these registers, so the table answer stays off the enables.
+  // path registers
+  // loaded on the intake grant alone to keep the table answer off the enables, since a start
+  // that misses stays in IDLE where nothing reads them
   always_ff @(posedge clk) begin
     if (executor_context_load_s3) begin
       budget_q <= load_budget_s3;
@@ -381,8 +378,7 @@ module cpf_executor_context
     end
   end
 
-  // The successor read is taken in every cycle outside EXEC2, and the cycle that enters EXEC2
-  // leaves the one that belongs to the step.
+  // successor read, held from the cycle that enters EXEC2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_hit_q <= 1'b0;
@@ -402,9 +398,8 @@ module cpf_executor_context
   end
 
   // forks
-  // Every fork waits in the fork register until the intake takes it. A fork that finds the
-  // register still holding an earlier fork is dropped, since waiting could deadlock four busy
-  // contexts. Forks are never made in IDLE and EXEC2 at once.
+  // a fork that finds the register still full is dropped, because waiting could deadlock four
+  // busy contexts
   logic fork_live_s3;
   logic fork_free_s3;
   logic fork_intake_s3;
@@ -467,7 +462,7 @@ module cpf_executor_context
     end
   end
 
-  // the data register loads whenever it may, and only the pending bit takes the verdict
+  // fork data, with the verdict on the pending bit alone
   always_ff @(posedge clk) begin
     if (fork_write_s3) begin
       fork_start_q.value <= context_executor_fork_new_s3.value;

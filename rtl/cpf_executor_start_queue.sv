@@ -35,8 +35,8 @@ module cpf_executor_start_queue
   logic [COUNT_W-1:0] push_count_s3;
   logic [COUNT_W-1:0] count_next_s3;
 
-  // A clear drops only the entries already stored. Pushes of the same cycle are written as if
-  // the queue were empty, because the executor pushes nothing of the context being cleared.
+  // a clear drops only the stored entries, and pushes of that cycle are written as if the queue
+  // were empty, because the executor pushes nothing of the cleared context
   assign pop_s3  = executor_queue_pop_s3 && (count_q != '0) && !executor_queue_clear_s3;
   assign kept_s3 = executor_queue_clear_s3 ? '0 : count_q;
   assign free_s3 = COUNT_W'(ENTRIES) - kept_s3;

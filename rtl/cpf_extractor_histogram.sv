@@ -65,10 +65,9 @@ module cpf_extractor_histogram
   logic [ENTRY_IDX_W-1:0] victim_q;
   logic [WORDS_PER_LINE-1:0][INC_W-1:0] allocate_count_s3;
 
-  // The two lowest lanes with a committed load of a friendly producer candidate are picked and
-  // registered, so the eight-lane broadcast meets no table compare. The lane's producer flag is
-  // not required, because it drops once the candidate's use count reaches zero and the
-  // histogram has to keep learning after that.
+  // learning samples, from the two lowest lanes loading from a friendly producer candidate
+  // the producer flag is not required, because it drops once the use count reaches zero and the
+  // histogram has to keep learning after that
   always_comb begin
     logic [PICK_W-1:0] picked;
     sample_d = '0;
@@ -131,10 +130,8 @@ module cpf_extractor_histogram
     end
   end
 
-  // New entries take two cycles. The first missing sample, with the other one when it has the
-  // same key, is gathered into the pending entry, and it is written into its victim in the next
-  // cycle. Samples of that next cycle with the pending key count into it, so no key is
-  // allocated twice.
+  // allocation over two cycles, through the pending entry
+  // samples of the second cycle with the pending key count into it, so no key is allocated twice
   always_comb begin
     allocate_sample_s3 = !sample_miss_s3[0];
     allocate_s3 = |sample_miss_s3;
@@ -191,11 +188,9 @@ module cpf_extractor_histogram
         (pending_q.ctx == ingest_all_control_s2.invalidate_ctx));
   end
 
-  // victim: an invalid entry, else the lowest total
-  // The victim is chosen with the key, from the table as it stands then, so the search runs from
-  // the flops. It skips the entry that the previous pending key is written into in that cycle.
-  // A tree of pairwise minimums keeps the lower index on a tie, and an invalid entry ranks
-  // below every valid one.
+  // victim: an invalid entry, else the lowest total, the lower index on a tie
+  // the search runs from the flops and skips the entry that the previous pending key is written
+  // into in that cycle
   always_comb begin
     logic [HIST_ENTRIES-1:0][RANK_W-1:0] rank;
     logic [HIST_ENTRIES-1:0][ENTRY_IDX_W-1:0] rank_index;
@@ -265,8 +260,8 @@ module cpf_extractor_histogram
     end
   end
 
-  // The mask of a reallocated entry is cleared for the one cycle in which it still follows the
-  // counts of the old key, so a lookup never pairs the new key with the old words.
+  // the mask of a reallocated entry is cleared for the one cycle in which it still follows the
+  // old counts, so a lookup never pairs the new key with the old words
   logic [HIST_ENTRIES-1:0] allocate_onehot_s3;
 
   always_comb begin

@@ -28,9 +28,9 @@ module cpf_pf_tracker
   localparam int unsigned AGE_UNIT_W = 4;
   localparam int unsigned AGE_W = TRACKER_AGE_W - AGE_UNIT_W;
 
-  // An entry keeps no context tag or privilege. Every live entry belongs to the tag and
-  // privilege of the cycle before, since a change drops all of them, so the registered copies
-  // stand in for both.
+  // tracker entry, without context or privilege
+  // a change of either drops every entry, so the registered copies of the cycle before stand in
+  // for both
   typedef struct packed {
     logic [PLINE_W-1:0] pline;
     cpf_track_trigger_t trigger;
@@ -113,8 +113,8 @@ module cpf_pf_tracker
 
   assign age_tick = &age_timer_q;
 
-  // An entry expires at the tick that finds its count at tracker_age / 16, so it lives
-  // between 16 * (tracker_age / 16) + 1 and 16 * (tracker_age / 16) + 16 cycles.
+  // an entry expires at the tick that finds its count at tracker_age / 16, so it lives
+  // between 16 * (tracker_age / 16) + 1 and 16 * (tracker_age / 16) + 16 cycles
   always_comb begin
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
       entry_expired[i] = valid_q[i] && age_tick &&

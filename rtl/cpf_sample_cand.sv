@@ -33,8 +33,8 @@ module cpf_sample_cand
   logic epoch_end_q;
 
   // alias pulse queue
-  // A mark on a slot whose previous pulse is still queued is refused, and the ingest reports it
-  // again on the next load with the other tag. This only happens just after a slot changes owner.
+  // a mark on a slot whose previous pulse is still queued is refused, and the ingest reports it
+  // again on the next load with the other tag
   always_comb begin
     alias_drain = '0;
     alias_drain_cpc = '0;

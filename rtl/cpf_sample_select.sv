@@ -205,9 +205,8 @@ module cpf_sample_select
     snap_qualify = snap_qualify & {CATEGORIES{snap_valid_q & snap_entry_valid_q}};
   end
 
-  // sorted insertion
-  // Each list is kept in descending key order with its valid items first, so the items that
-  // the new one beats form a suffix. An equal key does not beat, which keeps the lower index.
+  // sorted insertion, in descending key order with valid items first
+  // the items that the new one beats form a suffix, and an equal key keeps the lower index
   always_comb begin
     for (int category = 0; category < CATEGORIES; category++) begin
       logic [LIST_DEPTH-1:0] beaten;
@@ -320,8 +319,8 @@ module cpf_sample_select
   end
 
   // slot placement
-  // A surviving candidate keeps its slot, because the ingest may still be forwarding a tag
-  // it learned for that slot.
+  // a surviving candidate keeps its slot, because the ingest may still forward a tag learned
+  // for it
   always_comb begin
     commit_keep_claim = '0;
     for (int b = 0; b < CAND_ENTRIES; b++) begin

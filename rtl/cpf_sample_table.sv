@@ -160,9 +160,7 @@ module cpf_sample_table
     end
   end
 
-  // victim ranking
-  // The ranking reads the stored totals only, so it runs beside the cpc match. Each pair of
-  // entries is compared once, and the lower index wins a tie.
+  // victim ranking from the stored totals, the lower index on a tie
   always_comb begin
     for (int i = 0; i < SAMPLE_ENTRIES; i++) begin
       victim_key_s1[i] = entry_valid_q[i] ? {1'b1, entry_total_q[i]} : '0;
@@ -267,9 +265,8 @@ module cpf_sample_table
   end
 
   // counter update
-  // A halved entry adds this cycle's events after the shift, so no event is lost. An allocated
-  // entry is never hit in its cycle, so its counts come from the allocating event alone and
-  // the victim pick only drives the final select.
+  // a halved entry adds the events of the cycle after the shift, so none is lost, and an
+  // allocated entry takes its counts from the allocating event alone
   always_comb begin
     for (int i = 0; i < SAMPLE_ENTRIES; i++) begin
       entry_halve_s1[i] = select_table_scan_valid_s1 &
@@ -311,9 +308,7 @@ module cpf_sample_table
     end
   end
 
-  // ranking totals
-  // The total of an entry that stays is summed from the hit path, and the allocating events
-  // only pick the total of a new entry at the end, to keep the adders off the victim pick.
+  // ranking totals, summed from the hit path to keep the adders off the victim pick
   always_comb begin
     for (int i = 0; i < SAMPLE_ENTRIES; i++) begin
       logic [TOTAL_W-1:0] kept_total;
@@ -379,8 +374,7 @@ module cpf_sample_table
     end
   end
 
-  // epoch length
-  // An end that arrives while the previous selection still runs is held until it finishes.
+  // epoch count, with an end held while the previous selection still runs
   always_comb begin
     epoch_length_s1 = (regs_all_cfg.epoch_length == '0) ? EPOCH_W'(1) : regs_all_cfg.epoch_length;
     epoch_sum_s1 = {1'b0, epoch_count_q} + (EPOCH_W + 1)'(demand_access_count_s1);
