@@ -20,7 +20,7 @@ module cpf_extractor_histogram
   localparam int unsigned PRODUCT_W = HIST_CNT_W + OFFSET_DIV_W;
   localparam int unsigned RANK_W = TOTAL_W + 1;
   localparam int unsigned LEARN_LANES = 2;
-  localparam int unsigned PICK_W = $clog2(LEARN_LANES + 1);
+  localparam int unsigned LEARN_PICK_W = $clog2(LEARN_LANES + 1);
   localparam logic [HIST_CNT_W-1:0] COUNT_MAX = '1;
 
   typedef struct packed {
@@ -69,13 +69,13 @@ module cpf_extractor_histogram
   // the producer flag is not required, because it drops once the use count reaches zero and the
   // histogram has to keep learning after that
   always_comb begin
-    logic [PICK_W-1:0] picked;
+    logic [LEARN_PICK_W-1:0] picked;
     sample_d = '0;
     picked   = '0;
     for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
       if (ingest_all_lane_s2[lane].valid && (ingest_all_lane_s2[lane].kind == REC_INSN) &&
           (ingest_all_lane_s2[lane].op == OP_LOAD) && ingest_all_lane_s2[lane].cand_hit &&
-          ingest_all_lane_s2[lane].friendly && (picked < PICK_W'(LEARN_LANES)) &&
+          ingest_all_lane_s2[lane].friendly && (picked < LEARN_PICK_W'(LEARN_LANES)) &&
           !(ingest_all_control_s2.invalidate &&
             (ingest_all_lane_s2[lane].ctx == ingest_all_control_s2.invalidate_ctx))) begin
         sample_d[picked[0]].valid = 1'b1;
@@ -83,7 +83,7 @@ module cpf_extractor_histogram
         sample_d[picked[0]].ctx = ingest_all_lane_s2[lane].ctx;
         sample_d[picked[0]].word =
             ingest_all_lane_s2[lane].addr_offset[LINE_OFF_W-1:LINE_OFF_W-WORD_IDX_W];
-        picked = picked + PICK_W'(1);
+        picked = picked + LEARN_PICK_W'(1);
       end
     end
   end
