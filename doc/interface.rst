@@ -41,6 +41,9 @@ While the synchronized reset is asserted every input is ignored and every output
 An APB access whose setup phase was sampled while the logic was in reset is taken at the first sampled edge and completes one cycle later, with one wait state.
 A commit record, demand access, fill beat, feedback event or DTLB response presented during reset, or in the cycle in which ``rst_n`` rises, is not seen.
 Inputs are sampled from the first rising edge after the synchronized reset is released, which is the third rising edge after ``rst_n`` rises.
+A reset in mid-traffic ends every transfer in flight.
+A presented probe or request is withdrawn when ``rst_n`` falls, even though valid is otherwise never withdrawn, and the receiver must drop it.
+A probe accepted before the reset must get no response after it, so the DTLB is reset with the block.
 There is one clock domain, so a reset of one domain alone is the whole-block reset described here.
 
 After reset every table is empty, every counter is zero and every register holds its reset value.
@@ -154,14 +157,38 @@ The stage suffix is the cycle of the fill-to-request path at which the port sits
      - in
      - ``[1:0]``
      - DRAM pressure level, 0 (none) to 3 (saturated)
-   * - ``apb_cpf_psel_s0`` ... ``apb_cpf_pwdata_s0``
+   * - ``apb_cpf_psel_s0``
      - in
-     - APB3
-     - PSEL, PENABLE, PWRITE, PADDR (12 bits), PWDATA (32 bits)
-   * - ``cpf_apb_prdata_s0``, ``cpf_apb_pready_s0``, ``cpf_apb_pslverr_s0``
+     - logic
+     - APB3 PSEL
+   * - ``apb_cpf_penable_s0``
+     - in
+     - logic
+     - APB3 PENABLE, not used (see Registers)
+   * - ``apb_cpf_pwrite_s0``
+     - in
+     - logic
+     - APB3 PWRITE
+   * - ``apb_cpf_paddr_s0``
+     - in
+     - ``[11:0]``
+     - APB3 PADDR, byte offset of the register
+   * - ``apb_cpf_pwdata_s0``
+     - in
+     - ``[31:0]``
+     - APB3 PWDATA
+   * - ``cpf_apb_prdata_s0``
      - out
-     - APB3
-     - PRDATA, PREADY, PSLVERR
+     - ``[31:0]``
+     - APB3 PRDATA
+   * - ``cpf_apb_pready_s0``
+     - out
+     - logic
+     - APB3 PREADY
+   * - ``cpf_apb_pslverr_s0``
+     - out
+     - logic
+     - APB3 PSLVERR
 
 Commit port
 ~~~~~~~~~~~
@@ -258,6 +285,9 @@ Demand port
      - 2
      - ``DEMAND_HIT`` (0), ``DEMAND_MISS`` (1), ``DEMAND_PREFETCH_HIT`` (2, hit on a line brought by a prefetch and not yet used)
 
+The outcome value 3 is not defined.
+The sample table and the shadow filter take it as a hit, and the stride, stream and spatial engines as a miss.
+
 Both lanes are accepted every cycle, and lane 0 is older than lane 1.
 Loads and stores may both be presented, and the block does not tell them apart.
 An access that merges into an MSHR already in flight, whether a demand or a prefetch allocated it, has the outcome ``DEMAND_MISS``.
@@ -287,16 +317,16 @@ One beat is accepted every cycle.
      - the beat belongs to a demand target (1) or to a prefetch with no target (0)
    * - ``prefetched``
      - 1
-     - the line was fetched by a request of this block
+     - the line was fetched by a request of this block (not read by the block)
    * - ``requester``
      - 3
-     - requester ID of that request, when ``prefetched`` (ignored otherwise)
+     - requester ID of that request, when ``prefetched`` (not read by the block)
    * - ``poison``
      - 1
      - the data is poisoned
    * - ``source``
      - 2
-     - ``FILL_FROM_L2`` (0), ``FILL_FROM_L2_PREFETCHED`` (1, an L2 line brought by a prefetch), ``FILL_FROM_MEMORY`` (2)
+     - ``FILL_FROM_L2`` (0), ``FILL_FROM_L2_PREFETCHED`` (1, an L2 line brought by a prefetch), ``FILL_FROM_MEMORY`` (2), and the value 3 is taken as ``FILL_FROM_L2``
    * - ``offset``
      - 6
      - byte offset of the target's access (demand beats)
@@ -395,6 +425,7 @@ Feedback
      - requester ID of the prefetch that brought the line
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
+An event with requester 6 or 7 changes nothing.
 Both are registered once, so an event sampled at edge t acts in cycle t+1.
 
 Requester IDs
@@ -429,7 +460,8 @@ The baseline engines use their engine ID, and the correlation engine has one ID 
      - correlation engine, chain continued by a hop
 
 IDs 6 and 7 are not used.
-The engine of an ID is 0 when bit 2 is set and bits 1:0 otherwise.
+The engine IDs are ``ENGINE_CORR`` (0), ``ENGINE_STRIDE`` (1), ``ENGINE_STREAM`` (2) and ``ENGINE_SPATIAL`` (3).
+The engine of a requester ID is 0 when bit 2 is set and bits 1:0 otherwise.
 Enables and priorities are kept per engine.
 
 Hash functions
@@ -457,6 +489,7 @@ Registers
 ---------
 
 The APB3 slave has 12 address bits and 32-bit data.
+It decodes an access at the edge that samples PSEL in the setup phase and answers in the access phase that follows, so PENABLE is not read and the master must keep to the APB3 sequence.
 Accesses complete with zero wait states except the held writes described below.
 Read data are sampled in the setup cycle.
 A written value is used for decisions from the cycle after the access completes.
@@ -474,67 +507,83 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
    * - offset
      - name
      - access
+     - reset
      - fields (reset value)
    * - 0x000
      - ``ID``
      - RO
      - 0x43504601
+     - [31:0] identification, 0x43504601
    * - 0x004
      - ``CTRL``
      - RW, held
+     - 0x0000001F
      - [0] enable (1), [4:1] engine enable, bit 1 + engine ID (0xF), [8] page_cross_allow (0)
    * - 0x008
      - ``THETA``
      - RW
+     - 0x00200404
      - [5:0] theta_miss_l1 (4), [13:8] theta_miss_l2 (4), [23:16] theta_cov (32)
    * - 0x00C
      - ``EPOCH``
      - RW
+     - 0x00040800
      - [15:0] epoch_length in demand accesses (2048), [19:16] use_count (4)
    * - 0x010
      - ``EXTRACT``
      - RW
+     - 0x0000000A
      - [3:0] offset_div (10)
    * - 0x014
      - ``CONF``
      - RW
+     - 0x000000F2
      - [1:0] conf_init (2), [7:4] probation_period (15)
    * - 0x018
      - ``TRACKER``
      - RW
+     - 0x00000400
      - [11:0] tracker_age in cycles (1024)
    * - 0x01C
      - ``ARBITER``
      - RW
+     - 0x00409A57
      - [1:0] correlation priority (3), [3:2] stride (1), [5:4] stream (1), [7:6] spatial (1), [15:8] accuracy_high (154), [23:16] accuracy_low (64)
    * - 0x020
      - ``BASELINE``
      - RW
+     - 0x000042C2
      - [2:0] stride_degree (2), [7:4] stride_distance (12), [10:8] stream_degree (2), [15:12] stream_distance (4)
    * - 0x024
      - ``COUNTER_CLEAR``
      - WO
-     - writing 1 to [0] clears every event counter, and a read returns 0 without an error
+     - 0x00000000
+     - [0] clear, writing 1 clears every event counter, and a read returns 0 without an error
    * - 0x040 + 16w
      - ``WIN<w>_BASE_LO``
      - RW, held
-     - base physical page [31:0] (0)
+     - 0x00000000
+     - [31:0] base physical page [31:0] (0)
    * - 0x044 + 16w
      - ``WIN<w>_BASE_HI``
      - RW, held
+     - 0x00000000
      - [11:0] base physical page [43:32] (0)
    * - 0x048 + 16w
      - ``WIN<w>_LIMIT_LO``
      - RW, held
-     - limit physical page [31:0] (window 0: 0xFFFFFFFF, others 0)
+     - window 0: 0xFFFFFFFF, others 0x00000000
+     - [31:0] limit physical page [31:0]
    * - 0x04C + 16w
      - ``WIN<w>_LIMIT_HI``
      - RW, held
-     - [11:0] limit physical page [43:32] (window 0: 0xFFF, others 0), [31] enable (window 0: 1, others 0)
+     - window 0: 0x80000FFF, others 0x00000000
+     - [11:0] limit physical page [43:32], [31] enable
    * - 0x100 + 4e
      - ``EVENT<e>``
      - RO
-     - 32-bit counter of event code e, wrapping
+     - 0x00000000
+     - [31:0] counter of event code e (0 to 35), wrapping
 
 There are four windows (w = 0 to 3).
 A physical page is cacheable when an enabled window holds it, base and limit included.
@@ -551,8 +600,46 @@ The write completes in the first cycle of its access phase in which no request i
 While such a write waits, and in the cycle after it completes, the block presents no new request.
 Every queued request that passed a window or enable check under the old setting is then checked again against the new one before it can be presented, oldest first and one a cycle.
 A request that fails the recheck is dropped and counted ``EV_DISABLED`` or ``EV_WINDOW``, with no confidence verdict.
-No request leaves after the write completes that the new setting would refuse.
+No request leaves after the write completes that the new enables or windows would refuse.
+``page_cross_allow`` is checked at insertion only, so a page-crossing candidate queued before a write that clears it can still be issued.
 A held write that writes the value already held behaves the same way.
+
+Writes in operation
+~~~~~~~~~~~~~~~~~~~
+
+A write may arrive while the block is busy.
+Each field is read by the decisions listed below, and a decision made from the cycle after the access completes uses the new value, with the one exception given for ``offset_div``.
+Work decided earlier keeps the value it was decided with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - read by
+   * - enable, engine enable
+     - the tree trigger of a commit record sampled at edge t, in cycle t+1, the stride, stream and spatial engines when they create work (see Baseline engines), the arbiter in the cycle it groups a candidate, and the queue at the response check and the recheck. Clearing the correlation enable does not abort an open tree, which is still recorded.
+   * - page_cross_allow
+     - the insertion check
+   * - theta_miss_l1, theta_miss_l2, theta_cov
+     - the judgement of each entry of a selection, made in the cycle after its scan cycle, so a write during a selection applies to the entries judged after it
+   * - epoch_length
+     - the epoch count in every cycle. A value at or below the count of the running epoch ends it in the first cycle in which the value is in force and no selection is running, with or without a demand access in that cycle.
+   * - use_count
+     - the cycle in which a selection rewrites the candidate table. The use counts of the current candidates are not changed.
+   * - offset_div
+     - the word masks of the offset histogram, which are registered every cycle, so a friendly-producer trigger captured in the first cycle after the access completes still gets a mask made with the old value. A captured trigger keeps its word mask.
+   * - conf_init
+     - each allocation of a correlation table entry
+   * - probation_period
+     - each counted fill lookup, against the probation count before it
+   * - tracker_age
+     - every tick of the tracker's age timer, against the ticks each live entry has seen since its allocation or last merge, so a lower value can expire live entries at the next tick
+   * - priorities
+     - every arbitration
+   * - accuracy_high, accuracy_low
+     - the end of each issue window and each shadow window
+   * - window registers
+     - the response check and the recheck
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -583,13 +670,13 @@ The counters also count a few events that are not drops.
      - a tree is discarded by an event record or a lane of another context or privilege inside its window, or by an invalidate of its context tag
    * - 2
      - ``EV_TRIGGER_BUSY``
-     - a tree trigger arrives while a tree is open, closing or recording, or after the root lane of its own cycle
+     - a tree trigger arrives while a tree is open, closing or recording, or after the root lane of its own cycle, or a new extractor job finds both line buffers holding unfinished jobs
    * - 3
      - ``EV_POISON``
      - every poisoned fill beat
    * - 4
      - ``EV_START_FULL``
-     - a chain start finds no room in the extractor, or a fork finds the start queue full
+     - a fork is made while its context holds an earlier fork that the intake does not take in that cycle
    * - 5
      - ``EV_SOURCE_UNCONFIDENT``
      - a path needs a source prediction that is not confident
@@ -1465,8 +1552,8 @@ Same-cycle collisions
      - both apply
    * - a fill lookup and a detector write on one table entry
      - the lookup sees the old contents
-   * - an edge write that hits an entry, and a verdict
-     - both apply
+   * - an edge write that hits an entry, and a verdict, late verdict, alias mark or probation count for it
+     - all apply
    * - an edge write that allocates over an entry, and a verdict, alias mark or probation count for it
      - the allocation wins
    * - an edge write whose context tag is invalidated in that cycle
@@ -1475,11 +1562,31 @@ Same-cycle collisions
      - the demand lookup is counted first and the tracker lookup sees the count after it
    * - a consumer commit and a source-predictor allocation of one entry
      - the allocation wins
+   * - a source-predictor allocation and an invalidate of a context tag
+     - an allocation of the invalidated tag leaves its entry invalid, and an allocation of another tag over an entry of the invalidated tag takes the entry
    * - an edge write to a root entry after a demand lookup and before its chain's first step
      - the chain follows the slots read by the lookup, unless its start waited in the start queue and reread the entry
    * - an issued request and a track-only entry both allocating the tracker
      - the issued request goes first
    * - a fill hit on a tracker entry and its age-out or flush
      - the fill hit wins
+   * - both demand lanes access one line, or one cPC
+     - each access counts on its own. Counted events of one cPC add up in one sample-table entry, both line hashes are written into the demand-line filter (lane 0 first), lane 1 sees the result of lane 0 in the baseline engines, and a shadow-filter entry that both match is one match
+   * - a fill beat and a demand access of one line
+     - they act independently, because the fill path sees physical lines and the demand port virtual ones. Events of one cPC add up in one sample-table entry, and a cPC in no entry allocates one entry for all of them
+   * - a tree trigger and an event record in one commit cycle
+     - lane order decides. When the first trigger of the cycle lies below the event record, the tree it opens is aborted by the record (``EV_TREE_ABORT``). When it lies above the record, its tree opens after the record, under the context and privilege that the record leaves
+   * - a fill beat sampled at the edge that samples a flush, context switch or privilege change
+     - the beat consumes a matching tracker entry and makes its demand lookup, but every start it would give is discarded. A beat sampled one edge later also consumes its tracker entry but makes no demand lookup (see Settle delays)
+   * - an L1 and an L2 used event of one requester
+     - both are counted, so the used count rises by two
+   * - two chain contexts offer candidates for one line
+     - the arbiter grants one a cycle, and the later one meets the earlier one at insertion like any duplicate (see Queue, translation and issue)
+   * - a candidate at insertion and an entry freed in that cycle
+     - the freed entry is free from the next cycle, so a queue that was full at the start of the cycle refuses the candidate (``EV_QUEUE_FULL``)
+   * - a tracker allocation and a fill hit, age-out or drop of the live entry of its line
+     - the allocation does not merge into that entry, which is freed, and takes an entry that was free at the start of the cycle, or is refused (``EV_TRACKER_FULL``)
+   * - an APB read of an event counter and an increment of it
+     - the read returns the count at the start of the setup cycle, without the increments of that cycle
    * - a counter clear and an increment
      - the clear wins

@@ -42,6 +42,8 @@ module cpf_arbiter
   localparam int unsigned PRIORITY_LEVELS = 1 << PRIORITY_W;
   localparam int unsigned SAMPLE_STEP_W = $clog2(CHAIN_CONTEXTS + 1);
   localparam int unsigned USE_STEP_W = $clog2(SHADOW_ENTRIES + 1);
+  localparam int unsigned FEEDBACK_PORTS = 2;
+  localparam int unsigned USED_STEP_W = $clog2(FEEDBACK_PORTS + 1);
 
   typedef enum logic [1:0] {
     ACTION_ISSUE  = 2'd0,
@@ -49,6 +51,9 @@ module cpf_arbiter
     ACTION_DROP   = 2'd2,
     ACTION_SHADOW = 2'd3
   } pressure_action_e;
+
+  localparam logic [PRESSURE_W-1:0] PRESSURE_HIGH = 2'd2;
+  localparam logic [PRESSURE_W-1:0] PRESSURE_SATURATED = 2'd3;
 
   // input registers
   logic [PRESSURE_W-1:0] pressure_q;
@@ -105,7 +110,7 @@ module cpf_arbiter
 
   // accuracy per requester
   logic [NUM_REQUESTERS-1:0] requester_issued;
-  logic [NUM_REQUESTERS-1:0][1:0] requester_used;
+  logic [NUM_REQUESTERS-1:0][USED_STEP_W-1:0] requester_used;
   logic [NUM_REQUESTERS-1:0] requester_insert;
   logic [NUM_REQUESTERS-1:0][SAMPLE_STEP_W-1:0] requester_sample_step;
   logic [NUM_REQUESTERS-1:0][USE_STEP_W-1:0] requester_uses_s3;
@@ -124,8 +129,9 @@ module cpf_arbiter
     for (int r = 0; r < NUM_REQUESTERS; r++) begin
       requester_issued[r] = queue_arbiter_issued_valid_s12 &&
           (queue_arbiter_issued_requester_s12 == cpf_requester_e'(r));
-      requester_used[r] = {1'b0, l1_used_valid_q && (l1_used_requester_q == cpf_requester_e'(r))} +
-          {1'b0, l2_used_valid_q && (l2_used_requester_q == cpf_requester_e'(r))};
+      requester_used[r] =
+          USED_STEP_W'(l1_used_valid_q && (l1_used_requester_q == cpf_requester_e'(r))) +
+          USED_STEP_W'(l2_used_valid_q && (l2_used_requester_q == cpf_requester_e'(r)));
       requester_insert[r] = shadow_valid && (shadow_requester == cpf_requester_e'(r));
     end
   end
@@ -133,7 +139,8 @@ module cpf_arbiter
   for (genvar r = 0; r < NUM_REQUESTERS; r++) begin : g_accuracy
     cpf_arbiter_accuracy #(
         .SAMPLE_STEP_W(SAMPLE_STEP_W),
-        .USE_STEP_W(USE_STEP_W)
+        .USE_STEP_W(USE_STEP_W),
+        .USED_STEP_W(USED_STEP_W)
     ) u_accuracy (
         .clk(clk),
         .rst_n(rst_n),
@@ -161,8 +168,9 @@ module cpf_arbiter
         requester_action[r] = ACTION_SHADOW;
       end else begin
         case (pressure_q)
-          2'd2: requester_action[r] = requester_high[r] ? ACTION_ISSUE : ACTION_DEMOTE;
-          2'd3: requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
+          PRESSURE_HIGH: requester_action[r] = requester_high[r] ? ACTION_ISSUE : ACTION_DEMOTE;
+          PRESSURE_SATURATED:
+          requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
           default: requester_action[r] = ACTION_ISSUE;
         endcase
       end
@@ -285,16 +293,11 @@ module cpf_arbiter
       upper_eligible[i] = request_eligible[i] && (INPUT_W'(i) >= pointer_q);
     end
     grant = '0;
-    grant_index = '0;
     grant_valid = |request_eligible;
     if (|upper_eligible) begin
-      for (int i = INPUTS - 1; i >= 0; i--) begin
-        if (upper_eligible[i]) grant_index = INPUT_W'(i);
-      end
+      grant_index = INPUT_W'(cpf_lowest_index(PICK_W'(upper_eligible)));
     end else begin
-      for (int i = INPUTS - 1; i >= 0; i--) begin
-        if (request_eligible[i]) grant_index = INPUT_W'(i);
-      end
+      grant_index = INPUT_W'(cpf_lowest_index(PICK_W'(request_eligible)));
     end
     if (grant_valid) grant[grant_index] = 1'b1;
   end
