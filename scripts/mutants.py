@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """usage: mutants.py draw COUNT SEED [control|datapath]
+       mutants.py locate
        mutants.py run [--record] [ID...]"""
 import concurrent.futures
 import os
@@ -59,13 +60,19 @@ def mutate(text):
     return None
 
 
+def ci_units():
+    with open(CI_UNITS) as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
 def draw(count, seed, only=None):
     rows, removed = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     files = subprocess.run(["git", "ls-files", "rtl/cpf_*.sv"], capture_output=True, text=True,
                            check=True).stdout.split()
+    units = ci_units()
     found = {"control": [], "datapath": []}
-    for path in sorted(set(files) - {"rtl/cpf_pkg.sv", "rtl/cpf_top.sv"}):
+    for path in sorted(path for path in files if path[len("rtl/cpf_"):-len(".sv")] in units):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 if (path, str(number)) in taken or SKIP.match(text) or "assert" in text:
@@ -209,8 +216,7 @@ def failing_test(root, suite):
 
 def run(selected, record):
     rows, removed = read_table()
-    with open(CI_UNITS) as handle:
-        units = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    units = ci_units()
     chosen = [row for row in rows if (row["id"] in selected if selected else row["unit"] in units)]
     if not chosen:
         print("mutants: no rows to run")
@@ -291,25 +297,37 @@ def run(selected, record):
     print(f"mutants: {len(chosen)} run: {summary}")
     print(f"mutants: run time {time.time() - start:.0f} s with {WORKERS} jobs")
 
-    # Recording moves each row to the line that now holds its old text, and a
-    # row whose text is gone leaves the table with a comment line.
     if record:
-        kept = []
-        for row in rows:
-            index = find_line(row)
-            if index is None:
-                removed.append(f"# {row['id']} removed, old text gone: "
-                               f"{row['file']}:{row['line']} {row['old']}")
-                continue
-            row["line"] = str(index + 1)
-            kept.append(row)
-        write_table(kept, removed)
+        locate(rows, removed)
     return 1 if failed else 0
+
+
+def locate(rows=None, removed=None):
+    """Moves each row to the line that now holds its old text, and a row whose
+    text is gone leaves the table with a comment line."""
+    if rows is None:
+        rows, removed = read_table()
+    kept = []
+    for row in rows:
+        index = find_line(row)
+        if index is None:
+            print(f"mutant {row['id']}: old text gone from {row['file']}, row removed")
+            removed.append(f"# {row['id']} removed, old text gone: "
+                           f"{row['file']}:{row['line']} {row['old']}")
+            continue
+        if index + 1 != int(row["line"]):
+            print(f"mutant {row['id']}: {row['file']} line {row['line']} moved to {index + 1}")
+            row["line"] = str(index + 1)
+        kept.append(row)
+    write_table(kept, removed)
+    return 0
 
 
 def main():
     if len(sys.argv) in (4, 5) and sys.argv[1] == "draw":
         return draw(int(sys.argv[2]), sys.argv[3], sys.argv[4] if len(sys.argv) == 5 else None)
+    if sys.argv[1:] == ["locate"]:
+        return locate()
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run({arg for arg in sys.argv[2:] if arg != "--record"}, "--record" in sys.argv)
     print(__doc__)
