@@ -515,7 +515,7 @@ How many of the 45,837 ``EV_TRIGGER_BUSY`` counts were extractor jobs dropped wi
 The unscored requests of ``csr_spmv`` and ``ptr_array`` were split by where the trace loads their lines after the request is accepted. The split was measured on the design before a shadow use had to be a demand miss after the fill time and before the entry expires, when these kernels issued 439 and 5,161 correlation requests, and was not measured again.
 A line is right when a target load reads it later than the score window, and wrong when no target load reads it again, whether or not another load does.
 The split also counts the lines that a target load read in the 2,000 records before the request, and distances are given in executions of the target loads.
-``dv/scripts/trace_summary.py --score-split`` computes it from a run log, the request log that ``+pf_log`` writes and the trace, and it reports the split without changing the score.
+It was computed from a run log, the request log that ``+pf_log`` writes and the trace, and it does not change the score.
 The figures below come from the testbench run directly at seed 1 with ``+pf_log`` added, which gives the same requests and scores as the runs above.
 
 .. list-table::

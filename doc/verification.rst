@@ -589,9 +589,11 @@ A build error or a wall-clock time-out is never a kill, while the testbench watc
 A row whose test is ``eqy`` is judged by an eqy proof that its module is the same with and without the mutant (one SAT step per partition, then k-induction to depth 5 with yices for a partition that the SAT step does not decide within 20 s), and it passes only when every partition is proved.
 A waived row survives its test and gives its argument in the note column, and at most two rows are waived.
 
-``scripts/mutants.py pick`` gives a row the shortest test that kills it.
-It tries the directed tests in the order of ``MUTANT_ORDER`` in ``mk/mutants.mk``, shortest first, and the detector unit tests one configuration at a time, and it keeps the first test that kills the mutant and passes on the unmodified tree.
+``scripts/mutants.py draw COUNT SEED`` adds rows on lines drawn with ``shuf`` from the units in ``dv/mutants_units.txt``, half of them on control lines, and gives each line the first operator of its fixed list that matches.
 ``scripts/mutants.py run --record`` writes each row's verdict into the verdict column.
+For a row judged by the directed suite, which runs in the order of ``MUTANT_ORDER`` in ``mk/mutants.mk`` (shortest first), or by all detector unit tests, it also names the test that failed as the row's test.
+It then moves each row to the line that now holds its old text, and a row whose text is gone leaves the table with a comment line.
+``scripts/mutants.py locate`` makes only that move.
 The copies share the compiler cache of the tree, and each copy builds with ``JOBS`` divided by ``MUTANT_JOBS`` compiler jobs.
 
 Mutant tests
