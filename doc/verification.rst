@@ -144,7 +144,7 @@ The other counters are printed beside the model's counts for information, becaus
 Parameter sweep
 ---------------
 
-``make sweep`` repeats the directed suite and the six trace runs with the correlation engine on at nine parameter sets.
+``make sweep`` repeats every top-level test of ``make test`` at nine parameter sets: the directed suite, the first three seeds of the random test once the directed testbench has one, and the 18 trace runs (each kernel with the correlation engine on, off and under noise).
 Each parameter is swept around the default with the others at their defaults, and two corners are added, so every supported value is run once and the smallest and largest tables meet.
 
 .. list-table::
@@ -179,15 +179,14 @@ Each parameter is swept around the default with the others at their defaults, an
      - 32
      - largest set
 
-The full cross of 24 sets and the 18 trace runs would take about two hours on 8 cores.
-With the correlation engine off, ``CT_ENTRIES`` and ``NODE_ENTRIES`` do not reach a trace run, and the noise runs double the run time, so both are left to ``make test``.
-``SWEEP_SETS`` and ``SWEEP_TRACE_MODES`` on the command line change the sets and the modes, and ``SWEEP_BUILD_JOBS`` (2) sets the compile jobs of each Verilator build, which run beside the ``JOBS`` sets that the sweep builds at once.
+With the correlation engine off, ``CT_ENTRIES`` does not reach a trace run, but ``COMMIT_WIDTH`` does, so the off runs are kept at every set and give each set its own baseline for the coverage figure.
+``SWEEP_SETS``, ``SWEEP_TRACE_MODES`` (``on off noise``) and ``SWEEP_RANDOM_SEEDS`` on the command line change the sets, the modes and the random seeds, and ``SWEEP_BUILD_JOBS`` (2) sets the compile jobs of each Verilator build, which run beside the ``JOBS`` sets that the sweep builds at once.
 
 Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status, log and run time of each test go to ``build/sweep/<set>/``.
 ``make sweep`` starts from an empty ``build/sweep/``.
 The target of one set (``make sweep-cw8_ct64_ne8``) keeps the results already in the set's folder and runs only the tests that have none, so the directed suite of every set can be run first (``SWEEP_TRACE_MODES=`` on the command line) and the trace runs added set by set.
 The replay target of one set (``make sweep-traces-cw8_ct64_ne8``) builds only the trace testbench and runs only the trace runs, and its line counts only those, with the directed column at 0/0.
-The directed target of one set (``make sweep-directed-cw8_ct64_ne8``) likewise builds only the directed testbench and runs only the directed suite, with the trace column at 0/0.
+The directed target of one set (``make sweep-directed-cw8_ct64_ne8``) likewise builds only the directed testbench and runs only the directed suite and the random seeds, with the trace column at 0/0.
 The build target of one set (``make sweep-build-cw8_ct64_ne8``, with ``SWEEP_TRACE_MODES=`` for the directed testbench alone) makes the set's binaries and adds the build time to the set's folder, so that the next set can be built while the tests of one set run (``make -j2 sweep-directed-<set>`` in the background), keeping one Verilator build at a time.
 A change of the design, the testbench or the model rebuilds the set's binaries but does not run the kept tests again, so the set's folder must be deleted after such a change to run it again from the start.
 
@@ -199,7 +198,7 @@ The sweep prints one line per set and a closing line ``sweep: N sets passed, M f
    * - column
      - content
    * - directed, traces
-     - tests passed of the tests run
+     - tests passed of the tests run, with the random seeds counted as directed tests
    * - known
      - failing tests that are listed in ``dv/known_issues.txt`` and also fail at the default set, or are listed and the default set has no result for them
    * - time

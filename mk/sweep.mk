@@ -19,16 +19,19 @@ sweep_vars = COMMIT_WIDTH=$(word 1,$(subst $(comma), ,$(1))) \
 
 SWEEP_NAMES := $(foreach set,$(SWEEP_SETS),$(call sweep_name,$(set)))
 
-# The trace runs of a set are the six with the correlation engine on. With it
-# off, CT_ENTRIES and NODE_ENTRIES do not reach the run, and the noise runs
-# would take the sweep past half an hour on 8 cores.
-SWEEP_TRACE_MODES ?= on
+# every replay of make test at each set: correlation engine on, off and under noise
+SWEEP_TRACE_MODES ?= on off noise
 SWEEP_TRACE_RUNS = $(foreach k,$(TRACE_ORDER),$(foreach m,$(SWEEP_TRACE_MODES),top_trace-$(k)-$(m)))
+
+# A few seeds of the random test at each set, taken from the seeds of make
+# test, so none while the directed testbench has no random test.
+SWEEP_RANDOM_SEEDS ?= $(wordlist 1,3,$(RANDOM_SEEDS))
+SWEEP_RANDOM = $(addprefix test-random-s,$(SWEEP_RANDOM_SEEDS))
 
 # tests of one set, each leaving its exit status in the set's folder
 SWEEP_SET_DIR = $(SWEEP_DIR)/cw$(COMMIT_WIDTH)_ct$(CT_ENTRIES)_ne$(NODE_ENTRIES)
 SWEEP_DIRECTED = $(addprefix test-,$(DIRECTED_TEST_NAMES))
-SWEEP_TESTS = $(SWEEP_DIRECTED) $(SWEEP_TRACE_RUNS)
+SWEEP_TESTS = $(SWEEP_DIRECTED) $(SWEEP_RANDOM) $(SWEEP_TRACE_RUNS)
 SWEEP_RESULTS = $(SWEEP_TESTS:%=$(SWEEP_SET_DIR)/%.rc)
 SWEEP_KNOWN := $(shell sed -n 's/^\([a-z0-9_-]*\).*/\1/p' dv/known_issues.txt 2>/dev/null)
 
@@ -69,10 +72,10 @@ $(foreach set,$(SWEEP_SETS),$(eval sweep-$(call sweep_name,$(set)): ; \
 # trace replays, and its line counts only them.
 $(foreach set,$(SWEEP_SETS),$(eval sweep-traces-$(call sweep_name,$(set)): ; \
 	@$$(MAKE) --no-print-directory JOBS=$(SWEEP_BUILD_JOBS) $(call sweep_vars,$(set)) \
-	  SWEEP_DIRECTED= sweep-set))
+	  SWEEP_DIRECTED= SWEEP_RANDOM_SEEDS= sweep-set))
 
 # The directed target of a set builds only the directed testbench and runs
-# only the directed tests.
+# only the directed tests and the random seeds.
 $(foreach set,$(SWEEP_SETS),$(eval sweep-directed-$(call sweep_name,$(set)): ; \
 	@$$(MAKE) --no-print-directory JOBS=$(SWEEP_BUILD_JOBS) $(call sweep_vars,$(set)) \
 	  SWEEP_TRACE_MODES= sweep-set))
@@ -87,7 +90,7 @@ $(foreach set,$(SWEEP_SETS),$(eval sweep-build-$(call sweep_name,$(set)): ; \
 sweep-build:
 	@mkdir -p $(SWEEP_SET_DIR)
 	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $(if $(strip $(SWEEP_DIRECTED)),$(DIRECTED_BIN)) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
+	if $(MAKE) --no-print-directory $(if $(strip $(SWEEP_DIRECTED) $(SWEEP_RANDOM)),$(DIRECTED_BIN)) $(if $(strip $(SWEEP_TRACE_RUNS)),$(TB_BIN) traces) \
 	  >> $(SWEEP_SET_DIR)/build.log 2>&1; \
 	then echo $$(( $$(date +%s) - start )) >> $(SWEEP_SET_DIR)/build.time; \
 	else echo "sweep: build failed, log $(SWEEP_SET_DIR)/build.log"; exit 1; fi
