@@ -438,6 +438,14 @@ Design review findings
      - ``hop_duplicate``, ``hop_sibling_issued``, ``hop_filter_collision``, ``hop_hash_collision``
    * - 22, the insertion cycle misses the clock
      - not covered here (synthesis), ``latency_demand``, ``latency_hop``, ``latency_baseline``
+   * - 30, runs of 14 to 17 lines keep their usefulness
+     - ``stride_buffer_runs``
+   * - 31, replacement restores usefulness
+     - ``stride_useless_reallocated``
+   * - 32, a break without an open test
+     - ``stride_two_breaks``
+   * - 33, no test opens at stride_distance 0
+     - ``stride_distance_zero``
 
 Coverage-hole tests
 -------------------
@@ -578,6 +586,33 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
      - two late drops in the probe cycle, then a request presented with ready low, demanded, cancelled, and a flush before it is accepted
      - one transfer with cancel high, ``EV_FLUSHED`` 1, no ``EV_LATE`` and no ``EV_ISSUED``, and the next trigger issues (no late verdict, so the counter stayed at 2)
      - Demanded entries, Flush, context and privilege
+
+Stride usefulness tests
+-----------------------
+
+These tests come from the design review of the stride step rule and usefulness test (findings 30 to 33).
+Each drives demand accesses of one or more load PCs with the stride engine alone enabled, and every access has the outcome ``DEMAND_MISS``.
+Their expected values are the behaviour that each finding asks for, so a test whose finding is open fails and is listed in ``dv/known_issues.txt``.
+Without the usefulness test in the design, ``stride_two_breaks`` passes and the other three fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``stride_buffer_runs``
+     - one load reads 20 buffers of 16 lines at stride 64 on new pages, with the L1 reporting each stride request used when its line lies in the buffer and evicted unused otherwise, then another load streams over 40 lines
+     - at least one stride request in the page of the long stream
+   * - ``stride_useless_reallocated``
+     - eight runs of six accesses 128 bytes apart on new pages, each followed by one missing access of each of 16 other load PCs
+     - no stride request in the pages of runs 2 to 7
+   * - ``stride_two_breaks``
+     - a run of six accesses 128 bytes apart, one outlier access, then a run of six on the next 64 KB page
+     - requests for both candidates of the second to sixth access of the last run
+   * - ``stride_distance_zero``
+     - three runs of six accesses 128 bytes apart, stride_distance set to 0, then a run of 30 accesses 40 cycles apart
+     - a stride request for the line of each access from the 15th on
 
 Mutants
 -------
