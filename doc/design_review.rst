@@ -132,3 +132,19 @@ The last column names the test or run that covers the finding; the tests are des
      - ambiguity
      - ``EV_LATE`` counts a probe-cycle match or a demanded entry that is dropped or whose request is cancelled.
      - ``demanded_entry_dropped``, ``demanded_request_cancel``
+   * - 30. A load reads 1 KB buffers at scattered addresses, one line an access (stride 64, 16 accesses a buffer, stride_distance 12). Every buffer passes one test at its 14th access and breaks one at the next buffer's first access, so usefulness never falls, while each buffer requests 16 lines of which 3 are used. At 19% this one load takes the stride requester to LOW after about 16 buffers. A pass vouches for one trigger, and a break leaves up to stride_distance triggers unused, so runs of 14 to 17 lines all fall below accuracy_low in the same way.
+     - throttling goal missed
+     - Open on the revision reviewed. A break has to outweigh a pass, for example by clearing usefulness and triggering only after two passes, or the rule has to weigh the triggers made under the broken test.
+     - ``stride_buffer_runs``
+   * - 31. A load of runs of six accesses 128 bytes apart on new pages shares the stride table with 16 other missing loads, which allocate between its runs. The round-robin pointer takes its entry before every run, allocation sets usefulness to 2, and every run issues four unused lines, where the same load with its entry kept is silent from its third run.
+     - throttling goal missed
+     - Open on the revision reviewed. Usefulness has to outlive replacement, for example in a small table of 2-bit counters indexed by cPC bits.
+     - ``stride_useless_reallocated``
+   * - 32. Rule 2 of the usefulness update can be read to decrement usefulness at every access where rule 1 did not apply, or only when that access ends an open test. After a run of six that opened a test, one outlier access and the first access of the next run are two breaks in a row, and the entry at usefulness 2 then triggers in the next run under one reading (1) and stays silent under the other (0).
+     - ambiguity
+     - State that usefulness decrements only when an open test ends, which is the reading of the reference model on that revision.
+     - ``stride_two_breaks``
+   * - 33. At stride_distance 0 no test opens, so an entry at usefulness 0 never triggers again, although the text says that it keeps opening tests, and an entry at 1 or more never loses usefulness. A load silenced by short runs at stride_distance 12 stays silent on a later regular stream once software writes 0, until its entry is replaced.
+     - function lost under a legal setting
+     - Open on the revision reviewed. A test at stride_distance 0 could load 1, so that it passes at the next step.
+     - ``stride_distance_zero``
