@@ -117,6 +117,10 @@ package cpf_pkg;
   localparam int unsigned EVENT_INC_W = 4;
   localparam int unsigned COUNTER_W = 32;
 
+  // widest vector of a lowest-bit pick (the byte offsets of a line)
+  localparam int unsigned PICK_W = 64;
+  localparam int unsigned PICK_IDX_W = $clog2(PICK_W);
+
   // privilege levels
   localparam logic [PRIV_W-1:0] PRIV_U = 2'd0;
   localparam logic [PRIV_W-1:0] PRIV_S = 2'd1;
@@ -622,6 +626,25 @@ package cpf_pkg;
     cpf_track_trigger_t trigger;
   } cpf_track_t;
 
+  // prefetch queue entry
+  // Line holds va[47:6] until the DTLB answers and the physical line after. va[47:6] fixes
+  // every upper bit of a canonical address, and the filter hash stands in for the virtual
+  // line once it is gone. Context and privilege are not stored, because every live entry
+  // carries the context and privilege that the queue registered from the broadcast.
+  typedef struct packed {
+    logic [PLINE_W-1:0] line;
+    logic [FILTER_HASH_W-1:0] hash;
+    cpf_requester_e requester;
+    cpf_level_e level;
+    logic probation;
+    logic root_valid;
+    logic [CT_IDX_W-1:0] root_index;
+    logic late_report;
+    logic trigger_valid;
+    cpf_track_trigger_t trigger;
+    logic track_only;
+  } cpf_queue_entry_t;
+
   // compressed PC: 10-bit xor fold of pc[47:1]
   function automatic logic [CPC_W-1:0] cpf_cpc(input logic [VA_W-1:0] pc);
     logic [CPC_W-1:0] fold;
@@ -702,6 +725,32 @@ package cpf_pkg;
     logic [FILTER_HASH_W-1:0] fold;
     fold = vline[15:0] ^ vline[31:16] ^ {vline[41:32], 6'b000000} ^ {13'd0, ctx};
     return fold;
+  endfunction
+
+  // lowest set bit, one-hot and as an index
+  // A narrower vector is passed zero-extended, so its upper bits never win, and the result is
+  // cut back to the vector's width.
+  function automatic logic [PICK_W-1:0] cpf_lowest_onehot(input logic [PICK_W-1:0] bits);
+    logic [PICK_W-1:0] onehot;
+    onehot = '0;
+    for (int i = PICK_W - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        onehot = '0;
+        onehot[i] = 1'b1;
+      end
+    end
+    return onehot;
+  endfunction
+
+  function automatic logic [PICK_IDX_W-1:0] cpf_lowest_index(input logic [PICK_W-1:0] bits);
+    logic [PICK_IDX_W-1:0] index;
+    index = '0;
+    for (int i = PICK_W - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = PICK_IDX_W'(i);
+      end
+    end
+    return index;
   endfunction
 
 endpackage
