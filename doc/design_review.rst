@@ -2,11 +2,14 @@ Design review
 =============
 
 The microarchitecture plan was reviewed against the requirements before design work.
-Each finding below was shown with a concrete failing case, and the plan was changed before the RTL was written.
+Each finding below was shown with a concrete failing case, and for findings 1 to 29 the plan was changed before the RTL was written.
 Findings 14 to 17 came from a second review of the plan, and the design was built with their fixes.
 Findings 18 to 22 came from a review of the revision that added requester IDs, the demand-line filter, the late counter, the shadow filter, extractor back-pressure and full-line continuation attach.
 Findings 23 to 29 came from a review of the revision that drops or cancels a queued correlation entry once the core demands its line, made on its specification before the RTL was changed.
-The last column names the test or run that covers the finding; the tests are described in the verification plan.
+Findings 30 to 34 came from a review of the revision that lets a sub-line stride trigger only once its accesses have entered the next line in sequence and stops a stride entry whose own accesses do not reach its candidates, made on its specification before it was merged.
+All five are open on that revision. Finding 32 needs only a sentence in the specification, and for the others the fix column says what a fix has to achieve.
+The fourth column names the test or run that covers the finding, and the tests are described in the verification plan.
+The last column gives the result of those tests and runs on the revision of this document, which does not yet contain the stride change, so the tests of findings 30 to 34 check the older stride rule there.
 
 .. list-table::
    :header-rows: 1
@@ -148,3 +151,7 @@ The last column names the test or run that covers the finding; the tests are des
      - function lost under a legal setting
      - Open on the revision reviewed. A test at stride_distance 0 could load 1, so that it passes at the next step.
      - ``stride_distance_zero``
+   * - 34. One load streams at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address (two hot loads on one cPC). The outlier ends the open test after eight steps and decrements usefulness, the stream resumes and does reach its candidates, but no test ever passes, so usefulness is 0 after two outliers and the stream is never prefetched again. Before the change it triggered on 9 of every 11 accesses of the entry. A load whose access repeats, as a replayed load can, is silenced the same way when the repeats come closer than stride_distance steps.
+     - function lost in normal use
+     - Open on the revision reviewed. A test has to survive an isolated outlier, for example by keeping the tested candidate line and failing only when the load's accesses move away from it.
+     - ``stride_alias_outlier``

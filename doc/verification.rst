@@ -446,6 +446,8 @@ Design review findings
      - ``stride_two_breaks``
    * - 33, no test opens at stride_distance 0
      - ``stride_distance_zero``
+   * - 34, an aliased outlier silences a useful stream
+     - ``stride_alias_outlier``
 
 Coverage-hole tests
 -------------------
@@ -590,10 +592,10 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
 Stride usefulness tests
 -----------------------
 
-These tests come from the design review of the stride step rule and usefulness test (findings 30 to 33).
+These tests come from the design review of the stride step rule and usefulness test (findings 30 to 34).
 Each drives demand accesses of one or more load PCs with the stride engine alone enabled, and every access has the outcome ``DEMAND_MISS``.
 Their expected values are the behaviour that each finding asks for, so a test whose finding is open fails and is listed in ``dv/known_issues.txt``.
-Without the usefulness test in the design, ``stride_two_breaks`` passes and the other three fail.
+Without the usefulness test in the design, ``stride_two_breaks`` and ``stride_alias_outlier`` pass and the other three fail.
 
 .. list-table::
    :header-rows: 1
@@ -613,6 +615,9 @@ Without the usefulness test in the design, ``stride_two_breaks`` passes and the 
    * - ``stride_distance_zero``
      - three runs of six accesses 128 bytes apart, stride_distance set to 0, then a run of 30 accesses 40 cycles apart
      - a stride request for the line of each access from the 15th on
+   * - ``stride_alias_outlier``
+     - one load streams over 64 lines at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address
+     - a stride request for each line from line 30 on
 
 Mutants
 -------
