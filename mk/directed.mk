@@ -49,7 +49,8 @@ DIRECTED_TEST_NAMES := \
   demanded_request_cancel demanded_baseline_kept demanded_probation_kept demanded_one_per_cycle \
   demanded_cancel_flush demanded_cancel_entry_held demanded_recheck_skipped \
   friendly_fault_kept \
-  stride_buffer_runs stride_useless_reallocated stride_two_breaks stride_distance_zero
+  stride_buffer_runs stride_useless_reallocated stride_two_breaks stride_distance_zero \
+  stride_alias_outlier
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)

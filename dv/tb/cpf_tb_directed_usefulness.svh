@@ -5,6 +5,8 @@ localparam logic [63:0] PC_LONG_STREAM_LOAD = CODE_BASE + 64'h904;
 localparam logic [63:0] PC_CHURN_LOAD = CODE_BASE + 64'h908;
 localparam logic [63:0] PC_BREAK_LOAD = CODE_BASE + 64'h90C;
 localparam logic [63:0] PC_ZERO_DISTANCE_LOAD = CODE_BASE + 64'h910;
+localparam logic [63:0] PC_ALIAS_STREAM_LOAD = CODE_BASE + 64'h914;
+localparam logic [63:0] PC_ALIAS_OUTLIER_LOAD = PC_ALIAS_STREAM_LOAD ^ 64'h1004;
 localparam logic [63:0] PC_CHURN_OTHER = CODE_BASE + 64'hA00;
 localparam logic [63:0] BUFFER_BASE = 64'h0000_0000_7800_0000;
 localparam logic [63:0] LONG_STREAM_BASE = 64'h0000_0000_7900_0000;
@@ -12,6 +14,8 @@ localparam logic [63:0] CHURN_BASE = 64'h0000_0000_7A00_0000;
 localparam logic [63:0] CHURN_OTHER_BASE = 64'h0000_0000_7B00_0000;
 localparam logic [63:0] BREAK_BASE = 64'h0000_0000_7C00_0000;
 localparam logic [63:0] ZERO_DISTANCE_BASE = 64'h0000_0000_7D00_0000;
+localparam logic [63:0] ALIAS_STREAM_BASE = 64'h0000_0000_7E00_0000;
+localparam logic [63:0] ALIAS_OUTLIER_ADDRESS = 64'h0000_0000_7F00_0040;
 localparam logic [63:0] RUN_PAGE_STEP = 64'h1_0000;
 localparam int unsigned BUFFER_LINES = 16;
 localparam int unsigned BUFFERS = 20;
@@ -21,6 +25,9 @@ localparam int unsigned CHURN_RUN_LENGTH = 6;
 localparam int unsigned CHURN_OTHERS = 16;
 localparam int unsigned USEFUL_RUN_STRIDE = 128;
 localparam int unsigned ZERO_DISTANCE_RUN = 30;
+localparam int unsigned ALIAS_STREAM_LINES = 64;
+localparam int unsigned ALIAS_OUTLIER_PERIOD = 10;
+localparam int unsigned ALIAS_CHECK_FIRST = 30;
 localparam logic [31:0] BASELINE_STRIDE_DISTANCE_ZERO = 32'h0000_4202;
 
 function automatic int stride_requests_in_page(input logic [63:0] page_address,
@@ -238,6 +245,37 @@ task automatic test_stride_distance_zero();
   end
 endtask
 
+// A load streams at stride 64 while a load on another PC with the same cPC
+// reads one fixed address after every 10th access. The stream resumes after
+// each outlier and reaches its candidates, so its lines must still be
+// requested once the outliers have begun.
+task automatic test_stride_alias_outlier();
+  /*verilator no_inline_task*/
+  longint unsigned start_edge;
+  setup(CTRL_STRIDE_ONLY);
+  check((hash_cpc(PC_ALIAS_OUTLIER_LOAD) == hash_cpc(PC_ALIAS_STREAM_LOAD
+        )) && (PC_ALIAS_OUTLIER_LOAD != PC_ALIAS_STREAM_LOAD),
+        "test setup: outlier PC does not share the cPC");
+  start_edge = edge_count;
+
+  for (int unsigned access = 0; access < ALIAS_STREAM_LINES; access ++) begin
+    u_core.demand(hash_cpc(PC_ALIAS_STREAM_LOAD), ALIAS_STREAM_BASE + 64'(access * 64),
+                  DEMAND_MISS);
+    cycles(2);
+    if ((access % ALIAS_OUTLIER_PERIOD) == ALIAS_OUTLIER_PERIOD - 1) begin
+      u_core.demand(hash_cpc(PC_ALIAS_OUTLIER_LOAD), ALIAS_OUTLIER_ADDRESS, DEMAND_MISS);
+      cycles(2);
+    end
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+
+  for (int unsigned access = ALIAS_CHECK_FIRST; access < ALIAS_STREAM_LINES; access ++) begin
+    check(stride_request_seen(ALIAS_STREAM_BASE + 64'(access * 64), start_edge), $sformatf(
+          "no stride request for line %0d of a stream with an aliased outlier", access));
+  end
+endtask
+
 task automatic run_usefulness_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -246,6 +284,7 @@ task automatic run_usefulness_test(input string name, output logic found);
     "stride_useless_reallocated": test_stride_useless_reallocated();
     "stride_two_breaks": test_stride_two_breaks();
     "stride_distance_zero": test_stride_distance_zero();
+    "stride_alias_outlier": test_stride_alias_outlier();
     default: found = 1'b0;
   endcase
 endtask
