@@ -13,145 +13,180 @@ The last column gives the result of those tests and runs on the revision of this
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 34 24
+   :widths: 28 10 30 18 14
 
    * - failing case
      - severity
      - fix
      - covered by
+     - result on this revision
    * - 1. Two processes run one binary. A stride prefetch of process A is in flight at a context switch, and its fill matches B's producer entry, so A's data starts a chain for B. A supervisor fill whose cPC folds onto a user entry does the same across privilege.
      - correctness rule broken
      - Demand beats carry the target's ASID and privilege, tracker entries carry the request's context and privilege, and a chain starts only where both match the producer entry.
      - ``dr1_asid``
+     - passed (make test)
    * - 2. A request passes the window check while ready is low, software disables the window, and the request leaves afterwards because valid cannot be withdrawn.
      - correctness rule broken
      - A write to a window or an enable is held while a request checked under the old setting is presented (see finding 14 for the bound).
      - ``dr2_window_hold``
+     - passed (make test)
    * - 3. Two virtual lines of a zero-filled array map to one shared physical page, pass the virtual duplicate check, and both translate to one physical line while ready is low.
      - correctness rule broken
      - After translation the physical line is compared with every translated entry and every live tracker entry, and a match is dropped.
      - ``dr3_phys_dup``, queue checker assertion
+     - passed (make test), with no queue checker assertion failing in any run
    * - 4. A root load that missed commits at the head of a full reorder buffer, and the window drains eight a cycle against four drained, so a 32-record FIFO overflows after about 88 instructions and the tree is lost.
      - function lost in normal use
      - A 64-record FIFO, and an overflow closes the tree at the last accepted record and records it.
      - detector unit test (eight-wide burst), ``top_trace`` drop counter at COMMIT_WIDTH 8
+     - ``unit_detector`` passed, its burst case included, and the six runs with the correlation engine on counted ``EV_COMMIT_DROP`` 0 (make test)
    * - 5. In hash-chain lookup about a third of the buckets are empty, so chains compute NULL plus an offset, and large footprints miss the DTLB. Three such drops took a 2-bit confidence to zero for good.
      - coverage target unreachable
      - A DTLB miss and an address in the first page end the path without penalty. Only non-canonical, out-of-window and DTLB-fault results decrement, and one trigger in 16 of a zero-confidence entry runs a checked, never-issued probation chain that restores confidence.
      - ``dr5_confidence``, ``top_trace`` on hash_chain and linked_list, noise target
+     - passed (make test), with ``top_trace`` on hash_chain and linked_list, and the noise target met at 0.250 per 1,000 (cond_gather, the worst)
    * - 6. A base register written once at function entry is never seen by the source predictor, because the commit record carries no source values.
      - coverage target unreachable on three kernels
      - The ingest keeps the committed value of all 31 writable registers, and source-predictor entries load from it at allocation and compare against it at each consumer commit.
      - ``latency_demand`` (base written before the loop), ``corner_base_change``
+     - passed (make test)
    * - 7. In a list walk the load of p->val misses first and the load of p->next merges into its MSHR, so a fill that names only the first target never finds p->next's producer entry.
      - function lost on two kernels
      - The L1 presents one fill beat per MSHR target, each with its own cPC, offset, ASID and privilege.
      - ``dr7_merged_target``, ``top_trace`` on linked_list and hash_chain
+     - passed (make test), with ``top_trace`` on linked_list and hash_chain
    * - 8. A tracker that allocates for every request and overwrites its oldest entry loses live hop continuations within 16 requests, because L2-target requests and silently dropped prefetches never fill.
      - function lost in normal use
      - Allocate only for L1 requests with a hop continuation or a friendly-producer trigger, free on the first matching beat or by age, and refuse and count an allocation when every entry is live.
      - ``dr8_tracker``
+     - passed (make test)
    * - 9. The sample table is keyed by cPC and never sees a full PC, so a copied PC tag never matches the committed load and every candidate is marked aliased.
      - correlation path disabled
      - A new candidate learns its tag from the first committed load with its cPC, and only a later load with another tag marks it aliased.
      - ``corner_alias``, ``top_trace`` alias counter
+     - passed (make test), and every ``top_trace`` run counted ``EV_ALIAS`` 0
    * - 10. A baseline prefetch fill needed a tracker match, then a table and histogram lookup, then the word select in one cycle, about 2.7 ns against 1.876 ns.
      - clock or latency target missed
      - The table index, width and sign and the qualifying-word mask, or the exact offset and successor index of a hop, are stored in the tracker at issue.
      - ``latency_demand``, ``latency_hop``, ``latency_baseline``, ``make synth``
+     - the three latency tests passed at 12 cycles (make test), and ``make synth`` was not run on this revision
    * - 11. Recounted from field widths, storage was about 3.7 KB against roughly 3 KB.
      - budget missed
      - A 3-bit context tag replaces the ASID in every table, the recent-line filter keeps a 16-bit hash, the spatial pattern table has 32 entries, and every row is recounted from its field widths.
      - storage table in the microarchitecture document, checked against the flop count of ``make synth``
+     - not run, because ``make synth`` was not run on this revision
    * - 12. A hop demoted to L2 under DRAM pressure waits for a fill that never comes, because only L1 fills are snooped.
      - lost work, tracker pollution
      - A demoted hop issues to L2 without its continuation, and the discard is counted.
      - ``dr12_demotion``
+     - passed (make test)
    * - 13. An old producer entry and a new one share a cPC in one set after the first load left the candidate table, and fills of the second hit both.
      - wrong prefetches
      - A fill lookup that matches two producer entries starts nothing and marks both aliased.
      - ``corner_alias``
+     - passed (make test)
    * - 14. R1 is presented with ready low and R2 is translated behind it. A window write is held for R1, then for R2, and for every new candidate checked under the old setting, so under steady traffic the write never completes. Completing it between R1 and R2 would let R2 leave unchecked.
      - bus hang
      - While a held write waits, no new request is presented. The write completes once the presented request is accepted or cancelled, and every queued entry that passed the old check is checked again against the new setting.
      - ``dr2_window_hold``
+     - passed (make test)
    * - 15. A request of ASID 5 waits with ready low when a context switch to ASID 7 commits. Withdrawing valid breaks the handshake, and keeping it lets the request leave under the new ASID. A flush has the same conflict.
      - correctness rule broken
      - The request port has a cancel bit that may rise while valid waits, and the L1 accepts and discards a cancelled request.
      - ``flush_ctx_inflight``
+     - passed (make test)
    * - 16. An S-mode chain has queued a kernel address when the core retires sret and continues in U-mode under the same ASID. Only the tree was aborted by the privilege change, so the queued entry probes the DTLB with its stored privilege and leaves.
      - correctness rule broken
      - Every piece of in-flight work carries its privilege, and work whose context or privilege differs from the current is dropped wherever it is held, as for a context switch.
      - ``priv_change``
+     - passed (make test)
    * - 17. A list node keeps p->val at offset 0 and p->next at offset 8. The val request is queued first without a continuation, the next request is a duplicate of the same line and is dropped, and its continuation with it, so list walks stop after one hop.
      - function lost on two kernels
      - A hop candidate that duplicates a queued line passes its continuation to that entry, and one that duplicates an issued line allocates or updates the tracker entry without a second request.
      - ``hop_duplicate``
+     - passed (make test)
    * - 18. With ready low, entry X is presented and entry Y behind it has passed its window check. Software removes Y's window, the write waits only while X is presented, and once X is accepted Y leaves under the old window. A DTLB response checked in the cycle the write completes has the same fault.
      - correctness rule broken
      - While the write waits no new request is presented, and when it completes every queued entry and every response checked under the old setting is checked again (the fix of finding 14 already does this).
      - ``dr2_window_hold``, ``dr2_window_second_entry``
+     - passed (make test)
    * - 19. Under random loaded values the hash-chain friendly chain masks a random key into the bucket array, so every result is canonical, in a window and a DTLB hit, and confidence rises with each issue. Accuracy per requester only gives each trigger kind its own sampled floor, which held the first build at 1.27 requests per 1,000 instructions.
      - noise target missed
      - A requester at the LOW class issues nothing. One in 16 of its candidates enters a 16-entry shadow filter, demand accesses that match it count as uses, and the class rises to MID only when those uses reach accuracy_high.
      - ``shadow_recover``, ``requester_throttle``, ``noise``, noise runs of the trace testbench
+     - passed (make test), with the six noise runs of ``top_trace``
    * - 20. The entry of ``n = n->next`` saturates its late counter from late demand beats during warm-up. A friendly chain later brings node 1 in early with a hop on that entry, 15 of 16 such hops start nothing, and the walk stops at node 1. A demand beat split over two targets also counted late twice.
      - coverage target missed on the list and hash-chain kernels
      - The late counter is read and updated for demand-beat triggers only, at most once per trigger, and hop and friendly-producer starts never consult it.
      - ``hop_after_late``, ``late_held``, ``top_trace`` on hash_chain
+     - passed (make test), with ``top_trace`` on hash_chain
    * - 21. A node holds its key at offset 0 and its next pointer at offset 8. The key path issues the line without a continuation and writes the recent-line filter, so the next path is dropped as a filter duplicate and its continuation with it.
      - function lost in normal use
      - A hop candidate that hits the recent-line filter is still translated as a track-only entry that allocates the tracker without a second request (the fix of finding 17), and a continuation attaches to a queued entry only on a full virtual-line match.
      - ``hop_duplicate``, ``hop_sibling_issued``, ``hop_filter_collision``, ``hop_hash_collision``
+     - passed (make test)
    * - 22. The insertion cycle would hold arbitration, the winner multiplexer and line hash, the 16-entry full-line compare and two 32-entry hash compares in series, about 18 to 20 logic levels.
      - clock or latency target missed
      - The recent-line and demand-line filters are matched in the DTLB probe cycle beside the probe, a match drops the entry before it is presented, and the insertion cycle keeps only the full-line compare.
      - ``make synth``, ``latency_demand``, ``latency_hop``, ``latency_baseline``
+     - the three latency tests passed (make test), and ``make synth`` was not run on this revision
    * - 23. A demand cancels the presented request of a correlation entry, and a flush then drops the entry before the request is accepted. The request would count both ``EV_LATE`` and ``EV_FLUSHED``, and a late verdict kept for a freed entry lets a refilled queue put 18 verdicts into the FIFO of 17.
      - counted wrong
      - A cancelled demanded request whose entry the flush and context rule drops before acceptance counts ``EV_FLUSHED`` only and sends no late verdict.
      - ``demanded_cancel_flush``, queue checker verdict count
+     - passed (make test), with no queue checker assertion failing in any run
    * - 24. An entry waits for a recheck after a held enable write and is also the lowest demanded ready entry, so in one cycle it fails the recheck (``EV_DISABLED``) and is dropped as demanded (``EV_LATE``).
      - counted wrong
      - The recheck skips demanded entries, so such an entry is dropped ``EV_LATE`` only.
      - ``demanded_recheck_skipped``
+     - passed (make test)
    * - 25. A demanded entry with a hop continuation hits the recent-line filter in its probe cycle and becomes track-only, and is then dropped as demanded while it waits to hand its continuation to the tracker, counted a second time and with the continuation lost.
      - counted wrong, function lost
      - An entry stops being demanded when it becomes track-only or takes a continuation.
      - ``demanded_attach_kept`` for the continuation taken, and the queue checker's assertion on the demanded bit. The track-only case has no directed test
+     - passed (make test), and the track-only case has no test
    * - 26. A list node is read by one load long before the load of its next pointer. The chain's request for the node line waits with ready low and carries a hop continuation. Dropping it when the first load misses loses the continuation, although the issued request would have allocated the tracker and the first load's fill would have continued the chain.
      - function lost in normal use
      - An entry that holds a hop continuation is never demanded and keeps the rules of hop continuations, and it issues as before.
      - ``demanded_hop_kept``, ``demanded_attach_kept``
+     - passed (make test)
    * - 27. A demand access is sampled one edge before its line's candidate is inserted, and the text did not say whether the new entry is compared with it.
      - ambiguity
      - An entry inserted in cycle c is live from cycle c+1, so it is compared only with accesses sampled from edge c on, and older accesses are seen only through the demand-line filter in its probe cycle. The remaining window is accepted, because only a correlation request that comes too late is issued through it.
      - no directed test, because at the ports the case looks like a late drop in the probe cycle
+     - nothing run
    * - 28. Nothing said when the entry of a cancelled demanded request is freed, and freeing it at the cancel would change later queue-full and duplicate outcomes and let the verdict FIFO overflow.
      - ambiguity
      - A cancelled demanded request keeps its entry until the edge that accepts it.
      - ``demanded_cancel_entry_held``
+     - passed (make test)
    * - 29. The event description of ``EV_LATE`` also covered demanded entries that issue, miss in the DTLB or are flushed.
      - ambiguity
      - ``EV_LATE`` counts a probe-cycle match or a demanded entry that is dropped or whose request is cancelled.
      - ``demanded_entry_dropped``, ``demanded_request_cancel``
+     - passed (make test)
    * - 30. A load reads 1 KB buffers at scattered addresses, one line an access (stride 64, 16 accesses a buffer, stride_distance 12). Every buffer passes one test at its 14th access and breaks one at the next buffer's first access, so usefulness never falls, while each buffer requests 16 lines of which 3 are used. At 19% this one load takes the stride requester to LOW after about 16 buffers. A pass vouches for one trigger, and a break leaves up to stride_distance triggers unused, so runs of 14 to 17 lines all fall below accuracy_low in the same way.
      - throttling goal missed
      - Open on the revision reviewed. A break has to outweigh a pass, for example by clearing usefulness and triggering only after two passes, or the rule has to weigh the triggers made under the broken test.
      - ``stride_buffer_runs``
+     - failed, listed in the known issues (make test), with 49 used of 258 issued before the stride requester fell to LOW
    * - 31. A load of runs of six accesses 128 bytes apart on new pages shares the stride table with 16 other missing loads, which allocate between its runs. The round-robin pointer takes its entry before every run, allocation sets usefulness to 2, and every run issues four unused lines, where the same load with its entry kept is silent from its third run.
      - throttling goal missed
      - Open on the revision reviewed. Usefulness has to outlive replacement, for example in a small table of 2-bit counters indexed by cPC bits.
      - ``stride_useless_reallocated``
+     - failed, listed in the known issues (make test), with 4 requests in each of runs 2 to 7
    * - 32. Rule 2 of the usefulness update can be read to decrement usefulness at every access where rule 1 did not apply, or only when that access ends an open test. After a run of six that opened a test, one outlier access and the first access of the next run are two breaks in a row, and the entry at usefulness 2 then triggers in the next run under one reading (1) and stays silent under the other (0).
      - ambiguity
      - State that usefulness decrements only when an open test ends, which is the reading of the reference model on that revision.
      - ``stride_two_breaks``
+     - passed (make test)
    * - 33. At stride_distance 0 no test opens, so an entry at usefulness 0 never triggers again, although the text says that it keeps opening tests, and an entry at 1 or more never loses usefulness. A load silenced by short runs at stride_distance 12 stays silent on a later regular stream once software writes 0, until its entry is replaced.
      - function lost under a legal setting
      - Open on the revision reviewed. A test at stride_distance 0 could load 1, so that it passes at the next step.
      - ``stride_distance_zero``
+     - passed (make test), because the stride rule of this revision has no usefulness test
    * - 34. One load streams at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address (two hot loads on one cPC). The outlier ends the open test after eight steps and decrements usefulness, the stream resumes and does reach its candidates, but no test ever passes, so usefulness is 0 after two outliers and the stream is never prefetched again. Before the change it triggered on 9 of every 11 accesses of the entry. A load whose access repeats, as a replayed load can, is silenced the same way when the repeats come closer than stride_distance steps.
      - function lost in normal use
      - Open on the revision reviewed. A test has to survive an isolated outlier, for example by keeping the tested candidate line and failing only when the load's accesses move away from it.
      - ``stride_alias_outlier``
+     - passed (make test TEST=stride_alias_outlier), because the stride rule of this revision has no usefulness test

@@ -3,8 +3,8 @@
 SWEEP_DIR := $(BUILD)/sweep
 
 # Each parameter is swept around the default with the others at their
-# defaults, and the two corners of the lint sets are added. The full cross of
-# 24 sets with all 18 trace runs would take about two hours on 8 cores.
+# defaults, and the two corners of the lint sets are added, because the full
+# cross of 24 sets would take nearly three times as long.
 SWEEP_SETS ?= \
   8,64,16 \
   8,8,16 8,32,16 8,128,16 \

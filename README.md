@@ -159,13 +159,15 @@ The parameter sweep below was run by the per-set targets of `make sweep` on the 
 
 The six replays at 8/8/16, 8/32/16 and 8/128/16 gave the same logs as at the default set apart from the run time, so these traces never fill even an 8-entry correlation table, and the `CT_ENTRIES` sets of the sweep check the table size only through the directed tests. `NODE_ENTRIES` 32 changed only ptr_array, and `NODE_ENTRIES` 8 changed hash_chain and cond_gather.
 
+`make sweep` now runs every top-level test of `make test` at each set: the directed tests, the first three random seeds once the directed testbench has a random test (`SWEEP_RANDOM_SEEDS`), and the 18 trace replays with the correlation engine on, off and under noise. Its run time was estimated from runs of this revision at JOBS=3 on the shared eight-core machine (load average 20 to 36). The directed part of the 4/64/16 set (`make -j3 sweep-directed-cw4_ct64_ne16`, 70 directed tests, all passed apart from the two known issues) took 155 s to build and 327 s of test time, 4.5 minutes from start to end. The trace part was not run at that set. At the default set `make test` took 21.5 minutes to build the trace testbench, and the 18 replays took 6,028 s of wall-clock time (1,703 s of CPU time), 36 minutes at three at a time. One set therefore takes about 45 minutes at JOBS=3 under that load and the nine sets about 7 hours, or roughly 2 hours on an idle machine if every step scales like the replays' CPU time.
+
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
 Every missed target and every missing feature is listed here.
 
 - The coverage target is missed: 16.7% against at least 40% (`make test`, figures above). This revision raised it from 1.8% and accuracy from 45.1% to 97.7%, which now meets its target, with three changes found from the event counters and probes of the kernel analysis in `doc/testbench.rst`. The queue drops a waiting correlation entry, or cancels its presented request, once the core demands its line, because on ptr_array the requests waited about 229 cycles at the request port behind the 16 L1 MSHRs and 4,538 of 4,690 found their line already in the L1 or in flight. A friendly-producer chain's DTLB fault no longer decrements its entry, because on cond_gather the chains of negative indices faulted and left the entry of `b` at zero confidence for 1,327 of 1,685 friendly fills (coverage 10.3% before, 79.4% now). The reset value of theta_cov is now 32, because at 128 the index load `col` of csr_spmv (a prefetch coverage of about 17%) was never a friendly producer (coverage 0.6% before, 20.6% now). Four kernels stay at or near 0%, for causes measured on the design before this revision and not changed by it. On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On bfs the stride engine also triggers on the neighbor load, which steps through one 64-byte record, so the stride requester falls to LOW early and never prefetches `queue`, and the friendly producer on `queue` gets no fill to start from (a stride trigger rule that ignores a miss in the entry's previous line was tried and removed, because it gave no correlation request in the measured region and the reference model did not predict 37 hop requests). On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW (361 shadow uses in 1,293 inserts against 10 in 16 needed to rise). On ptr_array the loop is bound by the L1 MSHRs (2.03 cycles per iteration), so the friendly requests that the queue no longer sends late cannot come early either (639 issued, 626 used, 0.4% coverage). On csr_spmv 7,486 friendly candidates still found the queue full behind the same MSHR wait (measured with theta_cov at 32 in a probe build before the demanded-entry rule).
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, every one of the 86 tests of `make test` passes in the last CI run, the 65 directed tests and the 18 trace replays (each kernel with the correlation engine off, on and under noise) among them, at seed 1 at the default parameters, and `dv/known_issues.txt` lists no test. The replays of bfs, hash_chain and linked_list issue almost no correlation requests, so they check little of the correlation path. None of the cancelled requests of these runs (2 on cond_gather, 42 on csr_spmv, 466 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places:
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. With the model of this revision, `make test` runs 91 tests at seed 1 at the default parameters, the 70 directed tests and the 18 trace replays (each kernel with the correlation engine off, on and under noise) among them. Every one passes except the two stride usefulness tests listed in `dv/known_issues.txt`, which check open design review findings (`make test` ran 90 of them, 88 passed and 2 failed as listed, before `stride_alias_outlier` was added, which was then run on its own with `make test TEST=stride_alias_outlier`). The replays of bfs, hash_chain and linked_list issue almost no correlation requests, so they check little of the correlation path. None of the cancelled requests of these runs (2 on cond_gather, 42 on csr_spmv, 466 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places:
   - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must reach the number of holds that the model is sure of, and it has no upper bound. At seed 1 the model was sure of all 15 holds of the directed test `late_held`, but only of 65 of the 404 holds on cond_gather and 7 of the 6,378 on csr_spmv, and of none on the other replays.
   - It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it.
   - It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window.
@@ -181,9 +183,10 @@ Every missed target and every missing feature is listed here.
 - The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
 - `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Five units have been laid out and pass (table above). `cpf_sample_table` missed setup by 0.6 ps at one endpoint, and its net count after detailed routing (27,209) differs from global routing's (27,196), which the layout check counts as a failure. Whether the 13 extra nets are buffers added by the timing repair after global routing was not checked. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
 - The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
-- `make sweep` has not been run on this revision. On the previous revision every directed test and every trace replay passed at all nine parameter sets (table above), the replays with the correlation engine off and under noise ran at the default set only, and the `CT_ENTRIES` sets change nothing in the replays because the six traces never fill an 8-entry correlation table. The reference model records more trees than the block where the detector may be busy (25,302 against 6,351 over the six replays at 4/64/16), because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
+- `make sweep` has not been run in full on this revision, only the directed part of the 4/64/16 set (above). On the previous revision every directed test and every trace replay passed at all nine parameter sets (table above), the replays with the correlation engine off and under noise ran at the default set only, and the `CT_ENTRIES` sets change nothing in the replays because the six traces never fill an 8-entry correlation table. The reference model records more trees than the block where the detector may be busy (25,302 against 6,351 over the six replays at 4/64/16), because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
 - Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy, and two rows left the table earlier because their lines are gone.
 - Formal: the whole-executor budget check stays bounded at depth 8 and the queue check at depth 10, after k-induction and PDR failed to decide either. Depth 8 does not cover a whole trigger (a budget of 13 without forks runs 25 cycles), so the bound on a whole trigger rests on the per-path and start-queue proofs, and depth 10 does not reach a full queue. The whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
+- The design review of the stride step rule and usefulness test, which is not yet in this revision, found five faults in its specification (findings 30 to 34 of `doc/design_review.rst`). The directed tests of findings 30 and 31 (`stride_buffer_runs`, `stride_useless_reallocated`) fail on the stride rule of this revision too and are listed in `dv/known_issues.txt`.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles.
 - The specification bounds the time in which the detector becomes idle after a tree closes, instead of fixing it, so a trigger inside the bound may open a tree or be counted busy. The reference model accepts both, keeping each candidate's use count as a range. A tree it opens inside the bound is uncertain, and its requests are allowed but not required, so the model checks less of the correlation path in loops whose trees follow each other. The bound itself is checked only through the use counts, because `EV_TRIGGER_BUSY` is not compared.
