@@ -320,6 +320,12 @@ void cpf_model_reset(cpf_model_t *m) {
   uint64_t keep_requests = m->requests;
   uint64_t keep_unpredicted = m->unpredicted;
   uint64_t keep_mismatch = m->register_mismatch;
+  uint64_t keep_tally[4];
+
+  keep_tally[0] = m->corr_request_exact;
+  keep_tally[1] = m->corr_request_allowed;
+  keep_tally[2] = m->corr_drop_exact;
+  keep_tally[3] = m->corr_drop_allowed;
 
   memset(m, 0, sizeof(*m));
   m->commit_width = commit_width;
@@ -330,6 +336,10 @@ void cpf_model_reset(cpf_model_t *m) {
   m->requests = keep_requests;
   m->unpredicted = keep_unpredicted;
   m->register_mismatch = keep_mismatch;
+  m->corr_request_exact = keep_tally[0];
+  m->corr_request_allowed = keep_tally[1];
+  m->corr_drop_exact = keep_tally[2];
+  m->corr_drop_allowed = keep_tally[3];
 
   regs_reset(&m->regs);
   m->priv = 3;
@@ -422,6 +432,12 @@ static void counters_clear(cpf_model_t *m) {
   m->table_divergence = 0;
   m->trees_uncertain = 0;
   m->late_held_possible = 0;
+  m->trees_sure = 0;
+  m->busy_sure = 0;
+  m->busy_possible = 0;
+  m->job_drops_possible = 0;
+  m->hop_sure = 0;
+  m->hop_possible = 0;
 }
 
 int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t rdata, int error) {
@@ -480,10 +496,14 @@ static void track_drop(cpf_model_t *m, cpf_m_track_t *t) {
   if (t->valid && t->dropped == 0) t->dropped = m->cycle + 1;
 }
 
+/* The next tree can open once the abort is reported, one to three cycles after it, so a
+   trigger before then may find the detector busy. */
 static void tree_abort(cpf_model_t *m) {
   if (m->tree.open) {
     m->tree.open = 0;
     cpf_m_event(m, CPF_EV_TREE_ABORT, 1);
+    if (m->busy_until < m->cycle + CPF_M_ABORT_SETTLE)
+      m->busy_until = m->cycle + CPF_M_ABORT_SETTLE;
   }
 }
 
@@ -647,6 +667,8 @@ static int sp_allocate(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, in
   return victim;
 }
 
+static int set_uncertain(const cpf_model_t *m, uint32_t cpc);
+
 static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_m_node_t *child) {
   cpf_m_tree_t *t = &m->tree;
   cpf_m_succ_t succ;
@@ -690,6 +712,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     }
     index = best;
     e = &m->ct[index];
+    if (e->valid && (t->uncertain || set_uncertain(m, parent->cpc))) m->ct_lost[set] = 1;
     pending = e->late_pending;
     memset(e, 0, sizeof(*e));
     /* verdicts of the old owner's demanded entries still reach this index */
@@ -775,7 +798,11 @@ static void tree_close(cpf_model_t *m) {
   }
   for (i = 1; i < t->nodes; i++)
     if (t->node[i].on_path) ct_write_edge(m, &t->node[t->node[i].parent], &t->node[i]);
-  if (t->uncertain) m->trees_uncertain++;
+  if (t->uncertain) {
+    m->trees_uncertain++;
+  } else {
+    m->trees_sure++;
+  }
   cpf_m_event(m, CPF_EV_TREE_RECORDED, 1);
   t->open = 0;
 
@@ -908,6 +935,15 @@ static void alias_mark(cpf_model_t *m, uint32_t cpc) {
     if (m->ct[i].valid && m->ct[i].cpc == cpc) m->ct[i].alias = 1;
 }
 
+static void trigger_note(cpf_model_t *m, int sure) {
+  if (!m->trigger_seen || m->trigger_cycle != m->cycle) {
+    m->trigger_seen = 1;
+    m->trigger_cycle = m->cycle;
+    m->trigger_sure = 0;
+  }
+  m->trigger_sure |= sure;
+}
+
 static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
                         int rd) {
   cpf_m_cand_t *cand = (cpf_m_cand_t *)cand_lookup(m->cand, cpc);
@@ -930,23 +966,37 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   /* The block may open its tree at any trigger up to the idle bound, so the model opens at the
      first and keeps the use count as a range: use if every uncertain opening was busy in the
      block, use_low if every one opened. A block tree the model does not follow can stay open
-     for a whole window after its root, so the bound is pushed past that window. */
+     for a whole window after its root, so the bound is pushed past that window.
+     Only the first trigger of a cycle can open a tree, so a later one is busy for sure once an
+     earlier one surely was a trigger, which needs a use count that is surely nonzero. */
   if (cand != NULL && !cand->alias && cand->pctag == pctag && cand->use > 0) {
-    if (m->tree.open) {
+    int sure = cand->use_low > 0 && !settling;
+    int earlier = m->trigger_seen && m->trigger_cycle == m->cycle;
+    if (m->tree.open || (earlier && m->trigger_sure)) {
+      int certain = (earlier && m->trigger_sure) || (m->tree.open && !m->tree.uncertain);
       cpf_m_event(m, CPF_EV_TRIGGER_BUSY, 1);
-      if (m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+      if (sure && certain) {
+        m->busy_sure++;
+      } else {
+        m->busy_possible++;
+      }
+      if (m->tree.open && m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
     } else {
-      int busy = m->cycle < m->busy_until || m->late_close != 0 || settling;
+      int busy = m->cycle < m->busy_until || m->late_close != 0 || settling || earlier;
       int uncertain = busy || cand->use_low == 0;
       if (!busy) cand->use--;
       if (cand->use_low > 0) cand->use_low--;
       if (busy) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+      if (busy) m->busy_possible++;
       tree_open(m, cand, cpc, pctag, d, rd, uncertain);
     }
+    trigger_note(m, sure);
   } else if (settling && old != NULL && !old->alias && old->tag_valid && old->pctag == pctag &&
-             old->use > 0 && !m->tree.open) {
+             old->use > 0) {
     /* the hardware may still select from the previous epoch's table */
-    tree_open(m, old, cpc, pctag, d, rd, 1);
+    m->busy_possible++;
+    if (!m->tree.open) tree_open(m, old, cpc, pctag, d, rd, 1);
+    trigger_note(m, 0);
   }
 }
 
@@ -1985,11 +2035,36 @@ static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
   return 1;
 }
 
+/* A demand lookup that the block may make, or may resolve to a single entry, where the model
+   starts nothing can still be held there. An entry that only the block may hold has a late
+   counter that the model does not know. */
+static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, int matches) {
+  uint32_t top = 1u << (CPF_M_LATE_TURN - 1);
+  uint32_t every = (1u << CPF_M_LATE_TURN) - 1;
+  int unsure = 0;
+  int i;
+
+  if (matches == 1) {
+    (void)late_hold(m, &m->ct[matched[0]], 0);
+    return;
+  }
+  if (matches >= 2) {
+    for (i = 0; i < matches; i++) unsure |= m->ct[matched[i]].uncertain;
+    for (i = 0; i < matches && unsure; i++)
+      if (late_hold(m, &m->ct[matched[i]], 0) != 0) return;
+    return;
+  }
+  if (m->ct_lost[cpc % (uint32_t)m->ct_sets]) {
+    m->late_turns |= ((m->late_turns << 1) & every) | ((m->late_turns & top) ? 1u : 0u);
+    m->late_held_possible++;
+  }
+}
+
 /* fill snoop */
 
-void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
-                    int prefetched, int requester, int poison, int source, int offset, int cpc,
-                    int asid, int priv) {
+static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
+                      int prefetched, int requester, int poison, int source, int offset, int cpc,
+                      int asid, int priv) {
   int i;
   int track = -1;
   int matches = 0;
@@ -2020,6 +2095,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     if (m->cycle - t->allocated > cpf_m_tracker_life(m, 0)) track_ambiguous = 1;
     track = i;
   }
+  if (track >= 0 && m->track[track].unsure) track_ambiguous |= 2;
 
   /* the root lookup runs for every live demand beat, tracker hit or not */
   live_demand = demand && asid == m->asid && priv == m->priv;
@@ -2063,7 +2139,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       cpf_m_event(m, CPF_EV_POISON, 1);
     } else if (entry.dropped != 0 || entry.ctx != m->ctx || entry.priv != m->priv) {
       cpf_m_event(m, CPF_EV_FLUSHED, 1);
-    } else if (track_ambiguous && !entry.hop.friendly) {
+    } else if ((track_ambiguous & 1) && !entry.hop.friendly) {
       const cpf_m_hop_t *hop = &entry.hop;
       if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
         chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
@@ -2078,6 +2154,12 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       }
     }
     if (matches >= 2) alias_mark(m, (uint32_t)cpc);
+
+    /* the block may hold no tracker entry for the line and make the demand lookup instead */
+    if (track_ambiguous && live_demand && !poison) {
+      if (matches > 0 || set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
+      late_hold_unsure(m, (uint32_t)cpc, matched, matches);
+    }
     return;
   }
 
@@ -2086,13 +2168,21 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
     if (!poison) cpf_m_event(m, CPF_EV_CONTEXT, 1);
     return;
   }
-  if (matches == 0) return;
   if (poison) {
-    cpf_m_event(m, CPF_EV_POISON, 1);
+    if (matches > 0) cpf_m_event(m, CPF_EV_POISON, 1);
+    return;
+  }
+  if (matches == 0) {
+    /* the block may hold an entry of this set that the model replaced */
+    if (set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
+    late_hold_unsure(m, (uint32_t)cpc, matched, 0);
     return;
   }
   if (matches >= 2) {
     cpf_m_event(m, CPF_EV_ALIAS, 1);
+    for (i = 0; i < matches; i++)
+      if (m->ct[matched[i]].uncertain) m->job_unsure = 1;
+    late_hold_unsure(m, (uint32_t)cpc, matched, matches);
     alias_mark(m, (uint32_t)cpc);
     return;
   }
@@ -2147,6 +2237,20 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
       m->start_guess = 0;
     }
   }
+}
+
+/* A beat that may start chains forms one extractor job, and only a job that finds two earlier
+   jobs unfinished in the line buffers can be dropped (EV_TRIGGER_BUSY). */
+void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
+                    int prefetched, int requester, int poison, int source, int offset, int cpc,
+                    int asid, int priv) {
+  uint64_t starts = m->model_event[CPF_EV_CHAIN_START];
+  m->job_unsure = 0;
+  fill_beat(m, data, pline, demand, prefetched, requester, poison, source, offset, cpc, asid,
+            priv);
+  if (m->model_event[CPF_EV_CHAIN_START] == starts && !m->job_unsure) return;
+  if (m->job_beats >= 2) m->job_drops_possible++;
+  m->job_beats++;
 }
 
 /* feedback and pressure */

@@ -63,6 +63,10 @@ typedef struct {
   uint64_t requests;
   uint64_t unpredicted;
   uint64_t mismatches;
+  uint64_t corr_request_exact;
+  uint64_t corr_request_allowed;
+  uint64_t corr_drop_exact;
+  uint64_t corr_drop_allowed;
 } cpf_model_summary_t;
 
 cpf_model_t *cpf_model_create(int commit_width, int ct_entries, int node_entries);
@@ -91,6 +95,9 @@ int cpf_model_request(cpf_model_t *model, uint64_t pline, int level, int request
 void cpf_model_port_state(cpf_model_t *model, int request_valid, int probe_valid,
                           int probes_outstanding);
 void cpf_model_finish(cpf_model_t *model, cpf_model_summary_t *summary);
+
+/* the range the model allows for a counter it compares, 0 for a counter it does not */
+int cpf_model_event_bounds(const cpf_model_t *model, int code, uint64_t *low, uint64_t *high);
 
 /* arithmetic and rules, also used by the self-test */
 uint32_t cpf_model_cpc(uint64_t pc);

@@ -72,12 +72,27 @@ void cpf_refmodel_port_state(void *handle, int request_valid, int probe_valid,
 }
 
 void cpf_refmodel_finish(void *handle, long long *requests, long long *unpredicted,
-                         long long *mismatches) {
+                         long long *mismatches, long long *request_exact,
+                         long long *request_allowed, long long *drop_exact,
+                         long long *drop_allowed) {
   cpf_model_summary_t summary;
   cpf_model_finish((cpf_model_t *)handle, &summary);
   *requests = (long long)summary.requests;
   *unpredicted = (long long)summary.unpredicted;
   *mismatches = (long long)summary.mismatches;
+  *request_exact = (long long)summary.corr_request_exact;
+  *request_allowed = (long long)summary.corr_request_allowed;
+  *drop_exact = (long long)summary.corr_drop_exact;
+  *drop_allowed = (long long)summary.corr_drop_allowed;
+}
+
+int cpf_refmodel_event_bounds(void *handle, int code, long long *low, long long *high) {
+  uint64_t low_count;
+  uint64_t high_count;
+  int compared = cpf_model_event_bounds((const cpf_model_t *)handle, code, &low_count, &high_count);
+  *low = (long long)low_count;
+  *high = (long long)high_count;
+  return compared;
 }
 
 #ifdef __cplusplus

@@ -294,7 +294,10 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
                             int priv) {
   int i;
   int slot = -1;
+  int live = 0;
   uint64_t oldest = NEVER;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+    if (m->track[i].valid && m->track[i].dropped == 0) live++;
   for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
     if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) slot = i;
 
@@ -312,6 +315,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     t->ambiguous = 1;
     t->possible = 0;
     t->allocated = m->cycle;
+    t->unsure |= live > CPF_M_TRACKER;
     return slot;
   }
 
@@ -331,10 +335,19 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].possible = 0;
   m->track[slot].allocated = m->cycle;
   m->track[slot].dropped = 0;
+  m->track[slot].unsure = live >= CPF_M_TRACKER;
   return slot;
 }
 
 /* predictions */
+
+void cpf_m_corr_drop(cpf_model_t *m, int exact) {
+  if (exact) {
+    m->corr_drop_exact++;
+  } else {
+    m->corr_drop_allowed++;
+  }
+}
 
 static void pred_unlink(cpf_model_t *m, int index) {
   unsigned bucket = pred_bucket(m->pred[index].vline);
@@ -441,6 +454,17 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
   }
   m->why[why]++;
 
+  /* A drop is exact when the model is sure the block made the candidate and sure of its
+     reason. A capacity, duplicate or throttling drop is only explained by the counters. */
+  if (is_corr(p->requester)) {
+    int known = !p->ambiguous && !p->guess;
+    int sure_reason = why == WHY_DISCARDED || (why == WHY_LATE && p->late_sure) ||
+                      ((why == WHY_PROBATION || why == WHY_TLB_MISS || why == WHY_TLB_FAULT ||
+                        why == WHY_WINDOW) &&
+                       p->resolved);
+    cpf_m_corr_drop(m, known && sure_reason);
+  }
+
   /* a late drop of the own path of a demand start raises its entry's late counter, normally
      counted at the probe of its page */
   if (p->late_report && !p->probation && !p->late_possible &&
@@ -476,6 +500,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   /* insertion checks in the specified order; capacity and duplicates are left to the ports */
   if (!cpf_m_engine_enabled(m, origin->engine)) {
     cpf_m_event(m, CPF_EV_DISABLED, 1);
+    if (origin->engine == ENGINE_CORR) cpf_m_corr_drop(m, !origin->ambiguous && !origin->guess);
     return;
   }
 
@@ -484,10 +509,12 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
     shadow_record(m, origin->requester, origin->created, (addr >> 6) & VLINE_MASK);
   if (origin->ctx != m->ctx || origin->priv != m->priv) {
     cpf_m_event(m, CPF_EV_CONTEXT, 1);
+    if (origin->engine == ENGINE_CORR) cpf_m_corr_drop(m, !origin->ambiguous && !origin->guess);
     return;
   }
   if (!cpf_model_canonical(addr)) {
     cpf_m_event(m, CPF_EV_NONCANONICAL, 1);
+    if (origin->engine == ENGINE_CORR) cpf_m_corr_drop(m, !origin->ambiguous && !origin->guess);
     /* The block judges only the chains it had room to start, so a decrement
        that no port shows leaves the confidence a guess. */
     if (origin->root >= 0 && !origin->guess) {
@@ -499,6 +526,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   }
   if (cpf_model_first_page(addr)) {
     cpf_m_event(m, CPF_EV_FIRST_PAGE, 1);
+    if (origin->engine == ENGINE_CORR) cpf_m_corr_drop(m, !origin->ambiguous && !origin->guess);
     return;
   }
   if (origin->engine != ENGINE_CORR && !CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW) &&
@@ -552,8 +580,10 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   /* a hop that duplicates a line already issued hands its continuation to the tracker */
   if (hop_valid && !origin->probation && origin->level == LEVEL_L1) {
     const cpf_m_issue_t *issued = issue_find(m->issue_vline, vline_key(p->vline, p->asid));
-    if (issued != NULL && issued->cycle + cpf_m_tracker_life(m, 1) >= m->cycle)
-      tracker_allocate(m, issued->pline, hop, origin->ctx, origin->priv);
+    if (issued != NULL && issued->cycle + cpf_m_tracker_life(m, 1) >= m->cycle) {
+      int slot = tracker_allocate(m, issued->pline, hop, origin->ctx, origin->priv);
+      m->track[slot].unsure = 1;
+    }
   }
 }
 
@@ -954,10 +984,29 @@ static void accuracy_rise(cpf_model_t *m, int requester) {
   m->rise_used[requester] = 0;
 }
 
+static int continuation_possible(const cpf_model_t *m, const cpf_m_pred_t *p, int level,
+                                 int *hop);
+
+/* live candidates of one line and context, of any requester */
+static int line_candidates(const cpf_model_t *m, uint64_t vline, int ctx) {
+  int count = 0;
+  int i;
+  for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next)
+    if (m->pred[i].state == PRED_LIVE && m->pred[i].vline == vline && m->pred[i].ctx == ctx) count++;
+  return count;
+}
+
 static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {
   cpf_m_pred_t *p = &m->pred[index];
   int attached = 0;
+  int hop = -1;
   int i;
+
+  /* the own continuation of the only candidate of its line surely leaves with it */
+  if (level == LEVEL_L1 && continuation_possible(m, p, level, &hop)) m->hop_possible++;
+  if (level == LEVEL_L1 && p->hop_valid && !p->ambiguous && !p->guess &&
+      line_candidates(m, p->vline, p->ctx) == 1)
+    m->hop_sure++;
 
   p->state = PRED_MATCHED;
   late_pending_clear(m, p);
@@ -971,6 +1020,7 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
       if (other->state == PRED_LIVE && other->vline == p->vline && other->asid == p->asid &&
           other->ctx == p->ctx && other->hop_valid && !other->probation) {
         other->state = PRED_MATCHED;
+        cpf_m_corr_drop(m, 0);
         p->hop_valid = 1;
         p->hop = other->hop;
         attached = 1;
@@ -1061,6 +1111,7 @@ static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int level, in
   int candidates = 0;
   int hashed = 0;
   int hop = -1;
+  int sure;
   int x;
 
   for (x = m->xlate_by_ppn[xlate_bucket(ppn)]; x >= 0; x = m->xlate[x].next) {
@@ -1093,14 +1144,15 @@ static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int level, in
 
   chosen->state = PRED_MATCHED;
   late_pending_clear(m, chosen);
+  sure = candidates == 1 && !chosen->ambiguous && !chosen->guess &&
+         demanded_sure(chosen, chosen_hit) && !continuation_possible(m, chosen, level, &hop) &&
+         discard_after(m, chosen->created, 0) == NEVER;
+  cpf_m_corr_drop(m, sure);
   if (chosen->late_report && !chosen->late_sure) {
-    int sure = candidates == 1 && !chosen->ambiguous && !chosen->guess &&
-               demanded_sure(chosen, chosen_hit) && !continuation_possible(m, chosen, level, &hop) &&
-               discard_after(m, chosen->created, 0) == NEVER;
     cpf_m_late_verdict(m, chosen->root, 1, sure);
     if (sure) m->cancelled_late_sure++;
   }
-  return 1;
+  return 2;
 }
 
 int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, int asid,
@@ -1122,11 +1174,13 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
 
   if (cancel) {
     uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
-    int demanded = requester < CPF_REQ_COUNT && is_corr(requester) &&
-                   cancel_demanded(m, ppn, line, level, requester, asid);
+    int demanded = requester < CPF_REQ_COUNT && is_corr(requester)
+                       ? cancel_demanded(m, ppn, line, level, requester, asid)
+                       : 0;
     m->cancelled++;
     if (demanded) m->cancelled_demanded++;
     if (!demanded && (t == NEVER || t >= m->cycle)) return CPF_CHECK_CANCEL;
+    if (requester < CPF_REQ_COUNT && is_corr(requester) && demanded != 2) cpf_m_corr_drop(m, 0);
     return CPF_CHECK_PREDICTED;
   }
 
@@ -1178,6 +1232,11 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
                    !continuation_possible(m, p, level, &hop)) {
           if (result != CPF_CHECK_DISCARDED) result = CPF_CHECK_DEMANDED;
         } else {
+          if (is_corr(requester) && !p->ambiguous && !p->guess && allowed == 1) {
+            m->corr_request_exact++;
+          } else if (is_corr(requester)) {
+            m->corr_request_allowed++;
+          }
           request_matched(m, i, pline, level);
           known_vline = vline;
           rise = allowed == 2;
@@ -1219,6 +1278,49 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
 /* end of test */
 
 static int counter_read(const cpf_model_t *m, int code) { return m->dut_event_read[code] != 0; }
+
+static const int bounded_codes[] = {CPF_EV_TLB_MISS,     CPF_EV_TLB_FAULT,      CPF_EV_LATE_HELD,
+                                    CPF_EV_HOP_ISSUED,   CPF_EV_TREE_RECORDED,  CPF_EV_TRIGGER_BUSY};
+
+/* EV_TRIGGER_BUSY: tree triggers inside a tree that both hold, or after a sure trigger of the
+   same cycle, must be counted. The others may be, and so may every extractor job that found two
+   earlier jobs. */
+int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64_t *high) {
+  switch (code) {
+    case CPF_EV_ISSUED:
+      *low = m->model_event[CPF_EV_ISSUED];
+      *high = *low;
+      return 1;
+    case CPF_EV_TLB_MISS:
+      *high = m->tlb_response_miss;
+      *low = *high > m->tlb_near_discard ? *high - m->tlb_near_discard : 0;
+      return 1;
+    case CPF_EV_TLB_FAULT:
+      *high = m->tlb_response_fault;
+      *low = *high > m->tlb_near_discard ? *high - m->tlb_near_discard : 0;
+      return 1;
+    case CPF_EV_LATE_HELD:
+      *low = m->model_event[CPF_EV_LATE_HELD];
+      *high = *low + m->late_held_possible;
+      return 1;
+    case CPF_EV_HOP_ISSUED:
+      *low = m->hop_sure;
+      *high = m->hop_possible;
+      return 1;
+    case CPF_EV_TREE_RECORDED:
+      *low = m->trees_sure;
+      *high = m->model_event[CPF_EV_TREE_RECORDED];
+      return 1;
+    case CPF_EV_TRIGGER_BUSY:
+      *low = m->busy_sure;
+      *high = m->busy_sure + m->busy_possible + m->job_drops_possible;
+      return 1;
+    default:
+      *low = 0;
+      *high = 0;
+      return 0;
+  }
+}
 
 void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   uint64_t mismatches = 0;
@@ -1265,50 +1367,24 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
       mismatches++;
     }
 
-    if (!counter_read(m, CPF_EV_TLB_MISS) ||
-        m->dut_event[CPF_EV_TLB_MISS] > (uint32_t)m->tlb_response_miss ||
-        m->dut_event[CPF_EV_TLB_MISS] + m->tlb_near_discard < m->tlb_response_miss) {
-      printf("refmodel: mismatch: EV_TLB_MISS %llu against %llu miss responses (%llu near a "
-             "discard)\n",
-             (unsigned long long)m->dut_event[CPF_EV_TLB_MISS],
-             (unsigned long long)m->tlb_response_miss, (unsigned long long)m->tlb_near_discard);
-      mismatches++;
+    /* every compared counter must lie in the range that the model allows */
+    for (i = 0; i < (int)(sizeof(bounded_codes) / sizeof(bounded_codes[0])); i++) {
+      uint64_t low;
+      uint64_t high;
+      code = bounded_codes[i];
+      (void)cpf_model_event_bounds(m, code, &low, &high);
+      printf("refmodel: %-22s dut %10llu allowed %llu to %llu\n", event_name[code],
+             (unsigned long long)m->dut_event[code], (unsigned long long)low,
+             (unsigned long long)high);
+      if (!counter_read(m, code) || m->dut_event[code] < low || m->dut_event[code] > high) {
+        printf("refmodel: mismatch: %s %s, the model allows %llu to %llu\n", event_name[code],
+               counter_read(m, code) ? "out of range" : "was not read", (unsigned long long)low,
+               (unsigned long long)high);
+        mismatches++;
+      }
     }
-    if (!counter_read(m, CPF_EV_TLB_FAULT) ||
-        m->dut_event[CPF_EV_TLB_FAULT] > (uint32_t)m->tlb_response_fault ||
-        m->dut_event[CPF_EV_TLB_FAULT] + m->tlb_near_discard < m->tlb_response_fault) {
-      printf("refmodel: mismatch: EV_TLB_FAULT %llu against %llu fault responses (%llu near a "
-             "discard)\n",
-             (unsigned long long)m->dut_event[CPF_EV_TLB_FAULT],
-             (unsigned long long)m->tlb_response_fault, (unsigned long long)m->tlb_near_discard);
-      mismatches++;
-    }
-
-    /* a hold the model is sure of must be counted, and the others may be */
-    printf("refmodel: EV_LATE_HELD sure %llu possible %llu\n",
-           (unsigned long long)m->model_event[CPF_EV_LATE_HELD],
-           (unsigned long long)m->late_held_possible);
-    if (!counter_read(m, CPF_EV_LATE_HELD) ||
-        m->dut_event[CPF_EV_LATE_HELD] < (uint32_t)m->model_event[CPF_EV_LATE_HELD]) {
-      printf("refmodel: mismatch: EV_LATE_HELD %llu, the model is sure of %llu holds\n",
-             (unsigned long long)m->dut_event[CPF_EV_LATE_HELD],
-             (unsigned long long)m->model_event[CPF_EV_LATE_HELD]);
-      mismatches++;
-    }
-
-    if (counter_read(m, CPF_EV_HOP_ISSUED) && counter_read(m, CPF_EV_ISSUED) &&
-        m->dut_event[CPF_EV_HOP_ISSUED] > m->dut_event[CPF_EV_ISSUED]) {
-      printf("refmodel: mismatch: EV_HOP_ISSUED exceeds EV_ISSUED\n");
-      mismatches++;
-    }
-
-    if (!counter_read(m, CPF_EV_TREE_RECORDED) ||
-        m->dut_event[CPF_EV_TREE_RECORDED] > (uint32_t)m->model_event[CPF_EV_TREE_RECORDED]) {
-      printf("refmodel: mismatch: EV_TREE_RECORDED %llu, the model recorded %llu\n",
-             (unsigned long long)m->dut_event[CPF_EV_TREE_RECORDED],
-             (unsigned long long)m->model_event[CPF_EV_TREE_RECORDED]);
-      mismatches++;
-    } else {
+    if (counter_read(m, CPF_EV_TREE_RECORDED) &&
+        m->dut_event[CPF_EV_TREE_RECORDED] <= m->model_event[CPF_EV_TREE_RECORDED]) {
       m->table_divergence =
           m->model_event[CPF_EV_TREE_RECORDED] - m->dut_event[CPF_EV_TREE_RECORDED];
       printf("refmodel: trees recorded by the model and lost by the block: %llu\n",
@@ -1325,9 +1401,11 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
     }
     capacity = m->why[WHY_CAPACITY];
     /* EV_TRIGGER_BUSY also counts fill triggers lost to two busy line buffers, each at most
-       16 starts, but it mixes them with tree triggers, so it only covers the fills that
-       left predictions unexplained */
-    busy = m->dut_event[CPF_EV_TRIGGER_BUSY];
+       16 starts. Only the counts above the tree triggers that the model is sure of can be
+       such jobs, and only fills that left predictions unexplained are covered. */
+    busy = m->dut_event[CPF_EV_TRIGGER_BUSY] > m->busy_sure
+               ? m->dut_event[CPF_EV_TRIGGER_BUSY] - m->busy_sure
+               : 0;
     if (busy > m->fill_capacity) busy = m->fill_capacity;
     bound = (uint64_t)CPF_M_BUDGET * (m->dut_event[CPF_EV_START_FULL] +
                                       m->dut_event[CPF_EV_TRACKER_FULL] +
@@ -1345,4 +1423,8 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   summary->requests = m->requests;
   summary->unpredicted = m->unpredicted;
   summary->mismatches = mismatches;
+  summary->corr_request_exact = m->corr_request_exact;
+  summary->corr_request_allowed = m->corr_request_allowed;
+  summary->corr_drop_exact = m->corr_drop_exact;
+  summary->corr_drop_allowed = m->corr_drop_allowed;
 }

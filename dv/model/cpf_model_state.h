@@ -52,6 +52,7 @@
 #define CPF_M_MASK_LOG 16
 #define CPF_M_FILTER_HASHES 65536
 #define CPF_M_DEMANDED_SETTLE 3
+#define CPF_M_ABORT_SETTLE 4
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
@@ -343,6 +344,7 @@ typedef struct {
   cpf_m_hop_t alt;
   uint64_t allocated;
   uint64_t dropped;
+  int unsure;
 } cpf_m_track_t;
 
 typedef struct {
@@ -607,6 +609,26 @@ struct cpf_model {
   uint64_t window_writes;
   uint64_t table_divergence;
   uint64_t trees_uncertain;
+
+  /* bounds of the timing-dependent counters */
+  uint64_t trees_sure;
+  uint64_t busy_sure;
+  uint64_t busy_possible;
+  uint64_t job_beats;
+  uint64_t job_drops_possible;
+  uint64_t hop_sure;
+  uint64_t hop_possible;
+  uint64_t trigger_cycle;
+  int trigger_seen;
+  int trigger_sure;
+  int job_unsure;
+  uint8_t ct_lost[CPF_M_CT_MAX / CPF_M_CT_WAYS];
+
+  /* correlation requests and drops, predicted exactly or only allowed */
+  uint64_t corr_request_exact;
+  uint64_t corr_request_allowed;
+  uint64_t corr_drop_exact;
+  uint64_t corr_drop_allowed;
 };
 
 /* shared between the unit model and the scoreboard */
@@ -626,6 +648,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
 void cpf_m_confidence(cpf_model_t *m, int root, int change);
 void cpf_m_confidence_maybe(cpf_model_t *m, int root);
 void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure);
+void cpf_m_corr_drop(cpf_model_t *m, int exact);
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr);
 void cpf_m_demanded_cycle(cpf_model_t *m);
 void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome);

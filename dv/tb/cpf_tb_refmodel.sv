@@ -148,7 +148,17 @@ module cpf_tb_refmodel
     input  chandle handle,
     output longint requests,
     output longint unpredicted,
-    output longint mismatches
+    output longint mismatches,
+    output longint request_exact,
+    output longint request_allowed,
+    output longint drop_exact,
+    output longint drop_allowed
+  );
+  import "DPI-C" function int cpf_refmodel_event_bounds(
+    input  chandle handle,
+    input  int     code,
+    output longint low,
+    output longint high
   );
 
   localparam int unsigned MESSAGE_LIMIT = 20;
@@ -164,6 +174,10 @@ module cpf_tb_refmodel
   int unsigned register_count;
   longint drop_mismatch_count;
   longint checked_count;
+  longint corr_request_exact;
+  longint corr_request_allowed;
+  longint corr_drop_exact;
+  longint corr_drop_allowed;
   string first_error;
   bit finished;
 
@@ -191,6 +205,10 @@ module cpf_tb_refmodel
     register_count = 0;
     drop_mismatch_count = 0;
     checked_count = 0;
+    corr_request_exact = 0;
+    corr_request_allowed = 0;
+    corr_drop_exact = 0;
+    corr_drop_allowed = 0;
     first_error = "";
     finished = 1'b0;
   end
@@ -335,19 +353,26 @@ module cpf_tb_refmodel
     end
   end
 
-  // call once the 32 event counters have been read over APB with the block idle
+  // the range the model allows for a compared counter, 0 when it compares none
+  function automatic int event_bounds(input int code, output longint low, output longint high);
+    return cpf_refmodel_event_bounds(model, code, low, high);
+  endfunction
+
+  // call once the 36 event counters have been read over APB with the block idle
   function automatic void finish_check();
     longint requests;
     longint unpredicted;
     longint mismatches;
     if (finished) return;
     finished = 1'b1;
-    cpf_refmodel_finish(model, requests, unpredicted, mismatches);
+    cpf_refmodel_finish(model, requests, unpredicted, mismatches, corr_request_exact,
+                        corr_request_allowed, corr_drop_exact, corr_drop_allowed);
     checked_count = requests;
     drop_mismatch_count = mismatches;
     $display(
-        "refmodel: %0d requests checked, %0d unpredicted, %0d drop-count mismatches, %0d register mismatches",
-        requests, unpredicted, mismatches, register_count);
+        "refmodel: %0d requests checked, %0d unpredicted, %0d drop-count mismatches, %0d register mismatches, correlation requests %0d exact %0d allowed, correlation drops %0d exact %0d allowed",
+        requests, unpredicted, mismatches, register_count, corr_request_exact,
+        corr_request_allowed, corr_drop_exact, corr_drop_allowed);
     if (mismatches != 0) begin
       if (error_count == 0) first_error = $sformatf("%0d drop-count mismatches", mismatches);
       error_count += int'(mismatches);
