@@ -226,6 +226,71 @@ static cpf_model_t *walk_model(void) {
   return m;
 }
 
+#define NOP_PC 0x80009000ull
+#define NOP_INSN 0x00000013u
+
+static void nops(cpf_model_t *m, int count) {
+  int i;
+  for (i = 0; i < count; i++) {
+    cpf_model_commit(m, REC_INSN, NOP_PC + 4 * (uint64_t)(i % 16), NOP_INSN, 0, 0, 0, 0, 0, 3, 0);
+    if (i % 8 == 7) step(m);
+  }
+  step(m);
+}
+
+static void expect_bounds(tally_t *t, const cpf_model_t *m, const char *what, int code,
+                          uint64_t low, uint64_t high) {
+  uint64_t seen_low = 0;
+  uint64_t seen_high = 0;
+  check(t, cpf_model_event_bounds(m, code, &seen_low, &seen_high) != 0, what, 0, 1);
+  EXPECT(t, what, seen_low, low);
+  EXPECT(t, what, seen_high, high);
+}
+
+/* busy triggers are sure inside a tree that both hold and after a sure trigger of the same
+   cycle, and only possible inside the idle bound after a close */
+static void test_trigger_bounds(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t node = 0x80010000ull;
+  int i;
+
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_EPOCH, (4u << CPF_EPOCH_USE_COUNT_SHIFT) | 4u, 0, 0);
+  for (i = 0; i < 4; i++) cpf_model_demand(m, WALK_CPC, node + 64 * (uint64_t)i, 1);
+  step(m);
+  for (i = 0; i < 18 + CPF_M_EPOCH_SETTLE; i++) step(m);
+
+  /* a root and two triggers in one cycle, one more in the next */
+  for (i = 0; i < 4; i++) {
+    cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 0);
+    node += 0x100;
+    if (i == 2) step(m);
+  }
+  step(m);
+  expect_bounds(t, m, "busy inside a sure tree", CPF_EV_TRIGGER_BUSY, 3, 3);
+
+  /* the window closes and a trigger at once may find the detector busy */
+  nops(m, CPF_M_TREE_WINDOW - 4);
+  expect_bounds(t, m, "one sure tree recorded", CPF_EV_TREE_RECORDED, 1, 1);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 0);
+  node += 0x100;
+  step(m);
+  expect_bounds(t, m, "trigger inside the idle bound", CPF_EV_TRIGGER_BUSY, 3, 4);
+
+  /* past that tree's window and the idle bound, a flush ends a new tree in its root's cycle,
+     and a later trigger of that cycle is busy and opens nothing */
+  nops(m, CPF_M_TREE_WINDOW + 8);
+  for (i = 0; i < 4 * CPF_M_SETTLE; i++) step(m);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 0);
+  cpf_model_commit(m, REC_FLUSH, 0x100, 0x73, 0, 0, 0, 0, 0, 3, 0);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x200, node + 0x108, 3, 0);
+  step(m);
+  EXPECT(t, "flush aborts the tree", m->model_event[CPF_EV_TREE_ABORT], 1);
+  EXPECT(t, "no tree after a sure trigger of the cycle", m->tree.open, 0);
+  expect_bounds(t, m, "busy after a sure trigger of the cycle", CPF_EV_TRIGGER_BUSY, 4, 5);
+  cpf_model_destroy(m);
+}
+
 static int find_pred(const cpf_model_t *m, uint64_t addr) {
   int i;
   for (i = 0; i < CPF_M_PRED_POOL; i++)
@@ -1705,6 +1770,7 @@ int main(void) {
   test_budget_and_arbiter(&tally);
   test_registers(&tally);
   test_chain(&tally);
+  test_trigger_bounds(&tally);
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
   test_tracker_expiry(&tally);
