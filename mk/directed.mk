@@ -23,7 +23,8 @@ DIRECTED_C = dv/tb/cpf_tb_directed_regs.c $(abspath $(REFMODEL_SRC))
 DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(REFMODEL_HDR) \
   dv/tb/cpf_tb_directed_tests.svh dv/tb/cpf_tb_directed_coverage.svh \
   dv/tb/cpf_tb_directed_revision.svh dv/tb/cpf_tb_directed_baseline.svh \
-  dv/tb/cpf_tb_directed_mutants.svh dv/tb/cpf_tb_directed_demanded.svh sw/include/cpf_regs.h \
+  dv/tb/cpf_tb_directed_mutants.svh dv/tb/cpf_tb_directed_demanded.svh \
+  dv/tb/cpf_tb_directed_model.svh sw/include/cpf_regs.h \
   $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
   $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
 
@@ -47,7 +48,7 @@ DIRECTED_TEST_NAMES := \
   demanded_entry_dropped demanded_friendly_dropped demanded_hop_kept demanded_attach_kept \
   demanded_request_cancel demanded_baseline_kept demanded_probation_kept demanded_one_per_cycle \
   demanded_cancel_flush demanded_cancel_entry_held demanded_recheck_skipped \
-  friendly_fault_kept
+  friendly_fault_kept trigger_busy
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)
