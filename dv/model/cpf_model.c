@@ -783,8 +783,9 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
 
 /* detector */
 
-static void tree_close(cpf_model_t *m) {
+static void tree_close(cpf_model_t *m, int closing_written) {
   cpf_m_tree_t *t = &m->tree;
+  int ahead = m->fifo_level + m->fifo_written - closing_written;
   int i;
 
   for (i = 1; i < t->nodes; i++) {
@@ -806,8 +807,9 @@ static void tree_close(cpf_model_t *m) {
   cpf_m_event(m, CPF_EV_TREE_RECORDED, 1);
   t->open = 0;
 
-  /* the hardware still drains its fifo and walks the paths */
-  m->busy_until = m->cycle + (uint64_t)(m->fifo_level / CPF_M_DETECT_WIDTH) +
+  /* The hardware still drains its fifo and walks the paths. The records ahead of the closing
+     one include those of lower lanes in its own cycle, and a part of four still costs a cycle. */
+  m->busy_until = m->cycle + (uint64_t)((ahead + CPF_M_DETECT_WIDTH - 1) / CPF_M_DETECT_WIDTH) +
                   (uint64_t)m->node_entries + 8;
 }
 
@@ -908,7 +910,8 @@ static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc,
     t->map[rd] = -1;
   }
 
-  if (t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW - 1) tree_close(m);
+  if (t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW - 1)
+    tree_close(m, d->writes_rd || is_load);
 }
 
 /* source predictor */
@@ -982,7 +985,7 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       }
       if (m->tree.open && m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
     } else {
-      int busy = m->cycle < m->busy_until || m->late_close != 0 || settling || earlier;
+      int busy = m->cycle <= m->busy_until || m->late_close != 0 || settling || earlier;
       int uncertain = busy || cand->use_low == 0;
       if (!busy) cand->use--;
       if (cand->use_low > 0) cand->use_low--;

@@ -291,6 +291,42 @@ static void test_trigger_bounds(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* A root is closed by its window's last nop, with nothing ahead of it in the fifo, and a second
+   trigger follows the close after delta cycles. Returns 1 when the model allows that trigger to
+   be busy, 0 when it must open a tree. */
+static int busy_after_close(int delta) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t node = 0x80010000ull;
+  uint64_t low = 0;
+  uint64_t high = 0;
+  uint64_t close;
+  int i;
+
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_EPOCH, (4u << CPF_EPOCH_USE_COUNT_SHIFT) | 4u, 0, 0);
+  for (i = 0; i < 4; i++) cpf_model_demand(m, WALK_CPC, node + 64 * (uint64_t)i, 1);
+  step(m);
+  for (i = 0; i < 18 + CPF_M_EPOCH_SETTLE; i++) step(m);
+
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 0);
+  step(m);
+  close = cycle_of(m) + (CPF_M_TREE_WINDOW - 2) / 8;
+  nops(m, CPF_M_TREE_WINDOW - 1);
+  while (cycle_of(m) < close + (uint64_t)delta) step(m);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x200, node + 0x108, 3, 0);
+  step(m);
+  (void)cpf_model_event_bounds(m, CPF_EV_TRIGGER_BUSY, &low, &high);
+  cpf_model_destroy(m);
+  return high > low;
+}
+
+/* the idle bound is NODE_ENTRIES + 8 cycles after the closing record with an empty fifo */
+static void test_idle_bound(tally_t *t) {
+  EXPECT(t, "trigger one cycle after the close may be busy", busy_after_close(1), 1);
+  EXPECT(t, "trigger at the idle bound may be busy", busy_after_close(16 + 8), 1);
+  EXPECT(t, "trigger past the idle bound opens a tree", busy_after_close(16 + 9), 0);
+}
+
 static int find_pred(const cpf_model_t *m, uint64_t addr) {
   int i;
   for (i = 0; i < CPF_M_PRED_POOL; i++)
@@ -1771,6 +1807,7 @@ int main(void) {
   test_registers(&tally);
   test_chain(&tally);
   test_trigger_bounds(&tally);
+  test_idle_bound(&tally);
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
   test_tracker_expiry(&tally);
