@@ -4,6 +4,7 @@ localparam int unsigned BUSY_ROUNDS = 4;
 localparam int unsigned BUSY_USES = 3;
 localparam int unsigned BUSY_INSIDE = 5;
 localparam int unsigned BUSY_SPACING = 20;
+localparam int unsigned SPENT_SPACING = 3;
 localparam int unsigned TREE_WINDOW = 128;
 
 // the model's range for a counter must be the single value the block counted
@@ -29,14 +30,15 @@ endtask
 // One round is a list load that roots a tree and five more inside its 128-record window, with
 // nops between them. The window ends on a nop, or on a load of a PC that is no candidate when
 // close_on_load is set.
-task automatic list_round(inout logic [63:0] node, input logic close_on_load);
+task automatic list_round(inout logic [63:0] node, input logic close_on_load,
+                          input int unsigned spacing = BUSY_SPACING);
   /*verilator no_inline_task*/
   int unsigned records;
   records = 0;
   for (int load = 0; load <= BUSY_INSIDE; load++) begin
     if (load > 0) begin
-      commit_filler(BUSY_SPACING);
-      records += BUSY_SPACING;
+      commit_filler(spacing);
+      records += spacing;
     end
     commit(PC_LIST_NEXT, insn_ld(A0, A0, 8), node + 64'h1040, node + 8);
     node += 64'h1040;
@@ -89,6 +91,25 @@ task automatic test_trigger_busy();
   check_model_exact(EV_TREE_RECORDED);
 endtask
 
+// The root spends the only use, and the next five loads follow it one commit cycle apart at
+// four lanes a cycle, so none of them is a trigger and none is counted busy.
+task automatic test_trigger_spent();
+  /*verilator no_inline_task*/
+  logic [63:0] node;
+  int unsigned busy;
+  int unsigned trees;
+  start_list_rounds(1, node);
+  list_round(node, 1'b0, SPENT_SPACING);
+
+  event_delta(EV_TRIGGER_BUSY, busy);
+  event_delta(EV_TREE_RECORDED, trees);
+  check(busy == 0, $sformatf(
+        "EV_TRIGGER_BUSY %0d for loads after the root that spent the last use", busy));
+  check(trees == 1, $sformatf("EV_TREE_RECORDED %0d for one opened tree", trees));
+  check_model_exact(EV_TRIGGER_BUSY);
+  check_model_exact(EV_TREE_RECORDED);
+endtask
+
 // Every load of a round after its root is a target child of the load before it, so each tree
 // writes five edges, whether its window ends on a nop or on a load, and its entry then starts
 // the walk from a demand beat.
@@ -130,6 +151,7 @@ task automatic run_model_test(input string name, output logic found);
   case (name)
     "trigger_busy": test_trigger_busy();
     "tree_close_edges": test_tree_close_edges();
+    "trigger_spent": test_trigger_spent();
     default: found = 1'b0;
   endcase
 endtask
