@@ -48,7 +48,8 @@ DIRECTED_TEST_NAMES := \
   demanded_entry_dropped demanded_friendly_dropped demanded_hop_kept demanded_attach_kept \
   demanded_request_cancel demanded_baseline_kept demanded_probation_kept demanded_one_per_cycle \
   demanded_cancel_flush demanded_cancel_entry_held demanded_recheck_skipped \
-  friendly_fault_kept trigger_busy tree_close_edges trigger_spent
+  friendly_fault_kept trigger_busy tree_close_edges trigger_spent \
+  pinned_late_drop pinned_demanded_cancel pinned_tlb_fault
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)

@@ -99,6 +99,9 @@ void cpf_model_finish(cpf_model_t *model, cpf_model_summary_t *summary);
 /* the range the model allows for a counter it compares, 0 for a counter it does not */
 int cpf_model_event_bounds(const cpf_model_t *model, int code, uint64_t *low, uint64_t *high);
 
+/* correlation requests and drops so far, predicted exactly or only allowed */
+void cpf_model_corr_tally(const cpf_model_t *model, uint64_t tally[4]);
+
 /* arithmetic and rules, also used by the self-test */
 uint32_t cpf_model_cpc(uint64_t pc);
 uint32_t cpf_model_pctag(uint64_t pc);

@@ -95,6 +95,16 @@ int cpf_refmodel_event_bounds(void *handle, int code, long long *low, long long 
   return compared;
 }
 
+void cpf_refmodel_corr_tally(void *handle, long long *request_exact, long long *request_allowed,
+                             long long *drop_exact, long long *drop_allowed) {
+  uint64_t tally[4];
+  cpf_model_corr_tally((const cpf_model_t *)handle, tally);
+  *request_exact = (long long)tally[0];
+  *request_allowed = (long long)tally[1];
+  *drop_exact = (long long)tally[2];
+  *drop_allowed = (long long)tally[3];
+}
+
 #ifdef __cplusplus
 }
 #endif

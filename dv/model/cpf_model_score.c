@@ -1322,6 +1322,13 @@ int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64
   }
 }
 
+void cpf_model_corr_tally(const cpf_model_t *m, uint64_t tally[4]) {
+  tally[0] = m->corr_request_exact;
+  tally[1] = m->corr_request_allowed;
+  tally[2] = m->corr_drop_exact;
+  tally[3] = m->corr_drop_allowed;
+}
+
 void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   uint64_t mismatches = 0;
   int any_read = 0;

@@ -6,6 +6,8 @@ localparam int unsigned BUSY_INSIDE = 5;
 localparam int unsigned BUSY_SPACING = 20;
 localparam int unsigned SPENT_SPACING = 3;
 localparam int unsigned TREE_WINDOW = 128;
+localparam int unsigned GATHER_RECORDS = 6;
+localparam int unsigned PINNED_ROUNDS = 12;
 
 // the model's range for a counter must be the single value the block counted
 task automatic check_model_exact(input cpf_event_e code);
@@ -145,6 +147,138 @@ task automatic test_tree_close_edges();
   expect_request(u_dtlb.physical_line(walk[1]), "demand beat of a recorded list producer");
 endtask
 
+// The model must have predicted exactly every correlation request and drop so far.
+task automatic check_model_tally(input longint requests, input longint drops);
+  /*verilator no_inline_task*/
+  longint request_exact;
+  longint request_allowed;
+  longint drop_exact;
+  longint drop_allowed;
+  u_refmodel.corr_tally(request_exact, request_allowed, drop_exact, drop_allowed);
+  check((request_exact == requests) && (request_allowed == 0), $sformatf(
+        "reference model predicted %0d correlation requests exactly and allowed %0d, expected %0d exact",
+        request_exact,
+        request_allowed,
+        requests
+        ));
+  check((drop_exact == drops) && (drop_allowed == 0), $sformatf(
+        "reference model predicted %0d correlation drops exactly and allowed %0d, expected %0d exact",
+        drop_exact,
+        drop_allowed,
+        drops
+        ));
+endtask
+
+task automatic check_model_counters_exact();
+  /*verilator no_inline_task*/
+  check_model_exact(EV_TLB_MISS);
+  check_model_exact(EV_TLB_FAULT);
+  check_model_exact(EV_LATE_HELD);
+  check_model_exact(EV_HOP_ISSUED);
+  check_model_exact(EV_TREE_RECORDED);
+  check_model_exact(EV_TRIGGER_BUSY);
+endtask
+
+// One gather iteration per tree window, each past the detector's idle bound, so the model knows
+// every tree and every entry it writes.
+task automatic train_gather_pinned(input logic [63:0] base);
+  /*verilator no_inline_task*/
+  logic [CPC_W-1:0] cpcs[$];
+  cpf_outcome_e outcomes[$];
+  cpcs = '{hash_cpc(PC_GATHER_ROOT), hash_cpc(PC_GATHER_TARGET)};
+  outcomes = '{DEMAND_MISS, DEMAND_MISS};
+  train_sample(cpcs, outcomes);
+  set_gather_base(base);
+  commit(PC_GATHER_SETUP + 4, insn_lui(A1, INDEX_BASE[31:12]), INDEX_BASE, '0);
+  commit(PC_GATHER_SETUP + 8, insn_lui(A6, 20'hFFFFF), 64'hFFFF_FFFF_FFFF_F000, '0);
+  for (int unsigned i = 0; i < PINNED_ROUNDS; i++) begin
+    gather_iteration(i, 64'($urandom_range(8191, 512)), 1'b0);
+    commit_filler(TREE_WINDOW - GATHER_RECORDS);
+    u_core.drain();
+    cycles(QUIET_CYCLES);
+  end
+  check_training();
+  snapshot_events();
+endtask
+
+// a late drop in the probe cycle of the only candidate of its page
+task automatic test_pinned_late_drop();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] expected;
+  int unsigned late;
+  setup(CTRL_CORR_ONLY);
+  train_gather_pinned(TARGET_BASE);
+
+  trigger_gather_late(expected);
+  cycles(2 * QUIET_CYCLES);
+  check(find_transfer(expected, 0) < 0, "late candidate issued after its line was demanded");
+  event_delta(EV_LATE, late);
+  check(late == 1, $sformatf("EV_LATE %0d for one late candidate", late));
+  check_model_tally(0, 1);
+
+  trigger_gather(fresh_index(), expected);
+  expect_request(expected, "trigger after one late drop");
+  check_model_tally(1, 1);
+  check_model_counters_exact();
+endtask
+
+// a presented request whose line is demanded, cancelled and then accepted
+task automatic test_pinned_demanded_cancel();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] pline;
+  logic [63:0] target;
+  longint unsigned present_edge;
+  longint unsigned sample_edge;
+  int unsigned late;
+  int unsigned issued;
+  setup(CTRL_CORR_ONLY);
+  train_gather_pinned(TARGET_BASE);
+
+  u_l1.ready_mode = u_l1.READY_NEVER;
+  queue_gather(target, pline);
+  wait_presented(pline, REQUEST_TIMEOUT, present_edge);
+  if (present_edge == 0) begin
+    fail("request never presented");
+    return;
+  end
+  cycles(DEMANDED_WAIT);
+  demand_one(target, DEMAND_MISS, sample_edge);
+  cycles(DEMANDED_WAIT);
+  check(cpf_l1_req_valid_s12 && cpf_l1_req_cancel_s12 && (cpf_l1_req_s12.pline == pline),
+        "the demanded request is not presented with cancel");
+  release_port();
+  event_delta(EV_LATE, late);
+  event_delta(EV_ISSUED, issued);
+  check(late == 1, $sformatf("EV_LATE %0d for one cancelled request", late));
+  check(issued == 0, $sformatf("EV_ISSUED %0d for one cancelled request", issued));
+  check_model_tally(0, 1);
+  check_model_counters_exact();
+endtask
+
+// a DTLB fault of the only candidate of its page, then a trigger that issues
+task automatic test_pinned_tlb_fault();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] expected;
+  logic [63:0] value;
+  int unsigned faults;
+  setup(CTRL_CORR_ONLY);
+  train_gather_pinned(TARGET_BASE);
+
+  value = fresh_index();
+  u_dtlb.set_status(gather_base + (value << 3), TLB_FAULT);
+  trigger_gather(value, expected);
+  cycles(2 * QUIET_CYCLES);
+  check(u_l1.issued_count() == 0, "request issued after a DTLB fault");
+  event_delta(EV_TLB_FAULT, faults);
+  check(faults == 1, $sformatf("EV_TLB_FAULT %0d, expected 1", faults));
+  check_model_tally(0, 1);
+
+  trigger_gather(fresh_index(), expected);
+  expect_request(expected, "trigger after the fault");
+  check_model_tally(1, 1);
+  check_model_counters_exact();
+endtask
+
 task automatic run_model_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -152,6 +286,9 @@ task automatic run_model_test(input string name, output logic found);
     "trigger_busy": test_trigger_busy();
     "tree_close_edges": test_tree_close_edges();
     "trigger_spent": test_trigger_spent();
+    "pinned_late_drop": test_pinned_late_drop();
+    "pinned_demanded_cancel": test_pinned_demanded_cancel();
+    "pinned_tlb_fault": test_pinned_tlb_fault();
     default: found = 1'b0;
   endcase
 endtask

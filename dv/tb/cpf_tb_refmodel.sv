@@ -160,6 +160,13 @@ module cpf_tb_refmodel
     output longint low,
     output longint high
   );
+  import "DPI-C" function void cpf_refmodel_corr_tally(
+    input  chandle handle,
+    output longint request_exact,
+    output longint request_allowed,
+    output longint drop_exact,
+    output longint drop_allowed
+  );
 
   localparam int unsigned MESSAGE_LIMIT = 20;
 
@@ -356,6 +363,12 @@ module cpf_tb_refmodel
   // the range the model allows for a compared counter, 0 when it compares none
   function automatic int event_bounds(input int code, output longint low, output longint high);
     return cpf_refmodel_event_bounds(model, code, low, high);
+  endfunction
+
+  // correlation requests and drops so far, predicted exactly or only allowed
+  function automatic void corr_tally(output longint request_exact, output longint request_allowed,
+                                     output longint drop_exact, output longint drop_allowed);
+    cpf_refmodel_corr_tally(model, request_exact, request_allowed, drop_exact, drop_allowed);
   endfunction
 
   // call once the 36 event counters have been read over APB with the block idle
