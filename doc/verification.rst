@@ -133,13 +133,71 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_TLB_MISS``, ``EV_TLB_FAULT``
      - the counter exceeds the miss or fault responses, or trails them by more than the responses that met a discard event
    * - ``EV_TREE_RECORDED``
-     - the block recorded more trees than the model
+     - the counter is below the trees that the model is sure of, or above the trees that it recorded
+   * - ``EV_TRIGGER_BUSY``
+     - the counter is below the triggers that are surely busy, or above those plus every trigger that may have found the detector busy and every extractor job that may have found both line buffers holding unfinished jobs
    * - ``EV_LATE_HELD``
-     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15
+     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
+   * - ``EV_HOP_ISSUED``
+     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation
    * - capacity
      - predictions that were neither issued nor explained by a check exceed 13 for each ``EV_START_FULL``, ``EV_TRACKER_FULL`` and ``EV_QUEUE_FULL`` plus 32 for each ``EV_ENGINE_FULL``
 
 The other counters are printed beside the model's counts for information, because their values depend on the timing of the FIFOs and buffers.
+Each compared counter is printed with the range that the model allows.
+
+A tree is sure when its root follows the idle bound of the tree before it (Chios-PF interface specification, Detection), lies outside the four cycles after an abort and the settle of an epoch, and the detector FIFO cannot have dropped one of its records.
+The idle bound counts a started group of four records ahead of the closing record as a whole cycle, and a trigger sampled at the bound itself may still find the detector busy.
+A trigger is surely busy when it arrives inside a sure tree, or in a later lane of a cycle whose earlier lane surely triggered, with a use count that is surely nonzero.
+
+The scoreboard also prints how many correlation requests and drops the model predicted exactly and how many it only allowed.
+A request is exact when it matches the only prediction allowed for its line, made from a candidate that the model is sure the block made.
+A drop is exact when the model is sure of the candidate and of its reason: a discard by a flush or context event, a sure late verdict, a probation, DTLB or window drop whose response the model resolved, or a disabled engine, context, Sv48 or first-page check at insertion.
+Capacity, duplicate and throttling drops are explained only by their counters, so they are never exact.
+
+.. list-table:: Exact and allowed predictions of the replays
+   :header-rows: 1
+
+   * - kernel
+     - correlation requests exact
+     - correlation requests allowed
+     - correlation drops exact
+     - correlation drops allowed
+   * - bfs
+     - 0
+     - 0
+     - 0
+     - 41,044
+   * - cond_gather
+     - 0
+     - 20,898
+     - 0
+     - 28,113
+   * - csr_spmv
+     - 0
+     - 7,528
+     - 0
+     - 24,963
+   * - hash_chain
+     - 0
+     - 611
+     - 0
+     - 113,372
+   * - linked_list
+     - 0
+     - 0
+     - 0
+     - 83,024
+   * - ptr_array
+     - 0
+     - 1,072
+     - 0
+     - 121,553
+
+The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) and count the whole replay, warm-up included.
+Every kernel roots a tree in each iteration of its loop, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree.
+The model is therefore sure of at most one tree in each replay (the first), and every entry that an uncertain tree writes is uncertain too.
+The pinned-timing tests below give the model single values by rooting each tree past the idle bound of the one before.
 
 Parameter sweep
 ---------------
@@ -635,6 +693,41 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
    * - ``accuracy_stride_used``
      - stride requests of one load over a window of 256 issues, with the L1 reporting the first 70 used and the others evicted unused
      - the stride class is MID: demoted to L2 at pressure 2, at L1 at pressure 0
+
+Pinned-timing tests
+-------------------
+
+These tests drive the block so that the reference model has a single allowed value where it otherwise accepts a range.
+Each tree root follows the idle bound of the tree before it, so the model knows every tree and every entry it writes.
+The list tests commit one list load a round as the root with five more list loads in its 128-record window, and the gather tests commit one loop iteration a window, twelve windows in all, each followed by 100 quiet cycles.
+Every test checks its counters against values computed from the stimulus.
+All but ``tree_close_edges`` then require the model's range of each counter they name, and in the three gather tests of every compared counter, to be that single value.
+The gather tests also require the model to have predicted every correlation request and drop exactly, with none only allowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``trigger_busy``
+     - ``use_count`` 3, four list rounds with the five inner loads 21 records apart
+     - ``EV_TRIGGER_BUSY`` 10 and ``EV_TREE_RECORDED`` 3, no busy count in the fourth round or after the root that spends the last use
+   * - ``tree_close_edges``
+     - ``use_count`` 15, two list rounds whose windows end on a nop and a third whose window ends on a load of another PC, then a demand beat of a recorded producer
+     - ``EV_EDGE_WRITTEN`` 5 a tree and ``EV_TREE_RECORDED`` 3, the first node requested
+   * - ``trigger_spent``
+     - ``use_count`` 1, one list round with the five inner loads 4 records apart, one commit cycle each
+     - ``EV_TRIGGER_BUSY`` 0 and ``EV_TREE_RECORDED`` 1
+   * - ``pinned_late_drop``
+     - a demand access of the target line, then the gather trigger, then a second trigger
+     - ``EV_LATE`` 1 and no request for the first, a request for the second, one exact drop and one exact request
+   * - ``pinned_demanded_cancel``
+     - ready low, a gather request presented, a demand access of its line 30 cycles later, then ready high
+     - the request presented with cancel, ``EV_LATE`` 1 and ``EV_ISSUED`` 0, one exact drop
+   * - ``pinned_tlb_fault``
+     - a gather trigger whose target page faults in the DTLB, then a second trigger
+     - ``EV_TLB_FAULT`` 1 and no request for the first, a request for the second, one exact drop and one exact request
 
 Formal proofs
 -------------
