@@ -860,6 +860,8 @@ A trigger opens a tree when the detector is idle and both ``CTRL.enable`` and th
 Only the first trigger of a cycle can open the tree, and later lanes of that cycle already belong to it.
 A trigger that arrives while the detector is not idle, or after the root lane of its cycle, is counted ``EV_TRIGGER_BUSY`` and decrements nothing.
 A trigger that arrives while the engine is disabled is neither opened nor counted.
+The decrement reaches the candidate table two cycles after the root is committed, so a load of the same candidate committed in either of the next two cycles still sees the old use count.
+When the root spent the last use, such a load is still a trigger, and it is counted ``EV_TRIGGER_BUSY`` because the tree is open.
 
 The root load is node 0, and the produce map starts with the root's ``rd``.
 The window is 128 instructions: the root and the 127 instruction records that follow it in program order.
