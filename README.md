@@ -159,7 +159,7 @@ The parameter sweep below was run by the per-set targets of `make sweep` on the 
 
 The six replays at 8/8/16, 8/32/16 and 8/128/16 gave the same logs as at the default set apart from the run time, so these traces never fill even an 8-entry correlation table, and the `CT_ENTRIES` sets of the sweep check the table size only through the directed tests. `NODE_ENTRIES` 32 changed only ptr_array, and `NODE_ENTRIES` 8 changed hash_chain and cond_gather.
 
-`make sweep` now runs every top-level test of `make test` at each set: the directed tests, the first three random seeds once the directed testbench has a random test (`SWEEP_RANDOM_SEEDS`), and the 18 trace replays with the correlation engine on, off and under noise. Its run time was estimated from runs of this revision at JOBS=3 on the shared eight-core machine (load average 20 to 36). The directed part of the 4/64/16 set (`make -j3 sweep-directed-cw4_ct64_ne16`, 70 directed tests, all passed apart from the two known issues) took 155 s to build and 327 s of test time, 4.5 minutes from start to end. The trace part was not run at that set. At the default set `make test` took 21.5 minutes to build the trace testbench, and the 18 replays took 6,028 s of wall-clock time (1,703 s of CPU time), 36 minutes at three at a time. One set therefore takes about 45 minutes at JOBS=3 under that load and the nine sets about 7 hours, or roughly 2 hours on an idle machine if every step scales like the replays' CPU time.
+`make sweep` now runs every top-level test of `make test` at each set: the directed tests, the first three random seeds once the directed testbench has a random test (`SWEEP_RANDOM_SEEDS`), and the 18 trace replays with the correlation engine on, off and under noise. Its run time was estimated from runs at JOBS=3 on the shared eight-core machine (load average 20 to 36), made on this revision before the reference model's counter bounds were merged. The directed part of the 4/64/16 set (`make -j3 sweep-directed-cw4_ct64_ne16`, 70 directed tests, all passed apart from the two known issues) took 155 s to build and 327 s of test time, 4.5 minutes from start to end. The trace part was not run at that set. At the default set `make test` took 21.5 minutes to build the trace testbench, and the 18 replays took 6,028 s of wall-clock time (1,703 s of CPU time), 36 minutes at three at a time. One set therefore takes about 45 minutes at JOBS=3 under that load and the nine sets about 7 hours, or roughly 2 hours on an idle machine if every step scales like the replays' CPU time.
 
 ## Known issues
 
