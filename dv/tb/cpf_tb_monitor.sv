@@ -346,9 +346,18 @@ module cpf_tb_monitor
         request_context = '{asid: cpf_l1_req_s12.asid, priv: '0};
         request_ppn = cpf_l1_req_s12.pline[PLINE_W-1:LINE_OFF_W];
 
-        // requests leave in translation order, so the oldest hit of the page is this request's
-        // and every older translation was dropped
+        // The oldest hit of the page under the request's ASID and a current context is this
+        // request's, and only that hit is retired. Older hits are kept, because an entry that
+        // waits for a recheck after a held write lets younger entries issue first, and the hits
+        // of dropped entries leave with the oldest once the list is full.
         match = -1;
+        for (int i = 0; i < translations.size(); i++) begin
+          if ((match < 0) && (translations[i].ppn == request_ppn) &&
+              (translations[i].probe_context.asid == cpf_l1_req_s12.asid) &&
+              context_allowed(translations[i].probe_context, 1'b1)) begin
+            match = i;
+          end
+        end
         for (int i = 0; i < translations.size(); i++) begin
           if ((match < 0) && (translations[i].ppn == request_ppn)) begin
             match = i;
@@ -435,9 +444,7 @@ module cpf_tb_monitor
           if (issues.size() > TRANSFER_KEEP) void'(issues.pop_front());
         end
 
-        if (match >= 0) begin
-          for (int i = 0; i <= match; i++) void'(translations.pop_front());
-        end
+        if (match >= 0) translations.delete(match);
       end
       request_waiting = cpf_l1_req_valid_s12 && !l1_cpf_req_ready_s12;
 
