@@ -23,7 +23,8 @@ DIRECTED_C = dv/tb/cpf_tb_directed_regs.c $(abspath $(REFMODEL_SRC))
 DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(REFMODEL_HDR) \
   dv/tb/cpf_tb_directed_tests.svh dv/tb/cpf_tb_directed_coverage.svh \
   dv/tb/cpf_tb_directed_revision.svh dv/tb/cpf_tb_directed_baseline.svh \
-  dv/tb/cpf_tb_directed_mutants.svh dv/tb/cpf_tb_directed_demanded.svh sw/include/cpf_regs.h \
+  dv/tb/cpf_tb_directed_mutants.svh dv/tb/cpf_tb_directed_demanded.svh \
+  dv/tb/cpf_tb_directed_random.svh dv/tb/cpf_tb_rng.svh sw/include/cpf_regs.h \
   $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
   $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
 

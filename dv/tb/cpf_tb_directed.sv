@@ -703,6 +703,7 @@ module cpf_tb_directed
   `include "cpf_tb_directed_tests.svh"
   `include "cpf_tb_directed_mutants.svh"
   `include "cpf_tb_directed_demanded.svh"
+  `include "cpf_tb_directed_random.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start
   initial begin
@@ -716,7 +717,8 @@ module cpf_tb_directed
       fail("no +TEST given");
       finish_test();
     end
-    run_mutant_test(test_name, found);
+    run_random_test(test_name, found);
+    if (!found) run_mutant_test(test_name, found);
     if (!found) run_demanded_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();

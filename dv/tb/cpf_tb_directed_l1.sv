@@ -110,6 +110,16 @@ module cpf_tb_directed_l1
     fills.push_back('{beat: beat, due_edge: edge_count + delay});
   endfunction
 
+  // a beat that falls due before those already waiting overtakes them
+  function automatic void insert_fill(input cpf_fill_t beat, input int unsigned delay);
+    longint unsigned due;
+    int position;
+    due = edge_count + delay;
+    position = fills.size();
+    while ((position > 0) && (fills[position-1].due_edge > due)) position--;
+    fills.insert(position, '{beat: beat, due_edge: due});
+  endfunction
+
   function automatic void clear();
     transfers.delete();
     fills.delete();

@@ -1,0 +1,34 @@
+# constrained-random top-level test, run by the directed testbench
+
+# the seeds of make test; make test TEST=random SEED=n runs one seed
+RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+RANDOM_RUNS := $(addprefix random-s,$(RANDOM_SEEDS))
+
+# weights and length as plusargs, for example RANDOM_ARGS="+W_FLUSH=40 +RANDOM_INSNS=200000"
+RANDOM_ARGS ?=
+
+DIRECTED_TESTS += $(addprefix test-,$(RANDOM_RUNS))
+
+.PHONY: test-random $(addprefix test-,$(RANDOM_RUNS))
+
+# one result line per seed, with the seed's counts
+define random_run
+	@log=$(DIRECTED_BUILD)/random-s$(1).log; \
+	$(DIRECTED_BIN) +TEST=random +SEED=$(1) +verilator+rand+reset+2 +verilator+seed+$(1) \
+	  $(RANDOM_ARGS) > $$log 2>&1; \
+	rc=$$?; \
+	grep -E "^random measured" $$log || true; \
+	if [ $$rc -eq 0 ] && grep -qx "random: PASS" $$log; then \
+	  echo "random seed $(1): PASS"; \
+	elif grep -qE "^random: FAIL" $$log; then \
+	  echo "random seed $(1): $$(grep -E '^random: FAIL' $$log | head -n 1)"; exit 1; \
+	else \
+	  echo "random seed $(1): FAIL simulation ended without a result (exit $$rc, log $$log)"; exit 1; \
+	fi
+endef
+
+$(addprefix test-,$(RANDOM_RUNS)): test-random-s%: $(DIRECTED_BIN)
+	$(call random_run,$*)
+
+test-random: $(DIRECTED_BIN)
+	$(call random_run,$(SEED))
