@@ -113,6 +113,15 @@ $(COV_DIRECTED_RUNS:%=$(COV_STATUS)/%.txt): $(COV_STATUS)/directed-%.txt: $(COV_
 	[ $$rc -eq 0 ] && grep -qx "$*: PASS" $$log && result=PASS; \
 	echo "test-$* $$result" > $@
 
+$(COV_RANDOM_RUNS:%=$(COV_STATUS)/%.txt): $(COV_STATUS)/random-s%.txt: $(COV_DIRECTED_BIN)
+	@mkdir -p $(COV_DATA) $(COV_LOGS) $(COV_STATUS)
+	@log=$(COV_LOGS)/random-s$*.log; \
+	$(COV_DIRECTED_BIN) +TEST=random +SEED=$* +verilator+rand+reset+2 +verilator+seed+$* \
+	  $(RANDOM_ARGS) $(call cov_file,random-s$*) > $$log 2>&1; \
+	rc=$$?; result=FAIL; \
+	[ $$rc -eq 0 ] && grep -qx "random: PASS" $$log && result=PASS; \
+	echo "test-random-s$* $$result" > $@
+
 $(COV_STATUS)/executor.txt: $(COV_EXECUTOR_BIN)
 	@mkdir -p $(COV_DATA) $(COV_LOGS) $(COV_STATUS)
 	@log=$(COV_LOGS)/executor.log; \
@@ -168,6 +177,22 @@ cov-test-test-unit_detector: $(COV_DETECTOR_RUNS:%=$(COV_STATUS)/%.txt)
 	echo "unit_detector: $$(( $(words $^) - fail )) passed, $$fail failed"; \
 	test $$fail -eq 0
 
+COV_TEST_RANDOM = $(COV_RANDOM_RUNS:%=cov-test-test-%)
+
+.PHONY: $(COV_TEST_RANDOM)
+
+$(COV_TEST_RANDOM): cov-test-test-random-s%: $(COV_STATUS)/random-s%.txt
+	@mkdir -p $(DIRECTED_BUILD)
+	@log=$(DIRECTED_BUILD)/random-s$*.log; cp $(COV_LOGS)/random-s$*.log $$log; \
+	grep -E "^random measured" $$log || true; \
+	if grep -q ' PASS$$' $<; then \
+	  echo "random seed $*: PASS"; \
+	elif grep -qE "^random: FAIL" $$log; then \
+	  echo "random seed $*: $$(grep -E '^random: FAIL' $$log | head -n 1)"; exit 1; \
+	else \
+	  echo "random seed $*: FAIL simulation ended without a result (log $$log)"; exit 1; \
+	fi
+
 # the model self-test covers no RTL, so it runs as in make test
 .PHONY: cov-test-test-model_selftest
 cov-test-test-model_selftest: test-model_selftest
@@ -184,8 +209,10 @@ COV_TRACE_RUNS = $(foreach k,$(TRACE_KERNELS),$(foreach m,$(TRACE_MODES),trace-$
 COV_DIRECTED_RUNS = $(DIRECTED_TEST_NAMES:%=directed-%)
 COV_DETECTOR_RUNS = $(foreach c,$(DETECTOR_CONFIGS),$(foreach t,$(DETECTOR_TESTS),\
   detector-$(c)-$(subst :,-,$(t))))
+COV_RANDOM_RUNS = $(RANDOM_RUNS)
 COV_EXECUTOR_RUNS = executor
-COV_RUNS = $(COV_TRACE_RUNS) $(COV_DIRECTED_RUNS) $(COV_DETECTOR_RUNS) $(COV_EXECUTOR_RUNS)
+COV_RUNS = $(COV_TRACE_RUNS) $(COV_DIRECTED_RUNS) $(COV_RANDOM_RUNS) $(COV_DETECTOR_RUNS) \
+  $(COV_EXECUTOR_RUNS)
 
 .PHONY: coverage-run coverage-report coverage-test-builds
 

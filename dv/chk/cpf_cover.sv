@@ -30,7 +30,18 @@ module cpf_cover
     input logic queue_response_duplicate_s11,
     input logic [QUEUE_ENTRIES-1:0] queue_response_line_match_s11,
     input logic [TRACKER_ENTRIES-1:0] tracker_entry_expired,
-    input logic extractor_demand_go_s1
+    input logic extractor_demand_go_s1,
+    input logic [CHAIN_CONTEXTS-1:0][1:0] executor_context_state,
+    input logic [$clog2(START_QUEUE_ENTRIES+1)-1:0] executor_queue_count_s3,
+    input logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8,
+    input cpf_candidate_t [CHAIN_CONTEXTS-1:0] executor_arbiter_candidate_s8,
+    input logic stride_arbiter_valid_s8,
+    input logic stream_arbiter_valid_s8,
+    input logic spatial_arbiter_valid_s8,
+    input logic arbiter_queue_valid_s9,
+    input cpf_candidate_t arbiter_queue_candidate_s9,
+    input cpf_events_t arbiter_regs_events,
+    input cpf_events_t queue_regs_events
 );
 
   localparam logic [APB_ADDR_W-1:0] WINDOW_OFFSET_FIRST = 12'h040;
@@ -171,6 +182,153 @@ module cpf_cover
   cover property (@(posedge clk) disable iff (!reset_all_rst_n)
                   later_target_s1 && extractor_demand_go_s1);
 
+  // event kind by chain state
+  localparam logic [1:0] CONTEXT_EXEC1 = 2'd1;
+  localparam logic [1:0] CONTEXT_EXEC2 = 2'd2;
+
+  logic chain_exec1;
+  logic chain_exec2;
+  logic chain_queued;
+  logic chain_idle;
+  logic event_flush;
+  logic event_trap;
+  logic event_switch;
+  logic event_priv;
+
+  always_comb begin
+    chain_exec1 = 1'b0;
+    chain_exec2 = 1'b0;
+    for (int i = 0; i < CHAIN_CONTEXTS; i++) begin
+      chain_exec1 |= executor_context_state[i] == CONTEXT_EXEC1;
+      chain_exec2 |= executor_context_state[i] == CONTEXT_EXEC2;
+    end
+  end
+
+  assign chain_queued = executor_queue_count_s3 != '0;
+  assign chain_idle = !chain_exec1 && !chain_exec2 && !chain_queued;
+  assign event_flush = ingest_all_flush_s2;
+  assign event_trap = ingest_all_trap_s2;
+  assign event_switch = ingest_all_context_switch_s2;
+  assign event_priv = ingest_all_priv_change_s2;
+
+  cover_flush_chain_idle :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_flush && chain_idle);
+  cover_flush_chain_queued :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_flush && chain_queued);
+  cover_flush_chain_exec1 :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_flush && chain_exec1);
+  cover_flush_chain_exec2 :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_flush && chain_exec2);
+  cover_trap_chain_idle :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_trap && chain_idle);
+  cover_trap_chain_queued :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_trap && chain_queued);
+  cover_trap_chain_exec1 :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_trap && chain_exec1);
+  cover_trap_chain_exec2 :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_trap && chain_exec2);
+  cover_switch_chain_idle :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_switch && chain_idle);
+  cover_switch_chain_queued :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_switch && chain_queued);
+  cover_switch_chain_exec1 :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_switch && chain_exec1);
+  cover_switch_chain_exec2 :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_switch && chain_exec2);
+  cover_priv_chain_idle :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_priv && chain_idle);
+  cover_priv_chain_queued :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_priv && chain_queued);
+  cover_priv_chain_exec1 :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_priv && chain_exec1);
+  cover_priv_chain_exec2 :
+  cover property (@(posedge clk) disable iff (!reset_all_rst_n) event_priv && chain_exec2);
+
+  // drop reason by requester
+  localparam int unsigned DROP_WINDOW = 4;
+
+  // The counters carry no requester, and a unit reports a drop up to three cycles after
+  // its cause. A drop is therefore put on a requester only when every candidate offered to
+  // the arbiter or inserted in the queue in the last four cycles came from it. Only the
+  // reasons decided at the offer or at insertion are crossed.
+  logic [NUM_REQUESTERS-1:0] offered_now;
+  logic [DROP_WINDOW-1:0][NUM_REQUESTERS-1:0] offered_q;
+  logic [NUM_REQUESTERS-1:0] offered_recent;
+
+  always_comb begin
+    offered_now = '0;
+    for (int i = 0; i < CHAIN_CONTEXTS; i++) begin
+      if (executor_arbiter_valid_s8[i]) begin
+        offered_now[cpf_candidate_requester(ENGINE_CORR, executor_arbiter_candidate_s8[i].trigger)] = 1'b1;
+      end
+    end
+    if (stride_arbiter_valid_s8) offered_now[REQ_STRIDE] = 1'b1;
+    if (stream_arbiter_valid_s8) offered_now[REQ_STREAM] = 1'b1;
+    if (spatial_arbiter_valid_s8) offered_now[REQ_SPATIAL] = 1'b1;
+    if (arbiter_queue_valid_s9) begin
+      offered_now[cpf_candidate_requester(arbiter_queue_candidate_s9.engine,
+                                          arbiter_queue_candidate_s9.trigger)] = 1'b1;
+    end
+    offered_recent = offered_now;
+    for (int i = 0; i < DROP_WINDOW; i++) offered_recent |= offered_q[i];
+  end
+
+  always_ff @(posedge clk or negedge reset_all_rst_n) begin
+    if (!reset_all_rst_n) begin
+      offered_q <= '0;
+    end else begin
+      offered_q <= {offered_q[DROP_WINDOW-2:0], offered_now};
+    end
+  end
+
+  function automatic logic dropped_by(input cpf_event_e code, input cpf_requester_e requester,
+                                      input logic arbiter_only);
+    logic counted;
+    counted = (arbiter_regs_events[code] != '0) ||
+        (!arbiter_only && (queue_regs_events[code] != '0));
+    return counted && (offered_recent == NUM_REQUESTERS'(1 << requester));
+  endfunction
+
+`define CPF_DROP_COVER(name, code, requester, arbiter_only) \
+  name : cover property (@(posedge clk) disable iff (!reset_all_rst_n) \
+                         dropped_by(code, requester, arbiter_only));
+
+  `CPF_DROP_COVER(cover_throttled_corr_demand, EV_THROTTLED, REQ_CORR_DEMAND, 1'b1)
+  `CPF_DROP_COVER(cover_throttled_corr_friendly, EV_THROTTLED, REQ_CORR_FRIENDLY, 1'b1)
+  `CPF_DROP_COVER(cover_throttled_corr_hop, EV_THROTTLED, REQ_CORR_HOP, 1'b1)
+  `CPF_DROP_COVER(cover_throttled_stride, EV_THROTTLED, REQ_STRIDE, 1'b1)
+  `CPF_DROP_COVER(cover_throttled_stream, EV_THROTTLED, REQ_STREAM, 1'b1)
+  `CPF_DROP_COVER(cover_throttled_spatial, EV_THROTTLED, REQ_SPATIAL, 1'b1)
+  `CPF_DROP_COVER(cover_disabled_corr_demand, EV_DISABLED, REQ_CORR_DEMAND, 1'b1)
+  `CPF_DROP_COVER(cover_disabled_corr_friendly, EV_DISABLED, REQ_CORR_FRIENDLY, 1'b1)
+  `CPF_DROP_COVER(cover_disabled_corr_hop, EV_DISABLED, REQ_CORR_HOP, 1'b1)
+  `CPF_DROP_COVER(cover_disabled_stride, EV_DISABLED, REQ_STRIDE, 1'b1)
+  `CPF_DROP_COVER(cover_disabled_stream, EV_DISABLED, REQ_STREAM, 1'b1)
+  `CPF_DROP_COVER(cover_disabled_spatial, EV_DISABLED, REQ_SPATIAL, 1'b1)
+  `CPF_DROP_COVER(cover_noncanonical_corr_demand, EV_NONCANONICAL, REQ_CORR_DEMAND, 1'b0)
+  `CPF_DROP_COVER(cover_noncanonical_corr_friendly, EV_NONCANONICAL, REQ_CORR_FRIENDLY, 1'b0)
+  `CPF_DROP_COVER(cover_noncanonical_corr_hop, EV_NONCANONICAL, REQ_CORR_HOP, 1'b0)
+  `CPF_DROP_COVER(cover_first_page_corr_demand, EV_FIRST_PAGE, REQ_CORR_DEMAND, 1'b0)
+  `CPF_DROP_COVER(cover_first_page_corr_friendly, EV_FIRST_PAGE, REQ_CORR_FRIENDLY, 1'b0)
+  `CPF_DROP_COVER(cover_first_page_corr_hop, EV_FIRST_PAGE, REQ_CORR_HOP, 1'b0)
+  `CPF_DROP_COVER(cover_context_corr_demand, EV_CONTEXT, REQ_CORR_DEMAND, 1'b0)
+  `CPF_DROP_COVER(cover_context_corr_friendly, EV_CONTEXT, REQ_CORR_FRIENDLY, 1'b0)
+  `CPF_DROP_COVER(cover_context_corr_hop, EV_CONTEXT, REQ_CORR_HOP, 1'b0)
+  `CPF_DROP_COVER(cover_context_stride, EV_CONTEXT, REQ_STRIDE, 1'b0)
+  `CPF_DROP_COVER(cover_context_stream, EV_CONTEXT, REQ_STREAM, 1'b0)
+  `CPF_DROP_COVER(cover_context_spatial, EV_CONTEXT, REQ_SPATIAL, 1'b0)
+  `CPF_DROP_COVER(cover_queue_full_corr_demand, EV_QUEUE_FULL, REQ_CORR_DEMAND, 1'b0)
+  `CPF_DROP_COVER(cover_queue_full_corr_friendly, EV_QUEUE_FULL, REQ_CORR_FRIENDLY, 1'b0)
+  `CPF_DROP_COVER(cover_queue_full_corr_hop, EV_QUEUE_FULL, REQ_CORR_HOP, 1'b0)
+  `CPF_DROP_COVER(cover_queue_full_stride, EV_QUEUE_FULL, REQ_STRIDE, 1'b0)
+  `CPF_DROP_COVER(cover_queue_full_stream, EV_QUEUE_FULL, REQ_STREAM, 1'b0)
+  `CPF_DROP_COVER(cover_queue_full_spatial, EV_QUEUE_FULL, REQ_SPATIAL, 1'b0)
+  `CPF_DROP_COVER(cover_page_cross_stride, EV_PAGE_CROSS, REQ_STRIDE, 1'b0)
+  `CPF_DROP_COVER(cover_page_cross_stream, EV_PAGE_CROSS, REQ_STREAM, 1'b0)
+  `CPF_DROP_COVER(cover_page_cross_spatial, EV_PAGE_CROSS, REQ_SPATIAL, 1'b0)
+
+`undef CPF_DROP_COVER
+
 endmodule
 
 bind cpf_top cpf_cover u_cpf_cover (
@@ -199,5 +357,21 @@ bind cpf_top cpf_cover u_cpf_cover (
     .queue_response_duplicate_s11(u_prefetch_queue.response_duplicate),
     .queue_response_line_match_s11(u_prefetch_queue.response_line_match),
     .tracker_entry_expired(u_pf_tracker.entry_expired),
-    .extractor_demand_go_s1(u_data_extractor.demand_go_s1)
+    .extractor_demand_go_s1(u_data_extractor.demand_go_s1),
+    .executor_context_state({
+      u_chain_executor.g_context[3].u_context.state_q,
+      u_chain_executor.g_context[2].u_context.state_q,
+      u_chain_executor.g_context[1].u_context.state_q,
+      u_chain_executor.g_context[0].u_context.state_q
+    }),
+    .executor_queue_count_s3(u_chain_executor.queue_count_s3),
+    .executor_arbiter_valid_s8(executor_arbiter_valid_s8),
+    .executor_arbiter_candidate_s8(executor_arbiter_candidate_s8),
+    .stride_arbiter_valid_s8(stride_arbiter_valid_s8),
+    .stream_arbiter_valid_s8(stream_arbiter_valid_s8),
+    .spatial_arbiter_valid_s8(spatial_arbiter_valid_s8),
+    .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
+    .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
+    .arbiter_regs_events(arbiter_regs_events),
+    .queue_regs_events(queue_regs_events)
 );
