@@ -2,14 +2,15 @@ module cpf_arbiter_accuracy
   import cpf_pkg::*;
 #(
     parameter int unsigned SAMPLE_STEP_W = $clog2(CHAIN_CONTEXTS + 1),
-    parameter int unsigned USE_STEP_W = $clog2(SHADOW_ENTRIES + 1)
+    parameter int unsigned USE_STEP_W = $clog2(SHADOW_ENTRIES + 1),
+    parameter int unsigned USED_STEP_W = 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic [ACCURACY_W-1:0] regs_accuracy_high,
     input logic [ACCURACY_W-1:0] regs_accuracy_low,
     input logic queue_accuracy_issued_s12,
-    input logic [1:0] feedback_accuracy_used_s1,
+    input logic [USED_STEP_W-1:0] feedback_accuracy_used_s1,
     input logic arbiter_accuracy_shadow_insert_s8,
     input logic [SAMPLE_STEP_W-1:0] arbiter_accuracy_sample_step_s8,
     input logic [USE_STEP_W-1:0] shadow_accuracy_uses_s3,
@@ -73,8 +74,9 @@ module cpf_arbiter_accuracy
   assign uses_total = uses_sum[USES_W] ? {USES_W{1'b1}} : uses_sum[USES_W-1:0];
   assign shadow_end = class_low && arbiter_accuracy_shadow_insert_s8 && (&insert_q);
 
-  // 16 inserts close the window, so uses*256/16 >= threshold is a shift. The rise needs the
-  // high threshold, because random chains that land in live data still collect a few uses.
+  // 16 inserts close the window, so uses*256/16 >= threshold is a shift
+  // the rise takes the high threshold, because random chains into live data still collect a
+  // few uses
   assign shadow_rise = {uses_total, SHADOW_WINDOW_W'(0)} >=
       (USES_W + SHADOW_WINDOW_W)'(regs_accuracy_high);
 
