@@ -83,9 +83,9 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
    * - context
      - the request ASID, and the ASID and privilege of the probe that translated it, must be current, allowing the four-edge settle of a context event
    * - flush and context events
-     - a request presented before an event took effect must carry cancel when it is accepted later
+     - a request presented before an event took effect must carry cancel when it is accepted later, where the event is a flush record or a context or privilege at the end of the commit cycle that differs from the one at its start
    * - DTLB
-     - every issued line must come from a hit with its page, taken in probe order, at most four probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
+     - every issued line must come from a hit with its page under its own ASID and a current context, at most four probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
    * - duplicates
      - a line issued after another entry of the same line was translated means the queue held the line twice
    * - APB master
@@ -94,6 +94,10 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
      - valid lanes are packed from lane 0
    * - requester IDs
      - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6
+
+Entries translate in probe order but can issue out of it, because an entry that waits for a recheck after a held write lets younger entries pass, and a dropped entry leaves its hit behind.
+The monitor therefore takes the newest hit of the page under the request's ASID and a current context as the request's own.
+That hit is never older than the true one, so the duplicate check can miss a duplicate but never reports a false one.
 
 The commit port has no ready signal, so there is nothing to check there for back-pressure, and the monitor only records the context it carries.
 Poison, the Sv48 canonical form and the virtual address of a request cannot be seen at the request port, so those rules are checked by the tests that create the case.

@@ -109,6 +109,8 @@ module cpf_tb_monitor
   // tracking state
   longint unsigned edge_index;
   context_t current_context;
+  context_t cycle_context;
+  logic cycle_flush;
   context_t context_history[CONTEXT_SETTLE];
   longint unsigned kill_edges[$];
   shadow_t shadow_q;
@@ -346,13 +348,13 @@ module cpf_tb_monitor
         request_context = '{asid: cpf_l1_req_s12.asid, priv: '0};
         request_ppn = cpf_l1_req_s12.pline[PLINE_W-1:LINE_OFF_W];
 
-        // The oldest hit of the page under the request's ASID and a current context is this
-        // request's, and only that hit is retired. Older hits are kept, because an entry that
-        // waits for a recheck after a held write lets younger entries issue first, and the hits
-        // of dropped entries leave with the oldest once the list is full.
+        // Entries translate in age order but can issue out of it (an entry waiting for a
+        // recheck after a held write lets younger ones pass), and dropped entries leave their
+        // hits behind. The newest hit of the page under the request's ASID and a current
+        // context is therefore taken as this request's, and hits leave the list only by age.
         match = -1;
         for (int i = 0; i < translations.size(); i++) begin
-          if ((match < 0) && (translations[i].ppn == request_ppn) &&
+          if ((translations[i].ppn == request_ppn) &&
               (translations[i].probe_context.asid == cpf_l1_req_s12.asid) &&
               context_allowed(translations[i].probe_context, 1'b1)) begin
             match = i;
@@ -444,7 +446,6 @@ module cpf_tb_monitor
           if (issues.size() > TRANSFER_KEEP) void'(issues.pop_front());
         end
 
-        if (match >= 0) translations.delete(match);
       end
       request_waiting = cpf_l1_req_valid_s12 && !l1_cpf_req_ready_s12;
 
@@ -465,24 +466,25 @@ module cpf_tb_monitor
       shadow_q = shadow_next;
 
       // context from the commit stream
+      // Queued entries are judged against the context at the end of the cycle, so a change
+      // and its return within one cycle (a trap into M and back to U) kills no request.
+      cycle_context = current_context;
+      cycle_flush   = 1'b0;
       for (int lane = 0; lane < COMMIT_WIDTH; lane++) begin
         if (core_cpf_commit_valid_s0[lane]) begin
           if ((lane > 0) && !core_cpf_commit_valid_s0[lane-1]) begin
             report_error("commit lanes not packed from lane 0");
           end
-          if ((core_cpf_commit_s0[lane].kind == REC_FLUSH) ||
-              (core_cpf_commit_s0[lane].asid != current_context.asid) ||
-              (core_cpf_commit_s0[lane].priv != current_context.priv)) begin
-            if ((kill_edges.size() == 0) || (kill_edges[$] != edge_index)) begin
-              kill_edges.push_back(edge_index);
-              if (kill_edges.size() > KILL_KEEP) void'(kill_edges.pop_front());
-            end
-          end
+          if (core_cpf_commit_s0[lane].kind == REC_FLUSH) cycle_flush = 1'b1;
           current_context = '{
               asid: core_cpf_commit_s0[lane].asid,
               priv: core_cpf_commit_s0[lane].priv
           };
         end
+      end
+      if (cycle_flush || (current_context != cycle_context)) begin
+        kill_edges.push_back(edge_index);
+        if (kill_edges.size() > KILL_KEEP) void'(kill_edges.pop_front());
       end
       for (int i = CONTEXT_SETTLE - 1; i > 0; i--) begin
         context_history[i] = context_history[i-1];
