@@ -312,13 +312,13 @@ function automatic logic [63:0] random_region(input int unsigned kernel, input i
       64'(random_rng.below(256)) * 64'h1000;
 endfunction
 
-function automatic void build_kernel(input int unsigned kernel);
+function automatic void build_kernel(input int unsigned kernel, input logic chain_required);
   random_kernel_t k;
   logic [63:0] node;
   logic [63:0] next;
   logic [63:0] value;
   int unsigned order[RANDOM_ELEMENTS];
-  k.kind = random_kernel_e'(random_rng.below(4));
+  k.kind = random_kernel_e'(random_rng.below(chain_required ? 3 : 4));
   k.pc = RANDOM_CODE_BASE + 64'(kernel) * 64'h200;
   k.alias_pc = draw(weight_alias);
   k.base_reg = REG_W'(5 + 6 * kernel);
@@ -330,7 +330,7 @@ function automatic void build_kernel(input int unsigned kernel);
   k.target_funct3 = random_load_funct3();
   k.shift = int'(random_rng.below(7));
   k.word_form = draw_percent(30);
-  k.unsupported = draw(weight_unsupported);
+  k.unsupported = draw(weight_unsupported) && !chain_required;
   k.position = 0;
   case (random_rng.below(4))
     0: k.stride = 8 * (1 + int'(random_rng.below(8)));
@@ -375,6 +375,11 @@ function automatic void build_kernel(input int unsigned kernel);
     endcase
   end
   random_kernel[kernel] = k;
+endfunction
+
+function automatic logic kernel_chains(input int unsigned kernel);
+  return (random_kernel[kernel].kind != KERNEL_STRIDE) &&
+      !((random_kernel[kernel].kind == KERNEL_GATHER) && random_kernel[kernel].unsupported);
 endfunction
 
 // one loop iteration of a kernel; registers base_reg to base_reg + 5 are its own
@@ -692,6 +697,7 @@ task automatic test_random();
   int unsigned run;
   int unsigned chains;
   int unsigned issued_total;
+  int unsigned chain_kernels;
   string line;
   if (!$value$plusargs("SEED=%d", seed)) seed = 1;
   random_rng = new(seed);
@@ -720,8 +726,15 @@ task automatic test_random();
   foreach (random_asid_pool[i]) random_asid_pool[i] = ASID_W'(16'h0100 + 16'(i) * 16'h0011);
   foreach (random_regs[i]) random_regs[i] = '0;
   random_kernel_count = 2 + random_rng.below(RANDOM_KERNELS_MAX - 1);
+  // A stride kernel and a gather through mul build no chain, so a seed drawing only those
+  // has its first kernel drawn again from the kinds that do.
+  chain_kernels = 0;
   for (int unsigned i = 0; i < random_kernel_count; i++) begin
-    build_kernel(i);
+    build_kernel(i, 1'b0);
+    if (kernel_chains(i)) chain_kernels++;
+  end
+  if (chain_kernels == 0) build_kernel(0, 1'b1);
+  for (int unsigned i = 0; i < random_kernel_count; i++) begin
     $display("%s: kernel %0d %s, stride %0d, hops %0d, loads %0d/%0d, shift %0d, W %0b, unsupported %0b, alias %0b",
              test_name, i, random_kernel[i].kind.name(), random_kernel[i].stride,
              random_kernel[i].hops, random_kernel[i].root_funct3, random_kernel[i].target_funct3,
