@@ -510,8 +510,15 @@ task automatic random_requests();
   end
 endtask
 
+logic [VPN_W-1:0] random_probe_vpn;
+logic random_probe_seen = 1'b0;
+
 always @(posedge clk) begin
   if (random_active) begin
+    if (cpf_dtlb_req_valid_s10 && dtlb_cpf_req_ready_s10) begin
+      random_probe_vpn  = cpf_dtlb_req_s10.vpn;
+      random_probe_seen = 1'b1;
+    end
     random_requests();
     if (draw(weight_pressure)) mem_cpf_pressure_s0 = PRESSURE_W'(random_rng.below(4));
     if (draw(weight_tlb_ready)) u_dtlb.ready_enable = draw_percent(70);
@@ -582,8 +589,11 @@ task automatic random_tlb();
   /*verilator no_inline_task*/
   logic [63:0] page;
   int unsigned kernel;
+  // most status changes hit the page of the latest probe, because a random kernel page is
+  // rarely one that a prefetch is about to translate
   kernel = random_rng.below(random_kernel_count);
   page = random_region(kernel, random_rng.below(4)) + 64'(random_rng.below(16)) * 64'h1000;
+  if (random_probe_seen && draw_percent(75)) page = 64'(random_probe_vpn) << PAGE_OFF_W;
   if (draw(weight_tlb_miss)) u_dtlb.set_status(page, TLB_MISS);
   if (draw(weight_tlb_fault)) u_dtlb.set_status(page, draw_percent(80) ? TLB_FAULT : cpf_tlb_status_e'(3));
   if (draw(weight_tlb_miss + weight_tlb_fault)) u_dtlb.status_map.delete();
