@@ -368,6 +368,81 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
      - fewer than one request per 1,000 instructions after the first 50,000
      - Correlation table
 
+Random test
+-----------
+
+The random test (``+TEST=random``, file ``dv/tb/cpf_tb_directed_random.svh``) runs in the directed testbench and is checked by the same port monitor, reference model and bound checkers.
+Every choice is drawn from the xorshift generator of ``dv/tb/cpf_tb_rng.svh``, seeded by ``+SEED=<n>``, so a seed always gives the same run.
+``make test`` runs the 16 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
+``RANDOM_ARGS`` passes weights to both, ahead of ``RANDOM_LIST_ARGS``, so its plusargs win.
+
+Each seed builds two to four loop kernels at their own PCs and data regions and commits short runs of them in random order, so their loads stay hot and the tables train.
+A stride kernel and a gather through ``mul`` build no chain, so when a seed draws only those, its first kernel is drawn again from the gather, pointer and list kinds without an unsupported operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - loop
+   * - gather
+     - root load of any width and sign, a shift by an immediate or by a register (W form or not) or an unsupported ``mul``, an ``add`` (sometimes ``addw``) of the base, target load of any width and sign, pointer step by a random stride
+   * - pointer
+     - load from an array of pointers, then one to four dependent loads at random offsets, the last of any width and sign
+   * - list
+     - self-feeding ``ld a0,off(a0)`` over a shuffled list, sometimes with a value load before it
+   * - stride
+     - load of any width and sign by a random positive or negative stride, sometimes with an ``addiw`` of the value
+
+A kernel can run at two PCs that share every cPC (bits 2 and 12 flipped) and differ in PC tag.
+Noise records are mixed in: ``mul``, stores, floating-point loads, branches, no-ops and shifts with a non-RV64 immediate pattern.
+Every load and store gives a demand access, a filled miss gives a demand beat (merged with a prefetch's requester when the line was prefetched), and a prefetched line that is hit gives ``DEMAND_PREFETCH_HIT`` and a used event.
+Filled misses and issued L1 requests get their beats, of all sources, at random delays, so fills come out of request order, and an issued L2 request can get a used or unused L2 event.
+The other ports change at random: request ready, DTLB ready and response delay, DTLB misses and faults (status 3 included), poisoned beats, DRAM pressure, used and unused feedback at both levels, and APB writes of ``CTRL``, ``THETA``, ``EPOCH``, ``EXTRACT``, ``CONF``, ``ARBITER``, ``BASELINE`` and the windows.
+Three in four DTLB status changes hit the page of the latest probe and the others a random kernel page, and all of them are cleared together at the same rate.
+Flushes, traps, context switches over ten ASIDs (more than the ASID map holds) and privilege changes without an event record land at whatever lane the commit queue gives them, and the lanes a cycle change every run.
+The block is reset in mid-traffic, and a commit record, a demand access, a fill beat and a feedback event are sampled at the first edge after the reset while an APB read set up in reset completes.
+``TRACKER`` and ``COUNTER_CLEAR`` are not written, because a lowered ``tracker_age`` trips the tracker checker and a clear is only defined while the block is idle.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - meaning
+   * - ``RANDOM_INSNS``
+     - 150000
+     - committed instructions of the run
+   * - ``W_FLUSH``, ``W_TRAP``, ``W_SWITCH``, ``W_PRIV``
+     - 8, 5, 5, 4
+     - events per 10,000 records
+   * - ``W_NOISE``
+     - 1500
+     - noise records per 10,000 records
+   * - ``W_APB``, ``W_RESET``
+     - 40, 5
+     - register writes and resets per 1,000 kernel runs
+   * - ``W_UNSUPPORTED``, ``W_ALIAS``
+     - 2000, 2500
+     - kernels per 10,000 with an unsupported operation, and with an aliasing second PC
+   * - ``W_TLB_MISS``, ``W_TLB_FAULT``
+     - 30, 30
+     - page status changes per 10,000 kernel runs
+   * - ``W_TLB_READY``, ``W_PRESSURE``, ``W_FEEDBACK``
+     - 200, 50, 300
+     - changes of DTLB ready and delay, of DRAM pressure, and random feedback events per 10,000 cycles (``W_FEEDBACK`` also gives the L2 events of ten times as many per 10,000 L2 requests)
+   * - ``P_MISS``, ``P_FILL``, ``P_POISON``, ``P_READY``
+     - 40, 90, 3, 70
+     - percent of accesses that miss, of misses and requests that are filled, of beats that are poisoned, and the starting request ready rate
+   * - ``RANDOM_TRACE``
+     - off
+     - prints every context change, probe, response, request, fill, demand access and register write
+
+At the end the test lets the block go idle, reads the counters and prints one ``random measured seed <n>`` line with its instructions, issued and cancelled requests, chain starts, resets, register writes and events, and one with every nonzero counter summed over its resets (the counters read before a reset are read with traffic running).
+A seed fails when it issues no request or starts no chain, besides the checks of every test.
+``+RANDOM_TRACE`` with a short ``RANDOM_INSNS`` is the usual way to study a failing seed, because a seed gives the same run up to the instruction count at which it is cut.
+
+A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
+
 Cover points
 ------------
 
@@ -398,6 +473,13 @@ Each cover point is reached by the test named beside it.
      - ``dr7_merged_target``
    * - APB access in progress at reset release
      - ``reset_alone``
+   * - flush, trap, context switch and privilege change, each with every chain context idle, with a start queued, with a context in EXEC1 and with one in EXEC2 (``cover_<event>_chain_<state>``)
+     - random seeds
+   * - drop by requester (``cover_<reason>_<requester>``): ``EV_THROTTLED`` and ``EV_DISABLED`` at the arbiter for all six requesters, ``EV_CONTEXT`` and ``EV_QUEUE_FULL`` for all six, ``EV_NONCANONICAL`` and ``EV_FIRST_PAGE`` for the three correlation requesters, ``EV_PAGE_CROSS`` for the three baseline engines
+     - random seeds
+
+The counters carry no requester, so a drop is put on a requester only when every candidate offered to the arbiter or inserted in the queue in the four cycles before it came from that requester.
+The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
 
 Design review findings
 ----------------------

@@ -117,7 +117,7 @@ $(COV_RANDOM_RUNS:%=$(COV_STATUS)/%.txt): $(COV_STATUS)/random-s%.txt: $(COV_DIR
 	@mkdir -p $(COV_DATA) $(COV_LOGS) $(COV_STATUS)
 	@log=$(COV_LOGS)/random-s$*.log; \
 	$(COV_DIRECTED_BIN) +TEST=random +SEED=$* +verilator+rand+reset+2 +verilator+seed+$* \
-	  $(RANDOM_ARGS) $(call cov_file,random-s$*) > $$log 2>&1; \
+	  $(RANDOM_ARGS) $(RANDOM_LIST_ARGS) $(call cov_file,random-s$*) > $$log 2>&1; \
 	rc=$$?; result=FAIL; \
 	[ $$rc -eq 0 ] && grep -qx "random: PASS" $$log && result=PASS; \
 	echo "test-random-s$* $$result" > $@

@@ -4,6 +4,10 @@
 RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 RANDOM_RUNS := $(addprefix random-s,$(RANDOM_SEEDS))
 
+# The seeds of make test run shorter than a seed run alone, to keep their share of the
+# CI time. A plusarg in RANDOM_ARGS comes first on the command line, so it wins.
+RANDOM_LIST_ARGS ?= +RANDOM_INSNS=50000
+
 # weights and length as plusargs, for example RANDOM_ARGS="+W_FLUSH=40 +RANDOM_INSNS=200000"
 RANDOM_ARGS ?=
 
@@ -15,7 +19,7 @@ DIRECTED_TESTS += $(addprefix test-,$(RANDOM_RUNS))
 define random_run
 	@log=$(DIRECTED_BUILD)/random-s$(1).log; \
 	$(DIRECTED_BIN) +TEST=random +SEED=$(1) +verilator+rand+reset+2 +verilator+seed+$(1) \
-	  $(RANDOM_ARGS) > $$log 2>&1; \
+	  $(RANDOM_ARGS) $(2) > $$log 2>&1; \
 	rc=$$?; \
 	grep -E "^random measured" $$log || true; \
 	if [ $$rc -eq 0 ] && grep -qx "random: PASS" $$log; then \
@@ -28,7 +32,7 @@ define random_run
 endef
 
 $(addprefix test-,$(RANDOM_RUNS)): test-random-s%: $(DIRECTED_BIN)
-	$(call random_run,$*)
+	$(call random_run,$*,$(RANDOM_LIST_ARGS))
 
 test-random: $(DIRECTED_BIN)
-	$(call random_run,$(SEED))
+	$(call random_run,$(SEED),)
