@@ -549,11 +549,21 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   m->order_tail = (m->order_tail + 1) % CPF_M_PRED_POOL;
   m->order_count++;
 
-  /* a hop that duplicates a line already issued hands its continuation to the tracker */
+  /* A hop that duplicates a line already issued can hand its continuation to the tracker,
+     but only through a track-only entry that hit the recent-line filter and passed its checks
+     some cycles later, so a fill of the line can still take the demand path. */
   if (hop_valid && !origin->probation && origin->level == LEVEL_L1) {
     const cpf_m_issue_t *issued = issue_find(m->issue_vline, vline_key(p->vline, p->asid));
-    if (issued != NULL && issued->cycle + cpf_m_tracker_life(m, 1) >= m->cycle)
-      tracker_allocate(m, issued->pline, hop, origin->ctx, origin->priv);
+    if (issued != NULL && issued->cycle + cpf_m_tracker_life(m, 1) >= m->cycle) {
+      int held = 0;
+      int slot;
+      int i;
+      for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+        if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == issued->pline)
+          held = 1;
+      slot = tracker_allocate(m, issued->pline, hop, origin->ctx, origin->priv);
+      if (!held) m->track[slot].possible = 1;
+    }
   }
 }
 
