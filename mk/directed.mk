@@ -24,7 +24,8 @@ DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(RE
   dv/tb/cpf_tb_directed_tests.svh dv/tb/cpf_tb_directed_coverage.svh \
   dv/tb/cpf_tb_directed_revision.svh dv/tb/cpf_tb_directed_baseline.svh \
   dv/tb/cpf_tb_directed_mutants.svh dv/tb/cpf_tb_directed_demanded.svh \
-  dv/tb/cpf_tb_directed_model.svh sw/include/cpf_regs.h \
+  dv/tb/cpf_tb_directed_random.svh dv/tb/cpf_tb_directed_model.svh dv/tb/cpf_tb_rng.svh \
+  sw/include/cpf_regs.h \
   $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
   $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
 
