@@ -703,6 +703,7 @@ module cpf_tb_directed
   `include "cpf_tb_directed_tests.svh"
   `include "cpf_tb_directed_mutants.svh"
   `include "cpf_tb_directed_demanded.svh"
+  `include "cpf_tb_directed_random.svh"
   `include "cpf_tb_directed_model.svh"
   `include "cpf_tb_directed_usefulness.svh"
 
@@ -718,7 +719,8 @@ module cpf_tb_directed
       fail("no +TEST given");
       finish_test();
     end
-    run_mutant_test(test_name, found);
+    run_random_test(test_name, found);
+    if (!found) run_mutant_test(test_name, found);
     if (!found) run_demanded_test(test_name, found);
     if (!found) run_model_test(test_name, found);
     if (!found) run_usefulness_test(test_name, found);
