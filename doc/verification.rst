@@ -206,7 +206,7 @@ The pinned-timing tests below give the model single values by rooting each tree 
 Parameter sweep
 ---------------
 
-``make sweep`` repeats every top-level test of ``make test`` at nine parameter sets: the directed suite, the first three seeds of the random test once the directed testbench has one, and the 18 trace runs (each kernel with the correlation engine on, off and under noise).
+``make sweep`` repeats every top-level test of ``make test`` at nine parameter sets: the directed suite, the first three seeds of the random test, and the 18 trace runs (each kernel with the correlation engine on, off and under noise).
 Each parameter is swept around the default with the others at their defaults, and two corners are added, so every supported value is run once and the smallest and largest tables meet.
 
 .. list-table::

@@ -23,8 +23,7 @@ SWEEP_NAMES := $(foreach set,$(SWEEP_SETS),$(call sweep_name,$(set)))
 SWEEP_TRACE_MODES ?= on off noise
 SWEEP_TRACE_RUNS = $(foreach k,$(TRACE_ORDER),$(foreach m,$(SWEEP_TRACE_MODES),top_trace-$(k)-$(m)))
 
-# A few seeds of the random test at each set, taken from the seeds of make
-# test, so none while the directed testbench has no random test.
+# the first three seeds of the random test of make test
 SWEEP_RANDOM_SEEDS ?= $(wordlist 1,3,$(RANDOM_SEEDS))
 SWEEP_RANDOM = $(addprefix test-random-s,$(SWEEP_RANDOM_SEEDS))
 
