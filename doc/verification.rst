@@ -206,7 +206,7 @@ The pinned-timing tests below give the model single values by rooting each tree 
 Parameter sweep
 ---------------
 
-``make sweep`` repeats the directed suite and the six trace runs with the correlation engine on at nine parameter sets.
+``make sweep`` repeats every top-level test of ``make test`` at nine parameter sets: the directed suite, the first three seeds of the random test, and the 18 trace runs (each kernel with the correlation engine on, off and under noise).
 Each parameter is swept around the default with the others at their defaults, and two corners are added, so every supported value is run once and the smallest and largest tables meet.
 
 .. list-table::
@@ -241,15 +241,14 @@ Each parameter is swept around the default with the others at their defaults, an
      - 32
      - largest set
 
-The full cross of 24 sets and the 18 trace runs would take about two hours on 8 cores.
-With the correlation engine off, ``CT_ENTRIES`` and ``NODE_ENTRIES`` do not reach a trace run, and the noise runs double the run time, so both are left to ``make test``.
-``SWEEP_SETS`` and ``SWEEP_TRACE_MODES`` on the command line change the sets and the modes, and ``SWEEP_BUILD_JOBS`` (2) sets the compile jobs of each Verilator build, which run beside the ``JOBS`` sets that the sweep builds at once.
+With the correlation engine off, ``CT_ENTRIES`` does not reach a trace run, but ``COMMIT_WIDTH`` does, so the off runs are kept at every set and give each set its own baseline for the coverage figure.
+``SWEEP_SETS``, ``SWEEP_TRACE_MODES`` (``on off noise``) and ``SWEEP_RANDOM_SEEDS`` on the command line change the sets, the modes and the random seeds, and ``SWEEP_BUILD_JOBS`` (2) sets the compile jobs of each Verilator build, which run beside the ``JOBS`` sets that the sweep builds at once.
 
 Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status, log and run time of each test go to ``build/sweep/<set>/``.
 ``make sweep`` starts from an empty ``build/sweep/``.
 The target of one set (``make sweep-cw8_ct64_ne8``) keeps the results already in the set's folder and runs only the tests that have none, so the directed suite of every set can be run first (``SWEEP_TRACE_MODES=`` on the command line) and the trace runs added set by set.
 The replay target of one set (``make sweep-traces-cw8_ct64_ne8``) builds only the trace testbench and runs only the trace runs, and its line counts only those, with the directed column at 0/0.
-The directed target of one set (``make sweep-directed-cw8_ct64_ne8``) likewise builds only the directed testbench and runs only the directed suite, with the trace column at 0/0.
+The directed target of one set (``make sweep-directed-cw8_ct64_ne8``) likewise builds only the directed testbench and runs only the directed suite and the random seeds, with the trace column at 0/0.
 The build target of one set (``make sweep-build-cw8_ct64_ne8``, with ``SWEEP_TRACE_MODES=`` for the directed testbench alone) makes the set's binaries and adds the build time to the set's folder, so that the next set can be built while the tests of one set run (``make -j2 sweep-directed-<set>`` in the background), keeping one Verilator build at a time.
 A change of the design, the testbench or the model rebuilds the set's binaries but does not run the kept tests again, so the set's folder must be deleted after such a change to run it again from the start.
 
@@ -261,7 +260,7 @@ The sweep prints one line per set and a closing line ``sweep: N sets passed, M f
    * - column
      - content
    * - directed, traces
-     - tests passed of the tests run
+     - tests passed of the tests run, with the random seeds counted as directed tests
    * - known
      - failing tests that are listed in ``dv/known_issues.txt`` and also fail at the default set, or are listed and the default set has no result for them
    * - time
@@ -583,6 +582,16 @@ Design review findings
      - ``hop_duplicate``, ``hop_sibling_issued``, ``hop_filter_collision``, ``hop_hash_collision``
    * - 22, the insertion cycle misses the clock
      - not covered here (synthesis), ``latency_demand``, ``latency_hop``, ``latency_baseline``
+   * - 30, runs of 14 to 17 lines keep their usefulness
+     - ``stride_buffer_runs``
+   * - 31, replacement restores usefulness
+     - ``stride_useless_reallocated``
+   * - 32, a break without an open test
+     - ``stride_two_breaks``
+   * - 33, no test opens at stride_distance 0
+     - ``stride_distance_zero``
+   * - 34, an aliased outlier silences a useful stream
+     - ``stride_alias_outlier``
 
 Coverage-hole tests
 -------------------
@@ -723,6 +732,36 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
      - two late drops in the probe cycle, then a request presented with ready low, demanded, cancelled, and a flush before it is accepted
      - one transfer with cancel high, ``EV_FLUSHED`` 1, no ``EV_LATE`` and no ``EV_ISSUED``, and the next trigger issues (no late verdict, so the counter stayed at 2)
      - Demanded entries, Flush, context and privilege
+
+Stride usefulness tests
+-----------------------
+
+These tests come from the design review of the stride step rule and usefulness test (findings 30 to 34).
+Each drives demand accesses of one or more load PCs with the stride engine alone enabled, and every access has the outcome ``DEMAND_MISS``.
+Their expected values are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
+Without the usefulness test in the design, ``stride_two_breaks``, ``stride_distance_zero`` and ``stride_alias_outlier`` pass and the other two fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``stride_buffer_runs``
+     - one load reads 20 buffers of 16 lines at stride 64 on new pages, with the L1 reporting each stride request used when its line lies in the buffer and evicted unused otherwise, then another load streams over 40 lines
+     - at least one stride request in the page of the long stream
+   * - ``stride_useless_reallocated``
+     - eight runs of six accesses 128 bytes apart on new pages, each followed by one missing access of each of 16 other load PCs
+     - no stride request in the pages of runs 2 to 7
+   * - ``stride_two_breaks``
+     - a run of six accesses 128 bytes apart, one outlier access, then a run of six on the next 64 KB page
+     - requests for both candidates of the second to sixth access of the last run
+   * - ``stride_distance_zero``
+     - three runs of six accesses 128 bytes apart, stride_distance set to 0, then a run of 30 accesses 40 cycles apart
+     - a stride request for the line of each access from the 15th on
+   * - ``stride_alias_outlier``
+     - one load streams over 64 lines at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address
+     - a stride request for each line from line 30 on
 
 Mutants
 -------
