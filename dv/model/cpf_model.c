@@ -952,6 +952,8 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   cpf_m_cand_t *cand = (cpf_m_cand_t *)cand_lookup(m->cand, cpc);
   const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
   int settling = m->epoch_seen && m->cycle < m->epoch_end + CPF_M_EPOCH_SETTLE;
+  int use_seen = 0;
+  int low_seen = 0;
 
   if (cand != NULL) {
     if (!cand->tag_valid) {
@@ -966,14 +968,28 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   /* a trigger of a disabled engine is neither opened nor counted */
   if (!cpf_m_engine_enabled(m, ENGINE_CORR)) return;
 
+  if (cand != NULL) {
+    use_seen = cand->use;
+    low_seen = cand->use_low;
+  }
+
+  /* A root's decrement reaches the candidate table two cycles after it, so a load of the
+     root's cycle or of the next two sees the count from before it. A root that spent the last
+     use is therefore followed by busy triggers. */
+  if (cand != NULL && cand->decremented &&
+      m->cycle <= cand->decrement_cycle + CPF_M_USE_SETTLE) {
+    use_seen = cand->use_before;
+    low_seen = cand->use_low_before;
+  }
+
   /* The block may open its tree at any trigger up to the idle bound, so the model opens at the
      first and keeps the use count as a range: use if every uncertain opening was busy in the
      block, use_low if every one opened. A block tree the model does not follow can stay open
      for a whole window after its root, so the bound is pushed past that window.
      Only the first trigger of a cycle can open a tree, so a later one is busy for sure once an
      earlier one surely was a trigger, which needs a use count that is surely nonzero. */
-  if (cand != NULL && !cand->alias && cand->pctag == pctag && cand->use > 0) {
-    int sure = cand->use_low > 0 && !settling;
+  if (cand != NULL && !cand->alias && cand->pctag == pctag && use_seen > 0) {
+    int sure = low_seen > 0 && !settling;
     int earlier = m->trigger_seen && m->trigger_cycle == m->cycle;
     if (m->tree.open || (earlier && m->trigger_sure)) {
       int certain = (earlier && m->trigger_sure) || (m->tree.open && !m->tree.uncertain);
@@ -986,8 +1002,14 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       if (m->tree.open && m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
     } else {
       int busy = m->cycle <= m->busy_until || m->late_close != 0 || settling || earlier;
-      int uncertain = busy || cand->use_low == 0;
-      if (!busy) cand->use--;
+      int uncertain = busy || low_seen == 0;
+
+      /* a second decrement before the first one lands keeps the widest range */
+      cand->decremented = 1;
+      cand->decrement_cycle = m->cycle;
+      cand->use_before = use_seen;
+      cand->use_low_before = cand->use_low;
+      if (!busy && cand->use > 0) cand->use--;
       if (cand->use_low > 0) cand->use_low--;
       if (busy) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
       if (busy) m->busy_possible++;

@@ -320,6 +320,73 @@ static int busy_after_close(int delta) {
   return high > low;
 }
 
+/* trained list walk, past the epoch settle, with use_count uses per candidate */
+static cpf_model_t *spent_model(uint32_t use_count) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t node = 0x80010000ull;
+  int i;
+
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_EPOCH, (use_count << CPF_EPOCH_USE_COUNT_SHIFT) | 4u, 0, 0);
+  for (i = 0; i < 4; i++) cpf_model_demand(m, WALK_CPC, node + 64 * (uint64_t)i, 1);
+  step(m);
+  for (i = 0; i < 18 + CPF_M_EPOCH_SETTLE; i++) step(m);
+  return m;
+}
+
+static void walk_load(cpf_model_t *m, uint64_t *node) {
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, *node + 0x100, *node + 8, 3, 0);
+  *node += 0x100;
+}
+
+/* The root's decrement lands two cycles after it, so loads of its own cycle and of the next
+   two still trigger after the last use is spent. They are surely busy after a sure root and
+   possibly busy after a root that the model only allows. */
+static void test_spent_use(tally_t *t) {
+  cpf_model_t *m = spent_model(1);
+  uint64_t node = 0x80020000ull;
+  uint64_t low = 0;
+  uint64_t high = 0;
+  int i;
+
+  /* sure root with a later lane, then one load a cycle */
+  walk_load(m, &node);
+  walk_load(m, &node);
+  step(m);
+  for (i = 0; i < 3; i++) {
+    walk_load(m, &node);
+    step(m);
+  }
+  expect_bounds(t, m, "busy for two cycles after a sure root spends the last use",
+                CPF_EV_TRIGGER_BUSY, 3, 3);
+  for (i = 0; i < CPF_M_CAND; i++)
+    if (m->cand[i].valid && m->cand[i].cpc == WALK_CPC)
+      EXPECT(t, "sure root spends the last use", m->cand[i].use, 0);
+  nops(m, CPF_M_TREE_WINDOW);
+  expect_bounds(t, m, "one tree from the spent candidate", CPF_EV_TREE_RECORDED, 1, 1);
+  cpf_model_destroy(m);
+
+  /* a trigger inside the idle bound leaves one use or none, so the next root is possible */
+  m = spent_model(2);
+  walk_load(m, &node);
+  step(m);
+  nops(m, CPF_M_TREE_WINDOW - 1);
+  walk_load(m, &node);
+  step(m);
+  nops(m, CPF_M_TREE_WINDOW + 8);
+  for (i = 0; i < 4 * CPF_M_SETTLE; i++) step(m);
+  (void)cpf_model_event_bounds(m, CPF_EV_TRIGGER_BUSY, &low, &high);
+  walk_load(m, &node);
+  step(m);
+  for (i = 0; i < 3; i++) {
+    walk_load(m, &node);
+    step(m);
+  }
+  expect_bounds(t, m, "possibly busy for two cycles after a possible root", CPF_EV_TRIGGER_BUSY,
+                low, high + 2);
+  cpf_model_destroy(m);
+}
+
 /* the idle bound is NODE_ENTRIES + 8 cycles after the closing record with an empty fifo */
 static void test_idle_bound(tally_t *t) {
   EXPECT(t, "trigger one cycle after the close may be busy", busy_after_close(1), 1);
@@ -1808,6 +1875,7 @@ int main(void) {
   test_chain(&tally);
   test_trigger_bounds(&tally);
   test_idle_bound(&tally);
+  test_spent_use(&tally);
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
   test_tracker_expiry(&tally);

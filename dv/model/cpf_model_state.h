@@ -53,6 +53,7 @@
 #define CPF_M_FILTER_HASHES 65536
 #define CPF_M_DEMANDED_SETTLE 3
 #define CPF_M_ABORT_SETTLE 4
+#define CPF_M_USE_SETTLE 2
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
@@ -199,6 +200,11 @@ typedef struct {
   int level;
   int use;
   int use_low;
+  /* range before the last decrement, seen by loads until it reaches the table */
+  int decremented;
+  uint64_t decrement_cycle;
+  int use_before;
+  int use_low_before;
 } cpf_m_cand_t;
 
 typedef struct {
