@@ -5,6 +5,7 @@ localparam int unsigned BUSY_USES = 3;
 localparam int unsigned BUSY_INSIDE = 5;
 localparam int unsigned BUSY_SPACING = 20;
 localparam int unsigned SPENT_SPACING = 3;
+localparam int unsigned SPENT_BUSY = 2;
 localparam int unsigned TREE_WINDOW = 128;
 localparam int unsigned GATHER_RECORDS = 6;
 localparam int unsigned PINNED_ROUNDS = 12;
@@ -70,8 +71,8 @@ task automatic start_list_rounds(input int unsigned use_count, output logic [63:
 endtask
 
 // The rounds are far apart, past the detector's idle bound, so the model knows every opening.
-// A trigger needs a nonzero use count, so the loads after the root that spends the last use
-// are no triggers, and the fourth round triggers nothing.
+// A trigger needs a nonzero use count, and the loads after the root that spends the last use
+// come after its decrement lands, so they are no triggers and the fourth round triggers nothing.
 task automatic test_trigger_busy();
   /*verilator no_inline_task*/
   logic [63:0] node;
@@ -94,7 +95,8 @@ task automatic test_trigger_busy();
 endtask
 
 // The root spends the only use, and the next five loads follow it one commit cycle apart at
-// four lanes a cycle, so none of them is a trigger and none is counted busy.
+// four lanes a cycle. The decrement lands two cycles after the root, so the first two loads
+// are still triggers and are counted busy, and the last three are no triggers.
 task automatic test_trigger_spent();
   /*verilator no_inline_task*/
   logic [63:0] node;
@@ -105,8 +107,11 @@ task automatic test_trigger_spent();
 
   event_delta(EV_TRIGGER_BUSY, busy);
   event_delta(EV_TREE_RECORDED, trees);
-  check(busy == 0, $sformatf(
-        "EV_TRIGGER_BUSY %0d for loads after the root that spent the last use", busy));
+  check(busy == SPENT_BUSY, $sformatf(
+        "EV_TRIGGER_BUSY %0d for loads after the root that spent the last use, expected %0d",
+        busy,
+        SPENT_BUSY
+        ));
   check(trees == 1, $sformatf("EV_TREE_RECORDED %0d for one opened tree", trees));
   check_model_exact(EV_TRIGGER_BUSY);
   check_model_exact(EV_TREE_RECORDED);
