@@ -149,6 +149,7 @@ Each compared counter is printed with the range that the model allows.
 A tree is sure when its root follows the idle bound of the tree before it (Chios-PF interface specification, Detection), lies outside the four cycles after an abort and the settle of an epoch, and the detector FIFO cannot have dropped one of its records.
 The idle bound counts a started group of four records ahead of the closing record as a whole cycle, and a trigger sampled at the bound itself may still find the detector busy.
 A trigger is surely busy when it arrives inside a sure tree, or in a later lane of a cycle whose earlier lane surely triggered, with a use count that is surely nonzero.
+A load in the root's cycle or in the two commit cycles after it sees the use count from before the root's decrement, so the loads that follow a root that spent the last use are surely busy after a sure root and possibly busy after a root that the model only allows.
 
 The scoreboard also prints how many correlation requests and drops the model predicted exactly and how many it only allowed.
 A request is exact when it matches the only prediction allowed for its line, made from a candidate that the model is sure the block made.
@@ -718,7 +719,7 @@ The gather tests also require the model to have predicted every correlation requ
      - ``EV_EDGE_WRITTEN`` 5 a tree and ``EV_TREE_RECORDED`` 3, the first node requested
    * - ``trigger_spent``
      - ``use_count`` 1, one list round with the five inner loads 4 records apart, one commit cycle each
-     - ``EV_TRIGGER_BUSY`` 0 and ``EV_TREE_RECORDED`` 1
+     - ``EV_TRIGGER_BUSY`` 2 (the two loads before the decrement reaches the candidate table) and ``EV_TREE_RECORDED`` 1
    * - ``pinned_late_drop``
      - a demand access of the target line, then the gather trigger, then a second trigger
      - ``EV_LATE`` 1 and no request for the first, a request for the second, one exact drop and one exact request

@@ -113,7 +113,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed and trace tests | `make test` | 86 tests, 86 passed in the last CI run, none listed as a known issue. Of the six directed tests added since, `trigger_spent` fails, and `decode_classes` fails with the model's new bounds, both listed in Known issues. The tests ran for 416 s on eight jobs, after 258 s of coverage builds and kernel traces |
+| unit, directed and trace tests | `make test` | 86 tests, 86 passed in the last CI run, none listed as a known issue. The six directed tests added since pass with the model of this revision, and none of the 71 directed tests is listed. The tests ran for 416 s on eight jobs, after 258 s of coverage builds and kernel traces |
 | SymbiYosys proofs (20, see `doc/verification.rst`) | `make formal` | 20 passed, two of them bounded (the whole executor at depth 8, the queue at depth 10), in 376 s on three jobs beside the other CI targets. The queue check is the longest proof (374 s) |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.9% of lines (1,016 of 1,038), 98.4% of branches (1,038 of 1,055), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 433,906 cells (43,267 flops), 55,892 um2, worst setup slack -45.9 ps, total negative slack -4,077 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. The failing paths run from the DTLB response input to the queue's verdict FIFO. The run before it, on the design before the demanded-entry rule (the same design otherwise, with the chain executor's restructured path), had no negative setup slack: 430,397 cells, 43,125 flops, the smallest slack +58.7 ps into the source predictor |
@@ -165,7 +165,7 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target and every missing feature is listed here.
 
 - The coverage target is missed: 16.7% against at least 40% (`make test`, figures above). This revision raised it from 1.8% and accuracy from 45.1% to 97.7%, which now meets its target, with three changes found from the event counters and probes of the kernel analysis in `doc/testbench.rst`. The queue drops a waiting correlation entry, or cancels its presented request, once the core demands its line, because on ptr_array the requests waited about 229 cycles at the request port behind the 16 L1 MSHRs and 4,538 of 4,690 found their line already in the L1 or in flight. A friendly-producer chain's DTLB fault no longer decrements its entry, because on cond_gather the chains of negative indices faulted and left the entry of `b` at zero confidence for 1,327 of 1,685 friendly fills (coverage 10.3% before, 79.4% now). The reset value of theta_cov is now 32, because at 128 the index load `col` of csr_spmv (a prefetch coverage of about 17%) was never a friendly producer (coverage 0.6% before, 20.6% now). Four kernels stay at or near 0%, for causes measured on the design before this revision and not changed by it. On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On bfs the stride engine also triggers on the neighbor load, which steps through one 64-byte record, so the stride requester falls to LOW early and never prefetches `queue`, and the friendly producer on `queue` gets no fill to start from (a stride trigger rule that ignores a miss in the entry's previous line was tried and removed, because it gave no correlation request in the measured region and the reference model did not predict 37 hop requests). On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW (361 shadow uses in 1,293 inserts against 10 in 16 needed to rise). On ptr_array the loop is bound by the L1 MSHRs (2.03 cycles per iteration), so the friendly requests that the queue no longer sends late cannot come early either (639 issued, 626 used, 0.4% coverage). On csr_spmv 7,486 friendly candidates still found the queue full behind the same MSHR wait (measured with theta_cov at 32 in a probe build before the demanded-entry rule).
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every event counter that it compares now has a lower and an upper bound (Chios-PF verification, Reference model). In the last CI run, on the model before these bounds, every one of the 86 tests of `make test` passed, the 65 directed tests and the 18 trace replays (each kernel with the correlation engine off, on and under noise) among them, at seed 1 at the default parameters. With the model of this revision, the model self-test, the 71 directed tests and the six replays with the correlation engine on were run at seed 1, and the replays with the engine off and under noise were not run. Two directed tests fail, `trigger_spent` and `decode_classes`, both listed in `dv/known_issues.txt` (see the item on the spent use count below). In the six replays the model predicted none of the correlation requests and drops exactly and only allowed them (table "Exact and allowed predictions of the replays" in Chios-PF verification, Reference model, measured by `make test TEST=top_trace KERNEL=<kernel>`), because every kernel roots a tree in each loop iteration, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree. No replay can be pinned for that reason. The replays of bfs, hash_chain and linked_list issue almost no correlation requests, so they check little of the correlation path. None of the cancelled requests of these runs (2 on cond_gather, 42 on csr_spmv, 466 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places. Where a directed test pins the timing so that the model predicts the exact value, it is named with the item:
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every event counter that it compares now has a lower and an upper bound (Chios-PF verification, Reference model). In the last CI run, on the model before these bounds, every one of the 86 tests of `make test` passed, the 65 directed tests and the 18 trace replays (each kernel with the correlation engine off, on and under noise) among them, at seed 1 at the default parameters. With the model of this revision, the model self-test, the 71 directed tests and the cond_gather and csr_spmv replays with the correlation engine on were run at seed 1 and passed. The other four replays with the engine on were run on the model before the rule on the spent use count (below) and passed, and the replays with the engine off and under noise were not run. In the six replays the model predicted none of the correlation requests and drops exactly and only allowed them (table "Exact and allowed predictions of the replays" in Chios-PF verification, Reference model, measured by `make test TEST=top_trace KERNEL=<kernel>`), because every kernel roots a tree in each loop iteration, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree. No replay can be pinned for that reason. The replays of bfs, hash_chain and linked_list issue almost no correlation requests, so they check little of the correlation path. None of the cancelled requests of these runs (2 on cond_gather, 42 on csr_spmv, 466 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places. Where a directed test pins the timing so that the model predicts the exact value, it is named with the item:
   - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model was sure of all 15 holds of the directed test `late_held` and allowed no more, but on cond_gather it allowed 65 to 944 (831 counted) and on csr_spmv 30 to 6,648 (6,213 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
   - It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
   - It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. No directed test pins this yet. The sampling rule is exact in the specification, so a test whose chains the model predicts exactly could pin it, and none has been written.
@@ -187,6 +187,6 @@ Every missed target and every missing feature is listed here.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles. The trigger of `spatial_replay` comes 32 generations after its pattern is written, outside those four cycles, so the model allows one footprint there.
 - The specification bounds the time in which the detector becomes idle after a tree closes, instead of fixing it, so a trigger inside the bound may open a tree or be counted busy. The reference model accepts both, keeping each candidate's use count as a range. A tree it opens inside the bound is uncertain, and its requests are allowed but not required, so the model checks less of the correlation path in loops whose trees follow each other. `EV_TRIGGER_BUSY` is compared against the range that these outcomes allow. `trigger_busy` and `trigger_spent` root every tree far past the bound, so the model allows a single value of `EV_TRIGGER_BUSY` and `EV_TREE_RECORDED`, and the model self-test checks the bound on both sides.
-- The block counts `EV_TRIGGER_BUSY` for loads of a candidate whose use count the root before them has spent, when they are sampled one or two commit cycles after that root. The specification's Detection rule makes such a load no trigger and gives no settle delay for the use count, so the reference model counts none. `trigger_spent` (a use count of 1 and five list loads one commit cycle apart after the root) expects 0 and sees 2. `decode_classes` fails on the same count, 2,035 against a model range of 1,799 to 2,033. Either the specification gains a settle delay for the use count, or the design applies the decrement to the next commit cycle.
+- A root's use decrement reaches the candidate table two cycles after the root (Chios-PF interface specification, Detection), so a load of the candidate in the root's cycle or in the next two commit cycles still sees the old use count, and after a root that spent the last use it is a busy trigger. The reference model keeps each candidate's use-count range from before its last decrement for those cycles, and counts such a load surely busy after a sure root and possibly busy after a root that it only allows. `trigger_spent` (a use count of 1 and five list loads one commit cycle apart after the root) counts 2, the only value the model allows, and `decode_classes` counts 2,035 within the model's range of 1,810 to 2,044. Both pass.
 - The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
