@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 8
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang cpf_pkg.sv cpf_event_carry.sv cpf_executor_alu.sv cpf_executor_start_queue.sv cpf_executor_context.sv cpf_chain_executor.sv cpf_formal_chain_executor.sv --top cpf_formal_chain_executor

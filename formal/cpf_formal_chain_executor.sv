@@ -15,6 +15,7 @@ module cpf_formal_chain_executor
 
   localparam int unsigned LEDGER_W = 8;
   localparam int unsigned PTR_W = $clog2(START_QUEUE_ENTRIES);
+  localparam int unsigned REQ_IDX_W = $clog2(CHAIN_CONTEXTS + 1);
   localparam logic [1:0] STATE_IDLE = 2'd0;
   localparam logic [1:0] STATE_EXEC1 = 2'd1;
   localparam logic [1:0] STATE_EXEC2 = 2'd2;
@@ -166,6 +167,26 @@ module cpf_formal_chain_executor
       active_budget_a : assert (budget_live_empty == '0);
       last_unit_no_successor_a : assert (last_unit_successor == '0);
       queue_bound_a : assert (u_executor.u_start_queue.count_q <= START_QUEUE_ENTRIES);
+      // room is low in the first cycle after reset only
+      queue_room_a :
+      assert (u_executor.u_start_queue.room_q ==
+              (u_executor.u_start_queue.count_q < START_QUEUE_ENTRIES) ||
+              (!u_executor.u_start_queue.room_q && u_executor.u_start_queue.count_q == '0));
+      pointer_range_a : assert (u_executor.pointer_q < REQ_IDX_W'(CHAIN_CONTEXTS + 1));
+    end
+  end
+
+  // state copies that drive the intake and the port requests
+  for (genvar index = 0; index < CHAIN_CONTEXTS; index++) begin : g_state
+    always_comb begin
+      if (rst_n) begin
+        state_known_a : assert (state[index] != 2'd3);
+        idle_copy_a :
+        assert (u_executor.g_context[index].u_context.idle_copy_q == (state[index] == STATE_IDLE));
+        exec1_copy_a :
+        assert (u_executor.g_context[index].u_context.exec1_copy_q ==
+                (state[index] == STATE_EXEC1));
+      end
     end
   end
 

@@ -3,14 +3,11 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS ?= 4
 
-# name:file[:task], in rough order of run time so the long ones start first.
-# The whole-executor check is bounded at depth 8 (cpf_chain_executor.sby), because
-# neither k-induction nor PDR decided it within fifteen minutes, and the per-context
-# and start-queue proofs carry the unbounded part of the budget argument.
+# name:file[:task], in rough order of run time so the long ones start first
 FORMAL_PROOFS := \
   detector_fifo_lanes:cpf_detector_fifo.sby:lanes \
   prefetch_queue_bmc:cpf_prefetch_queue.sby \
-  chain_executor_bmc:cpf_chain_executor.sby \
+  chain_executor:cpf_chain_executor.sby \
   corr_detector:cpf_corr_detector.sby \
   executor_start_queue:cpf_executor_start_queue.sby \
   pf_tracker:cpf_pf_tracker.sby \

@@ -17,7 +17,8 @@ module cpf_chain_executor_chk
     input logic [CHAIN_CONTEXTS-1:0] fork_taken_s3,
     input logic [CHAIN_CONTEXTS-1:0] context_fork_pending_s3,
     input logic intake_direct_s3,
-    input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3
+    input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3,
+    input logic [$clog2(CHAIN_CONTEXTS+1)-1:0] pointer_q
 );
 
   default clocking cb @(posedge clk);
@@ -70,6 +71,8 @@ module cpf_chain_executor_chk
   // lookup ports fill from port 0
   lookup_packed_a :
   assert property (executor_table_lookup_valid_s3[1] |-> executor_table_lookup_valid_s3[0]);
+  pointer_range_a :
+  assert property (pointer_q <= CHAIN_CONTEXTS);
 
 endmodule
 
@@ -204,6 +207,8 @@ module cpf_executor_context_chk
   state_copies_a :
   assert property ((idle_copy_q == (state_q == STATE_IDLE)) &&
       (exec1_copy_q == (state_q == STATE_EXEC1)));
+  state_known_a :
+  assert property (state_q != 2'd3);
 
 endmodule
 
@@ -224,10 +229,13 @@ module cpf_executor_start_queue_chk
     input logic queue_executor_valid_s3,
     input logic [DATA_W-1:0] queue_executor_head_s3,
     input logic [$clog2(START_QUEUE_ENTRIES+1)-1:0] queue_executor_count_s3,
-    input logic queue_executor_room_s3
+    input logic queue_executor_room_s3,
+    input logic [$clog2(START_QUEUE_ENTRIES)-1:0] head_q,
+    input logic [$clog2(START_QUEUE_ENTRIES)-1:0] tail_q
 );
 
   localparam int unsigned ENTRIES = START_QUEUE_ENTRIES;
+  localparam int unsigned PTR_W = $clog2(START_QUEUE_ENTRIES);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -279,6 +287,12 @@ module cpf_executor_start_queue_chk
   ));
   start_queue_clear_keeps_a :
   assert property (executor_queue_clear_s3 |-> queue_executor_taken_s3 == executor_queue_push_s3);
+  // room is low in the first cycle after reset only
+  start_queue_room_kept_a :
+  assert property (queue_executor_count_s3 != '0 |->
+      queue_executor_room_s3 == (int'(ENTRIES) - int'(queue_executor_count_s3) >= int'(RESERVE)));
+  start_queue_pointers_a :
+  assert property (tail_q == head_q + PTR_W'(queue_executor_count_s3));
 
 endmodule
 
@@ -297,7 +311,9 @@ bind cpf_executor_start_queue cpf_executor_start_queue_chk #(
     .queue_executor_valid_s3(queue_executor_valid_s3),
     .queue_executor_head_s3(queue_executor_head_s3),
     .queue_executor_count_s3(queue_executor_count_s3),
-    .queue_executor_room_s3(queue_executor_room_s3)
+    .queue_executor_room_s3(queue_executor_room_s3),
+    .head_q(head_q),
+    .tail_q(tail_q)
 );
 
 bind cpf_chain_executor cpf_chain_executor_chk u_chain_executor_chk (
@@ -317,7 +333,8 @@ bind cpf_chain_executor cpf_chain_executor_chk u_chain_executor_chk (
     .fork_taken_s3(fork_taken_s3),
     .context_fork_pending_s3(context_fork_pending_s3),
     .intake_direct_s3(intake_direct_s3),
-    .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3)
+    .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
+    .pointer_q(pointer_q)
 );
 
 bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
