@@ -716,12 +716,12 @@ The harnesses assume the following of the neighbouring units:
      - full, ALU result cut
      - smtbmc bitwuzla
      - proved
-   * - chain_executor_bmc
+   * - chain_executor
      - ``cpf_chain_executor``
      - operations of all four contexts for one trigger, forks included, plus hop budgets never exceed the trigger budget, and the start queue holds at most that trigger's start
      - full, ALU result cut
-     - smtbmc yices
-     - bmc depth 8
+     - smtbmc bitwuzla
+     - proved (k-induction, depth 2)
    * - source_predictor
      - ``cpf_source_predictor``
      - valid entries hold distinct keys; allocation finds a held key, else an invalid entry, else the oldest; a new entry is the newest; allocation age is a strict total order; invalidate removes every entry of its tag; a confident read comes from a valid entry owned by the consumer
@@ -746,12 +746,12 @@ The harnesses assume the following of the neighbouring units:
      - depth 8 with 4 write and 2 read lanes; depth 16 with 8 and 4 (the block uses 64 with 8 and 4)
      - smtbmc bitwuzla
      - proved
-   * - prefetch_queue_bmc
+   * - prefetch_queue_port, _issue, _probe, _lines, _age, _report, _entry
      - ``cpf_prefetch_queue``
      - valid held with a stable payload until ready, cancel only with valid and held until the handshake, probe held with a stable payload, at most four probes outstanding, an issued request is enabled and inside an enabled window under the current setting, an issued physical page came from a DTLB hit, translated entries hold distinct physical lines, the verdict FIFO never overflows
-     - 16 entries
+     - 16 entries, line filter and demand match results cut
      - smtbmc bitwuzla
-     - bmc depth 10
+     - proved (k-induction, depth 1)
    * - commit_ingest
      - ``cpf_commit_ingest``
      - no record is lost, moved or changed between the commit port and the classified lanes (the ingest has no drop path), and the ASID, privilege and context tag of each lane follow the events of the lanes below it
@@ -790,18 +790,43 @@ The harnesses assume the following of the neighbouring units:
      - proved
 
 The 13-operation budget rests on three results.
-``executor_context`` proves the budget of one path, ``executor_start_queue`` proves that the queue neither loses, duplicates nor invents a start, and ``chain_executor_bmc`` checks the whole executor for one trigger over 8 cycles.
-The whole executor stays bounded because neither k-induction nor PDR decided it: yices at depth 4 was stopped after 15 minutes, yices and bitwuzla at depths 1 and 2 (the last with the single queued start and the idle state before the trigger as added invariants) after 2 to 5 minutes, and PDR after 17 minutes.
-A deeper bound more than doubles its time with every step (depth 8 took 42 s, and the ninth step alone about 90 s).
-Depth 8 does not cover a whole trigger.
-A path issues its first operation in the cycle of the intake and every later one two cycles after the one before it, so a trigger of budget 13 that never forks needs 25 cycles, and one that forks needs fewer cycles but more than 8 to spend its whole budget.
-Within 8 cycles the check covers the intake, the first four operations of a path, the forks they make and the intake of those forks.
-The bound on a whole trigger therefore comes from the per-path proof and the start-queue proof, which are unbounded, together with the intake, which passes a fork's budget on unchanged (read from the design, not proved).
-The whole-executor ledger holds for one trigger only, which a simulation cannot isolate, so its twin in the executor checker is the per-path budget conservation.
+``executor_context`` proves the budget of one path, ``executor_start_queue`` proves that the queue neither loses, duplicates nor invents a start, and ``chain_executor`` proves the budget of one trigger across the whole executor.
+The whole-executor ledger counts the operations of every context, the budget of every waiting fork and hop continuation, the budget still held by each live path and the start in the queue, and their sum never exceeds the trigger's budget.
+Because the proof is unbounded, it covers a whole trigger, which takes 25 cycles for a budget of 13 without forks.
+The induction closes only with four invariants beside the ledger: the state register of every context holds one of its three states, the idle and EXEC1 copies that drive the intake and the port requests equal the state, the round-robin pointer stays below the five requesters, and the start queue's room flag follows its count except in the first cycle after reset, when it is low with the queue empty.
+Without them the induction did not decide at depths 1 to 4 (yices and bitwuzla, stopped after 2 to 15 minutes), nor did PDR within 17 minutes, since an induction trace may start from a context that is loaded while busy or from a pointer past the last requester.
+The ledger holds for one trigger only, which a simulation cannot isolate, so its twin in the executor checker is the per-path budget conservation.
+The four invariants are asserted in simulation too, by the executor, context and start-queue checkers.
 
-The prefetch queue check is bounded at depth 10 because PDR did not decide it within 20 minutes.
-An entry moves from the arbiter (s9) to the request port (s12) in about four cycles when the DTLB answers in the next cycle, so depth 10 covers the whole life of the first entries and several overlapping ones.
-It does not reach a full queue, which takes 16 candidates at one a cycle, nor a full verdict FIFO, so the drop paths of a full queue are checked by simulation only.
+The prefetch queue proof is unbounded, so it covers a full queue of 16 entries and a full verdict FIFO.
+With every invariant in one induction, bitwuzla at depths 1 and 2 was stopped undecided after 10 to 15 minutes, so its properties and the invariants that close the induction are split into seven groups, each proved by its own task.
+Every task asserts its own group and assumes that every group held in all earlier cycles (``past_holds_q``).
+This is sound because the first cycle in which any group fails would be a counterexample to that group's task.
+The groups over entries are asserted at free entry indices (``entry_pick``, ``other_pick`` and ``third_pick``), which stand for every choice, while the assumed history covers every entry.
+The results of the recent-line filter, the demand filter and the demanded-line match (``recent_hit``, ``demand_hit`` and ``u_demanded.match_s2``) are cut to free values, which can only add behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - properties and invariants
+   * - port
+     - the request port properties, a request that is not cancelled belongs to a translated and presented entry under the registered context and privilege, an entry is presented only for the port's own request, a recheck flag is held only by a translated entry that is not presented, and the port is empty in the cycle a new setting first applies
+   * - issue
+     - an issued request is enabled and inside a window and its page came from a DTLB hit, and so is every presented request
+   * - probe
+     - the probe handshake and limit, the slot count plus a waiting probe is at most four and equals the outstanding probes, the slot tail is the head plus the count, a probe in its first cycle is valid, the entry of the waiting probe and of every live slot between head and tail is probing, no two of them name one entry, and a filter drop takes a probing entry
+   * - lines
+     - two translated entries never hold one physical line
+   * - age
+     - the age matrix has no 3-cycle, so every selection picks exactly one entry
+   * - report
+     - the verdict FIFO never overflows, and its count plus the live entries is at most 17
+   * - entry
+     - a translated entry without a recheck flag is enabled and inside a window under the current setting, except in the cycle the setting changes, and its page came from a DTLB hit
+
+The invariants read the following signals of the queue, which the queue checker binds as well: ``state_q``, ``presented_q``, ``recheck_q``, the line, requester, probation and track-only fields of ``entry_q``, ``port_valid_q``, ``port_cancel_q``, ``port_index_q``, ``port_ctx_q``, ``port_priv_q``, ``control_ctx_q``, ``control_priv_q``, ``check_drop``, ``check_index``, ``verdict_overflow``, the probe and slot registers of ``u_probe``, ``u_age.older_q`` and ``u_verdict_fifo.count_q``.
+The queue checker asserts every invariant in simulation, and it checks the DTLB-hit invariants against the set of every physical page that a DTLB hit has returned, where the proof follows one free watched page.
 
 The sample table proof covers the selection's progress bound.
 Its unique cPCs, and one destination entry for every counted event, were tried and left out, because both rest on the victim ranks of the 16 entries being distinct, a counting argument that neither k-induction (bitwuzla, 10 minutes) nor PDR (5 minutes) decided.

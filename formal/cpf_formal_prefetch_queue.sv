@@ -1,6 +1,8 @@
 module cpf_formal_prefetch_queue
   import cpf_pkg::*;
-(
+#(
+    parameter int unsigned GROUP = 0
+) (
     input logic clk,
     input logic rst_n,
     input cpf_cfg_t cfg_written,
@@ -18,7 +20,10 @@ module cpf_formal_prefetch_queue
     input logic tracker_queue_alloc_ready_s12,
     input cpf_ct_friendly_result_t table_queue_friendly_result_s10,
     input logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10,
-    input logic [PPN_W-1:0] watched_ppn
+    input logic [PPN_W-1:0] watched_ppn,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] entry_pick,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] other_pick,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] third_pick
 );
 
   localparam int unsigned PROBE_LIMIT = 4;
@@ -173,44 +178,213 @@ module cpf_formal_prefetch_queue
     watched_fixed_m : assume (!started_q || watched_ppn == watched_ppn_q);
   end
 
-  always_comb begin
-    if (rst_n && started_q) begin
-      valid_held_a : assert (!request_wait_q || queue_l1_req_valid_s12);
-      request_stable_a : assert (!request_wait_q || queue_l1_req_s12 == request_q);
-      cancel_valid_a : assert (!queue_l1_req_cancel_s12 || queue_l1_req_valid_s12);
-      cancel_held_a : assert (!cancel_wait_q || queue_l1_req_cancel_s12);
-      probe_held_a : assert (!probe_wait_q || queue_dtlb_req_valid_s10);
-      probe_stable_a : assert (!probe_wait_q || queue_dtlb_req_s10 == probe_q);
-      probe_limit_a : assert (outstanding_q <= OUTSTANDING_W'(PROBE_LIMIT));
-      issue_window_a : assert (!issue || (issue_enabled && issue_inside));
-      issue_after_hit_a : assert (!(issue && issue_ppn == watched_ppn) || watched_hit_q);
-      verdict_kept_a : assert (!u_queue.verdict_overflow);
-      filter_drop_probing_a :
-      assert (!u_queue.check_drop ||
-              (u_queue.state_q[u_queue.check_index] == 2'd2 &&
-               !u_queue.check_entry.probation && !u_queue.check_entry.track_only));
+  // window check of a line under the current setting
+  function automatic logic line_allowed(input cpf_cfg_t cfg, input logic [PLINE_W-1:0] pline,
+                                        input cpf_requester_e requester);
+    logic window_hit;
+    window_hit = 1'b0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      window_hit = window_hit || (cfg.window[w].enable &&
+          pline[PLINE_W-1:PAGE_LINE_W] >= cfg.window[w].base &&
+          pline[PLINE_W-1:PAGE_LINE_W] <= cfg.window[w].limit);
     end
-  end
+    return window_hit && cfg.enable && cfg.engine_enable[cpf_requester_engine(requester)];
+  endfunction
 
-  // translated entries hold distinct physical lines
-  logic [QUEUE_ENTRIES-1:0] translated;
-  logic [QUEUE_ENTRIES-1:0][PLINE_W-1:0] entry_pline;
+  // entry, slot and age views
+  localparam logic [1:0] ENTRY_FREE = 2'd0;
+  localparam logic [1:0] ENTRY_PROBING = 2'd2;
+  localparam logic [1:0] ENTRY_READY = 2'd3;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned LIVE_W = $clog2(QUEUE_ENTRIES + 1);
+
+  logic [QUEUE_ENTRIES-1:0] entry_probing;
+  logic [QUEUE_ENTRIES-1:0] entry_translated;
+  logic [QUEUE_ENTRIES-1:0] entry_live;
+  logic [LIVE_W-1:0] live_count;
+  logic [SLOTS-1:0] slot_held;
+  logic probe_held;
+  logic age_cycle;
+  logic slot_entry_lost;
+  logic slot_twice;
+  logic presented_stray;
+  logic recheck_stray;
+  logic [QUEUE_ENTRIES-1:0] entry_outside;
+  logic [QUEUE_ENTRIES-1:0] entry_unseen;
+  logic line_twice;
+  logic pick_line_twice;
+  logic pick_age_cycle;
+
+  assign probe_held = u_queue.u_probe.probe_valid_q && u_queue.u_probe.probe_live_q;
 
   always_comb begin
+    live_count = '0;
     for (int index = 0; index < QUEUE_ENTRIES; index++) begin
-      translated[index]  = u_queue.entry_ready[index] && !u_queue.entry_q[index].track_only;
-      entry_pline[index] = u_queue.entry_q[index].line;
+      entry_probing[index] = u_queue.state_q[index] == ENTRY_PROBING;
+      entry_translated[index] = u_queue.state_q[index] == ENTRY_READY &&
+          !u_queue.entry_q[index].track_only;
+      entry_live[index] = u_queue.state_q[index] != ENTRY_FREE;
+      live_count += LIVE_W'(entry_live[index]);
+    end
+
+    // slots between head and tail, whose entries are still wanted
+    slot_entry_lost = 1'b0;
+    slot_twice = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_held[slot] = u_queue.u_probe.slot_live_q[slot] &&
+          (2'(slot - int'(u_queue.u_probe.slot_head_q)) < u_queue.u_probe.slot_count_q);
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_entry_lost = slot_entry_lost ||
+          (slot_held[slot] && !entry_probing[u_queue.u_probe.slot_index_q[slot]]);
+      slot_twice = slot_twice || (slot_held[slot] && probe_held &&
+          u_queue.u_probe.slot_index_q[slot] == u_queue.u_probe.probe_index_q);
+      for (int other = slot + 1; other < SLOTS; other++) begin
+        slot_twice = slot_twice || (slot_held[slot] && slot_held[other] &&
+            u_queue.u_probe.slot_index_q[slot] == u_queue.u_probe.slot_index_q[other]);
+      end
+    end
+
+    // the age matrix is a tournament, so it is an order exactly when it has no 3-cycle
+    age_cycle = 1'b0;
+    for (int first = 0; first < QUEUE_ENTRIES; first++) begin
+      for (int second = first + 1; second < QUEUE_ENTRIES; second++) begin
+        for (int third = second + 1; third < QUEUE_ENTRIES; third++) begin
+          age_cycle = age_cycle ||
+              (u_queue.u_age.older_q[first][second] && u_queue.u_age.older_q[second][third] &&
+               !u_queue.u_age.older_q[first][third]) ||
+              (!u_queue.u_age.older_q[first][second] && !u_queue.u_age.older_q[second][third] &&
+               u_queue.u_age.older_q[first][third]);
+        end
+      end
+    end
+
+    presented_stray = 1'b0;
+    recheck_stray = 1'b0;
+    line_twice = 1'b0;
+    for (int index = 0; index < QUEUE_ENTRIES; index++) begin
+      presented_stray = presented_stray || (u_queue.presented_q[index] &&
+          !(u_queue.port_valid_q && !u_queue.port_cancel_q &&
+            u_queue.port_index_q == ($clog2(QUEUE_ENTRIES))'(index)));
+      recheck_stray = recheck_stray || (u_queue.recheck_q[index] &&
+          !(entry_translated[index] && !u_queue.presented_q[index]));
+      entry_outside[index] = entry_translated[index] && !u_queue.recheck_q[index] &&
+          !regs_queue_cfg_changed && !line_allowed(regs_all_cfg, u_queue.entry_q[index].line,
+                                                   u_queue.entry_q[index].requester);
+      entry_unseen[index] = entry_translated[index] &&
+          u_queue.entry_q[index].line[PLINE_W-1:PAGE_LINE_W] == watched_ppn && !watched_hit_q;
+      for (int other = index + 1; other < QUEUE_ENTRIES; other++) begin
+        line_twice = line_twice || (entry_translated[index] && entry_translated[other] &&
+            u_queue.entry_q[index].line == u_queue.entry_q[other].line);
+      end
     end
   end
 
-  for (genvar first = 0; first < QUEUE_ENTRIES; first++) begin : g_first
-    for (genvar second = first + 1; second < QUEUE_ENTRIES; second++) begin : g_second
-      always_comb begin
-        if (rst_n && started_q) begin
-          line_once_a :
-          assert (!(translated[first] && translated[second]) ||
-                  entry_pline[first] != entry_pline[second]);
-        end
+  // the same checks at a free choice of entries, which stands for every choice
+  function automatic logic older(input logic [QUEUE_ENTRIES-1:0][QUEUE_ENTRIES-1:0] matrix,
+                                 input int unsigned first, input int unsigned second);
+    return (first < second) ? matrix[first][second] : !matrix[second][first];
+  endfunction
+
+  always_comb begin
+    pick_line_twice = entry_pick != other_pick && entry_translated[entry_pick] &&
+        entry_translated[other_pick] &&
+        u_queue.entry_q[entry_pick].line == u_queue.entry_q[other_pick].line;
+    pick_age_cycle = entry_pick != other_pick && other_pick != third_pick &&
+        third_pick != entry_pick && older(u_queue.u_age.older_q, entry_pick, other_pick) &&
+        older(u_queue.u_age.older_q, other_pick, third_pick) &&
+        older(u_queue.u_age.older_q, third_pick, entry_pick);
+  end
+
+  // properties and the invariants that close their induction, in groups
+  localparam int unsigned GROUPS = 7;
+  localparam int unsigned GROUP_PORT = 1;
+  localparam int unsigned GROUP_ISSUE = 2;
+  localparam int unsigned GROUP_PROBE = 3;
+  localparam int unsigned GROUP_LINES = 4;
+  localparam int unsigned GROUP_AGE = 5;
+  localparam int unsigned GROUP_REPORT = 6;
+  localparam int unsigned GROUP_ENTRY = 7;
+
+  logic [GROUPS:1] group_holds;
+
+  always_comb begin
+    group_holds[GROUP_PORT] = (!request_wait_q || queue_l1_req_valid_s12) &&
+        (!request_wait_q || queue_l1_req_s12 == request_q) &&
+        (!queue_l1_req_cancel_s12 || queue_l1_req_valid_s12) &&
+        (!cancel_wait_q || queue_l1_req_cancel_s12) &&
+        (!(u_queue.port_valid_q && !u_queue.port_cancel_q) ||
+         (u_queue.port_ctx_q == u_queue.control_ctx_q &&
+          u_queue.port_priv_q == u_queue.control_priv_q &&
+          entry_translated[u_queue.port_index_q] && u_queue.presented_q[u_queue.port_index_q])) &&
+        !presented_stray && !recheck_stray && (!regs_queue_cfg_changed || !u_queue.port_valid_q);
+    group_holds[GROUP_ISSUE] = (!issue || (issue_enabled && issue_inside)) &&
+        (!(issue && issue_ppn == watched_ppn) || watched_hit_q) &&
+        (!u_queue.port_valid_q ||
+         line_allowed(regs_all_cfg, queue_l1_req_s12.pline, queue_l1_req_s12.requester)) &&
+        (!(u_queue.port_valid_q && issue_ppn == watched_ppn) || watched_hit_q);
+    group_holds[GROUP_ENTRY] = (entry_outside == '0) && (entry_unseen == '0);
+    group_holds[GROUP_PROBE] = (!probe_wait_q || queue_dtlb_req_valid_s10) &&
+        (!probe_wait_q || queue_dtlb_req_s10 == probe_q) &&
+        (outstanding_q <= OUTSTANDING_W'(PROBE_LIMIT)) &&
+        (u_queue.u_probe.slot_count_q + u_queue.u_probe.probe_valid_q <= SLOTS) &&
+        (u_queue.u_probe.slot_count_q == outstanding_q) &&
+        (u_queue.u_probe.slot_tail_q ==
+         u_queue.u_probe.slot_head_q + 2'(u_queue.u_probe.slot_count_q)) &&
+        (!u_queue.u_probe.probe_first_q || u_queue.u_probe.probe_valid_q) &&
+        (!probe_held || entry_probing[u_queue.u_probe.probe_index_q]) &&
+        !slot_entry_lost && !slot_twice &&
+        (!u_queue.check_drop ||
+         (entry_probing[u_queue.check_index] && !u_queue.check_entry.probation &&
+          !u_queue.check_entry.track_only));
+    group_holds[GROUP_LINES] = !line_twice;
+    group_holds[GROUP_AGE] = !age_cycle;
+    group_holds[GROUP_REPORT] = !u_queue.verdict_overflow &&
+        (u_queue.u_verdict_fifo.count_q + live_count <= QUEUE_ENTRIES + 1);
+  end
+
+  // Every group is asserted in its own task, with the other groups assumed in the cycles before
+  // only. A first failure of any group would then be found by that group's task, so the tasks
+  // together prove every group. The per-entry groups are asserted at the free picks. No other
+  // group needs the report group, which is left out of the history so that it stands alone.
+  logic checked;
+  logic past_holds_q = 1'b1;
+  logic [GROUPS:1] history_groups;
+
+  assign checked = rst_n && started_q;
+
+  always_comb begin
+    history_groups = group_holds;
+    history_groups[GROUP_REPORT] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    past_holds_q <= past_holds_q && (!checked || (&history_groups));
+  end
+
+  always_comb begin
+    past_holds_m : assume (past_holds_q);
+    if (checked) begin
+      if (GROUP == 0 || GROUP == GROUP_PORT) begin
+        port_a : assert (group_holds[GROUP_PORT]);
+      end
+      if (GROUP == 0 || GROUP == GROUP_ISSUE) begin
+        issue_a : assert (group_holds[GROUP_ISSUE]);
+      end
+      if (GROUP == 0 || GROUP == GROUP_PROBE) begin
+        probe_a : assert (group_holds[GROUP_PROBE]);
+      end
+      if (GROUP == 0 || GROUP == GROUP_LINES) begin
+        lines_a : assert (!pick_line_twice);
+      end
+      if (GROUP == 0 || GROUP == GROUP_AGE) begin
+        age_a : assert (!pick_age_cycle);
+      end
+      if (GROUP == 0 || GROUP == GROUP_REPORT) begin
+        report_a : assert (group_holds[GROUP_REPORT]);
+      end
+      if (GROUP == 0 || GROUP == GROUP_ENTRY) begin
+        entry_a : assert (!entry_outside[entry_pick] && !entry_unseen[entry_pick]);
       end
     end
   end

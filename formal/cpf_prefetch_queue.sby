@@ -1,13 +1,30 @@
+[tasks]
+port
+issue
+probe
+lines
+age
+report
+entry
+
 [options]
-mode bmc
-depth 10
+mode prove
+depth 1
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang cpf_pkg.sv cpf_queue_age.sv cpf_queue_filter.sv cpf_queue_demand_filter.sv cpf_queue_demanded.sv cpf_queue_probe.sv cpf_queue_verdict_fifo.sv cpf_queue_window_check.sv cpf_queue_friendly.sv cpf_queue_events.sv cpf_prefetch_queue.sv cpf_formal_prefetch_queue.sv --top cpf_formal_prefetch_queue
+port: read_slang -G GROUP=1 cpf_pkg.sv cpf_queue_age.sv cpf_queue_filter.sv cpf_queue_demand_filter.sv cpf_queue_demanded.sv cpf_queue_probe.sv cpf_queue_verdict_fifo.sv cpf_queue_window_check.sv cpf_queue_friendly.sv cpf_queue_events.sv cpf_prefetch_queue.sv cpf_formal_prefetch_queue.sv --top cpf_formal_prefetch_queue
+issue: read_slang -G GROUP=2 cpf_pkg.sv cpf_queue_age.sv cpf_queue_filter.sv cpf_queue_demand_filter.sv cpf_queue_demanded.sv cpf_queue_probe.sv cpf_queue_verdict_fifo.sv cpf_queue_window_check.sv cpf_queue_friendly.sv cpf_queue_events.sv cpf_prefetch_queue.sv cpf_formal_prefetch_queue.sv --top cpf_formal_prefetch_queue
+probe: read_slang -G GROUP=3 cpf_pkg.sv cpf_queue_age.sv cpf_queue_filter.sv cpf_queue_demand_filter.sv cpf_queue_demanded.sv cpf_queue_probe.sv cpf_queue_verdict_fifo.sv cpf_queue_window_check.sv cpf_queue_friendly.sv cpf_queue_events.sv cpf_prefetch_queue.sv cpf_formal_prefetch_queue.sv --top cpf_formal_prefetch_queue
+lines: read_slang -G GROUP=4 cpf_pkg.sv cpf_queue_age.sv cpf_queue_filter.sv cpf_queue_demand_filter.sv cpf_queue_demanded.sv cpf_queue_probe.sv cpf_queue_verdict_fifo.sv cpf_queue_window_check.sv cpf_queue_friendly.sv cpf_queue_events.sv cpf_prefetch_queue.sv cpf_formal_prefetch_queue.sv --top cpf_formal_prefetch_queue
+age: read_slang -G GROUP=5 cpf_pkg.sv cpf_queue_age.sv cpf_queue_filter.sv cpf_queue_demand_filter.sv cpf_queue_demanded.sv cpf_queue_probe.sv cpf_queue_verdict_fifo.sv cpf_queue_window_check.sv cpf_queue_friendly.sv cpf_queue_events.sv cpf_prefetch_queue.sv cpf_formal_prefetch_queue.sv --top cpf_formal_prefetch_queue
+report: read_slang -G GROUP=6 cpf_pkg.sv cpf_queue_age.sv cpf_queue_filter.sv cpf_queue_demand_filter.sv cpf_queue_demanded.sv cpf_queue_probe.sv cpf_queue_verdict_fifo.sv cpf_queue_window_check.sv cpf_queue_friendly.sv cpf_queue_events.sv cpf_prefetch_queue.sv cpf_formal_prefetch_queue.sv --top cpf_formal_prefetch_queue
+entry: read_slang -G GROUP=7 cpf_pkg.sv cpf_queue_age.sv cpf_queue_filter.sv cpf_queue_demand_filter.sv cpf_queue_demanded.sv cpf_queue_probe.sv cpf_queue_verdict_fifo.sv cpf_queue_window_check.sv cpf_queue_friendly.sv cpf_queue_events.sv cpf_prefetch_queue.sv cpf_formal_prefetch_queue.sv --top cpf_formal_prefetch_queue
 prep -top cpf_formal_prefetch_queue
+cutpoint w:*u_queue.recent_hit w:*u_queue.demand_hit w:*u_queue.u_demanded.match_s2
+opt_clean
 
 [files]
 ../rtl/cpf_pkg.sv

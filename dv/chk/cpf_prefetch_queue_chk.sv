@@ -59,7 +59,24 @@ module cpf_prefetch_queue_chk
     input logic port_load_entry,
     input logic port_load_bypass,
     input logic [$clog2(QUEUE_ENTRIES)-1:0] present_index,
-    input logic port_late_accept
+    input logic port_late_accept,
+    input logic [QUEUE_ENTRIES-1:0] recheck_q,
+    input cpf_requester_e [QUEUE_ENTRIES-1:0] entry_requester,
+    input logic port_valid_q,
+    input logic port_cancel_q,
+    input logic [CTX_W-1:0] control_ctx_q,
+    input logic [PRIV_W-1:0] control_priv_q,
+    input logic regs_queue_cfg_changed,
+    input logic probe_valid_q,
+    input logic probe_live_q,
+    input logic probe_first_q,
+    input logic [$clog2(QUEUE_ENTRIES)-1:0] probe_index_q,
+    input logic [3:0] slot_live_q,
+    input logic [3:0][$clog2(QUEUE_ENTRIES)-1:0] slot_index_q,
+    input logic [1:0] slot_head_q,
+    input logic [1:0] slot_tail_q,
+    input logic [QUEUE_ENTRIES-1:0][QUEUE_ENTRIES-1:0] age_older_q,
+    input logic [$clog2(QUEUE_ENTRIES+2)-1:0] verdict_count_q
 );
 
   localparam logic [1:0] STATE_FREE = 2'd0;
@@ -301,6 +318,121 @@ module cpf_prefetch_queue_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) flushed_backlog_q < 6'd16);
 
+  // invariants that close the formal induction
+  localparam logic [1:0] STATE_PROBING = 2'd2;
+  localparam int unsigned SLOTS = 4;
+
+  function automatic logic line_allowed(input cpf_cfg_t cfg, input logic [PLINE_W-1:0] pline,
+                                        input cpf_requester_e requester);
+    logic window_hit;
+    window_hit = 1'b0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      window_hit = window_hit || (cfg.window[w].enable &&
+          pline[PLINE_W-1:PAGE_LINE_W] >= cfg.window[w].base &&
+          pline[PLINE_W-1:PAGE_LINE_W] <= cfg.window[w].limit);
+    end
+    return window_hit && cfg.enable && cfg.engine_enable[cpf_requester_engine(requester)];
+  endfunction
+
+  // physical pages the dtlb has returned on a hit
+  bit hit_page[logic [PPN_W-1:0]];
+  int probes_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_page.delete();
+      probes_open <= 0;
+    end else begin
+      if (dtlb_queue_rsp_valid_s11 && dtlb_queue_rsp_s11.status == TLB_HIT) begin
+        hit_page[dtlb_queue_rsp_s11.ppn] = 1'b1;
+      end
+      probes_open <= probes_open + int'(queue_dtlb_req_valid_s10 && dtlb_queue_req_ready_s10) -
+          int'(dtlb_queue_rsp_valid_s11);
+    end
+  end
+
+  logic [QUEUE_ENTRIES-1:0] entry_translated;
+  logic [SLOTS-1:0] slot_held;
+  logic age_cycle;
+  logic slot_bad;
+  logic entry_bad;
+  logic page_unseen;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      entry_translated[i] = (state_q[i] == STATE_READY) && !entry_track_only[i];
+    end
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_held[k] = slot_live_q[k] && (2'(k - int'(slot_head_q)) < probe_outstanding);
+    end
+    age_cycle = 1'b0;
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      for (int j = i + 1; j < QUEUE_ENTRIES; j++) begin
+        for (int k = j + 1; k < QUEUE_ENTRIES; k++) begin
+          age_cycle = age_cycle ||
+              (age_older_q[i][j] && age_older_q[j][k] && !age_older_q[i][k]) ||
+              (!age_older_q[i][j] && !age_older_q[j][k] && age_older_q[i][k]);
+        end
+      end
+    end
+    slot_bad = 1'b0;
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_bad = slot_bad || (slot_held[k] && (state_q[slot_index_q[k]] != STATE_PROBING));
+      slot_bad = slot_bad || (slot_held[k] && probe_valid_q && probe_live_q &&
+          (slot_index_q[k] == probe_index_q));
+      for (int m = k + 1; m < SLOTS; m++) begin
+        slot_bad = slot_bad || (slot_held[k] && slot_held[m] && (slot_index_q[k] == slot_index_q[m]));
+      end
+    end
+    entry_bad = 1'b0;
+    page_unseen = port_valid_q && !hit_page.exists(queue_l1_req_s12.pline[PLINE_W-1:PAGE_LINE_W]);
+    for (int i = 0; i < QUEUE_ENTRIES; i++) begin
+      entry_bad = entry_bad || (presented_q[i] &&
+          !(port_valid_q && !port_cancel_q && (port_index_q == ($clog2(QUEUE_ENTRIES))'(i))));
+      entry_bad = entry_bad || (recheck_q[i] && !(entry_translated[i] && !presented_q[i]));
+      entry_bad = entry_bad || (entry_translated[i] && !recheck_q[i] && !regs_queue_cfg_changed &&
+          !line_allowed(regs_all_cfg, entry_line[i], entry_requester[i]));
+      page_unseen = page_unseen || (entry_translated[i] &&
+          !hit_page.exists(entry_line[i][PLINE_W-1:PAGE_LINE_W]));
+    end
+  end
+
+  age_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !age_cycle);
+  report_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   int'(verdict_count_q) + $countones(entry_live) <= QUEUE_ENTRIES + 1);
+  slot_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   int'(probe_outstanding) + int'(probe_valid_q) <= SLOTS);
+  slot_outstanding_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(probe_outstanding) == probes_open);
+  slot_pointers_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_tail_q == slot_head_q + 2'(probe_outstanding));
+  probe_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_first_q |-> probe_valid_q);
+  probe_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   probe_valid_q && probe_live_q |-> state_q[probe_index_q] == STATE_PROBING);
+  slot_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_bad);
+  port_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_valid_q && !port_cancel_q |-> (port_ctx_q == control_ctx_q) &&
+                       (port_priv_q == control_priv_q) && entry_translated[port_index_q] &&
+                       presented_q[port_index_q]);
+  port_allowed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_valid_q |-> line_allowed(regs_all_cfg, queue_l1_req_s12.pline,
+                                                 queue_l1_req_s12.requester));
+  port_empty_changed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_queue_cfg_changed |-> !port_valid_q);
+  entry_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !entry_bad);
+  page_seen_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !page_unseen);
+
 endmodule
 
 bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
@@ -444,5 +576,39 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .port_load_entry(port_load_entry),
     .port_load_bypass(port_load_bypass),
     .present_index(present_index),
-    .port_late_accept(port_late_accept)
+    .port_late_accept(port_late_accept),
+    .recheck_q(recheck_q),
+    .entry_requester({
+      entry_q[15].requester,
+      entry_q[14].requester,
+      entry_q[13].requester,
+      entry_q[12].requester,
+      entry_q[11].requester,
+      entry_q[10].requester,
+      entry_q[9].requester,
+      entry_q[8].requester,
+      entry_q[7].requester,
+      entry_q[6].requester,
+      entry_q[5].requester,
+      entry_q[4].requester,
+      entry_q[3].requester,
+      entry_q[2].requester,
+      entry_q[1].requester,
+      entry_q[0].requester
+    }),
+    .port_valid_q(port_valid_q),
+    .port_cancel_q(port_cancel_q),
+    .control_ctx_q(control_ctx_q),
+    .control_priv_q(control_priv_q),
+    .regs_queue_cfg_changed(regs_queue_cfg_changed),
+    .probe_valid_q(u_probe.probe_valid_q),
+    .probe_live_q(u_probe.probe_live_q),
+    .probe_first_q(u_probe.probe_first_q),
+    .probe_index_q(u_probe.probe_index_q),
+    .slot_live_q(u_probe.slot_live_q),
+    .slot_index_q(u_probe.slot_index_q),
+    .slot_head_q(u_probe.slot_head_q),
+    .slot_tail_q(u_probe.slot_tail_q),
+    .age_older_q(u_age.older_q),
+    .verdict_count_q(u_verdict_fifo.count_q)
 );
