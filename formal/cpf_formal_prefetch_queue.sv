@@ -264,7 +264,7 @@ module cpf_formal_prefetch_queue
     line_twice = 1'b0;
     for (int index = 0; index < QUEUE_ENTRIES; index++) begin
       presented_stray = presented_stray || (u_queue.presented_q[index] &&
-          !(u_queue.port_valid_q && !u_queue.port_cancel_q &&
+          !(u_queue.u_port.port_valid_q && !u_queue.u_port.port_cancel_q &&
             u_queue.port_index_q == ($clog2(QUEUE_ENTRIES))'(index)));
       recheck_stray = recheck_stray || (u_queue.recheck_q[index] &&
           !(entry_translated[index] && !u_queue.presented_q[index]));
@@ -313,16 +313,16 @@ module cpf_formal_prefetch_queue
         (!request_wait_q || queue_l1_req_s12 == request_q) &&
         (!queue_l1_req_cancel_s12 || queue_l1_req_valid_s12) &&
         (!cancel_wait_q || queue_l1_req_cancel_s12) &&
-        (!(u_queue.port_valid_q && !u_queue.port_cancel_q) ||
+        (!(u_queue.u_port.port_valid_q && !u_queue.u_port.port_cancel_q) ||
          (u_queue.port_ctx_q == u_queue.control_ctx_q &&
           u_queue.port_priv_q == u_queue.control_priv_q &&
           entry_translated[u_queue.port_index_q] && u_queue.presented_q[u_queue.port_index_q])) &&
-        !presented_stray && !recheck_stray && (!regs_queue_cfg_changed || !u_queue.port_valid_q);
+        !presented_stray && !recheck_stray && (!regs_queue_cfg_changed || !u_queue.u_port.port_valid_q);
     group_holds[GROUP_ISSUE] = (!issue || (issue_enabled && issue_inside)) &&
         (!(issue && issue_ppn == watched_ppn) || watched_hit_q) &&
-        (!u_queue.port_valid_q ||
+        (!u_queue.u_port.port_valid_q ||
          line_allowed(regs_all_cfg, queue_l1_req_s12.pline, queue_l1_req_s12.requester)) &&
-        (!(u_queue.port_valid_q && issue_ppn == watched_ppn) || watched_hit_q);
+        (!(u_queue.u_port.port_valid_q && issue_ppn == watched_ppn) || watched_hit_q);
     group_holds[GROUP_ENTRY] = (entry_outside == '0) && (entry_unseen == '0);
     group_holds[GROUP_PROBE] = (!probe_wait_q || queue_dtlb_req_valid_s10) &&
         (!probe_wait_q || queue_dtlb_req_s10 == probe_q) &&
@@ -340,7 +340,7 @@ module cpf_formal_prefetch_queue
     group_holds[GROUP_LINES] = !line_twice;
     group_holds[GROUP_AGE] = !age_cycle;
     group_holds[GROUP_REPORT] = !u_queue.verdict_overflow &&
-        (u_queue.u_verdict_fifo.count_q + live_count <= QUEUE_ENTRIES + 1);
+        (u_queue.u_verdicts.u_verdict_fifo.count_q + live_count <= QUEUE_ENTRIES + 1);
   end
 
   // Every group is asserted in its own task, with the other groups assumed in the cycles before

@@ -49,15 +49,6 @@ module cpf_data_extractor
     cpf_slot_t [SLOTS-1:0] slot;
   } root_t;
 
-  function automatic logic [LINE_OFF_W-1:0] first_offset(input logic [LINE_BYTES-1:0] offsets);
-    logic [LINE_OFF_W-1:0] offset;
-    offset = '0;
-    for (int index = LINE_BYTES - 1; index >= 0; index--) begin
-      if (offsets[index]) offset = LINE_OFF_W'(index);
-    end
-    return offset;
-  endfunction
-
   function automatic logic context_live(input logic [CTX_W-1:0] ctx, input logic [PRIV_W-1:0] priv,
                                         input logic flush, input logic [CTX_W-1:0] current_ctx,
                                         input logic [PRIV_W-1:0] current_priv);
@@ -139,8 +130,7 @@ module cpf_data_extractor
   assign demand_go_s1 = demand_try_s1 && root_s1.hit && !root_s1.multiple &&
       !root_s1.entry.alias_mark && ((root_s1.entry.conf != '0) || root_s1.probation);
 
-  // The beat line, the root entry and the tracker entry are registered on every beat, and only
-  // the valid bits depend on the lookups, so the table and tracker answers drive no enable.
+  // stage 1 registers, loaded on every beat to keep the lookup answers off the enables
   logic demand_valid_q;
   logic [LINE_W-1:0] line_q;
   root_t root_q;
@@ -282,8 +272,8 @@ module cpf_data_extractor
   assign new_go_s2 = track_go_s2 || demand_go_s2;
 
   // line buffers, drained oldest first
-  // Every valid buffer holds work of one context and privilege, because a buffer is written only
-  // by a live job and a change kills every buffer of the old context in the cycle it happens.
+  // a change of context or privilege kills every buffer of the old one, so all valid buffers
+  // share one context and privilege
   logic [LINE_BUFFERS-1:0] buffer_valid_q;
   job_t [LINE_BUFFERS-1:0] buffer_q;
   logic buffer_old_q;
@@ -315,7 +305,7 @@ module cpf_data_extractor
   logic [XLEN-1:0] select_value_s2;
 
   assign select_job_s2 = buffer_any_s2 ? buffer_q[buffer_head_s2] : new_job_s2;
-  assign select_offset_s2 = first_offset(select_job_s2.offsets);
+  assign select_offset_s2 = cpf_lowest_index(select_job_s2.offsets);
   assign select_rest_s2 = select_job_s2.offsets & ~(LINE_BYTES'(1) << select_offset_s2);
 
   cpf_extractor_word_select u_select (
@@ -372,8 +362,9 @@ module cpf_data_extractor
     end
   end
 
-  // A new job is written into the lowest free buffer whatever its lookup said, and only the valid
-  // bit takes the verdict. A buffer is free when it is empty, dead, or hands out its last start.
+  // buffer write, to the lowest free buffer whatever the lookup said
+  // only the valid bit takes the verdict, and a buffer is free when it is empty, dead or hands
+  // out its last start
   logic head_advance_s2;
   logic new_direct_s2;
   logic new_store_s2;
@@ -448,14 +439,12 @@ module cpf_data_extractor
       .histogram_extractor_word_mask_s10(extractor_queue_friendly_word_mask_s10)
   );
 
-  // fill fields that belong to the sample table, tracker and root fields already matched, and
-  // the privilege of the histogram lookup, since the histogram is keyed by cpc and context only
+  // fields read elsewhere or already matched
   logic unused_fields;
   assign unused_fields = ^{beat_q, track_q, track_result_s2, root_s1,
                            queue_extractor_friendly_key_s10.priv};
 
-  // The raw event flags are registered before they are summed, so the lookup verdicts and the
-  // buffer popcounts end at a flop and the adders start from one.
+  // raw event flags, registered ahead of the adders
   typedef struct packed {
     logic poison;
     logic tracker_flushed;

@@ -42,14 +42,8 @@ module cpf_detector_walk
 
   // lowest marked node first, which is program order
   always_comb begin
-    pick_w0  = '0;
+    pick_w0  = NODE_ENTRIES'(cpf_lowest_onehot(PICK_W'(pending_q)));
     child_w0 = '0;
-    for (int e = NODE_ENTRIES - 1; e >= 0; e--) begin
-      if (pending_q[e]) begin
-        pick_w0 = '0;
-        pick_w0[e] = 1'b1;
-      end
-    end
     for (int e = 0; e < NODE_ENTRIES; e++) begin
       if (pick_w0[e]) begin
         child_w0 = child_w0 | build_walk_node[e];
@@ -57,7 +51,7 @@ module cpf_detector_walk
     end
   end
 
-  // the root is in every ancestor mask but has no edge of its own, so it is never pending.
+  // the root is in every ancestor mask but has no edge of its own, so it is never pending
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
@@ -132,7 +126,7 @@ module cpf_detector_walk
   end
 
   // the source predictor answers the allocation in the same cycle, and its index goes
-  // straight into the edge beside it.
+  // straight into the edge beside it
   always_comb begin
     detector_table_edge_s4 = edge_q;
     detector_table_edge_s4.succ.sp_idx = detector_sp_alloc_valid_s4 ? sp_detector_alloc_index_s4 :

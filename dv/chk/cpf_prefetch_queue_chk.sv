@@ -536,7 +536,7 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .response_fault(response_fault),
     .response_root_valid(response_entry.root_valid),
     .response_requester(response_entry.requester),
-    .response_verdict_valid(report_valid[VERDICT_RESPONSE]),
+    .response_verdict_valid(response_verdict_valid),
     .probe_outstanding(u_probe.slot_count_q),
     .verdict_overflow(verdict_overflow),
     .queue_table_late_valid_s12(queue_table_late_valid_s12),
@@ -596,8 +596,8 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
       entry_q[1].requester,
       entry_q[0].requester
     }),
-    .port_valid_q(port_valid_q),
-    .port_cancel_q(port_cancel_q),
+    .port_valid_q(u_port.port_valid_q),
+    .port_cancel_q(u_port.port_cancel_q),
     .control_ctx_q(control_ctx_q),
     .control_priv_q(control_priv_q),
     .regs_queue_cfg_changed(regs_queue_cfg_changed),
@@ -610,5 +610,5 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .slot_head_q(u_probe.slot_head_q),
     .slot_tail_q(u_probe.slot_tail_q),
     .age_older_q(u_age.older_q),
-    .verdict_count_q(u_verdict_fifo.count_q)
+    .verdict_count_q(u_verdicts.u_verdict_fifo.count_q)
 );
