@@ -30,6 +30,20 @@ module cpf_formal_prefetch_queue
   localparam int unsigned OUTSTANDING_W = 3;
   localparam int unsigned PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W;
 
+  // groups of properties and invariants, one task each
+  localparam int unsigned GROUPS = 11;
+  localparam int unsigned GROUP_PORT = 1;
+  localparam int unsigned GROUP_ISSUE = 2;
+  localparam int unsigned GROUP_PROBE = 3;
+  localparam int unsigned GROUP_LINES = 4;
+  localparam int unsigned GROUP_AGE = 5;
+  localparam int unsigned GROUP_REPORT = 6;
+  localparam int unsigned GROUP_ENTRY = 7;
+  localparam int unsigned GROUP_LEAVE = 8;
+  localparam int unsigned GROUP_COUNT = 9;
+  localparam int unsigned GROUP_LANES = 10;
+  localparam int unsigned GROUP_SUM = 11;
+
   cpf_cfg_t regs_all_cfg;
   logic regs_queue_cfg_changed;
   logic queue_dtlb_req_valid_s10;
@@ -297,14 +311,58 @@ module cpf_formal_prefetch_queue
   end
 
   // properties and the invariants that close their induction, in groups
-  localparam int unsigned GROUPS = 7;
-  localparam int unsigned GROUP_PORT = 1;
-  localparam int unsigned GROUP_ISSUE = 2;
-  localparam int unsigned GROUP_PROBE = 3;
-  localparam int unsigned GROUP_LINES = 4;
-  localparam int unsigned GROUP_AGE = 5;
-  localparam int unsigned GROUP_REPORT = 6;
-  localparam int unsigned GROUP_ENTRY = 7;
+  // entries that push a verdict this cycle, and the live set they leave for the next
+  localparam int unsigned LANE_ISSUE = 0;
+  localparam int unsigned LANE_RESPONSE = 1;
+  localparam int unsigned LANE_PROBE = 2;
+  localparam int unsigned LANE_DEMANDED = 3;
+
+  logic [QUEUE_ENTRIES-1:0] report_issue;
+  logic [QUEUE_ENTRIES-1:0] report_response;
+  logic [QUEUE_ENTRIES-1:0] report_probe;
+  logic [QUEUE_ENTRIES-1:0] report_demanded;
+  logic [QUEUE_ENTRIES-1:0] report_entries;
+  logic report_apart;
+  logic [QUEUE_ENTRIES-1:0] live_bound;
+  logic [QUEUE_ENTRIES-1:0] live_bound_q;
+
+  always_comb begin
+    report_issue = '0;
+    report_issue[u_queue.port_index_q] = u_queue.u_verdicts.report_valid[LANE_ISSUE];
+    report_response = '0;
+    report_response[u_queue.response_index] = u_queue.u_verdicts.report_valid[LANE_RESPONSE];
+    report_probe = '0;
+    report_probe[u_queue.check_index] = u_queue.u_verdicts.report_valid[LANE_PROBE];
+    report_demanded = u_queue.u_verdicts.report_valid[LANE_DEMANDED] ?
+        u_queue.demand_pick_onehot : '0;
+    report_entries = report_issue | report_response | report_probe | report_demanded;
+    report_apart = ((report_issue & (report_response | report_probe | report_demanded)) |
+                    (report_response & (report_probe | report_demanded)) |
+                    (report_probe & report_demanded)) == '0;
+    live_bound = (entry_live & ~report_entries) | u_queue.allocate_onehot;
+  end
+
+  // the same in numbers: the live entries of the next cycle and the lanes of this one
+  logic [2:0] report_lanes;
+  logic [LIVE_W-1:0] bound_count;
+  logic [LIVE_W-1:0] live_limit_q;
+
+  always_comb begin
+    bound_count = '0;
+    for (int index = 0; index < QUEUE_ENTRIES; index++) begin
+      bound_count += LIVE_W'(live_bound[index]);
+    end
+  end
+
+  assign report_lanes = 3'(u_queue.u_verdicts.report_valid[LANE_ISSUE]) +
+      3'(u_queue.u_verdicts.report_valid[LANE_RESPONSE]) +
+      3'(u_queue.u_verdicts.report_valid[LANE_PROBE]) +
+      3'(u_queue.u_verdicts.report_valid[LANE_DEMANDED]);
+
+  always_ff @(posedge clk) begin
+    live_bound_q <= live_bound;
+    live_limit_q <= bound_count;
+  end
 
   logic [GROUPS:1] group_holds;
 
@@ -317,7 +375,8 @@ module cpf_formal_prefetch_queue
          (u_queue.port_ctx_q == u_queue.control_ctx_q &&
           u_queue.port_priv_q == u_queue.control_priv_q &&
           entry_translated[u_queue.port_index_q] && u_queue.presented_q[u_queue.port_index_q])) &&
-        !presented_stray && !recheck_stray && (!regs_queue_cfg_changed || !u_queue.u_port.port_valid_q);
+        !presented_stray && !recheck_stray &&
+        (!regs_queue_cfg_changed || !u_queue.u_port.port_valid_q);
     group_holds[GROUP_ISSUE] = (!issue || (issue_enabled && issue_inside)) &&
         (!(issue && issue_ppn == watched_ppn) || watched_hit_q) &&
         (!u_queue.u_port.port_valid_q ||
@@ -341,21 +400,61 @@ module cpf_formal_prefetch_queue
     group_holds[GROUP_AGE] = !age_cycle;
     group_holds[GROUP_REPORT] = !u_queue.verdict_overflow &&
         (u_queue.u_verdicts.u_verdict_fifo.count_q + live_count <= QUEUE_ENTRIES + 1);
+    group_holds[GROUP_LEAVE] = ((entry_live & ~live_bound_q) == '0) && report_apart &&
+        ((report_entries & ~entry_live) == '0);
+    group_holds[GROUP_COUNT] = live_count <= live_limit_q;
+    group_holds[GROUP_LANES] = LIVE_W'(report_lanes) <= live_count;
+    group_holds[GROUP_SUM] = bound_count + LIVE_W'(report_lanes) <=
+        live_count + LIVE_W'(u_queue.insert_allocate);
   end
 
-  // Every group is asserted in its own task, with the other groups assumed in the cycles before
-  // only. A first failure of any group would then be found by that group's task, so the tasks
-  // together prove every group. The per-entry groups are asserted at the free picks. No other
-  // group needs the report group, which is left out of the history so that it stands alone.
+  // Every group is asserted in its own task and assumed in the cycles before. The verdict tasks
+  // also assume groups of their own cycle, in the order leave, then count, lanes and sum, then
+  // report, which has no loop. In the first cycle in which any group fails, the first failing
+  // group in that order fails in its own task, so the tasks together prove every group. A task
+  // may assume fewer groups than all, which keeps the argument.
   logic checked;
   logic past_holds_q = 1'b1;
   logic [GROUPS:1] history_groups;
 
   assign checked = rst_n && started_q;
 
+  // the entry the port would load, read through the port's own view of it
+  logic present_outside;
+  logic present_unseen;
+
+  always_comb begin
+    present_outside = entry_translated[u_queue.present_index] &&
+        !u_queue.recheck_q[u_queue.present_index] && !regs_queue_cfg_changed &&
+        !line_allowed(regs_all_cfg, u_queue.u_port.present_entry.line,
+                      u_queue.u_port.present_entry.requester);
+    present_unseen = entry_translated[u_queue.present_index] &&
+        u_queue.u_port.present_entry.line[PLINE_W-1:PAGE_LINE_W] == watched_ppn && !watched_hit_q;
+  end
+
+  // The verdict groups are assumed by the verdict tasks only, which count entries and verdicts
+  // and leave out the line, window and issue groups. The issue task assumes the entry group at
+  // the presented entry only, because with the window compares of every entry assumed the solver
+  // did not relate them to the compare of the selected line within 15 minutes.
+  localparam bit VERDICT_TASK = GROUP inside {GROUP_REPORT, GROUP_LEAVE, GROUP_COUNT, GROUP_LANES,
+                                              GROUP_SUM};
+
   always_comb begin
     history_groups = group_holds;
     history_groups[GROUP_REPORT] = 1'b1;
+    if (VERDICT_TASK) begin
+      history_groups[GROUP_ISSUE] = 1'b1;
+      history_groups[GROUP_LINES] = 1'b1;
+      history_groups[GROUP_ENTRY] = 1'b1;
+    end else begin
+      history_groups[GROUP_LEAVE] = 1'b1;
+      history_groups[GROUP_COUNT] = 1'b1;
+      history_groups[GROUP_LANES] = 1'b1;
+      history_groups[GROUP_SUM]   = 1'b1;
+    end
+    if (GROUP == GROUP_ISSUE) begin
+      history_groups[GROUP_ENTRY] = !present_outside && !present_unseen;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -364,6 +463,13 @@ module cpf_formal_prefetch_queue
 
   always_comb begin
     past_holds_m : assume (past_holds_q);
+    if (VERDICT_TASK && GROUP != GROUP_LEAVE && checked) begin
+      leave_now_m : assume (group_holds[GROUP_LEAVE]);
+    end
+    if (GROUP == GROUP_REPORT && checked) begin
+      count_now_m : assume (group_holds[GROUP_COUNT]);
+      lanes_now_m : assume (group_holds[GROUP_LANES]);
+    end
     if (checked) begin
       if (GROUP == 0 || GROUP == GROUP_PORT) begin
         port_a : assert (group_holds[GROUP_PORT]);
@@ -384,7 +490,19 @@ module cpf_formal_prefetch_queue
         report_a : assert (group_holds[GROUP_REPORT]);
       end
       if (GROUP == 0 || GROUP == GROUP_ENTRY) begin
-        entry_a : assert (!entry_outside[entry_pick] && !entry_unseen[entry_pick]);
+        entry_a : assert (group_holds[GROUP_ENTRY]);
+      end
+      if (GROUP == 0 || GROUP == GROUP_LEAVE) begin
+        leave_a : assert (group_holds[GROUP_LEAVE]);
+      end
+      if (GROUP == 0 || GROUP == GROUP_COUNT) begin
+        count_a : assert (group_holds[GROUP_COUNT]);
+      end
+      if (GROUP == 0 || GROUP == GROUP_LANES) begin
+        lanes_a : assert (group_holds[GROUP_LANES]);
+      end
+      if (GROUP == 0 || GROUP == GROUP_SUM) begin
+        sum_a : assert (group_holds[GROUP_SUM]);
       end
     end
   end

@@ -5,15 +5,19 @@ FORMAL_JOBS ?= 4
 
 # name:file[:task], in rough order of run time so the long ones start first
 FORMAL_PROOFS := \
-  detector_fifo_lanes:cpf_detector_fifo.sby:lanes \
-  prefetch_queue_report:cpf_prefetch_queue.sby:report \
-  prefetch_queue_issue:cpf_prefetch_queue.sby:issue \
-  prefetch_queue_entry:cpf_prefetch_queue.sby:entry \
-  prefetch_queue_lines:cpf_prefetch_queue.sby:lines \
-  prefetch_queue_port:cpf_prefetch_queue.sby:port \
-  prefetch_queue_probe:cpf_prefetch_queue.sby:probe \
-  prefetch_queue_age:cpf_prefetch_queue.sby:age \
   chain_executor:cpf_chain_executor.sby \
+  detector_fifo_lanes:cpf_detector_fifo.sby:lanes \
+  prefetch_queue_entry:cpf_prefetch_queue.sby:entry \
+  prefetch_queue_sum:cpf_prefetch_queue.sby:sum \
+  prefetch_queue_issue:cpf_prefetch_queue.sby:issue \
+  prefetch_queue_lines:cpf_prefetch_queue.sby:lines \
+  prefetch_queue_probe:cpf_prefetch_queue.sby:probe \
+  prefetch_queue_leave:cpf_prefetch_queue.sby:leave \
+  prefetch_queue_port:cpf_prefetch_queue.sby:port \
+  prefetch_queue_report:cpf_prefetch_queue.sby:report \
+  prefetch_queue_count:cpf_prefetch_queue.sby:count \
+  prefetch_queue_age:cpf_prefetch_queue.sby:age \
+  prefetch_queue_lanes:cpf_prefetch_queue.sby:lanes \
   corr_detector:cpf_corr_detector.sby \
   executor_start_queue:cpf_executor_start_queue.sby \
   pf_tracker:cpf_pf_tracker.sby \

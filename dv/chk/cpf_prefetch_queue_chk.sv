@@ -76,7 +76,8 @@ module cpf_prefetch_queue_chk
     input logic [1:0] slot_head_q,
     input logic [1:0] slot_tail_q,
     input logic [QUEUE_ENTRIES-1:0][QUEUE_ENTRIES-1:0] age_older_q,
-    input logic [$clog2(QUEUE_ENTRIES+2)-1:0] verdict_count_q
+    input logic [$clog2(QUEUE_ENTRIES+2)-1:0] verdict_count_q,
+    input logic [3:0] report_valid
 );
 
   localparam logic [1:0] STATE_FREE = 2'd0;
@@ -381,10 +382,11 @@ module cpf_prefetch_queue_chk
       slot_bad = slot_bad || (slot_held[k] && probe_valid_q && probe_live_q &&
           (slot_index_q[k] == probe_index_q));
       for (int m = k + 1; m < SLOTS; m++) begin
-        slot_bad = slot_bad || (slot_held[k] && slot_held[m] && (slot_index_q[k] == slot_index_q[m]));
+        slot_bad = slot_bad ||
+            (slot_held[k] && slot_held[m] && (slot_index_q[k] == slot_index_q[m]));
       end
     end
-    entry_bad = 1'b0;
+    entry_bad   = 1'b0;
     page_unseen = port_valid_q && !hit_page.exists(queue_l1_req_s12.pline[PLINE_W-1:PAGE_LINE_W]);
     for (int i = 0; i < QUEUE_ENTRIES; i++) begin
       entry_bad = entry_bad || (presented_q[i] &&
@@ -392,16 +394,17 @@ module cpf_prefetch_queue_chk
       entry_bad = entry_bad || (recheck_q[i] && !(entry_translated[i] && !presented_q[i]));
       entry_bad = entry_bad || (entry_translated[i] && !recheck_q[i] && !regs_queue_cfg_changed &&
           !line_allowed(regs_all_cfg, entry_line[i], entry_requester[i]));
-      page_unseen = page_unseen || (entry_translated[i] &&
-          !hit_page.exists(entry_line[i][PLINE_W-1:PAGE_LINE_W]));
+      page_unseen = page_unseen ||
+          (entry_translated[i] && !hit_page.exists(entry_line[i][PLINE_W-1:PAGE_LINE_W]));
     end
   end
 
   age_order_a :
   assert property (@(posedge clk) disable iff (!rst_n) !age_cycle);
   report_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   int'(verdict_count_q) + $countones(entry_live) <= QUEUE_ENTRIES + 1);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(verdict_count_q) + $countones(
+      entry_live
+  ) <= QUEUE_ENTRIES + 1);
   slot_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    int'(probe_outstanding) + int'(probe_valid_q) <= SLOTS);
@@ -423,15 +426,75 @@ module cpf_prefetch_queue_chk
                        (port_priv_q == control_priv_q) && entry_translated[port_index_q] &&
                        presented_q[port_index_q]);
   port_allowed_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   port_valid_q |-> line_allowed(regs_all_cfg, queue_l1_req_s12.pline,
-                                                 queue_l1_req_s12.requester));
+  assert property (@(posedge clk) disable iff (!rst_n) port_valid_q |-> line_allowed(
+      regs_all_cfg, queue_l1_req_s12.pline, queue_l1_req_s12.requester
+  ));
   port_empty_changed_a :
   assert property (@(posedge clk) disable iff (!rst_n) regs_queue_cfg_changed |-> !port_valid_q);
   entry_state_a :
   assert property (@(posedge clk) disable iff (!rst_n) !entry_bad);
   page_seen_a :
   assert property (@(posedge clk) disable iff (!rst_n) !page_unseen);
+
+  // entries that push a verdict, and the live set they leave for the next cycle
+  localparam int unsigned LANE_ISSUE = 0;
+  localparam int unsigned LANE_RESPONSE = 1;
+  localparam int unsigned LANE_PROBE = 2;
+  localparam int unsigned LANE_DEMANDED = 3;
+
+  logic [QUEUE_ENTRIES-1:0] report_issue;
+  logic [QUEUE_ENTRIES-1:0] report_response;
+  logic [QUEUE_ENTRIES-1:0] report_probe;
+  logic [QUEUE_ENTRIES-1:0] report_demanded;
+  logic [QUEUE_ENTRIES-1:0] report_entries;
+  logic report_overlap;
+  logic [QUEUE_ENTRIES-1:0] live_bound;
+
+  always_comb begin
+    report_issue = '0;
+    report_issue[port_index_q] = report_valid[LANE_ISSUE];
+    report_response = '0;
+    report_response[response_index] = report_valid[LANE_RESPONSE];
+    report_probe = '0;
+    report_probe[check_index] = report_valid[LANE_PROBE];
+    report_demanded = report_valid[LANE_DEMANDED] ? demand_drop_onehot : '0;
+    report_entries = report_issue | report_response | report_probe | report_demanded;
+    report_overlap = ((report_issue & (report_response | report_probe | report_demanded)) |
+                      (report_response & (report_probe | report_demanded)) |
+                      (report_probe & report_demanded)) != '0;
+    live_bound = (entry_live & ~report_entries) | allocate_onehot;
+  end
+
+  report_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_overlap);
+  report_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (report_entries & ~entry_live) == '0);
+  report_leave_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (entry_live & ~$past(
+      live_bound
+  )) == '0);
+
+  // the same in numbers
+  int report_lanes;
+  int bound_count;
+
+  always_comb begin
+    report_lanes = $countones(report_valid);
+    bound_count  = $countones(live_bound);
+  end
+
+  report_lanes_a :
+  assert property (@(posedge clk) disable iff (!rst_n) report_lanes <= $countones(entry_live));
+  report_sum_a :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_count + report_lanes <= $countones(
+      entry_live
+  ) + int'(insert_allocate));
+  report_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> $countones(
+      entry_live
+  ) <= $past(
+      bound_count
+  ));
 
 endmodule
 
@@ -610,5 +673,6 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .slot_head_q(u_probe.slot_head_q),
     .slot_tail_q(u_probe.slot_tail_q),
     .age_older_q(u_age.older_q),
-    .verdict_count_q(u_verdicts.u_verdict_fifo.count_q)
+    .verdict_count_q(u_verdicts.u_verdict_fifo.count_q),
+    .report_valid(u_verdicts.report_valid[3:0])
 );
