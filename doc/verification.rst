@@ -746,10 +746,10 @@ The harnesses assume the following of the neighbouring units:
      - depth 8 with 4 write and 2 read lanes; depth 16 with 8 and 4 (the block uses 64 with 8 and 4)
      - smtbmc bitwuzla
      - proved
-   * - prefetch_queue_port, _issue, _probe, _lines, _age, _report, _entry
+   * - prefetch_queue_port, _issue, _probe, _lines, _age, _entry, _leave, _sum, _count, _lanes, _report
      - ``cpf_prefetch_queue``
      - valid held with a stable payload until ready, cancel only with valid and held until the handshake, probe held with a stable payload, at most four probes outstanding, an issued request is enabled and inside an enabled window under the current setting, an issued physical page came from a DTLB hit, translated entries hold distinct physical lines, the verdict FIFO never overflows
-     - 16 entries, line filter and demand match results cut
+     - 16 entries, filter and match results cut (below)
      - smtbmc bitwuzla
      - proved (k-induction, depth 1)
    * - commit_ingest
@@ -797,35 +797,77 @@ The induction closes only with four invariants beside the ledger: the state regi
 Without them the induction did not decide at depths 1 to 4 (yices and bitwuzla, stopped after 2 to 15 minutes), nor did PDR within 17 minutes, since an induction trace may start from a context that is loaded while busy or from a pointer past the last requester.
 The ledger holds for one trigger only, which a simulation cannot isolate, so its twin in the executor checker is the per-path budget conservation.
 The four invariants are asserted in simulation too, by the executor, context and start-queue checkers.
+The whole-executor proof is the longest of ``make formal`` (383 s in the last run, against a limit of 540 s for each proof).
 
 The prefetch queue proof is unbounded, so it covers a full queue of 16 entries and a full verdict FIFO.
-With every invariant in one induction, bitwuzla at depths 1 and 2 was stopped undecided after 10 to 15 minutes, so its properties and the invariants that close the induction are split into seven groups, each proved by its own task.
-Every task asserts its own group and assumes that every group held in all earlier cycles (``past_holds_q``).
-This is sound because the first cycle in which any group fails would be a counterexample to that group's task.
-The groups over entries are asserted at free entry indices (``entry_pick``, ``other_pick`` and ``third_pick``), which stand for every choice, while the assumed history covers every entry.
-The results of the recent-line filter, the demand filter and the demanded-line match (``recent_hit``, ``demand_hit`` and ``u_demanded.match_s2``) are cut to free values, which can only add behaviour.
+With every invariant in one induction, bitwuzla at depths 1 and 2 was stopped undecided after 10 to 15 minutes, so the properties and the invariants that close the induction are split into eleven groups.
+Each group is proved by k-induction at depth 1 in its own task, which asserts the group and assumes that every group held in all earlier cycles (``past_holds_q``).
+The five tasks of the verdict FIFO bound (``leave``, ``sum``, ``count``, ``lanes`` and ``report``, the verdict tasks below) also assume groups of their own cycle.
+``count``, ``lanes`` and ``sum`` assume ``leave``, and ``report`` assumes ``leave``, ``count`` and ``lanes``.
+These assumptions form no loop, because ``leave`` assumes no group of its own cycle.
+The split is sound because, in the first cycle in which any group fails, the first failing group in the order leave, then count, lanes and sum, then report, then the others, fails in its own task.
+A task may assume fewer groups than all, which keeps this argument.
+The verdict tasks leave out the issue, lines and entry groups, the other tasks leave out the verdict groups, and no task takes the report group from the history.
+The issue task assumes the entry group only for the entry the port would load, read through the port's own view of it (``u_port.present_entry``), because with the window compares of every entry assumed it did not decide within 15 minutes.
+The lines and age groups are asserted at free entry indices (``entry_pick``, ``other_pick`` and ``third_pick``), which stand for every choice, while the assumed history covers every entry.
+
+The verdict FIFO bound needs the number of live entries in two cycles.
+Proved as one group (``report``), it did not decide.
+Bitwuzla was stopped after 15 minutes, and yices and bitwuzla with the history and cuts of the verdict tasks after 10 to 13 minutes, so the count is carried through four smaller groups.
+``leave`` shows that the entries that push a verdict are live and distinct, and that the live entries of a cycle are among those of the cycle before, less the entries that pushed and with the allocated one added (``live_bound_q``).
+``sum`` bounds the size of that set by the live count less the verdict lanes plus the allocation, ``count`` bounds the live count by the size registered in the cycle before (``live_limit_q``), and ``lanes`` bounds the verdict lanes by the live count.
+``report`` then needs only these numbers and the FIFO's own count.
+
+Every task cuts the results of the recent-line filter, the demand filter and the demanded-line match (``recent_hit``, ``demand_hit`` and ``u_demanded.match_s2``) to free values.
+These results only decide whether an entry is dropped, marked track-only or held as demanded, and a free value allows every such outcome, so each cut adds behaviour and assumes nothing of the filters.
+The lines property rests on the duplicate check at the DTLB response against the translated entries, the tracker allocation in flight and the tracker's answer, and none of these is cut (the tracker's answer is a free input).
+The property proved is therefore still that two translated entries never hold one physical line, whatever the filters decide.
+The verdict tasks also cut the insertion's line and hash matches (``u_insert.line_match``, ``u_insert.hash_match``), the duplicate matches at the response (``u_response.response_line_match``, ``u_response.alloc_line_match``) and the enable and window results of the response and the recheck (``u_response.response_enabled``, ``u_response.response_inside``, ``recheck_enabled``, ``recheck_inside``).
+A free value again allows every outcome of each check, and these groups count entries and verdicts without reading lines or windows.
+The lines, issue and entry tasks, whose properties are about lines and windows, make none of these cuts.
 
 .. list-table::
    :header-rows: 1
 
    * - task
      - properties and invariants
+     - time (s)
    * - port
      - the request port properties, a request that is not cancelled belongs to a translated and presented entry under the registered context and privilege, an entry is presented only for the port's own request, a recheck flag is held only by a translated entry that is not presented, and the port is empty in the cycle a new setting first applies
+     - 59
    * - issue
      - an issued request is enabled and inside a window and its page came from a DTLB hit, and so is every presented request
+     - 88
    * - probe
      - the probe handshake and limit, the slot count plus a waiting probe is at most four and equals the outstanding probes, the slot tail is the head plus the count, a probe in its first cycle is valid, the entry of the waiting probe and of every live slot between head and tail is probing, no two of them name one entry, and a filter drop takes a probing entry
+     - 58
    * - lines
      - two translated entries never hold one physical line
+     - 85
    * - age
      - the age matrix has no 3-cycle, so every selection picks exactly one entry
-   * - report
-     - the verdict FIFO never overflows, and its count plus the live entries is at most 17
+     - 52
    * - entry
      - a translated entry without a recheck flag is enabled and inside a window under the current setting, except in the cycle the setting changes, and its page came from a DTLB hit
+     - 252
+   * - leave
+     - every entry that pushes a verdict is live, no two verdict lanes name one entry, and the live entries are among those of the cycle before less the entries that pushed, plus the allocated one
+     - 90
+   * - sum
+     - that set holds at most the live entries less the verdict lanes plus the allocation
+     - 147
+   * - count
+     - the live entries are at most the size of that set in the cycle before
+     - 40
+   * - lanes
+     - the verdict lanes are at most the live entries
+     - 40
+   * - report
+     - the verdict FIFO never overflows, and its count plus the live entries is at most 17
+     - 45
 
-The invariants read the following signals of the queue, which the queue checker binds as well: ``state_q``, ``presented_q``, ``recheck_q``, the line, requester, probation and track-only fields of ``entry_q``, ``port_valid_q``, ``port_cancel_q``, ``port_index_q``, ``port_ctx_q``, ``port_priv_q``, ``control_ctx_q``, ``control_priv_q``, ``check_drop``, ``check_index``, ``verdict_overflow``, the probe and slot registers of ``u_probe``, ``u_age.older_q`` and ``u_verdict_fifo.count_q``.
+The times are the wall-clock times of each task in the last ``make formal`` run (three jobs, 821 s in all, on a machine shared with other jobs).
+The invariants read the following signals of the queue, which the queue checker binds as well: ``state_q``, ``presented_q``, ``recheck_q``, the line, requester, probation and track-only fields of ``entry_q``, ``u_port.port_valid_q``, ``u_port.port_cancel_q``, ``port_index_q``, ``port_ctx_q``, ``port_priv_q``, ``control_ctx_q``, ``control_priv_q``, ``check_drop``, ``check_index``, ``response_index``, ``allocate_onehot``, ``verdict_overflow``, the probe and slot registers of ``u_probe``, ``u_age.older_q``, ``u_verdicts.report_valid`` and ``u_verdicts.u_verdict_fifo.count_q``.
 The queue checker asserts every invariant in simulation, and it checks the DTLB-hit invariants against the set of every physical page that a DTLB hit has returned, where the proof follows one free watched page.
 
 The sample table proof covers the selection's progress bound.

@@ -310,7 +310,6 @@ module cpf_formal_prefetch_queue
         older(u_queue.u_age.older_q, third_pick, entry_pick);
   end
 
-  // properties and the invariants that close their induction, in groups
   // entries that push a verdict this cycle, and the live set they leave for the next
   localparam int unsigned LANE_ISSUE = 0;
   localparam int unsigned LANE_RESPONSE = 1;
@@ -364,6 +363,7 @@ module cpf_formal_prefetch_queue
     live_limit_q <= bound_count;
   end
 
+  // properties and the invariants that close their induction, in groups
   logic [GROUPS:1] group_holds;
 
   always_comb begin
