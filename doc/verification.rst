@@ -83,9 +83,9 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
    * - context
      - the request ASID, and the ASID and privilege of the probe that translated it, must be current, allowing the four-edge settle of a context event
    * - flush and context events
-     - a request presented before an event took effect must carry cancel when it is accepted later
+     - a request presented before an event took effect must carry cancel when it is accepted later, where the event is a flush record or a context or privilege at the end of the commit cycle that differs from the one at its start
    * - DTLB
-     - every issued line must come from a hit with its page, taken in probe order, at most four probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
+     - every issued line must come from a hit with its page under its own ASID and a current context, at most four probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
    * - duplicates
      - a line issued after another entry of the same line was translated means the queue held the line twice
    * - APB master
@@ -94,6 +94,10 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
      - valid lanes are packed from lane 0
    * - requester IDs
      - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6
+
+Entries translate in probe order but can issue out of it, because an entry that waits for a recheck after a held write lets younger entries pass, and a dropped entry leaves its hit behind.
+The monitor therefore takes the newest hit of the page under the request's ASID and a current context as the request's own.
+That hit is never older than the true one, so the duplicate check can miss a duplicate but never reports a false one.
 
 The commit port has no ready signal, so there is nothing to check there for back-pressure, and the monitor only records the context it carries.
 Poison, the Sv48 canonical form and the virtual address of a request cannot be seen at the request port, so those rules are checked by the tests that create the case.
@@ -133,13 +137,71 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_TLB_MISS``, ``EV_TLB_FAULT``
      - the counter exceeds the miss or fault responses, or trails them by more than the responses that met a discard event
    * - ``EV_TREE_RECORDED``
-     - the block recorded more trees than the model
+     - the counter is below the trees that the model is sure of, or above the trees that it recorded
+   * - ``EV_TRIGGER_BUSY``
+     - the counter is below the triggers that are surely busy, or above those plus every trigger that may have found the detector busy and every extractor job that may have found both line buffers holding unfinished jobs
    * - ``EV_LATE_HELD``
-     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15
+     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
+   * - ``EV_HOP_ISSUED``
+     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation
    * - capacity
      - predictions that were neither issued nor explained by a check exceed 13 for each ``EV_START_FULL``, ``EV_TRACKER_FULL`` and ``EV_QUEUE_FULL`` plus 32 for each ``EV_ENGINE_FULL``
 
 The other counters are printed beside the model's counts for information, because their values depend on the timing of the FIFOs and buffers.
+Each compared counter is printed with the range that the model allows.
+
+A tree is sure when its root follows the idle bound of the tree before it (Chios-PF interface specification, Detection), lies outside the four cycles after an abort and the settle of an epoch, and the detector FIFO cannot have dropped one of its records.
+The idle bound counts a started group of four records ahead of the closing record as a whole cycle, and a trigger sampled at the bound itself may still find the detector busy.
+A trigger is surely busy when it arrives inside a sure tree, or in a later lane of a cycle whose earlier lane surely triggered, with a use count that is surely nonzero.
+
+The scoreboard also prints how many correlation requests and drops the model predicted exactly and how many it only allowed.
+A request is exact when it matches the only prediction allowed for its line, made from a candidate that the model is sure the block made.
+A drop is exact when the model is sure of the candidate and of its reason: a discard by a flush or context event, a sure late verdict, a probation, DTLB or window drop whose response the model resolved, or a disabled engine, context, Sv48 or first-page check at insertion.
+Capacity, duplicate and throttling drops are explained only by their counters, so they are never exact.
+
+.. list-table:: Exact and allowed predictions of the replays
+   :header-rows: 1
+
+   * - kernel
+     - correlation requests exact
+     - correlation requests allowed
+     - correlation drops exact
+     - correlation drops allowed
+   * - bfs
+     - 0
+     - 0
+     - 0
+     - 41,044
+   * - cond_gather
+     - 0
+     - 20,898
+     - 0
+     - 28,113
+   * - csr_spmv
+     - 0
+     - 7,528
+     - 0
+     - 24,963
+   * - hash_chain
+     - 0
+     - 611
+     - 0
+     - 113,372
+   * - linked_list
+     - 0
+     - 0
+     - 0
+     - 83,024
+   * - ptr_array
+     - 0
+     - 1,072
+     - 0
+     - 121,553
+
+The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) and count the whole replay, warm-up included.
+Every kernel roots a tree in each iteration of its loop, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree.
+The model is therefore sure of at most one tree in each replay (the first), and every entry that an uncertain tree writes is uncertain too.
+The pinned-timing tests below give the model single values by rooting each tree past the idle bound of the one before.
 
 Parameter sweep
 ---------------
@@ -364,6 +426,81 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
      - fewer than one request per 1,000 instructions after the first 50,000
      - Correlation table
 
+Random test
+-----------
+
+The random test (``+TEST=random``, file ``dv/tb/cpf_tb_directed_random.svh``) runs in the directed testbench and is checked by the same port monitor, reference model and bound checkers.
+Every choice is drawn from the xorshift generator of ``dv/tb/cpf_tb_rng.svh``, seeded by ``+SEED=<n>``, so a seed always gives the same run.
+``make test`` runs the 16 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
+``RANDOM_ARGS`` passes weights to both, ahead of ``RANDOM_LIST_ARGS``, so its plusargs win.
+
+Each seed builds two to four loop kernels at their own PCs and data regions and commits short runs of them in random order, so their loads stay hot and the tables train.
+A stride kernel and a gather through ``mul`` build no chain, so when a seed draws only those, its first kernel is drawn again from the gather, pointer and list kinds without an unsupported operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - loop
+   * - gather
+     - root load of any width and sign, a shift by an immediate or by a register (W form or not) or an unsupported ``mul``, an ``add`` (sometimes ``addw``) of the base, target load of any width and sign, pointer step by a random stride
+   * - pointer
+     - load from an array of pointers, then one to four dependent loads at random offsets, the last of any width and sign
+   * - list
+     - self-feeding ``ld a0,off(a0)`` over a shuffled list, sometimes with a value load before it
+   * - stride
+     - load of any width and sign by a random positive or negative stride, sometimes with an ``addiw`` of the value
+
+A kernel can run at two PCs that share every cPC (bits 2 and 12 flipped) and differ in PC tag.
+Noise records are mixed in: ``mul``, stores, floating-point loads, branches, no-ops and shifts with a non-RV64 immediate pattern.
+Every load and store gives a demand access, a filled miss gives a demand beat (merged with a prefetch's requester when the line was prefetched), and a prefetched line that is hit gives ``DEMAND_PREFETCH_HIT`` and a used event.
+Filled misses and issued L1 requests get their beats, of all sources, at random delays, so fills come out of request order, and an issued L2 request can get a used or unused L2 event.
+The other ports change at random: request ready, DTLB ready and response delay, DTLB misses and faults (status 3 included), poisoned beats, DRAM pressure, used and unused feedback at both levels, and APB writes of ``CTRL``, ``THETA``, ``EPOCH``, ``EXTRACT``, ``CONF``, ``ARBITER``, ``BASELINE`` and the windows.
+Three in four DTLB status changes hit the page of the latest probe and the others a random kernel page, and all of them are cleared together at the same rate.
+Flushes, traps, context switches over ten ASIDs (more than the ASID map holds) and privilege changes without an event record land at whatever lane the commit queue gives them, and the lanes a cycle change every run.
+The block is reset in mid-traffic, and a commit record, a demand access, a fill beat and a feedback event are sampled at the first edge after the reset while an APB read set up in reset completes.
+``TRACKER`` and ``COUNTER_CLEAR`` are not written, because a lowered ``tracker_age`` trips the tracker checker and a clear is only defined while the block is idle.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - meaning
+   * - ``RANDOM_INSNS``
+     - 150000
+     - committed instructions of the run
+   * - ``W_FLUSH``, ``W_TRAP``, ``W_SWITCH``, ``W_PRIV``
+     - 8, 5, 5, 4
+     - events per 10,000 records
+   * - ``W_NOISE``
+     - 1500
+     - noise records per 10,000 records
+   * - ``W_APB``, ``W_RESET``
+     - 40, 5
+     - register writes and resets per 1,000 kernel runs
+   * - ``W_UNSUPPORTED``, ``W_ALIAS``
+     - 2000, 2500
+     - kernels per 10,000 with an unsupported operation, and with an aliasing second PC
+   * - ``W_TLB_MISS``, ``W_TLB_FAULT``
+     - 30, 30
+     - page status changes per 10,000 kernel runs
+   * - ``W_TLB_READY``, ``W_PRESSURE``, ``W_FEEDBACK``
+     - 200, 50, 300
+     - changes of DTLB ready and delay, of DRAM pressure, and random feedback events per 10,000 cycles (``W_FEEDBACK`` also gives the L2 events of ten times as many per 10,000 L2 requests)
+   * - ``P_MISS``, ``P_FILL``, ``P_POISON``, ``P_READY``
+     - 40, 90, 3, 70
+     - percent of accesses that miss, of misses and requests that are filled, of beats that are poisoned, and the starting request ready rate
+   * - ``RANDOM_TRACE``
+     - off
+     - prints every context change, probe, response, request, fill, demand access and register write
+
+At the end the test lets the block go idle, reads the counters and prints one ``random measured seed <n>`` line with its instructions, issued and cancelled requests, chain starts, resets, register writes and events, and one with every nonzero counter summed over its resets (the counters read before a reset are read with traffic running).
+A seed fails when it issues no request or starts no chain, besides the checks of every test.
+``+RANDOM_TRACE`` with a short ``RANDOM_INSNS`` is the usual way to study a failing seed, because a seed gives the same run up to the instruction count at which it is cut.
+
+A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
+
 Cover points
 ------------
 
@@ -394,6 +531,13 @@ Each cover point is reached by the test named beside it.
      - ``dr7_merged_target``
    * - APB access in progress at reset release
      - ``reset_alone``
+   * - flush, trap, context switch and privilege change, each with every chain context idle, with a start queued, with a context in EXEC1 and with one in EXEC2 (``cover_<event>_chain_<state>``)
+     - random seeds
+   * - drop by requester (``cover_<reason>_<requester>``): ``EV_THROTTLED`` and ``EV_DISABLED`` at the arbiter for all six requesters, ``EV_CONTEXT`` and ``EV_QUEUE_FULL`` for all six, ``EV_NONCANONICAL`` and ``EV_FIRST_PAGE`` for the three correlation requesters, ``EV_PAGE_CROSS`` for the three baseline engines
+     - random seeds
+
+The counters carry no requester, so a drop is put on a requester only when every candidate offered to the arbiter or inserted in the queue in the four cycles before it came from that requester.
+The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
 
 Design review findings
 ----------------------
@@ -635,6 +779,41 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
    * - ``accuracy_stride_used``
      - stride requests of one load over a window of 256 issues, with the L1 reporting the first 70 used and the others evicted unused
      - the stride class is MID: demoted to L2 at pressure 2, at L1 at pressure 0
+
+Pinned-timing tests
+-------------------
+
+These tests drive the block so that the reference model has a single allowed value where it otherwise accepts a range.
+Each tree root follows the idle bound of the tree before it, so the model knows every tree and every entry it writes.
+The list tests commit one list load a round as the root with five more list loads in its 128-record window, and the gather tests commit one loop iteration a window, twelve windows in all, each followed by 100 quiet cycles.
+Every test checks its counters against values computed from the stimulus.
+All but ``tree_close_edges`` then require the model's range of each counter they name, and in the three gather tests of every compared counter, to be that single value.
+The gather tests also require the model to have predicted every correlation request and drop exactly, with none only allowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``trigger_busy``
+     - ``use_count`` 3, four list rounds with the five inner loads 21 records apart
+     - ``EV_TRIGGER_BUSY`` 10 and ``EV_TREE_RECORDED`` 3, no busy count in the fourth round or after the root that spends the last use
+   * - ``tree_close_edges``
+     - ``use_count`` 15, two list rounds whose windows end on a nop and a third whose window ends on a load of another PC, then a demand beat of a recorded producer
+     - ``EV_EDGE_WRITTEN`` 5 a tree and ``EV_TREE_RECORDED`` 3, the first node requested
+   * - ``trigger_spent``
+     - ``use_count`` 1, one list round with the five inner loads 4 records apart, one commit cycle each
+     - ``EV_TRIGGER_BUSY`` 0 and ``EV_TREE_RECORDED`` 1
+   * - ``pinned_late_drop``
+     - a demand access of the target line, then the gather trigger, then a second trigger
+     - ``EV_LATE`` 1 and no request for the first, a request for the second, one exact drop and one exact request
+   * - ``pinned_demanded_cancel``
+     - ready low, a gather request presented, a demand access of its line 30 cycles later, then ready high
+     - the request presented with cancel, ``EV_LATE`` 1 and ``EV_ISSUED`` 0, one exact drop
+   * - ``pinned_tlb_fault``
+     - a gather trigger whose target page faults in the DTLB, then a second trigger
+     - ``EV_TLB_FAULT`` 1 and no request for the first, a request for the second, one exact drop and one exact request
 
 Formal proofs
 -------------
