@@ -976,7 +976,7 @@ The induction closes only with four invariants beside the ledger: the state regi
 Without them the induction did not decide at depths 1 to 4 (yices and bitwuzla, stopped after 2 to 15 minutes), nor did PDR within 17 minutes, since an induction trace may start from a context that is loaded while busy or from a pointer past the last requester.
 The ledger holds for one trigger only, which a simulation cannot isolate, so its twin in the executor checker is the per-path budget conservation.
 The four invariants are asserted in simulation too, by the executor, context and start-queue checkers.
-The whole-executor proof is the longest of ``make formal`` (383 s in the last run, against a limit of 540 s for each proof).
+The whole-executor proof is the longest of ``make formal`` (376 s in the last run, against a limit of 540 s for each proof).
 
 The prefetch queue proof is unbounded, so it covers a full queue of 16 entries and a full verdict FIFO.
 With every invariant in one induction, bitwuzla at depths 1 and 2 was stopped undecided after 10 to 15 minutes, so the properties and the invariants that close the induction are split into eleven groups.
@@ -1013,39 +1013,39 @@ The lines, issue and entry tasks, whose properties are about lines and windows, 
      - time (s)
    * - port
      - the request port properties, a request that is not cancelled belongs to a translated and presented entry under the registered context and privilege, an entry is presented only for the port's own request, a recheck flag is held only by a translated entry that is not presented, and the port is empty in the cycle a new setting first applies
-     - 59
+     - 75
    * - issue
      - an issued request is enabled and inside a window and its page came from a DTLB hit, and so is every presented request
-     - 88
+     - 130
    * - probe
      - the probe handshake and limit, the slot count plus a waiting probe is at most four and equals the outstanding probes, the slot tail is the head plus the count, a probe in its first cycle is valid, the entry of the waiting probe and of every live slot between head and tail is probing, no two of them name one entry, and a filter drop takes a probing entry
-     - 58
+     - 85
    * - lines
      - two translated entries never hold one physical line
-     - 85
+     - 110
    * - age
      - the age matrix has no 3-cycle, so every selection picks exactly one entry
-     - 52
+     - 75
    * - entry
      - a translated entry without a recheck flag is enabled and inside a window under the current setting, except in the cycle the setting changes, and its page came from a DTLB hit
-     - 252
+     - 235
    * - leave
      - every entry that pushes a verdict is live, no two verdict lanes name one entry, and the live entries are among those of the cycle before less the entries that pushed, plus the allocated one
-     - 90
+     - 106
    * - sum
      - that set holds at most the live entries less the verdict lanes plus the allocation
-     - 147
+     - 137
    * - count
      - the live entries are at most the size of that set in the cycle before
-     - 40
+     - 48
    * - lanes
      - the verdict lanes are at most the live entries
-     - 40
+     - 65
    * - report
      - the verdict FIFO never overflows, and its count plus the live entries is at most 17
-     - 45
+     - 59
 
-The times are the wall-clock times of each task in the last ``make formal`` run (three jobs, 821 s in all, on a machine shared with other jobs).
+The times are the wall-clock times of each task in the last ``make formal`` run (three jobs, 941 s in all, on a machine shared with other jobs).
 The invariants read the following signals of the queue, which the queue checker binds as well: ``state_q``, ``presented_q``, ``recheck_q``, the line, requester, probation and track-only fields of ``entry_q``, ``u_port.port_valid_q``, ``u_port.port_cancel_q``, ``port_index_q``, ``port_ctx_q``, ``port_priv_q``, ``control_ctx_q``, ``control_priv_q``, ``check_drop``, ``check_index``, ``response_index``, ``allocate_onehot``, ``verdict_overflow``, the probe and slot registers of ``u_probe``, ``u_age.older_q``, ``u_verdicts.report_valid`` and ``u_verdicts.u_verdict_fifo.count_q``.
 The queue checker asserts every invariant in simulation, and it checks the DTLB-hit invariants against the set of every physical page that a DTLB hit has returned, where the proof follows one free watched page.
 

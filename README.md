@@ -115,7 +115,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
 | unit, directed and trace tests | `make test` | 86 tests, 86 passed in the last CI run, none listed as a known issue. Of the six directed tests added since, `trigger_spent` fails, and `decode_classes` fails with the model's new bounds, both listed in Known issues. The tests ran for 416 s on eight jobs, after 258 s of coverage builds and kernel traces |
-| SymbiYosys proofs (30, see `doc/verification.rst`) | `make formal` | 30 passed, none bounded, in 821 s on three jobs, run on its own on a machine shared with other jobs (not in a CI run). The whole executor (383 s) and the 16-entry detector FIFO (380 s) are the longest proofs |
+| SymbiYosys proofs (30, see `doc/verification.rst`) | `make formal` | 30 passed, none bounded, in 941 s on three jobs, run on its own on a machine shared with other jobs (not in a CI run). The whole executor (376 s) and the 16-entry detector FIFO (348 s) are the longest proofs |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.9% of lines (1,016 of 1,038), 98.4% of branches (1,038 of 1,055), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
 | synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 433,906 cells (43,267 flops), 55,892 um2, worst setup slack -45.9 ps, total negative slack -4,077 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. The failing paths run from the DTLB response input to the queue's verdict FIFO. The run before it, on the design before the demanded-entry rule (the same design otherwise, with the chain executor's restructured path), had no negative setup slack: 430,397 cells, 43,125 flops, the smallest slack +58.7 ps into the source predictor |
 | layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_stride_stream`: 26,233 cells, setup +146.7 ps, hold +44.1 ps, 25,561 nets routed, no DRC violation. `cpf_pf_tracker`: 11,981 cells, setup +81.9 ps, hold +16.0 ps, 11,936 nets routed, no DRC violation. `cpf_spatial`: 22,430 cells, setup +238.3 ps, hold +36.2 ps, 21,787 nets routed, no DRC violation. `cpf_regs`, laid out before theta_cov's reset value changed from 128 to 32 (one constant): 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. None of these units changed in this revision otherwise. `cpf_sample_table` of this design failed: 27,089 cells, setup -0.6 ps (one endpoint), hold +38.2 ps, no DRC violation, and the check of routed nets failed because detailed routing reported 27,209 nets against the 27,196 of global routing |
@@ -185,7 +185,7 @@ Every missed target and every missing feature is listed here.
 - The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
 - `make sweep` has not been run on this revision. On the previous revision every directed test and every trace replay passed at all nine parameter sets (table above), the replays with the correlation engine off and under noise ran at the default set only, and the `CT_ENTRIES` sets change nothing in the replays because the six traces never fill an 8-entry correlation table. The reference model records more trees than the block where the detector may be busy (25,302 against 6,351 over the six replays at 4/64/16), because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
 - Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Rows 32 and 33 (out-of-range loop bounds) are proved equivalent with eqy, and two rows left the table earlier because their lines are gone.
-- Formal: the whole-executor ledger holds for one trigger only and has no simulation twin. The queue proof is split into eleven tasks, each of which assumes the other groups of properties in earlier cycles (the argument is in "Formal proofs" of the Chios-PF verification), and the filter, match and window results that a task does not need are cut to free values. The whole executor is the longest proof (383 s in the last run, against the limit of 540 s for each proof), so a machine loaded more heavily than in that run could stop it. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
+- Formal: the whole-executor ledger holds for one trigger only and has no simulation twin. The queue proof is split into eleven tasks, each of which assumes the other groups of properties in earlier cycles (the argument is in "Formal proofs" of the Chios-PF verification), and the filter, match and window results that a task does not need are cut to free values. The whole executor is the longest proof (376 s in the last run, against the limit of 540 s for each proof), so a machine loaded more heavily than in that run could stop it. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
 - The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles. The trigger of `spatial_replay` comes 32 generations after its pattern is written, outside those four cycles, so the model allows one footprint there.
 - The specification bounds the time in which the detector becomes idle after a tree closes, instead of fixing it, so a trigger inside the bound may open a tree or be counted busy. The reference model accepts both, keeping each candidate's use count as a range. A tree it opens inside the bound is uncertain, and its requests are allowed but not required, so the model checks less of the correlation path in loops whose trees follow each other. `EV_TRIGGER_BUSY` is compared against the range that these outcomes allow. `trigger_busy` and `trigger_spent` root every tree far past the bound, so the model allows a single value of `EV_TRIGGER_BUSY` and `EV_TREE_RECORDED`, and the model self-test checks the bound on both sides.
