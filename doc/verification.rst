@@ -83,9 +83,9 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
    * - context
      - the request ASID, and the ASID and privilege of the probe that translated it, must be current, allowing the four-edge settle of a context event
    * - flush and context events
-     - a request presented before an event took effect must carry cancel when it is accepted later
+     - a request presented before an event took effect must carry cancel when it is accepted later, where the event is a flush record or a context or privilege at the end of the commit cycle that differs from the one at its start
    * - DTLB
-     - every issued line must come from a hit with its page, taken in probe order, at most four probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
+     - every issued line must come from a hit with its page under its own ASID and a current context, at most four probes outstanding, a response only for an outstanding probe and never in the cycle of its probe
    * - duplicates
      - a line issued after another entry of the same line was translated means the queue held the line twice
    * - APB master
@@ -94,6 +94,10 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
      - valid lanes are packed from lane 0
    * - requester IDs
      - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6
+
+Entries translate in probe order but can issue out of it, because an entry that waits for a recheck after a held write lets younger entries pass, and a dropped entry leaves its hit behind.
+The monitor therefore takes the newest hit of the page under the request's ASID and a current context as the request's own.
+That hit is never older than the true one, so the duplicate check can miss a duplicate but never reports a false one.
 
 The commit port has no ready signal, so there is nothing to check there for back-pressure, and the monitor only records the context it carries.
 Poison, the Sv48 canonical form and the virtual address of a request cannot be seen at the request port, so those rules are checked by the tests that create the case.
@@ -133,18 +137,77 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_TLB_MISS``, ``EV_TLB_FAULT``
      - the counter exceeds the miss or fault responses, or trails them by more than the responses that met a discard event
    * - ``EV_TREE_RECORDED``
-     - the block recorded more trees than the model
+     - the counter is below the trees that the model is sure of, or above the trees that it recorded
+   * - ``EV_TRIGGER_BUSY``
+     - the counter is below the triggers that are surely busy, or above those plus every trigger that may have found the detector busy and every extractor job that may have found both line buffers holding unfinished jobs
    * - ``EV_LATE_HELD``
-     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15
+     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
+   * - ``EV_HOP_ISSUED``
+     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation
    * - capacity
      - predictions that were neither issued nor explained by a check exceed 13 for each ``EV_START_FULL``, ``EV_TRACKER_FULL`` and ``EV_QUEUE_FULL`` plus 32 for each ``EV_ENGINE_FULL``
 
 The other counters are printed beside the model's counts for information, because their values depend on the timing of the FIFOs and buffers.
+Each compared counter is printed with the range that the model allows.
+
+A tree is sure when its root follows the idle bound of the tree before it (Chios-PF interface specification, Detection), lies outside the four cycles after an abort and the settle of an epoch, and the detector FIFO cannot have dropped one of its records.
+The idle bound counts a started group of four records ahead of the closing record as a whole cycle, and a trigger sampled at the bound itself may still find the detector busy.
+A trigger is surely busy when it arrives inside a sure tree, or in a later lane of a cycle whose earlier lane surely triggered, with a use count that is surely nonzero.
+A load in the root's cycle or in the two commit cycles after it sees the use count from before the root's decrement, so the loads that follow a root that spent the last use are surely busy after a sure root and possibly busy after a root that the model only allows.
+
+The scoreboard also prints how many correlation requests and drops the model predicted exactly and how many it only allowed.
+A request is exact when it matches the only prediction allowed for its line, made from a candidate that the model is sure the block made.
+A drop is exact when the model is sure of the candidate and of its reason: a discard by a flush or context event, a sure late verdict, a probation, DTLB or window drop whose response the model resolved, or a disabled engine, context, Sv48 or first-page check at insertion.
+Capacity, duplicate and throttling drops are explained only by their counters, so they are never exact.
+
+.. list-table:: Exact and allowed predictions of the replays
+   :header-rows: 1
+
+   * - kernel
+     - correlation requests exact
+     - correlation requests allowed
+     - correlation drops exact
+     - correlation drops allowed
+   * - bfs
+     - 0
+     - 0
+     - 0
+     - 41,044
+   * - cond_gather
+     - 0
+     - 20,898
+     - 0
+     - 28,113
+   * - csr_spmv
+     - 0
+     - 7,528
+     - 0
+     - 24,963
+   * - hash_chain
+     - 0
+     - 611
+     - 0
+     - 113,372
+   * - linked_list
+     - 0
+     - 0
+     - 0
+     - 83,024
+   * - ptr_array
+     - 0
+     - 1,072
+     - 0
+     - 121,553
+
+The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) and count the whole replay, warm-up included.
+Every kernel roots a tree in each iteration of its loop, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree.
+The model is therefore sure of at most one tree in each replay (the first), and every entry that an uncertain tree writes is uncertain too.
+The pinned-timing tests below give the model single values by rooting each tree past the idle bound of the one before.
 
 Parameter sweep
 ---------------
 
-``make sweep`` repeats the directed suite and the six trace runs with the correlation engine on at nine parameter sets.
+``make sweep`` repeats every top-level test of ``make test`` at nine parameter sets: the directed suite, the first three seeds of the random test, and the 18 trace runs (each kernel with the correlation engine on, off and under noise).
 Each parameter is swept around the default with the others at their defaults, and two corners are added, so every supported value is run once and the smallest and largest tables meet.
 
 .. list-table::
@@ -179,15 +242,14 @@ Each parameter is swept around the default with the others at their defaults, an
      - 32
      - largest set
 
-The full cross of 24 sets and the 18 trace runs would take about two hours on 8 cores.
-With the correlation engine off, ``CT_ENTRIES`` and ``NODE_ENTRIES`` do not reach a trace run, and the noise runs double the run time, so both are left to ``make test``.
-``SWEEP_SETS`` and ``SWEEP_TRACE_MODES`` on the command line change the sets and the modes, and ``SWEEP_BUILD_JOBS`` (2) sets the compile jobs of each Verilator build, which run beside the ``JOBS`` sets that the sweep builds at once.
+With the correlation engine off, ``CT_ENTRIES`` does not reach a trace run, but ``COMMIT_WIDTH`` does, so the off runs are kept at every set and give each set its own baseline for the coverage figure.
+``SWEEP_SETS``, ``SWEEP_TRACE_MODES`` (``on off noise``) and ``SWEEP_RANDOM_SEEDS`` on the command line change the sets, the modes and the random seeds, and ``SWEEP_BUILD_JOBS`` (2) sets the compile jobs of each Verilator build, which run beside the ``JOBS`` sets that the sweep builds at once.
 
 Each set is built into ``build/directed/<set>/`` and ``build/tb/<set>/``, where ``<set>`` is ``cw<COMMIT_WIDTH>_ct<CT_ENTRIES>_ne<NODE_ENTRIES>``, and the exit status, log and run time of each test go to ``build/sweep/<set>/``.
 ``make sweep`` starts from an empty ``build/sweep/``.
 The target of one set (``make sweep-cw8_ct64_ne8``) keeps the results already in the set's folder and runs only the tests that have none, so the directed suite of every set can be run first (``SWEEP_TRACE_MODES=`` on the command line) and the trace runs added set by set.
 The replay target of one set (``make sweep-traces-cw8_ct64_ne8``) builds only the trace testbench and runs only the trace runs, and its line counts only those, with the directed column at 0/0.
-The directed target of one set (``make sweep-directed-cw8_ct64_ne8``) likewise builds only the directed testbench and runs only the directed suite, with the trace column at 0/0.
+The directed target of one set (``make sweep-directed-cw8_ct64_ne8``) likewise builds only the directed testbench and runs only the directed suite and the random seeds, with the trace column at 0/0.
 The build target of one set (``make sweep-build-cw8_ct64_ne8``, with ``SWEEP_TRACE_MODES=`` for the directed testbench alone) makes the set's binaries and adds the build time to the set's folder, so that the next set can be built while the tests of one set run (``make -j2 sweep-directed-<set>`` in the background), keeping one Verilator build at a time.
 A change of the design, the testbench or the model rebuilds the set's binaries but does not run the kept tests again, so the set's folder must be deleted after such a change to run it again from the start.
 
@@ -199,7 +261,7 @@ The sweep prints one line per set and a closing line ``sweep: N sets passed, M f
    * - column
      - content
    * - directed, traces
-     - tests passed of the tests run
+     - tests passed of the tests run, with the random seeds counted as directed tests
    * - known
      - failing tests that are listed in ``dv/known_issues.txt`` and also fail at the default set, or are listed and the default set has no result for them
    * - time
@@ -364,6 +426,81 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
      - fewer than one request per 1,000 instructions after the first 50,000
      - Correlation table
 
+Random test
+-----------
+
+The random test (``+TEST=random``, file ``dv/tb/cpf_tb_directed_random.svh``) runs in the directed testbench and is checked by the same port monitor, reference model and bound checkers.
+Every choice is drawn from the xorshift generator of ``dv/tb/cpf_tb_rng.svh``, seeded by ``+SEED=<n>``, so a seed always gives the same run.
+``make test`` runs the 16 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
+``RANDOM_ARGS`` passes weights to both, ahead of ``RANDOM_LIST_ARGS``, so its plusargs win.
+
+Each seed builds two to four loop kernels at their own PCs and data regions and commits short runs of them in random order, so their loads stay hot and the tables train.
+A stride kernel and a gather through ``mul`` build no chain, so when a seed draws only those, its first kernel is drawn again from the gather, pointer and list kinds without an unsupported operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - loop
+   * - gather
+     - root load of any width and sign, a shift by an immediate or by a register (W form or not) or an unsupported ``mul``, an ``add`` (sometimes ``addw``) of the base, target load of any width and sign, pointer step by a random stride
+   * - pointer
+     - load from an array of pointers, then one to four dependent loads at random offsets, the last of any width and sign
+   * - list
+     - self-feeding ``ld a0,off(a0)`` over a shuffled list, sometimes with a value load before it
+   * - stride
+     - load of any width and sign by a random positive or negative stride, sometimes with an ``addiw`` of the value
+
+A kernel can run at two PCs that share every cPC (bits 2 and 12 flipped) and differ in PC tag.
+Noise records are mixed in: ``mul``, stores, floating-point loads, branches, no-ops and shifts with a non-RV64 immediate pattern.
+Every load and store gives a demand access, a filled miss gives a demand beat (merged with a prefetch's requester when the line was prefetched), and a prefetched line that is hit gives ``DEMAND_PREFETCH_HIT`` and a used event.
+Filled misses and issued L1 requests get their beats, of all sources, at random delays, so fills come out of request order, and an issued L2 request can get a used or unused L2 event.
+The other ports change at random: request ready, DTLB ready and response delay, DTLB misses and faults (status 3 included), poisoned beats, DRAM pressure, used and unused feedback at both levels, and APB writes of ``CTRL``, ``THETA``, ``EPOCH``, ``EXTRACT``, ``CONF``, ``ARBITER``, ``BASELINE`` and the windows.
+Three in four DTLB status changes hit the page of the latest probe and the others a random kernel page, and all of them are cleared together at the same rate.
+Flushes, traps, context switches over ten ASIDs (more than the ASID map holds) and privilege changes without an event record land at whatever lane the commit queue gives them, and the lanes a cycle change every run.
+The block is reset in mid-traffic, and a commit record, a demand access, a fill beat and a feedback event are sampled at the first edge after the reset while an APB read set up in reset completes.
+``TRACKER`` and ``COUNTER_CLEAR`` are not written, because a lowered ``tracker_age`` trips the tracker checker and a clear is only defined while the block is idle.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - meaning
+   * - ``RANDOM_INSNS``
+     - 150000
+     - committed instructions of the run
+   * - ``W_FLUSH``, ``W_TRAP``, ``W_SWITCH``, ``W_PRIV``
+     - 8, 5, 5, 4
+     - events per 10,000 records
+   * - ``W_NOISE``
+     - 1500
+     - noise records per 10,000 records
+   * - ``W_APB``, ``W_RESET``
+     - 40, 5
+     - register writes and resets per 1,000 kernel runs
+   * - ``W_UNSUPPORTED``, ``W_ALIAS``
+     - 2000, 2500
+     - kernels per 10,000 with an unsupported operation, and with an aliasing second PC
+   * - ``W_TLB_MISS``, ``W_TLB_FAULT``
+     - 30, 30
+     - page status changes per 10,000 kernel runs
+   * - ``W_TLB_READY``, ``W_PRESSURE``, ``W_FEEDBACK``
+     - 200, 50, 300
+     - changes of DTLB ready and delay, of DRAM pressure, and random feedback events per 10,000 cycles (``W_FEEDBACK`` also gives the L2 events of ten times as many per 10,000 L2 requests)
+   * - ``P_MISS``, ``P_FILL``, ``P_POISON``, ``P_READY``
+     - 40, 90, 3, 70
+     - percent of accesses that miss, of misses and requests that are filled, of beats that are poisoned, and the starting request ready rate
+   * - ``RANDOM_TRACE``
+     - off
+     - prints every context change, probe, response, request, fill, demand access and register write
+
+At the end the test lets the block go idle, reads the counters and prints one ``random measured seed <n>`` line with its instructions, issued and cancelled requests, chain starts, resets, register writes and events, and one with every nonzero counter summed over its resets (the counters read before a reset are read with traffic running).
+A seed fails when it issues no request or starts no chain, besides the checks of every test.
+``+RANDOM_TRACE`` with a short ``RANDOM_INSNS`` is the usual way to study a failing seed, because a seed gives the same run up to the instruction count at which it is cut.
+
+A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
+
 Cover points
 ------------
 
@@ -394,6 +531,13 @@ Each cover point is reached by the test named beside it.
      - ``dr7_merged_target``
    * - APB access in progress at reset release
      - ``reset_alone``
+   * - flush, trap, context switch and privilege change, each with every chain context idle, with a start queued, with a context in EXEC1 and with one in EXEC2 (``cover_<event>_chain_<state>``)
+     - random seeds
+   * - drop by requester (``cover_<reason>_<requester>``): ``EV_THROTTLED`` and ``EV_DISABLED`` at the arbiter for all six requesters, ``EV_CONTEXT`` and ``EV_QUEUE_FULL`` for all six, ``EV_NONCANONICAL`` and ``EV_FIRST_PAGE`` for the three correlation requesters, ``EV_PAGE_CROSS`` for the three baseline engines
+     - random seeds
+
+The counters carry no requester, so a drop is put on a requester only when every candidate offered to the arbiter or inserted in the queue in the four cycles before it came from that requester.
+The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
 
 Design review findings
 ----------------------
@@ -439,6 +583,16 @@ Design review findings
      - ``hop_duplicate``, ``hop_sibling_issued``, ``hop_filter_collision``, ``hop_hash_collision``
    * - 22, the insertion cycle misses the clock
      - not covered here (synthesis), ``latency_demand``, ``latency_hop``, ``latency_baseline``
+   * - 30, runs of 14 to 17 lines keep their usefulness
+     - ``stride_buffer_runs``
+   * - 31, replacement restores usefulness
+     - ``stride_useless_reallocated``
+   * - 32, a break without an open test
+     - ``stride_two_breaks``
+   * - 33, no test opens at stride_distance 0
+     - ``stride_distance_zero``
+   * - 34, an aliased outlier silences a useful stream
+     - ``stride_alias_outlier``
 
 Coverage-hole tests
 -------------------
@@ -580,6 +734,36 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
      - one transfer with cancel high, ``EV_FLUSHED`` 1, no ``EV_LATE`` and no ``EV_ISSUED``, and the next trigger issues (no late verdict, so the counter stayed at 2)
      - Demanded entries, Flush, context and privilege
 
+Stride usefulness tests
+-----------------------
+
+These tests come from the design review of the stride step rule and usefulness test (findings 30 to 34).
+Each drives demand accesses of one or more load PCs with the stride engine alone enabled, and every access has the outcome ``DEMAND_MISS``.
+Their expected values are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
+Without the usefulness test in the design, ``stride_two_breaks``, ``stride_distance_zero`` and ``stride_alias_outlier`` pass and the other two fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``stride_buffer_runs``
+     - one load reads 20 buffers of 16 lines at stride 64 on new pages, with the L1 reporting each stride request used when its line lies in the buffer and evicted unused otherwise, then another load streams over 40 lines
+     - at least one stride request in the page of the long stream
+   * - ``stride_useless_reallocated``
+     - eight runs of six accesses 128 bytes apart on new pages, each followed by one missing access of each of 16 other load PCs
+     - no stride request in the pages of runs 2 to 7
+   * - ``stride_two_breaks``
+     - a run of six accesses 128 bytes apart, one outlier access, then a run of six on the next 64 KB page
+     - requests for both candidates of the second to sixth access of the last run
+   * - ``stride_distance_zero``
+     - three runs of six accesses 128 bytes apart, stride_distance set to 0, then a run of 30 accesses 40 cycles apart
+     - a stride request for the line of each access from the 15th on
+   * - ``stride_alias_outlier``
+     - one load streams over 64 lines at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address
+     - a stride request for each line from line 30 on
+
 Mutants
 -------
 
@@ -637,6 +821,41 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
    * - ``accuracy_stride_used``
      - stride requests of one load over a window of 256 issues, with the L1 reporting the first 70 used and the others evicted unused
      - the stride class is MID: demoted to L2 at pressure 2, at L1 at pressure 0
+
+Pinned-timing tests
+-------------------
+
+These tests drive the block so that the reference model has a single allowed value where it otherwise accepts a range.
+Each tree root follows the idle bound of the tree before it, so the model knows every tree and every entry it writes.
+The list tests commit one list load a round as the root with five more list loads in its 128-record window, and the gather tests commit one loop iteration a window, twelve windows in all, each followed by 100 quiet cycles.
+Every test checks its counters against values computed from the stimulus.
+All but ``tree_close_edges`` then require the model's range of each counter they name, and in the three gather tests of every compared counter, to be that single value.
+The gather tests also require the model to have predicted every correlation request and drop exactly, with none only allowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``trigger_busy``
+     - ``use_count`` 3, four list rounds with the five inner loads 21 records apart
+     - ``EV_TRIGGER_BUSY`` 10 and ``EV_TREE_RECORDED`` 3, no busy count in the fourth round or after the root that spends the last use
+   * - ``tree_close_edges``
+     - ``use_count`` 15, two list rounds whose windows end on a nop and a third whose window ends on a load of another PC, then a demand beat of a recorded producer
+     - ``EV_EDGE_WRITTEN`` 5 a tree and ``EV_TREE_RECORDED`` 3, the first node requested
+   * - ``trigger_spent``
+     - ``use_count`` 1, one list round with the five inner loads 4 records apart, one commit cycle each
+     - ``EV_TRIGGER_BUSY`` 2 (the two loads before the decrement reaches the candidate table) and ``EV_TREE_RECORDED`` 1
+   * - ``pinned_late_drop``
+     - a demand access of the target line, then the gather trigger, then a second trigger
+     - ``EV_LATE`` 1 and no request for the first, a request for the second, one exact drop and one exact request
+   * - ``pinned_demanded_cancel``
+     - ready low, a gather request presented, a demand access of its line 30 cycles later, then ready high
+     - the request presented with cancel, ``EV_LATE`` 1 and ``EV_ISSUED`` 0, one exact drop
+   * - ``pinned_tlb_fault``
+     - a gather trigger whose target page faults in the DTLB, then a second trigger
+     - ``EV_TLB_FAULT`` 1 and no request for the first, a request for the second, one exact drop and one exact request
 
 Formal proofs
 -------------
@@ -718,12 +937,12 @@ The harnesses assume the following of the neighbouring units:
      - full, ALU result cut
      - smtbmc bitwuzla
      - proved
-   * - chain_executor_bmc
+   * - chain_executor
      - ``cpf_chain_executor``
      - operations of all four contexts for one trigger, forks included, plus hop budgets never exceed the trigger budget, and the start queue holds at most that trigger's start
      - full, ALU result cut
-     - smtbmc yices
-     - bmc depth 8
+     - smtbmc bitwuzla
+     - proved (k-induction, depth 2)
    * - source_predictor
      - ``cpf_source_predictor``
      - valid entries hold distinct keys; allocation finds a held key, else an invalid entry, else the oldest; a new entry is the newest; allocation age is a strict total order; invalidate removes every entry of its tag; a confident read comes from a valid entry owned by the consumer
@@ -748,12 +967,12 @@ The harnesses assume the following of the neighbouring units:
      - depth 8 with 4 write and 2 read lanes; depth 16 with 8 and 4 (the block uses 64 with 8 and 4)
      - smtbmc bitwuzla
      - proved
-   * - prefetch_queue_bmc
+   * - prefetch_queue_port, _issue, _probe, _lines, _age, _entry, _leave, _sum, _count, _lanes, _report
      - ``cpf_prefetch_queue``
      - valid held with a stable payload until ready, cancel only with valid and held until the handshake, probe held with a stable payload, at most four probes outstanding, an issued request is enabled and inside an enabled window under the current setting, an issued physical page came from a DTLB hit, translated entries hold distinct physical lines, the verdict FIFO never overflows
-     - 16 entries
+     - 16 entries, filter and match results cut (below)
      - smtbmc bitwuzla
-     - bmc depth 10
+     - proved (k-induction, depth 1)
    * - commit_ingest
      - ``cpf_commit_ingest``
      - no record is lost, moved or changed between the commit port and the classified lanes (the ingest has no drop path), and the ASID, privilege and context tag of each lane follow the events of the lanes below it
@@ -792,18 +1011,85 @@ The harnesses assume the following of the neighbouring units:
      - proved
 
 The 13-operation budget rests on three results.
-``executor_context`` proves the budget of one path, ``executor_start_queue`` proves that the queue neither loses, duplicates nor invents a start, and ``chain_executor_bmc`` checks the whole executor for one trigger over 8 cycles.
-The whole executor stays bounded because neither k-induction nor PDR decided it: yices at depth 4 was stopped after 15 minutes, yices and bitwuzla at depths 1 and 2 (the last with the single queued start and the idle state before the trigger as added invariants) after 2 to 5 minutes, and PDR after 17 minutes.
-A deeper bound more than doubles its time with every step (depth 8 took 42 s, and the ninth step alone about 90 s).
-Depth 8 does not cover a whole trigger.
-A path issues its first operation in the cycle of the intake and every later one two cycles after the one before it, so a trigger of budget 13 that never forks needs 25 cycles, and one that forks needs fewer cycles but more than 8 to spend its whole budget.
-Within 8 cycles the check covers the intake, the first four operations of a path, the forks they make and the intake of those forks.
-The bound on a whole trigger therefore comes from the per-path proof and the start-queue proof, which are unbounded, together with the intake, which passes a fork's budget on unchanged (read from the design, not proved).
-The whole-executor ledger holds for one trigger only, which a simulation cannot isolate, so its twin in the executor checker is the per-path budget conservation.
+``executor_context`` proves the budget of one path, ``executor_start_queue`` proves that the queue neither loses, duplicates nor invents a start, and ``chain_executor`` proves the budget of one trigger across the whole executor.
+The whole-executor ledger counts the operations of every context, the budget of every waiting fork and hop continuation, the budget still held by each live path and the start in the queue, and their sum never exceeds the trigger's budget.
+Because the proof is unbounded, it covers a whole trigger, which takes 25 cycles for a budget of 13 without forks.
+The induction closes only with four invariants beside the ledger: the state register of every context holds one of its three states, the idle and EXEC1 copies that drive the intake and the port requests equal the state, the round-robin pointer stays below the five requesters, and the start queue's room flag follows its count except in the first cycle after reset, when it is low with the queue empty.
+Without them the induction did not decide at depths 1 to 4 (yices and bitwuzla, stopped after 2 to 15 minutes), nor did PDR within 17 minutes, since an induction trace may start from a context that is loaded while busy or from a pointer past the last requester.
+The ledger holds for one trigger only, which a simulation cannot isolate, so its twin in the executor checker is the per-path budget conservation.
+The four invariants are asserted in simulation too, by the executor, context and start-queue checkers.
+The whole-executor proof is the longest of ``make formal`` (376 s in the last run, against a limit of 540 s for each proof).
 
-The prefetch queue check is bounded at depth 10 because PDR did not decide it within 20 minutes.
-An entry moves from the arbiter (s9) to the request port (s12) in about four cycles when the DTLB answers in the next cycle, so depth 10 covers the whole life of the first entries and several overlapping ones.
-It does not reach a full queue, which takes 16 candidates at one a cycle, nor a full verdict FIFO, so the drop paths of a full queue are checked by simulation only.
+The prefetch queue proof is unbounded, so it covers a full queue of 16 entries and a full verdict FIFO.
+With every invariant in one induction, bitwuzla at depths 1 and 2 was stopped undecided after 10 to 15 minutes, so the properties and the invariants that close the induction are split into eleven groups.
+Each group is proved by k-induction at depth 1 in its own task, which asserts the group and assumes that every group held in all earlier cycles (``past_holds_q``).
+The five tasks of the verdict FIFO bound (``leave``, ``sum``, ``count``, ``lanes`` and ``report``, the verdict tasks below) also assume groups of their own cycle.
+``count``, ``lanes`` and ``sum`` assume ``leave``, and ``report`` assumes ``leave``, ``count`` and ``lanes``.
+These assumptions form no loop, because ``leave`` assumes no group of its own cycle.
+The split is sound because, in the first cycle in which any group fails, the first failing group in the order leave, then count, lanes and sum, then report, then the others, fails in its own task.
+A task may assume fewer groups than all, which keeps this argument.
+The verdict tasks leave out the issue, lines and entry groups, the other tasks leave out the verdict groups, and no task takes the report group from the history.
+The issue task assumes the entry group only for the entry the port would load, read through the port's own view of it (``u_port.present_entry``), because with the window compares of every entry assumed it did not decide within 15 minutes.
+The lines and age groups are asserted at free entry indices (``entry_pick``, ``other_pick`` and ``third_pick``), which stand for every choice, while the assumed history covers every entry.
+
+The verdict FIFO bound needs the number of live entries in two cycles.
+Proved as one group (``report``), it did not decide.
+Bitwuzla was stopped after 15 minutes, and yices and bitwuzla with the history and cuts of the verdict tasks after 10 to 13 minutes, so the count is carried through four smaller groups.
+``leave`` shows that the entries that push a verdict are live and distinct, and that the live entries of a cycle are among those of the cycle before, less the entries that pushed and with the allocated one added (``live_bound_q``).
+``sum`` bounds the size of that set by the live count less the verdict lanes plus the allocation, ``count`` bounds the live count by the size registered in the cycle before (``live_limit_q``), and ``lanes`` bounds the verdict lanes by the live count.
+``report`` then needs only these numbers and the FIFO's own count.
+
+Every task cuts the results of the recent-line filter, the demand filter and the demanded-line match (``recent_hit``, ``demand_hit`` and ``u_demanded.match_s2``) to free values.
+These results only decide whether an entry is dropped, marked track-only or held as demanded, and a free value allows every such outcome, so each cut adds behaviour and assumes nothing of the filters.
+The lines property rests on the duplicate check at the DTLB response against the translated entries, the tracker allocation in flight and the tracker's answer, and none of these is cut (the tracker's answer is a free input).
+The property proved is therefore still that two translated entries never hold one physical line, whatever the filters decide.
+The verdict tasks also cut the insertion's line and hash matches (``u_insert.line_match``, ``u_insert.hash_match``), the duplicate matches at the response (``u_response.response_line_match``, ``u_response.alloc_line_match``) and the enable and window results of the response and the recheck (``u_response.response_enabled``, ``u_response.response_inside``, ``recheck_enabled``, ``recheck_inside``).
+A free value again allows every outcome of each check, and these groups count entries and verdicts without reading lines or windows.
+The lines, issue and entry tasks, whose properties are about lines and windows, make none of these cuts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - properties and invariants
+     - time (s)
+   * - port
+     - the request port properties, a request that is not cancelled belongs to a translated and presented entry under the registered context and privilege, an entry is presented only for the port's own request, a recheck flag is held only by a translated entry that is not presented, and the port is empty in the cycle a new setting first applies
+     - 75
+   * - issue
+     - an issued request is enabled and inside a window and its page came from a DTLB hit, and so is every presented request
+     - 130
+   * - probe
+     - the probe handshake and limit, the slot count plus a waiting probe is at most four and equals the outstanding probes, the slot tail is the head plus the count, a probe in its first cycle is valid, the entry of the waiting probe and of every live slot between head and tail is probing, no two of them name one entry, and a filter drop takes a probing entry
+     - 85
+   * - lines
+     - two translated entries never hold one physical line
+     - 110
+   * - age
+     - the age matrix has no 3-cycle, so every selection picks exactly one entry
+     - 75
+   * - entry
+     - a translated entry without a recheck flag is enabled and inside a window under the current setting, except in the cycle the setting changes, and its page came from a DTLB hit
+     - 235
+   * - leave
+     - every entry that pushes a verdict is live, no two verdict lanes name one entry, and the live entries are among those of the cycle before less the entries that pushed, plus the allocated one
+     - 106
+   * - sum
+     - that set holds at most the live entries less the verdict lanes plus the allocation
+     - 137
+   * - count
+     - the live entries are at most the size of that set in the cycle before
+     - 48
+   * - lanes
+     - the verdict lanes are at most the live entries
+     - 65
+   * - report
+     - the verdict FIFO never overflows, and its count plus the live entries is at most 17
+     - 59
+
+The times are the wall-clock times of each task in the last ``make formal`` run (three jobs, 941 s in all, on a machine shared with other jobs).
+The invariants read the following signals of the queue, which the queue checker binds as well: ``state_q``, ``presented_q``, ``recheck_q``, the line, requester, probation and track-only fields of ``entry_q``, ``u_port.port_valid_q``, ``u_port.port_cancel_q``, ``port_index_q``, ``port_ctx_q``, ``port_priv_q``, ``control_ctx_q``, ``control_priv_q``, ``check_drop``, ``check_index``, ``response_index``, ``allocate_onehot``, ``verdict_overflow``, the probe and slot registers of ``u_probe``, ``u_age.older_q``, ``u_verdicts.report_valid`` and ``u_verdicts.u_verdict_fifo.count_q``.
+The queue checker asserts every invariant in simulation, and it checks the DTLB-hit invariants against the set of every physical page that a DTLB hit has returned, where the proof follows one free watched page.
 
 The sample table proof covers the selection's progress bound.
 Its unique cPCs, and one destination entry for every counted event, were tried and left out, because both rest on the victim ranks of the 16 entries being distinct, a counting argument that neither k-induction (bitwuzla, 10 minutes) nor PDR (5 minutes) decided.

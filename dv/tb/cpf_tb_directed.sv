@@ -703,6 +703,9 @@ module cpf_tb_directed
   `include "cpf_tb_directed_tests.svh"
   `include "cpf_tb_directed_mutants.svh"
   `include "cpf_tb_directed_demanded.svh"
+  `include "cpf_tb_directed_random.svh"
+  `include "cpf_tb_directed_model.svh"
+  `include "cpf_tb_directed_usefulness.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start
   initial begin
@@ -716,8 +719,11 @@ module cpf_tb_directed
       fail("no +TEST given");
       finish_test();
     end
-    run_mutant_test(test_name, found);
+    run_random_test(test_name, found);
+    if (!found) run_mutant_test(test_name, found);
     if (!found) run_demanded_test(test_name, found);
+    if (!found) run_model_test(test_name, found);
+    if (!found) run_usefulness_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end
