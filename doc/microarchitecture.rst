@@ -234,7 +234,7 @@ Demand path
      -
 
 With a free arbiter and an empty queue the request follows four cycles after the candidate reaches the arbiter, in cycle 10 for stride and cycle 9 for stream and spatial.
-The epoch selection runs beside counting for 35 cycles after an epoch end: 16 scan cycles, the last insertion into the sorted lists one cycle later, 16 merge cycles, the candidate table write and the end pulse.
+The epoch selection runs beside counting for 50 cycles after an epoch end: 16 scan cycles, the last insertion into the sorted lists one cycle later, 32 merge cycles (one for each rank of each category) and the candidate table write, and the end pulse follows in the next cycle.
 
 *******
 Storage
