@@ -620,6 +620,8 @@ Work decided earlier keeps the value it was decided with.
      - the tree trigger of a commit record sampled at edge t, in cycle t+1, the stride, stream and spatial engines when they create work (see Baseline engines), the arbiter in the cycle it groups a candidate, and the queue at the response check and the recheck. Clearing the correlation enable does not abort an open tree, which is still recorded.
    * - page_cross_allow
      - the insertion check
+   * - stride_degree, stride_distance, stream_degree, stream_distance
+     - the trigger decision of each demand access, one or two cycles after it is sampled (see Baseline engines)
    * - theta_miss_l1, theta_miss_l2, theta_cov
      - the judgement of each entry of a selection, made in the cycle after its scan cycle, so a write during a selection applies to the entries judged after it
    * - epoch_length
@@ -1134,6 +1136,9 @@ Baseline engines
 ~~~~~~~~~~~~~~~~
 
 The stride, stream and spatial engines train on both demand lanes every cycle, lane 0 first, and create new work only while ``CTRL.enable`` and their own engine enable are set.
+A ``stride_degree`` or ``stream_degree`` of 0 turns that engine off in the same way, and its table still trains.
+A stride access sampled at edge t reads the enables, ``stride_degree`` and ``stride_distance`` in cycle t+2, and a stream access reads the enables, ``stream_degree`` and ``stream_distance`` in cycle t+1.
+The trigger of that access keeps the values of that cycle for all its lines.
 Every candidate is a line address at L1, with the cPC of its triggering access and the context tag and privilege current when it is offered.
 When both lanes meet on one stride entry, stream tracker or spatial region, lane 1 sees lane 0's result.
 Each table makes at most one allocation a cycle, which lane 0 takes first, and a lane 1 access that needed one neither trains nor allocates (a spatial trigger on lane 1 can still replay).
@@ -1157,7 +1162,7 @@ Eight stream trackers follow accesses with a miss or prefetch-hit outcome, each 
 An access to a tracked page with line index L moves in the direction (confidence increments, saturating at 3) or against it (confidence decrements, or at 0 the direction turns and confidence becomes 1).
 An access to the same line changes only the last index, which takes L in every case.
 An access to an untracked page allocates the lowest free tracker, otherwise the one at a 3-bit round-robin pointer, ascending with confidence 0.
-An access that moved in the direction with a new confidence of at least 2 triggers the lines L + (stream_distance + k) ascending, or L - (stream_distance + k) descending, for k = 0 to stream_degree - 1, that lie in the same page.
+An access that moved in the direction with a new confidence of at least 2, while the engine is enabled with a nonzero stream_degree, triggers the lines L + (stream_distance + k) ascending, or L - (stream_distance + k) descending, for k = 0 to stream_degree - 1, that lie in the same page.
 
 The spatial engine tracks 2 KB regions in a 16-entry generation table, each with a footprint of 32 lines and a trigger (cPC and line offset VA[10:6]), and keeps footprints in a 32-entry pattern table keyed by trigger.
 The region tag is VA[35:11] XOR VA[47:36], so regions with one tag share an entry.

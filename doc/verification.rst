@@ -797,6 +797,9 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
    * - ``spatial_disabled``
      - the pattern of ``spatial_replay``, then triggers with the spatial enable clear, with ``CTRL.enable`` clear, and with both set
      - no request and no ``EV_DISABLED`` while disabled, the footprint once enabled again
+   * - ``baseline_degree_zero``
+     - a 128-byte stride and an ascending walk of one- and two-line steps on pages of their own, with ``stride_degree`` and ``stream_degree`` at 0, then again on new pages after both are written back to 2
+     - no stride or stream request at degree 0, and at least one of each after the write
    * - ``theta_cov_edge``
      - theta_cov 200, a root with 5 prefetch hits and 2 misses, then after a reset 6 and 1
      - no edge below the threshold, edges and a request above it

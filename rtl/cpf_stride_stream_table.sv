@@ -286,6 +286,8 @@ module cpf_stride_stream_table
   logic [LANES-1:0][VA_W-1:0] addr_s3;
   logic [LANES-1:0][CPC_W-1:0] cpc_s3;
   direction_e [LANES-1:0] direction_s3;
+  logic [LANES-1:0][DEGREE_W-1:0] degree_s3;
+  logic [LANES-1:0][DISTANCE_W-1:0] distance_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,12 +297,16 @@ module cpf_stride_stream_table
     end
   end
 
+  // the degree and distance are taken with the trigger, because a degree written to 0
+  // between s2 and s3 would otherwise leave a trigger with a count of 0.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (trigger_s2[lane]) begin
         addr_s3[lane] <= lane_addr_s2[lane];
         cpc_s3[lane] <= lane_cpc_s2[lane];
         direction_s3[lane] <= train_result_s2[lane].entry.direction;
+        degree_s3[lane] <= cfg_table_degree;
+        distance_s3[lane] <= cfg_table_distance;
       end
     end
   end
@@ -312,18 +318,18 @@ module cpf_stride_stream_table
       logic signed [START_W-1:0] degree;
       if (direction_s3[lane] == DIRECTION_UP) begin
         start = $signed({2'b00, addr_s3[lane][PAGE_OFF_W-1:LINE_OFF_W]}) +
-            $signed(START_W'(cfg_table_distance));
+            $signed(START_W'(distance_s3[lane]));
         room = $signed(START_W'(LINES_PER_PAGE)) - start;
         table_generator_step_s3[lane] = LINE_STEP;
       end else begin
         start = $signed({2'b00, addr_s3[lane][PAGE_OFF_W-1:LINE_OFF_W]}) -
-            $signed(START_W'(cfg_table_distance));
+            $signed(START_W'(distance_s3[lane]));
         room = start + $signed(START_W'(1));
         table_generator_step_s3[lane] = -LINE_STEP;
       end
-      degree = $signed(START_W'(cfg_table_degree));
+      degree = $signed(START_W'(degree_s3[lane]));
       table_generator_valid_s3[lane] = trigger_s3[lane] && (room > 0);
-      table_generator_count_s3[lane] = (room < degree) ? DEGREE_W'(room) : cfg_table_degree;
+      table_generator_count_s3[lane] = (room < degree) ? DEGREE_W'(room) : degree_s3[lane];
       table_generator_addr_s3[lane] = {
         addr_s3[lane][VA_W-1:PAGE_OFF_W], start[LINE_IDX_W-1:0], {LINE_OFF_W{1'b0}}
       };

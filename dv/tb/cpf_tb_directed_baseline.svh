@@ -1,4 +1,4 @@
-// spatial engine at the ports
+// baseline engines at the ports
 
 localparam logic [31:0] CTRL_ENABLE_ONLY = 32'h0000_0001;
 localparam logic [31:0] CTRL_SPATIAL_ONLY = 32'h0000_0011;
@@ -439,4 +439,73 @@ task automatic test_line_buffer_order();
            test_name, last_a, first_b);
   check((last_a >= 0) && (first_b >= 0), "no friendly-producer request from one of the two fills");
   check(last_a < first_b, "a start of the second line left before the first line's starts");
+endtask
+
+localparam logic [63:0] PC_DEGREE_STRIDE_LOAD = CODE_BASE + 64'h608;
+localparam logic [63:0] PC_DEGREE_STREAM_LOAD = CODE_BASE + 64'h60C;
+localparam logic [63:0] DEGREE_BASE = 64'h0000_0000_5D00_0000;
+localparam logic [31:0] CTRL_STRIDE_STREAM = 32'h0000_000D;
+localparam logic [31:0] BASELINE_DEGREES_ZERO = 32'h0000_40C0;
+localparam logic [31:0] BASELINE_RESET = 32'h0000_42C2;
+localparam int unsigned DEGREE_RUN_LENGTH = 16;
+localparam int unsigned DEGREE_STRIDE = 128;
+
+function automatic int count_requester(input cpf_requester_e requester,
+                                       input longint unsigned after_edge);
+  int count;
+  count = 0;
+  foreach (u_l1.transfers[i]) begin
+    if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == requester) &&
+        (u_l1.transfers[i].accept_edge > after_edge)) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// a 128-byte stride on one page, and on another page an ascending walk with
+// steps of one and two lines, which the stream engine follows and no stride fits
+task automatic drive_degree_pages(input logic [63:0] stride_page, input logic [63:0] stream_page);
+  /*verilator no_inline_task*/
+  int unsigned line;
+  line = 0;
+  for (int unsigned access = 0; access < DEGREE_RUN_LENGTH; access++) begin
+    u_core.demand(hash_cpc(PC_DEGREE_STRIDE_LOAD), stride_page + 64'(access * DEGREE_STRIDE),
+                  DEMAND_MISS);
+    cycles(2);
+    u_core.demand(hash_cpc(PC_DEGREE_STREAM_LOAD), stream_page + 64'(line * 64), DEMAND_MISS);
+    line += (access % 2 == 0) ? 1 : 2;
+    cycles(2);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+endtask
+
+// With both degrees at 0 the stride and stream engines train but offer
+// nothing, and once the degrees are written back they issue again.
+task automatic test_baseline_degree_zero();
+  /*verilator no_inline_task*/
+  longint unsigned start_edge;
+  int stride_issued;
+  int stream_issued;
+  setup(CTRL_STRIDE_STREAM);
+  reg_write(REG_BASELINE, BASELINE_DEGREES_ZERO);
+  start_edge = edge_count;
+  drive_degree_pages(DEGREE_BASE, DEGREE_BASE + 64'h1_0000);
+  stride_issued = count_requester(REQ_STRIDE, start_edge);
+  stream_issued = count_requester(REQ_STREAM, start_edge);
+  $display("%s measured %0d stride and %0d stream requests at degree 0", test_name, stride_issued,
+           stream_issued);
+  check(stride_issued == 0, $sformatf("%0d stride requests at stride_degree 0", stride_issued));
+  check(stream_issued == 0, $sformatf("%0d stream requests at stream_degree 0", stream_issued));
+
+  reg_write(REG_BASELINE, BASELINE_RESET);
+  start_edge = edge_count;
+  drive_degree_pages(DEGREE_BASE + 64'h2_0000, DEGREE_BASE + 64'h3_0000);
+  stride_issued = count_requester(REQ_STRIDE, start_edge);
+  stream_issued = count_requester(REQ_STREAM, start_edge);
+  $display("%s measured %0d stride and %0d stream requests at degree 2", test_name, stride_issued,
+           stream_issued);
+  check(stride_issued > 0, "no stride request after stride_degree was written back to 2");
+  check(stream_issued > 0, "no stream request after stream_degree was written back to 2");
 endtask

@@ -1169,6 +1169,7 @@ task automatic run_test(input string name);
     "dr2_window_second_entry": test_dr2_window_second_entry();
     "spatial_replay": test_spatial_replay();
     "spatial_disabled": test_spatial_disabled();
+    "baseline_degree_zero": test_baseline_degree_zero();
     "theta_cov_edge": test_theta_cov_edge();
     "accuracy_l1_used": test_accuracy_l1_used();
     "tracker_alloc_overlap": test_tracker_alloc_overlap();
