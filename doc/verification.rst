@@ -755,6 +755,9 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
    * - ``spatial_disabled``
      - the pattern of ``spatial_replay``, then triggers with the spatial enable clear, with ``CTRL.enable`` clear, and with both set
      - no request and no ``EV_DISABLED`` while disabled, the footprint once enabled again
+   * - ``stride_stale_trigger``
+     - a trained stride load, then single triggers with a privilege change one edge later, a privilege change at the same edge, a flush one edge later and another privilege change at the same edge
+     - no stride request and one ``EV_FLUSHED`` for a trigger sampled before the event, stride requests and no ``EV_FLUSHED`` for one sampled at its edge
    * - ``theta_cov_edge``
      - theta_cov 200, a root with 5 prefetch hits and 2 misses, then after a reset 6 and 1
      - no edge below the threshold, edges and a request above it

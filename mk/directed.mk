@@ -43,7 +43,7 @@ DIRECTED_TEST_NAMES := \
   decode_classes table_full_set sp_replacement asid_map_full window_at_response \
   late_drop late_held requester_ids requester_throttle shadow_recover extractor_backpressure \
   hop_hash_collision hop_sibling_issued hop_filter_collision hop_after_late \
-  dr2_window_second_entry spatial_replay spatial_disabled theta_cov_edge accuracy_l1_used \
+  dr2_window_second_entry spatial_replay spatial_disabled stride_stale_trigger theta_cov_edge accuracy_l1_used \
   tracker_alloc_overlap tracker_dup_dead_response tracker_miss_held line_buffer_order \
   hop_alias_marked accuracy_stride_used \
   demanded_entry_dropped demanded_friendly_dropped demanded_hop_kept demanded_attach_kept \

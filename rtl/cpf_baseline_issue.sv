@@ -3,7 +3,8 @@ module cpf_baseline_issue
 #(
     parameter cpf_engine_e ENGINE = ENGINE_STRIDE,
     parameter int unsigned WORK_W = 8,
-    parameter int unsigned LANES  = 2
+    parameter int unsigned LANES = 2,
+    parameter int unsigned TRIGGER_STAGE = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,10 +30,13 @@ module cpf_baseline_issue
 );
 
   localparam int unsigned LANE_IDX_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned STALE_CYCLES = (TRIGGER_STAGE > 3) ? TRIGGER_STAGE - 3 : 0;
 
   logic [CTX_W-1:0] last_ctx_q;
   logic [PRIV_W-1:0] last_priv_q;
   logic context_drop;
+  logic trigger_stale;
+  logic [LANES-1:0] push_valid;
 
   logic [LANES-1:0] push_ready;
   logic [LANES-1:0] pop_valid;
@@ -69,6 +73,27 @@ module cpf_baseline_issue
   assign context_drop = control_issue_flush_s2 || (control_issue_ctx_s2 != last_ctx_q) ||
       (control_issue_priv_s2 != last_priv_q);
 
+  // A trigger that enters after stage 3 can belong to an access sampled before the edge of a
+  // change and still miss the clear of the buffers, so such triggers are dropped on entry.
+  if (STALE_CYCLES > 0) begin : g_stale
+    logic [STALE_CYCLES-1:0] drop_history_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drop_history_q <= '0;
+      end else begin
+        drop_history_q[0] <= context_drop;
+        for (int cycle = 1; cycle < STALE_CYCLES; cycle++) begin
+          drop_history_q[cycle] <= drop_history_q[cycle-1];
+        end
+      end
+    end
+
+    assign trigger_stale = |drop_history_q;
+  end else begin : g_no_stale
+    assign trigger_stale = 1'b0;
+  end
+
   // trigger buffers
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     cpf_fifo #(
@@ -78,7 +103,7 @@ module cpf_baseline_issue
         .clk(clk),
         .rst_n(rst_n),
         .clear(context_drop),
-        .push_valid(trigger_issue_valid[lane]),
+        .push_valid(push_valid[lane]),
         .push_ready(push_ready[lane]),
         .push_data(trigger_issue_work[lane]),
         .pop_valid(pop_valid[lane]),
@@ -87,7 +112,8 @@ module cpf_baseline_issue
         .count(fifo_count[lane])
     );
 
-    assign pop_ready[lane] = work_load && (load_lane == LANE_IDX_W'(lane));
+    assign push_valid[lane] = trigger_issue_valid[lane] && !trigger_stale;
+    assign pop_ready[lane]  = work_load && (load_lane == LANE_IDX_W'(lane));
   end
 
   // round robin between lanes
@@ -171,7 +197,7 @@ module cpf_baseline_issue
     flushed = 0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (trigger_issue_valid[lane]) begin
-        if (context_drop) begin
+        if (context_drop || trigger_stale) begin
           flushed++;
         end else if (!push_ready[lane]) begin
           full_drops++;

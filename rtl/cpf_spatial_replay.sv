@@ -62,7 +62,8 @@ module cpf_spatial_replay
   cpf_baseline_issue #(
       .ENGINE(ENGINE_SPATIAL),
       .WORK_W(REPLAY_W),
-      .LANES (LANES)
+      .LANES(LANES),
+      .TRIGGER_STAGE(3)
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),

@@ -3,7 +3,8 @@ module cpf_stride_generator
 #(
     parameter cpf_engine_e ENGINE = ENGINE_STRIDE,
     parameter int unsigned STEP_W = 16,
-    parameter int unsigned LANES  = 2
+    parameter int unsigned LANES = 2,
+    parameter int unsigned TRIGGER_STAGE = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,7 +70,8 @@ module cpf_stride_generator
   cpf_baseline_issue #(
       .ENGINE(ENGINE),
       .WORK_W(WORK_W),
-      .LANES (LANES)
+      .LANES(LANES),
+      .TRIGGER_STAGE(TRIGGER_STAGE)
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),

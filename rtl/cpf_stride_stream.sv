@@ -60,7 +60,8 @@ module cpf_stride_stream
   cpf_stride_generator #(
       .ENGINE(ENGINE_STRIDE),
       .STEP_W(STEP_W),
-      .LANES (LANES)
+      .LANES(LANES),
+      .TRIGGER_STAGE(4)
   ) u_stride_generator (
       .clk(clk),
       .rst_n(rst_n),
@@ -107,7 +108,8 @@ module cpf_stride_stream
   cpf_stride_generator #(
       .ENGINE(ENGINE_STREAM),
       .STEP_W(STEP_W),
-      .LANES (LANES)
+      .LANES(LANES),
+      .TRIGGER_STAGE(3)
   ) u_stream_generator (
       .clk(clk),
       .rst_n(rst_n),

@@ -440,3 +440,85 @@ task automatic test_line_buffer_order();
   check((last_a >= 0) && (first_b >= 0), "no friendly-producer request from one of the two fills");
   check(last_a < first_b, "a start of the second line left before the first line's starts");
 endtask
+
+// stride trigger one edge ahead of a context event
+
+localparam logic [31:0] CTRL_STRIDE_ENGINE = 32'h0000_0005;
+localparam logic [63:0] PC_STRIDE_STALE = CODE_BASE + 64'h540;
+localparam logic [63:0] STRIDE_STALE_BASE = 64'h0000_0000_5a00_0000;
+
+// one record per lane, so the record order below gives the edges
+task automatic stride_stale_train(inout logic [63:0] address);
+  /*verilator no_inline_task*/
+  for (int i = 0; i < 6; i++) begin
+    u_core.demand(hash_cpc(PC_STRIDE_STALE), address, DEMAND_MISS);
+    address += 64;
+    cycles(2);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+endtask
+
+// a trigger sampled with the first filler, and the event or privilege in the second one
+task automatic stride_stale_case(inout logic [63:0] address, input cpf_rec_kind_e kind,
+                                 input logic [PRIV_W-1:0] next_priv, input logic same_edge,
+                                 input string what);
+  /*verilator no_inline_task*/
+  longint unsigned start_edge;
+  int unsigned flushed;
+  int unsigned issued;
+  snapshot_events();
+  start_edge = edge_count;
+  if (same_edge) begin
+    u_core.set_context(run_asid, next_priv);
+    commit_filler(1);
+    u_core.demand(hash_cpc(PC_STRIDE_STALE), address, DEMAND_MISS);
+  end else begin
+    commit_filler(1);
+    u_core.demand(hash_cpc(PC_STRIDE_STALE), address, DEMAND_MISS);
+    if (kind == REC_INSN) begin
+      u_core.set_context(run_asid, next_priv);
+      commit_filler(1);
+    end else begin
+      u_core.event_record(kind, run_asid, next_priv);
+    end
+  end
+  run_priv = next_priv;
+  address += 64;
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+  issued = 0;
+  for (int i = 0; i < u_l1.transfers.size(); i++) begin
+    if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].accept_edge > start_edge) &&
+        (u_l1.transfers[i].requester == REQ_STRIDE)) begin
+      issued++;
+    end
+  end
+  event_delta(EV_FLUSHED, flushed);
+  $display("%s measured %s: %0d stride requests, EV_FLUSHED %0d", test_name, what, issued,
+           flushed);
+  if (same_edge) begin
+    check(issued != 0, $sformatf("%s: no stride request", what));
+    check(flushed == 0, $sformatf("%s: EV_FLUSHED %0d", what, flushed));
+  end else begin
+    check(issued == 0, $sformatf("%s: %0d stride requests of the old context", what, issued));
+    check(flushed == 1, $sformatf("%s: EV_FLUSHED %0d for one dropped trigger", what, flushed));
+  end
+endtask
+
+task automatic test_stride_stale_trigger();
+  /*verilator no_inline_task*/
+  logic [63:0] address;
+  setup(CTRL_STRIDE_ENGINE);
+  u_l1.auto_fill = 1'b0;
+  u_core.lanes_per_cycle = 1;
+  address = STRIDE_STALE_BASE;
+  stride_stale_train(address);
+  check(issued_after(0) != 0, "stride training issued no request");
+  stop_if_failed();
+
+  stride_stale_case(address, REC_INSN, PRIV_S, 1'b0, "privilege change one edge after");
+  stride_stale_case(address, REC_INSN, PRIV_U, 1'b1, "privilege change at the same edge");
+  stride_stale_case(address, REC_FLUSH, PRIV_U, 1'b0, "flush one edge after");
+  stride_stale_case(address, REC_INSN, PRIV_S, 1'b1, "privilege change at the same edge again");
+endtask

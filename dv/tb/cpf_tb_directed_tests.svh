@@ -1168,6 +1168,7 @@ task automatic run_test(input string name);
     "hop_after_late": test_hop_after_late();
     "dr2_window_second_entry": test_dr2_window_second_entry();
     "spatial_replay": test_spatial_replay();
+    "stride_stale_trigger": test_stride_stale_trigger();
     "spatial_disabled": test_spatial_disabled();
     "theta_cov_edge": test_theta_cov_edge();
     "accuracy_l1_used": test_accuracy_l1_used();
