@@ -495,8 +495,7 @@ task automatic stride_stale_case(inout logic [63:0] address, input cpf_rec_kind_
     end
   end
   event_delta(EV_FLUSHED, flushed);
-  $display("%s measured %s: %0d stride requests, EV_FLUSHED %0d", test_name, what, issued,
-           flushed);
+  $display("%s measured %s: %0d stride requests, EV_FLUSHED %0d", test_name, what, issued, flushed);
   if (same_edge) begin
     check(issued != 0, $sformatf("%s: no stride request", what));
     check(flushed == 0, $sformatf("%s: EV_FLUSHED %0d", what, flushed));
