@@ -1170,7 +1170,8 @@ The region tag is VA[35:11] XOR VA[47:36], so regions with one tag share an entr
 A pattern stored in a cycle is seen by lookups from the next cycle.
 Each engine holds one trigger per demand lane, and a trigger that finds its lane buffer full is counted ``EV_ENGINE_FULL`` once.
 A flush or a change of context tag or privilege drops every buffered trigger, the working trigger and a candidate not accepted in that cycle, each counted ``EV_FLUSHED``.
-A demand access belongs to the context tag and privilege that the commit records of its own edge leave. A trigger whose access was sampled at an edge before the one that samples a flush or such a change is therefore dropped and counted ``EV_FLUSHED`` even when it reaches its lane buffer after the change, and an access sampled at that edge or later trains and triggers under the new context tag and privilege.
+A demand access belongs to the context tag and privilege that the commit records of its own edge leave.
+A trigger whose access was sampled at an edge before the one that samples a flush or such a change is therefore dropped and counted ``EV_FLUSHED`` even when it reaches its lane buffer after the change, and an access sampled at that edge or later trains and triggers under the new context tag and privilege.
 The first stride candidate is visible 6 cycles after its access is sampled, and the first stream or spatial candidate 5 cycles after it, with empty buffers and a free arbiter.
 
 Arbitration
