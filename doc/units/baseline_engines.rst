@@ -216,7 +216,8 @@ it, except for the drop below.
      - in a cycle with ``flush`` set, or with ctx or priv different from the
        previous cycle, every buffered trigger, the working trigger, a trigger
        arriving in that cycle and a presented candidate not accepted in that cycle
-       are dropped. Each counts one.
+       are dropped. Each counts one. A stride trigger arriving in the cycle after
+       such a cycle is dropped and counted in the same way.
    * - EV_PAGE_CROSS
      - a stride trigger is cut short at the page boundary (see above).
 
@@ -225,6 +226,12 @@ and any change of context empties the buffers, so every buffered item always has
 context and privilege of the previous cycle. A presented candidate whose context has
 just changed is still valid in the cycle of the change and is withdrawn in the next
 cycle. If the arbiter accepts it in the cycle of the change, the arbiter owns the drop.
+
+A stride trigger reaches its lane buffer at stage 4, in cycle a+3 for an access sampled
+at edge a, and a change recorded at edge t clears the buffers in cycle t+1. The trigger
+of an access sampled at edge t-1 therefore arrives one cycle after the clear, so
+``cpf_baseline_issue`` keeps dropping arriving triggers for ``TRIGGER_STAGE`` - 3 cycles
+after a clear (one for stride, none for the stream and spatial triggers at stage 3).
 
 The event counts are registered and reach the register block one cycle after the cycle
 they describe. Stride and stream report on ``stride_regs_events``.
