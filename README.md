@@ -166,7 +166,7 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target and every missing feature is listed here.
 
 - The coverage target is missed: 16.7% against at least 40% (`make test`, figures above). This revision raised it from 1.8% and accuracy from 45.1% to 97.7%, which now meets its target, with three changes found from the event counters and probes of the kernel analysis in `doc/testbench.rst`. The queue drops a waiting correlation entry, or cancels its presented request, once the core demands its line, because on ptr_array the requests waited about 229 cycles at the request port behind the 16 L1 MSHRs and 4,538 of 4,690 found their line already in the L1 or in flight. A friendly-producer chain's DTLB fault no longer decrements its entry, because on cond_gather the chains of negative indices faulted and left the entry of `b` at zero confidence for 1,327 of 1,685 friendly fills (coverage 10.3% before, 79.4% now). The reset value of theta_cov is now 32, because at 128 the index load `col` of csr_spmv (a prefetch coverage of about 17%) was never a friendly producer (coverage 0.6% before, 20.6% now). Four kernels stay at or near 0%, for causes measured on the design before this revision and not changed by it. On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On bfs the stride engine also triggers on the neighbor load, which steps through one 64-byte record, so the stride requester falls to LOW early and never prefetches `queue`, and the friendly producer on `queue` gets no fill to start from (a stride trigger rule that ignores a miss in the entry's previous line was tried and removed, because it gave no correlation request in the measured region and the reference model did not predict 37 hop requests). On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW (361 shadow uses in 1,293 inserts against 10 in 16 needed to rise). On ptr_array the loop is bound by the L1 MSHRs (2.03 cycles per iteration), so the friendly requests that the queue no longer sends late cannot come early either (639 issued, 626 used, 0.4% coverage). On csr_spmv 7,486 friendly candidates still found the queue full behind the same MSHR wait (measured with theta_cov at 32 in a probe build before the demanded-entry rule).
-- The 16 seeds of the constrained-random test (`test-random-s1` to `test-random-s16`, 50,000 instructions each) were added after the CI run above, and every one of them fails and is listed in `dv/known_issues.txt`. The reference model refuses between 2 and 157 requests per seed, most of them correlation requests that it never predicted, and in seven seeds it also finds one to three drop counts outside its range. In one traced run the block issued a request whose chain needs a confident source-predictor entry, while the model allocated that entry two cycles after the last consumer commit that could have made it confident, which suggests that the block wrote the tree's edge earlier than the model placed it. Among the baseline requests, one traced case is a stride trigger whose demand access was sampled one edge before a privilege change. The block offered its candidates under the new privilege, and the model tagged them with the old one and held them dropped. The specification says that a privilege change or a flush drops every buffered and working trigger, but not how many cycles after its access a trigger is buffered, so it does not decide this case. Which side is wrong is not decided for either group. A failing seed writes no coverage data, so the event-by-chain-state and drop-by-requester cover points get no hits from these seeds. The 16 seeds took 164 s of CPU time in all in the last run of their `make test` targets.
+- The 16 seeds of the constrained-random test (`test-random-s1` to `test-random-s16`, 50,000 instructions each) were added after the CI run above, and every one of them fails and is listed in `dv/known_issues.txt`. The reference model refuses between 2 and 248 requests per seed, most of them correlation requests that it never predicted, and in seven seeds it also finds one drop count outside its range. A stride trigger whose demand access was sampled one edge before a flush or a privilege change reached its lane buffer one cycle after the buffers were cleared, so its candidates were offered under the new privilege. The interface specification (Baseline engines) now assigns a demand access to the context and privilege that the commit records of its own edge leave, the block drops such a trigger and counts it `EV_FLUSHED`, and the directed test `stride_stale_trigger` covers the case. That test fails on the block before the fix and passes after it. In seed 3 two stride requests follow an access sampled two edges before the CTRL write that enabled the stride engine, and the specification does not say whether the enable is judged at the access or when the trigger is made. The traced source-predictor case no longer occurs with the current stimulus. In seed 3 the block and the model allocate the source-predictor entries of one kernel at different cycles and in a different order, because the block records other trees than the model within the idle bound, and the model keeps a single source-predictor state across such trees. Whether this explains the unpredicted correlation requests is not decided. A failing seed writes no coverage data, so the event-by-chain-state and drop-by-requester cover points get no hits from these seeds. The 16 seeds took 188 s of CPU time in all in the last run of their `make test` targets without a build.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every event counter that it compares now has a lower and an upper bound (Chios-PF verification, Reference model). In the last CI run, on the model before these bounds, every one of the 86 tests of `make test` passed, the 65 directed tests and the 18 trace replays (each kernel with the correlation engine off, on and under noise) among them, at seed 1 at the default parameters. With the model of this revision, the model self-test, the 71 directed tests and the six replays with the correlation engine on were run at seed 1, and the replays with the engine off and under noise were not run. Two directed tests fail, `trigger_spent` and `decode_classes`, both listed in `dv/known_issues.txt` (see the item on the spent use count below). In the six replays the model predicted none of the correlation requests and drops exactly and only allowed them (table "Exact and allowed predictions of the replays" in Chios-PF verification, Reference model, measured by `make test TEST=top_trace KERNEL=<kernel>`), because every kernel roots a tree in each loop iteration, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree. No replay can be pinned for that reason. The replays of bfs, hash_chain and linked_list issue almost no correlation requests, so they check little of the correlation path. None of the cancelled requests of these runs (2 on cond_gather, 42 on csr_spmv, 466 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places. Where a directed test pins the timing so that the model predicts the exact value, it is named with the item:
   - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model was sure of all 15 holds of the directed test `late_held` and allowed no more, but on cond_gather it allowed 65 to 944 (831 counted) and on csr_spmv 30 to 6,648 (6,213 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
   - It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
