@@ -800,6 +800,9 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
    * - ``baseline_degree_zero``
      - a 128-byte stride and an ascending walk of one- and two-line steps on pages of their own, with ``stride_degree`` and ``stream_degree`` at 0, then again on new pages after both are written back to 2
      - no stride or stream request at degree 0, and at least one of each after the write
+   * - ``stride_stale_trigger``
+     - a trained stride load, then single triggers with a privilege change one edge later, a privilege change at the same edge, a flush one edge later and another privilege change at the same edge
+     - no stride request and one ``EV_FLUSHED`` for a trigger sampled before the event, stride requests and no ``EV_FLUSHED`` for one sampled at its edge
    * - ``theta_cov_edge``
      - theta_cov 200, a root with 5 prefetch hits and 2 misses, then after a reset 6 and 1
      - no edge below the threshold, edges and a request above it
