@@ -169,8 +169,7 @@ module cpf_arbiter
       end else begin
         case (pressure_q)
           PRESSURE_HIGH: requester_action[r] = requester_high[r] ? ACTION_ISSUE : ACTION_DEMOTE;
-          PRESSURE_SATURATED:
-          requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
+          PRESSURE_SATURATED: requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
           default: requester_action[r] = ACTION_ISSUE;
         endcase
       end
