@@ -5,8 +5,8 @@ module cpf_arbiter_shadow
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] l1_shadow_demand_valid_s0,
-    input cpf_demand_t [1:0] l1_shadow_demand_s0,
+    input logic [DEMAND_LANES-1:0] l1_shadow_demand_valid_s0,
+    input cpf_demand_t [DEMAND_LANES-1:0] l1_shadow_demand_s0,
     input logic arbiter_shadow_insert_valid_s8,
     input logic [LINE_HASH_W-1:0] arbiter_shadow_insert_hash_s8,
     input cpf_requester_e arbiter_shadow_insert_requester_s8,
@@ -24,9 +24,9 @@ module cpf_arbiter_shadow
   localparam int unsigned FILL_TICKS = 2;
 
   // demand lanes
-  logic [1:0] demand_valid_s1;
-  logic [1:0] demand_miss_s1;
-  logic [1:0][VLINE_W-1:0] demand_line_s1;
+  logic [DEMAND_LANES-1:0] demand_valid_s1;
+  logic [DEMAND_LANES-1:0] demand_miss_s1;
+  logic [DEMAND_LANES-1:0][VLINE_W-1:0] demand_line_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,7 +34,7 @@ module cpf_arbiter_shadow
       demand_miss_s1  <= '0;
     end else begin
       demand_valid_s1 <= l1_shadow_demand_valid_s0;
-      for (int lane = 0; lane < 2; lane++) begin
+      for (int lane = 0; lane < DEMAND_LANES; lane++) begin
         demand_miss_s1[lane] <= l1_shadow_demand_valid_s0[lane] &&
             (l1_shadow_demand_s0[lane].outcome == DEMAND_MISS);
       end
@@ -42,7 +42,7 @@ module cpf_arbiter_shadow
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < DEMAND_LANES; lane++) begin
       if (l1_shadow_demand_valid_s0[lane]) begin
         demand_line_s1[lane] <= l1_shadow_demand_s0[lane].addr[VA_W-1:LINE_OFF_W];
       end
@@ -89,19 +89,19 @@ module cpf_arbiter_shadow
   end
 
   // match against the entries of this cycle
-  logic [1:0][LINE_HASH_W-1:0] demand_hash_s1;
-  logic [SHADOW_ENTRIES-1:0][1:0] lane_match_s1;
+  logic [DEMAND_LANES-1:0][LINE_HASH_W-1:0] demand_hash_s1;
+  logic [SHADOW_ENTRIES-1:0][DEMAND_LANES-1:0] lane_match_s1;
   logic [SHADOW_ENTRIES-1:0] match_s1;
   logic [SHADOW_ENTRIES-1:0] filled_s1;
   logic [SHADOW_ENTRIES-1:0] use_match_s1;
   logic [SHADOW_ENTRIES-1:0] expire;
 
   always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < DEMAND_LANES; lane++) begin
       demand_hash_s1[lane] = cpf_line_hash(demand_line_s1[lane]);
     end
     for (int i = 0; i < SHADOW_ENTRIES; i++) begin
-      for (int lane = 0; lane < 2; lane++) begin
+      for (int lane = 0; lane < DEMAND_LANES; lane++) begin
         lane_match_s1[i][lane] = valid_q[i] && demand_valid_s1[lane] &&
             (hash_q[i] == demand_hash_s1[lane]);
       end

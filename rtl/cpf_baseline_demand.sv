@@ -1,7 +1,7 @@
 module cpf_baseline_demand
   import cpf_pkg::*;
 #(
-    parameter int unsigned LANES = 2
+    parameter int unsigned LANES = DEMAND_LANES
 ) (
     input logic clk,
     input logic rst_n,

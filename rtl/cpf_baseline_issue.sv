@@ -3,7 +3,7 @@ module cpf_baseline_issue
 #(
     parameter cpf_engine_e ENGINE = ENGINE_STRIDE,
     parameter int unsigned WORK_W = 8,
-    parameter int unsigned LANES  = 2
+    parameter int unsigned LANES  = DEMAND_LANES
 ) (
     input logic clk,
     input logic rst_n,

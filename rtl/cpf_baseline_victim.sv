@@ -2,7 +2,7 @@ module cpf_baseline_victim
   import cpf_pkg::*;
 #(
     parameter  int unsigned ENTRIES = 16,
-    parameter  int unsigned LANES   = 2,
+    parameter  int unsigned LANES   = DEMAND_LANES,
     localparam int unsigned IDX_W   = $clog2(ENTRIES)
 ) (
     input logic clk,

@@ -13,9 +13,9 @@ module cpf_corr_table
     input logic sample_table_epoch_end_s1,
     input logic detector_table_edge_valid_s4,
     input cpf_edge_t detector_table_edge_s4,
-    input logic [1:0] extractor_table_lookup_valid_s1,
-    input cpf_ct_lookup_t [1:0] extractor_table_lookup_s1,
-    output cpf_ct_fill_result_t [1:0] table_extractor_result_s1,
+    input logic [FILL_PORTS-1:0] extractor_table_lookup_valid_s1,
+    input cpf_ct_lookup_t [FILL_PORTS-1:0] extractor_table_lookup_s1,
+    output cpf_ct_fill_result_t [FILL_PORTS-1:0] table_extractor_result_s1,
     input logic tracker_table_hit_s1,
     input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3,
     input cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3,
@@ -35,7 +35,6 @@ module cpf_corr_table
   localparam int unsigned CPC_HIGH_W = CPC_W - SET_W;
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
   localparam logic [LATE_CNT_W-1:0] LATE_MAX = '1;
-  localparam int unsigned FILL_PORTS = 2;
 
   typedef struct packed {
     logic [CPC_HIGH_W-1:0] cpc_high;

@@ -7,9 +7,9 @@ module cpf_ct_fill
     input logic clk,
     input logic rst_n,
     input cpf_cfg_t regs_all_cfg,
-    input logic [1:0] extractor_table_lookup_valid_s1,
-    input cpf_ct_lookup_t [1:0] extractor_table_lookup_s1,
-    output cpf_ct_fill_result_t [1:0] table_extractor_result_s1,
+    input logic [FILL_PORTS-1:0] extractor_table_lookup_valid_s1,
+    input cpf_ct_lookup_t [FILL_PORTS-1:0] extractor_table_lookup_s1,
+    output cpf_ct_fill_result_t [FILL_PORTS-1:0] table_extractor_result_s1,
     input logic tracker_table_hit_s1,
     input logic [CT_ENTRIES-1:0] table_valid,
     input cpf_ct_key_t [CT_ENTRIES-1:0] table_key,
@@ -21,12 +21,11 @@ module cpf_ct_fill
     input logic [CT_ENTRIES-1:0] table_late_full,
     input cpf_ct_slot_t [CT_ENTRIES-1:0][SLOTS-1:0] table_slot,
     input cpf_ct_shape_t [CT_ENTRIES-1:0][SLOTS-1:0] table_shape,
-    output logic [1:0][CT_ENTRIES-1:0] fill_counted_s1,
+    output logic [FILL_PORTS-1:0][CT_ENTRIES-1:0] fill_counted_s1,
     output logic [CT_ENTRIES-1:0] fill_alias_mark_s1,
     output logic fill_late_held_s1
 );
 
-  localparam int unsigned FILL_PORTS = 2;
   localparam logic [LATE_TURN_W-1:0] LATE_TURN_LAST = '1;
 
   // fields read by the demand lookup

@@ -27,6 +27,10 @@ package cpf_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
+  // l1 port lanes
+  localparam int unsigned DEMAND_LANES = 2;
+  localparam int unsigned FILL_PORTS = 2;
+
   // build parameters: defaults and supported values
   localparam int unsigned COMMIT_WIDTH_DEFAULT = 8;
   localparam int unsigned CT_ENTRIES_DEFAULT = 64;

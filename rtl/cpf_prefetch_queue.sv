@@ -9,8 +9,8 @@ module cpf_prefetch_queue
     input cpf_control_t ingest_all_control_s2,
     input logic arbiter_queue_valid_s9,
     input cpf_candidate_t arbiter_queue_candidate_s9,
-    input logic [1:0] l1_queue_demand_valid_s0,
-    input cpf_demand_t [1:0] l1_queue_demand_s0,
+    input logic [DEMAND_LANES-1:0] l1_queue_demand_valid_s0,
+    input cpf_demand_t [DEMAND_LANES-1:0] l1_queue_demand_s0,
     output logic queue_dtlb_req_valid_s10,
     input logic dtlb_queue_req_ready_s10,
     output cpf_tlb_req_t queue_dtlb_req_s10,
@@ -126,8 +126,8 @@ module cpf_prefetch_queue
       (control.invalidate && (control.invalidate_ctx == control_ctx_q));
 
   // entries whose line the core has demanded
-  logic [1:0] filter_demanded_valid_s1;
-  logic [1:0][VLINE_W-1:0] filter_demanded_vline_s1;
+  logic [DEMAND_LANES-1:0] filter_demanded_valid_s1;
+  logic [DEMAND_LANES-1:0][VLINE_W-1:0] filter_demanded_vline_s1;
   logic [QUEUE_ENTRIES-1:0] demanded_watched;
   logic [QUEUE_ENTRIES-1:0][FILTER_HASH_W-1:0] demanded_hash;
   logic [QUEUE_ENTRIES-1:0] demanded;

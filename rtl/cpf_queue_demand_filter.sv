@@ -3,23 +3,22 @@ module cpf_queue_demand_filter
 (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] l1_filter_demand_valid_s0,
+    input logic [DEMAND_LANES-1:0] l1_filter_demand_valid_s0,
     // only the address of each access is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input cpf_demand_t [1:0] l1_filter_demand_s0,
+    input cpf_demand_t [DEMAND_LANES-1:0] l1_filter_demand_s0,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [LINE_HASH_W-1:0] queue_filter_check_hash_s10,
     output logic filter_queue_check_hit_s10,
-    output logic [1:0] filter_demanded_valid_s1,
-    output logic [1:0][VLINE_W-1:0] filter_demanded_vline_s1
+    output logic [DEMAND_LANES-1:0] filter_demanded_valid_s1,
+    output logic [DEMAND_LANES-1:0][VLINE_W-1:0] filter_demanded_vline_s1
 );
 
-  localparam int unsigned LANES = 2;
   localparam int unsigned FILTER_IDX_W = $clog2(DEMAND_FILTER_ENTRIES);
 
-  logic [LANES-1:0] lane_valid_q;
-  logic [LANES-1:0][VLINE_W-1:0] lane_vline_q;
-  logic [LANES-1:0][LINE_HASH_W-1:0] lane_hash;
+  logic [DEMAND_LANES-1:0] lane_valid_q;
+  logic [DEMAND_LANES-1:0][VLINE_W-1:0] lane_vline_q;
+  logic [DEMAND_LANES-1:0][LINE_HASH_W-1:0] lane_hash;
   logic wrapped_q;
   logic [DEMAND_FILTER_ENTRIES-1:0] valid;
   logic [DEMAND_FILTER_ENTRIES-1:0][LINE_HASH_W-1:0] hash_q;
@@ -35,7 +34,7 @@ module cpf_queue_demand_filter
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < DEMAND_LANES; lane++) begin
       if (l1_filter_demand_valid_s0[lane]) begin
         lane_vline_q[lane] <= l1_filter_demand_s0[lane].addr[VA_W-1:LINE_OFF_W];
       end
@@ -43,7 +42,7 @@ module cpf_queue_demand_filter
   end
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < DEMAND_LANES; lane++) begin
       lane_hash[lane] = cpf_line_hash(lane_vline_q[lane]);
     end
   end
@@ -69,7 +68,7 @@ module cpf_queue_demand_filter
   end
 
   // fifo replacement, lane 0 first
-  logic [LANES-1:0][FILTER_IDX_W-1:0] write_slot;
+  logic [DEMAND_LANES-1:0][FILTER_IDX_W-1:0] write_slot;
   logic [FILTER_IDX_W-1:0] pointer_next;
 
   assign write_slot[0] = pointer_q;
@@ -87,7 +86,7 @@ module cpf_queue_demand_filter
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < DEMAND_LANES; lane++) begin
       if (lane_valid_q[lane]) begin
         hash_q[write_slot[lane]] <= lane_hash[lane];
       end

@@ -5,8 +5,8 @@ module cpf_queue_demanded
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] filter_demanded_valid_s1,
-    input logic [1:0][VLINE_W-1:0] filter_demanded_vline_s1,
+    input logic [DEMAND_LANES-1:0] filter_demanded_valid_s1,
+    input logic [DEMAND_LANES-1:0][VLINE_W-1:0] filter_demanded_vline_s1,
     input logic [CTX_W-1:0] queue_demanded_ctx,
     input logic [ENTRIES-1:0] queue_demanded_live,
     input logic [ENTRIES-1:0] queue_demanded_watched,
@@ -21,13 +21,12 @@ module cpf_queue_demanded
     output logic [ENTRIES-1:0] demanded_queue_pick_onehot
 );
 
-  localparam int unsigned LANES = 2;
 
   // access hash register
   // The fold of the line is registered without the context tag, which is added at the compare,
   // so the access is matched with the tag current in the compare cycle.
-  logic [LANES-1:0] access_valid_s2;
-  logic [LANES-1:0][FILTER_HASH_W-1:0] access_fold_s2;
+  logic [DEMAND_LANES-1:0] access_valid_s2;
+  logic [DEMAND_LANES-1:0][FILTER_HASH_W-1:0] access_fold_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -38,7 +37,7 @@ module cpf_queue_demanded
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < DEMAND_LANES; lane++) begin
       if (filter_demanded_valid_s1[lane]) begin
         access_fold_s2[lane] <= cpf_filter_hash(filter_demanded_vline_s1[lane], CTX_W'(0));
       end
@@ -46,16 +45,16 @@ module cpf_queue_demanded
   end
 
   // compare with every watched entry
-  logic [LANES-1:0][FILTER_HASH_W-1:0] access_hash_s2;
+  logic [DEMAND_LANES-1:0][FILTER_HASH_W-1:0] access_hash_s2;
   logic [ENTRIES-1:0] match_s2;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < DEMAND_LANES; lane++) begin
       access_hash_s2[lane] = access_fold_s2[lane] ^ FILTER_HASH_W'(queue_demanded_ctx);
     end
     for (int i = 0; i < ENTRIES; i++) begin
       match_s2[i] = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < DEMAND_LANES; lane++) begin
         match_s2[i] = match_s2[i] |
             (access_valid_s2[lane] && (access_hash_s2[lane] == queue_demanded_hash[i]));
       end

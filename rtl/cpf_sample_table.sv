@@ -4,8 +4,8 @@ module cpf_sample_table
     input logic clk,
     input logic rst_n,
     input cpf_cfg_t regs_all_cfg,
-    input logic [1:0] l1_sample_demand_valid_s0,
-    input cpf_demand_t [1:0] l1_sample_demand_s0,
+    input logic [DEMAND_LANES-1:0] l1_sample_demand_valid_s0,
+    input cpf_demand_t [DEMAND_LANES-1:0] l1_sample_demand_s0,
     input logic l1_sample_fill_valid_s0,
     input cpf_fill_t l1_sample_fill_s0,
     input logic [CAND_ENTRIES-1:0] ingest_sample_tag_learn_s2,
@@ -19,9 +19,9 @@ module cpf_sample_table
     output logic sample_table_epoch_end_s1
 );
 
-  localparam int unsigned DEMAND_LANES = 2;
   localparam int unsigned EVENTS = DEMAND_LANES + 1;
   localparam int unsigned FILL_EVENT = DEMAND_LANES;
+  localparam int unsigned DEMAND_COUNT_W = $clog2(DEMAND_LANES + 1);
   localparam int unsigned SAMPLE_IDX_W = $clog2(SAMPLE_ENTRIES);
   localparam int unsigned COUNTERS = 4;
   localparam int unsigned TOTAL_W = SAMPLE_CNT_W + 2;
@@ -46,11 +46,11 @@ module cpf_sample_table
 
   logic [EVENTS-1:0] event_valid_s0;
   sample_event_t [EVENTS-1:0] event_s0;
-  logic [1:0] demand_access_count_s0;
+  logic [DEMAND_COUNT_W-1:0] demand_access_count_s0;
 
   logic [EVENTS-1:0] event_valid_s1;
   sample_event_t [EVENTS-1:0] event_s1;
-  logic [1:0] demand_access_count_s1;
+  logic [DEMAND_COUNT_W-1:0] demand_access_count_s1;
 
   logic [SAMPLE_ENTRIES-1:0] entry_valid_q;
   logic [SAMPLE_ENTRIES-1:0][CPC_W-1:0] entry_cpc_q;
@@ -118,8 +118,7 @@ module cpf_sample_table
     event_s0[FILL_EVENT].counter = (l1_sample_fill_s0.source == FILL_FROM_MEMORY) ?
         COUNT_L2_MISS : COUNT_L2_PF_HIT;
     event_s0[FILL_EVENT].cpc = l1_sample_fill_s0.cpc;
-    demand_access_count_s0 = {1'b0, l1_sample_demand_valid_s0[0]} +
-        {1'b0, l1_sample_demand_valid_s0[1]};
+    demand_access_count_s0 = DEMAND_COUNT_W'($countones(l1_sample_demand_valid_s0));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,29 +8,28 @@ module cpf_spatial
     input cpf_cfg_t regs_all_cfg,
     input cpf_control_t ingest_all_control_s2,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [1:0] l1_spatial_demand_valid_s0,
-    input cpf_demand_t [1:0] l1_spatial_demand_s0,
+    input logic [DEMAND_LANES-1:0] l1_spatial_demand_valid_s0,
+    input cpf_demand_t [DEMAND_LANES-1:0] l1_spatial_demand_s0,
     output logic spatial_arbiter_valid_s8,
     output cpf_candidate_t spatial_arbiter_candidate_s8,
     input logic arbiter_spatial_ready_s8,
     output cpf_events_t spatial_regs_events
 );
 
-  localparam int unsigned LANES = 2;
   localparam int unsigned REGION_SHIFT = LINE_OFF_W + $clog2(SPATIAL_REGION_LINES);
 
   logic spatial_on;
-  logic [LANES-1:0] table_replay_valid_s3;
-  logic [LANES-1:0][VA_W-REGION_SHIFT-1:0] table_replay_region_s3;
-  logic [LANES-1:0][SPATIAL_REGION_LINES-1:0] table_replay_mask_s3;
-  logic [LANES-1:0][CPC_W-1:0] table_replay_cpc_s3;
+  logic [DEMAND_LANES-1:0] table_replay_valid_s3;
+  logic [DEMAND_LANES-1:0][VA_W-REGION_SHIFT-1:0] table_replay_region_s3;
+  logic [DEMAND_LANES-1:0][SPATIAL_REGION_LINES-1:0] table_replay_mask_s3;
+  logic [DEMAND_LANES-1:0][CPC_W-1:0] table_replay_cpc_s3;
   cpf_events_t replay_events;
   cpf_events_t events_q;
 
   assign spatial_on = regs_all_cfg.enable && regs_all_cfg.engine_enable[ENGINE_SPATIAL];
 
   cpf_spatial_table #(
-      .LANES(LANES)
+      .LANES(DEMAND_LANES)
   ) u_spatial_table (
       .clk(clk),
       .rst_n(rst_n),
@@ -44,7 +43,7 @@ module cpf_spatial
   );
 
   cpf_spatial_replay #(
-      .LANES(LANES)
+      .LANES(DEMAND_LANES)
   ) u_spatial_replay (
       .clk(clk),
       .rst_n(rst_n),

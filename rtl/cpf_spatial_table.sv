@@ -1,7 +1,7 @@
 module cpf_spatial_table
   import cpf_pkg::*;
 #(
-    parameter int unsigned LANES = 2,
+    parameter int unsigned LANES = DEMAND_LANES,
     localparam int unsigned REGION_OFF_W = $clog2(SPATIAL_REGION_LINES),
     localparam int unsigned REGION_SHIFT = LINE_OFF_W + REGION_OFF_W
 ) (

@@ -2,7 +2,7 @@ module cpf_stride_stream_table
   import cpf_pkg::*;
 #(
     parameter int unsigned STEP_W = 16,
-    parameter int unsigned LANES  = 2
+    parameter int unsigned LANES  = DEMAND_LANES
 ) (
     input logic clk,
     input logic rst_n,

@@ -13,8 +13,8 @@ module cpf_top
     input cpf_commit_t [COMMIT_WIDTH-1:0] core_cpf_commit_s0,
 
     // demand
-    input logic [1:0] l1_cpf_demand_valid_s0,
-    input cpf_demand_t [1:0] l1_cpf_demand_s0,
+    input logic [DEMAND_LANES-1:0] l1_cpf_demand_valid_s0,
+    input cpf_demand_t [DEMAND_LANES-1:0] l1_cpf_demand_s0,
 
     // fill snoop
     input logic l1_cpf_fill_valid_s0,
@@ -88,9 +88,9 @@ module cpf_top
   logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4;
 
   // fill path
-  logic [1:0] extractor_table_lookup_valid_s1;
-  cpf_ct_lookup_t [1:0] extractor_table_lookup_s1;
-  cpf_ct_fill_result_t [1:0] table_extractor_result_s1;
+  logic [FILL_PORTS-1:0] extractor_table_lookup_valid_s1;
+  cpf_ct_lookup_t [FILL_PORTS-1:0] extractor_table_lookup_s1;
+  cpf_ct_fill_result_t [FILL_PORTS-1:0] table_extractor_result_s1;
   logic extractor_tracker_lookup_valid_s1;
   logic [PLINE_W-1:0] extractor_tracker_pline_s1;
   logic tracker_extractor_hit_s1;
