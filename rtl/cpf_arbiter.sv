@@ -298,7 +298,9 @@ module cpf_arbiter
     end else begin
       grant_index = INPUT_W'(cpf_lowest_index(PICK_W'(request_eligible)));
     end
-    if (grant_valid) grant[grant_index] = 1'b1;
+    if (grant_valid) begin
+      grant[grant_index] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -97,7 +97,9 @@ module cpf_baseline_issue
     for (int offset = 0; offset < LANES; offset++) begin
       int unsigned candidate;
       candidate = int'(lane_pointer_q) + offset;
-      if (candidate >= LANES) candidate = candidate - LANES;
+      if (candidate >= LANES) begin
+        candidate = candidate - LANES;
+      end
       if (!load_found && pop_valid[candidate]) begin
         load_lane  = LANE_IDX_W'(candidate);
         load_found = 1'b1;

@@ -389,8 +389,7 @@ module cpf_data_extractor
     new_store_s2 = new_valid_s2 && !(new_direct_s2 && new_single_s2);
     buffer_write_s2 = '0;
     if (new_store_s2) begin
-      if (buffer_free_s2[0]) buffer_write_s2[0] = 1'b1;
-      else if (buffer_free_s2[1]) buffer_write_s2[1] = 1'b1;
+      buffer_write_s2 = LINE_BUFFERS'(cpf_lowest_onehot(PICK_W'(buffer_free_s2)));
     end
     new_busy_s2 = new_go_s2 && new_store_s2 && !(|buffer_free_s2);
   end
