@@ -8,6 +8,7 @@ dv/chk/cpf_data_extractor_chk.sv
 dv/chk/cpf_fifo_chk.sv
 dv/chk/cpf_pf_tracker_chk.sv
 dv/chk/cpf_prefetch_queue_chk.sv
+dv/chk/cpf_queue_verdict_fifo_chk.sv
 dv/chk/cpf_regs_chk.sv
 dv/chk/cpf_reset_sync_chk.sv
 dv/chk/cpf_sample_table_chk.sv
