@@ -455,9 +455,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 371
      - 46.4
    * - queue pipeline
-     - probe register and outstanding probes 87, request register 80, tracker allocation 93, verdict FIFO pointers and output 26
-     - 286
-     - 35.75
+     - probe register and outstanding probes 94, request register 81, tracker allocation 93, verdict FIFO pointers and output 26
+     - 294
+     - 36.75
    * - baseline trigger buffers
      - stride and stream 4 x 94, spatial 2 x 95
      - 566
@@ -468,8 +468,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 5.9
    * - pipeline registers total
      -
-     - 7,362
-     - 920.25
+     - 7,370
+     - 921.25
    * - line buffers
      - 2 x 779 (line 512, offsets 64, width 2, sign 1, start record 200)
      - 1,558
@@ -490,6 +490,9 @@ Cells per unit
 Its last run gave 433,906 cells and 55,892 um2, with a worst setup slack of -45.9 ps at the slow corner before placement.
 The failing paths start at the DTLB response input and end in the storage of the queue's verdict FIFO, whose fifth write lane carries the verdicts of demanded drops.
 The run before it, on the design without the demanded-entry rule, had no negative setup slack.
+The verdict FIFO has since been changed to carry each lane's rank one-hot (see Prefetch queue and filter), and the queue has been split into its insertion, response, request port and verdict units.
+The prefetch queue of that revision, synthesized alone with the same flow and constraints (its hierarchy kept and every input delayed by 25% of the period), has a worst setup slack of 301.0 ps from the DTLB response input, into the event counts, and 311.2 ps from that input into the verdict FIFO storage.
+The whole design has not been synthesized again since that change.
 
 .. list-table::
    :header-rows: 1

@@ -14,7 +14,10 @@ check), ``cpf_queue_window_check`` (enable and window check), ``cpf_queue_port``
 register, cancel and tracker allocation), ``cpf_queue_friendly`` (friendly lookup register and
 capture), ``cpf_queue_events`` (event counts and the ``EV_FLUSHED`` carry) and
 ``cpf_queue_verdicts`` (the five verdict lanes, the verdict FIFO ``cpf_queue_verdict_fifo`` and
-the table outputs). The entry record ``cpf_queue_entry_t`` is in the package.
+the table outputs). The top module keeps the entry state and payload, the context kill, the
+choice of the oldest entry for each stage, the probe-cycle checks and the recheck. Every pick of
+the lowest-numbered entry (the free entry and the demanded drop) uses ``cpf_lowest_onehot`` or
+``cpf_lowest_index`` from the package, and the entry record ``cpf_queue_entry_t`` is there too.
 
 Entries
 -------
@@ -74,7 +77,7 @@ Both filters are written in order from entry 0 after reset and never cleared, so
 valid once the pointer has passed it or the pointer has wrapped, and no valid bits are kept.
 
 The probe register and outstanding probes (94 bits, with the line bits and first-cycle flag of
-the probe-cycle checks), the request port register (80 bits), the tracker allocation register
+the probe-cycle checks), the request port register (81 bits), the tracker allocation register
 (93 bits), the friendly lookup register (valid 1, entry index 4, cPC 10, context tag 3,
 privilege 2, 20 bits), the demand port register (2 x 43 bits, valid and virtual line), the
 access hash register of the demanded compare (2 x 17 bits), the pointers, count and output
