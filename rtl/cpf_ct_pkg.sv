@@ -41,6 +41,7 @@ package cpf_ct_pkg;
     return result;
   endfunction
 
+  // a slot keeps no target flag
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic cpf_ct_succ_t succ_pack(input cpf_succ_t succ);
     cpf_ct_succ_t result;
