@@ -71,9 +71,13 @@ module cpf_queue_demand_filter
   logic [DEMAND_LANES-1:0][FILTER_IDX_W-1:0] write_slot;
   logic [FILTER_IDX_W-1:0] pointer_next;
 
-  assign write_slot[0] = pointer_q;
-  assign write_slot[1] = pointer_q + FILTER_IDX_W'(lane_valid_q[0]);
-  assign pointer_next = pointer_q + FILTER_IDX_W'(lane_valid_q[0]) + FILTER_IDX_W'(lane_valid_q[1]);
+  always_comb begin
+    pointer_next = pointer_q;
+    for (int lane = 0; lane < DEMAND_LANES; lane++) begin
+      write_slot[lane] = pointer_next;
+      pointer_next = pointer_next + FILTER_IDX_W'(lane_valid_q[lane]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
