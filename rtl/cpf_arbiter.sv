@@ -25,8 +25,8 @@ module cpf_arbiter
     input logic l2_arbiter_feedback_valid_s0,
     input cpf_feedback_t l2_arbiter_feedback_s0,
     input logic [PRESSURE_W-1:0] mem_arbiter_pressure_s0,
-    input logic [1:0] l1_arbiter_demand_valid_s0,
-    input cpf_demand_t [1:0] l1_arbiter_demand_s0,
+    input logic [DEMAND_LANES-1:0] l1_arbiter_demand_valid_s0,
+    input cpf_demand_t [DEMAND_LANES-1:0] l1_arbiter_demand_s0,
     input logic queue_arbiter_issued_valid_s12,
     input cpf_requester_e queue_arbiter_issued_requester_s12,
     output logic arbiter_queue_valid_s9,
@@ -169,8 +169,7 @@ module cpf_arbiter
       end else begin
         case (pressure_q)
           PRESSURE_HIGH: requester_action[r] = requester_high[r] ? ACTION_ISSUE : ACTION_DEMOTE;
-          PRESSURE_SATURATED:
-          requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
+          PRESSURE_SATURATED: requester_action[r] = requester_high[r] ? ACTION_DEMOTE : ACTION_DROP;
           default: requester_action[r] = ACTION_ISSUE;
         endcase
       end
@@ -299,7 +298,9 @@ module cpf_arbiter
     end else begin
       grant_index = INPUT_W'(cpf_lowest_index(PICK_W'(request_eligible)));
     end
-    if (grant_valid) grant[grant_index] = 1'b1;
+    if (grant_valid) begin
+      grant[grant_index] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

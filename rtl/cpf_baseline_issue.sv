@@ -3,7 +3,7 @@ module cpf_baseline_issue
 #(
     parameter cpf_engine_e ENGINE = ENGINE_STRIDE,
     parameter int unsigned WORK_W = 8,
-    parameter int unsigned LANES = 2,
+    parameter int unsigned LANES = DEMAND_LANES,
     parameter int unsigned TRIGGER_STAGE = 3
 ) (
     input logic clk,
@@ -123,7 +123,9 @@ module cpf_baseline_issue
     for (int offset = 0; offset < LANES; offset++) begin
       int unsigned candidate;
       candidate = int'(lane_pointer_q) + offset;
-      if (candidate >= LANES) candidate = candidate - LANES;
+      if (candidate >= LANES) begin
+        candidate = candidate - LANES;
+      end
       if (!load_found && pop_valid[candidate]) begin
         load_lane  = LANE_IDX_W'(candidate);
         load_found = 1'b1;

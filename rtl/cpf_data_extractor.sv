@@ -10,9 +10,9 @@ module cpf_data_extractor
     input cpf_fill_t l1_extractor_fill_s0,
     input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     input cpf_control_t ingest_all_control_s2,
-    output logic [1:0] extractor_table_lookup_valid_s1,
-    output cpf_ct_lookup_t [1:0] extractor_table_lookup_s1,
-    input cpf_ct_fill_result_t [1:0] table_extractor_result_s1,
+    output logic [FILL_PORTS-1:0] extractor_table_lookup_valid_s1,
+    output cpf_ct_lookup_t [FILL_PORTS-1:0] extractor_table_lookup_s1,
+    input cpf_ct_fill_result_t [FILL_PORTS-1:0] table_extractor_result_s1,
     output logic extractor_tracker_lookup_valid_s1,
     output logic [PLINE_W-1:0] extractor_tracker_pline_s1,
     input logic tracker_extractor_hit_s1,
@@ -389,8 +389,7 @@ module cpf_data_extractor
     new_store_s2 = new_valid_s2 && !(new_direct_s2 && new_single_s2);
     buffer_write_s2 = '0;
     if (new_store_s2) begin
-      if (buffer_free_s2[0]) buffer_write_s2[0] = 1'b1;
-      else if (buffer_free_s2[1]) buffer_write_s2[1] = 1'b1;
+      buffer_write_s2 = LINE_BUFFERS'(cpf_lowest_onehot(PICK_W'(buffer_free_s2)));
     end
     new_busy_s2 = new_go_s2 && new_store_s2 && !(|buffer_free_s2);
   end
