@@ -487,12 +487,10 @@ Cells per unit
 ==============
 
 ``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
-Its last run gave 433,906 cells and 55,892 um2, with a worst setup slack of -45.9 ps at the slow corner before placement.
-The failing paths start at the DTLB response input and end in the storage of the queue's verdict FIFO, whose fifth write lane carries the verdicts of demanded drops.
-The run before it, on the design without the demanded-entry rule, had no negative setup slack.
-The verdict FIFO has since been changed to carry each lane's rank one-hot (see Prefetch queue and filter), and the queue has been split into its insertion, response, request port and verdict units.
-The prefetch queue of that revision, synthesized alone with the same flow and constraints (its hierarchy kept and every input delayed by 25% of the period), has a worst setup slack of 301.0 ps from the DTLB response input, into the event counts, and 311.2 ps from that input into the verdict FIFO storage.
-The whole design has not been synthesized again since that change.
+Its last run, on the design with the split queue and the verdict FIFO that carries each lane's rank one-hot, gave 434,117 cells, 43,266 flops and 55,778 um2, with no negative setup slack at the slow corner before placement.
+The smallest slack is 64.1 ps, from the commit ingest's lane registers into the source predictor's confidence flags, and the prefetch queue has 170.5 ps.
+The run before the verdict FIFO change missed by 45.9 ps, from the DTLB response input into the storage of the verdict FIFO, whose fifth write lane carries the verdicts of demanded drops.
+The design was changed in three small places after this run (the stream trigger keeps its degree and distance, stride triggers are dropped one cycle later after a flush, and the demand filter counts its write slots over the named demand lanes), and it has not been synthesized again.
 
 .. list-table::
    :header-rows: 1
@@ -501,54 +499,54 @@ The whole design has not been synthesized again since that change.
      - cells
      - flops
    * - correlation table
-     - 71,960
+     - 71,745
      - 7,302
    * - commit ingest
-     - 47,127
+     - 45,607
      - 4,622
    * - correlation detector
-     - 44,583
-     - 5,648
+     - 44,298
+     - 5,647
    * - data extractor
-     - 42,761
+     - 42,641
      - 4,019
    * - prefetch queue
-     - 41,146
+     - 43,155
      - 3,807
    * - chain executor
-     - 37,096
+     - 37,138
      - 3,351
    * - source predictor
-     - 35,876
+     - 36,886
      - 769
    * - stride and stream engine
-     - 27,784
+     - 27,679
      - 3,860
    * - sample table
      - 26,883
      - 1,786
    * - spatial engine (table and replay issue block)
-     - 21,542
+     - 20,889
      - 3,762
    * - registers and counters
      - 17,565
      - 1,665
    * - issued-prefetch tracker
-     - 10,934
+     - 11,095
      - 1,556
    * - arbiter
-     - 8,175
+     - 8,017
      - 974
    * - top level
-     - 474
+     - 519
      - 146
    * - total
-     - 433,906
-     - 43,267
+     - 434,117
+     - 43,266
 
 The flow keeps a module as its own level only above a minimum size and dissolves the smaller ones into their parents.
 The spatial engine and its replay are dissolved into the top level, so the spatial row holds the region table and the replay's issue block, and the engine's own registers count in the top-level row with the reset synchronizer.
-The flop count of 43,267 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
+The flop count of 43,266 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
 The commit ingest keeps 28,777 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
 
 *****
