@@ -490,7 +490,7 @@ Cells per unit
 Its last run, on the design with the split queue and the verdict FIFO that carries each lane's rank one-hot, gave 434,117 cells, 43,266 flops and 55,778 um2, with no negative setup slack at the slow corner before placement.
 The smallest slack is 64.1 ps, from the commit ingest's lane registers into the source predictor's confidence flags, and the prefetch queue has 170.5 ps.
 The run before the verdict FIFO change missed by 45.9 ps, from the DTLB response input into the storage of the verdict FIFO, whose fifth write lane carries the verdicts of demanded drops.
-The design was changed in three small places after this run (the stream trigger keeps its degree and distance, stride triggers are dropped one cycle later after a flush, and the demand filter counts its write slots over the named demand lanes), and it has not been synthesized again.
+The design was changed in a few small places after this run (among them, the stream trigger keeps its degree and distance, stride triggers are dropped one cycle later after a flush, and the demand filter counts its write slots over the named demand lanes), and it has not been synthesized again.
 
 .. list-table::
    :header-rows: 1
