@@ -10,7 +10,7 @@ Findings 30 to 34 came from a review of the revision that lets a sub-line stride
 All five are open on that revision. Finding 32 needs only a sentence in the specification, and for the others the fix column says what a fix has to achieve.
 The five tests were also run on the design and reference model of the reviewed revision, at seed 1 at the default parameters. The tests of findings 30, 31, 33 and 34 failed there, each at its own check and with every request predicted by that model, and the test of finding 32 passed, so that design and model follow the reading given in its fix column.
 The fourth column names the test or run that covers the finding, and the tests are described in the verification plan.
-The last column gives the result of those tests and runs on the revision of this document, which does not yet contain the stride change, so the tests of findings 30 to 34 check the older stride rule there.
+The last column gives the result of those tests and runs on the revision of this document. The stride change is not part of it, because it also lowered the coverage of csr_spmv and two trace replays failed on the reference model with it, so the tests of findings 30 to 34 check the older stride rule there.
 These results come from ``make test`` at seed 1 at the default parameters, before the reference model's two-sided counter bounds were merged. After that merge, and again after the random test was merged, the directed tests and the model self-test were run again with the same results, and the trace replays and the detector unit test were not run again.
 
 .. list-table::

@@ -496,8 +496,17 @@ A stride trigger rule that ignores a miss in the line of the entry's previous ac
 With it the stride requester stayed out of LOW (415 stride requests in the whole run, 248 of them used), the arbiter throttled 7,966 candidates instead of 23,081, and the chain starts rose from 2,053 to 5,070, with 255 requests carrying a hop.
 The 294 correlation requests of that run issued between cycles 154,712 and 309,661, in the warm-up, and 21 of them were used, 7 redundant and 266 evicted unused, mostly lines of ``visited``, so the correlation requesters fell to LOW and none issued in the measured region.
 The target misses were 17,170 with the correlation engine on and off, a coverage of 0.0%.
-Whether those lines of ``visited`` were right and evicted before the core reached them, or computed from lines of ``queue`` that the traversal had not yet written, was not measured.
-The reference model did not predict 37 of the hop requests of that run (the first at cycle 154,859), so the run failed, and the disagreement was not resolved.
+
+A second rule was then tried, and it is not part of the design either.
+A stride under a line stepped, and could trigger, only once its accesses had entered the next line in sequence, and a stride entry whose own accesses broke off before they reached its tested candidate stopped issuing.
+With it the stride requester stayed out of LOW and issued 415 requests in the whole run, 248 of them used, all of them lines of ``queue``, and the chain starts rose from 2,053 to 8,298.
+The 295 correlation requests issued between cycles 68,145 and 122,609, all in the warm-up (259 vertex records from friendly chains and 36 lines of ``visited`` from hops), and 15 were used, 12 redundant and 268 evicted unused, so the friendly and hop requesters fell to LOW.
+The target misses were 17,170 with the correlation engine on and off, a coverage of 0.0%.
+The request log of that run, split against the trace, shows that the unused lines were right but came too early.
+Every one of the 295 lines was loaded later by the program, and between a request and the next load of its line the program loaded a median of 986 other distinct lines, against the 1,024 lines of the L1.
+The chains did not compute from data that the traversal had not yet produced, because 388 of the 415 stride requests came after the traversal had written all 16 entries of their line of ``queue``.
+The lead is set by the stride distance on ``queue``, 12 lines or 192 vertices ahead of the core, and each vertex brings about 5.5 other lines into the L1, so the chains' lines are evicted before the core reaches them.
+The same rule lowered the coverage of ``csr_spmv`` from 20.6% to 16.6%, because a 4-byte stride entry of that kernel broke often and stayed silent, and the ``bfs`` and ``csr_spmv`` replays failed with 5 and 3 requests that the reference model did not predict, whose cause was not found.
 
 On ``hash_chain`` the friendly chains from the query key reach the bucket head, and the chain node follows as a hop from the bucket line's fill.
 The bucket array is 64 KB, the size of the L1, and 70% of the bucket-head loads hit (4,169 misses in 14,000 lookups), so 550 of the 908 correlation requests were redundant.

@@ -204,6 +204,22 @@ Every kernel roots a tree in each iteration of its loop, so each tree opens insi
 The model is therefore sure of at most one tree in each replay (the first), and every entry that an uncertain tree writes is uncertain too.
 The pinned-timing tests below give the model single values by rooting each tree past the idle bound of the one before.
 
+Where the model is looser
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there.
+Where a directed test pins the timing so that the model predicts the exact value, it is named with the item.
+
+* It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model was sure of all 15 holds of the directed test `late_held` and allowed no more, but on cond_gather it allowed 65 to 944 (831 counted) and on csr_spmv 30 to 6,648 (6,213 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
+* It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
+* It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. No directed test pins this yet. The sampling rule is exact in the specification, so a test whose chains the model predicts exactly could pin it, and none has been written.
+* It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. No directed test pins this yet. A test that keeps its demand accesses past the match window of each shadow candidate could, and none has been written.
+* After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the three `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. No test pins a friendly trigger, and none has been written.
+* A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. The tests named in the item above record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
+* Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
+* A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
+* A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. No test pins a hop whose hash matches, and none has been written.
+
 Parameter sweep
 ---------------
 
