@@ -996,6 +996,11 @@ static int line_candidates(const cpf_model_t *m, uint64_t vline, int ctx) {
   return count;
 }
 
+static int hop_same(const cpf_m_hop_t *a, const cpf_m_hop_t *b) {
+  return a->index == b->index && a->offset == b->offset && a->width == b->width &&
+         a->sign == b->sign && a->budget == b->budget && a->friendly == b->friendly;
+}
+
 static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {
   cpf_m_pred_t *p = &m->pred[index];
   int attached = 0;
@@ -1037,6 +1042,24 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
       m->track[slot].alt = p->friendly;
       m->track[slot].alt_valid = 1;
       m->track[slot].ambiguous = 1;
+    }
+
+    /* The ports do not show which of the duplicate hop candidates of a line reached the
+       queue first, and the block keeps the continuation of that one. */
+    if (!m->track[slot].alt_valid) {
+      for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+        const cpf_m_pred_t *other = &m->pred[i];
+        if (other == p || other->vline != p->vline || other->asid != p->asid ||
+            other->ctx != p->ctx || !other->hop_valid || other->probation ||
+            (other->state != PRED_LIVE && other->state != PRED_MATCHED) ||
+            other->created + CPF_M_HOP_RACE < p->created ||
+            p->created + CPF_M_HOP_RACE < other->created || hop_same(&other->hop, &p->hop))
+          continue;
+        m->track[slot].alt = other->hop;
+        m->track[slot].alt_valid = 1;
+        m->track[slot].ambiguous = 1;
+        break;
+      }
     }
   } else if (p->hop_valid) {
     cpf_m_event(m, CPF_EV_HOP_DEMOTED, 1);

@@ -58,6 +58,8 @@
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
 #define CPF_M_SETTLE 64
+/* cycles apart within which two duplicate hop candidates can race into the queue */
+#define CPF_M_HOP_RACE 64
 #define CPF_M_EPOCH_SETTLE 64
 #define CPF_M_TRACKER_TICK 16
 #define CPF_M_DUP_LIFE 4096
