@@ -25,7 +25,8 @@ DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(RE
   dv/tb/cpf_tb_directed_revision.svh dv/tb/cpf_tb_directed_baseline.svh \
   dv/tb/cpf_tb_directed_mutants.svh dv/tb/cpf_tb_directed_demanded.svh \
   dv/tb/cpf_tb_directed_random.svh dv/tb/cpf_tb_directed_model.svh dv/tb/cpf_tb_rng.svh \
-  dv/tb/cpf_tb_directed_usefulness.svh sw/include/cpf_regs.h \
+  dv/tb/cpf_tb_directed_usefulness.svh dv/tb/cpf_tb_directed_hop.svh \
+  sw/include/cpf_regs.h \
   $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
   $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
 
@@ -52,7 +53,7 @@ DIRECTED_TEST_NAMES := \
   friendly_fault_kept trigger_busy tree_close_edges trigger_spent \
   pinned_late_drop pinned_demanded_cancel pinned_tlb_fault \
   stride_buffer_runs stride_useless_reallocated stride_two_breaks stride_distance_zero \
-  stride_alias_outlier baseline_degree_zero
+  stride_alias_outlier baseline_degree_zero hop_two_continuations
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)

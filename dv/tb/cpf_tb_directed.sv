@@ -706,6 +706,7 @@ module cpf_tb_directed
   `include "cpf_tb_directed_random.svh"
   `include "cpf_tb_directed_model.svh"
   `include "cpf_tb_directed_usefulness.svh"
+  `include "cpf_tb_directed_hop.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start
   initial begin
@@ -724,6 +725,7 @@ module cpf_tb_directed
     if (!found) run_demanded_test(test_name, found);
     if (!found) run_model_test(test_name, found);
     if (!found) run_usefulness_test(test_name, found);
+    if (!found) run_hop_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end
