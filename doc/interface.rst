@@ -1452,6 +1452,10 @@ A continuation attaches to a queued entry only on a match of the full virtual li
 A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.
 A track-only entry that fails a check is not counted again.
 
+The chains and forks of one trigger can reach one line by different paths, so two hop candidates of one line can carry different continuations.
+The order in which they reach the queue depends on how the contexts share the table ports and the arbiter, and it is free.
+The continuation that is kept is then decided by the rules above for the candidate that arrives second.
+
 Late verdicts
 ^^^^^^^^^^^^^
 

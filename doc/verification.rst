@@ -843,14 +843,8 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
    * - ``accuracy_stride_used``
      - stride requests of one load over a window of 256 issues, with the L1 reporting the first 70 used and the others evicted unused
      - the stride class is MID: demoted to L2 at pressure 2, at L1 at pressure 0
-   * - ``stride_record_walk``
-     - one load that walks words 1 to 15 of twelve records in turn, beside an 8-byte stream over eight lines of its own page
-     - no stride request in any record page, and exactly the stream's lines 13 to 20, each at least once
-   * - ``stride_useful_stop``
-     - six runs of six accesses 128 bytes apart on new pages, then a run of 16
-     - requests for the fourth to sixth access of run 0 and the second to sixth of run 1, none from runs 2 to 5, and in the long run exactly the four lines of accesses 13 to 15
    * - ``hop_two_continuations``
-     - a list whose nodes hold a payload pointer at offset 0 and the next node at offset 8, trained with both as producers, then one demand beat of a fresh list
+     - a list whose nodes hold a payload pointer at offset 0 and the next node at offset 8, trained in six rounds of four iterations, each closed by 128 filler records and a quiet gap so that every tree ends in its round, then one demand beat of a fresh list
      - the line of node 1 requested once, and after its fill exactly one of the payload line and the line of node 2
 
 Pinned-timing tests

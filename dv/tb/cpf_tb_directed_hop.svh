@@ -5,6 +5,9 @@ localparam logic [63:0] PC_NODE_PAYLOAD = CODE_BASE + 64'h704;
 localparam logic [63:0] PC_NODE_NEXT = CODE_BASE + 64'h708;
 localparam logic [63:0] PC_NODE_BRANCH = CODE_BASE + 64'h70C;
 localparam logic [63:0] PAYLOAD_BASE = 64'h0000_0000_6800_0000;
+localparam int unsigned PAYLOAD_ROUND_ITERATIONS = 4;
+localparam int unsigned PAYLOAD_ROUND_FILLER = 128;
+localparam int unsigned PAYLOAD_ROUNDS = 6;
 
 logic [63:0] payloads[$];
 
@@ -24,23 +27,33 @@ task automatic build_payload_list(input int unsigned length, input logic [63:0] 
 endtask
 
 // ld a5,0(a0); ld a6,0(a5); ld a0,8(a0); bne a0,zero
-task automatic train_payload_list(input int unsigned iterations);
+// Each round of four iterations is closed by filler and a quiet gap, so every
+// tree ends inside its round and the detector is idle at the next root. The
+// payload load roots the first two trees and the next load the last two.
+task automatic train_payload_list(input int unsigned rounds);
   /*verilator no_inline_task*/
   logic [CPC_W-1:0] cpcs[$];
   cpf_outcome_e outcomes[$];
+  int unsigned i;
   cpcs = '{hash_cpc(PC_NODE_NEXT), hash_cpc(PC_NODE_PAYLOAD)};
   outcomes = '{DEMAND_MISS, DEMAND_MISS};
   train_sample(cpcs, outcomes, 2);
-  build_payload_list(iterations, NODE_BASE);
+  build_payload_list(rounds * PAYLOAD_ROUND_ITERATIONS, NODE_BASE);
   commit(PC_NODE_PTR - 4, insn_lui(A0, list_nodes[0][31:12]), list_nodes[0], '0);
-  for (int unsigned i = 0; i < iterations; i++) begin
-    commit(PC_NODE_PTR, insn_ld(A5, A0, 0), payloads[i], list_nodes[i]);
-    commit(PC_NODE_PAYLOAD, insn_ld(A6, A5, 0), 64'(i), payloads[i]);
-    commit(PC_NODE_NEXT, insn_ld(A0, A0, 8), list_nodes[i+1], list_nodes[i] + 8);
-    commit(PC_NODE_BRANCH, insn_bne(A0, X0, -12), '0, '0);
+  i = 0;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    for (int unsigned step = 0; step < PAYLOAD_ROUND_ITERATIONS; step++) begin
+      commit(PC_NODE_PTR, insn_ld(A5, A0, 0), payloads[i], list_nodes[i]);
+      commit(PC_NODE_PAYLOAD, insn_ld(A6, A5, 0), 64'(i), payloads[i]);
+      commit(PC_NODE_NEXT, insn_ld(A0, A0, 8), list_nodes[i+1], list_nodes[i] + 8);
+      commit(PC_NODE_BRANCH, insn_bne(A0, X0, -12), '0, '0);
+      i++;
+    end
+    commit_filler(PAYLOAD_ROUND_FILLER);
+    u_core.drain();
+    cycles(QUIET_CYCLES);
   end
-  u_core.drain();
-  cycles(2 * QUIET_CYCLES);
+  cycles(QUIET_CYCLES);
 endtask
 
 // The chain from the next pointer reaches the next node's line through both the
@@ -53,7 +66,7 @@ task automatic test_hop_two_continuations();
   int payload_hops;
   int node_hops;
   setup(CTRL_CORR_ONLY);
-  train_payload_list(300);
+  train_payload_list(PAYLOAD_ROUNDS);
   check_training();
   u_l1.auto_fill = 1'b1;
   build_payload_list(4, list_region(1));
