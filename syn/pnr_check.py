@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 """usage: pnr_check.py FLOW_DIR UNIT
 
-Reads one unit's OpenROAD flow metrics and fails on negative setup or hold
-slack, a detailed-route DRC violation, a net left unrouted or a missing
-report section. The flow's slacks are the worst over its corners (WC and BC).
+Reads one unit's OpenROAD flow reports and fails on negative setup or hold slack,
+a detailed-route DRC violation, a net that the router left unrouted or open, or a
+missing report section. The flow's slacks are the worst over its corners (WC and BC).
 """
 import json
 import pathlib
 import re
+import subprocess
 import sys
 
 
@@ -27,10 +28,66 @@ def number(values, key, report):
     return float(values[key])
 
 
+def seconds(text):
+    total = 0.0
+    for part in text.split(":"):
+        total = total * 60 + float(part)
+    return total
+
+
+def run_cost(logs):
+    elapsed = 0.0
+    peak = 0
+    steps = 0
+    for log in sorted(logs.glob("*.log")):
+        for match in re.finditer(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB",
+                                 log.read_text(errors="replace")):
+            elapsed += seconds(match.group(1))
+            peak = max(peak, int(match.group(2)))
+            steps += 1
+    if steps == 0:
+        sys.exit("pnr_check: no step log gives its run time")
+    return elapsed, peak
+
+
+ROUTED_QUERY = """
+read_db {odb}
+set routed [design_is_routed -verbose]
+puts "pnr_check: design_is_routed $routed"
+"""
+
+
+def unrouted_nets(flow, unit, logs):
+    # open nets, as the detailed router's connectivity check names them
+    route_log = logs / "5_2_route.log"
+    if not route_log.is_file():
+        sys.exit(f"pnr_check: missing log {route_log.name}")
+    text = route_log.read_text(errors="replace")
+    if "Complete detail routing." not in text:
+        sys.exit(f"pnr_check: {route_log.name} does not show the detailed route finishing")
+    open_nets = set(re.findall(r"(\S+) \d+ pin not visited", text))
+
+    # Nets of two or more pins without a wire in the final database. The flow's own
+    # check stops at the first one, so each is listed here.
+    odb = flow / "results" / "asap7" / unit / "base" / "6_final.odb"
+    if not odb.is_file():
+        sys.exit(f"pnr_check: missing database {odb.name}")
+    script = flow / "pnr_check_routed.tcl"
+    script.write_text(ROUTED_QUERY.format(odb=odb))
+    result = subprocess.run(["openroad", "-no_init", "-no_splash", "-exit", str(script)],
+                            capture_output=True, text=True)
+    answer = re.search(r"^pnr_check: design_is_routed ([01])$", result.stdout, re.M)
+    if result.returncode != 0 or not answer:
+        sys.exit(f"pnr_check: the routed-net query of {odb.name} failed\n{result.stdout[-2000:]}")
+    unrouted = set(re.findall(r"ODB-0232\] Net (\S+) is not routed", result.stdout))
+    if (answer.group(1) == "1") != (not unrouted):
+        sys.exit("pnr_check: the routed-net query disagrees with its own list")
+    return len(open_nets | unrouted)
+
+
 def main():
     flow, unit = pathlib.Path(sys.argv[1]), sys.argv[2]
     logs = flow / "logs" / "asap7" / unit / "base"
-    global_route = metrics(logs / "5_1_grt.json")
     route = metrics(logs / "5_2_route.json")
     finish = metrics(logs / "6_report.json")
 
@@ -38,10 +95,9 @@ def main():
     drc = number(route, "detailedroute__route__drc_errors", "5_2_route.json")
     if drc != 0:
         failures.append(f"{drc:.0f} DRC violations after detailed route")
-    nets = number(global_route, "globalroute__route__net", "5_1_grt.json")
-    routed = number(route, "detailedroute__route__net", "5_2_route.json")
-    if routed != nets:
-        failures.append(f"{routed:.0f} of {nets:.0f} nets routed")
+    unrouted = unrouted_nets(flow, unit, logs)
+    if unrouted:
+        failures.append(f"{unrouted} nets unrouted or open after detailed route")
     for kind in ("setup", "hold"):
         count = number(finish, f"finish__timing__drv__{kind}_violation_count", "6_report.json")
         if count != 0:
@@ -58,9 +114,13 @@ def main():
 
     cells = number(finish, "finish__design__instance__count__stdcell", "6_report.json")
     area = number(finish, "finish__design__instance__area__stdcell", "6_report.json")
+    utilization = number(finish, "finish__design__instance__utilization", "6_report.json")
+    nets = number(route, "detailedroute__route__net", "5_2_route.json")
+    elapsed, peak = run_cost(logs)
     corners = ", ".join(f"{k.split('__', 2)[2]} {v:.1f} ps" for k, v in sorted(slacks.items()))
-    print(f"pnr: {unit}: {cells:.0f} cells, {area:.1f} um2, {routed:.0f} nets routed, "
-          f"{corners}, {drc:.0f} DRC violations")
+    print(f"pnr: {unit}: {cells:.0f} cells, {area:.1f} um2, utilization {utilization:.1%}, "
+          f"{nets:.0f} nets, {unrouted} unrouted or open, {corners}, {drc:.0f} DRC violations, "
+          f"{elapsed / 60:.0f} min, peak memory {peak / 1048576:.1f} GB")
     for failure in failures:
         print(f"pnr: {unit}: FAIL {failure}")
     return 1 if failures else 0
