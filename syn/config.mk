@@ -23,3 +23,8 @@ endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Repair aims above zero slack because the parasitics of detailed routing come out
+# slightly worse than those of global routing that the last repair sees.
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
