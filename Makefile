@@ -84,10 +84,10 @@ coverage: coverage-run
 
 sweep: sweep-run
 
-# units laid out one by one, each from syn/config.mk and syn/constraint.sdc
+# units laid out one by one, smallest first, each from syn/config.mk and syn/constraint.sdc
 PNR_UNITS ?= cpf_arbiter cpf_pf_tracker cpf_regs cpf_spatial cpf_stride_stream cpf_sample_table \
-  cpf_prefetch_queue cpf_source_predictor cpf_chain_executor cpf_commit_ingest cpf_data_extractor \
-  cpf_corr_detector cpf_corr_table
+  cpf_source_predictor cpf_chain_executor cpf_prefetch_queue cpf_data_extractor cpf_corr_detector \
+  cpf_commit_ingest cpf_corr_table
 
 pnr:
 	syn/pnr.sh $(or $(PNR_DIR),$(or $(TMPDIR),/tmp)/cpf-pnr) $(PNR_UNITS)
