@@ -19,6 +19,17 @@ for tool in "$verilator" iverilog vvp; do
   command -v "$tool" > /dev/null || { echo "gates: $tool is not installed"; exit 1; }
 done
 
+# The RTL run is the reference of the netlist run, so both must come from the same sources.
+source_root=$(sed -n 's/^export CPF_ROOT = //p' "$1/config.mk" 2> /dev/null)
+if [ -z "$source_root" ] || [ ! -f "$source_root/rtl/cpf_top.f" ]; then
+  echo "gates: the sources that $1 was synthesized from are not found"
+  exit 1
+fi
+for file in rtl/cpf_top.f $(cat "$root/rtl/cpf_top.f"); do
+  cmp -s "$root/$file" "$source_root/$file" ||
+    { echo "gates: $file differs from the one synthesized in $1 (from $source_root)"; exit 1; }
+done
+
 cd "$root"
 status=0
 
