@@ -2,7 +2,7 @@
 
 SYNTH_WORK = $(or $(SYNTH_DIR),$(or $(TMPDIR),/tmp)/cpf-synth)
 
-.PHONY: synth gates
+.PHONY: synth gates boundary
 
 synth:
 	syn/synth.sh $(SYNTH_WORK)
@@ -10,3 +10,7 @@ synth:
 # the netlist of the last make synth in SYNTH_WORK, at the default parameters
 gates:
 	VERILATOR=$(VERILATOR) syn/gates.sh $(SYNTH_WORK) $(BUILD)/gates
+
+# the unit boundary table of the layouts, from the netlist of the last make synth in SYNTH_WORK
+boundary:
+	syn/unit_boundary.py $(SYNTH_WORK) syn/unit_boundary.tsv

@@ -1,20 +1,53 @@
-current_design cpf_top
-
+set design [current_design]
 set clk_name clk
 set clk_period 1876
-set input_max [expr {$clk_period * 0.25}]
-set input_min [expr {$clk_period * 0.05}]
-set output_max [expr {$clk_period * 0.25}]
-set output_min [expr {$clk_period * 0.05}]
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 
+# top-level ports and a unit's reset
+# A unit's rst_n is the synchronized reset and is timed to the reset pins of its flops
+# with these delays, because the netlist before placement leaves it unbuffered and
+# gives it no arrival.
 set data_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$clk_period * 0.25}] -clock $clk_name $data_inputs
+set_input_delay -min [expr {$clk_period * 0.05}] -clock $clk_name $data_inputs
+set_output_delay -max [expr {$clk_period * 0.25}] -clock $clk_name [all_outputs]
+set_output_delay -min [expr {$clk_period * 0.05}] -clock $clk_name [all_outputs]
 
-set_input_delay -max $input_max -clock $clk_name $data_inputs
-set_input_delay -min $input_min -clock $clk_name $data_inputs
-set_output_delay -max $output_max -clock $clk_name [all_outputs]
-set_output_delay -min $output_min -clock $clk_name [all_outputs]
+# Every unit's port buses take the delays that the whole design gives them, from a
+# table generated from the netlist of make synth. The max delay is the worst arrival
+# at an input bus, or the period less the worst required time at an output bus, both
+# at the slow corner, plus 5% of the period for the wires that the netlist before
+# placement lacks. The min delay is the earliest arrival at an input bus, or the
+# negated latest hold requirement at an output bus, at the fast corner and without
+# margin, because wires only delay a signal.
+if {$design ne "cpf_top"} {
+  set table [file join $::env(CPF_ROOT) syn unit_boundary.tsv]
+  set file [open $table]
+  set covered [dict create]
+  while {[gets $file line] >= 0} {
+    if {[string match "#*" $line]} { continue }
+    lassign [split $line "\t"] unit port direction delay_max delay_min
+    if {$unit ne $design} { continue }
+    set ports [get_ports -quiet $port]
+    if {[llength $ports] == 0} { error "$table: $design has no port $port" }
+    if {$direction eq "input"} {
+      set_input_delay -max $delay_max -clock $clk_name $ports
+      set_input_delay -min $delay_min -clock $clk_name $ports
+    } else {
+      set_output_delay -max $delay_max -clock $clk_name $ports
+      set_output_delay -min $delay_min -clock $clk_name $ports
+    }
+    foreach bit $ports { dict set covered [get_full_name $bit] 1 }
+  }
+  close $file
+  foreach bit [concat [all_inputs -no_clocks] [all_outputs]] {
+    set name [get_full_name $bit]
+    if {$name ne "rst_n" && ![dict exists $covered $name]} { error "$table has no delay for $design $name" }
+  }
+}
 
-# rst_n enters the two-flop synchronizer only, so it has no timed path
-set_false_path -from [get_ports rst_n]
+if {$design eq "cpf_top"} {
+  # rst_n enters the two-flop synchronizer only, so it has no timed path
+  set_false_path -from [get_ports rst_n]
+}
