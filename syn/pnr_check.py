@@ -50,10 +50,19 @@ def run_cost(logs):
     return elapsed, peak
 
 
+# design_is_routed prints at most 1,000 of its own warnings, so the nets are counted here
 ROUTED_QUERY = """
 read_db {odb}
-set routed [design_is_routed -verbose]
-puts "pnr_check: design_is_routed $routed"
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {{
+  if {{[$net isSpecial]}} {{ continue }}
+  set pins [expr {{[$net getBTermCount] + [llength [$net getITerms]]}}]
+  if {{$pins > 1 && [$net getWire] eq "NULL" && ![$net isConnectedByAbutment]}} {{
+    incr unrouted
+    puts "pnr_check: unrouted net [$net getName]"
+  }}
+}}
+puts "pnr_check: design_is_routed [design_is_routed] unrouted nets $unrouted"
 """
 
 
@@ -67,8 +76,7 @@ def unrouted_nets(flow, unit, logs):
         sys.exit(f"pnr_check: {route_log.name} does not show the detailed route finishing")
     open_nets = set(re.findall(r"(\S+) \d+ pin not visited", text))
 
-    # Nets of two or more pins without a wire in the final database. The flow's own
-    # check stops at the first one, so each is listed here.
+    # nets of two or more pins without a wire in the final database
     odb = flow / "results" / "asap7" / unit / "base" / "6_final.odb"
     if not odb.is_file():
         sys.exit(f"pnr_check: missing database {odb.name}")
@@ -76,12 +84,12 @@ def unrouted_nets(flow, unit, logs):
     script.write_text(ROUTED_QUERY.format(odb=odb))
     result = subprocess.run(["openroad", "-no_init", "-no_splash", "-exit", str(script)],
                             capture_output=True, text=True)
-    answer = re.search(r"^pnr_check: design_is_routed ([01])$", result.stdout, re.M)
+    answer = re.search(r"^pnr_check: design_is_routed ([01]) unrouted nets (\d+)$", result.stdout, re.M)
     if result.returncode != 0 or not answer:
         sys.exit(f"pnr_check: the routed-net query of {odb.name} failed\n{result.stdout[-2000:]}")
-    unrouted = set(re.findall(r"ODB-0232\] Net (\S+) is not routed", result.stdout))
-    if (answer.group(1) == "1") != (not unrouted):
-        sys.exit("pnr_check: the routed-net query disagrees with its own list")
+    unrouted = set(re.findall(r"^pnr_check: unrouted net (\S+)$", result.stdout, re.M))
+    if len(unrouted) != int(answer.group(2)) or (answer.group(1) == "1") != (not unrouted):
+        sys.exit("pnr_check: the routed-net query disagrees with the flow's design_is_routed")
     return len(open_nets | unrouted)
 
 
