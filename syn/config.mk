@@ -28,3 +28,10 @@ export PLACE_DENSITY ?= 0.60
 # slightly worse than those of global routing that the last repair sees.
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN ?= 10
+
+# The correlation table alone is laid out at 32 entries (about 37,000 cells), because
+# at its full 64 entries (about 72,000 cells) the layout needs more memory than the
+# build machine has.
+ifeq ($(DESIGN_NAME),cpf_corr_table)
+export VERILOG_TOP_PARAMS = CT_ENTRIES 32
+endif
