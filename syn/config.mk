@@ -30,8 +30,8 @@ export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN ?= 10
 
 # The correlation table alone is laid out at 32 entries (about 37,000 cells), because
-# at its full 64 entries (about 72,000 cells) the layout needs more memory than the
-# build machine has.
+# its full 64 entries (about 72,000 cells) would need about 22 GB at the memory that
+# 60,000 cells took, more than a 24 GB machine leaves beside the other jobs.
 ifeq ($(DESIGN_NAME),cpf_corr_table)
 export VERILOG_TOP_PARAMS = CT_ENTRIES 32
 endif
