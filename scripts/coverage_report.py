@@ -23,7 +23,14 @@ def declared_covers(path):
     """Cover properties by label, and covergroup coverpoints and crosses as group.label."""
     with open(path, encoding="utf-8") as handle:
         text = re.sub(r"//[^\n]*", "", handle.read())
-    names = re.findall(r"(\w+)\s*:\s*cover\s+property\b", text)
+    # a macro whose first argument labels a cover property declares one per use
+    text = text.replace("\\\n", " ")
+    macros = re.findall(r"`define\s+(\w+)\((\w+)[^)]*\)\s*\2\s*:\s*cover\s+property", text)
+    text = re.sub(r"`define[^\n]*", "", text)
+    names = []
+    for macro, _ in macros:
+        names += re.findall(r"`" + macro + r"\(\s*(\w+)", text)
+    names += re.findall(r"(\w+)\s*:\s*cover\s+property\b", text)
     errors = []
     for group, body in re.findall(r"\bcovergroup\s+(\w+)(.*?)\bendgroup\b", text, re.S):
         labels = re.findall(r"(\w+)\s*:\s*(?:coverpoint|cross)\b", body)
