@@ -82,13 +82,16 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make sweep` | repeats the directed tests, a few random seeds and the 18 trace replays (correlation engine on, off and under noise) at the parameter sets of `mk/sweep.mk` (each parameter around the default, and two corners) |
 | `make synth` | synthesizes the design with the OpenROAD flow (ASAP7), counts the cells and flops of each unit and times the netlist at the slow corner, for the whole design and into each unit |
 | `make gates` | runs the top-level test `cpf_tb_gates_demand` (a gather loop trained through the commit port, then one demand beat, with the request's line, requester and fill-to-request latency checked against values computed from the stimulus and the 12-cycle limit) on the RTL in Verilator and on the netlist of the last `make synth` in Icarus with the ASAP7 cell models of the flow, and fails unless both pass with the same request and latency. It then starts the netlist with every flop and input at X in Icarus, drives reset and fails if a control output is unknown |
-| `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) and fails on negative setup or hold slack, a router DRC violation or an unrouted net |
+| `make boundary` | writes `syn/unit_boundary.tsv` (a generated file), the input and output delays of every unit's port buses, from the whole-design timing of the last `make synth` at the slow and fast corners |
+| `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone on this eight-core machine while a synthesis and a layout ran beside it, took 1,305 s: `make elab` 17 s, `make lint` 56 s beside it, `make test COVERAGE=1` 674 s, `make coverage COV_REUSE=1` 3 s, `make mutants` 572 s, and `make formal` 376 s beside the others. Each mutant copy's build (about 250 MB) is removed once its verdict is known, so a run holds at most one build per copy that runs at once. The tree of that run took 2.8 GB at its end.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision (before the final documentation edits) on the eight-core machine while two unit layouts ran beside it, passed in 1,704 s: `make elab` 23 s, `make lint` 85 s beside it, `make test COVERAGE=1` 890 s, `make coverage COV_REUSE=1` 4 s, `make mutants` 725 s, and `make formal` 383 s beside the others. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once. The tree of that run took 3.0 GB at its end.
 
 ## Results
 
-The four targets of the statement of work, measured by the trace replays of `make test TEST=top_trace` at seed 1 and the directed latency tests of `make test`, after a warm-up of at least 200,000 instructions per kernel:
+This revision is the candidate for release 1.0 of Chios-PF. Every feature of the statement of work is built. Its sign-off is not complete: the layouts, the parameter sweep and the random seeds are open (see Known issues). The figures below were measured on this revision unless a row says otherwise.
+
+The four targets of the statement of work, measured by the trace replays of `make test` (`make test TEST=top_trace`, seed 1) and the directed latency tests, after a warm-up of at least 200,000 instructions per kernel:
 
 | target | figure | measured | result |
 | --- | --- | --- | --- |
@@ -110,88 +113,51 @@ Per kernel, from the same runs (seed 1, measured region only):
 
 Target loads are chosen from the trace alone (the non-strided load PCs with the most misses in a prefetch-free L1 model, at most four), so the runs with and without the correlation engine count the same loads. `doc/testbench.rst` explains the figure of each kernel.
 
+### Sign-off
+
 | check | make target | result |
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed and trace tests | `make test` | 86 tests, 86 passed in the last CI run, none listed as a known issue. The six directed tests added since pass with the model of this revision, and none of the 71 directed tests is listed. The tests ran for 416 s on eight jobs, after 258 s of coverage builds and kernel traces |
-| SymbiYosys proofs (30, see `doc/verification.rst`) | `make formal` | 30 passed, none bounded, in 941 s on three jobs, run on its own on a machine shared with other jobs (not in a CI run). The whole executor (376 s) and the 16-entry detector FIFO (348 s) are the longest proofs |
-| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.9% of lines (1,016 of 1,038), 98.4% of branches (1,038 of 1,055), 13 of 13 cover points, from the runs of `make test COVERAGE=1` |
-| synthesis of the whole design and slow-corner timing of the netlist, before placement | `make synth` | 433,906 cells (43,267 flops), 55,892 um2, worst setup slack -45.9 ps, total negative slack -4,077 ps, the cells and flops of each unit in "Cells per unit" of the Chios-PF microarchitecture, and the worst path into each unit in the table below. The failing paths run from the DTLB response input to the queue's verdict FIFO. The run before it, on the design before the demanded-entry rule (the same design otherwise, with the chain executor's restructured path), had no negative setup slack: 430,397 cells, 43,125 flops, the smallest slack +58.7 ps into the source predictor |
-| layout with the OpenROAD flow, unit by unit, 533 MHz, worst slack over the WC and BC corners | `make pnr` | `cpf_arbiter`: 9,545 cells, setup +81.9 ps, hold +18.2 ps, 10,549 nets routed, no DRC violation. `cpf_stride_stream`: 26,233 cells, setup +146.7 ps, hold +44.1 ps, 25,561 nets routed, no DRC violation. `cpf_pf_tracker`: 11,981 cells, setup +81.9 ps, hold +16.0 ps, 11,936 nets routed, no DRC violation. `cpf_spatial`: 22,430 cells, setup +238.3 ps, hold +36.2 ps, 21,787 nets routed, no DRC violation. `cpf_regs`, laid out before theta_cov's reset value changed from 128 to 32 (one constant): 21,356 cells, setup +481.4 ps, hold +26.0 ps, 21,819 nets routed, no DRC violation. None of these units changed in this revision otherwise. `cpf_sample_table` of this design failed: 27,089 cells, setup -0.6 ps (one endpoint), hold +38.2 ps, no DRC violation, and the check of routed nets failed because detailed routing reported 27,209 nets against the 27,196 of global routing |
-| gate-level checks of the netlist of `make synth`: a top-level demand test on the RTL and on the netlist, and the reset from X in Icarus | `make gates` | passed on the 432,016-cell netlist of an earlier revision (before the chain executor's restructured path and the demanded-entry rule), in about 13 minutes, and not run on a netlist of this revision. The demand test trains for 777 cycles (three correlation edges written), and both the RTL and the netlist present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. The netlist run took 361 s in Icarus, the compile included, and the RTL run 259 s, most of it the Verilator build. Reset from X passed (payload inputs stay at X, and the valid, select, ready and pressure inputs are driven idle when `rst_n` rises): `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known through reset and in the 16 cycles after it, and 0 at the end |
-| mutants (the rows of `dv/mutants.tsv` for the units in CI, deliberate test bugs applied to copies) | `make mutants` | 30 rows, each judged by one directed or unit test or by eqy: 27 killed, row 32 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 2,097 s with three copies at once while other builds loaded the machine |
+| unit, directed, random and trace tests | `make test` | 116 tests: 98 passed and 18 failed as listed known issues (the 16 random seeds and the tests of design review findings 30 and 31), in 559 s of test time on eight jobs after the coverage builds and kernel traces |
+| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (1,012 of 1,035) and 98.3% of branches (1,011 of 1,028), from the runs of `make test COVERAGE=1`. 32 of 62 cover points hit: the 13 of the test plan and 19 of the 49 crosses of the random test, whose other 30 crosses no passing run reaches (see Known issues) |
+| SymbiYosys proofs (see `doc/verification.rst`) | `make formal` | 30 proofs, all passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 383 s on three jobs beside the other CI targets |
+| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, each judged by one directed or unit test or by eqy: 27 killed, row 32 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 725 s with eight copies at once |
+| every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
+| synthesis of the whole design and slow-corner timing before placement | `make synth` | 434,117 cells (43,266 flops), 55,778 um2, no negative setup slack (worst +64.1 ps, into the source predictor), on the design before the last small changes listed in "Cells per unit" of the Chios-PF microarchitecture |
+| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: no unit has been laid out with the boundary delays of this revision's synthesis, and six units passed with the earlier SDC (table below) |
+| gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above (the split queue, before the last small changes), in 1,320 s on the shared machine. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end. `make gates` now refuses a netlist synthesized from other RTL than the repository's, so this run was made from the source tree of that synthesis |
 
-The worst setup path into each unit, from the same `make synth` run (slow corner, before placement).
-A path counts for the unit of its end point.
-The flow keeps a module as its own level only above a minimum size, so `cpf_spatial`, `cpf_spatial_replay` and `cpf_reset_sync` are dissolved into the top level. The spatial engine appears as its table and its replay's issue block, and its own registers count under `cpf_top` with the output ports.
+The last layouts of each unit, by `make pnr` with the earlier SDC, which delayed every input and output by a quarter of the clock (setup and hold are the worst over the WC and BC corners). Only the sample table's layout has the repair margins of this revision, and none has its boundary delays:
 
-| instance | worst setup slack (ps) | start point | end point |
-| --- | --- | --- | --- |
-| `u_arbiter` | +555.6 | `u_commit_ingest/u_context/current_ctx[1]` | `u_arbiter/arbiter_queue_candidate_s9[0]` |
-| `u_chain_executor` | +103.9 | `u_chain_executor/g_context[1].u_context/budget_q[0]` | `u_chain_executor/g_context[2].u_context/context_executor_lookup_s3[16]` |
-| `u_commit_ingest` | +577.0 | `u_commit_ingest/record_valid_s1[4]` | `u_commit_ingest/u_context/map_older_q[15]` |
-| `u_corr_detector` | +237.0 | `u_corr_detector/u_build/valid_d1[3]` | `u_corr_detector/u_fifo/count[4]` |
-| `u_corr_table` | +292.5 | `u_commit_ingest/u_context/current_ctx[2]` | `u_corr_table/entry_probation_q[222]` |
-| `u_data_extractor` | +67.7 | `u_commit_ingest/u_context/current_ctx[2]` | `u_data_extractor/buffer_old_q` |
-| `u_pf_tracker` | +454.4 | `u_commit_ingest/u_context/current_ctx[1]` | `u_pf_tracker/flushed_backlog_q[3]` |
-| `u_prefetch_queue` | -45.9 | `dtlb_cpf_rsp_s11[22]` | `u_prefetch_queue/u_verdict_fifo/storage_q[150]` |
-| `u_regs` | +773.9 | `apb_cpf_paddr_s0[10]` | `u_regs/regs_apb_prdata_s0[14]` |
-| `u_sample_table` | +234.9 | `u_sample_table/entry_total_q[91]` | `u_sample_table/entry_total_q[53]` |
-| `u_source_predictor` | +73.4 | `u_commit_ingest/ingest_all_lane_s2[434]` | `u_source_predictor/confident_q[1]` |
-| `u_spatial.u_spatial_replay.u_issue` | +345.3 | `u_commit_ingest/u_context/current_ctx[1]` | `u_spatial.u_spatial_replay.u_issue/issue_parent_work[73]` |
-| `u_spatial.u_spatial_table` | +810.7 | `u_spatial.u_spatial_table/region_s2[13]` | `u_spatial.u_spatial_table/gen_valid_q[5]` |
-| `u_stride_stream` | +266.3 | `u_commit_ingest/u_context/current_ctx[1]` | `u_stride_stream/stride_regs_events[87]` |
-| `cpf_top` | +394.5 | `u_commit_ingest/u_context/current_ctx[1]` | `u_spatial.spatial_regs_events[85]` |
+| unit | cells | setup slack | hold slack | DRC | nets | result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `cpf_arbiter` | 9,545 | +81.9 ps | +18.2 ps | 0 | 10,549 routed | passed |
+| `cpf_pf_tracker` | 11,981 | +81.9 ps | +16.0 ps | 0 | 11,936 routed | passed |
+| `cpf_regs` | 21,356 | +481.4 ps | +26.0 ps | 0 | 21,819 routed | passed |
+| `cpf_spatial` | 22,430 | +238.3 ps | +36.2 ps | 0 | 21,787 routed | passed |
+| `cpf_stride_stream` | 26,233 | +146.7 ps | +44.1 ps | 0 | 25,561 routed | passed |
+| `cpf_sample_table` | 27,151 | +22.5 ps | +38.2 ps | 0 | 27,271, none unrouted or open | passed, with the repair margins of this revision (utilization 46.6%, 182 minutes, 9.3 GB peak); the layout before the margins missed setup by 0.6 ps |
+| `cpf_source_predictor`, `cpf_chain_executor`, `cpf_prefetch_queue`, `cpf_data_extractor`, `cpf_corr_detector`, `cpf_commit_ingest`, `cpf_corr_table` | | | | | | not laid out |
 
-The parameter sweep below was run by the per-set targets of `make sweep` on the design and reference model of the previous revision of this README, before the demanded-entry rule, the friendly-producer fault rule and the theta_cov reset value of 32. It has not been run on this revision. The directed suite of that revision (53 tests) was run at each set by `make sweep-build-<set> SWEEP_TRACE_MODES=` and `make sweep-directed-<set>`, and the trace replays (the six kernels with the correlation engine on at seed 1, each checked by the port monitor and the reference model) by `make sweep-traces-<set>`, on the eight-core machine while other builds shared it (load average 12 to 35), so the times are not comparable between sets. The directed time adds the set's Verilator build and the run time of each test, and the replay time adds the run time of the six replays, without the trace testbench build.
-
-| `COMMIT_WIDTH` | `CT_ENTRIES` | `NODE_ENTRIES` | directed passed / failed | directed time | trace replays passed / failed | replay time | requests checked by the model | result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 8 | 64 | 16 | 53 / 0 | 173 s | 6 / 0 | 906 s | 43,889 | passed |
-| 8 | 8 | 16 | 53 / 0 | 149 s | 6 / 0 | 484 s | 43,889 | passed |
-| 8 | 32 | 16 | 53 / 0 | 169 s | 6 / 0 | 751 s | 43,889 | passed |
-| 8 | 128 | 16 | 53 / 0 | 256 s | 6 / 0 | 1,355 s | 43,889 | passed |
-| 8 | 64 | 8 | 53 / 0 | 181 s | 6 / 0 | 751 s | 47,955 | passed |
-| 8 | 64 | 32 | 53 / 0 | 369 s | 6 / 0 | 1,376 s | 43,661 | passed |
-| 4 | 64 | 16 | 53 / 0 | 181 s | 6 / 0 | 641 s | not recorded | passed |
-| 4 | 8 | 8 | 53 / 0 | 140 s | 6 / 0 | 266 s | 36,741 | passed |
-| 8 | 128 | 32 | 53 / 0 | 288 s | 6 / 0 | 720 s | 43,661 | passed |
-
-The six replays at 8/8/16, 8/32/16 and 8/128/16 gave the same logs as at the default set apart from the run time, so these traces never fill even an 8-entry correlation table, and the `CT_ENTRIES` sets of the sweep check the table size only through the directed tests. `NODE_ENTRIES` 32 changed only ptr_array, and `NODE_ENTRIES` 8 changed hash_chain and cond_gather.
-
-`make sweep` now runs every top-level test of `make test` at each set: the directed tests, the first three seeds of the random test (`SWEEP_RANDOM_SEEDS`), and the 18 trace replays with the correlation engine on, off and under noise. Its run time was estimated from runs at JOBS=3 on the shared eight-core machine (load average 20 to 36), made on this revision before the reference model's counter bounds were merged. The directed part of the 4/64/16 set (`make -j3 sweep-directed-cw4_ct64_ne16`, 70 directed tests, all passed apart from the two known issues) took 155 s to build and 327 s of test time, 4.5 minutes from start to end. The trace part was not run at that set. At the default set `make test` took 21.5 minutes to build the trace testbench, and the 18 replays took 6,028 s of wall-clock time (1,703 s of CPU time), 36 minutes at three at a time. One set therefore takes about 45 minutes at JOBS=3 under that load and the nine sets about 7 hours, or roughly 2 hours on an idle machine if every step scales like the replays' CPU time. The three random seeds of each set are not in this estimate.
+These units changed little since those layouts: the regs by one reset value, the stride and stream engine and the spatial engine by the stale-trigger drop and the stream degree latch, and all of them by named widths and the shared pick function.
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
-Every missed target and every missing feature is listed here.
+Every missed target is listed here with its best figure and its cause.
 
-- The coverage target is missed: 16.7% against at least 40% (`make test`, figures above). This revision raised it from 1.8% and accuracy from 45.1% to 97.7%, which now meets its target, with three changes found from the event counters and probes of the kernel analysis in `doc/testbench.rst`. The queue drops a waiting correlation entry, or cancels its presented request, once the core demands its line, because on ptr_array the requests waited about 229 cycles at the request port behind the 16 L1 MSHRs and 4,538 of 4,690 found their line already in the L1 or in flight. A friendly-producer chain's DTLB fault no longer decrements its entry, because on cond_gather the chains of negative indices faulted and left the entry of `b` at zero confidence for 1,327 of 1,685 friendly fills (coverage 10.3% before, 79.4% now). The reset value of theta_cov is now 32, because at 128 the index load `col` of csr_spmv (a prefetch coverage of about 17%) was never a friendly producer (coverage 0.6% before, 20.6% now). Four kernels stay at or near 0%, for causes measured on the design before this revision and not changed by it. On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On bfs the stride engine also triggers on the neighbor load, which steps through one 64-byte record, so the stride requester falls to LOW early and never prefetches `queue`, and the friendly producer on `queue` gets no fill to start from (a stride trigger rule that ignores a miss in the entry's previous line was tried and removed, because it gave no correlation request in the measured region and the reference model did not predict 37 hop requests). On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW (361 shadow uses in 1,293 inserts against 10 in 16 needed to rise). On ptr_array the loop is bound by the L1 MSHRs (2.03 cycles per iteration), so the friendly requests that the queue no longer sends late cannot come early either (639 issued, 626 used, 0.4% coverage). On csr_spmv 7,486 friendly candidates still found the queue full behind the same MSHR wait (measured with theta_cov at 32 in a probe build before the demanded-entry rule).
-- The 16 seeds of the constrained-random test (`test-random-s1` to `test-random-s16`, 50,000 instructions each) were added after the CI run above, and every one of them fails and is listed in `dv/known_issues.txt`. The reference model refuses between 2 and 248 requests per seed, most of them correlation requests that it never predicted, and in seven seeds it also finds one drop count outside its range. A stride trigger whose demand access was sampled one edge before a flush or a privilege change reached its lane buffer one cycle after the buffers were cleared, so its candidates were offered under the new privilege. The interface specification (Baseline engines) now assigns a demand access to the context and privilege that the commit records of its own edge leave, the block drops such a trigger and counts it `EV_FLUSHED`, and the directed test `stride_stale_trigger` covers the case. That test fails on the block before the fix and passes after it. In seed 3 two stride requests follow an access sampled two edges before the CTRL write that enabled the stride engine, and the specification does not say whether the enable is judged at the access or when the trigger is made. The traced source-predictor case no longer occurs with the current stimulus. In seed 3 the block and the model allocate the source-predictor entries of one kernel at different cycles and in a different order, because the block records other trees than the model within the idle bound, and the model keeps a single source-predictor state across such trees. Whether this explains the unpredicted correlation requests is not decided. A failing seed writes no coverage data, so the event-by-chain-state and drop-by-requester cover points get no hits from these seeds. The 16 seeds took 188 s of CPU time in all in the last run of their `make test` targets without a build.
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there. Every event counter that it compares now has a lower and an upper bound (Chios-PF verification, Reference model). In the last CI run, on the model before these bounds, every one of the 86 tests of `make test` passed, the 65 directed tests and the 18 trace replays (each kernel with the correlation engine off, on and under noise) among them, at seed 1 at the default parameters. With the model of this revision, the model self-test, the 71 directed tests and the cond_gather and csr_spmv replays with the correlation engine on were run at seed 1 and passed. The other four replays with the engine on were run on the model before the rule on the spent use count (below) and passed, and the replays with the engine off and under noise were not run. In the six replays the model predicted none of the correlation requests and drops exactly and only allowed them (table "Exact and allowed predictions of the replays" in Chios-PF verification, Reference model, measured by `make test TEST=top_trace KERNEL=<kernel>`), because every kernel roots a tree in each loop iteration, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree. No replay can be pinned for that reason. The replays of bfs, hash_chain and linked_list issue almost no correlation requests, so they check little of the correlation path. None of the cancelled requests of these runs (2 on cond_gather, 42 on csr_spmv, 466 on ptr_array) gave the model a sure late verdict. The model is looser than the specification in these places. Where a directed test pins the timing so that the model predicts the exact value, it is named with the item:
-  - It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model was sure of all 15 holds of the directed test `late_held` and allowed no more, but on cond_gather it allowed 65 to 944 (831 counted) and on csr_spmv 30 to 6,648 (6,213 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
-  - It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
-  - It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. No directed test pins this yet. The sampling rule is exact in the specification, so a test whose chains the model predicts exactly could pin it, and none has been written.
-  - It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. No directed test pins this yet. A test that keeps its demand accesses past the match window of each shadow candidate could, and none has been written.
-  - After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the three `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. No test pins a friendly trigger, and none has been written.
-  - A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. The tests named in the item above record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
-  - Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
-  - A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
-  - A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. No test pins a hop whose hash matches, and none has been written.
-- The reference model's request check is slow when the block issues many requests that it refuses. On the design before the demanded-entry rule, the ptr_array replay with this model had not ended after seven minutes, with the time spent in the model's request check, against 38 to 64 s on the design with the rule. The cond_gather and csr_spmv replays on that earlier design ended and failed as they should, with 23 and 245 requests refused because a demand access of their line should have cancelled them.
-- Timing at 533 MHz is not met by the whole design of this revision, after three attempts at the clock. `make synth` gives a worst setup slack of -45.9 ps at the slow corner before placement (total -4,077 ps), from the DTLB response input, which the SDC delays by a quarter of the clock (469 ps), to the storage of the queue's verdict FIFO. The FIFO takes a fifth write lane for the demanded-entry drops in this revision, and the path through the response checks and the placement of five lanes into the FIFO is now about 250 ps longer than before. The best figure is that of the design before the demanded-entry rule, the same design otherwise, which had no negative setup slack before placement (smallest +58.7 ps into the source predictor). That run was the first whole-design synthesis after the chain executor's cross-context path was restructured (a shallow port grant, copies of the idle and EXEC1 states, and the table's set read beside the compare), which took that path from -254.1 ps to +103.9 ps. A first version of the demanded drop gave -294.7 ps, from the ingest's context register through the context kill to the dropped entry's verdict, and selecting that verdict from flops only, with the kill gating just the drop, removed that path. Registering the demanded lane before the FIFO, or a FIFO that does not compact its lanes, would shorten the remaining path, and neither has been tried.
-- Storage of tables and queues is 3,469.5 bytes against about 3.2 KB (3,190 in the budget column) including the demand-line filter, the shadow filter, the late counters and the queue's 16 demanded bits (the storage table of `doc/microarchitecture.rst`, counted from field widths), after two attempts. The detector FIFO (rs2 kept in the immediate field), the start queue (no root index, one context tag and privilege for the queue) and the verdict FIFOs (one of 17 x 10 bits for both verdicts) were narrowed, and the shadow filter grew by 135 bits for its timers. The prefetch queue with its three filters is 119.9 bytes over its share, and the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share. A side table for the queue's triggers was tried and dropped, because all 16 entries can hold a trigger at once and the smaller table lost 747 triggers on ptr_array.
-- The baseline engines now share their demand-lane registers, round-robin victim and trigger buffers with working and presented registers (`cpf_baseline_demand`, `cpf_baseline_victim`, `cpf_baseline_issue`), but the cells moved little in unit runs (stride and stream 28,685 to 27,901, spatial 21,070 to 21,297). The commit ingest keeps its committed register file (29,114 cells in the unit run), because every other form synthesized (a one-hot select, a binary index of the last writer, an inverted store) came out larger, and eight records a cycle need every bit to choose among eight lane values. The source predictor meets 533 MHz only because its inputs come straight from flops of the ingest. With the flow's default input delay on its own it misses by 295 ps.
-- `make pnr` lays out the units one by one from one config and SDC, with the die sized by the unit's pins where they need more edge than the cells. Five units have been laid out and pass (table above). `cpf_sample_table` missed setup by 0.6 ps at one endpoint, and its net count after detailed routing (27,209) differs from global routing's (27,196), which the layout check counts as a failure. Whether the 13 extra nets are buffers added by the timing repair after global routing was not checked. The other units, the four above 40,000 cells among them, have not been laid out, so the layout sign-off is not done. This is listed after two attempts at the layout.
-- The gate-level test of the netlist is a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`) that spells out the port records as field widths, because Icarus does not read the design package, and Verilator did not finish building the directed testbench with the netlist (stopped after 33 minutes with inlining off). It covers one trained demand-beat chain and the register writes and reads it needs, not the directed suite, and it has no reference model or bound checkers. Its record layouts are checked only by the RTL run passing. The netlist is simulated without cell delays, before placement. A run by hand of the reset check without the reset pulse, on the earlier netlist, left four of the five control outputs at X, so that check does see a missing reset. A copy of the netlist with two bits of the request port swapped (line bit 3 and the level bit) was run by hand through the demand test and failed it, with its request for line `0x1202460`.
-- `make sweep` has not been run in full on this revision, only the directed part of the 4/64/16 set (above). On the previous revision every directed test and every trace replay passed at all nine parameter sets (table above), the replays with the correlation engine off and under noise ran at the default set only, and the `CT_ENTRIES` sets change nothing in the replays because the six traces never fill an 8-entry correlation table. The reference model records more trees than the block where the detector may be busy (25,302 against 6,351 over the six replays at 4/64/16), because a tree that it opens inside the detector's idle bound counts as uncertain, so the replays check only part of the correlation path.
-- Mutants: rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued and not proved. The order flop is read only while both line buffers are valid, and every write that makes a buffer valid also loads it. The tracker check result is used only with a DTLB hit of a live entry, where the original and the mutated check are equal. Each is judged by the directed test written for its line (`line_buffer_order`, `tracker_dup_dead_response`), and both also survived the whole directed suite. Row 32 (an out-of-range loop bound) is proved equivalent with eqy. The ids missing from the table belong to rows that left it earlier, and rows 34 to 37 come from a later draw over the units in CI.
-- Formal: the whole-executor ledger holds for one trigger only and has no simulation twin. The queue proof is split into eleven tasks, each of which assumes the other groups of properties in earlier cycles (the argument is in "Formal proofs" of the Chios-PF verification), and the filter, match and window results that a task does not need are cut to free values. The whole executor is the longest proof (376 s in the last run, against the limit of 540 s for each proof), so a machine loaded more heavily than in that run could stop it. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
-- The design review of the stride step rule and usefulness test, which is not yet in this revision, found five faults in its specification (findings 30 to 34 of `doc/design_review.rst`). The directed tests of findings 30 and 31 (`stride_buffer_runs`, `stride_useless_reallocated`) fail on the stride rule of this revision too and are listed in `dv/known_issues.txt`.
-- The arbiter's wait bound holds among requesters of equal priority only; priority between classes is strict.
-- The specification does not fix the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger, and the reference model accepts either footprint within four cycles. The trigger of `spatial_replay` comes 32 generations after its pattern is written, outside those four cycles, so the model allows one footprint there.
-- The specification bounds the time in which the detector becomes idle after a tree closes, instead of fixing it, so a trigger inside the bound may open a tree or be counted busy. The reference model accepts both, keeping each candidate's use count as a range. A tree it opens inside the bound is uncertain, and its requests are allowed but not required, so the model checks less of the correlation path in loops whose trees follow each other. `EV_TRIGGER_BUSY` is compared against the range that these outcomes allow. `trigger_busy` and `trigger_spent` root every tree far past the bound, so the model allows a single value of `EV_TRIGGER_BUSY` and `EV_TREE_RECORDED`, and the model self-test checks the bound on both sides.
-- A root's use decrement reaches the candidate table two cycles after the root (Chios-PF interface specification, Detection), so a load of the candidate in the root's cycle or in the next two commit cycles still sees the old use count, and after a root that spent the last use it is a busy trigger. The reference model keeps each candidate's use-count range from before its last decrement for those cycles, and counts such a load surely busy after a sure root and possibly busy after a root that it only allows. `trigger_spent` (a use count of 1 and five list loads one commit cycle apart after the root) counts 2, the only value the model allows, and `decode_classes` counts 2,035 within the model's range of 1,810 to 2,044. Both pass.
+- The coverage target is missed: 16.7% against at least 40% (`make test`). The best figure is this revision's. cond_gather reaches 79.4% and csr_spmv 20.6%, and four kernels stay at or near 0% for causes measured with the event counters (`doc/testbench.rst`). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), so the friendly requests cannot come early. On bfs the stride engine also trains on the neighbor load, which steps 4 bytes through one 64-byte record and offers lines past the record, so the whole stride requester falls to LOW early and `queue` is never prefetched.
+- The stride engine of this release lets one useless load take the whole stride requester to LOW, as on bfs above. A sub-line step rule with a usefulness test per stride entry was built and measured in two rounds and is not in this release. It kept the stride requester out of LOW on bfs and prefetched `queue`, but bfs stayed at 0.0%: 295 correlation requests issued in the warm-up and 268 were evicted unused, because the program loaded a median of 986 other lines between a request and the next load of its line against the L1's 1,024 (the lead of the stride distance on `queue` is too long, and a shorter lead for friendly producers was not built). It also lowered csr_spmv from 20.6% to 16.6%, two replays failed on the reference model with 5 and 3 requests that it did not predict, and a review of its specification found five faults (findings 30 to 34 of the design review). The tests of findings 30 and 31 (`stride_buffer_runs`, `stride_useless_reallocated`) fail on this release too and are listed.
+- The 16 seeds of the constrained-random test (`test-random-s1` to `test-random-s16`, 50,000 instructions each) fail and are listed. The reference model refuses between 2 and 248 requests per seed, nearly all of them correlation requests that it did not predict, and in seven seeds one drop count is outside its range. Whether the model or the design is wrong is not decided. In seed 3 the block records other trees than the model within the detector's idle bound and allocates source-predictor entries at other cycles, and the model keeps one source-predictor state across such trees. In seed 3 two stride requests also follow an access sampled two edges before the CTRL write that enabled the stride engine, and the specification does not say whether the enable is judged at the access or when the trigger is made. The seeds found one design fault, a stride trigger that survived a flush or privilege change one edge after its access, which is fixed and covered by `stride_stale_trigger`. A failing seed writes no coverage data, so the cover crosses of event kind by chain state and drop reason by requester get no hits from these seeds.
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports (the list is in "Reference model" of the Chios-PF verification). In the six replays it predicted none of the correlation requests and drops exactly and only allowed them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values in directed tests, and four loosenesses have no pinning test yet (the LOW requester's rise, the cycle a shadow entry starts, the probation restore, and a hop whose filter hash matches).
+- Storage of tables and queues is 3,469.5 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts. The prefetch queue with its three filters is 119.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
+- The layout sign-off is not done. `make pnr` now takes each unit's input and output delays from the whole-design timing of `make synth` (`syn/unit_boundary.py` writes `syn/unit_boundary.tsv`, the worst arrival at each input bus and the worst required time at each output bus plus 5% of the period for wires, and `syn/constraint.sdc` reads it), aims timing repair at +20 ps setup and +10 ps hold, lays out the correlation table at 32 entries because its full size is expected to need more memory than the machine has (about 22 GB at the memory that 60,000 cells took), and counts the nets that the router leaves unrouted or open instead of comparing net totals. No unit has been laid out with the boundary delays. The sample table's earlier miss (-0.6 ps at one endpoint) is closed by the repair margins, and its 13 extra nets after detailed routing were most likely buffers from the timing repair after global routing: a layout of the same unit with the margins inserted 17 buffers there and ended with 17 more nets than global routing counted, none of them unrouted or open. Seven units, the four above 40,000 cells among them, have never been laid out. The spatial engine is dissolved into the top level by the synthesis, so the boundary table has no rows for `cpf_spatial`, and its layout stops at the SDC until the synthesis keeps that module. The table (`make boundary`, from the netlist of the synthesis above) finds six of the thirteen units short at their boundary once the wire margin is added, so they need their boundaries re-timed before their layouts can pass with these delays: the chain executor and the correlation table by 114 ps (the table's lookup result into the executor), the commit ingest and the source predictor by 78 ps (the ingest's lane records), the correlation detector by 34 ps (its edge write into the table) and the data extractor by 30 ps (the table's result into the extractor).
+- The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
+- `make sweep` was not run on this revision. It now runs every top-level test at each of the nine sets (the directed tests, three random seeds and the 18 replays), which takes about 2 hours on an idle eight-core machine, estimated from runs at three jobs. Only the directed part of the 4/64/16 set was run on an earlier state of this revision, and passed apart from the tests listed then. On the revision before the demanded-entry rule every directed test and every replay with the correlation engine on passed at all nine sets, and the six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
+- Mutants: the table has 30 rows, 14 in control logic and 16 in the datapath, short of half in control. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued from the code and not proved. Row 32 is proved equivalent with eqy.
+- Formal: the whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided. The longest proofs (the whole executor and the detector FIFO) took 141 s and 113 s in the last CI run, but 376 s and 348 s in a run on a more heavily loaded machine, against the limit of 540 s for one proof.
+- The arbiter's wait bound holds among requesters of equal priority only, and priority between classes is strict.
+- The specification bounds, rather than fixes, the time in which the detector becomes idle after a tree closes, and the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger. The reference model accepts every outcome within those bounds.
 - The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
