@@ -7,7 +7,8 @@ This document defines everything that can be seen at the ports and registers of 
 A testbench written from it alone must be able to predict every request and every counted drop.
 
 Types and constants are defined in the package ``cpf_pkg`` (``rtl/cpf_pkg.sv``).
-Every port carries a packed struct of that package or a plain vector.
+Every port carries a plain vector, a packed struct of that package, or a packed array of such structs with element 0 in the low bits.
+Each struct table lists the fields from the most significant down, in the order of the package.
 
 Build parameters
 ----------------
@@ -67,127 +68,127 @@ The stage suffix is the cycle of the fill-to-request path at which the port sits
 
    * - port
      - dir
-     - type
+     - bits (type)
      - description
    * - ``clk``
      - in
-     - logic
+     - 1
      - clock
    * - ``rst_n``
      - in
-     - logic
+     - 1
      - asynchronous reset, active low
    * - ``core_cpf_commit_valid_s0``
      - in
-     - ``[COMMIT_WIDTH-1:0]``
-     - lane valid; valid lanes are packed from lane 0
+     - ``COMMIT_WIDTH``
+     - lane valid, with the valid lanes packed from lane 0
    * - ``core_cpf_commit_s0``
      - in
-     - ``cpf_commit_t [COMMIT_WIDTH-1:0]``
-     - commit records in program order, lane 0 oldest
+     - ``COMMIT_WIDTH`` x 259 (``cpf_commit_t``)
+     - commit records in program order, lane 0 oldest and in the low bits
    * - ``l1_cpf_demand_valid_s0``
      - in
-     - ``[1:0]``
-     - demand access valid, per lane
+     - 2
+     - demand access valid, one bit per lane
    * - ``l1_cpf_demand_s0``
      - in
-     - ``cpf_demand_t [1:0]``
-     - demand accesses
+     - 2 x 76 (``cpf_demand_t``)
+     - demand accesses, lane 0 in the low bits
    * - ``l1_cpf_fill_valid_s0``
      - in
-     - logic
+     - 1
      - fill snoop beat valid
    * - ``l1_cpf_fill_s0``
      - in
-     - ``cpf_fill_t``
+     - 604 (``cpf_fill_t``)
      - fill snoop beat
    * - ``cpf_dtlb_req_valid_s10``
      - out
-     - logic
+     - 1
      - DTLB probe valid
    * - ``dtlb_cpf_req_ready_s10``
      - in
-     - logic
+     - 1
      - DTLB probe ready
    * - ``cpf_dtlb_req_s10``
      - out
-     - ``cpf_tlb_req_t``
-     - virtual page, ASID, privilege
+     - 54 (``cpf_tlb_req_t``)
+     - virtual page, ASID and privilege of the probe
    * - ``dtlb_cpf_rsp_valid_s11``
      - in
-     - logic
+     - 1
      - DTLB response valid, in probe order
    * - ``dtlb_cpf_rsp_s11``
      - in
-     - ``cpf_tlb_rsp_t``
+     - 46 (``cpf_tlb_rsp_t``)
      - status (hit, miss, fault) and physical page
    * - ``cpf_l1_req_valid_s12``
      - out
-     - logic
+     - 1
      - prefetch request valid
    * - ``l1_cpf_req_ready_s12``
      - in
-     - logic
+     - 1
      - prefetch request ready
    * - ``cpf_l1_req_s12``
      - out
-     - ``cpf_request_t``
-     - physical line, target level, engine, ASID
+     - 70 (``cpf_request_t``)
+     - physical line, target level, requester and ASID
    * - ``cpf_l1_req_cancel_s12``
      - out
-     - logic
+     - 1
      - the presented request has been withdrawn by the block
    * - ``l1_cpf_feedback_valid_s0``
      - in
-     - logic
+     - 1
      - L1 feedback event valid
    * - ``l1_cpf_feedback_s0``
      - in
-     - ``cpf_feedback_t``
+     - 4 (``cpf_feedback_t``)
      - L1 used or unused-eviction event
    * - ``l2_cpf_feedback_valid_s0``
      - in
-     - logic
+     - 1
      - L2 feedback event valid
    * - ``l2_cpf_feedback_s0``
      - in
-     - ``cpf_feedback_t``
+     - 4 (``cpf_feedback_t``)
      - L2 used or unused-eviction event
    * - ``mem_cpf_pressure_s0``
      - in
-     - ``[1:0]``
+     - 2
      - DRAM pressure level, 0 (none) to 3 (saturated)
    * - ``apb_cpf_psel_s0``
      - in
-     - logic
+     - 1
      - APB3 PSEL
    * - ``apb_cpf_penable_s0``
      - in
-     - logic
+     - 1
      - APB3 PENABLE, not used (see Registers)
    * - ``apb_cpf_pwrite_s0``
      - in
-     - logic
+     - 1
      - APB3 PWRITE
    * - ``apb_cpf_paddr_s0``
      - in
-     - ``[11:0]``
+     - 12
      - APB3 PADDR, byte offset of the register
    * - ``apb_cpf_pwdata_s0``
      - in
-     - ``[31:0]``
+     - 32
      - APB3 PWDATA
    * - ``cpf_apb_prdata_s0``
      - out
-     - ``[31:0]``
+     - 32
      - APB3 PRDATA
    * - ``cpf_apb_pready_s0``
      - out
-     - logic
+     - 1
      - APB3 PREADY
    * - ``cpf_apb_pslverr_s0``
      - out
-     - logic
+     - 1
      - APB3 PSLVERR
 
 Commit port
@@ -426,7 +427,6 @@ Feedback
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
 An event with requester 6 or 7 changes nothing.
-Both are registered once, so an event sampled at edge t acts in cycle t+1.
 
 Requester IDs
 ~~~~~~~~~~~~~
