@@ -492,7 +492,6 @@ The APB3 slave has 12 address bits and 32-bit data.
 It decodes an access at the edge that samples PSEL in the setup phase and answers in the access phase that follows, so PENABLE is not read and the master must keep to the APB3 sequence.
 Accesses complete with zero wait states except the held writes described below.
 Read data are sampled in the setup cycle.
-A written value is used for decisions from the cycle after the access completes.
 The C header ``sw/include/cpf_regs.h`` gives the same offsets, fields and reset values.
 
 An access completes with PSLVERR high when its offset is not in the map, when bits [1:0] of the offset are not zero, or when it writes ``ID`` or an ``EVENT`` register.
@@ -513,47 +512,47 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
      - ``ID``
      - RO
      - 0x43504601
-     - [31:0] identification, 0x43504601
+     - [31:0] identification of the block
    * - 0x004
      - ``CTRL``
      - RW, held
      - 0x0000001F
-     - [0] enable (1), [4:1] engine enable, bit 1 + engine ID (0xF), [8] page_cross_allow (0)
+     - [0] enable of the whole block (1), [4:1] engine enables, one at bit 1 + engine ID (0xF), [8] page_cross_allow, lets a baseline candidate leave its trigger's page (0)
    * - 0x008
      - ``THETA``
      - RW
      - 0x00200404
-     - [5:0] theta_miss_l1 (4), [13:8] theta_miss_l2 (4), [23:16] theta_cov (32)
+     - [5:0] theta_miss_l1, the misses an L1 target needs (4), [13:8] theta_miss_l2, the same for L2 (4), [23:16] theta_cov, the prefetch-hit share a friendly producer needs, in 256ths (32)
    * - 0x00C
      - ``EPOCH``
      - RW
      - 0x00040800
-     - [15:0] epoch_length in demand accesses (2048), [19:16] use_count (4)
+     - [15:0] epoch_length, in demand accesses, where 0 acts as 1 (2048), [19:16] use_count, the trees a candidate can open in an epoch (4)
    * - 0x010
      - ``EXTRACT``
      - RW
      - 0x0000000A
-     - [3:0] offset_div (10)
+     - [3:0] offset_div, so that a histogram word qualifies above 1/offset_div of its entry's total (10)
    * - 0x014
      - ``CONF``
      - RW
      - 0x000000F2
-     - [1:0] conf_init (2), [7:4] probation_period (15)
+     - [1:0] conf_init, the confidence of a new correlation entry (2), [7:4] probation_period, the counted lookups between probation turns (15)
    * - 0x018
      - ``TRACKER``
      - RW
      - 0x00000400
-     - [11:0] tracker_age in cycles (1024)
+     - [11:0] tracker_age, the life of a tracker entry in cycles (1024)
    * - 0x01C
      - ``ARBITER``
      - RW
      - 0x00409A57
-     - [1:0] correlation priority (3), [3:2] stride (1), [5:4] stream (1), [7:6] spatial (1), [15:8] accuracy_high (154), [23:16] accuracy_low (64)
+     - [1:0] correlation (3), [3:2] stride (1), [5:4] stream (1) and [7:6] spatial (1) engine priorities, the highest value competing first, [15:8] accuracy_high (154) and [23:16] accuracy_low (64), class thresholds in used prefetches per 256 issued
    * - 0x020
      - ``BASELINE``
      - RW
      - 0x000042C2
-     - [2:0] stride_degree (2), [7:4] stride_distance (12), [10:8] stream_degree (2), [15:12] stream_distance (4)
+     - [2:0] stride_degree, lines per stride trigger (2), [7:4] stride_distance, steps ahead of the access (12), [10:8] stream_degree, lines per stream trigger (2), [15:12] stream_distance, lines ahead of the access (4)
    * - 0x024
      - ``COUNTER_CLEAR``
      - WO
@@ -587,10 +586,6 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
 
 There are four windows (w = 0 to 3).
 A physical page is cacheable when an enabled window holds it, base and limit included.
-theta_cov is a fraction of 256 (128 is 0.5).
-offset_div 10 makes the offset threshold 0.1, because a word qualifies when its count times offset_div exceeds the total.
-accuracy_high and accuracy_low are fractions of 256.
-An ``epoch_length`` of 0 acts as 1.
 
 Held writes
 ~~~~~~~~~~~
@@ -647,8 +642,7 @@ Event counters
 ~~~~~~~~~~~~~~
 
 A write of 1 to ``COUNTER_CLEAR[0]`` clears every counter at the edge that ends its access.
-The clear wins over the increments reported in that cycle, and those counts are lost.
-Each unit reports an event one to three cycles after its cause (the data extractor and the chain executor three), and the counter adds it at the end of that cycle.
+Each unit reports an event one to three cycles after its cause (the data extractor and the chain executor three), and the counter adds the reports of every unit at the end of that cycle.
 A unit reports at most 15 events of one code a cycle and carries the rest into the following cycles.
 A testbench therefore clears and reads counters while the block is idle.
 
@@ -1602,4 +1596,4 @@ Same-cycle collisions
    * - an APB read of an event counter and an increment of it
      - the read returns the count at the start of the setup cycle, without the increments of that cycle
    * - a counter clear and an increment
-     - the clear wins
+     - the clear wins, and the increments reported in that cycle are lost
