@@ -669,7 +669,7 @@ The counters also count a few events that are not drops.
      - a tree trigger arrives while a tree is open, closing or recording, or after the root lane of its own cycle, or a new extractor job finds both line buffers holding unfinished jobs
    * - 3
      - ``EV_POISON``
-     - every poisoned fill beat
+     - every poisoned fill beat, which counts no other event
    * - 4
      - ``EV_START_FULL``
      - a fork is made while its context holds an earlier fork that the intake does not take in that cycle
@@ -678,7 +678,7 @@ The counters also count a few events that are not drops.
      - a path needs a source prediction that is not confident
    * - 6
      - ``EV_TABLE_MISS``
-     - a path reaches an entry that is missing or has no live slot, or a tracker entry's table read misses
+     - a path reaches an entry that is missing or has no live slot, or the table read of a tracker entry of the current context tag and privilege misses
    * - 7
      - ``EV_BUDGET``
      - a path runs out of its operation budget (see Execution)
@@ -732,7 +732,7 @@ The counters also count a few events that are not drops.
      - a fill matched two producer entries or an alias-marked entry
    * - 24
      - ``EV_ZERO_CONFIDENCE``
-     - a fill matched a zero-confidence entry outside its probation turn
+     - a fill matched a zero-confidence entry that is not alias-marked, outside its probation turn
    * - 25
      - ``EV_DISABLED``
      - a candidate of a disabled engine, or of a disabled block
