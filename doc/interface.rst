@@ -238,7 +238,6 @@ The ASID changes only at a context-switch record.
 The block maps ASIDs to 3-bit context tags through an 8-entry ASID map, which holds ASID 0 in tag 0 after reset.
 A context-switch record whose ASID is in the map takes that tag.
 When records of one cycle miss the map, one tag is allocated for all of them: the lowest invalid tag, otherwise the least recently used tag that is neither the current one at the start of the cycle nor the hit of another record of that cycle, otherwise the least recently used tag other than the current one.
-The tag keeps the ASID of the last missing record in lane order.
 Every table entry, queued candidate and tracker entry of a reallocated tag is invalidated in the cycle of the allocation, so a new address space never inherits learned state.
 After a context switch the allocated tag (if any) and then the final tag become the most recently used.
 
@@ -979,7 +978,6 @@ The late counter learns whether the demand-beat chains of an entry arrive after 
 The queue sends at most one late verdict a cycle, naming the root entry by index.
 A verdict with ``late`` set increments the counter, saturating at 3, and one with ``late`` clear decrements it, saturating at 0.
 A late verdict for an invalid entry is ignored, and one that arrives after its entry was reallocated applies to the new owner.
-An allocation over the entry in the same cycle wins over a late verdict, and a late verdict and a confidence verdict for one entry in one cycle both apply.
 
 The table also holds one 4-bit late-turn count, 0 after reset.
 A demand lookup is a late candidate when it would start a chain (exactly one entry matches, the entry is not alias-marked, and its confidence is nonzero or the lookup is its probation turn) and that entry's late counter is 3.
@@ -1466,7 +1464,6 @@ In one cycle the queue can insert one candidate, run the probe-cycle checks of o
 
 * A drop by the flush and context rule wins over every other action on the entry.
 * Insertion, the probe-cycle checks and the response checks see the entries and both filters as they were at the start of the cycle.
-* An issued request allocates the tracker before a track-only entry.
 * A friendly-producer trigger captured in the cycle of an attach, or for an entry that already holds a continuation, is discarded.
 * The verdicts of one cycle enter the FIFO in the order issue (or a cancelled demanded request), response, probe-cycle drop, demanded drop, insertion.
 
@@ -1551,18 +1548,20 @@ Same-cycle collisions
      - outcome
    * - two commit lanes write one register
      - the higher lane wins
-   * - two context-switch records of one cycle miss the ASID map
-     - both take one newly allocated tag, which keeps the ASID of the higher lane
+   * - context-switch records of one cycle that miss the ASID map
+     - all take one newly allocated tag, which keeps the ASID of the highest of them
    * - a candidate table rewrite at selection and an alias mark or use decrement
      - the rewrite wins, and the alias mark is still sent to the correlation table
-   * - a tag learn and an alias mark on one candidate
-     - both apply
+   * - a tag learn, an alias mark and a use decrement on one candidate
+     - all apply
    * - a fill lookup and a detector write on one table entry
      - the lookup sees the old contents
    * - an edge write that hits an entry, and a verdict, late verdict, alias mark or probation count for it
      - all apply
-   * - an edge write that allocates over an entry, and a verdict, alias mark or probation count for it
+   * - an edge write that allocates over an entry, and a verdict, late verdict, alias mark or probation count for the old owner
      - the allocation wins
+   * - a late verdict and a confidence verdict for one entry
+     - both apply
    * - an edge write whose context tag is invalidated in that cycle
      - the edge is dropped and counted ``EV_FLUSHED``
    * - both fill lookups hit one zero-confidence entry
@@ -1578,9 +1577,13 @@ Same-cycle collisions
    * - a fill hit on a tracker entry and its age-out or flush
      - the fill hit wins
    * - both demand lanes access one line, or one cPC
-     - each access counts on its own. Counted events of one cPC add up in one sample-table entry, both line hashes are written into the demand-line filter (lane 0 first), lane 1 sees the result of lane 0 in the baseline engines, and a shadow-filter entry that both match is one match
+     - each access acts on its own, as the rules for two lanes of the sample table, the baseline engines, the shadow filter and the demand-line filter state
    * - a fill beat and a demand access of one line
-     - they act independently, because the fill path sees physical lines and the demand port virtual ones. Events of one cPC add up in one sample-table entry, and a cPC in no entry allocates one entry for all of them
+     - they act independently, because the fill path sees physical lines and the demand port virtual ones, and their events of one cPC go to one sample-table entry
+   * - a sample-table allocation over the entry that the selection scans in that cycle
+     - the old owner is judged and halved, and the new entry starts with the counts of its events, not halved
+   * - a stride, stream or spatial allocation whose round-robin pointer names an entry that the other lane hits
+     - the allocation takes the next entry in pointer order that the other lane does not hit, and the pointer moves past that entry
    * - a tree trigger and an event record in one commit cycle
      - lane order decides. When the first trigger of the cycle lies below the event record, the tree it opens is aborted by the record (``EV_TREE_ABORT``). When it lies above the record, its tree opens after the record, under the context and privilege that the record leaves
    * - a fill beat sampled at the edge that samples a flush, context switch or privilege change
