@@ -1513,8 +1513,7 @@ Fill-to-request latency
 Edge 0 is the rising edge that samples the fill beat.
 The latency is the number N of the edge after which ``cpf_l1_req_valid_s12`` is first high with the resulting request, so the request is visible in cycle N and first sampled at edge N+1.
 It is measured with an empty queue, idle chain contexts, a DTLB that is ready and hits with its response one cycle after the probe, and ``l1_cpf_req_ready_s12`` high.
-For a three-operation chain (two operations and the address add of the target load) the block gives 12 for each of the three trigger kinds.
-The target is 12 for all three trigger kinds.
+For a three-operation chain (two operations and the address add of the target load) the latency is 12 for each of the three trigger kinds.
 A start that waits in the start queue adds one cycle for the entry read plus its time in the queue.
 
 Settle delays
