@@ -223,7 +223,7 @@ Every valid lane of every cycle is accepted, and a record the block cannot keep 
      - effective address of a load or store, otherwise don't care
    * - ``priv``
      - 2
-     - privilege under which the record committed (U 0, S 1, M 3)
+     - privilege under which the record committed (U 0, S 1, M 3, and 2 is compared as a level of its own)
    * - ``asid``
      - 16
      - for a context switch the new ASID, otherwise not used
@@ -961,7 +961,7 @@ Re-recording never changes confidence.
    * - restore
      - 1
 
-A verdict names an entry by index, so a verdict that arrives after its entry was reallocated applies to the new owner.
+A confidence or late verdict names an entry by index, so a verdict that arrives after its entry was reallocated applies to the new owner.
 Verdicts reach the table in the order issue, response, insertion within a cycle, one a cycle.
 
 Every fill lookup that hits a zero-confidence entry is counted in that entry's probation count.
@@ -977,7 +977,6 @@ A mark set in the cycle of an epoch end counts towards the new epoch.
 The late counter learns whether the demand-beat chains of an entry arrive after the core has asked for the line.
 The queue sends at most one late verdict a cycle, naming the root entry by index.
 A verdict with ``late`` set increments the counter, saturating at 3, and one with ``late`` clear decrements it, saturating at 0.
-A late verdict for an invalid entry is ignored, and one that arrives after its entry was reallocated applies to the new owner.
 
 The table also holds one 4-bit late-turn count, 0 after reset.
 A demand lookup is a late candidate when it would start a chain (exactly one entry matches, the entry is not alias-marked, and its confidence is nonzero or the lookup is its probation turn) and that entry's late counter is 3.
@@ -1559,8 +1558,10 @@ Same-cycle collisions
      - all apply
    * - an edge write that allocates over an entry, and a verdict, late verdict, alias mark or probation count for the old owner
      - the allocation wins
-   * - a late verdict and a confidence verdict for one entry
-     - both apply
+   * - a confidence verdict, a late verdict and an alias mark for one entry
+     - all apply
+   * - a confidence or late verdict for an entry that is invalid or whose context tag is invalidated in that cycle
+     - the verdict is ignored
    * - an edge write whose context tag is invalidated in that cycle
      - the edge is dropped and counted ``EV_FLUSHED``
    * - both fill lookups hit one zero-confidence entry
