@@ -541,7 +541,7 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
      - ``TRACKER``
      - RW
      - 0x00000400
-     - [11:0] tracker_age, the life of a tracker entry in cycles (1024)
+     - [11:0] tracker_age, the life of a tracker entry in cycles, taken in steps of 16 (1024)
    * - 0x01C
      - ``ARBITER``
      - RW
