@@ -47,7 +47,7 @@ A presented probe or request is withdrawn when ``rst_n`` falls, even though vali
 A probe accepted before the reset must get no response after it, so the DTLB is reset with the block.
 There is one clock domain, so a reset of one domain alone is the whole-block reset described here.
 
-After reset every table is empty, every counter is zero and every register holds its reset value.
+After reset every table is empty, every counter and round-robin pointer is zero and every register holds its reset value.
 The current ASID is 0 (context tag 0) and the current privilege is M (3) until the first commit record says otherwise.
 
 Cycle numbering
@@ -1591,7 +1591,7 @@ Same-cycle collisions
    * - an L1 and an L2 used event of one requester
      - both are counted, so the used count rises by two
    * - two chain contexts offer candidates for one line
-     - the arbiter grants one a cycle, and the later one meets the earlier one at insertion like any duplicate (see Queue, translation and issue)
+     - which of them the arbiter grants first is free, because it depends on how the contexts share the table ports, and the later one meets the earlier one at insertion like any duplicate (see Queue, translation and issue)
    * - a candidate at insertion and an entry freed in that cycle
      - the freed entry is free from the next cycle, so a queue that was full at the start of the cycle refuses the candidate (``EV_QUEUE_FULL``)
    * - a tracker allocation and a fill hit, age-out or drop of the live entry of its line
