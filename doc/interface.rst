@@ -531,7 +531,7 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
      - ``EXTRACT``
      - RW
      - 0x0000000A
-     - [3:0] offset_div, so that a histogram word qualifies above 1/offset_div of its entry's total (10)
+     - [3:0] offset_div, where a histogram word qualifies when its count exceeds 1/offset_div of its entry's total (10)
    * - 0x014
      - ``CONF``
      - RW
