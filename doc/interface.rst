@@ -593,7 +593,7 @@ A write to ``CTRL`` or to a window register is held (PREADY low) while a request
 The write completes in the first cycle of its access phase in which no request is presented or the presented request is accepted (with or without cancel).
 While such a write waits, and in the cycle after it completes, the block presents no new request.
 Every queued request that passed a window or enable check under the old setting is then checked again against the new one before it can be presented, oldest first and one a cycle.
-A request that fails the recheck is dropped and counted ``EV_DISABLED`` or ``EV_WINDOW``, with no confidence verdict.
+A request that fails the recheck is dropped with no confidence verdict, and it is counted ``EV_DISABLED`` when ``CTRL.enable`` or its engine's enable is 0 and ``EV_WINDOW`` otherwise, in the order of the response checks.
 No request leaves after the write completes that the new enables or windows would refuse.
 ``page_cross_allow`` is checked at insertion only, so a page-crossing candidate queued before a write that clears it can still be issued.
 A held write that writes the value already held behaves the same way.
@@ -1491,7 +1491,8 @@ Flush, context and privilege
 A flush discards every chain start, chain, fork, candidate, queued entry and hop continuation, and aborts the tree.
 A change of context tag or privilege discards the work of the old context or privilege in the same way.
 A trap aborts the tree only.
-The tables, the source predictor, the histogram and the recent-line filter survive every event, except that a reallocated context tag invalidates its entries.
+The tables, the source predictor and the histogram survive every event, except that a reallocated context tag invalidates their entries of that tag.
+The recent-line filter holds only hashes and survives every event, a reallocated context tag included, so an entry of the new address space whose hash equals that of a line issued under the old one still hits the filter in its probe cycle until that filter entry is replaced.
 Each discarded item is counted ``EV_FLUSHED`` once.
 
 Correctness rules
@@ -1552,12 +1553,20 @@ Same-cycle collisions
      - the rewrite wins, and the alias mark is still sent to the correlation table
    * - a tag learn, an alias mark and a use decrement on one candidate
      - all apply
+   * - a candidate table rewrite at selection and a PC tag learned in that cycle by a candidate that the rewrite keeps
+     - the kept candidate keeps the tag. A tag learned by a candidate that the rewrite drops is lost with it
    * - a fill lookup and a detector write on one table entry
      - the lookup sees the old contents
+   * - a chain's table read and an edge write on one table entry
+     - the read sees the contents from before the write. The cycle of an edge write is not visible at the ports and is bounded only by the detector's idle bound (see Detection), so a chain that runs before that bound can follow either contents
+   * - a fill lookup and a confidence verdict for one entry
+     - the lookup sees the confidence from before the verdict, and both apply. A verdict reaches the table through the verdict FIFO, so the ports give only its earliest cycle (see Late verdicts)
    * - an edge write that hits an entry, and a verdict, late verdict, alias mark or probation count for it
      - all apply
    * - an edge write that allocates over an entry, and a verdict, late verdict, alias mark or probation count for the old owner
      - the allocation wins
+   * - an edge write that allocates in a set and a confidence verdict for a way of that set
+     - the victim is ranked by the confidences from before the verdict. The ports show neither cycle, only the bounds given in Detection and Late verdicts
    * - a confidence verdict, a late verdict and an alias mark for one entry
      - all apply
    * - a confidence or late verdict for an entry that is invalid or whose context tag is invalidated in that cycle
@@ -1570,6 +1579,8 @@ Same-cycle collisions
      - the allocation wins
    * - a source-predictor allocation and an invalidate of a context tag
      - an allocation of the invalidated tag leaves its entry invalid, and an allocation of another tag over an entry of the invalidated tag takes the entry
+   * - a chain's source-predictor read and an allocation or consumer update of that entry
+     - the read sees the entry from before the update. The cycle of the read is not visible at the ports, so only bounds are given: a consumer update takes effect at the edge given for a committed write in Settle delays, and an allocation within the detector's idle bound (see Detection)
    * - an edge write to a root entry after a demand lookup and before its chain's first step
      - the chain follows the slots read by the lookup, unless its start waited in the start queue and reread the entry
    * - an issued request and a track-only entry both allocating the tracker
@@ -1594,6 +1605,10 @@ Same-cycle collisions
      - which of them the arbiter grants first is free, because it depends on how the contexts share the table ports, and the later one meets the earlier one at insertion like any duplicate (see Queue, translation and issue)
    * - a candidate at insertion and an entry freed in that cycle
      - the freed entry is free from the next cycle, so a queue that was full at the start of the cycle refuses the candidate (``EV_QUEUE_FULL``)
+   * - a hop candidate that attaches to an untranslated entry in the cycle in which that entry's response passes its checks
+     - both take effect. The entry is ready from the next cycle, holds the continuation at L1 and is no longer demanded
+   * - a demanded entry whose response passes its checks
+     - the entry is ready only from the next cycle, which is the first cycle in which it can be dropped ``EV_LATE``
    * - a tracker allocation and a fill hit, age-out or drop of the live entry of its line
      - the allocation does not merge into that entry, which is freed, and takes an entry that was free at the start of the cycle, or is refused (``EV_TRACKER_FULL``)
    * - an APB read of an event counter and an increment of it
