@@ -1059,7 +1059,9 @@ It learns from committed integer loads whose cPC matches a friendly producer can
 Of the lanes of one commit cycle that carry such a load, the two lowest are counted and the others are not.
 A load is counted in the cycle after its commit cycle, and a load whose context tag is invalidated in its commit cycle is not counted.
 When a counter would pass 15, all eight counters of the entry are halved before the new counts are added.
-A missing key allocates an invalid entry, otherwise the entry with the lowest total, lower index on a tie, and the other counted load of that cycle with the same key goes to it.
+One entry is allocated a cycle, for the key of the lower counted load that misses, and the other counted load of that cycle with the same key goes to it.
+A counted load of that cycle with another missing key is not counted.
+The entry taken is an invalid entry, otherwise the entry with the lowest total at the start of the cycle (lower index on a tie), and never the entry allocated in the cycle before.
 A word qualifies when its count times ``offset_div`` is greater than the sum of the entry's eight counters.
 
 A friendly-producer trigger is captured when a stride, stream or spatial candidate at L1 is queued.
