@@ -686,6 +686,9 @@ Their expected values come from the rules of the specification, and the referenc
    * - ``hop_after_late``
      - a tracked walk node, then three late demand triggers of the same entry
      - one later demand trigger is held, the node's prefetch fill hops on for four nodes and ``EV_LATE_HELD`` stays 1
+   * - ``hop_attach_response_cycle``
+     - list trained, stride degree and distance 1, then four runs, each a stride candidate granted at DRAM pressure 3 (so queued at L2) whose probe is answered after a set DTLB delay, and with the pressure back at 0 the demand beat of a list head. In the first run the stride line lies away from the list, and the run measures when the list's candidate is inserted and when a passing response reaches the request port. In the other three the stride line is node 1's and the delay makes the response pass in the insertion cycle of the list's candidate, then one and two cycles after it
+     - the first of the three runs meets the response cycle, and each gives one request for the line at L1 as ``REQ_STRIDE``, presented in the cycle after its response, with no probe for the list's candidate, ``EV_ISSUED`` 1, ``EV_HOP_ISSUED`` 1, ``EV_DUP_QUEUE`` 1 and ``EV_HOP_DEMOTED`` 0, and the line's fill then brings node 2's request as ``REQ_CORR_HOP`` at L1 (``EV_ISSUED`` and ``EV_HOP_ISSUED`` 2)
    * - ``dr2_window_second_entry``
      - R1 in window 0 presented with ready low, R2 in window 1 translated behind it, three window-1 responses delayed, then a write disabling window 1
      - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
