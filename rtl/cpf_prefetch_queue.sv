@@ -414,6 +414,7 @@ module cpf_prefetch_queue
       .queue_port_bypass_valid(response_ready),
       .queue_port_bypass_index(response_index),
       .queue_port_bypass_pline(response_pline),
+      .queue_port_bypass_attach(attach_onehot[response_index]),
       .queue_port_track_valid(select_any[SELECT_TRACK]),
       .queue_port_track_index(onehot_index(select_onehot[SELECT_TRACK])),
       .port_queue_load_entry(port_load_entry),

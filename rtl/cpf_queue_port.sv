@@ -20,6 +20,7 @@ module cpf_queue_port
     input logic queue_port_bypass_valid,
     input logic [ENTRY_IDX_W-1:0] queue_port_bypass_index,
     input logic [PLINE_W-1:0] queue_port_bypass_pline,
+    input logic queue_port_bypass_attach,
     input logic queue_port_track_valid,
     input logic [ENTRY_IDX_W-1:0] queue_port_track_index,
     output logic port_queue_load_entry,
@@ -127,7 +128,9 @@ module cpf_queue_port
       port_req_q.asid <= control.asid;
     end else if (port_load_bypass) begin
       port_req_q.pline <= queue_port_bypass_pline;
-      port_req_q.level <= bypass_entry.level;
+      // a continuation attached in the response cycle raises the entry to L1 only at the
+      // end of that cycle, so the bypass takes its level from the attach
+      port_req_q.level <= queue_port_bypass_attach ? LEVEL_L1 : bypass_entry.level;
       port_req_q.requester <= bypass_entry.requester;
       port_req_q.asid <= control.asid;
     end
