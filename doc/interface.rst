@@ -915,6 +915,10 @@ That depends on how fast the detector drains its FIFO (four records a cycle) and
 The detector must be idle again no later than ``NODE_ENTRIES`` + 8 cycles after the edge that samples the record closing the tree, plus one cycle for every four records the detector FIFO holds ahead of that record.
 A trigger sampled between the closing record and that bound either opens a tree or is counted ``EV_TRIGGER_BUSY``, and both outcomes are correct, together with the use count each one leaves.
 A testbench must therefore accept any split of a candidate's use count between the trees opened inside such intervals, which matters most at ``NODE_ENTRIES`` 8, where a tree closes after a few loop iterations and a candidate shared by two contexts can run out of uses in either of them.
+The root of a tree opened inside such an interval is free in the same way, and so is everything that the tree writes.
+A block that is busy at one trigger and idle at a later one roots its tree at the later trigger, which can belong to another candidate and give other nodes and edges, while a trigger in the window of that tree finds the detector busy.
+A slot that two loop iterations update with different fields, such as the immediate of a load whose offset changes from one iteration to the next, holds the fields of the iteration that the block recorded last.
+An entry, a slot's fields or a source-predictor entry that only some of the trees allowed inside such intervals would write may therefore be present in the block or not, and a testbench must accept the requests of each.
 
 .. list-table:: Edge contents
    :header-rows: 1
@@ -1000,8 +1004,10 @@ Source predictor
 ~~~~~~~~~~~~~~~~
 
 The source predictor has eight entries, each keyed by the consumer's cPC, PC tag, register and context tag, with a 64-bit prediction and a confident bit.
-An edge with a predicted operand finds its entry by full key or allocates the lowest invalid entry, otherwise the least recently allocated one.
+An edge with a predicted operand finds its entry by full key or allocates the lowest invalid entry, otherwise the least recently allocated one, in the cycle in which the detector writes the edge.
 A new entry takes the register's committed value after every lane of that cycle (zero for ``x0``) with confident clear.
+The detector writes its edges between the closing record and its idle bound (see Detection), at a pace that the ports do not show.
+The first prediction of a new entry is therefore the committed value of any cycle in that interval, and the consumers committed in that interval before the write do not train it, so a testbench must accept the chains of every such allocation cycle.
 
 Each entry is trained by the committed lanes, in lane order.
 A lane whose cPC, PC tag and context tag equal those of a valid entry matches it.

@@ -484,10 +484,14 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
     if (m->ct[i].valid && m->ct[i].ctx == ctx) m->ct[i].valid = 0;
   for (i = 0; i < CPF_M_SP; i++)
     if (m->sp[i].valid && m->sp[i].ctx == ctx) m->sp[i].valid = 0;
+  for (i = 0; i < CPF_M_SP_ALT; i++)
+    if (m->sp_alt[i].valid && m->sp_alt[i].ctx == ctx) m->sp_alt[i].valid = 0;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
     if (m->track[i].valid && m->track[i].ctx == ctx) m->track[i].valid = 0;
   for (i = 0; i < CPF_M_HISTOGRAM; i++)
     if (m->histogram[i].valid && m->histogram[i].ctx == ctx) m->histogram[i].valid = 0;
+  for (i = 0; i < CPF_M_ALT_EDGES; i++)
+    if (m->alt_edge[i].valid && m->alt_edge[i].ctx == ctx) m->alt_edge[i].valid = 0;
 }
 
 /* A tracker entry dropped by an event sampled at edge t still consumes a beat sampled at
@@ -499,6 +503,8 @@ static void track_drop(cpf_model_t *m, cpf_m_track_t *t) {
 /* The next tree can open once the abort is reported, one to three cycles after it, so a
    trigger before then may find the detector busy. */
 static void tree_abort(cpf_model_t *m) {
+  int i;
+  for (i = 0; i < CPF_M_ALT_TREES; i++) m->alt_tree[i].open = 0;
   if (m->tree.open) {
     m->tree.open = 0;
     cpf_m_event(m, CPF_EV_TREE_ABORT, 1);
@@ -669,6 +675,36 @@ static int sp_allocate(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, in
 
 static int set_uncertain(const cpf_model_t *m, uint32_t cpc);
 
+/* a state of a source-predictor entry that the block may hold, allocated now with the
+   register's committed value */
+static void sp_alt_add(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, int ctx) {
+  cpf_m_sp_t *s;
+  int i;
+  uint64_t value = reg != 0 ? m->regfile[reg] : 0;
+
+  /* a state with the same prediction gives every chain that this one can give */
+  for (i = 0; i < CPF_M_SP_ALT; i++) {
+    s = &m->sp_alt[i];
+    if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == ctx && s->value == value)
+      return;
+  }
+  for (i = 0; i < CPF_M_SP; i++) {
+    s = &m->sp[i];
+    if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == ctx && s->value == value)
+      return;
+  }
+  s = &m->sp_alt[m->sp_alt_head];
+  m->sp_alt_head = (m->sp_alt_head + 1) % CPF_M_SP_ALT;
+  memset(s, 0, sizeof(*s));
+  s->valid = 1;
+  s->cpc = cpc;
+  s->pctag = pctag;
+  s->reg = reg;
+  s->ctx = ctx;
+  s->value = value;
+  s->changed = m->cycle;
+}
+
 static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_m_node_t *child) {
   cpf_m_tree_t *t = &m->tree;
   cpf_m_succ_t succ;
@@ -692,6 +728,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   succ.sp_idx = child->operand == OPERAND_PREDICTED
                     ? sp_allocate(m, child->cpc, child->pctag, child->sp_reg, t->ctx)
                     : 0;
+  if (child->operand == OPERAND_PREDICTED && m->sp[succ.sp_idx].changed == m->cycle)
+    m->sp[succ.sp_idx].alloc_until = ~0ull;
 
   if (index < 0) {
     int set = (int)(parent->cpc % (uint32_t)m->ct_sets);
@@ -783,11 +821,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
 
 /* detector */
 
-static void tree_close(cpf_model_t *m, int closing_written) {
-  cpf_m_tree_t *t = &m->tree;
-  int ahead = m->fifo_level + m->fifo_written - closing_written;
+static void tree_paths(cpf_m_tree_t *t) {
   int i;
-
   for (i = 1; i < t->nodes; i++) {
     if (t->node[i].target) {
       int j = i;
@@ -797,6 +832,14 @@ static void tree_close(cpf_model_t *m, int closing_written) {
       }
     }
   }
+}
+
+static void tree_close(cpf_model_t *m, int closing_written) {
+  cpf_m_tree_t *t = &m->tree;
+  int ahead = m->fifo_level + m->fifo_written - closing_written;
+  int i;
+
+  tree_paths(t);
   for (i = 1; i < t->nodes; i++)
     if (t->node[i].on_path) ct_write_edge(m, &t->node[t->node[i].parent], &t->node[i]);
   if (t->uncertain) {
@@ -811,6 +854,8 @@ static void tree_close(cpf_model_t *m, int closing_written) {
      one include those of lower lanes in its own cycle, and a part of four still costs a cycle. */
   m->busy_until = m->cycle + (uint64_t)((ahead + CPF_M_DETECT_WIDTH - 1) / CPF_M_DETECT_WIDTH) +
                   (uint64_t)m->node_entries + 8;
+  for (i = 0; i < CPF_M_SP; i++)
+    if (m->sp[i].alloc_until == ~0ull) m->sp[i].alloc_until = m->busy_until;
 }
 
 static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) {
@@ -820,9 +865,8 @@ static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) 
   return NULL;
 }
 
-static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
-                      const cpf_model_decode_t *d, int rd, int uncertain) {
-  cpf_m_tree_t *t = &m->tree;
+static void tree_init(cpf_model_t *m, cpf_m_tree_t *t, const cpf_m_cand_t *cand, uint32_t cpc,
+                      uint32_t pctag, const cpf_model_decode_t *d, int rd, int uncertain) {
   int i;
 
   memset(t, 0, sizeof(*t));
@@ -844,12 +888,17 @@ static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, ui
   t->node[0].level = cand->level;
   t->nodes = 1;
   if (rd != 0) t->map[rd] = 0;
+}
+
+static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
+                      const cpf_model_decode_t *d, int rd, int uncertain) {
+  tree_init(m, &m->tree, cand, cpc, pctag, d, rd, uncertain);
   m->fifo_level = 0;
 }
 
-static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
-                      int rd, int rs1, int rs2) {
-  cpf_m_tree_t *t = &m->tree;
+/* decides one record for a tree, and tells whether the tree closes at it */
+static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *d, uint32_t cpc,
+                     uint32_t pctag, int rd, int rs1, int rs2) {
   int parent = -1;
   int operand = OPERAND_IMM;
   int chain_second = 0;
@@ -858,7 +907,6 @@ static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc,
   int supported = d->op >= CPF_OP_ADD && d->op <= CPF_OP_XOR;
 
   t->count++;
-  if (d->writes_rd || is_load) m->fifo_written++;
 
   if (is_load) {
     if (rs1 != 0) parent = t->map[rs1];
@@ -910,8 +958,135 @@ static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc,
     t->map[rd] = -1;
   }
 
-  if (t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW - 1)
-    tree_close(m, d->writes_rd || is_load);
+  return t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW - 1;
+}
+
+static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
+                      int rd, int rs1, int rs2) {
+  int is_load = d->op == CPF_OP_LOAD || d->op == CPF_OP_FP_LOAD;
+  if (d->writes_rd || is_load) m->fifo_written++;
+  if (tree_node(m, &m->tree, d, cpc, pctag, rd, rs1, rs2)) tree_close(m, d->writes_rd || is_load);
+}
+
+/* alternative trees */
+
+static int succ_same(const cpf_m_succ_t *a, const cpf_m_succ_t *b) {
+  return a->cpc == b->cpc && a->pctag == b->pctag && a->op == b->op &&
+         a->word_form == b->word_form && a->operand == b->operand &&
+         a->chain_second == b->chain_second && a->imm == b->imm && a->width == b->width &&
+         a->sign == b->sign;
+}
+
+/* The block may hold the entry in place of one the model keeps, so a full set makes the
+   model's victim uncertain. */
+static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node_t *parent,
+                         const cpf_m_node_t *child) {
+  cpf_m_alt_edge_t *a;
+  cpf_m_succ_t succ;
+  int i;
+
+  memset(&succ, 0, sizeof(succ));
+  succ.cpc = child->cpc;
+  succ.pctag = child->pctag;
+  succ.op = child->op;
+  succ.word_form = child->word_form;
+  succ.operand = child->operand;
+  succ.chain_second = child->chain_second;
+  succ.imm = child->imm;
+  succ.width = child->width;
+  succ.sign = child->sign;
+  succ.target = child->target;
+  succ.sp_idx = -1;
+  if (child->operand == OPERAND_PREDICTED)
+    sp_alt_add(m, child->cpc, child->pctag, child->sp_reg, t->ctx);
+
+  for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+    a = &m->alt_edge[i];
+    if (a->valid && a->cpc == parent->cpc && a->pctag == parent->pctag && a->ctx == t->ctx &&
+        a->priv == t->priv && a->is_load == parent->is_load && a->width == parent->width &&
+        a->sign == parent->sign && a->friendly == parent->friendly &&
+        a->level == parent->level && succ_same(&a->succ, &succ)) {
+      a->written = m->cycle;
+      return;
+    }
+  }
+
+  if (ct_find(m, parent->cpc, parent->pctag, t->ctx, t->priv) < 0) {
+    int set = (int)(parent->cpc % (uint32_t)m->ct_sets);
+    int way;
+    int victim = -1;
+    for (way = 0; way < CPF_M_CT_WAYS; way++) {
+      const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
+      if (!e->valid) break;
+      if (victim < 0 || e->conf < m->ct[victim].conf ||
+          (e->conf == m->ct[victim].conf && e->allocated < m->ct[victim].allocated))
+        victim = set * CPF_M_CT_WAYS + way;
+    }
+    if (way == CPF_M_CT_WAYS && victim >= 0) {
+      m->ct_lost[set] = 1;
+      m->ct[victim].uncertain = 1;
+    }
+  }
+
+  a = &m->alt_edge[m->alt_edge_head];
+  m->alt_edge_head = (m->alt_edge_head + 1) % CPF_M_ALT_EDGES;
+  if (!a->valid) m->alt_edges++;
+  a->valid = 1;
+  a->cpc = parent->cpc;
+  a->pctag = parent->pctag;
+  a->ctx = t->ctx;
+  a->priv = t->priv;
+  a->is_load = parent->is_load;
+  a->width = parent->width;
+  a->sign = parent->sign;
+  a->friendly = parent->friendly;
+  a->level = parent->level;
+  a->succ = succ;
+  a->written = m->cycle;
+}
+
+static void alt_tree_close(cpf_model_t *m, cpf_m_tree_t *t) {
+  int i;
+  tree_paths(t);
+  for (i = 1; i < t->nodes; i++)
+    if (t->node[i].on_path) alt_edge_add(m, t, &t->node[t->node[i].parent], &t->node[i]);
+  t->open = 0;
+  m->trees_alt++;
+}
+
+static void alt_tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
+                          const cpf_model_decode_t *d, int rd) {
+  int i;
+  for (i = 0; i < CPF_M_ALT_TREES; i++) {
+    if (!m->alt_tree[i].open) {
+      tree_init(m, &m->alt_tree[i], cand, cpc, pctag, d, rd, 1);
+      return;
+    }
+  }
+}
+
+static int alt_friendly(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv) {
+  int i;
+  for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (a->valid && a->is_load && a->friendly && a->cpc == cpc && a->pctag == pctag &&
+        a->ctx == ctx && a->priv == priv)
+      return i;
+  }
+  return -1;
+}
+
+static int alt_key(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv,
+                   int load) {
+  int i;
+  if (m->alt_edges == 0) return -1;
+  for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (a->valid && a->cpc == cpc && a->pctag == pctag && a->ctx == ctx && a->priv == priv &&
+        (!load || a->is_load))
+      return i;
+  }
+  return -1;
 }
 
 /* source predictor */
@@ -1000,6 +1175,10 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
         m->busy_possible++;
       }
       if (m->tree.open && m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+
+      /* The block may have been busy at the model's root and idle here. It then opened one
+         tree in place of the model's, so the use counts stand. */
+      if (!certain && !earlier) alt_tree_open(m, cand, cpc, pctag, d, rd);
     } else {
       int busy = m->cycle <= m->busy_until || m->late_close != 0 || settling || earlier;
       int uncertain = busy || low_seen == 0;
@@ -1119,17 +1298,34 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   int unsure = 0;
   int way;
   int i;
+  int edge = -1;
   for (way = 0; way < CPF_M_CT_WAYS; way++) {
     const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
     int alt = e->level_alt_valid && m->cycle < e->level_settled && e->friendly_alt != e->friendly;
     if (!e->valid || !e->is_load || e->cpc != cpc || e->ctx != ctx || e->priv != priv) continue;
+    if (!e->friendly && alt_friendly(m, e->cpc, e->pctag, ctx, priv) >= 0) alt = 1;
     if (e->friendly || alt) {
       matches++;
       found = set * CPF_M_CT_WAYS + way;
     }
     unsure |= alt;
   }
-  if (matches != 1 || m->ct[found].alias) return 0;
+
+  /* a friendly producer that only an alternative tree writes gives a trigger that is allowed */
+  if (matches == 0) {
+    for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
+      const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+      if (!a->valid || !a->is_load || !a->friendly || a->cpc != cpc || a->ctx != ctx ||
+          a->priv != priv)
+        continue;
+      if (edge >= 0 && m->alt_edge[edge].pctag != a->pctag) return 0;
+      edge = i;
+    }
+    if (edge < 0) return 0;
+    unsure = 1;
+  } else if (matches != 1 || m->ct[found].alias) {
+    return 0;
+  }
   memset(trigger, 0, sizeof(*trigger));
   for (i = 0; i < CPF_M_HISTOGRAM; i++) {
     const cpf_m_histogram_t *h = &m->histogram[i];
@@ -1142,12 +1338,20 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   }
   if (trigger->mask == 0) return 0;
   trigger->friendly = 1;
+  trigger->budget = CPF_M_BUDGET;
+  if (edge >= 0) {
+    trigger->index = CPF_M_ALT_INDEX;
+    trigger->cpc = m->alt_edge[edge].cpc;
+    trigger->pctag = m->alt_edge[edge].pctag;
+    trigger->width = m->alt_edge[edge].width;
+    trigger->sign = m->alt_edge[edge].sign;
+    return 2;
+  }
   trigger->index = found;
   trigger->cpc = m->ct[found].cpc;
   trigger->pctag = m->ct[found].pctag;
   trigger->width = m->ct[found].width;
   trigger->sign = m->ct[found].sign;
-  trigger->budget = CPF_M_BUDGET;
   return unsure ? 2 : 1;
 }
 
@@ -1214,9 +1418,19 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       }
     }
   }
+  for (i = 0; i < CPF_M_SP_ALT; i++) {
+    cpf_m_sp_t *s = &m->sp_alt[i];
+    if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == m->ctx) {
+      s->conf = m->regfile[s->reg] == s->value;
+      s->value = m->regfile[s->reg];
+    }
+  }
 
   /* detector sees the record before the root check of the same record */
   if (m->tree.open) tree_step(m, &d, cpc, pctag, rd, rs1, rs2);
+  for (i = 0; i < CPF_M_ALT_TREES; i++)
+    if (m->alt_tree[i].open && tree_node(m, &m->alt_tree[i], &d, cpc, pctag, rd, rs1, rs2))
+      alt_tree_close(m, &m->alt_tree[i]);
 
   if (d.op == CPF_OP_LOAD) {
     const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
@@ -1238,7 +1452,31 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       cpf_m_sp_t *s = &m->sp[i];
       if (s->valid && s->reg == rd && s->value != value && s->conf) sp_set(m, i, s->value, 0);
     }
+    for (i = 0; i < CPF_M_SP_ALT; i++) {
+      cpf_m_sp_t *s = &m->sp_alt[i];
+      if (s->valid && s->reg == rd && s->value != value) s->conf = 0;
+    }
     m->regfile[rd] = value;
+  }
+
+  /* An entry that the model's tree allocated may be written by the block at any cycle up to
+     the idle bound, and consumers before then do not train it. A state that has become the
+     model's own is dropped. */
+  for (i = 0; i < CPF_M_SP; i++) {
+    cpf_m_sp_t *s = &m->sp[i];
+    if (s->valid && s->alloc_until != 0 && m->cycle <= s->alloc_until)
+      sp_alt_add(m, s->cpc, s->pctag, s->reg, s->ctx);
+  }
+  for (i = 0; i < CPF_M_SP_ALT; i++) {
+    cpf_m_sp_t *a = &m->sp_alt[i];
+    int j;
+    if (!a->valid) continue;
+    for (j = 0; j < CPF_M_SP; j++) {
+      const cpf_m_sp_t *s = &m->sp[j];
+      if (s->valid && s->cpc == a->cpc && s->pctag == a->pctag && s->ctx == a->ctx &&
+          s->value == a->value && s->conf >= a->conf)
+        a->valid = 0;
+    }
   }
 }
 
@@ -1706,6 +1944,11 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
 static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
                       const cpf_m_succ_t *s, int budget, int alternatives);
 
+static void alt_exec_key(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, uint32_t cpc,
+                         uint32_t pctag, int budget);
+static void alt_operand_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
+                             const cpf_m_succ_t *s, int budget, uint64_t operand);
+
 static void reeval_push(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t value,
                         const cpf_m_succ_t *s, int budget) {
   cpf_m_reeval_t *r = &m->reeval[m->reeval_head];
@@ -1760,7 +2003,13 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
     if (s->op == CPF_OP_LOAD && left >= 1 && origin->level == 0) {
       int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
       m->hop_unsure = next < 0 && set_uncertain(m, s->cpc);
-      if (next >= 0) {
+
+      /* a continuation that only an alternative tree gives is allowed, not required */
+      if (next < 0 && alt_key(m, s->cpc, s->pctag, origin->ctx, origin->priv, 1) >= 0) {
+        next = CPF_M_ALT_INDEX;
+        origin->ambiguous = 1;
+      }
+      if (next >= 0 || next == CPF_M_ALT_INDEX) {
         hop_valid = 1;
         hop.index = next;
         hop.cpc = s->cpc;
@@ -1790,6 +2039,14 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
       operand = value;
     } else if (s->operand == OPERAND_PREDICTED) {
       const cpf_m_sp_t *p = &m->sp[s->sp_idx & 7];
+      if (s->sp_idx < 0) {
+        int i;
+        for (i = 0; i < CPF_M_SP; i++)
+          if (m->sp[i].valid && m->sp[i].cpc == s->cpc && m->sp[i].pctag == s->pctag &&
+              m->sp[i].ctx == origin->ctx)
+            p = &m->sp[i];
+        alternatives = 0;
+      }
       int recent = m->cycle - p->changed < CPF_M_SETTLE;
       if (alternatives) reeval_push(m, origin, value, s, budget);
       if (recent && p->prev_conf && alternatives && (!p->conf || p->prev_value != p->value)) {
@@ -1801,6 +2058,23 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
         exec_step(m, &other, value, s, budget, 0);
         m->sp[s->sp_idx & 7] = saved;
         origin->predictions = other.predictions;
+      }
+      {
+        int i;
+        for (i = 0; i < CPF_M_SP_ALT; i++) {
+          const cpf_m_sp_t *a = &m->sp_alt[i];
+          cpf_m_origin_t other;
+          if (!a->valid || !a->conf || a->cpc != s->cpc || a->pctag != s->pctag ||
+              a->ctx != origin->ctx)
+            continue;
+          if (p->valid && p->conf && p->cpc == s->cpc && p->pctag == s->pctag &&
+              p->ctx == origin->ctx && p->value == a->value)
+            continue;
+          other = *origin;
+          other.ambiguous = 1;
+          alt_operand_step(m, &other, value, s, budget, a->value);
+          origin->predictions = other.predictions;
+        }
       }
       if (!p->valid || !p->conf || p->cpc != s->cpc || p->pctag != s->pctag ||
           p->ctx != origin->ctx) {
@@ -1816,6 +2090,15 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
     result = s->chain_second ? cpf_model_alu(s->op, s->word_form, operand, value)
                              : cpf_model_alu(s->op, s->word_form, value, operand);
     next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
+    if (origin->alt ||
+        (next < 0 && alt_key(m, s->cpc, s->pctag, origin->ctx, origin->priv, 0) >= 0)) {
+      cpf_m_origin_t other = *origin;
+      other.alt = 1;
+      other.ambiguous = 1;
+      alt_exec_key(m, &other, result, s->cpc, s->pctag, budget - 1);
+      origin->predictions = other.predictions;
+      return;
+    }
     if (next < 0) {
       cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
       return;
@@ -1870,6 +2153,26 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
     }
   }
 
+  /* A tree the block may have recorded instead of the model's can have left other fields in a
+     slot of this entry, such as the immediate of another loop iteration. */
+  if (alternatives && m->alt_edges > 0) {
+    int i;
+    for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+      const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+      cpf_m_origin_t alt;
+      if (!a->valid || a->cpc != e->cpc || a->pctag != e->pctag || a->ctx != e->ctx ||
+          a->priv != e->priv || (live[0] && succ_same(&a->succ, &e->slot[0].succ)) ||
+          (live[1] && succ_same(&a->succ, &e->slot[1].succ)))
+        continue;
+      alt = *origin;
+      alt.alt = 1;
+      alt.ambiguous = 1;
+      m->alt_steps = 0;
+      exec_step(m, &alt, value, &a->succ, budget, 0);
+      origin->predictions = alt.predictions;
+    }
+  }
+
   if (live[0] && live[1]) {
     int fork = cpf_model_fork_budget(budget);
     primary = e->slot[1].count > e->slot[0].count ? 1 : 0;
@@ -1899,6 +2202,68 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
   exec_step(m, origin, value, &e->slot[live[0] ? 0 : 1].succ, budget, alternatives);
 }
 
+static void alt_operand_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
+                             const cpf_m_succ_t *s, int budget, uint64_t operand) {
+  uint64_t result = s->chain_second ? cpf_model_alu(s->op, s->word_form, operand, value)
+                                    : cpf_model_alu(s->op, s->word_form, value, operand);
+  int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
+  if (origin->alt || next < 0) {
+    origin->alt = 1;
+    alt_exec_key(m, origin, result, s->cpc, s->pctag, budget - 1);
+    return;
+  }
+  exec_entry(m, origin, result, next, budget - 1, -1, 0);
+}
+
+/* every successor that the model's entry or an alternative tree gives for a key, each with
+   the budget it would have alone */
+static void alt_exec_key(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, uint32_t cpc,
+                         uint32_t pctag, int budget) {
+  int entry = ct_find(m, cpc, pctag, origin->ctx, origin->priv);
+  int s;
+  int i;
+
+  if (budget <= 0 || ++m->alt_steps > CPF_M_ALT_STEPS) return;
+  if (entry >= 0)
+    for (s = 0; s < CPF_M_SLOTS; s++)
+      if (m->ct[entry].slot[s].valid) exec_step(m, origin, value, &m->ct[entry].slot[s].succ, budget, 0);
+  for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (!a->valid || a->cpc != cpc || a->pctag != pctag || a->ctx != origin->ctx ||
+        a->priv != origin->priv)
+      continue;
+    if (entry >= 0 && ((m->ct[entry].slot[0].valid && succ_same(&a->succ, &m->ct[entry].slot[0].succ)) ||
+                       (m->ct[entry].slot[1].valid && succ_same(&a->succ, &m->ct[entry].slot[1].succ))))
+      continue;
+    exec_step(m, origin, value, &a->succ, budget, 0);
+  }
+}
+
+/* A chain from an entry that only an alternative tree writes is allowed, not required. The
+   element is read with the width and sign of that tree's producer. */
+static void alt_chain_start(cpf_model_t *m, int edge, const uint32_t *data, int offset,
+                            int budget, int requester) {
+  const cpf_m_alt_edge_t *a = &m->alt_edge[edge];
+  cpf_m_origin_t origin;
+  memset(&origin, 0, sizeof(origin));
+  origin.requester = requester;
+  origin.late_report = requester == CPF_REQ_CORR_DEMAND;
+  origin.fill = m->fill_count;
+  origin.created = m->cycle;
+  origin.asid = m->asid;
+  origin.ctx = m->ctx;
+  origin.priv = m->priv;
+  origin.level = a->level;
+  origin.engine = ENGINE_CORR;
+  origin.root = -1;
+  origin.ambiguous = 1;
+  origin.alt = 1;
+  cpf_m_event(m, CPF_EV_CHAIN_START, 1);
+  m->alt_steps = 0;
+  alt_exec_key(m, &origin, cpf_model_extract(data, offset, a->width, a->sign), a->cpc, a->pctag,
+               budget);
+}
+
 static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, int probation,
                         int ambiguous, int requester) {
   cpf_m_origin_t origin;
@@ -1916,6 +2281,7 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   origin.root = entry;
   origin.ambiguous = ambiguous;
   origin.guess = m->start_guess;
+  m->alt_steps = 0;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
 
   /* either level of an unsettled entry */
@@ -1979,6 +2345,22 @@ static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop
 
 void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry, int count) {
   const cpf_m_hop_t *hop = &entry->hop;
+  if (hop->index == CPF_M_ALT_INDEX) {
+    int edge = alt_key(m, hop->cpc, hop->pctag, entry->ctx, entry->priv, 1);
+    int word;
+    if (edge < 0 || entry->ctx != m->ctx || entry->priv != m->priv) return;
+    if (!hop->friendly) {
+      alt_chain_start(m, edge, data, hop->offset, hop->budget, CPF_REQ_CORR_HOP);
+      return;
+    }
+    for (word = 0; word < 8; word++) {
+      if (!((hop->mask >> word) & 1)) continue;
+      alt_chain_start(m, edge, data, word * 8, CPF_M_BUDGET, CPF_REQ_CORR_FRIENDLY);
+      if (hop->width == 2)
+        alt_chain_start(m, edge, data, word * 8 + 4, CPF_M_BUDGET, CPF_REQ_CORR_FRIENDLY);
+    }
+    return;
+  }
   if (!cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag) ||
       m->ct[hop->index].ctx != entry->ctx || m->ct[hop->index].priv != entry->priv) {
     cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
@@ -2087,6 +2469,23 @@ static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, i
 
 /* fill snoop */
 
+/* a demand beat whose producer only alternative trees write, under a single PC tag */
+static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, int cpc) {
+  int found = -1;
+  int i;
+  for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (!a->valid || !a->is_load || a->cpc != (uint32_t)cpc || a->ctx != m->ctx ||
+        a->priv != m->priv)
+      continue;
+    if (found >= 0 && m->alt_edge[found].pctag != a->pctag) return;
+    found = i;
+  }
+  if (found < 0) return;
+  m->job_unsure = 1;
+  alt_chain_start(m, found, data, offset & 63, CPF_M_BUDGET, CPF_REQ_CORR_DEMAND);
+}
+
 static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
                       int prefetched, int requester, int poison, int source, int offset, int cpc,
                       int asid, int priv) {
@@ -2169,6 +2568,8 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
       if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
         chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
                     hop->budget, 0, 1, CPF_REQ_CORR_HOP);
+      } else if (hop->index == CPF_M_ALT_INDEX) {
+        cpf_m_continue(m, data, &entry, 0);
       }
     } else {
       cpf_m_continue(m, data, &entry, 1);
@@ -2201,6 +2602,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     /* the block may hold an entry of this set that the model replaced */
     if (set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
     late_hold_unsure(m, (uint32_t)cpc, matched, 0);
+    alt_demand_start(m, data, offset, cpc);
     return;
   }
   if (matches >= 2) {

@@ -1332,7 +1332,7 @@ int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64
       return 1;
     case CPF_EV_TREE_RECORDED:
       *low = m->trees_sure;
-      *high = m->model_event[CPF_EV_TREE_RECORDED];
+      *high = m->model_event[CPF_EV_TREE_RECORDED] + m->trees_alt;
       return 1;
     case CPF_EV_TRIGGER_BUSY:
       *low = m->busy_sure;

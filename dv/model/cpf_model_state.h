@@ -82,6 +82,10 @@
 #define CPF_M_DEMAND_RING 4096
 #define CPF_M_SHADOW_RECORDS 16384
 #define CPF_M_DEMAND_DELAY 16
+#define CPF_M_ALT_TREES 32
+#define CPF_M_ALT_EDGES 1024
+#define CPF_M_ALT_STEPS 512
+#define CPF_M_SP_ALT 16
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -253,7 +257,27 @@ typedef struct {
   uint64_t prev_value;
   int prev_conf;
   uint64_t changed;
+  uint64_t alloc_until;
 } cpf_m_sp_t;
+
+/* an edge of a tree that the block may have recorded instead of the model's */
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  uint32_t pctag;
+  int ctx;
+  int priv;
+  int is_load;
+  int width;
+  int sign;
+  int friendly;
+  int level;
+  cpf_m_succ_t succ;
+  uint64_t written;
+} cpf_m_alt_edge_t;
+
+/* index of a continuation whose entry only an alternative tree writes */
+#define CPF_M_ALT_INDEX (-2)
 
 typedef struct {
   int index;
@@ -296,6 +320,7 @@ typedef struct {
   int predictions;
   uint64_t page;
   uint32_t cpc;
+  int alt;
 } cpf_m_origin_t;
 
 typedef struct {
@@ -488,8 +513,14 @@ struct cpf_model {
   uint64_t histogram_cycle;
   int histogram_lanes;
 
-  /* detector */
+  /* detector, and the trees that the block may have opened at triggers the model counts busy */
   cpf_m_tree_t tree;
+  cpf_m_tree_t alt_tree[CPF_M_ALT_TREES];
+  cpf_m_alt_edge_t alt_edge[CPF_M_ALT_EDGES];
+  int alt_edge_head;
+  int alt_edges;
+  int alt_steps;
+  uint64_t trees_alt;
   int fifo_level;
   int fifo_written;
   uint64_t busy_until;
@@ -500,6 +531,10 @@ struct cpf_model {
   cpf_m_ct_t ct[CPF_M_CT_MAX];
   uint64_t ct_order;
   cpf_m_sp_t sp[CPF_M_SP];
+  /* states that a source-predictor entry may have in the block: allocated by an alternative
+     tree, or allocated by the model's tree at a later edge write */
+  cpf_m_sp_t sp_alt[CPF_M_SP_ALT];
+  int sp_alt_head;
   int sp_pointer;
   cpf_m_reeval_t reeval[CPF_M_REEVAL];
   int reeval_head;
