@@ -1506,6 +1506,8 @@ Flush, context and privilege
 
 A flush discards every chain start, chain, fork, candidate, queued entry and hop continuation, and aborts the tree.
 A change of context tag or privilege discards the work of the old context or privilege in the same way.
+The current context tag and privilege are those that the last valid lane of a commit cycle leaves, and work is discarded when they differ from those of the cycle before.
+Records of one cycle that change the privilege or context tag and change it back, such as a trap and its return, therefore abort the tree and discard nothing else.
 A trap aborts the tree only.
 The tables, the source predictor, the histogram and the recent-line filter survive every event, except that a reallocated context tag invalidates its entries.
 Each discarded item is counted ``EV_FLUSHED`` once.

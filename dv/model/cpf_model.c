@@ -522,6 +522,7 @@ void cpf_m_asid_cycle(cpf_model_t *m) {
   m->asid_switched = 0;
   m->asid_hits = 0;
   m->asid_start_ctx = m->ctx;
+  m->start_priv = m->priv;
 }
 
 static int asid_lru(const cpf_model_t *m, int skip) {
@@ -569,6 +570,18 @@ static void context_change(cpf_model_t *m, int asid, int priv, int switch_record
     m->asid_switched = 1;
   }
   m->priv = priv;
+  m->context_pending = 1;
+}
+
+/* The queue, the tracker and the chain contexts compare their work with the context tag and
+   privilege that the last lane of a commit cycle leaves, so records of one cycle that change
+   the privilege and change it back discard nothing but the tree. Called once the lanes of the
+   cycle are in. */
+void cpf_m_context_settle(cpf_model_t *m) {
+  int i;
+  if (!m->context_pending) return;
+  m->context_pending = 0;
+  if (m->ctx == m->asid_start_ctx && m->priv == m->start_priv) return;
 
   /* old-context tracker entries can only end as context drops */
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++) track_drop(m, &m->track[i]);
@@ -1908,6 +1921,7 @@ static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outc
 /* Entries that the lane 1 access will hit are kept from a lane 0 allocation,
    because an allocation never takes an entry hit by the other lane. */
 void cpf_model_demand_peer(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
+  cpf_m_context_settle(m);
   uint64_t page = (addr >> 12) & 0xFFFFFFFFFull;
   uint32_t tag = (uint32_t)(((addr >> 11) & 0x1FFFFFF) ^ ((addr >> 36) & 0xFFF));
   int i;
@@ -1922,6 +1936,7 @@ void cpf_model_demand_peer(cpf_model_t *m, int cpc, uint64_t addr, int outcome) 
 }
 
 void cpf_model_demand(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
+  cpf_m_context_settle(m);
   cpc &= 0x3FF;
 
   if (outcome == DEMAND_MISS) sample_count(m, (uint32_t)cpc, SAMPLE_L1_MISS);
@@ -2581,10 +2596,19 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     }
     if (matches >= 2) alias_mark(m, (uint32_t)cpc);
 
-    /* the block may hold no tracker entry for the line and make the demand lookup instead */
+    /* The block may hold no tracker entry for the line and make the demand lookup instead,
+       and then its chain is allowed. */
     if (track_ambiguous && live_demand && !poison) {
       if (matches > 0 || set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
-      late_hold_unsure(m, (uint32_t)cpc, matched, matches);
+      if (matches == 1 && !m->ct[found].alias && m->ct[found].conf_high > 0) {
+        const cpf_m_ct_t *e = &m->ct[found];
+        if (late_hold(m, e, 0) < 2)
+          chain_start(m, found, cpf_model_extract(data, offset & 63, e->width, e->sign),
+                      CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
+      } else {
+        late_hold_unsure(m, (uint32_t)cpc, matched, matches);
+      }
+      if (matches == 0) alt_demand_start(m, data, offset, cpc);
     }
     return;
   }
@@ -2671,6 +2695,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
 void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
                     int prefetched, int requester, int poison, int source, int offset, int cpc,
                     int asid, int priv) {
+  cpf_m_context_settle(m);
   uint64_t starts = m->model_event[CPF_EV_CHAIN_START];
   m->job_unsure = 0;
   fill_beat(m, data, pline, demand, prefetched, requester, poison, source, offset, cpc, asid,
