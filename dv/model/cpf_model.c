@@ -490,6 +490,15 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
     if (m->track[i].valid && m->track[i].ctx == ctx) m->track[i].valid = 0;
   for (i = 0; i < CPF_M_HISTOGRAM; i++)
     if (m->histogram[i].valid && m->histogram[i].ctx == ctx) m->histogram[i].valid = 0;
+  for (i = m->histogram_pending - 1; i >= 0; i--) {
+    if (m->pending_ctx[i] != ctx) continue;
+    if (i == 0 && m->histogram_pending == 2) {
+      m->pending_cpc[0] = m->pending_cpc[1];
+      m->pending_ctx[0] = m->pending_ctx[1];
+      m->pending_word[0] = m->pending_word[1];
+    }
+    m->histogram_pending--;
+  }
   for (i = 0; i < CPF_M_ALT_EDGES; i++)
     if (m->alt_edge[i].valid && m->alt_edge[i].ctx == ctx) m->alt_edge[i].valid = 0;
 }
@@ -798,6 +807,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   e->friendly = parent->friendly;
   e->level = parent->level;
   e->written = m->cycle;
+  if (!t->uncertain) e->sure_written = m->cycle;
   e->uncertain |= t->uncertain;
   if (m->alias_epoch[e->cpc]) e->alias = 1;
 
@@ -1089,6 +1099,24 @@ static int alt_friendly(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int 
   return -1;
 }
 
+/* whether the model's entry or an alternative tree holds the key at another level */
+static int alt_level(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv,
+                     int level) {
+  int entry = ct_find(m, cpc, pctag, ctx, priv);
+  int i;
+  if (m->alt_edges == 0) return 0;
+  if (entry >= 0 && m->ct[entry].level != level) return 1;
+
+  /* a tree that both record settles the level */
+  for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (a->valid && a->cpc == cpc && a->pctag == pctag && a->ctx == ctx && a->priv == priv &&
+        a->level != level && (entry < 0 || a->written > m->ct[entry].sure_written))
+      return 1;
+  }
+  return 0;
+}
+
 static int alt_key(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv,
                    int load) {
   int i;
@@ -1256,41 +1284,71 @@ uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint6
   return masks;
 }
 
-static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
-  int word = (int)((addr >> 3) & 7);
-  int slot = -1;
+/* A counted load counts in the cycle after its commit cycle. One entry is allocated a cycle,
+   for the lower load that misses, over an invalid entry or the lowest total at the start of the
+   cycle, never the entry allocated in the cycle before. A load with another missing key is not
+   counted, and a counter that would pass 15 halves the entry before the counts are added. */
+void cpf_m_histogram_cycle(cpf_model_t *m) {
+  int slot[2];
+  int alloc = -1;
+  int n = m->histogram_pending;
   int i;
+  int j;
   int k;
-  for (i = 0; i < CPF_M_HISTOGRAM && slot < 0; i++)
-    if (m->histogram[i].valid && m->histogram[i].cpc == cpc && m->histogram[i].ctx == m->ctx)
-      slot = i;
-  for (i = 0; i < CPF_M_HISTOGRAM && slot < 0; i++)
-    if (!m->histogram[i].valid) slot = i;
-  if (slot < 0) {
-    uint32_t lowest = 0xFFFFFFFF;
-    for (i = 0; i < CPF_M_HISTOGRAM; i++) {
-      uint32_t total = 0;
-      for (k = 0; k < 8; k++) total += m->histogram[i].count[k];
-      if (total < lowest) {
-        lowest = total;
-        slot = i;
+
+  m->histogram_pending = 0;
+  for (i = 0; i < n; i++) {
+    slot[i] = -1;
+    for (j = 0; j < CPF_M_HISTOGRAM && slot[i] < 0; j++)
+      if (m->histogram[j].valid && m->histogram[j].cpc == m->pending_cpc[i] &&
+          m->histogram[j].ctx == m->pending_ctx[i])
+        slot[i] = j;
+  }
+
+  for (i = 0; i < n; i++) {
+    if (slot[i] >= 0) continue;
+    if (alloc >= 0) {
+      if (m->pending_cpc[i] == m->pending_cpc[0] && m->pending_ctx[i] == m->pending_ctx[0])
+        slot[i] = alloc;
+      continue;
+    }
+    for (j = 0; j < CPF_M_HISTOGRAM && alloc < 0; j++)
+      if (!m->histogram[j].valid) alloc = j;
+    if (alloc < 0) {
+      uint32_t lowest = 0xFFFFFFFF;
+      for (j = 0; j < CPF_M_HISTOGRAM; j++) {
+        uint32_t total = 0;
+        if (j == m->histogram_alloc && m->histogram_alloc_cycle + 1 == m->cycle) continue;
+        for (k = 0; k < 8; k++) total += m->histogram[j].count[k];
+        if (total < lowest) {
+          lowest = total;
+          alloc = j;
+        }
       }
     }
+    memset(&m->histogram[alloc], 0, sizeof(m->histogram[alloc]));
+    m->histogram[alloc].valid = 1;
+    m->histogram[alloc].cpc = m->pending_cpc[i];
+    m->histogram[alloc].ctx = m->pending_ctx[i];
+    m->histogram_alloc = alloc;
+    m->histogram_alloc_cycle = m->cycle;
+    slot[i] = alloc;
   }
-  if (!m->histogram[slot].valid || m->histogram[slot].cpc != cpc ||
-      m->histogram[slot].ctx != m->ctx) {
-    memset(&m->histogram[slot], 0, sizeof(m->histogram[slot]));
-    m->histogram[slot].valid = 1;
-    m->histogram[slot].cpc = cpc;
-    m->histogram[slot].ctx = m->ctx;
-  }
-  {
-    cpf_m_histogram_t *h = &m->histogram[slot];
-    uint32_t before = histogram_mask(m, h);
+
+  for (i = 0; i < n; i++) {
+    cpf_m_histogram_t *h;
+    uint32_t add[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+    uint32_t before;
     uint32_t after;
-    if (h->count[word] == 15)
-      for (k = 0; k < 8; k++) h->count[k] >>= 1;
-    h->count[word]++;
+    int halve = 0;
+    if (slot[i] < 0 || (i == 1 && slot[1] == slot[0])) continue;
+    h = &m->histogram[slot[i]];
+    for (j = i; j < n; j++)
+      if (slot[j] == slot[i]) add[m->pending_word[j]]++;
+    before = histogram_mask(m, h);
+    for (k = 0; k < 8; k++)
+      if (h->count[k] + add[k] > 15) halve = 1;
+    for (k = 0; k < 8; k++) h->count[k] = (halve ? h->count[k] >> 1 : h->count[k]) + add[k];
     after = histogram_mask(m, h);
     if (after != before || h->mask_changes == 0) {
       h->mask_log[h->mask_changes % CPF_M_MASK_LOG] = after;
@@ -1298,6 +1356,15 @@ static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
       h->mask_changes++;
     }
   }
+}
+
+static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+  int n = m->histogram_pending;
+  if (n >= 2) return;
+  m->pending_cpc[n] = cpc;
+  m->pending_ctx[n] = m->ctx;
+  m->pending_word[n] = (int)((addr >> 3) & 7);
+  m->histogram_pending = n + 1;
 }
 
 /* friendly-producer trigger of a baseline candidate, zero when none is recorded and 2 when it
@@ -2274,6 +2341,13 @@ static void alt_chain_start(cpf_model_t *m, int edge, const uint32_t *data, int 
   origin.ambiguous = 1;
   origin.alt = 1;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
+  if (alt_level(m, a->cpc, a->pctag, origin.ctx, origin.priv, origin.level)) {
+    cpf_m_origin_t other = origin;
+    other.level = 1 - origin.level;
+    m->alt_steps = 0;
+    alt_exec_key(m, &other, cpf_model_extract(data, offset, a->width, a->sign), a->cpc,
+                 a->pctag, budget);
+  }
   m->alt_steps = 0;
   alt_exec_key(m, &origin, cpf_model_extract(data, offset, a->width, a->sign), a->cpc, a->pctag,
                budget);
@@ -2299,10 +2373,12 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   m->alt_steps = 0;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
 
-  /* either level of an unsettled entry */
-  if (m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) {
+  /* either level of an unsettled entry, or of one that an alternative tree wrote at the
+     other level */
+  if ((m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) ||
+      alt_level(m, m->ct[entry].cpc, m->ct[entry].pctag, origin.ctx, origin.priv, origin.level)) {
     cpf_m_origin_t other = origin;
-    other.level = m->ct[entry].level_alt;
+    other.level = 1 - origin.level;
     other.ambiguous = 1;
     origin.ambiguous = 1;
     exec_entry(m, &other, value, entry, budget, -1, 1);

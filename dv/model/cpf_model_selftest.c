@@ -1775,11 +1775,13 @@ static void test_histogram_lanes(tally_t *t) {
   m->cand[0].friendly = 1;
   for (i = 0; i < 3; i++)
     cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0, 0x80010000ull + 8 * (uint64_t)i, 3, 0);
+  EXPECT(t, "counted in the cycle after the commit", m->histogram[0].valid, 0);
+  step(m);
   for (k = 0; k < 8; k++) total += m->histogram[0].count[k];
   EXPECT(t, "two lanes of a commit cycle counted", total, 2);
   EXPECT(t, "third lane not counted", m->histogram[0].count[2], 0);
-  step(m);
   cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0, 0x80010010ull, 3, 0);
+  step(m);
   EXPECT(t, "next cycle counted", m->histogram[0].count[2], 1);
   cpf_model_destroy(m);
 }

@@ -68,7 +68,7 @@
 #define CPF_M_VERDICT_SLIP 8
 
 /* model-side storage, larger than the hardware where the model keeps a superset */
-#define CPF_M_MODEL_TRACKER 64
+#define CPF_M_MODEL_TRACKER 256
 #define CPF_M_PRED_POOL 32768
 #define CPF_M_PRED_HASH 8192
 #define CPF_M_XLATE_RING 2048
@@ -184,6 +184,7 @@ typedef struct {
   int level_alt;
   int friendly_alt;
   uint64_t level_settled;
+  uint64_t sure_written;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -514,6 +515,13 @@ struct cpf_model {
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
+  /* the counted loads of the last commit cycle, which count in the next cycle */
+  int histogram_pending;
+  uint32_t pending_cpc[2];
+  int pending_ctx[2];
+  int pending_word[2];
+  int histogram_alloc;
+  uint64_t histogram_alloc_cycle;
 
   /* detector, and the trees that the block may have opened at triggers the model counts busy */
   cpf_m_tree_t tree;
@@ -685,6 +693,7 @@ uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint6
 void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_context_settle(cpf_model_t *m);
+void cpf_m_histogram_cycle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);
