@@ -1081,7 +1081,17 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     if (p->friendly_valid || now_valid) {
       int held = cpf_model_tracker_live(m, pline);
       int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
-      uint32_t masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, p->created);
+      uint64_t since = p->created;
+      uint32_t masks;
+
+      /* the queue entry may be that of an older duplicate candidate of the line */
+      for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+        const cpf_m_pred_t *other = &m->pred[i];
+        if (other->state == PRED_LIVE && other->vline == p->vline && other->asid == p->asid &&
+            other->ctx == p->ctx && other->requester == p->requester && other->created < since)
+          since = other->created;
+      }
+      masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, since);
       if (!same) m->track[slot].ambiguous = 1;
 
       /* words that qualified at some cycle before the issue may be in the block's mask */
