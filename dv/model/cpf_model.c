@@ -888,9 +888,20 @@ static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) 
   return NULL;
 }
 
+/* Commit records sampled from the 51st edge after the epoch's end are matched against the
+   new candidates, and earlier ones against the old, although the model rewrites its table
+   when the scan ends. */
+static const cpf_m_cand_t *record_cands(const cpf_model_t *m) {
+  if (m->epoch_seen && !m->selecting && m->cycle < m->epoch_end + CPF_M_CAND_SETTLE)
+    return m->cand_old;
+  return m->cand;
+}
+
 static void tree_init(cpf_model_t *m, cpf_m_tree_t *t, const cpf_m_cand_t *cand, uint32_t cpc,
                       uint32_t pctag, const cpf_model_decode_t *d, int rd, int uncertain) {
+  const cpf_m_cand_t *record = cand_lookup(record_cands(m), cpc);
   int i;
+  if (record != NULL) cand = record;
 
   memset(t, 0, sizeof(*t));
   t->open = 1;
@@ -957,7 +968,7 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
 
   if (parent >= 0) {
     cpf_m_node_t *n = &t->node[t->nodes];
-    const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
+    const cpf_m_cand_t *cand = cand_lookup(record_cands(m), cpc);
     memset(n, 0, sizeof(*n));
     n->cpc = cpc;
     n->pctag = pctag;
@@ -1513,7 +1524,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       alt_tree_close(m, &m->alt_tree[i]);
 
   if (d.op == CPF_OP_LOAD) {
-    const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
+    const cpf_m_cand_t *cand = cand_lookup(record_cands(m), cpc);
     /* the two lowest lanes of a commit cycle with such a load are counted */
     if (m->histogram_cycle != m->cycle) {
       m->histogram_cycle = m->cycle;

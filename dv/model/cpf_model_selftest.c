@@ -213,8 +213,9 @@ static cpf_model_t *walk_model(void) {
   for (i = 0; i < 4; i++) cpf_model_demand(m, WALK_CPC, node + 64 * (uint64_t)i, 1);
   step(m);
 
-  /* selection scans the sixteen sample entries, one a cycle */
-  for (i = 0; i < 18; i++) step(m);
+  /* selection scans the sixteen sample entries, one a cycle, and records are matched
+     against the new candidates from the 51st edge after the epoch's end */
+  for (i = 0; i < CPF_M_CAND_SETTLE; i++) step(m);
 
   /* the first load opens the tree, the next fifteen are its chain of children */
   for (i = 0; i < 16; i++) {

@@ -54,6 +54,7 @@
 #define CPF_M_DEMANDED_SETTLE 3
 #define CPF_M_ABORT_SETTLE 4
 #define CPF_M_USE_SETTLE 2
+#define CPF_M_CAND_SETTLE 51
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
