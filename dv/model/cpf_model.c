@@ -735,6 +735,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int s;
   int slot = -1;
   int pending;
+  int allocated;
 
   memset(&succ, 0, sizeof(succ));
   succ.cpc = child->cpc;
@@ -753,6 +754,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   if (child->operand == OPERAND_PREDICTED && m->sp[succ.sp_idx].changed == m->cycle)
     m->sp[succ.sp_idx].alloc_until = ~0ull;
 
+  allocated = index < 0;
   if (index < 0) {
     int set = (int)(parent->cpc % (uint32_t)m->ct_sets);
     int way;
@@ -809,7 +811,12 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   e->written = m->cycle;
   if (!t->uncertain) e->sure_written = m->cycle;
   e->uncertain |= t->uncertain;
-  if (m->alias_epoch[e->cpc]) e->alias = 1;
+  /* A new entry takes no alias mark that was sent before its write. The block writes the
+     edge some cycles after the model, so a mark sent near the write may have come before or
+     after it in the block. */
+  if (!allocated && m->alias_epoch[e->cpc]) e->alias = 1;
+  if (allocated && m->alias_epoch[e->cpc] && m->cycle - m->alias_sent[e->cpc] <= CPF_M_SETTLE)
+    e->uncertain = 1;
 
   for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
     if (e->slot[s].valid && e->slot[s].succ.cpc == succ.cpc &&
@@ -1161,6 +1168,7 @@ static void sp_set(cpf_model_t *m, int index, uint64_t value, int conf) {
 static void alias_mark(cpf_model_t *m, uint32_t cpc) {
   int i;
   m->alias_epoch[cpc] = 1;
+  m->alias_sent[cpc] = m->cycle;
   for (i = 0; i < m->ct_entries; i++)
     if (m->ct[i].valid && m->ct[i].cpc == cpc) m->ct[i].alias = 1;
 }

@@ -513,6 +513,7 @@ struct cpf_model {
   uint64_t scan_start;
   cpf_m_sample_t judged[CPF_M_SAMPLE];
   uint8_t alias_epoch[1024];
+  uint64_t alias_sent[1024];
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
