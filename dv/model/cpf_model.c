@@ -895,20 +895,21 @@ static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) 
   return NULL;
 }
 
-/* Commit records sampled from the 51st edge after the epoch's end are matched against the
-   new candidates, and earlier ones against the old, although the model rewrites its table
-   when the scan ends. */
-static const cpf_m_cand_t *record_cands(const cpf_model_t *m) {
-  if (m->epoch_seen && !m->selecting && m->cycle < m->epoch_end + CPF_M_CAND_SETTLE)
-    return m->cand_old;
-  return m->cand;
+/* The model rewrites its candidates when the scan ends, and the block matches commit records
+   against the new ones from that cycle at the earliest and from the 51st edge after the
+   epoch's end at the latest. A tree opened in between is followed twice, the second time
+   against the old candidates. */
+static int cands_settling(const cpf_model_t *m) {
+  return m->epoch_seen && !m->selecting && m->cycle < m->epoch_end + CPF_M_CAND_SETTLE;
+}
+
+static const cpf_m_cand_t *tree_cands(const cpf_model_t *m, const cpf_m_tree_t *t) {
+  return t->old_cands ? m->cand_old : m->cand;
 }
 
 static void tree_init(cpf_model_t *m, cpf_m_tree_t *t, const cpf_m_cand_t *cand, uint32_t cpc,
                       uint32_t pctag, const cpf_model_decode_t *d, int rd, int uncertain) {
-  const cpf_m_cand_t *record = cand_lookup(record_cands(m), cpc);
   int i;
-  if (record != NULL) cand = record;
 
   memset(t, 0, sizeof(*t));
   t->open = 1;
@@ -975,7 +976,7 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
 
   if (parent >= 0) {
     cpf_m_node_t *n = &t->node[t->nodes];
-    const cpf_m_cand_t *cand = cand_lookup(record_cands(m), cpc);
+    const cpf_m_cand_t *cand = cand_lookup(tree_cands(m, t), cpc);
     memset(n, 0, sizeof(*n));
     n->cpc = cpc;
     n->pctag = pctag;
@@ -1096,13 +1097,20 @@ static void alt_tree_close(cpf_model_t *m, cpf_m_tree_t *t) {
 }
 
 static void alt_tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
-                          const cpf_model_decode_t *d, int rd) {
+                          const cpf_model_decode_t *d, int rd, int old_cands) {
   int i;
   for (i = 0; i < CPF_M_ALT_TREES; i++) {
     if (!m->alt_tree[i].open) {
       tree_init(m, &m->alt_tree[i], cand, cpc, pctag, d, rd, 1);
-      return;
+      m->alt_tree[i].old_cands = old_cands;
+      break;
     }
+  }
+
+  /* the twin that the block opens against the old candidates */
+  if (!old_cands && cands_settling(m)) {
+    const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
+    if (old != NULL && !old->alias && old->pctag == pctag) alt_tree_open(m, old, cpc, pctag, d, rd, 1);
   }
 }
 
@@ -1238,7 +1246,7 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
 
       /* The block may have been busy at the model's root and idle here. It then opened one
          tree in place of the model's, so the use counts stand. */
-      if (!certain && !earlier) alt_tree_open(m, cand, cpc, pctag, d, rd);
+      if (!certain && !earlier) alt_tree_open(m, cand, cpc, pctag, d, rd, 0);
     } else {
       int busy = m->cycle <= m->busy_until || m->late_close != 0 || settling || earlier;
       int uncertain = busy || low_seen == 0;
@@ -1253,13 +1261,21 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       if (busy) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
       if (busy) m->busy_possible++;
       tree_open(m, cand, cpc, pctag, d, rd, uncertain);
+      if (cands_settling(m)) {
+        const cpf_m_cand_t *twin = cand_lookup(m->cand_old, cpc);
+        if (twin != NULL && !twin->alias && twin->pctag == pctag)
+          alt_tree_open(m, twin, cpc, pctag, d, rd, 1);
+      }
     }
     trigger_note(m, sure);
   } else if (settling && old != NULL && !old->alias && old->tag_valid && old->pctag == pctag &&
              old->use > 0) {
     /* the hardware may still select from the previous epoch's table */
     m->busy_possible++;
-    if (!m->tree.open) tree_open(m, old, cpc, pctag, d, rd, 1);
+    if (!m->tree.open) {
+      tree_open(m, old, cpc, pctag, d, rd, 1);
+      m->tree.old_cands = 1;
+    }
     trigger_note(m, 0);
   }
 }
@@ -1532,7 +1548,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       alt_tree_close(m, &m->alt_tree[i]);
 
   if (d.op == CPF_OP_LOAD) {
-    const cpf_m_cand_t *cand = cand_lookup(record_cands(m), cpc);
+    const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
     /* the two lowest lanes of a commit cycle with such a load are counted */
     if (m->histogram_cycle != m->cycle) {
       m->histogram_cycle = m->cycle;
@@ -2405,6 +2421,11 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   exec_entry(m, &origin, value, entry, budget, -1, 1);
 }
 
+/* A mark that the model applied when it was queued may not have reached the block's table. */
+static int alias_recent(const cpf_model_t *m, const cpf_m_ct_t *e) {
+  return m->alias_sent[e->cpc] != 0 && m->cycle < m->alias_sent[e->cpc] + CPF_M_ALIAS_SETTLE;
+}
+
 /* counts a lookup of a zero-confidence entry and tells whether it is its probation turn */
 static int probation_turn(cpf_model_t *m, cpf_m_ct_t *e) {
   int period = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_PROBATION_PERIOD);
@@ -2484,6 +2505,11 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     int turn = count ? probation_turn(m, e) : 0;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
+      if (alias_recent(m, e)) {
+        m->start_guess = 1;
+        tracker_starts(m, data, hop, 0, 1);
+        m->start_guess = 0;
+      }
       return;
     }
 
@@ -2742,6 +2768,11 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     int held;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
+      if (alias_recent(m, e)) {
+        m->start_guess = 1;
+        chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
+        m->start_guess = 0;
+      }
       return;
     }
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;

@@ -55,6 +55,9 @@
 #define CPF_M_ABORT_SETTLE 4
 #define CPF_M_USE_SETTLE 2
 #define CPF_M_CAND_SETTLE 51
+/* an alias mark reaches the table four cycles after its load at the earliest, one a cycle,
+   lowest candidate slot first */
+#define CPF_M_ALIAS_SETTLE (4 + CPF_M_CAND)
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
@@ -245,6 +248,7 @@ typedef struct {
   int friendly;
   int level;
   int uncertain;
+  int old_cands;
   cpf_m_node_t node[CPF_M_NODE_MAX];
 } cpf_m_tree_t;
 
