@@ -2821,8 +2821,9 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
 void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
                     int prefetched, int requester, int poison, int source, int offset, int cpc,
                     int asid, int priv) {
+  uint64_t starts;
   cpf_m_context_settle(m);
-  uint64_t starts = m->model_event[CPF_EV_CHAIN_START];
+  starts = m->model_event[CPF_EV_CHAIN_START];
   m->job_unsure = 0;
   fill_beat(m, data, pline, demand, prefetched, requester, poison, source, offset, cpc, asid,
             priv);
