@@ -1305,6 +1305,14 @@ uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint6
     const cpf_m_histogram_t *h = &m->histogram[i];
     if (!h->valid || h->cpc != cpc || h->ctx != ctx) continue;
     masks |= histogram_mask(m, h);
+    {
+      cpf_m_histogram_t other = *h;
+      for (k = 0; k < 8; k++)
+        other.count[k] = h->count[k] > h->unsure_counted[k] ? h->count[k] - h->unsure_counted[k] : 0;
+      masks |= histogram_mask(m, &other);
+      for (k = 0; k < 8; k++) other.count[k] = h->count[k] + h->unsure_missed[k];
+      masks |= histogram_mask(m, &other);
+    }
     n = h->mask_changes < CPF_M_MASK_LOG ? h->mask_changes : CPF_M_MASK_LOG;
     for (k = 0; k < n; k++) {
       if (h->mask_cycle[k] >= since || h->mask_changes > CPF_M_MASK_LOG) {
@@ -1384,6 +1392,12 @@ void cpf_m_histogram_cycle(cpf_model_t *m) {
     for (k = 0; k < 8; k++)
       if (h->count[k] + add[k] > 15) halve = 1;
     for (k = 0; k < 8; k++) h->count[k] = (halve ? h->count[k] >> 1 : h->count[k]) + add[k];
+    for (k = 0; k < 8 && halve; k++) {
+      h->unsure_counted[k] >>= 1;
+      h->unsure_missed[k] >>= 1;
+    }
+    for (j = i; j < n; j++)
+      if (slot[j] == slot[i] && m->pending_unsure[j]) h->unsure_counted[m->pending_word[j]]++;
     after = histogram_mask(m, h);
     if (after != before || h->mask_changes == 0) {
       h->mask_log[h->mask_changes % CPF_M_MASK_LOG] = after;
@@ -1393,13 +1407,21 @@ void cpf_m_histogram_cycle(cpf_model_t *m) {
   }
 }
 
-static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr, int unsure) {
   int n = m->histogram_pending;
   if (n >= 2) return;
   m->pending_cpc[n] = cpc;
   m->pending_ctx[n] = m->ctx;
   m->pending_word[n] = (int)((addr >> 3) & 7);
+  m->pending_unsure[n] = unsure;
   m->histogram_pending = n + 1;
+}
+
+static void histogram_missed(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+  int i;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++)
+    if (m->histogram[i].valid && m->histogram[i].cpc == cpc && m->histogram[i].ctx == m->ctx)
+      m->histogram[i].unsure_missed[(addr >> 3) & 7]++;
 }
 
 /* friendly-producer trigger of a baseline candidate, zero when none is recorded and 2 when it
@@ -1555,8 +1577,13 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       m->histogram_lanes = 0;
     }
     if (cand != NULL && cand->friendly && m->histogram_lanes < 2) {
+      const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
       m->histogram_lanes++;
-      histogram_count(m, cpc, addr);
+      histogram_count(m, cpc, addr, cands_settling(m) && (old == NULL || !old->friendly));
+    } else if (cands_settling(m) && m->histogram_lanes < 2) {
+      /* the block may still count this load against the old candidates */
+      const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
+      if (old != NULL && old->friendly) histogram_missed(m, cpc, addr);
     }
     load_lookup(m, &d, cpc, pctag, rd);
   }
@@ -2683,6 +2710,10 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     if (!poison && entry.ctx == m->ctx && entry.priv == m->priv) {
       entry.ambiguous = 1;
       cpf_m_continue(m, data, &entry, 0);
+      if (entry.alt_valid) {
+        entry.hop = entry.alt;
+        cpf_m_continue(m, data, &entry, 0);
+      }
     }
   }
 

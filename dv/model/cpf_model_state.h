@@ -303,6 +303,10 @@ typedef struct {
   uint32_t cpc;
   int ctx;
   uint32_t count[8];
+  /* loads counted near a candidate-table change that the block may not have counted, and
+     loads that it may have counted while the model did not */
+  uint32_t unsure_counted[8];
+  uint32_t unsure_missed[8];
   uint32_t mask_log[CPF_M_MASK_LOG];
   uint64_t mask_cycle[CPF_M_MASK_LOG];
   int mask_changes;
@@ -526,6 +530,7 @@ struct cpf_model {
   uint32_t pending_cpc[2];
   int pending_ctx[2];
   int pending_word[2];
+  int pending_unsure[2];
   int histogram_alloc;
   uint64_t histogram_alloc_cycle;
 
