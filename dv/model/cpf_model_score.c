@@ -1045,11 +1045,18 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     int slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
 
-    /* the hop may have reached the line only after the friendly trigger was recorded */
-    if (attached && p->friendly_valid) {
-      m->track[slot].alt = p->friendly;
-      m->track[slot].alt_valid = 1;
-      m->track[slot].ambiguous = 1;
+    /* The hop may have reached the line only after the entry was translated, and then the
+       entry kept its friendly trigger, with any word that qualified from the candidate on. */
+    if (attached && p->engine != ENGINE_CORR) {
+      cpf_m_hop_t friendly = p->friendly;
+      int valid = p->friendly_valid;
+      if (!valid) valid = cpf_m_friendly_capture(m, p->cpc, p->ctx, p->priv, &friendly);
+      if (valid) {
+        friendly.mask |= cpf_m_friendly_masks(m, p->cpc, p->ctx, p->created);
+        m->track[slot].alt = friendly;
+        m->track[slot].alt_valid = 1;
+        m->track[slot].ambiguous = 1;
+      }
     }
 
     /* The ports do not show which of the duplicate hop candidates of a line reached the
