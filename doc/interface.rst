@@ -1539,7 +1539,7 @@ Settle delays
    * - committed write that changes a predicted base register
      - the source-predictor entry loses confidence at edge t+2, so chains of fill beats sampled at edge t+1 or later never use the old value, while chains of earlier beats can still produce requests with it
    * - demand access that ends an epoch
-     - commit records sampled from edge t+51 are matched against the new candidates, and fill beats sampled from edge t+52 see the alias marks of the new epoch
+     - commit records sampled from edge t+51 are matched against the new candidates, and fill beats sampled from edge t+52 see the alias marks of the new epoch. A record sampled after the scan of the last sample entry and before edge t+51 may be matched against either the old or the new candidates, and both outcomes are correct
    * - committed load that aliases a candidate
      - the correlation table marks come from a queue that sends one a cycle, the earliest at edge t+4, so fill beats sampled from edge t+4 can see it
    * - APB write completed in cycle t

@@ -217,6 +217,10 @@ Where a directed test pins the timing so that the model predicts the exact value
 * After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the three `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. No test pins a friendly trigger, and none has been written.
 * A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes, a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
 * It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. No directed test pins the allocation cycle.
+* A chain also runs at the other level when such a tree wrote its entry's key at that level after the last tree that both record, and its candidates are allowed at either level.
+* It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and the loads of a friendly producer whose flag changes at the selection are kept apart in the offset histogram, so that a friendly trigger may take the words that qualify with them added or removed.
+* It applies an alias mark when the aliasing load commits, but the block's table takes the marks one a cycle from four cycles after the load, so a lookup of a marked entry within twelve cycles of the mark may still start chains, which are allowed. A new entry written within the settle window after a mark of its cPC may hold the mark or not, and its chains are allowed.
+* A friendly trigger may take any word that qualified from the oldest live duplicate candidate of its line to its issue, because the queue keeps the first of the duplicates. A baseline request whose line a hop candidate also reached keeps its friendly trigger possible beside the continuation, because the hop attaches only while the entry is untranslated. A beat that hits a tracker entry that the block may not hold also runs its demand chain, as an allowed one.
 * A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. `trigger_busy`, `tree_close_edges` and the `pinned_` tests record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
