@@ -135,7 +135,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_ISSUED``
      - the counter differs from the issued transfers at the port, allowing for the report delay
    * - ``EV_TLB_MISS``, ``EV_TLB_FAULT``
-     - the counter exceeds the miss or fault responses, or trails them by more than the responses that met a discard event
+     - the counter exceeds the miss or fault responses (status 3 counted as a fault), or trails them by more than the responses whose entry may have been dropped before them, by a discard event from the cycle before its probe was first presented, by the demand-line filter or by a hash in the recent-line filter in that cycle
    * - ``EV_TREE_RECORDED``
      - the counter is below the trees that the model is sure of, or above the trees that it recorded
    * - ``EV_TRIGGER_BUSY``

@@ -638,7 +638,10 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
                           m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high));
 
   /* a probe presented after this edge is first presented in this cycle */
-  if (!probe_valid || m->probe_accepted) m->probe_load_cycle = m->cycle;
+  if (!probe_valid || m->probe_accepted) {
+    m->probe_load_cycle = m->cycle;
+    m->probe_load_recent = m->recent_count;
+  }
   m->probe_accepted = 0;
 
   /* the match window only runs while the queue side is idle */
@@ -670,6 +673,7 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   slot->cycle = m->cycle;
   slot->mark = m->demand_count;
   slot->first = m->probe_load_cycle;
+  slot->first_recent = m->probe_load_recent;
   m->probe_count++;
   m->probe_accepted = 1;
   late_probe(m, slot);
@@ -706,6 +710,20 @@ static int recent_hash_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
   uint64_t depth = CPF_M_RECENT_FILTER + CPF_M_PROBE_FIFO;
   uint64_t seq = m->recent_count > depth ? m->recent_count - depth : 0;
   for (; seq < m->recent_count; seq++) {
+    int slot = (int)(seq % CPF_M_RECENT_RING);
+    if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
+      return 1;
+  }
+  return 0;
+}
+
+/* the recent-line filter could hold the candidate's hash in the first cycle of a probe, which
+   saw the issues counted up to end */
+static int recent_hash_at_probe(const cpf_model_t *m, const cpf_m_pred_t *p, uint64_t end) {
+  uint32_t hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  uint64_t seq = end > CPF_M_RECENT_FILTER ? end - CPF_M_RECENT_FILTER : 0;
+  if (m->recent_count - seq > CPF_M_RECENT_RING) return 1;
+  for (; seq < end; seq++) {
     int slot = (int)(seq % CPF_M_RECENT_RING);
     if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
       return 1;
@@ -827,13 +845,17 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   uint64_t recent = last_discard(m);
 
   if (m->probe_count == 0) return;
+  /* the undefined status 3 is a fault */
+  if (status != TLB_HIT && status != TLB_MISS) status = TLB_FAULT;
   probe = m->probe_fifo[m->probe_head];
   m->probe_head = (m->probe_head + 1) % CPF_M_PROBE_FIFO;
   m->probe_count--;
 
   if (status == TLB_MISS) m->tlb_response_miss++;
   if (status == TLB_FAULT) m->tlb_response_fault++;
-  if (recent != NEVER && recent + 16 >= m->cycle) filtered = 1;
+  /* an entry dropped by a discard from the cycle before its probe was chosen until this
+     response leaves the response uncounted */
+  if (recent != NEVER && recent + 2 >= probe.first) filtered = 1;
 
   index = m->xlate_head;
   m->xlate_head = (m->xlate_head + 1) % CPF_M_XLATE_RING;
@@ -875,6 +897,8 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
         m->translated_valid[hash] = 1;
       }
       if (!p->probation && is_corr(p->requester) && demand_filter_possible(m, p)) filtered = 1;
+      /* an entry that the recent-line filter drops in its probe cycle discards its response */
+      if (!p->probation && recent_hash_at_probe(m, p, probe.first_recent)) filtered = 1;
       /* Any probation candidate of the page can be the one the block answered, also when the
          model gives the response to an older candidate or to the confident twin of the same
          chain, so its restore stays possible. */

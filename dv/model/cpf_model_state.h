@@ -48,7 +48,7 @@
 #define CPF_M_LATE_SETTLE 24
 #define CPF_M_FILL_STARTS 16
 #define CPF_M_RECENT_FILTER 32
-#define CPF_M_RECENT_RING 64
+#define CPF_M_RECENT_RING 1024
 #define CPF_M_MASK_LOG 16
 #define CPF_M_FILTER_HASHES 65536
 #define CPF_M_DEMANDED_SETTLE 3
@@ -426,6 +426,7 @@ typedef struct {
   uint64_t cycle;
   uint64_t mark;
   uint64_t first;
+  uint64_t first_recent;
 } cpf_m_probe_t;
 
 /* a demand access waiting to be compared with the queued correlation entries */
@@ -577,6 +578,7 @@ struct cpf_model {
   int probe_head;
   int probe_count;
   uint64_t probe_load_cycle;
+  uint64_t probe_load_recent;
   int probe_accepted;
   cpf_m_xlate_t xlate[CPF_M_XLATE_RING];
   int xlate_head;
