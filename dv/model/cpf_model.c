@@ -1469,22 +1469,14 @@ static void stride_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
     }
     s->last = addr & MASK48;
 
-    if (rule1 && s->conf >= 2 && s->stride != 0 && missish && cpf_m_engine_enabled(m, ENGINE_STRIDE)) {
-      int64_t step = (s->stride >= 64 || s->stride <= -64) ? s->stride : (s->stride > 0 ? 64 : -64);
-      int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DEGREE);
-      int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DISTANCE);
-      int cross_ok = (int)CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW);
-      cpf_m_origin_t origin;
-      int k;
-      baseline_origin(m, &origin, ENGINE_STRIDE, addr, cpc);
-      for (k = 0; k < degree; k++) {
-        uint64_t candidate = addr + (uint64_t)(step * (int64_t)(distance + k));
-        if (!cross_ok && (candidate >> 12) != (addr >> 12)) {
-          cpf_m_event(m, CPF_EV_PAGE_CROSS, 1);
-          break;
-        }
-        cpf_m_predict(m, &origin, candidate & ~63ull, 0, NULL);
-      }
+    /* the enables, degree and distance are read two cycles after the access */
+    if (rule1 && s->conf >= 2 && s->stride != 0 && missish &&
+        m->stride_pending_count < CPF_M_BASELINE_PENDING) {
+      cpf_m_baseline_trigger_t *trigger = &m->stride_pending[m->stride_pending_count++];
+      trigger->due = m->cycle + 2;
+      trigger->addr = addr;
+      trigger->step = (s->stride >= 64 || s->stride <= -64) ? s->stride : (s->stride > 0 ? 64 : -64);
+      baseline_origin(m, &trigger->origin, ENGINE_STRIDE, addr, cpc);
     }
   } else if (missish && !m->stride_alloc_done) {
     int victim = stride_victim(m);
@@ -1527,17 +1519,14 @@ static void stream_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
       }
     }
     s->last = line;
-    if (trigger && cpf_m_engine_enabled(m, ENGINE_STREAM)) {
-      int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STREAM_DEGREE);
-      int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STREAM_DISTANCE);
-      cpf_m_origin_t origin;
-      int k;
-      baseline_origin(m, &origin, ENGINE_STREAM, addr, cpc);
-      for (k = 0; k < degree; k++) {
-        int target = s->direction ? line - (distance + k) : line + distance + k;
-        if (target < 0 || target > 63) continue;
-        cpf_m_predict(m, &origin, (addr & ~0xFFFull) | ((uint64_t)target << 6), 0, NULL);
-      }
+    /* the enables, degree and distance are read in the cycle after the access */
+    if (trigger && m->stream_pending_count < CPF_M_BASELINE_PENDING) {
+      cpf_m_baseline_trigger_t *pending = &m->stream_pending[m->stream_pending_count++];
+      pending->due = m->cycle + 1;
+      pending->addr = addr;
+      pending->line = line;
+      pending->direction = s->direction;
+      baseline_origin(m, &pending->origin, ENGINE_STREAM, addr, cpc);
     }
   } else if (!m->stream_alloc_done) {
     int victim = -1;
@@ -1665,6 +1654,59 @@ static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outc
       m->generation_hit_mask |= 1 << victim;
     }
   }
+}
+
+static void stride_trigger(cpf_model_t *m, cpf_m_baseline_trigger_t *trigger) {
+  int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DEGREE);
+  int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DISTANCE);
+  int cross_ok = (int)CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW);
+  int k;
+  if (!cpf_m_engine_enabled(m, ENGINE_STRIDE)) return;
+  for (k = 0; k < degree; k++) {
+    uint64_t candidate = trigger->addr + (uint64_t)(trigger->step * (int64_t)(distance + k));
+    if (!cross_ok && (candidate >> 12) != (trigger->addr >> 12)) {
+      cpf_m_event(m, CPF_EV_PAGE_CROSS, 1);
+      break;
+    }
+    cpf_m_predict(m, &trigger->origin, candidate & ~63ull, 0, NULL);
+  }
+}
+
+static void stream_trigger(cpf_model_t *m, cpf_m_baseline_trigger_t *trigger) {
+  int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STREAM_DEGREE);
+  int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STREAM_DISTANCE);
+  int k;
+  if (!cpf_m_engine_enabled(m, ENGINE_STREAM)) return;
+  for (k = 0; k < degree; k++) {
+    int target = trigger->direction ? trigger->line - (distance + k) : trigger->line + distance + k;
+    if (target < 0 || target > 63) continue;
+    cpf_m_predict(m, &trigger->origin, (trigger->addr & ~0xFFFull) | ((uint64_t)target << 6), 0,
+                  NULL);
+  }
+}
+
+/* Called after the register writes of a cycle, so a trigger due in this cycle reads the values
+   in force in it. */
+void cpf_m_baseline_cycle_end(cpf_model_t *m) {
+  int kept = 0;
+  int i;
+  for (i = 0; i < m->stream_pending_count; i++) {
+    if (m->stream_pending[i].due <= m->cycle) {
+      stream_trigger(m, &m->stream_pending[i]);
+    } else {
+      m->stream_pending[kept++] = m->stream_pending[i];
+    }
+  }
+  m->stream_pending_count = kept;
+  kept = 0;
+  for (i = 0; i < m->stride_pending_count; i++) {
+    if (m->stride_pending[i].due <= m->cycle) {
+      stride_trigger(m, &m->stride_pending[i]);
+    } else {
+      m->stride_pending[kept++] = m->stride_pending[i];
+    }
+  }
+  m->stride_pending_count = kept;
 }
 
 /* Entries that the lane 1 access will hit are kept from a lane 0 allocation,

@@ -628,6 +628,7 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
   int r;
 
   cpf_m_epoch_cycle_end(m);
+  cpf_m_baseline_cycle_end(m);
 
   /* A shadow rise needs the 16th insert, which one insert in 16 candidates gives at the 241st,
      and enough uses. The uses are summed over every window of the LOW stay. */

@@ -1826,9 +1826,28 @@ static void test_stride(tally_t *t) {
   }
   EXPECT(t, "stride trained", m->stride[0].stride, 128);
   EXPECT(t, "stride confidence", m->stride[0].conf, 2);
+  /* the trigger reads the registers two cycles after its access */
+  EXPECT(t, "stride trigger waits", cpf_model_predictions(m, (base + 384 + 1536) >> 6, ENGINE_STRIDE), 0);
+  step(m);
   /* distance 12, degree 2: lines at +1536 and +1664 from the last access */
   EXPECT(t, "stride candidate k=0", cpf_model_predictions(m, (base + 384 + 1536) >> 6, ENGINE_STRIDE), 1);
   EXPECT(t, "stride candidate k=1", cpf_model_predictions(m, (base + 384 + 1664) >> 6, ENGINE_STRIDE), 1);
+
+  /* an enable written in the cycle after the access still applies to its trigger */
+  cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET & ~(1u << (1 + ENGINE_STRIDE)), 0, 0);
+  step(m);
+  cpf_model_demand(m, 0x55, base + 512, 1);
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET, 0, 0);
+  step(m);
+  EXPECT(t, "stride enable read after the access", cpf_model_predictions(m, (base + 512 + 1664) >> 6, ENGINE_STRIDE), 1);
+
+  /* and one cleared in that cycle stops it */
+  cpf_model_demand(m, 0x55, base + 640, 1);
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET & ~(1u << (1 + ENGINE_STRIDE)), 0, 0);
+  step(m);
+  EXPECT(t, "stride disable read after the access", cpf_model_predictions(m, (base + 640 + 1664) >> 6, ENGINE_STRIDE), 0);
   cpf_model_destroy(m);
 }
 

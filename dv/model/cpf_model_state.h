@@ -82,6 +82,7 @@
 #define CPF_M_DEMAND_RING 4096
 #define CPF_M_SHADOW_RECORDS 16384
 #define CPF_M_DEMAND_DELAY 16
+#define CPF_M_BASELINE_PENDING 16
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -390,6 +391,16 @@ typedef struct {
   int conf;
 } cpf_m_stream_t;
 
+/* a stride or stream trigger waiting for the cycle in which it reads the registers */
+typedef struct {
+  uint64_t due;
+  uint64_t addr;
+  int64_t step;
+  int line;
+  int direction;
+  cpf_m_origin_t origin;
+} cpf_m_baseline_trigger_t;
+
 typedef struct {
   int valid;
   uint32_t tag;
@@ -511,6 +522,10 @@ struct cpf_model {
   int stride_pointer;
   cpf_m_stream_t stream[CPF_M_STREAM];
   int stream_pointer;
+  cpf_m_baseline_trigger_t stride_pending[CPF_M_BASELINE_PENDING];
+  int stride_pending_count;
+  cpf_m_baseline_trigger_t stream_pending[CPF_M_BASELINE_PENDING];
+  int stream_pending_count;
   cpf_m_generation_t generation[CPF_M_SPATIAL_GEN];
   int generation_pointer;
   cpf_m_pattern_t pattern[CPF_M_SPATIAL_PATTERN];
@@ -644,6 +659,7 @@ struct cpf_model {
 /* shared between the unit model and the scoreboard */
 void cpf_m_event(cpf_model_t *m, int code, int count);
 void cpf_m_epoch_cycle_end(cpf_model_t *m);
+void cpf_m_baseline_cycle_end(cpf_model_t *m);
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger);
 uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since);
