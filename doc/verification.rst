@@ -143,7 +143,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_LATE_HELD``
      - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
    * - ``EV_HOP_ISSUED``
-     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation
+     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation, a refused one included
    * - capacity
      - predictions that were neither issued nor explained by a check exceed 13 for each ``EV_START_FULL``, ``EV_TRACKER_FULL`` and ``EV_QUEUE_FULL`` plus 32 for each ``EV_ENGINE_FULL``
 

@@ -1307,6 +1307,11 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   issue_record(m->issue_pline, pline, m->cycle, pline);
   if (result != CPF_CHECK_PREDICTED) m->unpredicted++;
 
+  /* a refused correlation request at L1 may carry a continuation, and is counted once as refused */
+  if (result != CPF_CHECK_PREDICTED && requester < CPF_REQ_COUNT && is_corr(requester) &&
+      level == LEVEL_L1)
+    m->hop_possible++;
+
   /* name a prediction that left the match window unmatched, the usual cause */
   if (result == CPF_CHECK_NO_PREDICTION && known_vline != NEVER) {
     const cpf_m_issue_t *gone =
