@@ -108,7 +108,7 @@ Reference model
 The reference model is written in C from the interface specification and is stepped by ``cpf_tb_refmodel`` on the port transactions of every cycle in which the block is out of reset, in the order commit, demand, fill, feedback, pressure, APB, DTLB response, DTLB probe and request.
 It predicts the candidates of every engine with the virtual line, engine, ASID and privilege that the queue would insert, applies the insertion checks in the specified order, and records each DTLB response against the predictions of its page.
 Each request accepted with cancel low must match a live prediction through a DTLB hit of its ASID.
-A cancelled request must follow a flush, context or privilege event, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance (for a line that the model did not predict, any such access in the 4,096 cycles before).
+A cancelled request must follow a flush, context or privilege event sampled at least two edges before its acceptance, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance (for a line that the model did not predict, any such access in the 4,096 cycles before).
 A reset of the block resets the model and keeps its error counts.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
@@ -127,7 +127,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - window and enable
      - an issued line lies outside every enabled window, or its engine was disabled, under the registers of its cycle
    * - cancel
-     - a cancelled transfer follows no flush, context or privilege event, and, for a correlation request, no demand access of its filter hash
+     - a cancelled transfer follows no flush, context or privilege event sampled two or more edges before it, and, for a correlation request, no demand access of its filter hash
    * - registers
      - an APB access ends with PRDATA or PSLVERR other than the register map gives
    * - counters read

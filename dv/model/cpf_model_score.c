@@ -273,6 +273,17 @@ static uint64_t last_discard(const cpf_model_t *m) {
   return m->discard[(m->discard_head + CPF_M_DISCARD_RING - 1) % CPF_M_DISCARD_RING];
 }
 
+/* latest discard event that can cancel a request accepted at this edge, sampled two edges or
+   more before it */
+static uint64_t cancelling_discard(const cpf_model_t *m) {
+  int i;
+  for (i = 1; i <= m->discard_count; i++) {
+    uint64_t t = m->discard[(m->discard_head + CPF_M_DISCARD_RING - i) % CPF_M_DISCARD_RING];
+    if (t + 2 <= m->cycle) return t;
+  }
+  return NEVER;
+}
+
 /* issued-line memory, a direct-mapped cache that only serves explanations */
 
 static void issue_record(cpf_m_issue_t *table, uint64_t key, uint64_t cycle, uint64_t pline) {
@@ -1221,13 +1232,13 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   m->request_calls++;
 
   if (cancel) {
-    uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
+    uint64_t t = cancelling_discard(m);
     int demanded = requester < CPF_REQ_COUNT && is_corr(requester)
                        ? cancel_demanded(m, ppn, line, level, requester, asid)
                        : 0;
     m->cancelled++;
     if (demanded) m->cancelled_demanded++;
-    if (!demanded && (t == NEVER || t >= m->cycle)) return CPF_CHECK_CANCEL;
+    if (!demanded && t == NEVER) return CPF_CHECK_CANCEL;
     if (requester < CPF_REQ_COUNT && is_corr(requester) && demanded != 2) cpf_m_corr_drop(m, 0);
     return CPF_CHECK_PREDICTED;
   }
