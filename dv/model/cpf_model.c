@@ -1659,15 +1659,10 @@ static void spatial_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outc
 static void stride_trigger(cpf_model_t *m, cpf_m_baseline_trigger_t *trigger) {
   int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DEGREE);
   int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DISTANCE);
-  int cross_ok = (int)CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW);
   int k;
   if (!cpf_m_engine_enabled(m, ENGINE_STRIDE)) return;
   for (k = 0; k < degree; k++) {
     uint64_t candidate = trigger->addr + (uint64_t)(trigger->step * (int64_t)(distance + k));
-    if (!cross_ok && (candidate >> 12) != (trigger->addr >> 12)) {
-      cpf_m_event(m, CPF_EV_PAGE_CROSS, 1);
-      break;
-    }
     cpf_m_predict(m, &trigger->origin, candidate & ~63ull, 0, NULL);
   }
 }
@@ -2147,6 +2142,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
   cpc &= 0x3FF;
   asid &= 0xFFFF;
   priv &= 3;
+  if (poison) cpf_m_event(m, CPF_EV_POISON, 1);
 
   if (demand && source == FILL_FROM_MEMORY) sample_count(m, (uint32_t)cpc, SAMPLE_L2_MISS);
   if (demand && source == FILL_FROM_L2_PREFETCHED) sample_count(m, (uint32_t)cpc, SAMPLE_L2_PF_HIT);
@@ -2203,7 +2199,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     cpf_m_track_t entry = m->track[track];
     m->track[track].valid = 0;
     if (poison) {
-      cpf_m_event(m, CPF_EV_POISON, 1);
+      /* consumed, and counted at the beat */
     } else if (entry.dropped != 0 || entry.ctx != m->ctx || entry.priv != m->priv) {
       cpf_m_event(m, CPF_EV_FLUSHED, 1);
     } else if ((track_ambiguous & 1) && !entry.hop.friendly) {
@@ -2235,10 +2231,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     if (!poison) cpf_m_event(m, CPF_EV_CONTEXT, 1);
     return;
   }
-  if (poison) {
-    if (matches > 0) cpf_m_event(m, CPF_EV_POISON, 1);
-    return;
-  }
+  if (poison) return;
   if (matches == 0) {
     /* the block may hold an entry of this set that the model replaced */
     if (set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
