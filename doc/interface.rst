@@ -1500,6 +1500,8 @@ Flush, context and privilege
 
 A flush discards every chain start, chain, fork, candidate, queued entry and hop continuation, and aborts the tree.
 A change of context tag or privilege discards the work of the old context or privilege in the same way.
+The context tag and privilege that decide this are those after the last valid lane of a commit cycle, compared with those before its first lane.
+A change that a later lane of the same cycle undoes (U to M and back to U, for example) therefore discards nothing, although it still aborts an open tree.
 A trap aborts the tree only.
 The tables, the source predictor, the histogram and the recent-line filter survive every event, except that a reallocated context tag invalidates its entries.
 Each discarded item is counted ``EV_FLUSHED`` once.

@@ -448,6 +448,8 @@ int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t 
   int expect_error = kind == 0 || (write && (kind == 1 || kind == 5));
   int mismatch = 0;
 
+  cpf_m_context_settle(m);
+
   if (error != expect_error) {
     mismatch = 1;
   } else if (write && !error) {
@@ -516,6 +518,21 @@ void cpf_m_asid_cycle(cpf_model_t *m) {
   m->asid_switched = 0;
   m->asid_hits = 0;
   m->asid_start_ctx = m->ctx;
+  m->start_priv = m->priv;
+}
+
+/* Work is discarded when the context tag or privilege after the last lane of a commit cycle
+   differs from the one before its first lane, so a change that a later lane undoes discards
+   nothing. The first port call after the commit records settles it. */
+void cpf_m_context_settle(cpf_model_t *m) {
+  int i;
+  if (!m->context_pending) return;
+  m->context_pending = 0;
+  if (m->ctx == m->asid_start_ctx && m->priv == m->start_priv) return;
+
+  /* old-context tracker entries can only end as context drops */
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) track_drop(m, &m->track[i]);
+  cpf_m_discard_event(m);
 }
 
 static int asid_lru(const cpf_model_t *m, int skip) {
@@ -563,10 +580,7 @@ static void context_change(cpf_model_t *m, int asid, int priv, int switch_record
     m->asid_switched = 1;
   }
   m->priv = priv;
-
-  /* old-context tracker entries can only end as context drops */
-  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) track_drop(m, &m->track[i]);
-  cpf_m_discard_event(m);
+  m->context_pending = 1;
 }
 
 /* correlation table */
@@ -1710,6 +1724,9 @@ void cpf_model_demand_peer(cpf_model_t *m, int cpc, uint64_t addr, int outcome) 
   uint64_t page = (addr >> 12) & 0xFFFFFFFFFull;
   uint32_t tag = (uint32_t)(((addr >> 11) & 0x1FFFFFF) ^ ((addr >> 36) & 0xFFF));
   int i;
+
+  cpf_m_context_settle(m);
+
   cpc &= 0x3FF;
   for (i = 0; i < CPF_M_STRIDE; i++)
     if (m->stride[i].valid && m->stride[i].cpc == (uint32_t)cpc) m->stride_hit_mask |= 1 << i;
@@ -1721,6 +1738,7 @@ void cpf_model_demand_peer(cpf_model_t *m, int cpc, uint64_t addr, int outcome) 
 }
 
 void cpf_model_demand(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
+  cpf_m_context_settle(m);
   cpc &= 0x3FF;
 
   if (outcome == DEMAND_MISS) sample_count(m, (uint32_t)cpc, SAMPLE_L1_MISS);
@@ -2305,6 +2323,9 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
                     int prefetched, int requester, int poison, int source, int offset, int cpc,
                     int asid, int priv) {
   uint64_t starts = m->model_event[CPF_EV_CHAIN_START];
+
+  cpf_m_context_settle(m);
+
   m->job_unsure = 0;
   fill_beat(m, data, pline, demand, prefetched, requester, poison, source, offset, cpc, asid,
             priv);
@@ -2316,6 +2337,7 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 /* feedback and pressure */
 
 void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
+  cpf_m_context_settle(m);
   (void)level;
   requester &= 7;
   if (requester >= CPF_REQ_COUNT) return;
@@ -2329,7 +2351,10 @@ void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
     m->rise_used[requester]++;
 }
 
-void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }
+void cpf_model_pressure(cpf_model_t *m, int pressure) {
+  cpf_m_context_settle(m);
+  m->pressure = pressure & 3;
+}
 
 /* An entry allocated for a request accepted at edge a matches beats up to edge a + L, where
    L depends on the phase of the age timer. */

@@ -612,6 +612,7 @@ int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int requeste
 /* cycle bookkeeping */
 
 void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
+  cpf_m_context_settle(m);
   m->cycle = cycle;
   m->regs_cycle = m->regs;
   cpf_m_asid_cycle(m);
@@ -637,6 +638,8 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
                           int probes_outstanding) {
   uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
   int r;
+
+  cpf_m_context_settle(m);
 
   cpf_m_epoch_cycle_end(m);
   cpf_m_baseline_cycle_end(m);
@@ -677,6 +680,9 @@ static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe);
 
 void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   cpf_m_probe_t *slot;
+
+  cpf_m_context_settle(m);
+
   if (m->probe_count >= CPF_M_PROBE_FIFO) return;
   slot = &m->probe_fifo[(m->probe_head + m->probe_count) % CPF_M_PROBE_FIFO];
   slot->vpn = vpn;
@@ -854,7 +860,10 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   int oldest = -1;
   int owners = 0;
   int filtered = 0;
-  uint64_t recent = last_discard(m);
+  uint64_t recent;
+
+  cpf_m_context_settle(m);
+  recent = last_discard(m);
 
   if (m->probe_count == 0) return;
   /* the undefined status 3 is a fault */
@@ -1224,6 +1233,8 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   int x;
   uint64_t previous = NEVER;
   uint64_t known_vline = NEVER;
+
+  cpf_m_context_settle(m);
 
   asid &= 0xFFFF;
   requester &= 7;

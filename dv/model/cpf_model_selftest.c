@@ -1851,6 +1851,48 @@ static void test_stride(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a privilege change that a later lane of the same cycle undoes discards no work */
+static void test_undone_priv(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t base = 0x80400000ull;
+  uint64_t line = (base + 384 + 1536) >> 6;
+  uint64_t pline = (0x90777ull << 6) | (line & 63);
+  int i;
+  step(m);
+  for (i = 0; i < 4; i++) {
+    cpf_model_demand(m, 0x55, base + 128 * (uint64_t)i, 1);
+    step(m);
+  }
+  step(m);
+  EXPECT(t, "stride candidate before the privilege records",
+         cpf_model_predictions(m, line, ENGINE_STRIDE), 1);
+  cpf_model_commit(m, REC_INSN, 0x1000, 0x13, 0, 0, 0, 0, 0, 0, 0);
+  cpf_model_commit(m, REC_INSN, 0x1004, 0x13, 0, 0, 0, 0, 0, 3, 0);
+  for (i = 0; i < 6; i++) step(m);
+  cpf_model_probe(m, line >> 6, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90777ull);
+  EXPECT(t, "undone privilege change keeps the candidate",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_PREDICTED);
+
+  /* a change that stands at the end of the cycle discards it */
+  cpf_model_demand(m, 0x55, base + 512, 1);
+  step(m);
+  step(m);
+  line = (base + 512 + 1664) >> 6;
+  pline = (0x90777ull << 6) | (line & 63);
+  cpf_model_commit(m, REC_INSN, 0x1000, 0x13, 0, 0, 0, 0, 0, 0, 0);
+  step(m);
+  cpf_model_commit(m, REC_INSN, 0x1004, 0x13, 0, 0, 0, 0, 0, 3, 0);
+  for (i = 0; i < 6; i++) step(m);
+  cpf_model_probe(m, line >> 6, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90777ull);
+  EXPECT(t, "standing privilege change discards the candidate",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_DISCARDED);
+  cpf_model_destroy(m);
+}
+
 static void test_probation_guess(tally_t *t) {
   cpf_model_t *m = walk_model();
   int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
@@ -1901,6 +1943,7 @@ int main(void) {
   test_successor_operation(&tally);
   test_tracker_context(&tally);
   test_stride(&tally);
+  test_undone_priv(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);
   test_requester_ids(&tally);

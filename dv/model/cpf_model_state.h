@@ -478,6 +478,8 @@ struct cpf_model {
   uint64_t asid_age[CPF_M_ASID_MAP];
   uint64_t asid_clock;
   int asid_start_ctx;
+  int start_priv;
+  int context_pending;
   int asid_allocated;
   int asid_switched;
   int asid_hits;
@@ -665,6 +667,7 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
 uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since);
 void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
+void cpf_m_context_settle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);
