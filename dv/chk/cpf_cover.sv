@@ -323,9 +323,8 @@ module cpf_cover
   `CPF_DROP_COVER(cover_queue_full_stride, EV_QUEUE_FULL, REQ_STRIDE, 1'b0)
   `CPF_DROP_COVER(cover_queue_full_stream, EV_QUEUE_FULL, REQ_STREAM, 1'b0)
   `CPF_DROP_COVER(cover_queue_full_spatial, EV_QUEUE_FULL, REQ_SPATIAL, 1'b0)
+  // stream and spatial candidates never leave their trigger's page
   `CPF_DROP_COVER(cover_page_cross_stride, EV_PAGE_CROSS, REQ_STRIDE, 1'b0)
-  `CPF_DROP_COVER(cover_page_cross_stream, EV_PAGE_CROSS, REQ_STREAM, 1'b0)
-  `CPF_DROP_COVER(cover_page_cross_spatial, EV_PAGE_CROSS, REQ_SPATIAL, 1'b0)
 
 `undef CPF_DROP_COVER
 
