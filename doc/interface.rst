@@ -7,7 +7,8 @@ This document defines everything that can be seen at the ports and registers of 
 A testbench written from it alone must be able to predict every request and every counted drop.
 
 Types and constants are defined in the package ``cpf_pkg`` (``rtl/cpf_pkg.sv``).
-Every port carries a packed struct of that package or a plain vector.
+Every port carries a plain vector, a packed struct of that package, or a packed array of such structs with element 0 in the low bits.
+Each struct table lists the fields from the most significant down, in the order of the package.
 
 Build parameters
 ----------------
@@ -46,7 +47,7 @@ A presented probe or request is withdrawn when ``rst_n`` falls, even though vali
 A probe accepted before the reset must get no response after it, so the DTLB is reset with the block.
 There is one clock domain, so a reset of one domain alone is the whole-block reset described here.
 
-After reset every table is empty, every counter is zero and every register holds its reset value.
+After reset every table is empty, every counter and round-robin pointer is zero and every register holds its reset value.
 The current ASID is 0 (context tag 0) and the current privilege is M (3) until the first commit record says otherwise.
 
 Cycle numbering
@@ -67,127 +68,127 @@ The stage suffix is the cycle of the fill-to-request path at which the port sits
 
    * - port
      - dir
-     - type
+     - bits (type)
      - description
    * - ``clk``
      - in
-     - logic
+     - 1
      - clock
    * - ``rst_n``
      - in
-     - logic
+     - 1
      - asynchronous reset, active low
    * - ``core_cpf_commit_valid_s0``
      - in
-     - ``[COMMIT_WIDTH-1:0]``
-     - lane valid; valid lanes are packed from lane 0
+     - ``COMMIT_WIDTH``
+     - lane valid, with the valid lanes packed from lane 0
    * - ``core_cpf_commit_s0``
      - in
-     - ``cpf_commit_t [COMMIT_WIDTH-1:0]``
-     - commit records in program order, lane 0 oldest
+     - ``COMMIT_WIDTH`` x 259 (``cpf_commit_t``)
+     - commit records in program order, lane 0 oldest and in the low bits
    * - ``l1_cpf_demand_valid_s0``
      - in
-     - ``[1:0]``
-     - demand access valid, per lane
+     - 2
+     - demand access valid, one bit per lane
    * - ``l1_cpf_demand_s0``
      - in
-     - ``cpf_demand_t [1:0]``
-     - demand accesses
+     - 2 x 76 (``cpf_demand_t``)
+     - demand accesses, lane 0 in the low bits
    * - ``l1_cpf_fill_valid_s0``
      - in
-     - logic
+     - 1
      - fill snoop beat valid
    * - ``l1_cpf_fill_s0``
      - in
-     - ``cpf_fill_t``
+     - 604 (``cpf_fill_t``)
      - fill snoop beat
    * - ``cpf_dtlb_req_valid_s10``
      - out
-     - logic
+     - 1
      - DTLB probe valid
    * - ``dtlb_cpf_req_ready_s10``
      - in
-     - logic
+     - 1
      - DTLB probe ready
    * - ``cpf_dtlb_req_s10``
      - out
-     - ``cpf_tlb_req_t``
-     - virtual page, ASID, privilege
+     - 54 (``cpf_tlb_req_t``)
+     - virtual page, ASID and privilege of the probe
    * - ``dtlb_cpf_rsp_valid_s11``
      - in
-     - logic
+     - 1
      - DTLB response valid, in probe order
    * - ``dtlb_cpf_rsp_s11``
      - in
-     - ``cpf_tlb_rsp_t``
+     - 46 (``cpf_tlb_rsp_t``)
      - status (hit, miss, fault) and physical page
    * - ``cpf_l1_req_valid_s12``
      - out
-     - logic
+     - 1
      - prefetch request valid
    * - ``l1_cpf_req_ready_s12``
      - in
-     - logic
+     - 1
      - prefetch request ready
    * - ``cpf_l1_req_s12``
      - out
-     - ``cpf_request_t``
-     - physical line, target level, engine, ASID
+     - 70 (``cpf_request_t``)
+     - physical line, target level, requester and ASID
    * - ``cpf_l1_req_cancel_s12``
      - out
-     - logic
+     - 1
      - the presented request has been withdrawn by the block
    * - ``l1_cpf_feedback_valid_s0``
      - in
-     - logic
+     - 1
      - L1 feedback event valid
    * - ``l1_cpf_feedback_s0``
      - in
-     - ``cpf_feedback_t``
+     - 4 (``cpf_feedback_t``)
      - L1 used or unused-eviction event
    * - ``l2_cpf_feedback_valid_s0``
      - in
-     - logic
+     - 1
      - L2 feedback event valid
    * - ``l2_cpf_feedback_s0``
      - in
-     - ``cpf_feedback_t``
+     - 4 (``cpf_feedback_t``)
      - L2 used or unused-eviction event
    * - ``mem_cpf_pressure_s0``
      - in
-     - ``[1:0]``
+     - 2
      - DRAM pressure level, 0 (none) to 3 (saturated)
    * - ``apb_cpf_psel_s0``
      - in
-     - logic
+     - 1
      - APB3 PSEL
    * - ``apb_cpf_penable_s0``
      - in
-     - logic
+     - 1
      - APB3 PENABLE, not used (see Registers)
    * - ``apb_cpf_pwrite_s0``
      - in
-     - logic
+     - 1
      - APB3 PWRITE
    * - ``apb_cpf_paddr_s0``
      - in
-     - ``[11:0]``
+     - 12
      - APB3 PADDR, byte offset of the register
    * - ``apb_cpf_pwdata_s0``
      - in
-     - ``[31:0]``
+     - 32
      - APB3 PWDATA
    * - ``cpf_apb_prdata_s0``
      - out
-     - ``[31:0]``
+     - 32
      - APB3 PRDATA
    * - ``cpf_apb_pready_s0``
      - out
-     - logic
+     - 1
      - APB3 PREADY
    * - ``cpf_apb_pslverr_s0``
      - out
-     - logic
+     - 1
      - APB3 PSLVERR
 
 Commit port
@@ -222,7 +223,7 @@ Every valid lane of every cycle is accepted, and a record the block cannot keep 
      - effective address of a load or store, otherwise don't care
    * - ``priv``
      - 2
-     - privilege under which the record committed (U 0, S 1, M 3)
+     - privilege under which the record committed (U 0, S 1, M 3, and 2 is compared as a level of its own)
    * - ``asid``
      - 16
      - for a context switch the new ASID, otherwise not used
@@ -237,7 +238,6 @@ The ASID changes only at a context-switch record.
 The block maps ASIDs to 3-bit context tags through an 8-entry ASID map, which holds ASID 0 in tag 0 after reset.
 A context-switch record whose ASID is in the map takes that tag.
 When records of one cycle miss the map, one tag is allocated for all of them: the lowest invalid tag, otherwise the least recently used tag that is neither the current one at the start of the cycle nor the hit of another record of that cycle, otherwise the least recently used tag other than the current one.
-The tag keeps the ASID of the last missing record in lane order.
 Every table entry, queued candidate and tracker entry of a reallocated tag is invalidated in the cycle of the allocation, so a new address space never inherits learned state.
 After a context switch the allocated tag (if any) and then the final tag become the most recently used.
 
@@ -426,7 +426,6 @@ Feedback
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
 An event with requester 6 or 7 changes nothing.
-Both are registered once, so an event sampled at edge t acts in cycle t+1.
 
 Requester IDs
 ~~~~~~~~~~~~~
@@ -492,7 +491,6 @@ The APB3 slave has 12 address bits and 32-bit data.
 It decodes an access at the edge that samples PSEL in the setup phase and answers in the access phase that follows, so PENABLE is not read and the master must keep to the APB3 sequence.
 Accesses complete with zero wait states except the held writes described below.
 Read data are sampled in the setup cycle.
-A written value is used for decisions from the cycle after the access completes.
 The C header ``sw/include/cpf_regs.h`` gives the same offsets, fields and reset values.
 
 An access completes with PSLVERR high when its offset is not in the map, when bits [1:0] of the offset are not zero, or when it writes ``ID`` or an ``EVENT`` register.
@@ -513,47 +511,47 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
      - ``ID``
      - RO
      - 0x43504601
-     - [31:0] identification, 0x43504601
+     - [31:0] identification of the block
    * - 0x004
      - ``CTRL``
      - RW, held
      - 0x0000001F
-     - [0] enable (1), [4:1] engine enable, bit 1 + engine ID (0xF), [8] page_cross_allow (0)
+     - [0] enable of the whole block (1), [4:1] engine enables, one at bit 1 + engine ID (0xF), [8] page_cross_allow, lets a baseline candidate leave its trigger's page (0)
    * - 0x008
      - ``THETA``
      - RW
      - 0x00200404
-     - [5:0] theta_miss_l1 (4), [13:8] theta_miss_l2 (4), [23:16] theta_cov (32)
+     - [5:0] theta_miss_l1, the misses an L1 target needs (4), [13:8] theta_miss_l2, the same for L2 (4), [23:16] theta_cov, the prefetch-hit share a friendly producer needs, in 256ths (32)
    * - 0x00C
      - ``EPOCH``
      - RW
      - 0x00040800
-     - [15:0] epoch_length in demand accesses (2048), [19:16] use_count (4)
+     - [15:0] epoch_length, in demand accesses, where 0 acts as 1 (2048), [19:16] use_count, the trees a candidate can open in an epoch (4)
    * - 0x010
      - ``EXTRACT``
      - RW
      - 0x0000000A
-     - [3:0] offset_div (10)
+     - [3:0] offset_div, where a histogram word qualifies when its count exceeds 1/offset_div of its entry's total (10)
    * - 0x014
      - ``CONF``
      - RW
      - 0x000000F2
-     - [1:0] conf_init (2), [7:4] probation_period (15)
+     - [1:0] conf_init, the confidence of a new correlation entry (2), [7:4] probation_period, the counted lookups between probation turns (15)
    * - 0x018
      - ``TRACKER``
      - RW
      - 0x00000400
-     - [11:0] tracker_age in cycles (1024)
+     - [11:0] tracker_age, the life of a tracker entry in cycles, taken in steps of 16 (1024)
    * - 0x01C
      - ``ARBITER``
      - RW
      - 0x00409A57
-     - [1:0] correlation priority (3), [3:2] stride (1), [5:4] stream (1), [7:6] spatial (1), [15:8] accuracy_high (154), [23:16] accuracy_low (64)
+     - [1:0] correlation (3), [3:2] stride (1), [5:4] stream (1) and [7:6] spatial (1) engine priorities, the highest value competing first, [15:8] accuracy_high (154) and [23:16] accuracy_low (64), class thresholds in used prefetches per 256 issued
    * - 0x020
      - ``BASELINE``
      - RW
      - 0x000042C2
-     - [2:0] stride_degree (2), [7:4] stride_distance (12), [10:8] stream_degree (2), [15:12] stream_distance (4)
+     - [2:0] stride_degree, lines per stride trigger (2), [7:4] stride_distance, steps ahead of the access (12), [10:8] stream_degree, lines per stream trigger (2), [15:12] stream_distance, lines ahead of the access (4)
    * - 0x024
      - ``COUNTER_CLEAR``
      - WO
@@ -587,10 +585,6 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
 
 There are four windows (w = 0 to 3).
 A physical page is cacheable when an enabled window holds it, base and limit included.
-theta_cov is a fraction of 256 (128 is 0.5).
-offset_div 10 makes the offset threshold 0.1, because a word qualifies when its count times offset_div exceeds the total.
-accuracy_high and accuracy_low are fractions of 256.
-An ``epoch_length`` of 0 acts as 1.
 
 Held writes
 ~~~~~~~~~~~
@@ -599,7 +593,7 @@ A write to ``CTRL`` or to a window register is held (PREADY low) while a request
 The write completes in the first cycle of its access phase in which no request is presented or the presented request is accepted (with or without cancel).
 While such a write waits, and in the cycle after it completes, the block presents no new request.
 Every queued request that passed a window or enable check under the old setting is then checked again against the new one before it can be presented, oldest first and one a cycle.
-A request that fails the recheck is dropped and counted ``EV_DISABLED`` or ``EV_WINDOW``, with no confidence verdict.
+A request that fails the recheck is dropped with no confidence verdict, and it is counted ``EV_DISABLED`` when ``CTRL.enable`` or its engine's enable is 0 and ``EV_WINDOW`` otherwise, in the order of the response checks.
 No request leaves after the write completes that the new enables or windows would refuse.
 ``page_cross_allow`` is checked at insertion only, so a page-crossing candidate queued before a write that clears it can still be issued.
 A held write that writes the value already held behaves the same way.
@@ -647,8 +641,7 @@ Event counters
 ~~~~~~~~~~~~~~
 
 A write of 1 to ``COUNTER_CLEAR[0]`` clears every counter at the edge that ends its access.
-The clear wins over the increments reported in that cycle, and those counts are lost.
-Each unit reports an event one to three cycles after its cause (the data extractor and the chain executor three), and the counter adds it at the end of that cycle.
+Each unit reports an event one to three cycles after its cause (the data extractor and the chain executor three), and the counter adds the reports of every unit at the end of that cycle.
 A unit reports at most 15 events of one code a cycle and carries the rest into the following cycles.
 A testbench therefore clears and reads counters while the block is idle.
 
@@ -675,7 +668,7 @@ The counters also count a few events that are not drops.
      - a tree trigger arrives while a tree is open, closing or recording, or after the root lane of its own cycle, or a new extractor job finds both line buffers holding unfinished jobs
    * - 3
      - ``EV_POISON``
-     - every poisoned fill beat
+     - every poisoned fill beat, which counts no other event
    * - 4
      - ``EV_START_FULL``
      - a fork is made while its context holds an earlier fork that the intake does not take in that cycle
@@ -684,7 +677,7 @@ The counters also count a few events that are not drops.
      - a path needs a source prediction that is not confident
    * - 6
      - ``EV_TABLE_MISS``
-     - a path reaches an entry that is missing or has no live slot, or a tracker entry's table read misses
+     - a path reaches an entry that is missing or has no live slot, or the table read of a tracker entry of the current context tag and privilege misses
    * - 7
      - ``EV_BUDGET``
      - a path runs out of its operation budget (see Execution)
@@ -738,7 +731,7 @@ The counters also count a few events that are not drops.
      - a fill matched two producer entries or an alias-marked entry
    * - 24
      - ``EV_ZERO_CONFIDENCE``
-     - a fill matched a zero-confidence entry outside its probation turn
+     - a fill matched a zero-confidence entry that is not alias-marked, outside its probation turn
    * - 25
      - ``EV_DISABLED``
      - a candidate of a disabled engine, or of a disabled block
@@ -915,6 +908,10 @@ That depends on how fast the detector drains its FIFO (four records a cycle) and
 The detector must be idle again no later than ``NODE_ENTRIES`` + 8 cycles after the edge that samples the record closing the tree, plus one cycle for every four records the detector FIFO holds ahead of that record.
 A trigger sampled between the closing record and that bound either opens a tree or is counted ``EV_TRIGGER_BUSY``, and both outcomes are correct, together with the use count each one leaves.
 A testbench must therefore accept any split of a candidate's use count between the trees opened inside such intervals, which matters most at ``NODE_ENTRIES`` 8, where a tree closes after a few loop iterations and a candidate shared by two contexts can run out of uses in either of them.
+The root of a tree opened inside such an interval is free in the same way, and so is everything that the tree writes.
+A block that is busy at one trigger and idle at a later one roots its tree at the later trigger, which can belong to another candidate and give other nodes and edges, while a trigger in the window of that tree finds the detector busy.
+A slot that two loop iterations update with different fields, such as the immediate of a load whose offset changes from one iteration to the next, holds the fields of the iteration that the block recorded last.
+An entry, a slot's fields or a source-predictor entry that only some of the trees allowed inside such intervals would write may therefore be present in the block or not, and a testbench must accept the requests of each.
 
 .. list-table:: Edge contents
    :header-rows: 1
@@ -968,7 +965,7 @@ Re-recording never changes confidence.
    * - restore
      - 1
 
-A verdict names an entry by index, so a verdict that arrives after its entry was reallocated applies to the new owner.
+A confidence or late verdict names an entry by index, so a verdict that arrives after its entry was reallocated applies to the new owner.
 Verdicts reach the table in the order issue, response, insertion within a cycle, one a cycle.
 
 Every fill lookup that hits a zero-confidence entry is counted in that entry's probation count.
@@ -984,8 +981,6 @@ A mark set in the cycle of an epoch end counts towards the new epoch.
 The late counter learns whether the demand-beat chains of an entry arrive after the core has asked for the line.
 The queue sends at most one late verdict a cycle, naming the root entry by index.
 A verdict with ``late`` set increments the counter, saturating at 3, and one with ``late`` clear decrements it, saturating at 0.
-A late verdict for an invalid entry is ignored, and one that arrives after its entry was reallocated applies to the new owner.
-An allocation over the entry in the same cycle wins over a late verdict, and a late verdict and a confidence verdict for one entry in one cycle both apply.
 
 The table also holds one 4-bit late-turn count, 0 after reset.
 A demand lookup is a late candidate when it would start a chain (exactly one entry matches, the entry is not alias-marked, and its confidence is nonzero or the lookup is its probation turn) and that entry's late counter is 3.
@@ -1000,8 +995,10 @@ Source predictor
 ~~~~~~~~~~~~~~~~
 
 The source predictor has eight entries, each keyed by the consumer's cPC, PC tag, register and context tag, with a 64-bit prediction and a confident bit.
-An edge with a predicted operand finds its entry by full key or allocates the lowest invalid entry, otherwise the least recently allocated one.
+An edge with a predicted operand finds its entry by full key or allocates the lowest invalid entry, otherwise the least recently allocated one, in the cycle in which the detector writes the edge.
 A new entry takes the register's committed value after every lane of that cycle (zero for ``x0``) with confident clear.
+The detector writes its edges between the closing record and its idle bound (see Detection), at a pace that the ports do not show.
+The first prediction of a new entry is therefore the committed value of any cycle in that interval, and the consumers committed in that interval before the write do not train it, so a testbench must accept the chains of every such allocation cycle.
 
 Each entry is trained by the committed lanes, in lane order.
 A lane whose cPC, PC tag and context tag equal those of a valid entry matches it.
@@ -1068,7 +1065,9 @@ It learns from committed integer loads whose cPC matches a friendly producer can
 Of the lanes of one commit cycle that carry such a load, the two lowest are counted and the others are not.
 A load is counted in the cycle after its commit cycle, and a load whose context tag is invalidated in its commit cycle is not counted.
 When a counter would pass 15, all eight counters of the entry are halved before the new counts are added.
-A missing key allocates an invalid entry, otherwise the entry with the lowest total, lower index on a tie, and the other counted load of that cycle with the same key goes to it.
+One entry is allocated a cycle, for the key of the lower counted load that misses, and the other counted load of that cycle with the same key goes to it.
+A counted load of that cycle with another missing key is not counted.
+The entry taken is an invalid entry, otherwise the entry with the lowest total at the start of the cycle (lower index on a tie), and never the entry allocated in the cycle before.
 A word qualifies when its count times ``offset_div`` is greater than the sum of the entry's eight counters.
 
 A friendly-producer trigger is captured when a stride, stream or spatial candidate at L1 is queued.
@@ -1472,7 +1471,6 @@ In one cycle the queue can insert one candidate, run the probe-cycle checks of o
 
 * A drop by the flush and context rule wins over every other action on the entry.
 * Insertion, the probe-cycle checks and the response checks see the entries and both filters as they were at the start of the cycle.
-* An issued request allocates the tracker before a track-only entry.
 * A friendly-producer trigger captured in the cycle of an attach, or for an entry that already holds a continuation, is discarded.
 * The verdicts of one cycle enter the FIFO in the order issue (or a cancelled demanded request), response, probe-cycle drop, demanded drop, insertion.
 
@@ -1500,10 +1498,11 @@ Flush, context and privilege
 
 A flush discards every chain start, chain, fork, candidate, queued entry and hop continuation, and aborts the tree.
 A change of context tag or privilege discards the work of the old context or privilege in the same way.
-The context tag and privilege that decide this are those after the last valid lane of a commit cycle, compared with those before its first lane.
-A change that a later lane of the same cycle undoes (U to M and back to U, for example) therefore discards nothing, although it still aborts an open tree.
+The current context tag and privilege are those that the last valid lane of a commit cycle leaves, and work is discarded when they differ from those of the cycle before.
+Records of one cycle that change the privilege or context tag and change it back, such as a trap and its return, therefore abort the tree and discard nothing else.
 A trap aborts the tree only.
-The tables, the source predictor, the histogram and the recent-line filter survive every event, except that a reallocated context tag invalidates its entries.
+The tables, the source predictor and the histogram survive every event, except that a reallocated context tag invalidates their entries of that tag.
+The recent-line filter holds only hashes and survives every event, a reallocated context tag included, so an entry of the new address space whose hash equals that of a line issued under the old one still hits the filter in its probe cycle until that filter entry is replaced.
 Each discarded item is counted ``EV_FLUSHED`` once.
 
 Correctness rules
@@ -1524,8 +1523,7 @@ Fill-to-request latency
 Edge 0 is the rising edge that samples the fill beat.
 The latency is the number N of the edge after which ``cpf_l1_req_valid_s12`` is first high with the resulting request, so the request is visible in cycle N and first sampled at edge N+1.
 It is measured with an empty queue, idle chain contexts, a DTLB that is ready and hits with its response one cycle after the probe, and ``l1_cpf_req_ready_s12`` high.
-For a three-operation chain (two operations and the address add of the target load) the block gives 12 for each of the three trigger kinds.
-The target is 12 for all three trigger kinds.
+For a three-operation chain (two operations and the address add of the target load) the latency is 12 for each of the three trigger kinds.
 A start that waits in the start queue adds one cycle for the entry read plus its time in the queue.
 
 Settle delays
@@ -1559,18 +1557,30 @@ Same-cycle collisions
      - outcome
    * - two commit lanes write one register
      - the higher lane wins
-   * - two context-switch records of one cycle miss the ASID map
-     - both take one newly allocated tag, which keeps the ASID of the higher lane
+   * - context-switch records of one cycle that miss the ASID map
+     - all take one newly allocated tag, which keeps the ASID of the highest of them
    * - a candidate table rewrite at selection and an alias mark or use decrement
      - the rewrite wins, and the alias mark is still sent to the correlation table
-   * - a tag learn and an alias mark on one candidate
-     - both apply
+   * - a tag learn, an alias mark and a use decrement on one candidate
+     - all apply
+   * - a candidate table rewrite at selection and a PC tag learned in that cycle by a candidate that the rewrite keeps
+     - the kept candidate keeps the tag. A tag learned by a candidate that the rewrite drops is lost with it
    * - a fill lookup and a detector write on one table entry
      - the lookup sees the old contents
+   * - a chain's table read and an edge write on one table entry
+     - the read sees the contents from before the write. The cycle of an edge write is not visible at the ports and is bounded only by the detector's idle bound (see Detection), so a chain that runs before that bound can follow either contents
+   * - a fill lookup and a confidence verdict for one entry
+     - the lookup sees the confidence from before the verdict, and both apply. A verdict reaches the table through the verdict FIFO, so the ports give only its earliest cycle (see Late verdicts)
    * - an edge write that hits an entry, and a verdict, late verdict, alias mark or probation count for it
      - all apply
-   * - an edge write that allocates over an entry, and a verdict, alias mark or probation count for it
+   * - an edge write that allocates over an entry, and a verdict, late verdict, alias mark or probation count for the old owner
      - the allocation wins
+   * - an edge write that allocates in a set and a confidence verdict for a way of that set
+     - the victim is ranked by the confidences from before the verdict. The ports show neither cycle, only the bounds given in Detection and Late verdicts
+   * - a confidence verdict, a late verdict and an alias mark for one entry
+     - all apply
+   * - a confidence or late verdict for an entry that is invalid or whose context tag is invalidated in that cycle
+     - the verdict is ignored
    * - an edge write whose context tag is invalidated in that cycle
      - the edge is dropped and counted ``EV_FLUSHED``
    * - both fill lookups hit one zero-confidence entry
@@ -1579,6 +1589,8 @@ Same-cycle collisions
      - the allocation wins
    * - a source-predictor allocation and an invalidate of a context tag
      - an allocation of the invalidated tag leaves its entry invalid, and an allocation of another tag over an entry of the invalidated tag takes the entry
+   * - a chain's source-predictor read and an allocation or consumer update of that entry
+     - the read sees the entry from before the update. The cycle of the read is not visible at the ports, so only bounds are given: a consumer update takes effect at the edge given for a committed write in Settle delays, and an allocation within the detector's idle bound (see Detection)
    * - an edge write to a root entry after a demand lookup and before its chain's first step
      - the chain follows the slots read by the lookup, unless its start waited in the start queue and reread the entry
    * - an issued request and a track-only entry both allocating the tracker
@@ -1586,9 +1598,13 @@ Same-cycle collisions
    * - a fill hit on a tracker entry and its age-out or flush
      - the fill hit wins
    * - both demand lanes access one line, or one cPC
-     - each access counts on its own. Counted events of one cPC add up in one sample-table entry, both line hashes are written into the demand-line filter (lane 0 first), lane 1 sees the result of lane 0 in the baseline engines, and a shadow-filter entry that both match is one match
+     - each access acts on its own, as the rules for two lanes of the sample table, the baseline engines, the shadow filter and the demand-line filter state
    * - a fill beat and a demand access of one line
-     - they act independently, because the fill path sees physical lines and the demand port virtual ones. Events of one cPC add up in one sample-table entry, and a cPC in no entry allocates one entry for all of them
+     - they act independently, because the fill path sees physical lines and the demand port virtual ones, and their events of one cPC go to one sample-table entry
+   * - a sample-table allocation over the entry that the selection scans in that cycle
+     - the old owner is judged and halved, and the new entry starts with the counts of its events, not halved
+   * - a stride, stream or spatial allocation whose round-robin pointer names an entry that the other lane hits
+     - the allocation takes the next entry in pointer order that the other lane does not hit, and the pointer moves past that entry
    * - a tree trigger and an event record in one commit cycle
      - lane order decides. When the first trigger of the cycle lies below the event record, the tree it opens is aborted by the record (``EV_TREE_ABORT``). When it lies above the record, its tree opens after the record, under the context and privilege that the record leaves
    * - a fill beat sampled at the edge that samples a flush, context switch or privilege change
@@ -1596,12 +1612,16 @@ Same-cycle collisions
    * - an L1 and an L2 used event of one requester
      - both are counted, so the used count rises by two
    * - two chain contexts offer candidates for one line
-     - the arbiter grants one a cycle, and the later one meets the earlier one at insertion like any duplicate (see Queue, translation and issue)
+     - which of them the arbiter grants first is free, because it depends on how the contexts share the table ports, and the later one meets the earlier one at insertion like any duplicate (see Queue, translation and issue)
    * - a candidate at insertion and an entry freed in that cycle
      - the freed entry is free from the next cycle, so a queue that was full at the start of the cycle refuses the candidate (``EV_QUEUE_FULL``)
+   * - a hop candidate that attaches to an untranslated entry in the cycle in which that entry's response passes its checks
+     - both take effect. The entry is ready from the next cycle, holds the continuation at L1 and is no longer demanded
+   * - a demanded entry whose response passes its checks
+     - the entry is ready only from the next cycle, which is the first cycle in which it can be dropped ``EV_LATE``
    * - a tracker allocation and a fill hit, age-out or drop of the live entry of its line
      - the allocation does not merge into that entry, which is freed, and takes an entry that was free at the start of the cycle, or is refused (``EV_TRACKER_FULL``)
    * - an APB read of an event counter and an increment of it
      - the read returns the count at the start of the setup cycle, without the increments of that cycle
    * - a counter clear and an increment
-     - the clear wins
+     - the clear wins, and the increments reported in that cycle are lost

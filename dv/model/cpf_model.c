@@ -448,8 +448,6 @@ int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t 
   int expect_error = kind == 0 || (write && (kind == 1 || kind == 5));
   int mismatch = 0;
 
-  cpf_m_context_settle(m);
-
   if (error != expect_error) {
     mismatch = 1;
   } else if (write && !error) {
@@ -486,10 +484,23 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
     if (m->ct[i].valid && m->ct[i].ctx == ctx) m->ct[i].valid = 0;
   for (i = 0; i < CPF_M_SP; i++)
     if (m->sp[i].valid && m->sp[i].ctx == ctx) m->sp[i].valid = 0;
+  for (i = 0; i < CPF_M_SP_ALT; i++)
+    if (m->sp_alt[i].valid && m->sp_alt[i].ctx == ctx) m->sp_alt[i].valid = 0;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
     if (m->track[i].valid && m->track[i].ctx == ctx) m->track[i].valid = 0;
   for (i = 0; i < CPF_M_HISTOGRAM; i++)
     if (m->histogram[i].valid && m->histogram[i].ctx == ctx) m->histogram[i].valid = 0;
+  for (i = m->histogram_pending - 1; i >= 0; i--) {
+    if (m->pending_ctx[i] != ctx) continue;
+    if (i == 0 && m->histogram_pending == 2) {
+      m->pending_cpc[0] = m->pending_cpc[1];
+      m->pending_ctx[0] = m->pending_ctx[1];
+      m->pending_word[0] = m->pending_word[1];
+    }
+    m->histogram_pending--;
+  }
+  for (i = 0; i < CPF_M_ALT_EDGES; i++)
+    if (m->alt_edge[i].valid && m->alt_edge[i].ctx == ctx) m->alt_edge[i].valid = 0;
 }
 
 /* A tracker entry dropped by an event sampled at edge t still consumes a beat sampled at
@@ -501,6 +512,8 @@ static void track_drop(cpf_model_t *m, cpf_m_track_t *t) {
 /* The next tree can open once the abort is reported, one to three cycles after it, so a
    trigger before then may find the detector busy. */
 static void tree_abort(cpf_model_t *m) {
+  int i;
+  for (i = 0; i < CPF_M_ALT_TREES; i++) m->alt_tree[i].open = 0;
   if (m->tree.open) {
     m->tree.open = 0;
     cpf_m_event(m, CPF_EV_TREE_ABORT, 1);
@@ -519,20 +532,6 @@ void cpf_m_asid_cycle(cpf_model_t *m) {
   m->asid_hits = 0;
   m->asid_start_ctx = m->ctx;
   m->start_priv = m->priv;
-}
-
-/* Work is discarded when the context tag or privilege after the last lane of a commit cycle
-   differs from the one before its first lane, so a change that a later lane undoes discards
-   nothing. The first port call after the commit records settles it. */
-void cpf_m_context_settle(cpf_model_t *m) {
-  int i;
-  if (!m->context_pending) return;
-  m->context_pending = 0;
-  if (m->ctx == m->asid_start_ctx && m->priv == m->start_priv) return;
-
-  /* old-context tracker entries can only end as context drops */
-  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) track_drop(m, &m->track[i]);
-  cpf_m_discard_event(m);
 }
 
 static int asid_lru(const cpf_model_t *m, int skip) {
@@ -581,6 +580,21 @@ static void context_change(cpf_model_t *m, int asid, int priv, int switch_record
   }
   m->priv = priv;
   m->context_pending = 1;
+}
+
+/* The queue, the tracker and the chain contexts compare their work with the context tag and
+   privilege that the last lane of a commit cycle leaves, so records of one cycle that change
+   the privilege and change it back discard nothing but the tree. Called once the lanes of the
+   cycle are in. */
+void cpf_m_context_settle(cpf_model_t *m) {
+  int i;
+  if (!m->context_pending) return;
+  m->context_pending = 0;
+  if (m->ctx == m->asid_start_ctx && m->priv == m->start_priv) return;
+
+  /* old-context tracker entries can only end as context drops */
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) track_drop(m, &m->track[i]);
+  cpf_m_discard_event(m);
 }
 
 /* correlation table */
@@ -683,6 +697,36 @@ static int sp_allocate(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, in
 
 static int set_uncertain(const cpf_model_t *m, uint32_t cpc);
 
+/* a state of a source-predictor entry that the block may hold, allocated now with the
+   register's committed value */
+static void sp_alt_add(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, int ctx) {
+  cpf_m_sp_t *s;
+  int i;
+  uint64_t value = reg != 0 ? m->regfile[reg] : 0;
+
+  /* a state with the same prediction gives every chain that this one can give */
+  for (i = 0; i < CPF_M_SP_ALT; i++) {
+    s = &m->sp_alt[i];
+    if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == ctx && s->value == value)
+      return;
+  }
+  for (i = 0; i < CPF_M_SP; i++) {
+    s = &m->sp[i];
+    if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == ctx && s->value == value)
+      return;
+  }
+  s = &m->sp_alt[m->sp_alt_head];
+  m->sp_alt_head = (m->sp_alt_head + 1) % CPF_M_SP_ALT;
+  memset(s, 0, sizeof(*s));
+  s->valid = 1;
+  s->cpc = cpc;
+  s->pctag = pctag;
+  s->reg = reg;
+  s->ctx = ctx;
+  s->value = value;
+  s->changed = m->cycle;
+}
+
 static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_m_node_t *child) {
   cpf_m_tree_t *t = &m->tree;
   cpf_m_succ_t succ;
@@ -706,6 +750,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   succ.sp_idx = child->operand == OPERAND_PREDICTED
                     ? sp_allocate(m, child->cpc, child->pctag, child->sp_reg, t->ctx)
                     : 0;
+  if (child->operand == OPERAND_PREDICTED && m->sp[succ.sp_idx].changed == m->cycle)
+    m->sp[succ.sp_idx].alloc_until = ~0ull;
 
   if (index < 0) {
     int set = (int)(parent->cpc % (uint32_t)m->ct_sets);
@@ -761,6 +807,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   e->friendly = parent->friendly;
   e->level = parent->level;
   e->written = m->cycle;
+  if (!t->uncertain) e->sure_written = m->cycle;
   e->uncertain |= t->uncertain;
   if (m->alias_epoch[e->cpc]) e->alias = 1;
 
@@ -797,11 +844,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
 
 /* detector */
 
-static void tree_close(cpf_model_t *m, int closing_written) {
-  cpf_m_tree_t *t = &m->tree;
-  int ahead = m->fifo_level + m->fifo_written - closing_written;
+static void tree_paths(cpf_m_tree_t *t) {
   int i;
-
   for (i = 1; i < t->nodes; i++) {
     if (t->node[i].target) {
       int j = i;
@@ -811,6 +855,14 @@ static void tree_close(cpf_model_t *m, int closing_written) {
       }
     }
   }
+}
+
+static void tree_close(cpf_model_t *m, int closing_written) {
+  cpf_m_tree_t *t = &m->tree;
+  int ahead = m->fifo_level + m->fifo_written - closing_written;
+  int i;
+
+  tree_paths(t);
   for (i = 1; i < t->nodes; i++)
     if (t->node[i].on_path) ct_write_edge(m, &t->node[t->node[i].parent], &t->node[i]);
   if (t->uncertain) {
@@ -825,6 +877,8 @@ static void tree_close(cpf_model_t *m, int closing_written) {
      one include those of lower lanes in its own cycle, and a part of four still costs a cycle. */
   m->busy_until = m->cycle + (uint64_t)((ahead + CPF_M_DETECT_WIDTH - 1) / CPF_M_DETECT_WIDTH) +
                   (uint64_t)m->node_entries + 8;
+  for (i = 0; i < CPF_M_SP; i++)
+    if (m->sp[i].alloc_until == ~0ull) m->sp[i].alloc_until = m->busy_until;
 }
 
 static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) {
@@ -834,9 +888,8 @@ static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) 
   return NULL;
 }
 
-static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
-                      const cpf_model_decode_t *d, int rd, int uncertain) {
-  cpf_m_tree_t *t = &m->tree;
+static void tree_init(cpf_model_t *m, cpf_m_tree_t *t, const cpf_m_cand_t *cand, uint32_t cpc,
+                      uint32_t pctag, const cpf_model_decode_t *d, int rd, int uncertain) {
   int i;
 
   memset(t, 0, sizeof(*t));
@@ -858,12 +911,17 @@ static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, ui
   t->node[0].level = cand->level;
   t->nodes = 1;
   if (rd != 0) t->map[rd] = 0;
+}
+
+static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
+                      const cpf_model_decode_t *d, int rd, int uncertain) {
+  tree_init(m, &m->tree, cand, cpc, pctag, d, rd, uncertain);
   m->fifo_level = 0;
 }
 
-static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
-                      int rd, int rs1, int rs2) {
-  cpf_m_tree_t *t = &m->tree;
+/* decides one record for a tree, and tells whether the tree closes at it */
+static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *d, uint32_t cpc,
+                     uint32_t pctag, int rd, int rs1, int rs2) {
   int parent = -1;
   int operand = OPERAND_IMM;
   int chain_second = 0;
@@ -872,7 +930,6 @@ static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc,
   int supported = d->op >= CPF_OP_ADD && d->op <= CPF_OP_XOR;
 
   t->count++;
-  if (d->writes_rd || is_load) m->fifo_written++;
 
   if (is_load) {
     if (rs1 != 0) parent = t->map[rs1];
@@ -924,8 +981,153 @@ static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc,
     t->map[rd] = -1;
   }
 
-  if (t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW - 1)
-    tree_close(m, d->writes_rd || is_load);
+  return t->nodes >= m->node_entries || t->count >= CPF_M_TREE_WINDOW - 1;
+}
+
+static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
+                      int rd, int rs1, int rs2) {
+  int is_load = d->op == CPF_OP_LOAD || d->op == CPF_OP_FP_LOAD;
+  if (d->writes_rd || is_load) m->fifo_written++;
+  if (tree_node(m, &m->tree, d, cpc, pctag, rd, rs1, rs2)) tree_close(m, d->writes_rd || is_load);
+}
+
+/* alternative trees */
+
+static int succ_same(const cpf_m_succ_t *a, const cpf_m_succ_t *b) {
+  return a->cpc == b->cpc && a->pctag == b->pctag && a->op == b->op &&
+         a->word_form == b->word_form && a->operand == b->operand &&
+         a->chain_second == b->chain_second && a->imm == b->imm && a->width == b->width &&
+         a->sign == b->sign;
+}
+
+/* The block may hold the entry in place of one the model keeps, so a full set makes the
+   model's victim uncertain. */
+static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node_t *parent,
+                         const cpf_m_node_t *child) {
+  cpf_m_alt_edge_t *a;
+  cpf_m_succ_t succ;
+  int i;
+
+  memset(&succ, 0, sizeof(succ));
+  succ.cpc = child->cpc;
+  succ.pctag = child->pctag;
+  succ.op = child->op;
+  succ.word_form = child->word_form;
+  succ.operand = child->operand;
+  succ.chain_second = child->chain_second;
+  succ.imm = child->imm;
+  succ.width = child->width;
+  succ.sign = child->sign;
+  succ.target = child->target;
+  succ.sp_idx = -1;
+  if (child->operand == OPERAND_PREDICTED)
+    sp_alt_add(m, child->cpc, child->pctag, child->sp_reg, t->ctx);
+
+  for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+    a = &m->alt_edge[i];
+    if (a->valid && a->cpc == parent->cpc && a->pctag == parent->pctag && a->ctx == t->ctx &&
+        a->priv == t->priv && a->is_load == parent->is_load && a->width == parent->width &&
+        a->sign == parent->sign && a->friendly == parent->friendly &&
+        a->level == parent->level && succ_same(&a->succ, &succ)) {
+      a->written = m->cycle;
+      return;
+    }
+  }
+
+  if (ct_find(m, parent->cpc, parent->pctag, t->ctx, t->priv) < 0) {
+    int set = (int)(parent->cpc % (uint32_t)m->ct_sets);
+    int way;
+    int victim = -1;
+    for (way = 0; way < CPF_M_CT_WAYS; way++) {
+      const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
+      if (!e->valid) break;
+      if (victim < 0 || e->conf < m->ct[victim].conf ||
+          (e->conf == m->ct[victim].conf && e->allocated < m->ct[victim].allocated))
+        victim = set * CPF_M_CT_WAYS + way;
+    }
+    if (way == CPF_M_CT_WAYS && victim >= 0) {
+      m->ct_lost[set] = 1;
+      m->ct[victim].uncertain = 1;
+    }
+  }
+
+  a = &m->alt_edge[m->alt_edge_head];
+  m->alt_edge_head = (m->alt_edge_head + 1) % CPF_M_ALT_EDGES;
+  if (!a->valid) m->alt_edges++;
+  a->valid = 1;
+  a->cpc = parent->cpc;
+  a->pctag = parent->pctag;
+  a->ctx = t->ctx;
+  a->priv = t->priv;
+  a->is_load = parent->is_load;
+  a->width = parent->width;
+  a->sign = parent->sign;
+  a->friendly = parent->friendly;
+  a->level = parent->level;
+  a->succ = succ;
+  a->written = m->cycle;
+}
+
+static void alt_tree_close(cpf_model_t *m, cpf_m_tree_t *t) {
+  int i;
+  tree_paths(t);
+  for (i = 1; i < t->nodes; i++)
+    if (t->node[i].on_path) alt_edge_add(m, t, &t->node[t->node[i].parent], &t->node[i]);
+  t->open = 0;
+  m->trees_alt++;
+}
+
+static void alt_tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
+                          const cpf_model_decode_t *d, int rd) {
+  int i;
+  for (i = 0; i < CPF_M_ALT_TREES; i++) {
+    if (!m->alt_tree[i].open) {
+      tree_init(m, &m->alt_tree[i], cand, cpc, pctag, d, rd, 1);
+      return;
+    }
+  }
+}
+
+static int alt_friendly(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv) {
+  int i;
+  for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (a->valid && a->is_load && a->friendly && a->cpc == cpc && a->pctag == pctag &&
+        a->ctx == ctx && a->priv == priv)
+      return i;
+  }
+  return -1;
+}
+
+/* whether the model's entry or an alternative tree holds the key at another level */
+static int alt_level(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv,
+                     int level) {
+  int entry = ct_find(m, cpc, pctag, ctx, priv);
+  int i;
+  if (m->alt_edges == 0) return 0;
+  if (entry >= 0 && m->ct[entry].level != level) return 1;
+
+  /* a tree that both record settles the level */
+  for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (a->valid && a->cpc == cpc && a->pctag == pctag && a->ctx == ctx && a->priv == priv &&
+        a->level != level && (entry < 0 || a->written > m->ct[entry].sure_written))
+      return 1;
+  }
+  return 0;
+}
+
+static int alt_key(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv,
+                   int load) {
+  int i;
+  if (m->alt_edges == 0) return -1;
+  for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (a->valid && a->cpc == cpc && a->pctag == pctag && a->ctx == ctx && a->priv == priv &&
+        (!load || a->is_load))
+      return i;
+  }
+  return -1;
 }
 
 /* source predictor */
@@ -1014,6 +1216,10 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
         m->busy_possible++;
       }
       if (m->tree.open && m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+
+      /* The block may have been busy at the model's root and idle here. It then opened one
+         tree in place of the model's, so the use counts stand. */
+      if (!certain && !earlier) alt_tree_open(m, cand, cpc, pctag, d, rd);
     } else {
       int busy = m->cycle <= m->busy_until || m->late_close != 0 || settling || earlier;
       int uncertain = busy || low_seen == 0;
@@ -1078,41 +1284,71 @@ uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint6
   return masks;
 }
 
-static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
-  int word = (int)((addr >> 3) & 7);
-  int slot = -1;
+/* A counted load counts in the cycle after its commit cycle. One entry is allocated a cycle,
+   for the lower load that misses, over an invalid entry or the lowest total at the start of the
+   cycle, never the entry allocated in the cycle before. A load with another missing key is not
+   counted, and a counter that would pass 15 halves the entry before the counts are added. */
+void cpf_m_histogram_cycle(cpf_model_t *m) {
+  int slot[2];
+  int alloc = -1;
+  int n = m->histogram_pending;
   int i;
+  int j;
   int k;
-  for (i = 0; i < CPF_M_HISTOGRAM && slot < 0; i++)
-    if (m->histogram[i].valid && m->histogram[i].cpc == cpc && m->histogram[i].ctx == m->ctx)
-      slot = i;
-  for (i = 0; i < CPF_M_HISTOGRAM && slot < 0; i++)
-    if (!m->histogram[i].valid) slot = i;
-  if (slot < 0) {
-    uint32_t lowest = 0xFFFFFFFF;
-    for (i = 0; i < CPF_M_HISTOGRAM; i++) {
-      uint32_t total = 0;
-      for (k = 0; k < 8; k++) total += m->histogram[i].count[k];
-      if (total < lowest) {
-        lowest = total;
-        slot = i;
+
+  m->histogram_pending = 0;
+  for (i = 0; i < n; i++) {
+    slot[i] = -1;
+    for (j = 0; j < CPF_M_HISTOGRAM && slot[i] < 0; j++)
+      if (m->histogram[j].valid && m->histogram[j].cpc == m->pending_cpc[i] &&
+          m->histogram[j].ctx == m->pending_ctx[i])
+        slot[i] = j;
+  }
+
+  for (i = 0; i < n; i++) {
+    if (slot[i] >= 0) continue;
+    if (alloc >= 0) {
+      if (m->pending_cpc[i] == m->pending_cpc[0] && m->pending_ctx[i] == m->pending_ctx[0])
+        slot[i] = alloc;
+      continue;
+    }
+    for (j = 0; j < CPF_M_HISTOGRAM && alloc < 0; j++)
+      if (!m->histogram[j].valid) alloc = j;
+    if (alloc < 0) {
+      uint32_t lowest = 0xFFFFFFFF;
+      for (j = 0; j < CPF_M_HISTOGRAM; j++) {
+        uint32_t total = 0;
+        if (j == m->histogram_alloc && m->histogram_alloc_cycle + 1 == m->cycle) continue;
+        for (k = 0; k < 8; k++) total += m->histogram[j].count[k];
+        if (total < lowest) {
+          lowest = total;
+          alloc = j;
+        }
       }
     }
+    memset(&m->histogram[alloc], 0, sizeof(m->histogram[alloc]));
+    m->histogram[alloc].valid = 1;
+    m->histogram[alloc].cpc = m->pending_cpc[i];
+    m->histogram[alloc].ctx = m->pending_ctx[i];
+    m->histogram_alloc = alloc;
+    m->histogram_alloc_cycle = m->cycle;
+    slot[i] = alloc;
   }
-  if (!m->histogram[slot].valid || m->histogram[slot].cpc != cpc ||
-      m->histogram[slot].ctx != m->ctx) {
-    memset(&m->histogram[slot], 0, sizeof(m->histogram[slot]));
-    m->histogram[slot].valid = 1;
-    m->histogram[slot].cpc = cpc;
-    m->histogram[slot].ctx = m->ctx;
-  }
-  {
-    cpf_m_histogram_t *h = &m->histogram[slot];
-    uint32_t before = histogram_mask(m, h);
+
+  for (i = 0; i < n; i++) {
+    cpf_m_histogram_t *h;
+    uint32_t add[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+    uint32_t before;
     uint32_t after;
-    if (h->count[word] == 15)
-      for (k = 0; k < 8; k++) h->count[k] >>= 1;
-    h->count[word]++;
+    int halve = 0;
+    if (slot[i] < 0 || (i == 1 && slot[1] == slot[0])) continue;
+    h = &m->histogram[slot[i]];
+    for (j = i; j < n; j++)
+      if (slot[j] == slot[i]) add[m->pending_word[j]]++;
+    before = histogram_mask(m, h);
+    for (k = 0; k < 8; k++)
+      if (h->count[k] + add[k] > 15) halve = 1;
+    for (k = 0; k < 8; k++) h->count[k] = (halve ? h->count[k] >> 1 : h->count[k]) + add[k];
     after = histogram_mask(m, h);
     if (after != before || h->mask_changes == 0) {
       h->mask_log[h->mask_changes % CPF_M_MASK_LOG] = after;
@@ -1120,6 +1356,15 @@ static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
       h->mask_changes++;
     }
   }
+}
+
+static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+  int n = m->histogram_pending;
+  if (n >= 2) return;
+  m->pending_cpc[n] = cpc;
+  m->pending_ctx[n] = m->ctx;
+  m->pending_word[n] = (int)((addr >> 3) & 7);
+  m->histogram_pending = n + 1;
 }
 
 /* friendly-producer trigger of a baseline candidate, zero when none is recorded and 2 when it
@@ -1133,17 +1378,34 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   int unsure = 0;
   int way;
   int i;
+  int edge = -1;
   for (way = 0; way < CPF_M_CT_WAYS; way++) {
     const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
     int alt = e->level_alt_valid && m->cycle < e->level_settled && e->friendly_alt != e->friendly;
     if (!e->valid || !e->is_load || e->cpc != cpc || e->ctx != ctx || e->priv != priv) continue;
+    if (!e->friendly && alt_friendly(m, e->cpc, e->pctag, ctx, priv) >= 0) alt = 1;
     if (e->friendly || alt) {
       matches++;
       found = set * CPF_M_CT_WAYS + way;
     }
     unsure |= alt;
   }
-  if (matches != 1 || m->ct[found].alias) return 0;
+
+  /* a friendly producer that only an alternative tree writes gives a trigger that is allowed */
+  if (matches == 0) {
+    for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
+      const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+      if (!a->valid || !a->is_load || !a->friendly || a->cpc != cpc || a->ctx != ctx ||
+          a->priv != priv)
+        continue;
+      if (edge >= 0 && m->alt_edge[edge].pctag != a->pctag) return 0;
+      edge = i;
+    }
+    if (edge < 0) return 0;
+    unsure = 1;
+  } else if (matches != 1 || m->ct[found].alias) {
+    return 0;
+  }
   memset(trigger, 0, sizeof(*trigger));
   for (i = 0; i < CPF_M_HISTOGRAM; i++) {
     const cpf_m_histogram_t *h = &m->histogram[i];
@@ -1156,12 +1418,20 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   }
   if (trigger->mask == 0) return 0;
   trigger->friendly = 1;
+  trigger->budget = CPF_M_BUDGET;
+  if (edge >= 0) {
+    trigger->index = CPF_M_ALT_INDEX;
+    trigger->cpc = m->alt_edge[edge].cpc;
+    trigger->pctag = m->alt_edge[edge].pctag;
+    trigger->width = m->alt_edge[edge].width;
+    trigger->sign = m->alt_edge[edge].sign;
+    return 2;
+  }
   trigger->index = found;
   trigger->cpc = m->ct[found].cpc;
   trigger->pctag = m->ct[found].pctag;
   trigger->width = m->ct[found].width;
   trigger->sign = m->ct[found].sign;
-  trigger->budget = CPF_M_BUDGET;
   return unsure ? 2 : 1;
 }
 
@@ -1228,9 +1498,19 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       }
     }
   }
+  for (i = 0; i < CPF_M_SP_ALT; i++) {
+    cpf_m_sp_t *s = &m->sp_alt[i];
+    if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == m->ctx) {
+      s->conf = m->regfile[s->reg] == s->value;
+      s->value = m->regfile[s->reg];
+    }
+  }
 
   /* detector sees the record before the root check of the same record */
   if (m->tree.open) tree_step(m, &d, cpc, pctag, rd, rs1, rs2);
+  for (i = 0; i < CPF_M_ALT_TREES; i++)
+    if (m->alt_tree[i].open && tree_node(m, &m->alt_tree[i], &d, cpc, pctag, rd, rs1, rs2))
+      alt_tree_close(m, &m->alt_tree[i]);
 
   if (d.op == CPF_OP_LOAD) {
     const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
@@ -1252,7 +1532,31 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       cpf_m_sp_t *s = &m->sp[i];
       if (s->valid && s->reg == rd && s->value != value && s->conf) sp_set(m, i, s->value, 0);
     }
+    for (i = 0; i < CPF_M_SP_ALT; i++) {
+      cpf_m_sp_t *s = &m->sp_alt[i];
+      if (s->valid && s->reg == rd && s->value != value) s->conf = 0;
+    }
     m->regfile[rd] = value;
+  }
+
+  /* An entry that the model's tree allocated may be written by the block at any cycle up to
+     the idle bound, and consumers before then do not train it. A state that has become the
+     model's own is dropped. */
+  for (i = 0; i < CPF_M_SP; i++) {
+    cpf_m_sp_t *s = &m->sp[i];
+    if (s->valid && s->alloc_until != 0 && m->cycle <= s->alloc_until)
+      sp_alt_add(m, s->cpc, s->pctag, s->reg, s->ctx);
+  }
+  for (i = 0; i < CPF_M_SP_ALT; i++) {
+    cpf_m_sp_t *a = &m->sp_alt[i];
+    int j;
+    if (!a->valid) continue;
+    for (j = 0; j < CPF_M_SP; j++) {
+      const cpf_m_sp_t *s = &m->sp[j];
+      if (s->valid && s->cpc == a->cpc && s->pctag == a->pctag && s->ctx == a->ctx &&
+          s->value == a->value && s->conf >= a->conf)
+        a->valid = 0;
+    }
   }
 }
 
@@ -1721,12 +2025,10 @@ void cpf_m_baseline_cycle_end(cpf_model_t *m) {
 /* Entries that the lane 1 access will hit are kept from a lane 0 allocation,
    because an allocation never takes an entry hit by the other lane. */
 void cpf_model_demand_peer(cpf_model_t *m, int cpc, uint64_t addr, int outcome) {
+  cpf_m_context_settle(m);
   uint64_t page = (addr >> 12) & 0xFFFFFFFFFull;
   uint32_t tag = (uint32_t)(((addr >> 11) & 0x1FFFFFF) ^ ((addr >> 36) & 0xFFF));
   int i;
-
-  cpf_m_context_settle(m);
-
   cpc &= 0x3FF;
   for (i = 0; i < CPF_M_STRIDE; i++)
     if (m->stride[i].valid && m->stride[i].cpc == (uint32_t)cpc) m->stride_hit_mask |= 1 << i;
@@ -1760,6 +2062,11 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
 
 static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
                       const cpf_m_succ_t *s, int budget, int alternatives);
+
+static void alt_exec_key(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, uint32_t cpc,
+                         uint32_t pctag, int budget);
+static void alt_operand_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
+                             const cpf_m_succ_t *s, int budget, uint64_t operand);
 
 static void reeval_push(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t value,
                         const cpf_m_succ_t *s, int budget) {
@@ -1815,7 +2122,13 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
     if (s->op == CPF_OP_LOAD && left >= 1 && origin->level == 0) {
       int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
       m->hop_unsure = next < 0 && set_uncertain(m, s->cpc);
-      if (next >= 0) {
+
+      /* a continuation that only an alternative tree gives is allowed, not required */
+      if (next < 0 && alt_key(m, s->cpc, s->pctag, origin->ctx, origin->priv, 1) >= 0) {
+        next = CPF_M_ALT_INDEX;
+        origin->ambiguous = 1;
+      }
+      if (next >= 0 || next == CPF_M_ALT_INDEX) {
         hop_valid = 1;
         hop.index = next;
         hop.cpc = s->cpc;
@@ -1845,6 +2158,14 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
       operand = value;
     } else if (s->operand == OPERAND_PREDICTED) {
       const cpf_m_sp_t *p = &m->sp[s->sp_idx & 7];
+      if (s->sp_idx < 0) {
+        int i;
+        for (i = 0; i < CPF_M_SP; i++)
+          if (m->sp[i].valid && m->sp[i].cpc == s->cpc && m->sp[i].pctag == s->pctag &&
+              m->sp[i].ctx == origin->ctx)
+            p = &m->sp[i];
+        alternatives = 0;
+      }
       int recent = m->cycle - p->changed < CPF_M_SETTLE;
       if (alternatives) reeval_push(m, origin, value, s, budget);
       if (recent && p->prev_conf && alternatives && (!p->conf || p->prev_value != p->value)) {
@@ -1856,6 +2177,23 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
         exec_step(m, &other, value, s, budget, 0);
         m->sp[s->sp_idx & 7] = saved;
         origin->predictions = other.predictions;
+      }
+      {
+        int i;
+        for (i = 0; i < CPF_M_SP_ALT; i++) {
+          const cpf_m_sp_t *a = &m->sp_alt[i];
+          cpf_m_origin_t other;
+          if (!a->valid || !a->conf || a->cpc != s->cpc || a->pctag != s->pctag ||
+              a->ctx != origin->ctx)
+            continue;
+          if (p->valid && p->conf && p->cpc == s->cpc && p->pctag == s->pctag &&
+              p->ctx == origin->ctx && p->value == a->value)
+            continue;
+          other = *origin;
+          other.ambiguous = 1;
+          alt_operand_step(m, &other, value, s, budget, a->value);
+          origin->predictions = other.predictions;
+        }
       }
       if (!p->valid || !p->conf || p->cpc != s->cpc || p->pctag != s->pctag ||
           p->ctx != origin->ctx) {
@@ -1871,6 +2209,15 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
     result = s->chain_second ? cpf_model_alu(s->op, s->word_form, operand, value)
                              : cpf_model_alu(s->op, s->word_form, value, operand);
     next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
+    if (origin->alt ||
+        (next < 0 && alt_key(m, s->cpc, s->pctag, origin->ctx, origin->priv, 0) >= 0)) {
+      cpf_m_origin_t other = *origin;
+      other.alt = 1;
+      other.ambiguous = 1;
+      alt_exec_key(m, &other, result, s->cpc, s->pctag, budget - 1);
+      origin->predictions = other.predictions;
+      return;
+    }
     if (next < 0) {
       cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
       return;
@@ -1925,6 +2272,26 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
     }
   }
 
+  /* A tree the block may have recorded instead of the model's can have left other fields in a
+     slot of this entry, such as the immediate of another loop iteration. */
+  if (alternatives && m->alt_edges > 0) {
+    int i;
+    for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+      const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+      cpf_m_origin_t alt;
+      if (!a->valid || a->cpc != e->cpc || a->pctag != e->pctag || a->ctx != e->ctx ||
+          a->priv != e->priv || (live[0] && succ_same(&a->succ, &e->slot[0].succ)) ||
+          (live[1] && succ_same(&a->succ, &e->slot[1].succ)))
+        continue;
+      alt = *origin;
+      alt.alt = 1;
+      alt.ambiguous = 1;
+      m->alt_steps = 0;
+      exec_step(m, &alt, value, &a->succ, budget, 0);
+      origin->predictions = alt.predictions;
+    }
+  }
+
   if (live[0] && live[1]) {
     int fork = cpf_model_fork_budget(budget);
     primary = e->slot[1].count > e->slot[0].count ? 1 : 0;
@@ -1954,6 +2321,75 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
   exec_step(m, origin, value, &e->slot[live[0] ? 0 : 1].succ, budget, alternatives);
 }
 
+static void alt_operand_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
+                             const cpf_m_succ_t *s, int budget, uint64_t operand) {
+  uint64_t result = s->chain_second ? cpf_model_alu(s->op, s->word_form, operand, value)
+                                    : cpf_model_alu(s->op, s->word_form, value, operand);
+  int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
+  if (origin->alt || next < 0) {
+    origin->alt = 1;
+    alt_exec_key(m, origin, result, s->cpc, s->pctag, budget - 1);
+    return;
+  }
+  exec_entry(m, origin, result, next, budget - 1, -1, 0);
+}
+
+/* every successor that the model's entry or an alternative tree gives for a key, each with
+   the budget it would have alone */
+static void alt_exec_key(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, uint32_t cpc,
+                         uint32_t pctag, int budget) {
+  int entry = ct_find(m, cpc, pctag, origin->ctx, origin->priv);
+  int s;
+  int i;
+
+  if (budget <= 0 || ++m->alt_steps > CPF_M_ALT_STEPS) return;
+  if (entry >= 0)
+    for (s = 0; s < CPF_M_SLOTS; s++)
+      if (m->ct[entry].slot[s].valid) exec_step(m, origin, value, &m->ct[entry].slot[s].succ, budget, 0);
+  for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (!a->valid || a->cpc != cpc || a->pctag != pctag || a->ctx != origin->ctx ||
+        a->priv != origin->priv)
+      continue;
+    if (entry >= 0 && ((m->ct[entry].slot[0].valid && succ_same(&a->succ, &m->ct[entry].slot[0].succ)) ||
+                       (m->ct[entry].slot[1].valid && succ_same(&a->succ, &m->ct[entry].slot[1].succ))))
+      continue;
+    exec_step(m, origin, value, &a->succ, budget, 0);
+  }
+}
+
+/* A chain from an entry that only an alternative tree writes is allowed, not required. The
+   element is read with the width and sign of that tree's producer. */
+static void alt_chain_start(cpf_model_t *m, int edge, const uint32_t *data, int offset,
+                            int budget, int requester) {
+  const cpf_m_alt_edge_t *a = &m->alt_edge[edge];
+  cpf_m_origin_t origin;
+  memset(&origin, 0, sizeof(origin));
+  origin.requester = requester;
+  origin.late_report = requester == CPF_REQ_CORR_DEMAND;
+  origin.fill = m->fill_count;
+  origin.created = m->cycle;
+  origin.asid = m->asid;
+  origin.ctx = m->ctx;
+  origin.priv = m->priv;
+  origin.level = a->level;
+  origin.engine = ENGINE_CORR;
+  origin.root = -1;
+  origin.ambiguous = 1;
+  origin.alt = 1;
+  cpf_m_event(m, CPF_EV_CHAIN_START, 1);
+  if (alt_level(m, a->cpc, a->pctag, origin.ctx, origin.priv, origin.level)) {
+    cpf_m_origin_t other = origin;
+    other.level = 1 - origin.level;
+    m->alt_steps = 0;
+    alt_exec_key(m, &other, cpf_model_extract(data, offset, a->width, a->sign), a->cpc,
+                 a->pctag, budget);
+  }
+  m->alt_steps = 0;
+  alt_exec_key(m, &origin, cpf_model_extract(data, offset, a->width, a->sign), a->cpc, a->pctag,
+               budget);
+}
+
 static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, int probation,
                         int ambiguous, int requester) {
   cpf_m_origin_t origin;
@@ -1971,12 +2407,15 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   origin.root = entry;
   origin.ambiguous = ambiguous;
   origin.guess = m->start_guess;
+  m->alt_steps = 0;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
 
-  /* either level of an unsettled entry */
-  if (m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) {
+  /* either level of an unsettled entry, or of one that an alternative tree wrote at the
+     other level */
+  if ((m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) ||
+      alt_level(m, m->ct[entry].cpc, m->ct[entry].pctag, origin.ctx, origin.priv, origin.level)) {
     cpf_m_origin_t other = origin;
-    other.level = m->ct[entry].level_alt;
+    other.level = 1 - origin.level;
     other.ambiguous = 1;
     origin.ambiguous = 1;
     exec_entry(m, &other, value, entry, budget, -1, 1);
@@ -2034,6 +2473,22 @@ static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop
 
 void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry, int count) {
   const cpf_m_hop_t *hop = &entry->hop;
+  if (hop->index == CPF_M_ALT_INDEX) {
+    int edge = alt_key(m, hop->cpc, hop->pctag, entry->ctx, entry->priv, 1);
+    int word;
+    if (edge < 0 || entry->ctx != m->ctx || entry->priv != m->priv) return;
+    if (!hop->friendly) {
+      alt_chain_start(m, edge, data, hop->offset, hop->budget, CPF_REQ_CORR_HOP);
+      return;
+    }
+    for (word = 0; word < 8; word++) {
+      if (!((hop->mask >> word) & 1)) continue;
+      alt_chain_start(m, edge, data, word * 8, CPF_M_BUDGET, CPF_REQ_CORR_FRIENDLY);
+      if (hop->width == 2)
+        alt_chain_start(m, edge, data, word * 8 + 4, CPF_M_BUDGET, CPF_REQ_CORR_FRIENDLY);
+    }
+    return;
+  }
   if (!cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag) ||
       m->ct[hop->index].ctx != entry->ctx || m->ct[hop->index].priv != entry->priv) {
     cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
@@ -2142,6 +2597,23 @@ static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, i
 
 /* fill snoop */
 
+/* a demand beat whose producer only alternative trees write, under a single PC tag */
+static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, int cpc) {
+  int found = -1;
+  int i;
+  for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (!a->valid || !a->is_load || a->cpc != (uint32_t)cpc || a->ctx != m->ctx ||
+        a->priv != m->priv)
+      continue;
+    if (found >= 0 && m->alt_edge[found].pctag != a->pctag) return;
+    found = i;
+  }
+  if (found < 0) return;
+  m->job_unsure = 1;
+  alt_chain_start(m, found, data, offset & 63, CPF_M_BUDGET, CPF_REQ_CORR_DEMAND);
+}
+
 static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
                       int prefetched, int requester, int poison, int source, int offset, int cpc,
                       int asid, int priv) {
@@ -2225,6 +2697,8 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
       if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
         chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
                     hop->budget, 0, 1, CPF_REQ_CORR_HOP);
+      } else if (hop->index == CPF_M_ALT_INDEX) {
+        cpf_m_continue(m, data, &entry, 0);
       }
     } else {
       cpf_m_continue(m, data, &entry, 1);
@@ -2236,10 +2710,19 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     }
     if (matches >= 2) alias_mark(m, (uint32_t)cpc);
 
-    /* the block may hold no tracker entry for the line and make the demand lookup instead */
+    /* The block may hold no tracker entry for the line and make the demand lookup instead,
+       and then its chain is allowed. */
     if (track_ambiguous && live_demand && !poison) {
       if (matches > 0 || set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
-      late_hold_unsure(m, (uint32_t)cpc, matched, matches);
+      if (matches == 1 && !m->ct[found].alias && m->ct[found].conf_high > 0) {
+        const cpf_m_ct_t *e = &m->ct[found];
+        if (late_hold(m, e, 0) < 2)
+          chain_start(m, found, cpf_model_extract(data, offset & 63, e->width, e->sign),
+                      CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
+      } else {
+        late_hold_unsure(m, (uint32_t)cpc, matched, matches);
+      }
+      if (matches == 0) alt_demand_start(m, data, offset, cpc);
     }
     return;
   }
@@ -2254,6 +2737,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     /* the block may hold an entry of this set that the model replaced */
     if (set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
     late_hold_unsure(m, (uint32_t)cpc, matched, 0);
+    alt_demand_start(m, data, offset, cpc);
     return;
   }
   if (matches >= 2) {
@@ -2322,10 +2806,8 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
 void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
                     int prefetched, int requester, int poison, int source, int offset, int cpc,
                     int asid, int priv) {
-  uint64_t starts = m->model_event[CPF_EV_CHAIN_START];
-
   cpf_m_context_settle(m);
-
+  uint64_t starts = m->model_event[CPF_EV_CHAIN_START];
   m->job_unsure = 0;
   fill_beat(m, data, pline, demand, prefetched, requester, poison, source, offset, cpc, asid,
             priv);
@@ -2337,7 +2819,6 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 /* feedback and pressure */
 
 void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
-  cpf_m_context_settle(m);
   (void)level;
   requester &= 7;
   if (requester >= CPF_REQ_COUNT) return;
@@ -2351,10 +2832,7 @@ void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
     m->rise_used[requester]++;
 }
 
-void cpf_model_pressure(cpf_model_t *m, int pressure) {
-  cpf_m_context_settle(m);
-  m->pressure = pressure & 3;
-}
+void cpf_model_pressure(cpf_model_t *m, int pressure) { m->pressure = pressure & 3; }
 
 /* An entry allocated for a request accepted at edge a matches beats up to edge a + L, where
    L depends on the phase of the age timer. */

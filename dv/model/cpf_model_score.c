@@ -614,6 +614,7 @@ int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int requeste
 void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
   cpf_m_context_settle(m);
   m->cycle = cycle;
+  cpf_m_histogram_cycle(m);
   m->regs_cycle = m->regs;
   cpf_m_asid_cycle(m);
   m->stride_alloc_done = 0;
@@ -680,9 +681,7 @@ static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe);
 
 void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   cpf_m_probe_t *slot;
-
   cpf_m_context_settle(m);
-
   if (m->probe_count >= CPF_M_PROBE_FIFO) return;
   slot = &m->probe_fifo[(m->probe_head + m->probe_count) % CPF_M_PROBE_FIFO];
   slot->vpn = vpn;
@@ -1118,7 +1117,17 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     if (p->friendly_valid || now_valid) {
       int held = cpf_model_tracker_live(m, pline);
       int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
-      uint32_t masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, p->created);
+      uint64_t since = p->created;
+      uint32_t masks;
+
+      /* the queue entry may be that of an older duplicate candidate of the line */
+      for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+        const cpf_m_pred_t *other = &m->pred[i];
+        if (other->state == PRED_LIVE && other->vline == p->vline && other->asid == p->asid &&
+            other->ctx == p->ctx && other->requester == p->requester && other->created < since)
+          since = other->created;
+      }
+      masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, since);
       if (!same) m->track[slot].ambiguous = 1;
 
       /* words that qualified at some cycle before the issue may be in the block's mask */
@@ -1384,7 +1393,7 @@ int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64
       return 1;
     case CPF_EV_TREE_RECORDED:
       *low = m->trees_sure;
-      *high = m->model_event[CPF_EV_TREE_RECORDED];
+      *high = m->model_event[CPF_EV_TREE_RECORDED] + m->trees_alt;
       return 1;
     case CPF_EV_TRIGGER_BUSY:
       *low = m->busy_sure;

@@ -68,7 +68,7 @@
 #define CPF_M_VERDICT_SLIP 8
 
 /* model-side storage, larger than the hardware where the model keeps a superset */
-#define CPF_M_MODEL_TRACKER 64
+#define CPF_M_MODEL_TRACKER 256
 #define CPF_M_PRED_POOL 32768
 #define CPF_M_PRED_HASH 8192
 #define CPF_M_XLATE_RING 2048
@@ -83,6 +83,10 @@
 #define CPF_M_SHADOW_RECORDS 16384
 #define CPF_M_DEMAND_DELAY 16
 #define CPF_M_BASELINE_PENDING 16
+#define CPF_M_ALT_TREES 32
+#define CPF_M_ALT_EDGES 1024
+#define CPF_M_ALT_STEPS 512
+#define CPF_M_SP_ALT 16
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -181,6 +185,7 @@ typedef struct {
   int level_alt;
   int friendly_alt;
   uint64_t level_settled;
+  uint64_t sure_written;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -254,7 +259,27 @@ typedef struct {
   uint64_t prev_value;
   int prev_conf;
   uint64_t changed;
+  uint64_t alloc_until;
 } cpf_m_sp_t;
+
+/* an edge of a tree that the block may have recorded instead of the model's */
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  uint32_t pctag;
+  int ctx;
+  int priv;
+  int is_load;
+  int width;
+  int sign;
+  int friendly;
+  int level;
+  cpf_m_succ_t succ;
+  uint64_t written;
+} cpf_m_alt_edge_t;
+
+/* index of a continuation whose entry only an alternative tree writes */
+#define CPF_M_ALT_INDEX (-2)
 
 typedef struct {
   int index;
@@ -297,6 +322,7 @@ typedef struct {
   int predictions;
   uint64_t page;
   uint32_t cpc;
+  int alt;
 } cpf_m_origin_t;
 
 typedef struct {
@@ -501,9 +527,22 @@ struct cpf_model {
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
+  /* the counted loads of the last commit cycle, which count in the next cycle */
+  int histogram_pending;
+  uint32_t pending_cpc[2];
+  int pending_ctx[2];
+  int pending_word[2];
+  int histogram_alloc;
+  uint64_t histogram_alloc_cycle;
 
-  /* detector */
+  /* detector, and the trees that the block may have opened at triggers the model counts busy */
   cpf_m_tree_t tree;
+  cpf_m_tree_t alt_tree[CPF_M_ALT_TREES];
+  cpf_m_alt_edge_t alt_edge[CPF_M_ALT_EDGES];
+  int alt_edge_head;
+  int alt_edges;
+  int alt_steps;
+  uint64_t trees_alt;
   int fifo_level;
   int fifo_written;
   uint64_t busy_until;
@@ -514,6 +553,10 @@ struct cpf_model {
   cpf_m_ct_t ct[CPF_M_CT_MAX];
   uint64_t ct_order;
   cpf_m_sp_t sp[CPF_M_SP];
+  /* states that a source-predictor entry may have in the block: allocated by an alternative
+     tree, or allocated by the model's tree at a later edge write */
+  cpf_m_sp_t sp_alt[CPF_M_SP_ALT];
+  int sp_alt_head;
   int sp_pointer;
   cpf_m_reeval_t reeval[CPF_M_REEVAL];
   int reeval_head;
@@ -668,6 +711,7 @@ uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint6
 void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_context_settle(cpf_model_t *m);
+void cpf_m_histogram_cycle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);
