@@ -1,8 +1,8 @@
 # constrained-random top-level test, run by the directed testbench
 
 # the seeds of make test; make test TEST=random SEED=n runs one seed
-# 31 and 42 reach the drop crosses of the friendly and hop requesters that the first 16 miss
-RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 31 42
+# 31, 42 and 55 reach drop crosses of the correlation requesters that the first 16 miss
+RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 31 42 55
 RANDOM_RUNS := $(addprefix random-s,$(RANDOM_SEEDS))
 
 # The seeds of make test run shorter than a seed run alone, to keep their share of the
