@@ -559,7 +559,7 @@ The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WIN
 
 A drop is put on a correlation requester only in a window in which no baseline engine offered a candidate, and the stride, stream and spatial engines offer candidates in most cycles of the random test, so the drop crosses of requesters 4 and 5 are rare.
 At the default weights no seed from 1 to 60 (50,000 instructions each, counted from runs that kept their coverage data although the reference model refused requests) reaches ``cover_throttled_corr_hop``, ``cover_disabled_stream``, ``cover_noncanonical_corr_hop`` or ``cover_first_page_corr_hop``.
-``W_APB=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and was not made the default because it would change the run of every listed seed.
+``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither was made the default because that would change the run of every listed seed.
 
 Design review findings
 ----------------------
