@@ -123,7 +123,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - check
      - fails when
    * - unpredicted request
-     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line) and certainly held no hop continuation, or one whose level does not follow from the pressure and the requester's accuracy class
+     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line) and certainly held no hop continuation, or one whose level does not follow from the pressure and the requester's accuracy class (an L1 request of an entry queued at L2 is accepted when a hop candidate of its line could have attached to it and raised it)
    * - window and enable
      - an issued line lies outside every enabled window, or its engine was disabled, under the registers of its cycle
    * - cancel

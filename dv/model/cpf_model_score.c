@@ -1030,6 +1030,7 @@ static void accuracy_rise(cpf_model_t *m, int requester) {
 
 static int continuation_possible(const cpf_model_t *m, const cpf_m_pred_t *p, int level,
                                  int *hop);
+static int line_has_hop(const cpf_model_t *m, uint64_t vline, int ctx);
 
 /* live candidates of one line and context, of any requester */
 static int line_candidates(const cpf_model_t *m, uint64_t vline, int ctx) {
@@ -1298,6 +1299,12 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
           p->allowed = history_allows(m, p, level, NULL);
         }
         allowed = p->allowed;
+
+        /* A hop candidate of the same line that attaches to the untranslated entry raises it
+           to L1, so an entry that was queued at L2 can leave at L1. */
+        if (!allowed && level == LEVEL_L1 && !p->probation && line_has_hop(m, vline, p->ctx) &&
+            history_allows(m, p, LEVEL_L2, NULL))
+          allowed = 1;
         if (p->probation) {
           result = CPF_CHECK_PROBATION;
         } else if (pred_killed(m, p)) {

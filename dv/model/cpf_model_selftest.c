@@ -1895,6 +1895,45 @@ static void test_undone_priv(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* an untranslated entry demoted to L2 leaves at L1 when a hop candidate of its line attaches */
+static void test_attach_raise(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t base = 0x80400000ull;
+  uint64_t line = (base + 384 + 1536) >> 6;
+  uint64_t pline = (0x90777ull << 6) | (line & 63);
+  cpf_m_origin_t origin;
+  cpf_m_hop_t hop;
+  int i;
+  cpf_model_pressure(m, 3);
+  step(m);
+  for (i = 0; i < 4; i++) {
+    cpf_model_demand(m, 0x55, base + 128 * (uint64_t)i, 1);
+    step(m);
+  }
+  step(m);
+  cpf_model_probe(m, line >> 6, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90777ull);
+  EXPECT(t, "demoted stride candidate refused at L1 without a hop",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_LEVEL);
+
+  line = (base + 384 + 1664) >> 6;
+  pline = (0x90777ull << 6) | (line & 63);
+  memset(&origin, 0, sizeof(origin));
+  memset(&hop, 0, sizeof(hop));
+  origin.created = m->cycle;
+  origin.priv = 3;
+  origin.level = LEVEL_L1;
+  origin.engine = ENGINE_CORR;
+  origin.requester = CPF_REQ_CORR_DEMAND;
+  origin.root = -1;
+  origin.page = line >> 6;
+  cpf_m_predict(m, &origin, line << 6, 1, &hop);
+  EXPECT(t, "demoted stride candidate raised to L1 by an attached hop",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_PREDICTED);
+  cpf_model_destroy(m);
+}
+
 static void test_probation_guess(tally_t *t) {
   cpf_model_t *m = walk_model();
   int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
@@ -1946,6 +1985,7 @@ int main(void) {
   test_tracker_context(&tally);
   test_stride(&tally);
   test_undone_priv(&tally);
+  test_attach_raise(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);
   test_requester_ids(&tally);
