@@ -108,7 +108,7 @@ Reference model
 The reference model is written in C from the interface specification and is stepped by ``cpf_tb_refmodel`` on the port transactions of every cycle in which the block is out of reset, in the order commit, demand, fill, feedback, pressure, APB, DTLB response, DTLB probe and request.
 It predicts the candidates of every engine with the virtual line, engine, ASID and privilege that the queue would insert, applies the insertion checks in the specified order, and records each DTLB response against the predictions of its page.
 Each request accepted with cancel low must match a live prediction through a DTLB hit of its ASID.
-A cancelled request must follow a flush, context or privilege event, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance (for a line that the model did not predict, any such access in the 4,096 cycles before).
+A cancelled request must follow a flush, context or privilege event sampled at least two edges before its acceptance, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance (for a line that the model did not predict, any such access in the 4,096 cycles before).
 A reset of the block resets the model and keeps its error counts.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
@@ -123,11 +123,11 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - check
      - fails when
    * - unpredicted request
-     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line) and certainly held no hop continuation, or one whose level does not follow from the pressure and the requester's accuracy class
+     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line) and certainly held no hop continuation, or one whose level does not follow from the pressure and the requester's accuracy class (an L1 request of an entry queued at L2 is accepted when a hop candidate of its line could have attached to it and raised it)
    * - window and enable
      - an issued line lies outside every enabled window, or its engine was disabled, under the registers of its cycle
    * - cancel
-     - a cancelled transfer follows no flush, context or privilege event, and, for a correlation request, no demand access of its filter hash
+     - a cancelled transfer follows no flush, context or privilege event sampled two or more edges before it, and, for a correlation request, no demand access of its filter hash
    * - registers
      - an APB access ends with PRDATA or PSLVERR other than the register map gives
    * - counters read
@@ -135,7 +135,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_ISSUED``
      - the counter differs from the issued transfers at the port, allowing for the report delay
    * - ``EV_TLB_MISS``, ``EV_TLB_FAULT``
-     - the counter exceeds the miss or fault responses, or trails them by more than the responses that met a discard event
+     - the counter exceeds the miss or fault responses (status 3 counted as a fault), or trails them by more than the responses whose entry may have been dropped before them, by a discard event from the cycle before its probe was first presented, by the demand-line filter or by a hash in the recent-line filter in that cycle
    * - ``EV_TREE_RECORDED``
      - the counter is below the trees that the model is sure of, or above the trees that it recorded
    * - ``EV_TRIGGER_BUSY``
@@ -143,7 +143,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_LATE_HELD``
      - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
    * - ``EV_HOP_ISSUED``
-     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation
+     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation, a refused one included
    * - capacity
      - predictions that were neither issued nor explained by a check exceed 13 for each ``EV_START_FULL``, ``EV_TRACKER_FULL`` and ``EV_QUEUE_FULL`` plus 32 for each ``EV_ENGINE_FULL``
 
@@ -453,7 +453,7 @@ Random test
 
 The random test (``+TEST=random``, file ``dv/tb/cpf_tb_directed_random.svh``) runs in the directed testbench and is checked by the same port monitor, reference model and bound checkers.
 Every choice is drawn from the xorshift generator of ``dv/tb/cpf_tb_rng.svh``, seeded by ``+SEED=<n>``, so a seed always gives the same run.
-``make test`` runs the 16 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
+``make test`` runs the 19 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` (1 to 16, and 31, 42 and 55, which reach cover crosses that the first 16 miss) as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
 ``RANDOM_ARGS`` passes weights to both, ahead of ``RANDOM_LIST_ARGS``, so its plusargs win.
 
 Each seed builds two to four loop kernels at their own PCs and data regions and commits short runs of them in random order, so their loads stay hot and the tables train.
@@ -555,11 +555,15 @@ Each cover point is reached by the test named beside it.
      - ``reset_alone``
    * - flush, trap, context switch and privilege change, each with every chain context idle, with a start queued, with a context in EXEC1 and with one in EXEC2 (``cover_<event>_chain_<state>``)
      - random seeds
-   * - drop by requester (``cover_<reason>_<requester>``): ``EV_THROTTLED`` and ``EV_DISABLED`` at the arbiter for all six requesters, ``EV_CONTEXT`` and ``EV_QUEUE_FULL`` for all six, ``EV_NONCANONICAL`` and ``EV_FIRST_PAGE`` for the three correlation requesters, ``EV_PAGE_CROSS`` for the three baseline engines
+   * - drop by requester (``cover_<reason>_<requester>``): ``EV_THROTTLED`` and ``EV_DISABLED`` at the arbiter for all six requesters, ``EV_CONTEXT`` and ``EV_QUEUE_FULL`` for all six, ``EV_NONCANONICAL`` and ``EV_FIRST_PAGE`` for the three correlation requesters, ``EV_PAGE_CROSS`` for the stride engine (stream and spatial candidates never leave their trigger's page, so the engine has no page-crossing drop to count)
      - random seeds
 
 The counters carry no requester, so a drop is put on a requester only when every candidate offered to the arbiter or inserted in the queue in the four cycles before it came from that requester.
 The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
+
+A drop is put on a correlation requester only in a window in which no baseline engine offered a candidate, and the stride, stream and spatial engines offer candidates in most cycles of the random test, so the drop crosses of requesters 4 and 5 are rare.
+At the default weights no seed from 1 to 60 (50,000 instructions each, counted from runs that kept their coverage data although the reference model refused requests) reaches ``cover_throttled_corr_hop``, ``cover_disabled_stream``, ``cover_noncanonical_corr_hop`` or ``cover_first_page_corr_hop``.
+``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither was made the default because that would change the run of every listed seed.
 
 Design review findings
 ----------------------

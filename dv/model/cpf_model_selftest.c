@@ -1829,9 +1829,109 @@ static void test_stride(tally_t *t) {
   }
   EXPECT(t, "stride trained", m->stride[0].stride, 128);
   EXPECT(t, "stride confidence", m->stride[0].conf, 2);
+  /* the trigger reads the registers two cycles after its access */
+  EXPECT(t, "stride trigger waits", cpf_model_predictions(m, (base + 384 + 1536) >> 6, ENGINE_STRIDE), 0);
+  step(m);
   /* distance 12, degree 2: lines at +1536 and +1664 from the last access */
   EXPECT(t, "stride candidate k=0", cpf_model_predictions(m, (base + 384 + 1536) >> 6, ENGINE_STRIDE), 1);
   EXPECT(t, "stride candidate k=1", cpf_model_predictions(m, (base + 384 + 1664) >> 6, ENGINE_STRIDE), 1);
+
+  /* an enable written in the cycle after the access still applies to its trigger */
+  cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET & ~(1u << (1 + ENGINE_STRIDE)), 0, 0);
+  step(m);
+  cpf_model_demand(m, 0x55, base + 512, 1);
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET, 0, 0);
+  step(m);
+  EXPECT(t, "stride enable read after the access", cpf_model_predictions(m, (base + 512 + 1664) >> 6, ENGINE_STRIDE), 1);
+
+  /* and one cleared in that cycle stops it */
+  cpf_model_demand(m, 0x55, base + 640, 1);
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET & ~(1u << (1 + ENGINE_STRIDE)), 0, 0);
+  step(m);
+  EXPECT(t, "stride disable read after the access", cpf_model_predictions(m, (base + 640 + 1664) >> 6, ENGINE_STRIDE), 0);
+  cpf_model_destroy(m);
+}
+
+/* a privilege change that a later lane of the same cycle undoes discards no work */
+static void test_undone_priv(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t base = 0x80400000ull;
+  uint64_t line = (base + 384 + 1536) >> 6;
+  uint64_t pline = (0x90777ull << 6) | (line & 63);
+  int i;
+  step(m);
+  for (i = 0; i < 4; i++) {
+    cpf_model_demand(m, 0x55, base + 128 * (uint64_t)i, 1);
+    step(m);
+  }
+  step(m);
+  EXPECT(t, "stride candidate before the privilege records",
+         cpf_model_predictions(m, line, ENGINE_STRIDE), 1);
+  cpf_model_commit(m, REC_INSN, 0x1000, 0x13, 0, 0, 0, 0, 0, 0, 0);
+  cpf_model_commit(m, REC_INSN, 0x1004, 0x13, 0, 0, 0, 0, 0, 3, 0);
+  for (i = 0; i < 6; i++) step(m);
+  cpf_model_probe(m, line >> 6, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90777ull);
+  EXPECT(t, "undone privilege change keeps the candidate",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_PREDICTED);
+
+  /* a change that stands at the end of the cycle discards it */
+  cpf_model_demand(m, 0x55, base + 512, 1);
+  step(m);
+  step(m);
+  line = (base + 512 + 1664) >> 6;
+  pline = (0x90777ull << 6) | (line & 63);
+  cpf_model_commit(m, REC_INSN, 0x1000, 0x13, 0, 0, 0, 0, 0, 0, 0);
+  step(m);
+  cpf_model_commit(m, REC_INSN, 0x1004, 0x13, 0, 0, 0, 0, 0, 3, 0);
+  for (i = 0; i < 6; i++) step(m);
+  cpf_model_probe(m, line >> 6, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90777ull);
+  EXPECT(t, "standing privilege change discards the candidate",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_DISCARDED);
+  cpf_model_destroy(m);
+}
+
+/* an untranslated entry demoted to L2 leaves at L1 when a hop candidate of its line attaches */
+static void test_attach_raise(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t base = 0x80400000ull;
+  uint64_t line = (base + 384 + 1536) >> 6;
+  uint64_t pline = (0x90777ull << 6) | (line & 63);
+  cpf_m_origin_t origin;
+  cpf_m_hop_t hop;
+  int i;
+  cpf_model_pressure(m, 3);
+  step(m);
+  for (i = 0; i < 4; i++) {
+    cpf_model_demand(m, 0x55, base + 128 * (uint64_t)i, 1);
+    step(m);
+  }
+  step(m);
+  cpf_model_probe(m, line >> 6, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90777ull);
+  EXPECT(t, "demoted stride candidate refused at L1 without a hop",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_LEVEL);
+
+  line = (base + 384 + 1664) >> 6;
+  pline = (0x90777ull << 6) | (line & 63);
+  memset(&origin, 0, sizeof(origin));
+  memset(&hop, 0, sizeof(hop));
+  origin.created = m->cycle;
+  origin.priv = 3;
+  origin.level = LEVEL_L1;
+  origin.engine = ENGINE_CORR;
+  origin.requester = CPF_REQ_CORR_DEMAND;
+  origin.root = -1;
+  origin.page = line >> 6;
+  cpf_m_predict(m, &origin, line << 6, 1, &hop);
+  EXPECT(t, "demoted stride candidate raised to L1 by an attached hop",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_PREDICTED);
   cpf_model_destroy(m);
 }
 
@@ -1885,6 +1985,8 @@ int main(void) {
   test_successor_operation(&tally);
   test_tracker_context(&tally);
   test_stride(&tally);
+  test_undone_priv(&tally);
+  test_attach_raise(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);
   test_requester_ids(&tally);

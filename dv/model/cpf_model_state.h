@@ -48,7 +48,7 @@
 #define CPF_M_LATE_SETTLE 24
 #define CPF_M_FILL_STARTS 16
 #define CPF_M_RECENT_FILTER 32
-#define CPF_M_RECENT_RING 64
+#define CPF_M_RECENT_RING 1024
 #define CPF_M_MASK_LOG 16
 #define CPF_M_FILTER_HASHES 65536
 #define CPF_M_DEMANDED_SETTLE 3
@@ -86,6 +86,7 @@
 #define CPF_M_DEMAND_RING 4096
 #define CPF_M_SHADOW_RECORDS 16384
 #define CPF_M_DEMAND_DELAY 16
+#define CPF_M_BASELINE_PENDING 16
 #define CPF_M_ALT_TREES 32
 #define CPF_M_ALT_EDGES 1024
 #define CPF_M_ALT_STEPS 512
@@ -425,6 +426,16 @@ typedef struct {
   int conf;
 } cpf_m_stream_t;
 
+/* a stride or stream trigger waiting for the cycle in which it reads the registers */
+typedef struct {
+  uint64_t due;
+  uint64_t addr;
+  int64_t step;
+  int line;
+  int direction;
+  cpf_m_origin_t origin;
+} cpf_m_baseline_trigger_t;
+
 typedef struct {
   int valid;
   uint32_t tag;
@@ -461,6 +472,7 @@ typedef struct {
   uint64_t cycle;
   uint64_t mark;
   uint64_t first;
+  uint64_t first_recent;
 } cpf_m_probe_t;
 
 /* a demand access waiting to be compared with the queued correlation entries */
@@ -566,6 +578,10 @@ struct cpf_model {
   int stride_pointer;
   cpf_m_stream_t stream[CPF_M_STREAM];
   int stream_pointer;
+  cpf_m_baseline_trigger_t stride_pending[CPF_M_BASELINE_PENDING];
+  int stride_pending_count;
+  cpf_m_baseline_trigger_t stream_pending[CPF_M_BASELINE_PENDING];
+  int stream_pending_count;
   cpf_m_generation_t generation[CPF_M_SPATIAL_GEN];
   int generation_pointer;
   cpf_m_pattern_t pattern[CPF_M_SPATIAL_PATTERN];
@@ -633,6 +649,7 @@ struct cpf_model {
   int probe_head;
   int probe_count;
   uint64_t probe_load_cycle;
+  uint64_t probe_load_recent;
   int probe_accepted;
   cpf_m_xlate_t xlate[CPF_M_XLATE_RING];
   int xlate_head;
@@ -698,6 +715,7 @@ struct cpf_model {
 /* shared between the unit model and the scoreboard */
 void cpf_m_event(cpf_model_t *m, int code, int count);
 void cpf_m_epoch_cycle_end(cpf_model_t *m);
+void cpf_m_baseline_cycle_end(cpf_model_t *m);
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger);
 uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since);
