@@ -561,7 +561,7 @@ Each cover point is reached by the test named beside it.
 The counters carry no requester, so a drop is put on a requester only when every candidate offered to the arbiter or inserted in the queue in the four cycles before it came from that requester.
 The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
 
-A drop is put on a correlation requester only in a window in which no baseline engine offered a candidate, and the stride, stream and spatial engines offer candidates in most cycles of the random test, so the drop crosses of requesters 4 and 5 are rare.
+A drop is put on a correlation requester only in a window in which no other requester offered a candidate, and the stride, stream and spatial engines offer candidates in most cycles of the random test, so the drop crosses of requesters 4 and 5 are rare.
 At the default weights no seed from 1 to 60 (50,000 instructions each, counted from runs that kept their coverage data although the reference model refused requests) reaches ``cover_throttled_corr_hop``, ``cover_disabled_stream``, ``cover_noncanonical_corr_hop`` or ``cover_first_page_corr_hop``.
 ``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither was made the default because that would change the run of every listed seed.
 
