@@ -908,6 +908,10 @@ That depends on how fast the detector drains its FIFO (four records a cycle) and
 The detector must be idle again no later than ``NODE_ENTRIES`` + 8 cycles after the edge that samples the record closing the tree, plus one cycle for every four records the detector FIFO holds ahead of that record.
 A trigger sampled between the closing record and that bound either opens a tree or is counted ``EV_TRIGGER_BUSY``, and both outcomes are correct, together with the use count each one leaves.
 A testbench must therefore accept any split of a candidate's use count between the trees opened inside such intervals, which matters most at ``NODE_ENTRIES`` 8, where a tree closes after a few loop iterations and a candidate shared by two contexts can run out of uses in either of them.
+The root of a tree opened inside such an interval is free in the same way, and so is everything that the tree writes.
+A block that is busy at one trigger and idle at a later one roots its tree at the later trigger, which can belong to another candidate and give other nodes and edges, while a trigger in the window of that tree finds the detector busy.
+A slot that two loop iterations update with different fields, such as the immediate of a load whose offset changes from one iteration to the next, holds the fields of the iteration that the block recorded last.
+An entry, a slot's fields or a source-predictor entry that only some of the trees allowed inside such intervals would write may therefore be present in the block or not, and a testbench must accept the requests of each.
 
 .. list-table:: Edge contents
    :header-rows: 1
@@ -991,8 +995,10 @@ Source predictor
 ~~~~~~~~~~~~~~~~
 
 The source predictor has eight entries, each keyed by the consumer's cPC, PC tag, register and context tag, with a 64-bit prediction and a confident bit.
-An edge with a predicted operand finds its entry by full key or allocates the lowest invalid entry, otherwise the least recently allocated one.
+An edge with a predicted operand finds its entry by full key or allocates the lowest invalid entry, otherwise the least recently allocated one, in the cycle in which the detector writes the edge.
 A new entry takes the register's committed value after every lane of that cycle (zero for ``x0``) with confident clear.
+The detector writes its edges between the closing record and its idle bound (see Detection), at a pace that the ports do not show.
+The first prediction of a new entry is therefore the committed value of any cycle in that interval, and the consumers committed in that interval before the write do not train it, so a testbench must accept the chains of every such allocation cycle.
 
 Each entry is trained by the committed lanes, in lane order.
 A lane whose cPC, PC tag and context tag equal those of a valid entry matches it.
@@ -1492,6 +1498,8 @@ Flush, context and privilege
 
 A flush discards every chain start, chain, fork, candidate, queued entry and hop continuation, and aborts the tree.
 A change of context tag or privilege discards the work of the old context or privilege in the same way.
+The current context tag and privilege are those that the last valid lane of a commit cycle leaves, and work is discarded when they differ from those of the cycle before.
+Records of one cycle that change the privilege or context tag and change it back, such as a trap and its return, therefore abort the tree and discard nothing else.
 A trap aborts the tree only.
 The tables, the source predictor and the histogram survive every event, except that a reallocated context tag invalidates their entries of that tag.
 The recent-line filter holds only hashes and survives every event, a reallocated context tag included, so an entry of the new address space whose hash equals that of a line issued under the old one still hits the filter in its probe cycle until that filter entry is replaced.
@@ -1531,7 +1539,7 @@ Settle delays
    * - committed write that changes a predicted base register
      - the source-predictor entry loses confidence at edge t+2, so chains of fill beats sampled at edge t+1 or later never use the old value, while chains of earlier beats can still produce requests with it
    * - demand access that ends an epoch
-     - commit records sampled from edge t+51 are matched against the new candidates, and fill beats sampled from edge t+52 see the alias marks of the new epoch
+     - commit records sampled from edge t+51 are matched against the new candidates, and fill beats sampled from edge t+52 see the alias marks of the new epoch. A record sampled after the scan of the last sample entry and before edge t+51 may be matched against either the old or the new candidates, and both outcomes are correct
    * - committed load that aliases a candidate
      - the correlation table marks come from a queue that sends one a cycle, the earliest at edge t+4, so fill beats sampled from edge t+4 can see it
    * - APB write completed in cycle t

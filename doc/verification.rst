@@ -108,7 +108,7 @@ Reference model
 The reference model is written in C from the interface specification and is stepped by ``cpf_tb_refmodel`` on the port transactions of every cycle in which the block is out of reset, in the order commit, demand, fill, feedback, pressure, APB, DTLB response, DTLB probe and request.
 It predicts the candidates of every engine with the virtual line, engine, ASID and privilege that the queue would insert, applies the insertion checks in the specified order, and records each DTLB response against the predictions of its page.
 Each request accepted with cancel low must match a live prediction through a DTLB hit of its ASID.
-A cancelled request must follow a flush, context or privilege event, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance (for a line that the model did not predict, any such access in the 4,096 cycles before).
+A cancelled request must follow a flush, context or privilege event sampled at least two edges before its acceptance, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance (for a line that the model did not predict, any such access in the 4,096 cycles before).
 A reset of the block resets the model and keeps its error counts.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
@@ -123,11 +123,11 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - check
      - fails when
    * - unpredicted request
-     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line) and certainly held no hop continuation, or one whose level does not follow from the pressure and the requester's accuracy class
+     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line) and certainly held no hop continuation, or one whose level does not follow from the pressure and the requester's accuracy class (an L1 request of an entry queued at L2 is accepted when a hop candidate of its line could have attached to it and raised it)
    * - window and enable
      - an issued line lies outside every enabled window, or its engine was disabled, under the registers of its cycle
    * - cancel
-     - a cancelled transfer follows no flush, context or privilege event, and, for a correlation request, no demand access of its filter hash
+     - a cancelled transfer follows no flush, context or privilege event sampled two or more edges before it, and, for a correlation request, no demand access of its filter hash
    * - registers
      - an APB access ends with PRDATA or PSLVERR other than the register map gives
    * - counters read
@@ -135,7 +135,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_ISSUED``
      - the counter differs from the issued transfers at the port, allowing for the report delay
    * - ``EV_TLB_MISS``, ``EV_TLB_FAULT``
-     - the counter exceeds the miss or fault responses, or trails them by more than the responses that met a discard event
+     - the counter exceeds the miss or fault responses (status 3 counted as a fault), or trails them by more than the responses whose entry may have been dropped before them, by a discard event from the cycle before its probe was first presented, by the demand-line filter or by a hash in the recent-line filter in that cycle
    * - ``EV_TREE_RECORDED``
      - the counter is below the trees that the model is sure of, or above the trees that it recorded
    * - ``EV_TRIGGER_BUSY``
@@ -143,7 +143,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - ``EV_LATE_HELD``
      - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
    * - ``EV_HOP_ISSUED``
-     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation
+     - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation, a refused one included
    * - capacity
      - predictions that were neither issued nor explained by a check exceed 13 for each ``EV_START_FULL``, ``EV_TRACKER_FULL`` and ``EV_QUEUE_FULL`` plus 32 for each ``EV_ENGINE_FULL``
 
@@ -215,7 +215,13 @@ Where a directed test pins the timing so that the model predicts the exact value
 * It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. No directed test pins this yet. The sampling rule is exact in the specification, so a test whose chains the model predicts exactly could pin it, and none has been written.
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. No directed test pins this yet. A test that keeps its demand accesses past the match window of each shadow candidate could, and none has been written.
 * After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the three `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. No test pins a friendly trigger, and none has been written.
-* A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. The tests named in the item above record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
+* A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes, a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
+* It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. No directed test pins the allocation cycle.
+* A chain also runs at the other level when such a tree wrote its entry's key at that level after the last tree that both record, and its candidates are allowed at either level.
+* It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and the loads of a friendly producer whose flag changes at the selection are kept apart in the offset histogram, so that a friendly trigger may take the words that qualify with them added or removed.
+* It applies an alias mark when the aliasing load commits, but the block's table takes the marks one a cycle from four cycles after the load, so a lookup of a marked entry within twelve cycles of the mark may still start chains, which are allowed. A new entry written within the settle window after a mark of its cPC may hold the mark or not, and its chains are allowed.
+* A friendly trigger may take any word that qualified from the oldest live duplicate candidate of its line to its issue, because the queue keeps the first of the duplicates. A baseline request whose line a hop candidate also reached keeps its friendly trigger possible beside the continuation, because the hop attaches only while the entry is untranslated. A beat that hits a tracker entry that the block may not hold also runs its demand chain, as an allowed one.
+* A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. `trigger_busy`, `tree_close_edges` and the `pinned_` tests record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. No test pins a hop whose hash matches, and none has been written.
@@ -447,7 +453,7 @@ Random test
 
 The random test (``+TEST=random``, file ``dv/tb/cpf_tb_directed_random.svh``) runs in the directed testbench and is checked by the same port monitor, reference model and bound checkers.
 Every choice is drawn from the xorshift generator of ``dv/tb/cpf_tb_rng.svh``, seeded by ``+SEED=<n>``, so a seed always gives the same run.
-``make test`` runs the 16 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
+``make test`` runs the 19 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` (1 to 16, and 31, 42 and 55, which reach cover crosses that the first 16 miss) as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
 ``RANDOM_ARGS`` passes weights to both, ahead of ``RANDOM_LIST_ARGS``, so its plusargs win.
 
 Each seed builds two to four loop kernels at their own PCs and data regions and commits short runs of them in random order, so their loads stay hot and the tables train.
@@ -549,11 +555,15 @@ Each cover point is reached by the test named beside it.
      - ``reset_alone``
    * - flush, trap, context switch and privilege change, each with every chain context idle, with a start queued, with a context in EXEC1 and with one in EXEC2 (``cover_<event>_chain_<state>``)
      - random seeds
-   * - drop by requester (``cover_<reason>_<requester>``): ``EV_THROTTLED`` and ``EV_DISABLED`` at the arbiter for all six requesters, ``EV_CONTEXT`` and ``EV_QUEUE_FULL`` for all six, ``EV_NONCANONICAL`` and ``EV_FIRST_PAGE`` for the three correlation requesters, ``EV_PAGE_CROSS`` for the three baseline engines
+   * - drop by requester (``cover_<reason>_<requester>``): ``EV_THROTTLED`` and ``EV_DISABLED`` at the arbiter for all six requesters, ``EV_CONTEXT`` and ``EV_QUEUE_FULL`` for all six, ``EV_NONCANONICAL`` and ``EV_FIRST_PAGE`` for the three correlation requesters, ``EV_PAGE_CROSS`` for the stride engine (stream and spatial candidates never leave their trigger's page, so the engine has no page-crossing drop to count)
      - random seeds
 
 The counters carry no requester, so a drop is put on a requester only when every candidate offered to the arbiter or inserted in the queue in the four cycles before it came from that requester.
 The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
+
+A drop is put on a correlation requester only in a window in which no other requester offered a candidate, and the stride, stream and spatial engines offer candidates in most cycles of the random test, so the drop crosses of requesters 4 and 5 are rare.
+At the default weights no seed from 1 to 60 (50,000 instructions each, counted from runs that kept their coverage data although the reference model refused requests) reaches ``cover_throttled_corr_hop``, ``cover_disabled_stream``, ``cover_noncanonical_corr_hop`` or ``cover_first_page_corr_hop``.
+``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither was made the default because that would change the run of every listed seed.
 
 Design review findings
 ----------------------

@@ -273,6 +273,17 @@ static uint64_t last_discard(const cpf_model_t *m) {
   return m->discard[(m->discard_head + CPF_M_DISCARD_RING - 1) % CPF_M_DISCARD_RING];
 }
 
+/* latest discard event that can cancel a request accepted at this edge, sampled two edges or
+   more before it */
+static uint64_t cancelling_discard(const cpf_model_t *m) {
+  int i;
+  for (i = 1; i <= m->discard_count; i++) {
+    uint64_t t = m->discard[(m->discard_head + CPF_M_DISCARD_RING - i) % CPF_M_DISCARD_RING];
+    if (t + 2 <= m->cycle) return t;
+  }
+  return NEVER;
+}
+
 /* issued-line memory, a direct-mapped cache that only serves explanations */
 
 static void issue_record(cpf_m_issue_t *table, uint64_t key, uint64_t cycle, uint64_t pline) {
@@ -601,7 +612,9 @@ int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int requeste
 /* cycle bookkeeping */
 
 void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
+  cpf_m_context_settle(m);
   m->cycle = cycle;
+  cpf_m_histogram_cycle(m);
   m->regs_cycle = m->regs;
   cpf_m_asid_cycle(m);
   m->stride_alloc_done = 0;
@@ -627,7 +640,10 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
   uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
   int r;
 
+  cpf_m_context_settle(m);
+
   cpf_m_epoch_cycle_end(m);
+  cpf_m_baseline_cycle_end(m);
 
   /* A shadow rise needs the 16th insert, which one insert in 16 candidates gives at the 241st,
      and enough uses. The uses are summed over every window of the LOW stay. */
@@ -638,7 +654,10 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
                           m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high));
 
   /* a probe presented after this edge is first presented in this cycle */
-  if (!probe_valid || m->probe_accepted) m->probe_load_cycle = m->cycle;
+  if (!probe_valid || m->probe_accepted) {
+    m->probe_load_cycle = m->cycle;
+    m->probe_load_recent = m->recent_count;
+  }
   m->probe_accepted = 0;
 
   /* the match window only runs while the queue side is idle */
@@ -662,6 +681,7 @@ static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe);
 
 void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   cpf_m_probe_t *slot;
+  cpf_m_context_settle(m);
   if (m->probe_count >= CPF_M_PROBE_FIFO) return;
   slot = &m->probe_fifo[(m->probe_head + m->probe_count) % CPF_M_PROBE_FIFO];
   slot->vpn = vpn;
@@ -670,6 +690,7 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   slot->cycle = m->cycle;
   slot->mark = m->demand_count;
   slot->first = m->probe_load_cycle;
+  slot->first_recent = m->probe_load_recent;
   m->probe_count++;
   m->probe_accepted = 1;
   late_probe(m, slot);
@@ -706,6 +727,20 @@ static int recent_hash_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
   uint64_t depth = CPF_M_RECENT_FILTER + CPF_M_PROBE_FIFO;
   uint64_t seq = m->recent_count > depth ? m->recent_count - depth : 0;
   for (; seq < m->recent_count; seq++) {
+    int slot = (int)(seq % CPF_M_RECENT_RING);
+    if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
+      return 1;
+  }
+  return 0;
+}
+
+/* the recent-line filter could hold the candidate's hash in the first cycle of a probe, which
+   saw the issues counted up to end */
+static int recent_hash_at_probe(const cpf_model_t *m, const cpf_m_pred_t *p, uint64_t end) {
+  uint32_t hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  uint64_t seq = end > CPF_M_RECENT_FILTER ? end - CPF_M_RECENT_FILTER : 0;
+  if (m->recent_count - seq > CPF_M_RECENT_RING) return 1;
+  for (; seq < end; seq++) {
     int slot = (int)(seq % CPF_M_RECENT_RING);
     if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
       return 1;
@@ -824,16 +859,23 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   int oldest = -1;
   int owners = 0;
   int filtered = 0;
-  uint64_t recent = last_discard(m);
+  uint64_t recent;
+
+  cpf_m_context_settle(m);
+  recent = last_discard(m);
 
   if (m->probe_count == 0) return;
+  /* the undefined status 3 is a fault */
+  if (status != TLB_HIT && status != TLB_MISS) status = TLB_FAULT;
   probe = m->probe_fifo[m->probe_head];
   m->probe_head = (m->probe_head + 1) % CPF_M_PROBE_FIFO;
   m->probe_count--;
 
   if (status == TLB_MISS) m->tlb_response_miss++;
   if (status == TLB_FAULT) m->tlb_response_fault++;
-  if (recent != NEVER && recent + 16 >= m->cycle) filtered = 1;
+  /* an entry dropped by a discard from the cycle before its probe was chosen until this
+     response leaves the response uncounted */
+  if (recent != NEVER && recent + 2 >= probe.first) filtered = 1;
 
   index = m->xlate_head;
   m->xlate_head = (m->xlate_head + 1) % CPF_M_XLATE_RING;
@@ -875,6 +917,8 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
         m->translated_valid[hash] = 1;
       }
       if (!p->probation && is_corr(p->requester) && demand_filter_possible(m, p)) filtered = 1;
+      /* an entry that the recent-line filter drops in its probe cycle discards its response */
+      if (!p->probation && recent_hash_at_probe(m, p, probe.first_recent)) filtered = 1;
       /* Any probation candidate of the page can be the one the block answered, also when the
          model gives the response to an older candidate or to the confident twin of the same
          chain, so its restore stays possible. */
@@ -986,6 +1030,7 @@ static void accuracy_rise(cpf_model_t *m, int requester) {
 
 static int continuation_possible(const cpf_model_t *m, const cpf_m_pred_t *p, int level,
                                  int *hop);
+static int line_has_hop(const cpf_model_t *m, uint64_t vline, int ctx);
 
 /* live candidates of one line and context, of any requester */
 static int line_candidates(const cpf_model_t *m, uint64_t vline, int ctx) {
@@ -1037,11 +1082,18 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     int slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
 
-    /* the hop may have reached the line only after the friendly trigger was recorded */
-    if (attached && p->friendly_valid) {
-      m->track[slot].alt = p->friendly;
-      m->track[slot].alt_valid = 1;
-      m->track[slot].ambiguous = 1;
+    /* The hop may have reached the line only after the entry was translated, and then the
+       entry kept its friendly trigger, with any word that qualified from the candidate on. */
+    if (attached && p->engine != ENGINE_CORR) {
+      cpf_m_hop_t friendly = p->friendly;
+      int valid = p->friendly_valid;
+      if (!valid) valid = cpf_m_friendly_capture(m, p->cpc, p->ctx, p->priv, &friendly);
+      if (valid) {
+        friendly.mask |= cpf_m_friendly_masks(m, p->cpc, p->ctx, p->created);
+        m->track[slot].alt = friendly;
+        m->track[slot].alt_valid = 1;
+        m->track[slot].ambiguous = 1;
+      }
     }
 
     /* The ports do not show which of the duplicate hop candidates of a line reached the
@@ -1073,7 +1125,17 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     if (p->friendly_valid || now_valid) {
       int held = cpf_model_tracker_live(m, pline);
       int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
-      uint32_t masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, p->created);
+      uint64_t since = p->created;
+      uint32_t masks;
+
+      /* the queue entry may be that of an older duplicate candidate of the line */
+      for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+        const cpf_m_pred_t *other = &m->pred[i];
+        if (other->state == PRED_LIVE && other->vline == p->vline && other->asid == p->asid &&
+            other->ctx == p->ctx && other->requester == p->requester && other->created < since)
+          since = other->created;
+      }
+      masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, since);
       if (!same) m->track[slot].ambiguous = 1;
 
       /* words that qualified at some cycle before the issue may be in the block's mask */
@@ -1189,6 +1251,8 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   uint64_t previous = NEVER;
   uint64_t known_vline = NEVER;
 
+  cpf_m_context_settle(m);
+
   asid &= 0xFFFF;
   requester &= 7;
   level &= 1;
@@ -1196,13 +1260,13 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   m->request_calls++;
 
   if (cancel) {
-    uint64_t t = m->discard_count > 0 ? last_discard(m) : NEVER;
+    uint64_t t = cancelling_discard(m);
     int demanded = requester < CPF_REQ_COUNT && is_corr(requester)
                        ? cancel_demanded(m, ppn, line, level, requester, asid)
                        : 0;
     m->cancelled++;
     if (demanded) m->cancelled_demanded++;
-    if (!demanded && (t == NEVER || t >= m->cycle)) return CPF_CHECK_CANCEL;
+    if (!demanded && t == NEVER) return CPF_CHECK_CANCEL;
     if (requester < CPF_REQ_COUNT && is_corr(requester) && demanded != 2) cpf_m_corr_drop(m, 0);
     return CPF_CHECK_PREDICTED;
   }
@@ -1242,6 +1306,12 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
           p->allowed = history_allows(m, p, level, NULL);
         }
         allowed = p->allowed;
+
+        /* A hop candidate of the same line that attaches to the untranslated entry raises it
+           to L1, so an entry that was queued at L2 can leave at L1. */
+        if (!allowed && level == LEVEL_L1 && !p->probation && line_has_hop(m, vline, p->ctx) &&
+            history_allows(m, p, LEVEL_L2, NULL))
+          allowed = 1;
         if (p->probation) {
           result = CPF_CHECK_PROBATION;
         } else if (pred_killed(m, p)) {
@@ -1281,6 +1351,11 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   }
   issue_record(m->issue_pline, pline, m->cycle, pline);
   if (result != CPF_CHECK_PREDICTED) m->unpredicted++;
+
+  /* a refused correlation request at L1 may carry a continuation, and is counted once as refused */
+  if (result != CPF_CHECK_PREDICTED && requester < CPF_REQ_COUNT && is_corr(requester) &&
+      level == LEVEL_L1)
+    m->hop_possible++;
 
   /* name a prediction that left the match window unmatched, the usual cause */
   if (result == CPF_CHECK_NO_PREDICTION && known_vline != NEVER) {
@@ -1332,7 +1407,7 @@ int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64
       return 1;
     case CPF_EV_TREE_RECORDED:
       *low = m->trees_sure;
-      *high = m->model_event[CPF_EV_TREE_RECORDED];
+      *high = m->model_event[CPF_EV_TREE_RECORDED] + m->trees_alt;
       return 1;
     case CPF_EV_TRIGGER_BUSY:
       *low = m->busy_sure;

@@ -48,12 +48,16 @@
 #define CPF_M_LATE_SETTLE 24
 #define CPF_M_FILL_STARTS 16
 #define CPF_M_RECENT_FILTER 32
-#define CPF_M_RECENT_RING 64
+#define CPF_M_RECENT_RING 1024
 #define CPF_M_MASK_LOG 16
 #define CPF_M_FILTER_HASHES 65536
 #define CPF_M_DEMANDED_SETTLE 3
 #define CPF_M_ABORT_SETTLE 4
 #define CPF_M_USE_SETTLE 2
+#define CPF_M_CAND_SETTLE 51
+/* an alias mark reaches the table four cycles after its load at the earliest, one a cycle,
+   lowest candidate slot first */
+#define CPF_M_ALIAS_SETTLE (4 + CPF_M_CAND)
 
 /* checking windows of the transaction model */
 #define CPF_M_MATCH_WINDOW 128
@@ -68,7 +72,7 @@
 #define CPF_M_VERDICT_SLIP 8
 
 /* model-side storage, larger than the hardware where the model keeps a superset */
-#define CPF_M_MODEL_TRACKER 64
+#define CPF_M_MODEL_TRACKER 256
 #define CPF_M_PRED_POOL 32768
 #define CPF_M_PRED_HASH 8192
 #define CPF_M_XLATE_RING 2048
@@ -82,6 +86,11 @@
 #define CPF_M_DEMAND_RING 4096
 #define CPF_M_SHADOW_RECORDS 16384
 #define CPF_M_DEMAND_DELAY 16
+#define CPF_M_BASELINE_PENDING 16
+#define CPF_M_ALT_TREES 32
+#define CPF_M_ALT_EDGES 1024
+#define CPF_M_ALT_STEPS 512
+#define CPF_M_SP_ALT 16
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -180,6 +189,7 @@ typedef struct {
   int level_alt;
   int friendly_alt;
   uint64_t level_settled;
+  uint64_t sure_written;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -239,6 +249,7 @@ typedef struct {
   int friendly;
   int level;
   int uncertain;
+  int old_cands;
   cpf_m_node_t node[CPF_M_NODE_MAX];
 } cpf_m_tree_t;
 
@@ -253,7 +264,27 @@ typedef struct {
   uint64_t prev_value;
   int prev_conf;
   uint64_t changed;
+  uint64_t alloc_until;
 } cpf_m_sp_t;
+
+/* an edge of a tree that the block may have recorded instead of the model's */
+typedef struct {
+  int valid;
+  uint32_t cpc;
+  uint32_t pctag;
+  int ctx;
+  int priv;
+  int is_load;
+  int width;
+  int sign;
+  int friendly;
+  int level;
+  cpf_m_succ_t succ;
+  uint64_t written;
+} cpf_m_alt_edge_t;
+
+/* index of a continuation whose entry only an alternative tree writes */
+#define CPF_M_ALT_INDEX (-2)
 
 typedef struct {
   int index;
@@ -273,6 +304,10 @@ typedef struct {
   uint32_t cpc;
   int ctx;
   uint32_t count[8];
+  /* loads counted near a candidate-table change that the block may not have counted, and
+     loads that it may have counted while the model did not */
+  uint32_t unsure_counted[8];
+  uint32_t unsure_missed[8];
   uint32_t mask_log[CPF_M_MASK_LOG];
   uint64_t mask_cycle[CPF_M_MASK_LOG];
   int mask_changes;
@@ -296,6 +331,7 @@ typedef struct {
   int predictions;
   uint64_t page;
   uint32_t cpc;
+  int alt;
 } cpf_m_origin_t;
 
 typedef struct {
@@ -390,6 +426,16 @@ typedef struct {
   int conf;
 } cpf_m_stream_t;
 
+/* a stride or stream trigger waiting for the cycle in which it reads the registers */
+typedef struct {
+  uint64_t due;
+  uint64_t addr;
+  int64_t step;
+  int line;
+  int direction;
+  cpf_m_origin_t origin;
+} cpf_m_baseline_trigger_t;
+
 typedef struct {
   int valid;
   uint32_t tag;
@@ -426,6 +472,7 @@ typedef struct {
   uint64_t cycle;
   uint64_t mark;
   uint64_t first;
+  uint64_t first_recent;
 } cpf_m_probe_t;
 
 /* a demand access waiting to be compared with the queued correlation entries */
@@ -466,6 +513,8 @@ struct cpf_model {
   uint64_t asid_age[CPF_M_ASID_MAP];
   uint64_t asid_clock;
   int asid_start_ctx;
+  int start_priv;
+  int context_pending;
   int asid_allocated;
   int asid_switched;
   int asid_hits;
@@ -484,12 +533,27 @@ struct cpf_model {
   uint64_t scan_start;
   cpf_m_sample_t judged[CPF_M_SAMPLE];
   uint8_t alias_epoch[1024];
+  uint64_t alias_sent[1024];
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
+  /* the counted loads of the last commit cycle, which count in the next cycle */
+  int histogram_pending;
+  uint32_t pending_cpc[2];
+  int pending_ctx[2];
+  int pending_word[2];
+  int pending_unsure[2];
+  int histogram_alloc;
+  uint64_t histogram_alloc_cycle;
 
-  /* detector */
+  /* detector, and the trees that the block may have opened at triggers the model counts busy */
   cpf_m_tree_t tree;
+  cpf_m_tree_t alt_tree[CPF_M_ALT_TREES];
+  cpf_m_alt_edge_t alt_edge[CPF_M_ALT_EDGES];
+  int alt_edge_head;
+  int alt_edges;
+  int alt_steps;
+  uint64_t trees_alt;
   int fifo_level;
   int fifo_written;
   uint64_t busy_until;
@@ -500,6 +564,10 @@ struct cpf_model {
   cpf_m_ct_t ct[CPF_M_CT_MAX];
   uint64_t ct_order;
   cpf_m_sp_t sp[CPF_M_SP];
+  /* states that a source-predictor entry may have in the block: allocated by an alternative
+     tree, or allocated by the model's tree at a later edge write */
+  cpf_m_sp_t sp_alt[CPF_M_SP_ALT];
+  int sp_alt_head;
   int sp_pointer;
   cpf_m_reeval_t reeval[CPF_M_REEVAL];
   int reeval_head;
@@ -510,6 +578,10 @@ struct cpf_model {
   int stride_pointer;
   cpf_m_stream_t stream[CPF_M_STREAM];
   int stream_pointer;
+  cpf_m_baseline_trigger_t stride_pending[CPF_M_BASELINE_PENDING];
+  int stride_pending_count;
+  cpf_m_baseline_trigger_t stream_pending[CPF_M_BASELINE_PENDING];
+  int stream_pending_count;
   cpf_m_generation_t generation[CPF_M_SPATIAL_GEN];
   int generation_pointer;
   cpf_m_pattern_t pattern[CPF_M_SPATIAL_PATTERN];
@@ -577,6 +649,7 @@ struct cpf_model {
   int probe_head;
   int probe_count;
   uint64_t probe_load_cycle;
+  uint64_t probe_load_recent;
   int probe_accepted;
   cpf_m_xlate_t xlate[CPF_M_XLATE_RING];
   int xlate_head;
@@ -642,11 +715,14 @@ struct cpf_model {
 /* shared between the unit model and the scoreboard */
 void cpf_m_event(cpf_model_t *m, int code, int count);
 void cpf_m_epoch_cycle_end(cpf_model_t *m);
+void cpf_m_baseline_cycle_end(cpf_model_t *m);
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger);
 uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since);
 void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
+void cpf_m_context_settle(cpf_model_t *m);
+void cpf_m_histogram_cycle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);
