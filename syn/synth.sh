@@ -11,6 +11,9 @@ cat > "$work/config.mk" <<CONFIG
 export CPF_ROOT = $root
 include $root/syn/config.mk
 export SYNTH_HIERARCHICAL = 1
+# the spatial engine holds little logic outside its table and replay, so the size threshold
+# would dissolve it into the top level, and its layout needs its own boundary
+export SYNTH_KEEP_MODULES = cpf_spatial\$\$cpf_top.u_spatial
 CONFIG
 
 cd "$work"
