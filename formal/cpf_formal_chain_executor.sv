@@ -186,6 +186,8 @@ module cpf_formal_chain_executor
         exec1_copy_a :
         assert (u_executor.g_context[index].u_context.exec1_copy_q ==
                 (state[index] == STATE_EXEC1));
+        read_idle_a :
+        assert (u_executor.g_context[index].u_context.read_idle_q == (state[index] == STATE_IDLE));
       end
     end
   end

@@ -214,9 +214,7 @@ module cpf_chain_executor
   // the chosen successor instead
   assign intake_direct_s3 = !fork_any_s3 && !queue_valid_s3 &&
       extractor_executor_start_s2.slot_valid;
-  assign intake_second_s3 = extractor_executor_start_s2.slot[1].valid &&
-      (!extractor_executor_start_s2.slot[0].valid ||
-       (extractor_executor_start_s2.slot[1].count > extractor_executor_start_s2.slot[0].count));
+  assign intake_second_s3 = extractor_executor_start_s2.second;
   assign intake_cpc_s3 = extractor_executor_start_s2.slot[intake_second_s3].succ.cpc;
   assign intake_pctag_s3 = extractor_executor_start_s2.slot[intake_second_s3].succ.pctag;
 

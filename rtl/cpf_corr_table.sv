@@ -43,11 +43,14 @@ module cpf_corr_table
     logic [PRIV_W-1:0] priv;
   } key_store_t;
 
-  // fields read by a chain lookup
+  // fields read by a chain lookup, with the continuing successor picked before the read
   typedef struct packed {
     logic is_load;
     cpf_ct_slot_t [SLOTS-1:0] slot;
     cpf_ct_shape_t [SLOTS-1:0] shape;
+    logic second;
+    cpf_ct_succ_t chosen;
+    cpf_ct_shape_t chosen_shape;
   } chain_read_t;
 
   // fields read by the friendly lookup
@@ -70,6 +73,7 @@ module cpf_corr_table
 
   cpf_ct_key_t [CT_ENTRIES-1:0] table_key;
   cpf_ct_shape_t [CT_ENTRIES-1:0][SLOTS-1:0] table_shape;
+  logic [CT_ENTRIES-1:0] table_second;
   logic [CT_ENTRIES-1:0] entry_due_s1;
   logic [CT_ENTRIES-1:0] entry_due_after_s1;
   logic [CT_ENTRIES-1:0] entry_late_full;
@@ -130,6 +134,7 @@ module cpf_corr_table
       table_key[i].ctx = entry_key_q[i].ctx;
       table_key[i].priv = entry_key_q[i].priv;
       table_shape[i] = slots_shape(entry_slot_q[i]);
+      table_second[i] = slots_second(entry_slot_q[i]);
 
       entry_due_s1[i] = entry_probation_q[i] >= regs_all_cfg.probation_period;
       entry_due_after_s1[i] = {1'b0, entry_probation_q[i]} + (PROBATION_W + 1)'(1) >=
@@ -139,6 +144,9 @@ module cpf_corr_table
       chain_view[i].is_load = entry_producer_q[i].is_load;
       chain_view[i].slot = entry_slot_q[i];
       chain_view[i].shape = table_shape[i];
+      chain_view[i].second = table_second[i];
+      chain_view[i].chosen = entry_slot_q[i][table_second[i]].succ;
+      chain_view[i].chosen_shape = table_shape[i][table_second[i]];
 
       friendly_live[i] = entry_valid_q[i] & entry_producer_q[i].is_load &
           entry_producer_q[i].friendly;
@@ -177,6 +185,7 @@ module cpf_corr_table
       .table_late_full(entry_late_full),
       .table_slot(entry_slot_q),
       .table_shape(table_shape),
+      .table_second(table_second),
       .fill_counted_s1(fill_counted_s1),
       .fill_alias_mark_s1(fill_alias_mark_s1),
       .fill_late_held_s1(fill_late_held_s1)
@@ -207,7 +216,7 @@ module cpf_corr_table
         .lookup_payload(chain_read_s3[port])
     );
 
-    // the executor reads the slots and the load flag only
+    // the executor reads the slots, the chosen successor and the load flag only
     always_comb begin
       table_executor_result_s3[port] = '0;
       table_executor_result_s3[port].hit = chain_hit;
@@ -217,6 +226,9 @@ module cpf_corr_table
       table_executor_result_s3[port].entry.producer.is_load = chain_read_s3[port].is_load;
       table_executor_result_s3[port].entry.slot =
           slots_unpack(chain_read_s3[port].slot, chain_read_s3[port].shape);
+      table_executor_result_s3[port].choice.second = chain_read_s3[port].second;
+      table_executor_result_s3[port].choice.succ =
+          succ_unpack(chain_read_s3[port].chosen, chain_read_s3[port].chosen_shape);
     end
   end
 

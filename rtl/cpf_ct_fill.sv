@@ -21,6 +21,7 @@ module cpf_ct_fill
     input logic [CT_ENTRIES-1:0] table_late_full,
     input cpf_ct_slot_t [CT_ENTRIES-1:0][SLOTS-1:0] table_slot,
     input cpf_ct_shape_t [CT_ENTRIES-1:0][SLOTS-1:0] table_shape,
+    input logic [CT_ENTRIES-1:0] table_second,
     output logic [FILL_PORTS-1:0][CT_ENTRIES-1:0] fill_counted_s1,
     output logic [CT_ENTRIES-1:0] fill_alias_mark_s1,
     output logic fill_late_held_s1
@@ -40,10 +41,13 @@ module cpf_ct_fill
     cpf_level_e level;
     cpf_ct_slot_t [SLOTS-1:0] slot;
     cpf_ct_shape_t [SLOTS-1:0] shape;
+    logic second;
   } demand_read_t;
 
-  // fields read by the tracker lookup
+  // fields read by the tracker lookup, with what the demand lookup compares
   typedef struct packed {
+    logic demand_live;
+    cpf_ct_key_t key;
     logic alias_mark;
     logic [CONF_W-1:0] conf;
     logic due;
@@ -51,6 +55,7 @@ module cpf_ct_fill
     cpf_level_e level;
     cpf_ct_slot_t [SLOTS-1:0] slot;
     cpf_ct_shape_t [SLOTS-1:0] shape;
+    logic second;
   } track_read_t;
 
   logic [CT_ENTRIES-1:0] demand_live;
@@ -68,6 +73,7 @@ module cpf_ct_fill
   logic [FILL_PORTS-1:0] fill_zero_s1;
   logic [FILL_PORTS-1:0] fill_turn_s1;
   logic fill_same_entry_s1;
+  logic track_holds_demand_s1;
 
   logic late_candidate_s1;
   logic late_hold_s1;
@@ -87,6 +93,9 @@ module cpf_ct_fill
       demand_view[i].level = table_producer[i].level;
       demand_view[i].slot = table_slot[i];
       demand_view[i].shape = table_shape[i];
+      demand_view[i].second = table_second[i];
+      track_view[i].demand_live = demand_live[i];
+      track_view[i].key = table_key[i];
       track_view[i].alias_mark = table_alias[i];
       track_view[i].conf = table_conf[i];
       track_view[i].due = table_due[i];
@@ -94,6 +103,7 @@ module cpf_ct_fill
       track_view[i].level = table_producer[i].level;
       track_view[i].slot = table_slot[i];
       track_view[i].shape = table_shape[i];
+      track_view[i].second = table_second[i];
     end
   end
 
@@ -149,7 +159,13 @@ module cpf_ct_fill
       fill_zero_s1[port] = fill_hit_s1[port] & (fill_conf_s1[port] == '0);
       fill_counted_s1[port] = fill_select_s1[port] & {CT_ENTRIES{fill_hit_s1[port]}};
     end
-    fill_same_entry_s1 = fill_zero_s1[0] & (|(fill_select_s1[0] & fill_select_s1[1]));
+    // a demand hit is the only entry that matches its key, so the entry that port 1 reads is the
+    // same one when it matches too, which keeps the demand select off port 1's result
+    track_holds_demand_s1 = extractor_table_lookup_valid_s1[0] & track_read_s1.demand_live &
+        (track_read_s1.key.cpc == extractor_table_lookup_s1[0].key.cpc) &
+        (track_read_s1.key.ctx == extractor_table_lookup_s1[0].key.ctx) &
+        (track_read_s1.key.priv == extractor_table_lookup_s1[0].key.priv);
+    fill_same_entry_s1 = fill_zero_s1[0] & track_holds_demand_s1;
     fill_turn_s1[0] = fill_zero_s1[0] & demand_read_s1.due;
     if (fill_same_entry_s1) begin
       fill_turn_s1[1] = fill_zero_s1[1] & (track_read_s1.due ?
@@ -197,6 +213,7 @@ module cpf_ct_fill
     table_extractor_result_s1[0].entry.conf = demand_read_s1.conf;
     table_extractor_result_s1[0].entry.slot =
         slots_unpack(demand_read_s1.slot, demand_read_s1.shape);
+    table_extractor_result_s1[0].second = demand_read_s1.second;
 
     table_extractor_result_s1[1].hit = fill_hit_s1[1];
     table_extractor_result_s1[1].probation = fill_turn_s1[1];
@@ -207,6 +224,7 @@ module cpf_ct_fill
     table_extractor_result_s1[1].entry.alias_mark = track_read_s1.alias_mark;
     table_extractor_result_s1[1].entry.conf = track_read_s1.conf;
     table_extractor_result_s1[1].entry.slot = slots_unpack(track_read_s1.slot, track_read_s1.shape);
+    table_extractor_result_s1[1].second = track_read_s1.second;
   end
 
   logic unused_inputs;

@@ -58,13 +58,15 @@ module cpf_ct_lookup
     assign by_index = BY_INDEX && lookup_request.by_index;
 
     // key compare, with the ways folded across sets since only one set can match
+    // the valid is applied after the fold, because a requester's valid can come later than its
+    // key, and the way select of the read does not need it
     always_comb begin
       for (int i = 0; i < CT_ENTRIES; i++) begin
         key_match[i] = table_live[i] & key_equal(table_key[i], lookup_request.key);
       end
       way_match = '0;
       for (int i = 0; i < CT_ENTRIES; i++) begin
-        way_match[i%CT_WAYS] = way_match[i%CT_WAYS] | (lookup_valid & key_match[i]);
+        way_match[i%CT_WAYS] = way_match[i%CT_WAYS] | key_match[i];
       end
     end
 
@@ -90,8 +92,8 @@ module cpf_ct_lookup
         lookup_select = index_select;
       end else begin
         lookup_index[IDX_W-1:0] = {lookup_request.key.cpc[SET_W-1:0], way_index};
-        lookup_hit = way_count == (WAY_W + 1)'(1);
-        lookup_multiple = way_count > (WAY_W + 1)'(1);
+        lookup_hit = lookup_valid & (way_count == (WAY_W + 1)'(1));
+        lookup_multiple = lookup_valid & (way_count > (WAY_W + 1)'(1));
         for (int i = 0; i < CT_ENTRIES; i++) begin
           lookup_select[i] = lookup_match[i] & way_first[i%CT_WAYS];
         end

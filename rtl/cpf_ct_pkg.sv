@@ -62,32 +62,43 @@ package cpf_ct_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // target reads as 0, and the fields the other shape would carry read as 0
+  function automatic cpf_succ_t succ_unpack(input cpf_ct_succ_t succ, input cpf_ct_shape_t shape);
+    cpf_succ_t result;
+    result = '0;
+    result.cpc = succ.cpc;
+    result.pctag = succ.pctag;
+    result.op = succ.op;
+    if (shape.load) begin
+      result.width = cpf_width_e'(succ.form[1:0]);
+      result.sign = succ.form[2];
+      result.operand = OPERAND_IMM;
+    end else begin
+      result.word_form = succ.form[3];
+      result.operand = cpf_operand_e'(succ.form[2:1]);
+      result.chain_second = succ.form[0];
+    end
+    if (shape.predicted) begin
+      result.sp_idx = succ.imm[SP_IDX_W-1:0];
+    end else begin
+      result.imm = succ.imm;
+    end
+    return result;
+  endfunction
+
   function automatic cpf_slot_t [SLOTS-1:0] slots_unpack(input cpf_ct_slot_t [SLOTS-1:0] slot,
                                                          input cpf_ct_shape_t [SLOTS-1:0] shape);
     cpf_slot_t [SLOTS-1:0] result;
-    result = '0;
     for (int k = 0; k < SLOTS; k++) begin
       result[k].valid = slot[k].valid;
       result[k].count = slot[k].count;
-      result[k].succ.cpc = slot[k].succ.cpc;
-      result[k].succ.pctag = slot[k].succ.pctag;
-      result[k].succ.op = slot[k].succ.op;
-      if (shape[k].load) begin
-        result[k].succ.width = cpf_width_e'(slot[k].succ.form[1:0]);
-        result[k].succ.sign = slot[k].succ.form[2];
-        result[k].succ.operand = OPERAND_IMM;
-      end else begin
-        result[k].succ.word_form = slot[k].succ.form[3];
-        result[k].succ.operand = cpf_operand_e'(slot[k].succ.form[2:1]);
-        result[k].succ.chain_second = slot[k].succ.form[0];
-      end
-      if (shape[k].predicted) begin
-        result[k].succ.sp_idx = slot[k].succ.imm[SP_IDX_W-1:0];
-      end else begin
-        result[k].succ.imm = slot[k].succ.imm;
-      end
+      result[k].succ  = succ_unpack(slot[k].succ, shape[k]);
     end
     return result;
+  endfunction
+
+  // the slot with the higher count continues, and slot 0 wins a tie
+  function automatic logic slots_second(input cpf_ct_slot_t [SLOTS-1:0] slot);
+    return slot[1].valid && (!slot[0].valid || (slot[1].count > slot[0].count));
   endfunction
 
   // slots already holding the successor, by cPC, PC tag and operation

@@ -47,6 +47,7 @@ module cpf_data_extractor
     logic probation;
     logic late_report;
     cpf_slot_t [SLOTS-1:0] slot;
+    logic second;
   } root_t;
 
   function automatic logic context_live(input logic [CTX_W-1:0] ctx, input logic [PRIV_W-1:0] priv,
@@ -159,6 +160,7 @@ module cpf_data_extractor
       root_q.probation <= root_s1.probation;
       root_q.late_report <= root_s1.late_report;
       root_q.slot <= root_s1.entry.slot;
+      root_q.second <= root_s1.second;
       demand_offset_q <= beat_q.offset;
       demand_ctx_q <= beat_ctx_q;
       demand_priv_q <= beat_q.priv;
@@ -240,6 +242,7 @@ module cpf_data_extractor
       new_job_s2.start.late_report = track_result_s2.late_report;
       new_job_s2.start.root_index = track_result_s2.index;
       new_job_s2.start.slot = track_result_s2.entry.slot;
+      new_job_s2.start.second = track_result_s2.second;
     end else begin
       new_job_s2.offsets = LINE_BYTES'(1) << demand_offset_q;
       new_job_s2.width = root_q.producer.width;
@@ -256,6 +259,7 @@ module cpf_data_extractor
       new_job_s2.start.trigger = TRIGGER_DEMAND;
       new_job_s2.start.late_report = root_q.late_report;
       new_job_s2.start.slot = root_q.slot;
+      new_job_s2.start.second = root_q.second;
     end
     new_job_s2.start.slot_valid = 1'b1;
   end

@@ -84,21 +84,24 @@ module cpf_executor_context
     logic split_slot;
   } choice_t;
 
-  function automatic choice_t choose_slot(input cpf_slot_t [SLOTS-1:0] slot, input logic forced,
-                                          input logic forced_slot);
+  // the continuing slot comes decided with the slots, to keep the count compare off the table
+  // answer and the arriving start
+  function automatic choice_t choose_slot(input cpf_slot_t [SLOTS-1:0] slot, input logic second,
+                                          input cpf_succ_t succ);
     choice_t choice;
-    logic take_second;
+    choice.live = slot[0].valid || slot[1].valid;
+    choice.succ = succ;
+    choice.split = slot[0].valid && slot[1].valid;
+    choice.split_slot = !second;
+    return choice;
+  endfunction
+
+  function automatic choice_t force_slot(input cpf_slot_t [SLOTS-1:0] slot,
+                                         input logic forced_slot);
+    choice_t choice;
     choice = '0;
-    if (forced) begin
-      choice.live = slot[forced_slot].valid;
-      choice.succ = slot[forced_slot].succ;
-    end else begin
-      take_second = slot[1].valid && (!slot[0].valid || (slot[1].count > slot[0].count));
-      choice.live = slot[0].valid || slot[1].valid;
-      choice.succ = slot[take_second].succ;
-      choice.split = slot[0].valid && slot[1].valid;
-      choice.split_slot = !take_second;
-    end
+    choice.live = slot[forced_slot].valid;
+    choice.succ = slot[forced_slot].succ;
     return choice;
   endfunction
 
@@ -106,6 +109,7 @@ module cpf_executor_context
   state_e state_d;
   logic idle_copy_q;
   logic exec1_copy_q;
+  logic read_idle_q;
   logic [XLEN-1:0] value_q;
   logic [BUDGET_W-1:0] budget_q;
   logic [CTX_W-1:0] ctx_q;
@@ -166,7 +170,6 @@ module cpf_executor_context
   logic load_exec_s3;
   cpf_succ_t op_succ_s3;
   logic [XLEN-1:0] op_value_s3;
-  logic [CTX_W-1:0] op_ctx_s3;
   cpf_level_e op_level_s3;
   logic [BUDGET_W-1:0] op_budget_s3;
   logic exec1_active_s3;
@@ -178,9 +181,10 @@ module cpf_executor_context
   logic unused_inputs;
   assign unused_inputs = ^{ingest_all_control_s2, succ_q.target, executor_context_arrival_s3};
 
-  // load shape comes from succ_q in stage 2
+  // load shape comes from succ_q in stage 2, and the source predictor read has its own select
   logic unused_operation;
-  assign unused_operation = ^{op_succ_s3.width, op_succ_s3.sign, op_succ_s3.target};
+  assign unused_operation = ^{op_succ_s3.width, op_succ_s3.sign, op_succ_s3.target,
+                              op_succ_s3.cpc, op_succ_s3.pctag, op_succ_s3.sp_idx};
 
   // context and privilege check
   assign context_match_s3 = !ingest_all_control_s2.flush && (ctx_q == ingest_all_control_s2.ctx) &&
@@ -196,10 +200,24 @@ module cpf_executor_context
   assign load_direct_s3 = executor_context_load_s3 && executor_context_direct_s3;
   assign load_slot_s3 = executor_context_result_s3.entry.slot;
   assign load_hit_s3 = executor_context_direct_s3 || executor_context_result_s3.hit;
-  assign direct_choice_s3 = choose_slot(executor_context_arrival_s3.slot, 1'b0, 1'b0);
-  assign load_choice_s3 = executor_context_direct_s3 ? direct_choice_s3 : choose_slot(
-      load_slot_s3, executor_context_forced_s3, executor_context_forced_slot_s3
+  assign direct_choice_s3 = choose_slot(
+      executor_context_arrival_s3.slot,
+      executor_context_arrival_s3.second,
+      executor_context_arrival_s3.slot[executor_context_arrival_s3.second].succ
   );
+  always_comb begin
+    if (executor_context_direct_s3) begin
+      load_choice_s3 = direct_choice_s3;
+    end else if (executor_context_forced_s3) begin
+      load_choice_s3 = force_slot(load_slot_s3, executor_context_forced_slot_s3);
+    end else begin
+      load_choice_s3 = choose_slot(
+        load_slot_s3,
+        executor_context_result_s3.choice.second,
+        executor_context_result_s3.choice.succ
+      );
+    end
+  end
   assign load_split_s3 = executor_context_start_s3.budget >> 1;
   assign direct_split_s3 = executor_context_arrival_s3.budget >> 1;
   assign direct_budget_s3 = executor_context_arrival_s3.budget -
@@ -217,7 +235,6 @@ module cpf_executor_context
   assign op_succ_s3 = (state_q == STATE_IDLE) ? direct_choice_s3.succ : succ_q;
   assign op_value_s3 = (state_q == STATE_IDLE) ? executor_context_arrival_s3.value : value_q;
   assign op_budget_s3 = (state_q == STATE_IDLE) ? direct_budget_s3 : budget_q;
-  assign op_ctx_s3 = (state_q == STATE_IDLE) ? executor_context_arrival_s3.ctx : ctx_q;
   assign op_level_s3 = (state_q == STATE_IDLE) ? executor_context_arrival_s3.level : level_q;
   assign exec1_active_s3 = load_exec_s3 || ((state_q == STATE_EXEC1) && context_match_s3);
 
@@ -233,10 +250,21 @@ module cpf_executor_context
       sp_context_confident_s3;
 
   // source predictor read, keyed by consumer to skip a reallocated entry
-  assign context_sp_index_s3 = op_succ_s3.sp_idx;
-  assign context_sp_consumer_s3.cpc = op_succ_s3.cpc;
-  assign context_sp_consumer_s3.pctag = op_succ_s3.pctag;
-  assign context_sp_consumer_s3.ctx = op_ctx_s3;
+  // the read selects on its own copy of the idle state, because the source predictor answers
+  // into the operand select of the same cycle
+  always_comb begin
+    if (read_idle_q) begin
+      context_sp_index_s3 = direct_choice_s3.succ.sp_idx;
+      context_sp_consumer_s3.cpc = direct_choice_s3.succ.cpc;
+      context_sp_consumer_s3.pctag = direct_choice_s3.succ.pctag;
+      context_sp_consumer_s3.ctx = executor_context_arrival_s3.ctx;
+    end else begin
+      context_sp_index_s3 = succ_q.sp_idx;
+      context_sp_consumer_s3.cpc = succ_q.cpc;
+      context_sp_consumer_s3.pctag = succ_q.pctag;
+      context_sp_consumer_s3.ctx = ctx_q;
+    end
+  end
 
   // lookup port request, from the path registers only
   assign lookup_wanted_s3 = (budget_q != BUDGET_W'(1)) && (succ_q.op != OP_FP_LOAD) &&
@@ -334,17 +362,19 @@ module cpf_executor_context
     endcase
   end
 
-  // state, with idle and EXEC1 duplicated for the port requests to keep the fanout of the
-  // state register off the port grant
+  // state, with idle and EXEC1 duplicated for the port requests and the source predictor read
+  // to keep the fanout of the state register off the port grant and the read index
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= STATE_IDLE;
       idle_copy_q <= 1'b1;
       exec1_copy_q <= 1'b0;
+      read_idle_q <= 1'b1;
     end else begin
       state_q <= state_d;
       idle_copy_q <= (state_d == STATE_IDLE);
       exec1_copy_q <= (state_d == STATE_EXEC1);
+      read_idle_q <= (state_d == STATE_IDLE);
     end
   end
 
@@ -387,7 +417,11 @@ module cpf_executor_context
     end else if (state_q != STATE_EXEC2) begin
       next_hit_q <= need_lookup_s3 && executor_context_result_s3.hit;
       next_is_load_q <= executor_context_result_s3.entry.producer.is_load;
-      next_choice_q <= choose_slot(executor_context_result_s3.entry.slot, 1'b0, 1'b0);
+      next_choice_q <= choose_slot(
+          executor_context_result_s3.entry.slot,
+          executor_context_result_s3.choice.second,
+          executor_context_result_s3.choice.succ
+      );
     end
   end
 

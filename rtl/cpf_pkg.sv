@@ -473,10 +473,17 @@ package cpf_pkg;
     cpf_ct_key_t key;
   } cpf_ct_lookup_t;
 
+  // successor that continues a path without a forced slot, chosen in the table ahead of the read
+  typedef struct packed {
+    logic second;
+    cpf_succ_t succ;
+  } cpf_ct_choice_t;
+
   typedef struct packed {
     logic hit;
     logic [CT_IDX_W-1:0] index;
     cpf_ct_entry_t entry;
+    cpf_ct_choice_t choice;
   } cpf_ct_result_t;
 
   // fill lookup result, with the alias and probation decisions
@@ -487,6 +494,7 @@ package cpf_pkg;
     logic late_report;
     logic [CT_IDX_W-1:0] index;
     cpf_ct_entry_t entry;
+    logic second;
   } cpf_ct_fill_result_t;
 
   typedef struct packed {
@@ -567,6 +575,7 @@ package cpf_pkg;
     logic late_report;
     logic slot_valid;
     cpf_slot_t [SLOTS-1:0] slot;
+    logic second;
   } cpf_start_t;
 
   // prefetch candidate offered to the arbiter

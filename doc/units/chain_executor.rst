@@ -56,7 +56,9 @@ cycle, so the grant is kept shallow. Each requester's grant and port are taken f
 ahead of it in round-robin order, through a multiplexer of constant masks on the decoded pointer,
 and the lookup keys are steered onto the ports by an AND-OR tree on the grants. The port requests
 read their own copies of the idle and EXEC1 states, because the state register also drives every
-operand select and its buffer tree would otherwise sit in front of the grant. The intake loads a
+operand select and its buffer tree would otherwise sit in front of the grant. The source
+predictor read takes its index and consumer key through a third copy of the idle state for the
+same reason, since the predictor answers into the operand select of the same cycle. The intake loads a
 context's path registers on the grant alone. A start whose entry misses leaves the context in
 IDLE, where these registers are not read.
 
@@ -64,8 +66,12 @@ The ALU stage register loads in every cycle in which the context is not in EXEC2
 registers or, in IDLE, from the start and its carried slots. Its enable therefore depends on
 neither the port grant nor the context check, and EXEC2 reads it only after a stage-1 step.
 
-The slot with the higher counter continues, and slot 0 wins a tie. The operand fields follow the
-successor slot. ``OPERAND_IMM`` uses the sign-extended 12-bit immediate, or ``imm[5:0]`` as the
+The slot with the higher counter continues, and slot 0 wins a tie. The context does not compare
+the counters itself. A chain result brings the choice and that slot's successor in ``choice``,
+computed in the table for every entry before its read, and a start with carried slots brings it
+in ``second``, so the answer of the table and the arriving start reach the context's registers
+and the source predictor index through selects only. A fork still takes the slot it names from
+the slots of the entry. The operand fields follow the successor slot. ``OPERAND_IMM`` uses the sign-extended 12-bit immediate, or ``imm[5:0]`` as the
 shift amount for shifts (``imm[4:0]`` for W forms). ``OPERAND_CHAIN`` uses the chain value for both
 operands. ``OPERAND_PREDICTED`` reads the source predictor at ``succ.sp_idx`` through
 ``executor_sp_index_s3``, with the consumer's key (``succ.cpc``, ``succ.pctag`` and the path's

@@ -149,11 +149,12 @@ Ports and stages
      - s1
      - valid, is_load, cpc, ctx, priv (no PC tag)
      - hit, multiple, probation, late_report, index, and the entry's PC tag, width, sign,
-       level, alias mark, confidence and slots
+       level, alias mark, confidence, slots and continuing slot
    * - fill lookup, port 1 (tracker hit), by index
      - s1
      - valid, full key at the index
-     - hit, probation, index, and the entry's level, alias mark, confidence and slots
+     - hit, probation, index, and the entry's level, alias mark, confidence, slots and continuing
+       slot
    * - friendly lookup, by key
      - s10
      - valid, is_load, friendly, cpc, ctx, priv (no PC tag)
@@ -161,7 +162,7 @@ Ports and stages
    * - chain lookups, 2 ports
      - s3
      - by key: valid and full key; by index: valid and full key at the index
-     - hit, index, and the entry's is_load and slots
+     - hit, index, and the entry's is_load, slots, continuing slot and its successor
    * - edge write
      - s4
      - valid and full key
@@ -207,6 +208,18 @@ the lowest matching way in index and fields. An index at or above CT_ENTRIES mis
 The stored successor is decoded after each read. The load and predicted-operand flags of
 every slot are computed from the flops and read with the slot, so the decode after the read
 is a single select.
+
+Every entry also decides from its flops which slot continues a path that has no forced slot:
+slot 1 when it alone is valid or holds the higher count, else slot 0. The fill results carry
+this choice as ``second``, and the data extractor hands it to the executor with the start. The
+chain results carry it in ``choice``, with that slot's successor selected before the read and
+decoded after it. The executor therefore compares no counts behind the table's answer, and
+its own path from the answer into its registers is a few selects. The bound checker asserts
+the choice against the entry that a hit names.
+
+A search applies the request's valid after the ways are folded, in the hit and multiple flags,
+so the way select of the read follows the key alone. A requester's valid can come later than
+its key, as the demand beat's context check does.
 
 The friendly lookup is made by the prefetch queue for a baseline candidate's trigger cPC. It
 compares only entries whose producer is a friendly load and hits when exactly one of them
@@ -270,6 +283,10 @@ the reset value 15 every 16th lookup is a probation turn. Alias-marked entries a
 like any other. The count is held at 0 while confidence is nonzero and after an allocation,
 so every stay at zero confidence starts a fresh period. When both fill ports hit one
 zero-confidence entry in a cycle, port 0 is counted first and port 1 sees the count after it.
+Port 1 finds this case without the demand port's select. A demand hit is the only entry that
+matches the demand key, so port 1's entry is the same one exactly when the key that port 1
+reads at its index matches the demand key. The compare runs beside the demand search, and only
+the demand port's zero-confidence flag follows it into port 1's probation flag.
 
 Late counter and late turns
 ---------------------------

@@ -27,8 +27,8 @@ The start carries the entry index as both ``index`` and ``root_index``, the entr
 tag, the producer's level, the table's probation flag and the trigger kind (``TRIGGER_DEMAND``,
 ``TRIGGER_HOP`` or ``TRIGGER_BASELINE``). It also carries both successor slots of the entry as
 read by the extractor (the port 0 result for a demand beat, the port 1 result for a tracker hit),
-with ``slot_valid`` set on every start. The executor uses them to run the first operation without
-reading the entry again. A demand start sets ``late_report``, and hop and friendly starts leave it
+with ``slot_valid`` set on every start, and the table's choice of the slot that continues as
+``second``. The executor uses them to run the first operation without reading the entry again. A demand start sets ``late_report``, and hop and friendly starts leave it
 clear.
 
 The element is taken from the line at the start offset, little-endian, and extended by width and
@@ -144,25 +144,25 @@ Storage
      - 8
      - 128
    * - Line buffers, 2
-     - line 512, offsets 64, width 2, sign 1, start record without the value 137
-     - 1,432
+     - line 512, offsets 64, width 2, sign 1, start record without the value 138
+     - 1,434
    * - Beat register
      - valid 1, fill beat 604, ASID match 1, context tag 3
      - 609
    * - Verdict registers
-     - demand and tracker valid 2, line 512, root entry 122 (index, cPC, PC tag, producer,
-       probation, slots), offset 6, context tag 3, privilege 2, tracker entry 92
-     - 739
+     - demand and tracker valid 2, line 512, root entry 123 (index, cPC, PC tag, producer,
+       probation, slots, continuing slot), offset 6, context tag 3, privilege 2, tracker entry 92
+     - 740
    * - Start register
-     - valid 1, start record 201
-     - 202
+     - valid 1, start record 202
+     - 203
    * - Event flag register
      - thirteen flags, two buffer popcounts of 7
      - 27
 
-The start record is 108 bits of chain state plus ``slot_valid`` and two 46-bit slots. The
-histogram holds 736 bits (92 bytes) and its pending entry 50 bits. The picked loads, masks, line
-buffers and pipeline registers add 3,171 bits (396.4 bytes). Starts waiting in a line buffer keep
+The start record is 108 bits of chain state plus ``slot_valid``, two 46-bit slots and
+``second``. The histogram holds 736 bits (92 bytes) and its pending entry 50 bits. The picked
+loads, masks, line buffers and pipeline registers add 3,175 bits (396.9 bytes). Starts waiting in a line buffer keep
 their slots, so every start of a friendly line can bypass the executor's root read.
 
 Collisions and ordering

@@ -102,7 +102,8 @@ module cpf_executor_context_chk
     input logic [BUDGET_W-1:0] budget_after_s3,
     input logic next_hit_q,
     input logic idle_copy_q,
-    input logic exec1_copy_q
+    input logic exec1_copy_q,
+    input logic read_idle_q
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -206,7 +207,7 @@ module cpf_executor_context_chk
   // the request copies of the state follow the state register
   state_copies_a :
   assert property ((idle_copy_q == (state_q == STATE_IDLE)) &&
-      (exec1_copy_q == (state_q == STATE_EXEC1)));
+      (exec1_copy_q == (state_q == STATE_EXEC1)) && (read_idle_q == (state_q == STATE_IDLE)));
   state_known_a :
   assert property (state_q != 2'd3);
 
@@ -361,5 +362,6 @@ bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
     .budget_after_s3(budget_after_s3),
     .next_hit_q(next_hit_q),
     .idle_copy_q(idle_copy_q),
-    .exec1_copy_q(exec1_copy_q)
+    .exec1_copy_q(exec1_copy_q),
+    .read_idle_q(read_idle_q)
 );

@@ -303,9 +303,36 @@ module cpf_corr_table_chk
       table_extractor_result_s1[0].entry.conf == demand_entry.conf &&
       table_extractor_result_s1[0].entry.slot == demand_entry.slot);
 
+  function automatic logic continuing(input cpf_slot_t [SLOTS-1:0] slot);
+    return slot[1].valid && (!slot[0].valid || (slot[1].count > slot[0].count));
+  endfunction
+
   // tracker and chain results against the entry they name
   cpf_ct_entry_t track_entry;
   assign track_entry = table_view[table_extractor_result_s1[1].index[IDX_W-1:0]];
+
+  // a tracker hit on the entry that the demand lookup counts in the same cycle takes the second
+  // turn of the probation count
+  logic track_shared;
+  logic track_due;
+  logic track_due_after;
+  logic track_turn;
+
+  always_comb begin
+    track_shared = demand_single && demand_entry.conf == '0 &&
+        demand_index == table_extractor_result_s1[1].index[IDX_W-1:0];
+    track_due = entry_probation_q[table_extractor_result_s1[1].index[IDX_W-1:0]] >=
+        regs_all_cfg.probation_period;
+    track_due_after = {1'b0, entry_probation_q[table_extractor_result_s1[1].index[IDX_W-1:0]]} +
+        (PROBATION_W + 1)'(1) >= {1'b0, regs_all_cfg.probation_period};
+    track_turn = track_entry.conf == '0 && (track_shared ?
+        (track_due ? (regs_all_cfg.probation_period == '0) : track_due_after) : track_due);
+  end
+
+  a_track_probation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[1].hit |->
+      table_extractor_result_s1[1].probation == track_turn);
 
   a_track_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -327,7 +354,25 @@ module cpf_corr_table_chk
         chain_entry.key == executor_table_lookup_s3[port].key &&
         table_executor_result_s3[port].entry.producer.is_load == chain_entry.producer.is_load &&
         table_executor_result_s3[port].entry.slot == chain_entry.slot);
+
+    // the continuing successor is the slot with the higher count, slot 0 on a tie
+    a_chain_choice :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_executor_result_s3[port].hit |->
+        table_executor_result_s3[port].choice.second == continuing(chain_entry.slot) &&
+        table_executor_result_s3[port].choice.succ ==
+        chain_entry.slot[table_executor_result_s3[port].choice.second].succ);
   end
+
+  a_demand_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[0].hit |->
+      table_extractor_result_s1[0].second == continuing(demand_entry.slot));
+
+  a_track_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[1].hit |->
+      table_extractor_result_s1[1].second == continuing(track_entry.slot));
 
   // late counters follow their verdicts, and an allocation clears them
   logic [CT_ENTRIES-1:0][LATE_CNT_W-1:0] late_model_q;

@@ -48,6 +48,12 @@ module tb_executor;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // the table and the extractor hand over the slot that continues, the one with the higher count
+  // and slot 0 on a tie
+  function automatic logic continuing_slot(input cpf_slot_t [SLOTS-1:0] slot);
+    return slot[1].valid && (!slot[0].valid || (slot[1].count > slot[0].count));
+  endfunction
+
   // correlation table and source predictor answer in the same cycle
   // the table model changes between tests, so the cycle count is in the sensitivity list
   always @(lookup, lookup_valid, sp_index, sp_consumer, cycle) begin
@@ -64,6 +70,9 @@ module tb_executor;
         lookup_result[port].hit   = 1'b1;
         lookup_result[port].index = CT_IDX_W'(found);
         lookup_result[port].entry = model_table[found];
+        lookup_result[port].choice.second = continuing_slot(model_table[found].slot);
+        lookup_result[port].choice.succ =
+            model_table[found].slot[lookup_result[port].choice.second].succ;
       end
     end
     for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
@@ -357,6 +366,7 @@ module tb_executor;
     if (index_hit(int'(value_start.index), key)) begin
       result.slot_valid = 1'b1;
       result.slot = model_table[value_start.index].slot;
+      result.second = continuing_slot(result.slot);
     end
     return result;
   endfunction
