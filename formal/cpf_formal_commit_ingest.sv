@@ -11,6 +11,8 @@ module cpf_formal_commit_ingest
     input cpf_cand_t [CAND_ENTRIES-1:0] sample_ingest_cand_s1
 );
 
+  logic [COMMIT_WIDTH-1:0] ingest_sp_insn_s1;
+  cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1;
   cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2;
   cpf_control_t ingest_all_control_s2;
   logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2;
@@ -27,6 +29,8 @@ module cpf_formal_commit_ingest
       .core_ingest_valid_s0(core_ingest_valid_s0),
       .core_ingest_commit_s0(core_ingest_commit_s0),
       .sample_ingest_cand_s1(sample_ingest_cand_s1),
+      .ingest_sp_insn_s1(ingest_sp_insn_s1),
+      .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
       .ingest_all_lane_s2(ingest_all_lane_s2),
       .ingest_all_control_s2(ingest_all_control_s2),
       .ingest_sp_regfile_s2(ingest_sp_regfile_s2),

@@ -5,16 +5,24 @@ module cpf_formal_source_predictor
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [COMMIT_WIDTH-1:0] ingest_sp_insn_s1,
+    input cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1,
     input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     input cpf_control_t ingest_all_control_s2,
     input logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2,
+    input cpf_sp_key_t detector_sp_lookup_key_s3,
     input logic detector_sp_alloc_valid_s4,
-    input cpf_sp_key_t detector_sp_alloc_key_s4,
     input logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3,
     input cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3
 );
 
   logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4;
+  cpf_sp_key_t detector_sp_alloc_key_s4;
+
+  // the detector presents the allocation key a cycle ahead
+  always_ff @(posedge clk) begin
+    detector_sp_alloc_key_s4 <= detector_sp_lookup_key_s3;
+  end
   logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3;
   logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3;
 
@@ -23,9 +31,12 @@ module cpf_formal_source_predictor
   ) u_sp (
       .clk(clk),
       .rst_n(rst_n),
+      .ingest_sp_insn_s1(ingest_sp_insn_s1),
+      .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
       .ingest_all_lane_s2(ingest_all_lane_s2),
       .ingest_all_control_s2(ingest_all_control_s2),
       .ingest_sp_regfile_s2(ingest_sp_regfile_s2),
+      .detector_sp_lookup_key_s3(detector_sp_lookup_key_s3),
       .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
       .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),

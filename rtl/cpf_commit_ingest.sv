@@ -9,6 +9,8 @@ module cpf_commit_ingest
     input logic [COMMIT_WIDTH-1:0] core_ingest_valid_s0,
     input cpf_commit_t [COMMIT_WIDTH-1:0] core_ingest_commit_s0,
     input cpf_cand_t [CAND_ENTRIES-1:0] sample_ingest_cand_s1,
+    output logic [COMMIT_WIDTH-1:0] ingest_sp_insn_s1,
+    output cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1,
     output cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     output cpf_control_t ingest_all_control_s2,
     output logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2,
@@ -215,6 +217,16 @@ module cpf_commit_ingest
         lane_s1[k].rs2_used = decode_rs2_used_s1[k];
         lane_s1[k].imm = decode_imm_s1[k];
       end
+    end
+  end
+
+  // consumer keys a cycle ahead of the lanes, for the source predictor's compare
+  always_comb begin
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      ingest_sp_insn_s1[k] = insn_s1[k];
+      ingest_sp_consumer_s1[k].cpc = record_s1[k].cpc;
+      ingest_sp_consumer_s1[k].pctag = record_s1[k].pctag;
+      ingest_sp_consumer_s1[k].ctx = lane_ctx_s1[k];
     end
   end
 

@@ -16,6 +16,7 @@ module cpf_corr_detector
     output logic [CAND_IDX_W-1:0] detector_sample_use_index_s3,
     output logic detector_table_edge_valid_s4,
     output cpf_edge_t detector_table_edge_s4,
+    output cpf_sp_key_t detector_sp_lookup_key_s3,
     output logic detector_sp_alloc_valid_s4,
     output cpf_sp_key_t detector_sp_alloc_key_s4,
     input logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4,
@@ -504,6 +505,7 @@ module cpf_corr_detector
       .walk_top_done(walk_top_done),
       .detector_table_edge_valid_s4(detector_table_edge_valid_s4),
       .detector_table_edge_s4(detector_table_edge_s4),
+      .detector_sp_lookup_key_s3(detector_sp_lookup_key_s3),
       .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
       .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4)

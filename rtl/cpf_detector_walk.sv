@@ -17,6 +17,7 @@ module cpf_detector_walk
     output logic walk_top_done,
     output logic detector_table_edge_valid_s4,
     output cpf_edge_t detector_table_edge_s4,
+    output cpf_sp_key_t detector_sp_lookup_key_s3,
     output logic detector_sp_alloc_valid_s4,
     output cpf_sp_key_t detector_sp_alloc_key_s4,
     input logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4
@@ -115,13 +116,21 @@ module cpf_detector_walk
     end
   end
 
+  // the allocation key a cycle early, for the source predictor's compare
+  always_comb begin
+    detector_sp_lookup_key_s3 = detector_sp_alloc_key_s4;
+    if (child_valid_w1) begin
+      detector_sp_lookup_key_s3.cpc = child_w1.cpc;
+      detector_sp_lookup_key_s3.pctag = child_w1.pctag;
+      detector_sp_lookup_key_s3.reg_index = child_w1.imm[REG_W-1:0];
+      detector_sp_lookup_key_s3.ctx = tree_ctx;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (child_valid_w1) begin
       edge_q <= edge_w1;
-      detector_sp_alloc_key_s4.cpc <= child_w1.cpc;
-      detector_sp_alloc_key_s4.pctag <= child_w1.pctag;
-      detector_sp_alloc_key_s4.reg_index <= child_w1.imm[REG_W-1:0];
-      detector_sp_alloc_key_s4.ctx <= tree_ctx;
+      detector_sp_alloc_key_s4 <= detector_sp_lookup_key_s3;
     end
   end
 

@@ -5,9 +5,12 @@ module cpf_source_predictor
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [COMMIT_WIDTH-1:0] ingest_sp_insn_s1,
+    input cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1,
     input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     input cpf_control_t ingest_all_control_s2,
     input logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2,
+    input cpf_sp_key_t detector_sp_lookup_key_s3,
     input logic detector_sp_alloc_valid_s4,
     input cpf_sp_key_t detector_sp_alloc_key_s4,
     output logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4,
@@ -25,6 +28,8 @@ module cpf_source_predictor
   logic [SP_ENTRIES-1:0][SP_ENTRIES-1:0] older_q;
 
   // allocation
+  logic [SP_ENTRIES-1:0] lookup_hit_s3;
+  logic [SP_ENTRIES-1:0] lookup_hit_q;
   logic [SP_ENTRIES-1:0] alloc_hit_s4;
   logic alloc_any_hit_s4;
   logic [SP_IDX_W-1:0] alloc_hit_index_s4;
@@ -40,6 +45,8 @@ module cpf_source_predictor
   // consumer matches and learning ports
   localparam int unsigned LEARN_PORTS = 2;
 
+  logic [COMMIT_WIDTH-1:0][SP_ENTRIES-1:0] lane_match_s1;
+  logic [COMMIT_WIDTH-1:0][SP_ENTRIES-1:0] lane_match_q;
   logic [COMMIT_WIDTH-1:0][SP_ENTRIES-1:0] lane_match_s2;
   logic [COMMIT_WIDTH-1:0] lane_any_s2;
   logic [COMMIT_WIDTH-1:0] lane_several_s2;
@@ -91,10 +98,30 @@ module cpf_source_predictor
   endfunction
 
   // lookup by full key
+  // the key is compared a cycle ahead, against each entry's key as it stands after this edge,
+  // to keep the compare off the index that the detector hands to the table
+  always_comb begin
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      if (alloc_entry_s4[e]) begin
+        lookup_hit_s3[e] = detector_sp_alloc_key_s4 == detector_sp_lookup_key_s3;
+      end else begin
+        lookup_hit_s3[e] = key_q[e] == detector_sp_lookup_key_s3;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_hit_q <= '0;
+    end else begin
+      lookup_hit_q <= lookup_hit_s3;
+    end
+  end
+
   always_comb begin
     alloc_hit_index_s4 = '0;
     for (int e = 0; e < SP_ENTRIES; e++) begin
-      alloc_hit_s4[e] = valid_q[e] && (key_q[e] == detector_sp_alloc_key_s4);
+      alloc_hit_s4[e] = valid_q[e] && lookup_hit_q[e];
       if (alloc_hit_s4[e]) begin
         alloc_hit_index_s4 = SP_IDX_W'(e);
       end
@@ -152,14 +179,41 @@ module cpf_source_predictor
   end
 
   // consumer match of every lane against every valid entry
+  // the keys are compared a cycle ahead, against each entry's key as it stands after this edge,
+  // to keep the compare off the learning ports
+  // the register index is not part of the consumer
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic consumer_of(input cpf_sp_consumer_t consumer, input cpf_sp_key_t key);
+    return (consumer.cpc == key.cpc) && (consumer.pctag == key.pctag) && (consumer.ctx == key.ctx);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       for (int e = 0; e < SP_ENTRIES; e++) begin
-        lane_match_s2[k][e] = valid_q[e] && ingest_all_lane_s2[k].valid &&
-            (ingest_all_lane_s2[k].kind == REC_INSN) &&
-            (ingest_all_lane_s2[k].cpc == key_q[e].cpc) &&
-            (ingest_all_lane_s2[k].pctag == key_q[e].pctag) &&
-            (ingest_all_lane_s2[k].ctx == key_q[e].ctx);
+        if (alloc_entry_s4[e]) begin
+          lane_match_s1[k][e] = ingest_sp_insn_s1[k] &&
+              consumer_of(ingest_sp_consumer_s1[k], detector_sp_alloc_key_s4);
+        end else begin
+          lane_match_s1[k][e] = ingest_sp_insn_s1[k] &&
+              consumer_of(ingest_sp_consumer_s1[k], key_q[e]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_match_q <= '0;
+    end else begin
+      lane_match_q <= lane_match_s1;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      for (int e = 0; e < SP_ENTRIES; e++) begin
+        lane_match_s2[k][e] = valid_q[e] && lane_match_q[k][e];
       end
     end
   end

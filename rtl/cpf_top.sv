@@ -69,6 +69,8 @@ module cpf_top
   cpf_events_t spatial_regs_events;
 
   // commit side
+  logic [COMMIT_WIDTH-1:0] ingest_sp_insn_s1;
+  cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1;
   cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2;
   cpf_control_t ingest_all_control_s2;
   logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2;
@@ -83,6 +85,7 @@ module cpf_top
   logic [CAND_IDX_W-1:0] detector_sample_use_index_s3;
   logic detector_table_edge_valid_s4;
   cpf_edge_t detector_table_edge_s4;
+  cpf_sp_key_t detector_sp_lookup_key_s3;
   logic detector_sp_alloc_valid_s4;
   cpf_sp_key_t detector_sp_alloc_key_s4;
   logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4;
@@ -183,6 +186,8 @@ module cpf_top
       .core_ingest_valid_s0(core_cpf_commit_valid_s0),
       .core_ingest_commit_s0(core_cpf_commit_s0),
       .sample_ingest_cand_s1(sample_ingest_cand_s1),
+      .ingest_sp_insn_s1(ingest_sp_insn_s1),
+      .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
       .ingest_all_lane_s2(ingest_all_lane_s2),
       .ingest_all_control_s2(ingest_all_control_s2),
       .ingest_sp_regfile_s2(ingest_sp_regfile_s2),
@@ -223,6 +228,7 @@ module cpf_top
       .detector_sample_use_index_s3(detector_sample_use_index_s3),
       .detector_table_edge_valid_s4(detector_table_edge_valid_s4),
       .detector_table_edge_s4(detector_table_edge_s4),
+      .detector_sp_lookup_key_s3(detector_sp_lookup_key_s3),
       .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
       .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),
@@ -263,9 +269,12 @@ module cpf_top
   ) u_source_predictor (
       .clk(clk),
       .rst_n(reset_all_rst_n),
+      .ingest_sp_insn_s1(ingest_sp_insn_s1),
+      .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
       .ingest_all_lane_s2(ingest_all_lane_s2),
       .ingest_all_control_s2(ingest_all_control_s2),
       .ingest_sp_regfile_s2(ingest_sp_regfile_s2),
+      .detector_sp_lookup_key_s3(detector_sp_lookup_key_s3),
       .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
       .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),

@@ -41,7 +41,10 @@ Pipeline
      - Each lane is decoded. Load lanes are matched against the candidate
        table. Context-switch records are looked up in the ASID map and a
        victim is chosen. Every lane receives its context tag. Privilege steps
-       and event kinds are collected.
+       and event kinds are collected. Each lane's instruction flag, cPC, PC
+       tag and context tag go to the source predictor
+       (``ingest_sp_insn_s1``, ``ingest_sp_consumer_s1``), which compares them
+       with its entries a cycle ahead of the lane.
    * - s2
      - ``ingest_all_lane_s2`` and ``ingest_all_control_s2`` are presented
        from flops, with ``ingest_sample_tag_learn_s2``,

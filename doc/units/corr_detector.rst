@@ -154,7 +154,10 @@ instructions.
      - ``sp_detector_alloc_index_s4`` when the operand is predicted, else 0
 
 An edge with a predicted operand asserts ``detector_sp_alloc_valid_s4`` in the same cycle, with
-the successor's ``cpc`` and ``pctag``, the predicted register and the root's ``ctx``. The first edge
+the successor's ``cpc`` and ``pctag``, the predicted register and the root's ``ctx``. The walk
+presents the same key on ``detector_sp_lookup_key_s3`` in the cycle before, while it builds the
+edge, and otherwise repeats the key of ``detector_sp_alloc_key_s4``, so the source predictor can
+register its key compare and the index reaches the edge from flops. The first edge
 is presented two cycles after recording starts, and the last no more than ``NODE_ENTRIES`` cycles
 after it. ``EV_TREE_RECORDED`` is counted once per recorded tree, including a tree with no target.
 

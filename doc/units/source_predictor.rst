@@ -53,17 +53,23 @@ Ports and timing
    * - Port
      - Timing
      - Use
+   * - ``ingest_sp_insn_s1``, ``ingest_sp_consumer_s1``
+     - compared in the cycle, match registered at the edge
+     - consumer keys of the lanes of the next cycle
    * - ``ingest_all_lane_s2``, ``ingest_sp_regfile_s2``
      - sampled at the clock edge
      - training from committed lanes
    * - ``ingest_all_control_s2``
      - sampled at the clock edge
      - ``invalidate`` and ``invalidate_ctx`` only
+   * - ``detector_sp_lookup_key_s3``
+     - compared in the cycle, match registered at the edge
+     - allocation key of the next cycle
    * - ``detector_sp_alloc_valid_s4``, ``detector_sp_alloc_key_s4``
      - request in the cycle, entry written at the edge
      - allocation
    * - ``sp_detector_alloc_index_s4``
-     - combinational from the key and the entry flops
+     - combinational from the registered match and the entry flops
      - index of the found or allocated entry
    * - ``executor_sp_index_s3``, ``executor_sp_consumer_s3``,
        ``sp_executor_value_s3``, ``sp_executor_confident_s3``
@@ -101,6 +107,18 @@ destination.
 
 Register writes clear confidence in every context, because the register file
 is shared. Consumer matching requires the entry's own context tag.
+
+The key compares are made one cycle ahead, so that the consumer match and the
+allocation index start from flops. The ingest sends each lane's instruction
+flag, cPC, PC tag and context tag (``ingest_sp_insn_s1``,
+``ingest_sp_consumer_s1``) in the cycle before the lane is presented, and the
+detector sends the allocation key (``detector_sp_lookup_key_s3``) in the cycle
+before it presents the request. Both are compared with every entry's key as it
+will stand after the edge, which is the allocation key for an entry allocated
+in that cycle, and the matches are registered. A registered match counts only
+for an entry that is valid when it is used. The ingest and predictor checkers
+assert that the early keys equal the lanes and the request of the next cycle,
+and that every registered match equals the compare it replaces.
 
 The two learning matches are the predictor's two learn ports. Each port
 selects its entry's register, reads it from ``ingest_sp_regfile_s2`` with the

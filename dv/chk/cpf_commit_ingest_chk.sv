@@ -7,6 +7,8 @@ module cpf_commit_ingest_chk
     input logic rst_n,
     input logic [COMMIT_WIDTH-1:0] core_ingest_valid_s0,
     input cpf_commit_t [COMMIT_WIDTH-1:0] core_ingest_commit_s0,
+    input logic [COMMIT_WIDTH-1:0] ingest_sp_insn_s1,
+    input cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1,
     input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     input cpf_control_t ingest_all_control_s2,
     input logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2,
@@ -165,6 +167,22 @@ module cpf_commit_ingest_chk
     end
   end
 
+  // the source predictor compares the consumer keys a cycle ahead of the lanes
+  for (genvar k = 0; k < COMMIT_WIDTH; k++) begin : g_consumer
+    a_consumer_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ingest_sp_insn_s1[k] |=>
+        ingest_all_lane_s2[k].valid && ingest_all_lane_s2[k].kind == REC_INSN &&
+        ingest_all_lane_s2[k].cpc == $past(ingest_sp_consumer_s1[k].cpc) &&
+        ingest_all_lane_s2[k].pctag == $past(ingest_sp_consumer_s1[k].pctag) &&
+        ingest_all_lane_s2[k].ctx == $past(ingest_sp_consumer_s1[k].ctx));
+
+    a_consumer_none :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ingest_sp_insn_s1[k] |=>
+        !(ingest_all_lane_s2[k].valid && ingest_all_lane_s2[k].kind == REC_INSN));
+  end
+
   // register file and sample updates
   a_regfile_last_write_wins :
   assert property (@(posedge clk) disable iff (!rst_n) ingest_sp_regfile_s2 == shadow_regfile);
@@ -185,6 +203,8 @@ bind cpf_commit_ingest cpf_commit_ingest_chk #(
     .rst_n(rst_n),
     .core_ingest_valid_s0(core_ingest_valid_s0),
     .core_ingest_commit_s0(core_ingest_commit_s0),
+    .ingest_sp_insn_s1(ingest_sp_insn_s1),
+    .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
     .ingest_all_lane_s2(ingest_all_lane_s2),
     .ingest_all_control_s2(ingest_all_control_s2),
     .ingest_sp_regfile_s2(ingest_sp_regfile_s2),

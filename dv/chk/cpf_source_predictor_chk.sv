@@ -8,6 +8,7 @@ module cpf_source_predictor_chk
     input cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     input cpf_control_t ingest_all_control_s2,
     input logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2,
+    input cpf_sp_key_t detector_sp_lookup_key_s3,
     input logic detector_sp_alloc_valid_s4,
     input cpf_sp_key_t detector_sp_alloc_key_s4,
     input logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4,
@@ -18,7 +19,9 @@ module cpf_source_predictor_chk
     input logic [SP_ENTRIES-1:0] confident_q,
     input cpf_sp_key_t [SP_ENTRIES-1:0] key_q,
     input logic [SP_ENTRIES-1:0][XLEN-1:0] prediction_q,
-    input logic [SP_ENTRIES-1:0][SP_ENTRIES-1:0] older_q
+    input logic [SP_ENTRIES-1:0][SP_ENTRIES-1:0] older_q,
+    input logic [SP_ENTRIES-1:0] lookup_hit_q,
+    input logic [COMMIT_WIDTH-1:0][SP_ENTRIES-1:0] lane_match_q
 );
 
   // writes of every entry's register this cycle
@@ -97,6 +100,34 @@ module cpf_source_predictor_chk
   end
 
   // allocation
+  // the key compare runs a cycle ahead, so the detector must present the key a cycle early and
+  // the registered match must equal the compare it replaces
+  a_lookup_key_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 detector_sp_alloc_key_s4 == $past(detector_sp_lookup_key_s3));
+
+  a_lookup_hit_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_q & lookup_hit_q) == key_held_s4);
+
+  // the consumer compare also runs a cycle ahead of the lanes
+  for (genvar k = 0; k < COMMIT_WIDTH; k++) begin : g_lane_match
+    logic [SP_ENTRIES-1:0] lane_consumes;
+
+    always_comb begin
+      for (int e = 0; e < SP_ENTRIES; e++) begin
+        lane_consumes[e] = ingest_all_lane_s2[k].valid && ingest_all_lane_s2[k].kind == REC_INSN &&
+            ingest_all_lane_s2[k].cpc == key_q[e].cpc &&
+            ingest_all_lane_s2[k].pctag == key_q[e].pctag &&
+            ingest_all_lane_s2[k].ctx == key_q[e].ctx;
+      end
+    end
+
+    a_lane_match_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (valid_q & lane_match_q[k]) == (valid_q & lane_consumes));
+  end
+
   a_alloc_finds_key :
   assert property (@(posedge clk) disable iff (!rst_n)
       detector_sp_alloc_valid_s4 && key_held_s4 != '0 |->
@@ -179,6 +210,7 @@ bind cpf_source_predictor cpf_source_predictor_chk #(
     .ingest_all_lane_s2(ingest_all_lane_s2),
     .ingest_all_control_s2(ingest_all_control_s2),
     .ingest_sp_regfile_s2(ingest_sp_regfile_s2),
+    .detector_sp_lookup_key_s3(detector_sp_lookup_key_s3),
     .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
     .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
     .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),
@@ -189,5 +221,7 @@ bind cpf_source_predictor cpf_source_predictor_chk #(
     .confident_q(confident_q),
     .key_q(key_q),
     .prediction_q(prediction_q),
-    .older_q(older_q)
+    .older_q(older_q),
+    .lookup_hit_q(lookup_hit_q),
+    .lane_match_q(lane_match_q)
 );

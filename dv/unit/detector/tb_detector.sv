@@ -91,6 +91,7 @@ module tb_detector;
   logic [CAND_IDX_W-1:0] use_index;
   logic edge_valid;
   cpf_edge_t edge_out;
+  cpf_sp_key_t sp_lookup_key;
   logic sp_valid;
   cpf_sp_key_t sp_key;
   logic [SP_IDX_W-1:0] sp_index;
@@ -109,6 +110,7 @@ module tb_detector;
       .detector_sample_use_index_s3(use_index),
       .detector_table_edge_valid_s4(edge_valid),
       .detector_table_edge_s4(edge_out),
+      .detector_sp_lookup_key_s3(sp_lookup_key),
       .detector_sp_alloc_valid_s4(sp_valid),
       .detector_sp_alloc_key_s4(sp_key),
       .sp_detector_alloc_index_s4(sp_index),
