@@ -33,10 +33,10 @@ module cpf_source_predictor
   logic [SP_ENTRIES-1:0] alloc_hit_s4;
   logic alloc_any_hit_s4;
   logic [SP_IDX_W-1:0] alloc_hit_index_s4;
-  logic [SP_ENTRIES-1:0] oldest_s4;
-  logic [SP_IDX_W-1:0] oldest_index_s4;
-  logic any_invalid_s4;
-  logic [SP_IDX_W-1:0] first_invalid_s4;
+  logic [SP_ENTRIES-1:0] valid_next_s4;
+  logic [SP_ENTRIES-1:0][SP_ENTRIES-1:0] older_next_s4;
+  logic [SP_IDX_W-1:0] victim_next_s4;
+  logic [SP_IDX_W-1:0] victim_q;
   logic [SP_IDX_W-1:0] victim_s4;
   logic alloc_new_s4;
   logic [SP_ENTRIES-1:0] alloc_entry_s4;
@@ -130,24 +130,56 @@ module cpf_source_predictor
   end
 
   // invalid entry first, then the least recently allocated
-  always_comb begin
-    oldest_index_s4 = '0;
+  function automatic logic [SP_IDX_W-1:0] pick_victim(
+      input logic [SP_ENTRIES-1:0] valid, input logic [SP_ENTRIES-1:0][SP_ENTRIES-1:0] older);
+    logic [SP_IDX_W-1:0] oldest;
+    logic oldest_here;
+    oldest = '0;
     for (int e = 0; e < SP_ENTRIES; e++) begin
-      oldest_s4[e] = 1'b1;
+      oldest_here = 1'b1;
       for (int j = 0; j < SP_ENTRIES; j++) begin
         if (j != e) begin
-          oldest_s4[e] = oldest_s4[e] & older_q[e][j];
+          oldest_here = oldest_here & older[e][j];
         end
       end
-      if (oldest_s4[e]) begin
-        oldest_index_s4 = SP_IDX_W'(e);
+      if (oldest_here) begin
+        oldest = SP_IDX_W'(e);
       end
     end
+    return (~&valid) ? SP_IDX_W'(cpf_lowest_index(PICK_W'(~valid))) : oldest;
+  endfunction
 
-    any_invalid_s4 = ~&valid_q;
-    first_invalid_s4 = SP_IDX_W'(cpf_lowest_index(PICK_W'(~valid_q)));
-    victim_s4 = any_invalid_s4 ? first_invalid_s4 : oldest_index_s4;
+  // the victim is picked a cycle ahead from the valid bits and ages as they stand after this
+  // edge, so the index that the detector hands to the table starts from flops
+  always_comb begin
+    valid_next_s4 = valid_q;
+    older_next_s4 = older_q;
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      if (alloc_entry_s4[e] || drop_s2[e]) begin
+        valid_next_s4[e] = ~drop_s2[e];
+      end
+    end
+    if (alloc_new_s4) begin
+      for (int j = 0; j < SP_ENTRIES; j++) begin
+        if (j != int'(victim_s4)) begin
+          older_next_s4[victim_s4][j] = 1'b0;
+          older_next_s4[j][victim_s4] = 1'b1;
+        end
+      end
+    end
+    victim_next_s4 = pick_victim(valid_next_s4, older_next_s4);
   end
+
+  // every entry is invalid after reset, so the first victim is entry 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_q <= '0;
+    end else begin
+      victim_q <= victim_next_s4;
+    end
+  end
+
+  assign victim_s4 = victim_q;
 
   assign sp_detector_alloc_index_s4 = alloc_any_hit_s4 ? alloc_hit_index_s4 : victim_s4;
   assign alloc_new_s4 = detector_sp_alloc_valid_s4 && !alloc_any_hit_s4;

@@ -21,7 +21,8 @@ module cpf_source_predictor_chk
     input logic [SP_ENTRIES-1:0][XLEN-1:0] prediction_q,
     input logic [SP_ENTRIES-1:0][SP_ENTRIES-1:0] older_q,
     input logic [SP_ENTRIES-1:0] lookup_hit_q,
-    input logic [COMMIT_WIDTH-1:0][SP_ENTRIES-1:0] lane_match_q
+    input logic [COMMIT_WIDTH-1:0][SP_ENTRIES-1:0] lane_match_q,
+    input logic [SP_IDX_W-1:0] victim_q
 );
 
   // writes of every entry's register this cycle
@@ -128,6 +129,26 @@ module cpf_source_predictor_chk
         (valid_q & lane_match_q[k]) == (valid_q & lane_consumes));
   end
 
+  // the victim register always names the lowest invalid entry, else the oldest
+  logic [SP_IDX_W-1:0] victim_model;
+
+  always_comb begin
+    victim_model = '0;
+    for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
+      if ((older_q[e] | (SP_ENTRIES'(1) << e)) == '1) begin
+        victim_model = SP_IDX_W'(e);
+      end
+    end
+    for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
+      if (!valid_q[e]) begin
+        victim_model = SP_IDX_W'(e);
+      end
+    end
+  end
+
+  a_victim_current :
+  assert property (@(posedge clk) disable iff (!rst_n) victim_q == victim_model);
+
   a_alloc_finds_key :
   assert property (@(posedge clk) disable iff (!rst_n)
       detector_sp_alloc_valid_s4 && key_held_s4 != '0 |->
@@ -223,5 +244,6 @@ bind cpf_source_predictor cpf_source_predictor_chk #(
     .prediction_q(prediction_q),
     .older_q(older_q),
     .lookup_hit_q(lookup_hit_q),
-    .lane_match_q(lane_match_q)
+    .lane_match_q(lane_match_q),
+    .victim_q(victim_q)
 );
