@@ -127,20 +127,25 @@ module cpf_ct_lookup
     end
 
   end else begin : g_read
+    logic [CT_ENTRIES-1:0] index_read;
     cpf_ct_key_t key_read;
     logic live_read;
 
     // by index only: the key is read with the payload and compared after the read
+    // the read ignores the valid, which only qualifies the hit, to keep it off the read select
     always_comb begin
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        index_read[i] = index_in_range & (lookup_request.index[IDX_W-1:0] == IDX_W'(i));
+      end
       key_read  = '0;
       live_read = 1'b0;
       for (int i = 0; i < CT_ENTRIES; i++) begin
-        key_read  = key_read | (table_key[i] & {$bits(cpf_ct_key_t) {index_select[i]}});
-        live_read = live_read | (table_live[i] & index_select[i]);
+        key_read  = key_read | (table_key[i] & {$bits(cpf_ct_key_t) {index_read[i]}});
+        live_read = live_read | (table_live[i] & index_read[i]);
       end
       lookup_index = '0;
       lookup_index[IDX_W-1:0] = lookup_request.index[IDX_W-1:0];
-      lookup_hit = live_read & key_equal(key_read, lookup_request.key);
+      lookup_hit = lookup_valid & live_read & key_equal(key_read, lookup_request.key);
       lookup_multiple = 1'b0;
       lookup_match = '0;
       lookup_select = index_select;
@@ -150,7 +155,7 @@ module cpf_ct_lookup
     always_comb begin
       lookup_payload = '0;
       for (int i = 0; i < CT_ENTRIES; i++) begin
-        lookup_payload = lookup_payload | (table_payload[i] & {PAYLOAD_W{index_select[i]}});
+        lookup_payload = lookup_payload | (table_payload[i] & {PAYLOAD_W{index_read[i]}});
       end
     end
   end
