@@ -96,6 +96,13 @@ module cpf_executor_context
     return choice;
   endfunction
 
+  // the same rule as need_lookup_s3, on the values the path registers take
+  function automatic logic wants_lookup(input logic [BUDGET_W-1:0] budget, input cpf_op_e op,
+                                        input cpf_level_e level);
+    return (budget != BUDGET_W'(1)) && (op != OP_FP_LOAD) &&
+        ((op != OP_LOAD) || (level == LEVEL_L1));
+  endfunction
+
   function automatic choice_t force_slot(input cpf_slot_t [SLOTS-1:0] slot,
                                          input logic forced_slot);
     choice_t choice;
@@ -121,6 +128,7 @@ module cpf_executor_context
   cpf_trigger_e trigger_q;
   logic late_report_q;
   cpf_succ_t succ_q;
+  logic lookup_wanted_q;
 
   // successor entry read during stage 1
   logic next_hit_q;
@@ -175,7 +183,6 @@ module cpf_executor_context
   logic exec1_active_s3;
   logic done_load_s3;
   logic done_any_load_s3;
-  logic lookup_wanted_s3;
 
   // inputs read only in part
   logic unused_inputs;
@@ -266,12 +273,11 @@ module cpf_executor_context
     end
   end
 
-  // lookup port request, from the path registers only
-  assign lookup_wanted_s3 = (budget_q != BUDGET_W'(1)) && (succ_q.op != OP_FP_LOAD) &&
-      ((succ_q.op != OP_LOAD) || (level_q == LEVEL_L1));
+  // lookup port request, from a flag loaded with the path registers, to keep the budget compare
+  // off the grant
   // the context check is left out to keep the broadcast compare off the grant, so a path that
   // dies in this cycle can hold a port for that cycle
-  assign context_executor_lookup_request_s3 = exec1_copy_q && lookup_wanted_s3;
+  assign context_executor_lookup_request_s3 = exec1_copy_q && lookup_wanted_q;
   always_comb begin
     context_executor_lookup_s3 = '0;
     context_executor_lookup_s3.key.cpc = succ_q.cpc;
@@ -402,9 +408,17 @@ module cpf_executor_context
       trigger_q <= executor_context_start_s3.trigger;
       late_report_q <= executor_context_start_s3.late_report;
       succ_q <= load_choice_s3.succ;
+      lookup_wanted_q <= wants_lookup(
+          load_budget_s3, load_choice_s3.succ.op, executor_context_start_s3.level
+      );
     end else if (stage2_done_s3 && !done_any_load_s3) begin
       budget_q <= next_choice_q.split && (split_budget_s3 != '0) ? keep_budget_s3 : budget_after_s3;
       succ_q <= next_choice_q.succ;
+      lookup_wanted_q <= wants_lookup(
+          next_choice_q.split && (split_budget_s3 != '0) ? keep_budget_s3 : budget_after_s3,
+          next_choice_q.succ.op,
+          level_q
+      );
     end
   end
 

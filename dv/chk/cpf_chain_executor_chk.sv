@@ -103,7 +103,10 @@ module cpf_executor_context_chk
     input logic next_hit_q,
     input logic idle_copy_q,
     input logic exec1_copy_q,
-    input logic read_idle_q
+    input logic read_idle_q,
+    input cpf_succ_t succ_q,
+    input cpf_level_e level_q,
+    input logic lookup_wanted_q
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -210,6 +213,10 @@ module cpf_executor_context_chk
       (exec1_copy_q == (state_q == STATE_EXEC1)) && (read_idle_q == (state_q == STATE_IDLE)));
   state_known_a :
   assert property (state_q != 2'd3);
+  // the request flag is loaded with the path registers and must match them wherever it is read
+  lookup_wanted_a :
+  assert property (state_q == STATE_EXEC1 |-> lookup_wanted_q == ((budget_q != BUDGET_W'(1)) &&
+      (succ_q.op != OP_FP_LOAD) && ((succ_q.op != OP_LOAD) || (level_q == LEVEL_L1))));
 
 endmodule
 
@@ -363,5 +370,8 @@ bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
     .next_hit_q(next_hit_q),
     .idle_copy_q(idle_copy_q),
     .exec1_copy_q(exec1_copy_q),
-    .read_idle_q(read_idle_q)
+    .read_idle_q(read_idle_q),
+    .succ_q(succ_q),
+    .level_q(level_q),
+    .lookup_wanted_q(lookup_wanted_q)
 );
