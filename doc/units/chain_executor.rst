@@ -58,8 +58,10 @@ and the lookup keys are steered onto the ports by an AND-OR tree on the grants. 
 read their own copies of the idle and EXEC1 states, because the state register also drives every
 operand select and its buffer tree would otherwise sit in front of the grant. The source
 predictor read takes its index and consumer key through a third copy of the idle state for the
-same reason, since the predictor answers into the operand select of the same cycle. The intake loads a
-context's path registers on the grant alone. A start whose entry misses leaves the context in
+same reason, since the predictor answers into the operand select of the same cycle. Whether a
+context in EXEC1 asks for a port is a flag loaded together with the budget, successor and level
+registers, so no budget compare sits in front of the grant. The intake loads a context's path
+registers on the grant alone. A start whose entry misses leaves the context in
 IDLE, where these registers are not read.
 
 The ALU stage register loads in every cycle in which the context is not in EXEC2, from the path

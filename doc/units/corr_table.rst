@@ -201,7 +201,9 @@ four ways of the request's set are read through an AND-OR tree on the decoded se
 compare runs, and only a four-way select on the lowest matching way follows the compare, so a
 chain port's answer is ready early enough for the context that uses it in the same cycle. A
 by-index read takes its set and way from the index. The tracker port reads through a one-hot
-select decoded from the index and compares the key after the read, since it never searches. A chain port does both and checks a by-index read against the
+select decoded from the index and compares the key after the read, since it never searches.
+Its read ignores the request's valid, which only qualifies the hit, so the valid is not needed
+before the read select. A chain port does both and checks a by-index read against the
 parallel compare. A search that matches two or more ways returns hit clear, multiple set and
 the lowest matching way in index and fields. An index at or above CT_ENTRIES misses.
 

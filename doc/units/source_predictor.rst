@@ -145,6 +145,14 @@ every lane of the same cycle (the last lane writing it, else
 train the new entry further. A request for register x0 loads a prediction of
 zero.
 
+The victim is picked one cycle ahead, like the key compare. Each cycle the
+predictor works out the valid bits and the age matrix as they will stand after
+the edge, with that cycle's allocation and invalidates applied, and registers
+the lowest invalid entry, else the oldest. The returned index is therefore a
+select between the registered match and the registered victim, and the
+checker asserts that the victim register always names the entry the rule
+gives.
+
 Collisions in one cycle
 -----------------------
 
