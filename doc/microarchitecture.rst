@@ -157,11 +157,11 @@ Each chain operation is split so that no stage holds more than one 32-bit additi
    * - stage
      - work
    * - intake
-     - slot choice from the carried slots or from the root entry read by index, budget split and fork
+     - slot choice, made in the table and carried with the slots or with the root entry read by index, budget split and fork
    * - EXEC1
      - operand select (immediate, chain value or source prediction), low 32-bit add, logic operations, shift decode, lookup of the successor's own entry by key
    * - EXEC2
-     - high add with carry, shifts, W-form sign extension, then a candidate for a load successor or the next EXEC1 with the slot chosen from the entry read in EXEC1
+     - high add with carry, shifts, W-form sign extension, then a candidate for a load successor or the next EXEC1 with the slot that the table chose for the entry read in EXEC1
 
 Commit path
 ===========
@@ -177,7 +177,7 @@ Commit path
      - PC folded into cPC and PC tag ahead of the s1 flops
    * - 0
      - s1
-     - decode, candidate match with tag learning and alias detection in lane order, ASID map lookup and victim choice, context tag and privilege of each lane
+     - decode, candidate match with tag learning and alias detection in lane order, ASID map lookup and victim choice, context tag and privilege of each lane, consumer keys compared with the source predictor's entries and the matches registered
    * - 1
      - s2
      - lanes and control word presented. The detector classifies lanes, picks the root and finds the window end and aborts by prefix counts. The source predictor trains and allocates, the histogram counts, tag invalidates apply, and the register file takes the lanes at the end of the cycle
@@ -189,7 +189,7 @@ Commit path
      - drain of up to four records a cycle: head read, produce map read with forwarding from the same group and the group ahead, node decision and write, ancestor masks and marked set
    * - after the close
      - w0, w1, s4
-     - walk: lowest marked node and its child entry, parent read and edge built, edge and source-predictor allocation presented, table written at the end of s4
+     - walk: lowest marked node and its child entry, parent read and edge built with the allocation key compared with the source predictor's entries, edge and source-predictor allocation presented, table written at the end of s4
 
 The drain sustains four records a cycle whatever their dependences, because the node decision in d2 is a chain of four small steps with no table lookup and every earlier writer is found in d1.
 An edge written at the end of s4 is seen by lookups from the next cycle.
@@ -443,9 +443,13 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 41
      - 5.1
    * - extractor pipeline
-     - beat register 608, tracker register 605, start register 201
-     - 1,414
-     - 176.8
+     - beat register 608, tracker register 605, start register 202
+     - 1,415
+     - 176.9
+   * - source predictor matches
+     - consumer matches 8 x 8, allocation matches 8
+     - 72
+     - 9
    * - executor pipeline
      - entry reads 220, ALU stage registers 688, candidate lanes 664
      - 1,572
@@ -468,12 +472,12 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 5.9
    * - pipeline registers total
      -
-     - 7,370
-     - 921.25
+     - 7,443
+     - 930.4
    * - line buffers
-     - 2 x 779 (line 512, offsets 64, width 2, sign 1, start record 200)
-     - 1,558
-     - 194.8
+     - 2 x 780 (line 512, offsets 64, width 2, sign 1, start record 201)
+     - 1,560
+     - 195
    * - configuration
      - ``cpf_cfg_t``
      - 456
@@ -487,10 +491,9 @@ Cells per unit
 ==============
 
 ``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
-Its last run, on the design with the split queue and the verdict FIFO that carries each lane's rank one-hot, gave 434,117 cells, 43,266 flops and 55,778 um2, with no negative setup slack at the slow corner before placement.
-The smallest slack is 64.1 ps, from the commit ingest's lane registers into the source predictor's confidence flags, and the prefetch queue has 170.5 ps.
+Its last run, on the design with the re-timed unit boundaries, gave 443,390 cells, 43,245 flops and 56,729 um2, with no negative setup slack at the slow corner before placement.
+The smallest slack into a unit is 155.5 ps, into the prefetch queue's event registers, and the source predictor, which held the smallest slack of the run before (64.1 ps), now has 290.7 ps.
 The run before the verdict FIFO change missed by 45.9 ps, from the DTLB response input into the storage of the verdict FIFO, whose fifth write lane carries the verdicts of demanded drops.
-The design was changed in a few small places after this run (among them, the stream trigger keeps its degree and distance, stride triggers are dropped one cycle later after a flush, and the demand filter counts its write slots over the named demand lanes), and it has not been synthesized again.
 
 .. list-table::
    :header-rows: 1
@@ -499,35 +502,35 @@ The design was changed in a few small places after this run (among them, the str
      - cells
      - flops
    * - correlation table
-     - 71,745
+     - 83,761
      - 7,302
    * - commit ingest
-     - 45,607
+     - 45,763
      - 4,622
    * - correlation detector
-     - 44,298
-     - 5,647
-   * - data extractor
-     - 42,641
-     - 4,019
+     - 44,518
+     - 5,667
    * - prefetch queue
-     - 43,155
+     - 42,888
      - 3,807
+   * - data extractor
+     - 42,623
+     - 4,023
    * - chain executor
-     - 37,138
-     - 3,351
+     - 36,528
+     - 3,355
    * - source predictor
-     - 36,886
-     - 769
+     - 34,502
+     - 844
    * - stride and stream engine
-     - 27,679
-     - 3,860
+     - 28,003
+     - 3,875
    * - sample table
-     - 26,883
+     - 26,393
      - 1,786
-   * - spatial engine (table and replay issue block)
-     - 20,889
-     - 3,762
+   * - spatial engine
+     - 21,355
+     - 3,767
    * - registers and counters
      - 17,565
      - 1,665
@@ -535,19 +538,65 @@ The design was changed in a few small places after this run (among them, the str
      - 11,095
      - 1,556
    * - arbiter
-     - 8,017
+     - 8,391
      - 974
    * - top level
-     - 519
-     - 146
+     - 5
+     - 2
    * - total
-     - 434,117
-     - 43,266
+     - 443,390
+     - 43,245
 
 The flow keeps a module as its own level only above a minimum size and dissolves the smaller ones into their parents.
-The spatial engine and its replay are dissolved into the top level, so the spatial row holds the region table and the replay's issue block, and the engine's own registers count in the top-level row with the reset synchronizer.
-The flop count of 43,266 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
-The commit ingest keeps 28,777 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
+The spatial engine's own logic is below that size, so the synthesis script names it in the flow's keep list, and its row holds the whole engine. The top level keeps only the reset synchronizer.
+The flop count of 43,245 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
+The correlation table grew by about 12,000 cells over the run before, because every entry now selects its continuing successor ahead of the chain and fill reads and the reads carry it.
+The commit ingest keeps 27,570 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
+
+Unit boundaries
+===============
+
+Each unit is laid out alone with input and output delays taken from the whole-design timing (``syn/unit_boundary.tsv``, written by ``make boundary``), and each side of a boundary takes 5% of the period on top of the synthesis figure for the wires.
+Six units were short under that rule at the run before, and their boundaries were re-timed without moving a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - change
+     - slack before
+     - slack after
+   * - correlation table chain result into the chain executor (``table_executor_result_s3``)
+     - the continuing slot and its successor are chosen in the table ahead of the read, and the lookup request flag is loaded with the path registers
+     - -114 ps
+     - +16 ps
+   * - commit ingest lanes into the source predictor (``ingest_all_lane_s2``)
+     - consumer keys compared a cycle ahead from the s1 lanes
+     - -78 ps
+     - +442 ps
+   * - detector edge into the correlation table (``detector_table_edge_s4``)
+     - allocation key compared and victim picked a cycle ahead in the source predictor
+     - -34 ps
+     - +102 ps
+   * - correlation table fill results into the data extractor (``table_extractor_result_s1``)
+     - the search applies the valid after the way fold, and port 1 finds the demand port's entry from its own read
+     - -30 ps
+     - +314 ps
+   * - executor read index into the source predictor (``executor_sp_index_s3``)
+     - slot choice carried with the start, and a third copy of the idle state selects the read
+     - -30 ps
+     - +133 ps
+   * - executor lookup request into the correlation table (``executor_table_lookup_s3``)
+     - lookup request flag loaded with the path registers
+     - -28 ps
+     - +120 ps
+   * - extractor start into the chain executor (``extractor_executor_start_s2``)
+     - slot choice carried with the start
+     - -14 ps
+     - +117 ps
+
+Every other bus of the thirteen units meets as well. After the chain result, the thinnest are the tracker's check hit into the prefetch queue (+46 ps) and the arbiter's ready into the spatial engine (+80 ps).
+The tracker's check hit was +6 ps at the run before and -36 ps at an intermediate run of this revision in which neither unit had changed, so its margin moves with the synthesis by tens of picoseconds, and the chain result's +16 ps is within that spread.
 
 *****
 Units
