@@ -85,7 +85,7 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make boundary` | writes `syn/unit_boundary.tsv` (a generated file), the input and output delays of every unit's port buses, from the whole-design timing of the last `make synth` at the slow and fast corners |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision (before the generated boundary table and the final documentation edits, which no CI target reads) on the eight-core machine while two unit layouts ran beside it, passed in 1,704 s: `make elab` 23 s, `make lint` 85 s beside it, `make test COVERAGE=1` 890 s, `make coverage COV_REUSE=1` 4 s, `make mutants` 725 s, and `make formal` 383 s beside the others. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once. The tree of that run took 3.0 GB at its end.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before the boundary re-timing (and before the generated boundary table and the final documentation edits, which no CI target reads) on the eight-core machine while two unit layouts ran beside it, passed in 1,704 s: `make elab` 23 s, `make lint` 85 s beside it, `make test COVERAGE=1` 890 s, `make coverage COV_REUSE=1` 4 s, `make mutants` 725 s, and `make formal` 383 s beside the others. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once. The tree of that run took 3.0 GB at its end.
 
 ## Results
 
@@ -119,14 +119,14 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed, random and trace tests | `make test` | 116 tests: 98 passed and 18 failed as listed known issues (the 16 random seeds and the tests of design review findings 30 and 31), in 559 s of test time on eight jobs after the coverage builds and kernel traces |
-| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (1,012 of 1,035) and 98.3% of branches (1,011 of 1,028), from the runs of `make test COVERAGE=1`. 32 of 62 cover points hit: the 13 of the test plan and 19 of the 49 crosses of the random test, whose other 30 crosses no passing run reaches (see Known issues) |
-| SymbiYosys proofs (see `doc/verification.rst`) | `make formal` | 30 proofs, all passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 383 s on three jobs beside the other CI targets |
-| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, each judged by one directed or unit test or by eqy: 27 killed, row 32 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 725 s with eight copies at once |
+| unit, directed, random and trace tests | `make test` | 116 tests: 98 passed and 18 failed as listed known issues (the 16 random seeds and the tests of design review findings 30 and 31), in 559 s of test time on eight jobs after the coverage builds and kernel traces. After the boundary re-timing `make test JOBS=2` gave the same 98 passed and 18 listed failures and the same four target figures, in 560 s of test time, without coverage |
+| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 97.8% of lines (1,012 of 1,035) and 98.3% of branches (1,011 of 1,028), from the runs of `make test COVERAGE=1`. 32 of 62 cover points hit: the 13 of the test plan and 19 of the 49 crosses of the random test, whose other 30 crosses no passing run reaches (see Known issues). Not measured again after the boundary re-timing |
+| SymbiYosys proofs (see `doc/verification.rst`) | `make formal` | 30 proofs, all passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 383 s on three jobs beside the other CI targets. After the boundary re-timing all 30 passed again, in 198 s on two jobs |
+| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, each judged by one directed or unit test or by eqy: 27 killed, row 32 proved equivalent with eqy, rows 23 and 29 survived as the two waivers, in 725 s with eight copies at once. Row 10 lost its line when the slot-count compare moved into the correlation table, and row 38 takes the same rule there. Row 38 was run alone and killed by `hop_duplicate`, and the whole table was not run again |
 | every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
-| synthesis of the whole design and slow-corner timing before placement | `make synth` | 434,117 cells (43,266 flops), 55,778 um2, no negative setup slack (worst +64.1 ps, into the source predictor), on the design before the last small changes listed in "Cells per unit" of the Chios-PF microarchitecture |
-| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: no unit has been laid out with the boundary delays of this revision's synthesis, and six units passed with the earlier SDC (table below) |
-| gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above (the split queue, before the last small changes), in 1,320 s on the shared machine. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end. `make gates` now refuses a netlist synthesized from other RTL than the repository's, so this run was made from the source tree of that synthesis |
+| synthesis of the whole design and slow-corner timing before placement | `make synth` | 443,390 cells (43,245 flops), 56,729 um2, no negative setup slack (worst +155.5 ps, into the prefetch queue), on this revision's RTL with the re-timed unit boundaries, with the spatial engine kept as its own module |
+| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: no unit has been laid out with the boundary delays of this revision's synthesis, and six units passed with the earlier SDC (table below). The boundary table of this revision (`make boundary`) has every bus of the thirteen units meeting with the wire margin, the thinnest at +16 ps |
+| gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above (the split queue, before the last small changes), in 1,320 s on the shared machine. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end. `make gates` now refuses a netlist synthesized from other RTL than the repository's, so this run was made from the source tree of that synthesis. It was not run on the netlist of this revision's synthesis |
 
 The last layouts of each unit, by `make pnr` with the earlier SDC, which delayed every input and output by a quarter of the clock (setup and hold are the worst over the WC and BC corners). Only the sample table's layout has the repair margins of this revision, and none has its boundary delays:
 
@@ -152,7 +152,7 @@ Every missed target is listed here with its best figure and its cause.
 - The 16 seeds of the constrained-random test (`test-random-s1` to `test-random-s16`, 50,000 instructions each) fail and are listed. The reference model refuses between 2 and 248 requests per seed, nearly all of them correlation requests that it did not predict, and in seven seeds one drop count is outside its range. Whether the model or the design is wrong is not decided. In seed 3 the block records other trees than the model within the detector's idle bound and allocates source-predictor entries at other cycles, and the model keeps one source-predictor state across such trees. In seed 3 two stride requests also follow an access sampled two edges before the CTRL write that enabled the stride engine, and the specification does not say whether the enable is judged at the access or when the trigger is made. The seeds found one design fault, a stride trigger that survived a flush or privilege change one edge after its access, which is fixed and covered by `stride_stale_trigger`. A failing seed writes no coverage data, so the cover crosses of event kind by chain state and drop reason by requester get no hits from these seeds.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (the list is in "Reference model" of the Chios-PF verification). In the six replays it predicted none of the correlation requests and drops exactly and only allowed them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values in directed tests, and four loosenesses have no pinning test yet (the LOW requester's rise, the cycle a shadow entry starts, the probation restore, and a hop whose filter hash matches).
 - Storage of tables and queues is 3,469.5 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts. The prefetch queue with its three filters is 119.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
-- The layout sign-off is not done. `make pnr` now takes each unit's input and output delays from the whole-design timing of `make synth` (`syn/unit_boundary.py` writes `syn/unit_boundary.tsv`, the worst arrival at each input bus and the worst required time at each output bus plus 5% of the period for wires, and `syn/constraint.sdc` reads it), aims timing repair at +20 ps setup and +10 ps hold, lays out the correlation table at 32 entries because its full size is expected to need more memory than the machine has (about 22 GB at the memory that 60,000 cells took), and counts the nets that the router leaves unrouted or open instead of comparing net totals. No unit has been laid out with the boundary delays. The sample table's earlier miss (-0.6 ps at one endpoint) is closed by the repair margins, and its 13 extra nets after detailed routing were most likely buffers from the timing repair after global routing: a layout of the same unit with the margins inserted 17 buffers there and ended with 17 more nets than global routing counted, none of them unrouted or open. Seven units, the four above 40,000 cells among them, have never been laid out. The spatial engine is dissolved into the top level by the synthesis, so the boundary table has no rows for `cpf_spatial`, and its layout stops at the SDC until the synthesis keeps that module. The table (`make boundary`, from the netlist of the synthesis above) finds six of the thirteen units short at their boundary once the wire margin is added, so they need their boundaries re-timed before their layouts can pass with these delays: the chain executor and the correlation table by 114 ps (the table's lookup result into the executor), the commit ingest and the source predictor by 78 ps (the ingest's lane records), the correlation detector by 34 ps (its edge write into the table) and the data extractor by 30 ps (the table's result into the extractor).
+- The layout sign-off is not done. `make pnr` now takes each unit's input and output delays from the whole-design timing of `make synth` (`syn/unit_boundary.py` writes `syn/unit_boundary.tsv`, the worst arrival at each input bus and the worst required time at each output bus plus 5% of the period for wires, and `syn/constraint.sdc` reads it), aims timing repair at +20 ps setup and +10 ps hold, lays out the correlation table at 32 entries because its full size is expected to need more memory than the machine has (about 22 GB at the memory that 60,000 cells took), and counts the nets that the router leaves unrouted or open instead of comparing net totals. No unit has been laid out with the boundary delays. The sample table's earlier miss (-0.6 ps at one endpoint) is closed by the repair margins, and its 13 extra nets after detailed routing were most likely buffers from the timing repair after global routing: a layout of the same unit with the margins inserted 17 buffers there and ended with 17 more nets than global routing counted, none of them unrouted or open. Seven units, the four above 40,000 cells among them, have never been laid out. The synthesis now keeps the spatial engine as its own module, so the boundary table has rows for `cpf_spatial`. The six units that the previous table found short at their boundary (the chain executor and the correlation table by 114 ps, the commit ingest and the source predictor by 78 ps, the correlation detector by 34 ps and the data extractor by 30 ps) were re-timed without moving a cycle, and the table of this revision's synthesis has every bus of the thirteen units meeting with the margin. The thinnest is the table's chain result into the executor at +16 ps, and the tracker's check hit into the queue, whose units did not change, came out at +46 ps in the final run and -36 ps in an intermediate one, so a layout can still find a boundary short by a few tens of picoseconds ("Unit boundaries" in the Chios-PF microarchitecture).
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
 - `make sweep` was not run on this revision. It now runs every top-level test at each of the nine sets (the directed tests, three random seeds and the 18 replays), which takes about 2 hours on an idle eight-core machine, estimated from runs at three jobs. Only the directed part of the 4/64/16 set was run on an earlier state of this revision, and passed apart from the tests listed then. On the revision before the demanded-entry rule every directed test and every replay with the correlation engine on passed at all nine sets, and the six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
 - Mutants: the table has 30 rows, 14 in control logic and 16 in the datapath, short of half in control. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued from the code and not proved. Row 32 is proved equivalent with eqy.
