@@ -58,13 +58,15 @@ module cpf_ct_lookup
     assign by_index = BY_INDEX && lookup_request.by_index;
 
     // key compare, with the ways folded across sets since only one set can match
+    // the valid is applied after the fold, because a requester's valid can come later than its
+    // key, and the way select of the read does not need it
     always_comb begin
       for (int i = 0; i < CT_ENTRIES; i++) begin
         key_match[i] = table_live[i] & key_equal(table_key[i], lookup_request.key);
       end
       way_match = '0;
       for (int i = 0; i < CT_ENTRIES; i++) begin
-        way_match[i%CT_WAYS] = way_match[i%CT_WAYS] | (lookup_valid & key_match[i]);
+        way_match[i%CT_WAYS] = way_match[i%CT_WAYS] | key_match[i];
       end
     end
 
@@ -90,8 +92,8 @@ module cpf_ct_lookup
         lookup_select = index_select;
       end else begin
         lookup_index[IDX_W-1:0] = {lookup_request.key.cpc[SET_W-1:0], way_index};
-        lookup_hit = way_count == (WAY_W + 1)'(1);
-        lookup_multiple = way_count > (WAY_W + 1)'(1);
+        lookup_hit = lookup_valid & (way_count == (WAY_W + 1)'(1));
+        lookup_multiple = lookup_valid & (way_count > (WAY_W + 1)'(1));
         for (int i = 0; i < CT_ENTRIES; i++) begin
           lookup_select[i] = lookup_match[i] & way_first[i%CT_WAYS];
         end
@@ -125,20 +127,25 @@ module cpf_ct_lookup
     end
 
   end else begin : g_read
+    logic [CT_ENTRIES-1:0] index_read;
     cpf_ct_key_t key_read;
     logic live_read;
 
     // by index only: the key is read with the payload and compared after the read
+    // the read ignores the valid, which only qualifies the hit, to keep it off the read select
     always_comb begin
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        index_read[i] = index_in_range & (lookup_request.index[IDX_W-1:0] == IDX_W'(i));
+      end
       key_read  = '0;
       live_read = 1'b0;
       for (int i = 0; i < CT_ENTRIES; i++) begin
-        key_read  = key_read | (table_key[i] & {$bits(cpf_ct_key_t) {index_select[i]}});
-        live_read = live_read | (table_live[i] & index_select[i]);
+        key_read  = key_read | (table_key[i] & {$bits(cpf_ct_key_t) {index_read[i]}});
+        live_read = live_read | (table_live[i] & index_read[i]);
       end
       lookup_index = '0;
       lookup_index[IDX_W-1:0] = lookup_request.index[IDX_W-1:0];
-      lookup_hit = live_read & key_equal(key_read, lookup_request.key);
+      lookup_hit = lookup_valid & live_read & key_equal(key_read, lookup_request.key);
       lookup_multiple = 1'b0;
       lookup_match = '0;
       lookup_select = index_select;
@@ -148,7 +155,7 @@ module cpf_ct_lookup
     always_comb begin
       lookup_payload = '0;
       for (int i = 0; i < CT_ENTRIES; i++) begin
-        lookup_payload = lookup_payload | (table_payload[i] & {PAYLOAD_W{index_select[i]}});
+        lookup_payload = lookup_payload | (table_payload[i] & {PAYLOAD_W{index_read[i]}});
       end
     end
   end
