@@ -396,6 +396,9 @@ Prefetch request
    * - ``requester``
      - 3
      - requester ID (see Requester IDs)
+   * - ``load_id``
+     - 4
+     - load ID of a stride request, bits 3:0 of the cPC of its triggering access, and 0 for every other requester
    * - ``asid``
      - 16
      - current ASID when the request is loaded
@@ -423,6 +426,9 @@ Feedback
    * - ``requester``
      - 3
      - requester ID of the prefetch that brought the line
+   * - ``load_id``
+     - 4
+     - load ID of that prefetch
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
 An event with requester 6 or 7 changes nothing.
@@ -432,6 +438,7 @@ Requester IDs
 ~~~~~~~~~~~~~
 
 Every request carries a 3-bit requester ID, and the L1 and L2 keep it with the prefetched line and return it in fill beats and feedback events.
+They keep the 4-bit load ID of the request in the same way and return it in feedback events.
 The baseline engines use their engine ID, and the correlation engine has one ID per trigger kind of the chain that computed the address.
 
 .. list-table::
@@ -499,7 +506,7 @@ An access completes with PSLVERR high when its offset is not in the map, when bi
 Such a write changes nothing.
 PRDATA is zero for every write and for every access that ends in an error.
 Unused bits read as zero and ignore writes.
-The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
+The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x194 to 0xFFC are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -583,7 +590,7 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
      - ``EVENT<e>``
      - RO
      - 0x00000000
-     - [31:0] counter of event code e (0 to 35), wrapping
+     - [31:0] counter of event code e (0 to 36), wrapping
 
 There are four windows (w = 0 to 3).
 A physical page is cacheable when an enabled window holds it, base and limit included.
@@ -772,6 +779,9 @@ The counters also count a few events that are not drops.
    * - 35
      - ``EV_SHADOW_USE``
      - a demand miss used a shadow-filter entry (not a drop)
+   * - 36
+     - ``EV_LOAD_SILENCED``
+     - a stride trigger made no candidates because its load's usefulness counter is at 0 and it was not a probe
 
 Behaviour
 ---------
@@ -1178,6 +1188,33 @@ A flush or a change of context tag or privilege drops every buffered trigger, th
 A demand access belongs to the context tag and privilege that the commit records of its own edge leave.
 A trigger whose access was sampled at an edge before the one that samples a flush or such a change is therefore dropped and counted ``EV_FLUSHED`` even when it reaches its lane buffer after the change, and an access sampled at that edge or later trains and triggers under the new context tag and privilege.
 The first stride candidate is visible 6 cycles after its access is sampled, and the first stream or spatial candidate 5 cycles after it, with empty buffers and a free arbiter.
+
+Load usefulness
+^^^^^^^^^^^^^^^
+
+The stride engine keeps a usefulness counter for each load ID, in a table of 16 4-bit counters indexed by the load ID (bits 3:0 of the cPC).
+The table is kept apart from the stride entries, so a load keeps its record when its stride entry is replaced.
+Every counter is 8 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
+
+Each feedback event with requester ``REQ_STRIDE``, of either level, updates the counter of its ``load_id``:
+
+* ``FEEDBACK_USED`` adds 3, saturating at 15,
+* ``FEEDBACK_UNUSED_EVICT`` subtracts 1, stopping at 0.
+
+An L1 and an L2 event of one cycle on the same counter both apply, the L1 event first.
+Events of other requesters leave the table unchanged.
+Every event is applied, however long ago its request was issued.
+A feedback event sampled at edge f changes the counter at the end of cycle f+1, so a trigger that reads the counter in cycle f+2 or later sees the change.
+
+A stride access sampled at edge t that triggers reads its load's counter in cycle t+2, together with the enables, and only when the engine is enabled with a nonzero ``stride_degree``.
+A trigger whose counter is nonzero makes its candidates as described above.
+A trigger whose counter is 0 is judged by the 4-bit probe count, which is 0 after reset.
+When the probe count is 15, the trigger is a probe: it makes its candidates, and the probe count becomes 0.
+Otherwise the trigger makes no candidates, is counted ``EV_LOAD_SILENCED``, and the probe count increments.
+When both lanes trigger in one cycle, lane 0 is judged first and lane 1 sees the probe count that lane 0 leaves.
+A trigger that is dropped for a flush or a change of context tag or privilege, or that finds its lane buffer full, is not judged and leaves the probe count unchanged.
+Because a used line adds three times what an unused line takes, a load whose prefetches are used less often than one in four falls to 0, and one in sixteen of its triggers still issues, so its counter can rise again when its pattern changes or ``stride_distance`` is rewritten.
+An access that breaks a stride makes no request, so it never lowers the counter.
 
 Arbitration
 ~~~~~~~~~~~

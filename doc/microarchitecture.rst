@@ -98,7 +98,7 @@ It also compares every demand access with its waiting correlation entries, and d
 
 The issued-prefetch tracker (``cpf_pf_tracker``) remembers the L1 requests whose fill must continue a chain or start friendly-producer chains, so a prefetch fill needs one match and a read by index.
 
-The register block (``cpf_regs``) is the APB3 slave with the configuration registers and the 36 event counters, which add the per-cycle counts of nine units.
+The register block (``cpf_regs``) is the APB3 slave with the configuration registers and the 37 event counters, which add the per-cycle counts of nine units.
 
 *********
 Pipelines

@@ -57,7 +57,7 @@ The build adds the bound checkers listed in ``dv/chk/cpf_chk.f`` when that file 
 Tests that measure a figure also print a line ``<name> measured ...``.
 The three latency tests also print ``CPF_RESULT test=latency trigger=<demand|hop|baseline> latency=<N>``, which ``make test`` reads for the latency target.
 
-At the end of every test that has not already failed, the testbench waits 100 cycles and reads all 36 event counters over APB.
+At the end of every test that has not already failed, the testbench waits 100 cycles and reads all 37 event counters over APB.
 The test then fails when the monitor counted an error, or when the reference model saw an unpredicted request, a register read that disagrees with the map, or a drop count that does not match.
 
 Port monitor
@@ -115,7 +115,7 @@ The model does not copy the timing of the queue, the arbiter, the extractor or t
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
 A confidence decrement for a non-canonical candidate of the model is not seen at any port, because the block judges only the chains it had room to start.
 An entry that such a decrement brings to zero therefore still starts chains in the model, and their predictions are accepted but not required and send no verdict.
-At the end of a test the model compares its counts with the 36 event counters read over APB.
+At the end of a test the model compares its counts with the 37 event counters read over APB.
 
 .. list-table::
    :header-rows: 1
@@ -131,7 +131,7 @@ At the end of a test the model compares its counts with the 36 event counters re
    * - registers
      - an APB access ends with PRDATA or PSLVERR other than the register map gives
    * - counters read
-     - any of the 36 counters was not read after the last reset
+     - any of the 37 counters was not read after the last reset
    * - ``EV_ISSUED``
      - the counter differs from the issued transfers at the port, allowing for the report delay
    * - ``EV_TLB_MISS``, ``EV_TLB_FAULT``

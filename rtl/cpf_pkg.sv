@@ -114,9 +114,13 @@ package cpf_pkg;
   localparam int unsigned SPATIAL_REGION_LINES = 32;
   localparam int unsigned DEGREE_W = 3;
   localparam int unsigned DISTANCE_W = 4;
+  localparam int unsigned LOAD_ID_W = 4;
+  localparam int unsigned LOAD_ENTRIES = 1 << LOAD_ID_W;
+  localparam int unsigned LOAD_USE_W = 4;
+  localparam int unsigned LOAD_PROBE_W = 4;
 
   // event counters
-  localparam int unsigned NUM_EVENTS = 36;
+  localparam int unsigned NUM_EVENTS = 37;
   localparam int unsigned EVENT_CODE_W = 6;
   localparam int unsigned EVENT_INC_W = 4;
   localparam int unsigned COUNTER_W = 32;
@@ -261,7 +265,8 @@ package cpf_pkg;
     EV_LATE = 6'd32,
     EV_LATE_HELD = 6'd33,
     EV_SHADOW = 6'd34,
-    EV_SHADOW_USE = 6'd35
+    EV_SHADOW_USE = 6'd35,
+    EV_LOAD_SILENCED = 6'd36
   } cpf_event_e;
 
   typedef logic [NUM_EVENTS-1:0][EVENT_INC_W-1:0] cpf_events_t;
@@ -319,6 +324,7 @@ package cpf_pkg;
     logic [PLINE_W-1:0] pline;
     cpf_level_e level;
     cpf_requester_e requester;
+    logic [LOAD_ID_W-1:0] load_id;
     logic [ASID_W-1:0] asid;
   } cpf_request_t;
 
@@ -326,6 +332,7 @@ package cpf_pkg;
   typedef struct packed {
     cpf_feedback_kind_e kind;
     cpf_requester_e requester;
+    logic [LOAD_ID_W-1:0] load_id;
   } cpf_feedback_t;
 
   // configuration

@@ -21,7 +21,7 @@
 #define CPF_REG_EVENT(e)           (0x100u + 0x4u * (uint32_t)(e))
 
 #define CPF_NUM_WINDOWS            4u
-#define CPF_NUM_EVENTS             36u
+#define CPF_NUM_EVENTS             37u
 
 /* ID */
 #define CPF_ID_VALUE               0x43504601u
@@ -175,5 +175,6 @@
 #define CPF_EV_LATE_HELD           33u
 #define CPF_EV_SHADOW              34u
 #define CPF_EV_SHADOW_USE          35u
+#define CPF_EV_LOAD_SILENCED       36u
 
 #endif /* CPF_REGS_H */

@@ -45,7 +45,7 @@ Stride, stream and spatial engines sit beside it under one throttling arbiter, a
 - Chain executor with an 8-entry start queue and four contexts, each with a two-stage 64-bit ALU, and a 13-operation budget per trigger split at forks.
 - Stride and stream engine, spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
 - Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit and a 3-bit requester ID, and the issued-prefetch tracker.
-- APB3 registers and 36 event counters, one for every drop reason. The C header is `sw/include/cpf_regs.h`.
+- APB3 registers and 37 event counters, one for every drop reason. The C header is `sw/include/cpf_regs.h`.
 
 The specification is `doc/interface.rst`, the design is described in `doc/microarchitecture.rst`, the test plan is `doc/verification.rst` and the trace testbench is described in `doc/testbench.rst`.
 The design review findings and the tests that cover them are in `doc/design_review.rst`.
