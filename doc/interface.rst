@@ -781,7 +781,7 @@ The counters also count a few events that are not drops.
      - a demand miss used a shadow-filter entry (not a drop)
    * - 36
      - ``EV_LOAD_SILENCED``
-     - a stride trigger made no candidates because its load's usefulness counter is at 0 and it was not a probe
+     - a stride trigger made no candidates because its load's usefulness counter was 0 and it was not a probe
 
 Behaviour
 ---------
@@ -1192,19 +1192,19 @@ The first stride candidate is visible 6 cycles after its access is sampled, and 
 Load usefulness
 ^^^^^^^^^^^^^^^
 
-The stride engine keeps a usefulness counter for each load ID, in a table of 16 4-bit counters indexed by the load ID (bits 3:0 of the cPC).
+The stride engine keeps a usefulness counter for each load ID, in a table of 16 6-bit counters indexed by the load ID (bits 3:0 of the cPC).
 The table is kept apart from the stride entries, so a load keeps its record when its stride entry is replaced.
-Every counter is 8 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
+Every counter is 32 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
 
-Each feedback event with requester ``REQ_STRIDE``, of either level, updates the counter of its ``load_id``:
+A load pays for each request it issues and earns for each line that a demand access uses:
 
-* ``FEEDBACK_USED`` adds 3, saturating at 15,
-* ``FEEDBACK_UNUSED_EVICT`` subtracts 1, stopping at 0.
+* an issued request with requester ``REQ_STRIDE`` (accepted with cancel low, at either level) subtracts 1 from the counter of its ``load_id``,
+* a ``FEEDBACK_USED`` event with requester ``REQ_STRIDE``, of either level, adds 4 to the counter of its ``load_id``,
+* ``FEEDBACK_UNUSED_EVICT`` events and the events of other requesters leave the table unchanged.
 
-An L1 and an L2 event of one cycle on the same counter both apply, the L1 event first.
-Events of other requesters leave the table unchanged.
-Every event is applied, however long ago its request was issued.
-A feedback event sampled at edge f changes the counter at the end of cycle f+1, so a trigger that reads the counter in cycle f+2 or later sees the change.
+The changes to one counter in one cycle are added together and the result is held between 0 and 63.
+An event applies however long ago its request was issued.
+A request accepted at edge a and a feedback event sampled at edge a both change the counter at the end of cycle a+1, so a trigger that reads the counter in cycle a+2 or later sees the change.
 
 A stride access sampled at edge t that triggers reads its load's counter in cycle t+2, together with the enables, and only when the engine is enabled with a nonzero ``stride_degree``.
 A trigger whose counter is nonzero makes its candidates as described above.
@@ -1213,7 +1213,10 @@ When the probe count is 15, the trigger is a probe: it makes its candidates, and
 Otherwise the trigger makes no candidates, is counted ``EV_LOAD_SILENCED``, and the probe count increments.
 When both lanes trigger in one cycle, lane 0 is judged first and lane 1 sees the probe count that lane 0 leaves.
 A trigger that is dropped for a flush or a change of context tag or privilege, or that finds its lane buffer full, is not judged and leaves the probe count unchanged.
-Because a used line adds three times what an unused line takes, a load whose prefetches are used less often than one in four falls to 0, and one in sixteen of its triggers still issues, so its counter can rise again when its pattern changes or ``stride_distance`` is rewritten.
+
+A used line earns four times what an issue costs, so a load whose lines are used less often than one in four (the reset value of ``accuracy_low``) drifts to 0, and one in sixteen of its triggers still issues, so it can rise again when its pattern changes or ``stride_distance`` is rewritten.
+The cost is taken at issue rather than at an unused eviction, because an unused line leaves the L1 only after about as many fills as the L1 has lines, long after the arbiter has judged a window of 256 issues.
+The reset value covers the requests that a new stream issues before its first line is used.
 An access that breaks a stride makes no request, so it never lowers the counter.
 
 Arbitration
