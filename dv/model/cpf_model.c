@@ -321,6 +321,7 @@ void cpf_model_reset(cpf_model_t *m) {
   uint64_t keep_unpredicted = m->unpredicted;
   uint64_t keep_mismatch = m->register_mismatch;
   uint64_t keep_tally[4];
+  int i;
 
   keep_tally[0] = m->corr_request_exact;
   keep_tally[1] = m->corr_request_allowed;
@@ -342,6 +343,7 @@ void cpf_model_reset(cpf_model_t *m) {
   m->corr_drop_allowed = keep_tally[3];
 
   regs_reset(&m->regs);
+  for (i = 0; i < CPF_M_LOADS; i++) m->load_use[i] = CPF_M_LOAD_USE_RESET;
   m->priv = 3;
   m->asid_valid[0] = 1;
   m->asid_allocated = -1;
@@ -1469,22 +1471,14 @@ static void stride_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
     }
     s->last = addr & MASK48;
 
-    if (rule1 && s->conf >= 2 && s->stride != 0 && missish && cpf_m_engine_enabled(m, ENGINE_STRIDE)) {
-      int64_t step = (s->stride >= 64 || s->stride <= -64) ? s->stride : (s->stride > 0 ? 64 : -64);
-      int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DEGREE);
-      int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DISTANCE);
-      int cross_ok = (int)CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW);
-      cpf_m_origin_t origin;
-      int k;
-      baseline_origin(m, &origin, ENGINE_STRIDE, addr, cpc);
-      for (k = 0; k < degree; k++) {
-        uint64_t candidate = addr + (uint64_t)(step * (int64_t)(distance + k));
-        if (!cross_ok && (candidate >> 12) != (addr >> 12)) {
-          cpf_m_event(m, CPF_EV_PAGE_CROSS, 1);
-          break;
-        }
-        cpf_m_predict(m, &origin, candidate & ~63ull, 0, NULL);
-      }
+    if (rule1 && s->conf >= 2 && s->stride != 0 && missish &&
+        m->stride_triggers < CPF_M_STRIDE_PENDING) {
+      cpf_m_stride_trigger_t *x = &m->stride_trigger[m->stride_triggers++];
+      x->addr = addr;
+      x->step = (s->stride >= 64 || s->stride <= -64) ? s->stride : (s->stride > 0 ? 64 : -64);
+      x->use = 0;
+      x->use_read = 0;
+      baseline_origin(m, &x->origin, ENGINE_STRIDE, addr, cpc);
     }
   } else if (missish && !m->stride_alloc_done) {
     int victim = stride_victim(m);
@@ -1498,6 +1492,72 @@ static void stride_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
       m->stride_hit_mask |= 1 << victim;
     }
   }
+}
+
+/* The trigger reads its load's counter, the enables, degree and distance in cycle t+2. A
+   flush or context event sampled at edge t+1 drops it unjudged. */
+static void stride_judge(cpf_model_t *m, cpf_m_stride_trigger_t *x) {
+  int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DEGREE);
+  int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DISTANCE);
+  int cross_ok = (int)CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW);
+  int ctx = m->ctx;
+  int priv = m->priv;
+  int k;
+
+  if (cpf_m_discarded_at(m, x->origin.created + 1)) return;
+  if (!cpf_m_engine_enabled(m, ENGINE_STRIDE) || degree == 0) return;
+
+  /* silenced load */
+  if (x->use == 0) {
+    if (m->load_probe != CPF_M_LOAD_PROBE_TURN) {
+      m->load_probe++;
+      cpf_m_event(m, CPF_EV_LOAD_SILENCED, 1);
+      return;
+    }
+    m->load_probe = 0;
+  }
+
+  /* An event at edge t+2 comes after the judgement, so the candidates are made under the
+     trigger's context and left to the discard rule. */
+  m->ctx = x->origin.ctx;
+  m->priv = x->origin.priv;
+  for (k = 0; k < degree; k++) {
+    uint64_t candidate = x->addr + (uint64_t)(x->step * (int64_t)(distance + k));
+    if (!cross_ok && (candidate >> 12) != (x->addr >> 12)) {
+      cpf_m_event(m, CPF_EV_PAGE_CROSS, 1);
+      break;
+    }
+    cpf_m_predict(m, &x->origin, candidate & ~63ull, 0, NULL);
+  }
+  m->ctx = ctx;
+  m->priv = priv;
+}
+
+/* Called at the start of every edge: the counter changes of the edge before, the counter that
+   the triggers of that edge will read, then the judgement of the triggers of three edges back,
+   which the APB writes and events of the edge after their cycle t+2 have not yet reached. */
+void cpf_m_stride_cycle(cpf_model_t *m) {
+  int kept = 0;
+  int i;
+
+  for (i = 0; i < CPF_M_LOADS; i++) {
+    int value = m->load_use[i] + m->load_change[i];
+    m->load_use[i] = value < 0 ? 0 : (value > CPF_M_LOAD_USE_MAX ? CPF_M_LOAD_USE_MAX : value);
+    m->load_change[i] = 0;
+  }
+
+  for (i = 0; i < m->stride_triggers; i++) {
+    cpf_m_stride_trigger_t *x = &m->stride_trigger[i];
+    if (!x->use_read) {
+      x->use = m->load_use[x->origin.cpc % CPF_M_LOADS];
+      x->use_read = 1;
+    }
+    if (x->origin.created + 3 <= m->cycle)
+      stride_judge(m, x);
+    else
+      m->stride_trigger[kept++] = *x;
+  }
+  m->stride_triggers = kept;
 }
 
 static void stream_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outcome) {
@@ -2280,11 +2340,13 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 
 /* feedback and pressure */
 
-void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester) {
+void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester, int load_id) {
   (void)level;
   requester &= 7;
   if (requester >= CPF_REQ_COUNT) return;
   if (kind != 0) return;
+  if (requester == CPF_REQ_STRIDE)
+    m->load_change[load_id & (CPF_M_LOADS - 1)] += CPF_M_LOAD_USE_CREDIT;
   if (m->accuracy_used[requester] < CPF_M_USED_MAX) m->accuracy_used[requester]++;
   if (m->accuracy_used_high[requester] < CPF_M_USED_MAX) m->accuracy_used_high[requester]++;
 

@@ -19,7 +19,8 @@ enum {
   CPF_CHECK_CANCEL = 9,
   CPF_CHECK_SHADOW = 10,
   CPF_CHECK_DEMAND_FILTER = 11,
-  CPF_CHECK_DEMANDED = 12
+  CPF_CHECK_DEMANDED = 12,
+  CPF_CHECK_LOAD_ID = 13
 };
 
 /* requester IDs, numbered as cpf_requester_e */
@@ -84,14 +85,14 @@ void cpf_model_demand_peer(cpf_model_t *model, int cpc, uint64_t addr, int outco
 void cpf_model_fill(cpf_model_t *model, const uint32_t *data, uint64_t pline, int demand,
                     int prefetched, int requester, int poison, int source, int offset, int cpc,
                     int asid, int priv);
-void cpf_model_feedback(cpf_model_t *model, int level, int kind, int requester);
+void cpf_model_feedback(cpf_model_t *model, int level, int kind, int requester, int load_id);
 void cpf_model_pressure(cpf_model_t *model, int pressure);
 int cpf_model_apb(cpf_model_t *model, int write, int addr, uint32_t wdata, uint32_t rdata,
                   int error);
 void cpf_model_probe(cpf_model_t *model, uint64_t vpn, int asid, int priv);
 void cpf_model_response(cpf_model_t *model, int status, uint64_t ppn);
-int cpf_model_request(cpf_model_t *model, uint64_t pline, int level, int requester, int asid,
-                      int cancel);
+int cpf_model_request(cpf_model_t *model, uint64_t pline, int level, int requester, int load_id,
+                      int asid, int cancel);
 void cpf_model_port_state(cpf_model_t *model, int request_valid, int probe_valid,
                           int probes_outstanding);
 void cpf_model_finish(cpf_model_t *model, cpf_model_summary_t *summary);

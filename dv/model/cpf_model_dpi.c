@@ -40,8 +40,8 @@ void cpf_refmodel_demand_peer(void *handle, int cpc, long long addr, int outcome
   cpf_model_demand_peer((cpf_model_t *)handle, cpc, (uint64_t)addr, outcome);
 }
 
-void cpf_refmodel_feedback(void *handle, int level, int kind, int requester) {
-  cpf_model_feedback((cpf_model_t *)handle, level, kind, requester);
+void cpf_refmodel_feedback(void *handle, int level, int kind, int requester, int load_id) {
+  cpf_model_feedback((cpf_model_t *)handle, level, kind, requester, load_id);
 }
 
 void cpf_refmodel_pressure(void *handle, int pressure) {
@@ -61,9 +61,10 @@ void cpf_refmodel_response(void *handle, int status, long long ppn) {
   cpf_model_response((cpf_model_t *)handle, status, (uint64_t)ppn);
 }
 
-int cpf_refmodel_request(void *handle, long long pline, int level, int requester, int asid,
-                         int cancel) {
-  return cpf_model_request((cpf_model_t *)handle, (uint64_t)pline, level, requester, asid, cancel);
+int cpf_refmodel_request(void *handle, long long pline, int level, int requester, int load_id,
+                         int asid, int cancel) {
+  return cpf_model_request((cpf_model_t *)handle, (uint64_t)pline, level, requester, load_id, asid,
+                           cancel);
 }
 
 void cpf_refmodel_port_state(void *handle, int request_valid, int probe_valid,

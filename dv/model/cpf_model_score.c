@@ -16,7 +16,8 @@ static const char *const event_name[CPF_M_EVENTS] = {
     "EV_PROBATION",    "EV_FLUSHED",            "EV_FIRST_PAGE",    "EV_ALIAS",
     "EV_ZERO_CONFIDENCE", "EV_DISABLED",        "EV_ENGINE_FULL",   "EV_ISSUED",
     "EV_CHAIN_START",  "EV_TREE_RECORDED",      "EV_EDGE_WRITTEN",  "EV_HOP_ISSUED",
-    "EV_LATE",         "EV_LATE_HELD",          "EV_SHADOW",        "EV_SHADOW_USE"};
+    "EV_LATE",         "EV_LATE_HELD",          "EV_SHADOW",        "EV_SHADOW_USE",
+    "EV_LOAD_SILENCED"};
 
 static const char *const why_name[WHY_COUNT] = {
     "capacity", "discarded", "tlb_miss", "tlb_fault", "window",
@@ -254,6 +255,16 @@ void cpf_m_discard_event(cpf_model_t *m) {
   m->discard[m->discard_head] = m->cycle;
   m->discard_head = (m->discard_head + 1) % CPF_M_DISCARD_RING;
   if (m->discard_count < CPF_M_DISCARD_RING) m->discard_count++;
+}
+
+int cpf_m_discarded_at(const cpf_model_t *m, uint64_t cycle) {
+  int i;
+  for (i = 1; i <= m->discard_count; i++) {
+    uint64_t t = m->discard[(m->discard_head + CPF_M_DISCARD_RING - i) % CPF_M_DISCARD_RING];
+    if (t == cycle) return 1;
+    if (t < cycle) return 0;
+  }
+  return 0;
 }
 
 /* first discard event at or after a cycle (strictly after when strict is set) */
@@ -603,6 +614,7 @@ int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int requeste
 void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
   m->cycle = cycle;
   m->regs_cycle = m->regs;
+  cpf_m_stride_cycle(m);
   cpf_m_asid_cycle(m);
   m->stride_alloc_done = 0;
   m->stream_alloc_done = 0;
@@ -1178,20 +1190,22 @@ static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int level, in
   return 2;
 }
 
-int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, int asid,
-                      int cancel) {
+int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, int load_id,
+                      int asid, int cancel) {
   uint64_t ppn = pline >> 6;
   int line = (int)(pline & 63);
   int result = CPF_CHECK_NO_TRANSLATION;
   int engine;
   int rise = 0;
   int x;
+  int load_other = 0;
   uint64_t previous = NEVER;
   uint64_t known_vline = NEVER;
 
   asid &= 0xFFFF;
   requester &= 7;
   level &= 1;
+  load_id &= CPF_M_LOADS - 1;
   engine = cpf_model_requester_engine(requester);
   m->request_calls++;
 
@@ -1209,6 +1223,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
 
   m->requests++;
   cpf_m_event(m, CPF_EV_ISSUED, 1);
+  if (requester == CPF_REQ_STRIDE) m->load_change[load_id] -= CPF_M_LOAD_ISSUE_COST;
 
   if (!cpf_m_window_ok(&m->regs_cycle, ppn)) {
     result = CPF_CHECK_WINDOW;
@@ -1236,6 +1251,10 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
         if (p->state != PRED_LIVE || p->vline != vline || p->asid != asid ||
             p->requester != requester || p->priv != t->priv)
           continue;
+        if (requester == CPF_REQ_STRIDE && (int)(p->cpc % CPF_M_LOADS) != load_id) {
+          load_other = 1;
+          continue;
+        }
         /* every hit of a hot page leads to the same predictions again */
         if (p->allowed_request != m->request_calls) {
           p->allowed_request = m->request_calls;
@@ -1280,6 +1299,10 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
     m->recent_count++;
   }
   issue_record(m->issue_pline, pline, m->cycle, pline);
+
+  /* a stride request carries the load ID of a trigger of its line, every other request 0 */
+  if (result == CPF_CHECK_NO_PREDICTION && load_other) result = CPF_CHECK_LOAD_ID;
+  if (requester != CPF_REQ_STRIDE && load_id != 0) result = CPF_CHECK_LOAD_ID;
   if (result != CPF_CHECK_PREDICTED) m->unpredicted++;
 
   /* name a prediction that left the match window unmatched, the usual cause */
@@ -1303,7 +1326,8 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
 static int counter_read(const cpf_model_t *m, int code) { return m->dut_event_read[code] != 0; }
 
 static const int bounded_codes[] = {CPF_EV_TLB_MISS,     CPF_EV_TLB_FAULT,      CPF_EV_LATE_HELD,
-                                    CPF_EV_HOP_ISSUED,   CPF_EV_TREE_RECORDED,  CPF_EV_TRIGGER_BUSY};
+                                    CPF_EV_HOP_ISSUED,   CPF_EV_TREE_RECORDED,  CPF_EV_TRIGGER_BUSY,
+                                    CPF_EV_LOAD_SILENCED};
 
 /* EV_TRIGGER_BUSY: tree triggers inside a tree that both hold, or after a sure trigger of the
    same cycle, must be counted. The others may be, and so may every extractor job that found two
@@ -1333,6 +1357,10 @@ int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64
     case CPF_EV_TREE_RECORDED:
       *low = m->trees_sure;
       *high = m->model_event[CPF_EV_TREE_RECORDED];
+      return 1;
+    case CPF_EV_LOAD_SILENCED:
+      *low = m->model_event[CPF_EV_LOAD_SILENCED];
+      *high = *low;
       return 1;
     case CPF_EV_TRIGGER_BUSY:
       *low = m->busy_sure;

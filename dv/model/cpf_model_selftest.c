@@ -442,14 +442,14 @@ static void test_chain(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90002);
   pline = (0x90002ull << 6) | ((0x80002008ull >> 6) & 63);
   step(m);
-  EXPECT(t, "request predicted", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0),
+  EXPECT(t, "request predicted", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0),
          CPF_CHECK_PREDICTED);
   EXPECT(t, "tracker entry for a hop", cpf_model_tracker_live(m, pline), 1);
   EXPECT(t, "confidence up on issue", m->ct[entry].conf, 3);
   EXPECT(t, "second request not predicted",
-         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0), CPF_CHECK_NO_PREDICTION);
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0), CPF_CHECK_NO_PREDICTION);
   EXPECT(t, "engine is part of the match",
-         cpf_model_request(m, pline, LEVEL_L1, ENGINE_STRIDE, 0, 0), CPF_CHECK_NO_PREDICTION);
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_STRIDE, 0, 0, 0), CPF_CHECK_NO_PREDICTION);
 
   /* the prefetch fill continues the chain with the recorded budget and is consumed */
   step(m);
@@ -507,7 +507,7 @@ static void test_discard_and_probation(tally_t *t) {
   step(m);
   step(m);
   EXPECT(t, "request three cycles after a flush is issued work",
-         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0), CPF_CHECK_PREDICTED);
 
   fill_line(line, 8, 0x80007000ull);
   cpf_model_fill(m, line, 0x901, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
@@ -519,10 +519,11 @@ static void test_discard_and_probation(tally_t *t) {
   for (i = 0; i < 4; i++) step(m);
   EXPECT(t, "request four cycles after a flush must carry cancel",
          cpf_model_request(m, (0x90007ull << 6) | ((0x80007008ull >> 6) & 63), LEVEL_L1,
-                           ENGINE_CORR, 0, 0),
+                           ENGINE_CORR, 0, 0, 0),
          CPF_CHECK_DISCARDED);
   EXPECT(t, "cancel after a flush is accepted",
-         cpf_model_request(m, (0x90007ull << 6), LEVEL_L1, ENGINE_CORR, 0, 1), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, (0x90007ull << 6), LEVEL_L1, ENGINE_CORR, 0, 0, 1),
+         CPF_CHECK_PREDICTED);
 
   /* zero confidence: period + 1 triggers give one probation chain */
   for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
@@ -548,7 +549,7 @@ static void test_discard_and_probation(tally_t *t) {
   EXPECT(t, "probation drop counted", m->model_event[CPF_EV_PROBATION], 1);
   EXPECT(t, "probation result is never issued",
          cpf_model_request(m, (0x90200ull << 6) | ((0x80200008ull >> 6) & 63), LEVEL_L1,
-                           ENGINE_CORR, 0, 0),
+                           ENGINE_CORR, 0, 0, 0),
          CPF_CHECK_PROBATION);
 
   /* the block's turn can come a lookup later, so the next lookup may start a chain */
@@ -770,7 +771,7 @@ static void test_translation_ring(tally_t *t) {
   check(t, steps <= CPF_M_XLATE_RING, "translation lists end", (unsigned long long)steps,
         CPF_M_XLATE_RING);
   EXPECT(t, "request after the ring wrapped",
-         cpf_model_request(m, (0x90600ull << 6) | 5, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 1) ==
+         cpf_model_request(m, (0x90600ull << 6) | 5, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 1) ==
              CPF_CHECK_PREDICTED,
          0);
   cpf_model_destroy(m);
@@ -799,7 +800,8 @@ static void test_tracker_expiry(tally_t *t) {
     step(m);
     cpf_model_response(m, TLB_HIT, 0x90400ull + (uint64_t)k);
     EXPECT(t, "request for the expiry test",
-           cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0), CPF_CHECK_PREDICTED);
+           cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+           CPF_CHECK_PREDICTED);
     for (i = 0; i < (k < 3 ? delay[k] : 1041); i++) step(m);
     fill_line(line, 8, next);
     cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
@@ -836,7 +838,7 @@ static void test_tracker_context(tally_t *t) {
     step(m);
     cpf_model_response(m, TLB_HIT, 0x90500ull + (uint64_t)k);
     EXPECT(t, "request for the context test",
-           cpf_model_request(m, pline[k], LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+           cpf_model_request(m, pline[k], LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
            CPF_CHECK_PREDICTED);
     step(m);
   }
@@ -902,7 +904,7 @@ static void test_tracker_age_and_split(tally_t *t) {
   cpf_model_probe(m, 0x80008, 0, 3);
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90008);
-  EXPECT(t, "request for the age test", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0),
+  EXPECT(t, "request for the age test", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0),
          CPF_CHECK_PREDICTED);
   for (i = 0; i < 96 + CPF_M_TRACKER_TICK + 1; i++) step(m);
   EXPECT(t, "tracker entry ages out", cpf_model_tracker_live(m, pline), 0);
@@ -920,7 +922,7 @@ static void test_tracker_age_and_split(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x9000A);
   pline = (0x9000Aull << 6) | ((0x8000A008ull >> 6) & 63);
   EXPECT(t, "demoted request predicted at L2",
-         cpf_model_request(m, pline, LEVEL_L2, ENGINE_CORR, 0, 0), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, pline, LEVEL_L2, ENGINE_CORR, 0, 0, 0), CPF_CHECK_PREDICTED);
   EXPECT(t, "demoted hop has no tracker entry", cpf_model_tracker_live(m, pline), 0);
   m->pressure = 0;
   for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
@@ -969,7 +971,7 @@ static int walk_request(cpf_model_t *m, uint64_t addr, uint64_t ppn, int request
   cpf_model_probe(m, addr >> 12, 0, 3);
   step(m);
   cpf_model_response(m, TLB_HIT, ppn);
-  return cpf_model_request(m, pline, level, requester, 0, 0);
+  return cpf_model_request(m, pline, level, requester, 0, 0, 0);
 }
 
 static void test_accuracy_and_shadow(tally_t *t) {
@@ -980,12 +982,12 @@ static void test_accuracy_and_shadow(tally_t *t) {
   int r;
 
   /* 256 issues of the demand requester and two used events from its lines */
-  cpf_model_feedback(m, 0, 0, CPF_REQ_CORR_DEMAND);
-  cpf_model_feedback(m, 1, 0, CPF_REQ_CORR_DEMAND);
-  cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE);
+  cpf_model_feedback(m, 0, 0, CPF_REQ_CORR_DEMAND, 0);
+  cpf_model_feedback(m, 1, 0, CPF_REQ_CORR_DEMAND, 0);
+  cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE, 0);
   EXPECT(t, "used counted per requester", m->accuracy_used[CPF_REQ_CORR_DEMAND], 2);
   for (i = 0; i < CPF_M_ACCURACY_WINDOW; i++)
-    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0);
+    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0);
   for (i = 0; i < 4; i++) step(m);
   EXPECT(t, "LOW after a poor window", m->accuracy_class[CPF_REQ_CORR_DEMAND], CLASS_LOW);
   EXPECT(t, "other requesters keep their class", m->accuracy_class[CPF_REQ_CORR_HOP], CLASS_HIGH);
@@ -1069,7 +1071,7 @@ static void test_accuracy_and_shadow(tally_t *t) {
 static void issue_window(cpf_model_t *m, int requester, int issues) {
   int i;
   for (i = 0; i < issues; i++)
-    cpf_model_request(m, 0x7000 + (uint64_t)i, LEVEL_L1, requester, 0, 0);
+    cpf_model_request(m, 0x7000 + (uint64_t)i, LEVEL_L1, requester, 0, 0, 0);
 }
 
 /* a possible rise, then used events that the window after the rise may count */
@@ -1079,7 +1081,7 @@ static void rise_with_uses(cpf_model_t *m, int requester, int uses) {
   m->shadow_candidates[requester] = CPF_M_SHADOW_FIRST_RISE;
   m->shadow_uses[requester] = 10;
   step(m);
-  for (i = 0; i < uses; i++) cpf_model_feedback(m, i & 1, 0, requester);
+  for (i = 0; i < uses; i++) cpf_model_feedback(m, i & 1, 0, requester, 0);
 }
 
 /* the window after a rise may count the used events between the rise and the first issue */
@@ -1145,7 +1147,7 @@ static void test_shadow_at_low_entry(tally_t *t) {
   cpf_m_predict(m, &origin, 0x80300040ull, 0, NULL);
   EXPECT(t, "no shadow candidate above LOW", m->shadow_candidates[CPF_REQ_STRIDE], 0);
   for (i = 0; i < CPF_M_ACCURACY_WINDOW; i++)
-    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_STRIDE, 0, 0);
+    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_STRIDE, 0, 0, 0);
   EXPECT(t, "LOW after a window without uses", m->accuracy_class[CPF_REQ_STRIDE], CLASS_LOW);
   EXPECT(t, "live candidate becomes a shadow candidate", m->shadow_candidates[CPF_REQ_STRIDE], 1);
   for (i = 0; i < CPF_M_SHADOW_FILL; i++) step(m);
@@ -1243,7 +1245,7 @@ static void test_demand_filter_and_late(tally_t *t) {
     cpf_model_probe(m, 0x80050, 0, 3);
     step(m);
     cpf_model_response(m, TLB_HIT, 0x90050);
-    EXPECT(t, "turn request", cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+    EXPECT(t, "turn request", cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
            CPF_CHECK_PREDICTED);
     EXPECT(t, "issue takes the counter down", m->ct[entry].late_low, CPF_M_LATE_MAX - 1);
     m->ct[entry].late_low = CPF_M_LATE_MAX;
@@ -1307,10 +1309,10 @@ static void test_demanded_entries(tally_t *t) {
   EXPECT(t, "demanded candidate's verdict is pending", m->ct[entry].late_pending, 1);
   EXPECT(t, "pending verdict is not applied yet", m->ct[entry].late_high, 0);
   EXPECT(t, "demanded request without cancel refused",
-         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_DEMANDED);
   EXPECT(t, "its cancelled request is accepted",
-         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 1),
+         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 1),
          CPF_CHECK_PREDICTED);
   EXPECT(t, "cancelled demanded request settles the verdict", m->ct[entry].late_pending, 0);
   EXPECT(t, "sure late verdict raises the upper bound", m->ct[entry].late_high, 1);
@@ -1325,7 +1327,7 @@ static void test_demanded_entries(tally_t *t) {
   step(m);
   step(m);
   EXPECT(t, "request two cycles after the access issues",
-         cpf_model_request(m, walk_pline(node, 0x90810), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90810), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_PREDICTED);
   EXPECT(t, "issue settles the pending verdict", m->ct[entry].late_pending, 0);
 
@@ -1340,7 +1342,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90820);
   step(m);
   EXPECT(t, "access before the last hit of the page may miss the entry",
-         cpf_model_request(m, walk_pline(node, 0x90820), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90820), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* the compare is by filter hash, so a twin line demands the entry too */
@@ -1350,7 +1352,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node ^ 0x400040ull, DEMAND_HIT);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "hash twin's access refuses the request",
-         cpf_model_request(m, walk_pline(node, 0x90830), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90830), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_DEMANDED);
 
   /* an entry that holds a continuation is not compared */
@@ -1359,7 +1361,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "demanded line with a continuation issues",
-         cpf_model_request(m, walk_pline(node, 0x90880), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90880), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* nor one that a twin hop candidate of its line may have handed a continuation */
@@ -1374,7 +1376,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "demanded line with a hop twin issues",
-         cpf_model_request(m, walk_pline(node, 0x90890), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90890), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* nor one whose table lookup may have hit in the block */
@@ -1386,7 +1388,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "demanded line with a possible continuation issues",
-         cpf_model_request(m, walk_pline(node, 0x908A0), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x908A0), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* a demoted hop has lost its continuation, so its request at L2 is compared */
@@ -1397,7 +1399,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "demanded demoted request refused",
-         cpf_model_request(m, walk_pline(node, 0x908B0), LEVEL_L2, CPF_REQ_CORR_DEMAND, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x908B0), LEVEL_L2, CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_DEMANDED);
   m->pressure = 0;
   for (i = 0; i < 4; i++) step(m);
@@ -1413,15 +1415,17 @@ static void test_demanded_entries(tally_t *t) {
 
   /* cancel needs a flush or an access of a correlation request's hash */
   EXPECT(t, "cancel of a baseline request without an event refused",
-         cpf_model_request(m, walk_pline(node, 0x90840), LEVEL_L1, CPF_REQ_STRIDE, 0, 1),
+         cpf_model_request(m, walk_pline(node, 0x90840), LEVEL_L1, CPF_REQ_STRIDE, 0, 0, 1),
          CPF_CHECK_CANCEL);
   EXPECT(t, "cancel of an undemanded correlation request refused",
-         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, 0, 1),
+         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, 0,
+                           0, 1),
          CPF_CHECK_CANCEL);
   cpf_model_demand(m, 0x3FF, 0x80840048ull, DEMAND_HIT);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "cancel of an unpredicted line after an access of it",
-         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, 0, 1),
+         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, 0,
+                           0, 1),
          CPF_CHECK_PREDICTED);
 
   /* a pending verdict makes a hold possible one below saturation, and is only possible later */
@@ -1459,7 +1463,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "cancel after a demand and a flush accepted",
-         cpf_model_request(m, walk_pline(node, 0x90870), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 1),
+         cpf_model_request(m, walk_pline(node, 0x90870), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 1),
          CPF_CHECK_PREDICTED);
   EXPECT(t, "late verdict possible after a flush", m->ct[entry].late_high, 1);
   EXPECT(t, "late verdict not sure after a flush", m->ct[entry].late_low, 0);
@@ -1656,7 +1660,7 @@ static void test_track_only(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90700);
   EXPECT(t, "hop request of the track-only entry",
          cpf_model_request(m, (0x90700ull << 6) | ((0x80700008ull >> 6) & 63), LEVEL_L1,
-                           CPF_REQ_CORR_HOP, 0, 0),
+                           CPF_REQ_CORR_HOP, 0, 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* a line that shares no hash is presented, so it gets no entry before its issue */
@@ -1674,7 +1678,7 @@ static void test_track_only(tally_t *t) {
   cpf_model_fill(m, line, 0x600003, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
   EXPECT(t, "request of the filtered line",
          cpf_model_request(m, (0x90720ull << 6) | ((0x80720008ull >> 6) & 63), LEVEL_L1,
-                           CPF_REQ_CORR_DEMAND, 0, 0),
+                           CPF_REQ_CORR_DEMAND, 0, 0, 0),
          CPF_CHECK_PREDICTED);
   step(m);
   cpf_model_probe(m, (0x80720008ull ^ 0x400040ull) >> 12, 0, 3);
@@ -1826,9 +1830,226 @@ static void test_stride(tally_t *t) {
   }
   EXPECT(t, "stride trained", m->stride[0].stride, 128);
   EXPECT(t, "stride confidence", m->stride[0].conf, 2);
+  for (i = 0; i < 2; i++) step(m);
   /* distance 12, degree 2: lines at +1536 and +1664 from the last access */
   EXPECT(t, "stride candidate k=0", cpf_model_predictions(m, (base + 384 + 1536) >> 6, ENGINE_STRIDE), 1);
   EXPECT(t, "stride candidate k=1", cpf_model_predictions(m, (base + 384 + 1664) >> 6, ENGINE_STRIDE), 1);
+  cpf_model_destroy(m);
+}
+
+/* a stride load trained on a page, so that every further access of it triggers */
+static uint64_t stride_train(cpf_model_t *m, uint32_t cpc, uint64_t page) {
+  int i;
+  for (i = 0; i < 3; i++) {
+    cpf_model_demand(m, (int)cpc, page + 64 * (uint64_t)i, 1);
+    step(m);
+  }
+  return page + 192;
+}
+
+/* predictions for the second candidate of an access at stride 64 and distance 12, a line that
+   the access before it does not offer */
+static int stride_candidate(cpf_model_t *m, uint64_t addr) {
+  return cpf_model_predictions(m, (addr >> 6) + 13, CPF_REQ_STRIDE);
+}
+
+static void steps(cpf_model_t *m, int count) {
+  int i;
+  for (i = 0; i < count; i++) step(m);
+}
+
+static void test_load_usefulness_counter(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  int i;
+  step(m);
+  EXPECT(t, "load counter after reset", m->load_use[5], CPF_M_LOAD_USE_RESET);
+  EXPECT(t, "probe count after reset", m->load_probe, 0);
+
+  /* an issue at edge a is in the counter from the start of edge a+1 */
+  cpf_model_request(m, 0x1000, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0);
+  EXPECT(t, "issue not yet applied", m->load_use[5], 32);
+  step(m);
+  EXPECT(t, "issue costs one", m->load_use[5], 31);
+  cpf_model_request(m, 0x1001, LEVEL_L2, CPF_REQ_STRIDE, 5, 0, 0);
+  cpf_model_request(m, 0x1002, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 1);
+  step(m);
+  EXPECT(t, "L2 issue costs one, a cancelled transfer nothing", m->load_use[5], 30);
+
+  /* used events of both levels, and events that change nothing */
+  cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE, 5);
+  cpf_model_feedback(m, 1, 0, CPF_REQ_STRIDE, 5);
+  step(m);
+  EXPECT(t, "used lines of both levels earn four each", m->load_use[5], 38);
+  cpf_model_feedback(m, 0, 1, CPF_REQ_STRIDE, 5);
+  cpf_model_feedback(m, 1, 0, CPF_REQ_STREAM, 5);
+  cpf_model_request(m, 0x1003, LEVEL_L1, CPF_REQ_STREAM, 0, 0, 0);
+  step(m);
+  EXPECT(t, "unused evictions and other requesters change nothing", m->load_use[5], 38);
+  EXPECT(t, "other loads keep their counters", m->load_use[6], 32);
+
+  /* one cycle's changes are summed before the limits apply */
+  m->load_use[5] = 1;
+  for (i = 0; i < 3; i++)
+    cpf_model_request(m, 0x1010 + (uint64_t)i, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0);
+  cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE, 5);
+  step(m);
+  EXPECT(t, "three issues and a use from 1", m->load_use[5], 2);
+  m->load_use[5] = 61;
+  cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE, 5);
+  cpf_model_feedback(m, 1, 0, CPF_REQ_STRIDE, 5);
+  cpf_model_request(m, 0x1020, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0);
+  step(m);
+  EXPECT(t, "held at 63", m->load_use[5], 63);
+  m->load_use[5] = 0;
+  cpf_model_request(m, 0x1021, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0);
+  step(m);
+  EXPECT(t, "held at 0", m->load_use[5], 0);
+
+  /* a flush leaves the table */
+  cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
+  step(m);
+  EXPECT(t, "flush leaves the counters", m->load_use[6], 32);
+  cpf_model_destroy(m);
+}
+
+static void test_load_usefulness_probe(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t addr;
+  uint64_t other;
+  int silenced = 0;
+  int made = 0;
+  int i;
+  step(m);
+  addr = stride_train(m, 0x57, 0x80410000ull);
+
+  /* an issue at the edge of the access is seen by its trigger, and takes 1 to 0 */
+  m->load_use[7] = 1;
+  cpf_model_demand(m, 0x57, addr, 1);
+  cpf_model_request(m, 0x2000, LEVEL_L1, CPF_REQ_STRIDE, 7, 0, 0);
+  steps(m, 3);
+  EXPECT(t, "trigger at 0 is silenced", stride_candidate(m, addr), 0);
+  EXPECT(t, "silenced trigger counted", m->model_event[CPF_EV_LOAD_SILENCED], 1);
+  EXPECT(t, "probe count after one silenced trigger", m->load_probe, 1);
+
+  /* fourteen more are silenced, then the 16th trigger is a probe */
+  for (i = 0; i < 15; i++) {
+    addr += 64;
+    cpf_model_demand(m, 0x57, addr, 1);
+    steps(m, 3);
+    if (stride_candidate(m, addr) != 0) made++;
+    else silenced++;
+  }
+  EXPECT(t, "silenced triggers before the probe", silenced, 14);
+  EXPECT(t, "probe makes its candidates", stride_candidate(m, addr), 1);
+  EXPECT(t, "probe clears the probe count", m->load_probe, 0);
+  EXPECT(t, "silenced count before the probe", m->model_event[CPF_EV_LOAD_SILENCED], 15);
+
+  /* a used event at the edge of the access lifts the counter in time */
+  addr += 64;
+  cpf_model_demand(m, 0x57, addr, 1);
+  cpf_model_feedback(m, 1, 0, CPF_REQ_STRIDE, 7);
+  steps(m, 3);
+  EXPECT(t, "used line at the access edge lets it issue", stride_candidate(m, addr), 1);
+  EXPECT(t, "counter after the use and the access", m->load_use[7], 4);
+
+  /* an issue one edge after the access is not seen */
+  m->load_use[7] = 1;
+  addr += 64;
+  cpf_model_demand(m, 0x57, addr, 1);
+  step(m);
+  cpf_model_request(m, 0x2001, LEVEL_L1, CPF_REQ_STRIDE, 7, 0, 0);
+  steps(m, 2);
+  EXPECT(t, "issue one edge later is not seen", stride_candidate(m, addr), 1);
+  EXPECT(t, "probe count unchanged by a trigger above 0", m->load_probe, 0);
+
+  /* both lanes in one cycle: lane 0 takes the probe count to 15, lane 1 probes */
+  other = stride_train(m, 0x58, 0x80420000ull);
+  m->load_use[7] = 0;
+  m->load_use[8] = 0;
+  m->load_probe = 14;
+  addr += 64;
+  cpf_model_demand_peer(m, 0x58, other, 1);
+  cpf_model_demand(m, 0x57, addr, 1);
+  cpf_model_demand(m, 0x58, other, 1);
+  steps(m, 3);
+  EXPECT(t, "lane 0 silenced", stride_candidate(m, addr), 0);
+  EXPECT(t, "lane 1 sees lane 0's probe count and probes", stride_candidate(m, other), 1);
+  EXPECT(t, "probe count after the lane 1 probe", m->load_probe, 0);
+  cpf_model_destroy(m);
+}
+
+static void test_load_usefulness_drops(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t addr;
+  uint64_t silenced;
+  step(m);
+  addr = stride_train(m, 0x59, 0x80430000ull);
+  m->load_use[9] = 0;
+  m->load_probe = 3;
+
+  /* a flush one edge after the access drops the trigger unjudged */
+  silenced = m->model_event[CPF_EV_LOAD_SILENCED];
+  cpf_model_demand(m, 0x59, addr, 1);
+  step(m);
+  cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
+  steps(m, 2);
+  EXPECT(t, "flushed trigger is not counted", m->model_event[CPF_EV_LOAD_SILENCED], silenced);
+  EXPECT(t, "flushed trigger leaves the probe count", m->load_probe, 3);
+
+  /* a flush two edges after it comes after the judgement */
+  addr += 64;
+  cpf_model_demand(m, 0x59, addr, 1);
+  steps(m, 2);
+  cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
+  step(m);
+  EXPECT(t, "trigger judged before a later flush", m->model_event[CPF_EV_LOAD_SILENCED],
+         silenced + 1);
+  EXPECT(t, "probe count after it", m->load_probe, 4);
+
+  /* stride_degree 0 written at the judgement edge leaves the trigger unjudged */
+  addr += 64;
+  cpf_model_demand(m, 0x59, addr, 1);
+  steps(m, 2);
+  cpf_model_apb(m, 1, CPF_REG_BASELINE, CPF_BASELINE_RESET & ~CPF_BASELINE_STRIDE_DEGREE_MASK, 0,
+                0);
+  step(m);
+  EXPECT(t, "degree 0 in cycle t+2 leaves the trigger unjudged", m->load_probe, 4);
+
+  /* written back one edge too late for the trigger at t, so it is not judged either */
+  addr += 64;
+  cpf_model_demand(m, 0x59, addr, 1);
+  steps(m, 3);
+  cpf_model_apb(m, 1, CPF_REG_BASELINE, CPF_BASELINE_RESET, 0, 0);
+  step(m);
+  EXPECT(t, "degree written back after cycle t+2", m->load_probe, 4);
+  addr += 64;
+  cpf_model_demand(m, 0x59, addr, 1);
+  steps(m, 3);
+  EXPECT(t, "next trigger judged again", m->load_probe, 5);
+  cpf_model_destroy(m);
+}
+
+static void test_load_id_check(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t addr;
+  uint64_t vline;
+  uint64_t pline;
+  step(m);
+  addr = stride_train(m, 0x5A, 0x80440000ull);
+  cpf_model_demand(m, 0x5A, addr, 1);
+  steps(m, 3);
+  vline = (addr >> 6) + 12;
+  cpf_model_probe(m, vline >> 6, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90440);
+  step(m);
+  pline = (0x90440ull << 6) | (vline & 63);
+  EXPECT(t, "stride request with another load ID",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0xB, 0, 0), CPF_CHECK_LOAD_ID);
+  EXPECT(t, "stride request with its load ID",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0xA, 0, 0), CPF_CHECK_PREDICTED);
+  EXPECT(t, "request of another requester with a load ID",
+         cpf_model_request(m, pline + 1, LEVEL_L1, CPF_REQ_STREAM, 0x3, 0, 0), CPF_CHECK_LOAD_ID);
   cpf_model_destroy(m);
 }
 
@@ -1882,6 +2103,10 @@ int main(void) {
   test_successor_operation(&tally);
   test_tracker_context(&tally);
   test_stride(&tally);
+  test_load_usefulness_counter(&tally);
+  test_load_usefulness_probe(&tally);
+  test_load_usefulness_drops(&tally);
+  test_load_id_check(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);
   test_requester_ids(&tally);

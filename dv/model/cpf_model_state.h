@@ -26,10 +26,17 @@
 #define CPF_M_ENGINES 4
 #define CPF_M_REQUESTERS 6
 #define CPF_M_WINDOWS 4
-#define CPF_M_EVENTS 36
+#define CPF_M_EVENTS 37
 #define CPF_M_ACCURACY_WINDOW 256
 #define CPF_M_USED_MAX 511
 #define CPF_M_STRIDE 16
+#define CPF_M_LOADS 16
+#define CPF_M_LOAD_USE_RESET 32
+#define CPF_M_LOAD_USE_MAX 63
+#define CPF_M_LOAD_ISSUE_COST 1
+#define CPF_M_LOAD_USE_CREDIT 4
+#define CPF_M_LOAD_PROBE_TURN 15
+#define CPF_M_STRIDE_PENDING 8
 #define CPF_M_STREAM 8
 #define CPF_M_SPATIAL_GEN 16
 #define CPF_M_SPATIAL_PATTERN 32
@@ -382,6 +389,15 @@ typedef struct {
   int conf;
 } cpf_m_stride_t;
 
+/* a stride trigger waiting for its judgement two cycles after its access */
+typedef struct {
+  uint64_t addr;
+  int64_t step;
+  int use;
+  int use_read;
+  cpf_m_origin_t origin;
+} cpf_m_stride_trigger_t;
+
 typedef struct {
   int valid;
   uint64_t page;
@@ -508,6 +524,11 @@ struct cpf_model {
   /* baseline engines */
   cpf_m_stride_t stride[CPF_M_STRIDE];
   int stride_pointer;
+  int load_use[CPF_M_LOADS];
+  int load_change[CPF_M_LOADS];
+  int load_probe;
+  cpf_m_stride_trigger_t stride_trigger[CPF_M_STRIDE_PENDING];
+  int stride_triggers;
   cpf_m_stream_t stream[CPF_M_STREAM];
   int stream_pointer;
   cpf_m_generation_t generation[CPF_M_SPATIAL_GEN];
@@ -650,6 +671,8 @@ void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);
+int cpf_m_discarded_at(const cpf_model_t *m, uint64_t cycle);
+void cpf_m_stride_cycle(cpf_model_t *m);
 void cpf_m_scoreboard_reset(cpf_model_t *m);
 void cpf_m_scoreboard_cycle(cpf_model_t *m);
 void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry, int count);

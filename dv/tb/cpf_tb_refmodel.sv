@@ -105,7 +105,8 @@ module cpf_tb_refmodel
     input chandle handle,
     input int level,
     input int kind,
-    input int requester
+    input int requester,
+    input int load_id
   );
   import "DPI-C" function void cpf_refmodel_pressure(
     input chandle handle,
@@ -135,6 +136,7 @@ module cpf_tb_refmodel
     input longint pline,
     input int level,
     input int requester,
+    input int load_id,
     input int asid,
     input int cancel
   );
@@ -240,6 +242,7 @@ module cpf_tb_refmodel
       10: return "its requester is at the LOW accuracy class with no shadow rise possible";
       11: return "its line was in the demand-line filter when its entry was probed";
       12: return "a demand access of its line while its entry was queued must have cancelled it";
+      13: return "its load ID is not its stride trigger's, or not 0 for its requester";
       default: return "unknown check";
     endcase
   endfunction
@@ -290,11 +293,11 @@ module cpf_tb_refmodel
 
       if (l1_cpf_feedback_valid_s0) begin
         cpf_refmodel_feedback(model, 0, int'(l1_cpf_feedback_s0.kind),
-                              int'(l1_cpf_feedback_s0.requester));
+                              int'(l1_cpf_feedback_s0.requester), int'(l1_cpf_feedback_s0.load_id));
       end
       if (l2_cpf_feedback_valid_s0) begin
         cpf_refmodel_feedback(model, 1, int'(l2_cpf_feedback_s0.kind),
-                              int'(l2_cpf_feedback_s0.requester));
+                              int'(l2_cpf_feedback_s0.requester), int'(l2_cpf_feedback_s0.load_id));
       end
       cpf_refmodel_pressure(model, int'(mem_cpf_pressure_s0));
 
@@ -336,17 +339,19 @@ module cpf_tb_refmodel
           longint'(cpf_l1_req_s12.pline),
           int'(cpf_l1_req_s12.level),
           int'(cpf_l1_req_s12.requester),
+          int'(cpf_l1_req_s12.load_id),
           int'(cpf_l1_req_s12.asid),
           int'(cpf_l1_req_cancel_s12)
         );
         if (result != 0) begin
           unpredicted_count++;
           report_error($sformatf(
-                       "cycle %0d: unpredicted request 0x%0x level %0d requester %0d ASID %0h: %s",
+                       "cycle %0d: unpredicted request 0x%0x level %0d requester %0d load ID %0d ASID %0h: %s",
                        cycle,
                        cpf_l1_req_s12.pline,
                        cpf_l1_req_s12.level,
                        cpf_l1_req_s12.requester,
+                       cpf_l1_req_s12.load_id,
                        cpf_l1_req_s12.asid,
                        check_text(
                            result
@@ -371,7 +376,7 @@ module cpf_tb_refmodel
     cpf_refmodel_corr_tally(model, request_exact, request_allowed, drop_exact, drop_allowed);
   endfunction
 
-  // call once the 36 event counters have been read over APB with the block idle
+  // call once the 37 event counters have been read over APB with the block idle
   function automatic void finish_check();
     longint requests;
     longint unpredicted;
