@@ -253,7 +253,7 @@ module cpf_tb_directed
     if (!condition) fail(reason);
   endfunction
 
-  // The model checks its drop counts against all 36 counters, read once the
+  // The model checks its drop counts against all 37 counters, read once the
   // block has gone quiet. A test that has already failed skips the reads,
   // because the watchdog can end it in the middle of an APB access.
   task automatic finish_test();

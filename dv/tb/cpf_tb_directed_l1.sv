@@ -38,8 +38,9 @@ module cpf_tb_directed_l1
   logic [PLINE_W-1:0] fill_lines[$];
   cpf_fill_t fill_log[$];
 
-  // requester of the prefetch that brought each line
+  // requester and load ID of the prefetch that brought each line
   cpf_requester_e line_requester[logic [PLINE_W-1:0]];
+  logic [LOAD_ID_W-1:0] line_load_id[logic [PLINE_W-1:0]];
   longint unsigned edge_count;
   longint unsigned present_edge;
   logic waiting;
@@ -102,6 +103,7 @@ module cpf_tb_directed_l1
     cpf_feedback_t event_out;
     event_out.kind = kind;
     event_out.requester = line_requester.exists(pline) ? line_requester[pline] : REQ_CORR_DEMAND;
+    event_out.load_id = line_load_id.exists(pline) ? line_load_id[pline] : '0;
     return event_out;
   endfunction
 
@@ -127,6 +129,7 @@ module cpf_tb_directed_l1
     fill_lines.delete();
     fill_log.delete();
     line_requester.delete();
+    line_load_id.delete();
   endfunction
 
   function automatic int unsigned issued_count();
@@ -150,10 +153,13 @@ module cpf_tb_directed_l1
     if (cpf_l1_req_valid_s12 && !waiting) present_edge = edge_count + 1;
     if (cpf_l1_req_valid_s12 && l1_cpf_req_ready_s12) begin
       transfers.push_back('{pline: cpf_l1_req_s12.pline, level: cpf_l1_req_s12.level,
-                          requester: cpf_l1_req_s12.requester, asid: cpf_l1_req_s12.asid,
-                          cancel: cpf_l1_req_cancel_s12, present_edge: present_edge,
-                          accept_edge: edge_count + 1});
-      if (!cpf_l1_req_cancel_s12) line_requester[cpf_l1_req_s12.pline] = cpf_l1_req_s12.requester;
+                          requester: cpf_l1_req_s12.requester, load_id: cpf_l1_req_s12.load_id,
+                          asid: cpf_l1_req_s12.asid, cancel: cpf_l1_req_cancel_s12,
+                          present_edge: present_edge, accept_edge: edge_count + 1});
+      if (!cpf_l1_req_cancel_s12) begin
+        line_requester[cpf_l1_req_s12.pline] = cpf_l1_req_s12.requester;
+        line_load_id[cpf_l1_req_s12.pline]   = cpf_l1_req_s12.load_id;
+      end
       if (auto_fill && !cpf_l1_req_cancel_s12 && (cpf_l1_req_s12.level == LEVEL_L1)) begin
         push_fill(prefetch_beat(cpf_l1_req_s12.pline, cpf_l1_req_s12.requester), fill_delay);
       end

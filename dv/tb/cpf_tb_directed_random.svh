@@ -37,6 +37,8 @@ typedef struct {
 `include "cpf_tb_rng.svh"
 
 cpf_tb_rng random_rng;
+// load IDs of random stride events, drawn apart so that the other draws keep their order
+cpf_tb_rng random_load_id_rng;
 random_kernel_t random_kernel[RANDOM_KERNELS_MAX];
 int unsigned random_kernel_count;
 logic [63:0] random_regs[NUM_REGS];
@@ -477,11 +479,22 @@ endtask
 
 // port stimulus
 
-function automatic cpf_feedback_t make_feedback(input logic used, input cpf_requester_e requester);
+function automatic cpf_feedback_t make_feedback(input logic used, input cpf_requester_e requester,
+                                                input logic [LOAD_ID_W-1:0] load_id);
   cpf_feedback_t event_out;
   event_out.kind = used ? FEEDBACK_USED : FEEDBACK_UNUSED_EVICT;
   event_out.requester = requester;
+  event_out.load_id = load_id;
   return event_out;
+endfunction
+
+// an event of no issued line, with a drawn load ID when it is a stride event
+function automatic cpf_feedback_t random_feedback(input logic used,
+                                                  input cpf_requester_e requester);
+  logic [LOAD_ID_W-1:0] load_id;
+  load_id = '0;
+  if (requester == REQ_STRIDE) load_id = LOAD_ID_W'(random_load_id_rng.below(LOAD_ENTRIES));
+  return make_feedback(used, requester, load_id);
 endfunction
 
 // fills of issued requests, in any order, and feedback for their lines
@@ -505,7 +518,8 @@ task automatic random_requests();
         u_l1.insert_fill(beat, 2 + random_rng.below(80));
       end
     end else if (draw(weight_feedback * 10)) begin
-      feedback_queue[1].push_back(make_feedback(draw_percent(50), transfer.requester));
+      feedback_queue[1].push_back(make_feedback(draw_percent(50), transfer.requester,
+                                                transfer.load_id));
     end
   end
 endtask
@@ -525,7 +539,7 @@ always @(posedge clk) begin
     if (draw(weight_tlb_ready)) u_dtlb.response_delay = random_rng.below(4);
     if (draw(100)) u_l1.ready_percent = 20 + random_rng.below(81);
     if (draw(weight_feedback)) begin
-      feedback_queue[random_rng.below(2)].push_back(make_feedback(
+      feedback_queue[random_rng.below(2)].push_back(random_feedback(
           draw_percent(40), cpf_requester_e'(random_rng.below(NUM_REQUESTERS))));
     end
   end
@@ -560,9 +574,10 @@ always @(posedge clk) begin
                dtlb_cpf_rsp_s11.ppn);
     end
     if (cpf_l1_req_valid_s12 && l1_cpf_req_ready_s12) begin
-      $display("trace %0d: request line %013h level %0d requester %0d asid %04h cancel %0b",
-               edge_count + 1, cpf_l1_req_s12.pline, cpf_l1_req_s12.level,
-               cpf_l1_req_s12.requester, cpf_l1_req_s12.asid, cpf_l1_req_cancel_s12);
+      $display(
+          "trace %0d: request line %013h level %0d requester %0d load %0d asid %04h cancel %0b",
+          edge_count + 1, cpf_l1_req_s12.pline, cpf_l1_req_s12.level, cpf_l1_req_s12.requester,
+          cpf_l1_req_s12.load_id, cpf_l1_req_s12.asid, cpf_l1_req_cancel_s12);
     end
     if (l1_cpf_fill_valid_s0) begin
       $display("trace %0d: fill line %013h demand %0b prefetched %0b requester %0d poison %0b cpc %03h offset %0d asid %04h priv %0d",
@@ -687,7 +702,7 @@ task automatic random_reset();
   pline = u_dtlb.physical_line(address);
   u_l1.insert_fill(u_l1.demand_beat(pline, '0, hash_cpc(kernel_pc(0, 4, 1'b0)), random_asid_pool[0],
                                     PRIV_U), 0);
-  feedback_queue[0].push_back(make_feedback(1'b0, REQ_STRIDE));
+  feedback_queue[0].push_back(make_feedback(1'b0, REQ_STRIDE, '0));
   wait (!u_apb.busy);
   check(!slverr && (data == 32'h4350_4601), $sformatf(
         "ID read in the first cycle after reset %0d returned 0x%08h", random_resets, data));
@@ -711,6 +726,7 @@ task automatic test_random();
   string line;
   if (!$value$plusargs("SEED=%d", seed)) seed = 1;
   random_rng = new(seed);
+  random_load_id_rng = new(seed ^ 64'h6c6f_6164);
   random_trace = $test$plusargs("RANDOM_TRACE");
   random_instructions = weight_arg("RANDOM_INSNS", 150000);
   weight_flush = weight_arg("W_FLUSH", 8);

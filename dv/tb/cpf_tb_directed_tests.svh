@@ -171,7 +171,7 @@ task automatic test_regs_reset();
   apply_reset(5);
   check_registers_at_reset();
 
-  unmapped = '{12'h028, 12'h03C, 12'h080, 12'h0FC, 12'h190, 12'hFFC};
+  unmapped = '{12'h028, 12'h03C, 12'h080, 12'h0FC, 12'h194, 12'hFFC};
   foreach (unmapped[i]) begin
     u_apb.read(APB_ADDR_W'(unmapped[i]), data, slverr);
     check(slverr, $sformatf("no PSLVERR reading unmapped offset 0x%03h", unmapped[i]));

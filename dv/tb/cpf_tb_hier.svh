@@ -66,6 +66,7 @@ typedef enum byte {
 typedef struct {
   cpf_engine_e engine;
   cpf_requester_e requester;
+  logic [LOAD_ID_W-1:0] load_id;
   cpf_level_e level;
   longint unsigned pline;
   longint cycle;
@@ -158,6 +159,7 @@ class cpf_tb_hier;
     cpf_feedback_t event_out;
     event_out.kind = kind;
     event_out.requester = pf[id].requester;
+    event_out.load_id = pf[id].load_id;
     if (pf[id].level == LEVEL_L1) l1_feedback.push_back(event_out);
     else l2_feedback.push_back(event_out);
   endfunction
@@ -269,6 +271,7 @@ class cpf_tb_hier;
     int m;
     record.engine = cpf_requester_engine(req.requester);
     record.requester = req.requester;
+    record.load_id = req.load_id;
     record.level = req.level;
     record.pline = pline;
     record.cycle = cycle;

@@ -311,6 +311,11 @@ module cpf_tb_monitor
       if (cpf_l1_req_valid_s12 && !requester_known(cpf_l1_req_s12.requester)) begin
         report_error($sformatf("request with unused requester ID %0d", cpf_l1_req_s12.requester));
       end
+      if (cpf_l1_req_valid_s12 && (cpf_l1_req_s12.requester != REQ_STRIDE) &&
+          (cpf_l1_req_s12.load_id != '0)) begin
+        report_error($sformatf("request of requester %0d with load ID %0d", cpf_l1_req_s12.requester,
+                               cpf_l1_req_s12.load_id));
+      end
       if (l1_cpf_fill_valid_s0 && l1_cpf_fill_s0.prefetched && !requester_known(
               l1_cpf_fill_s0.requester
           )) begin
