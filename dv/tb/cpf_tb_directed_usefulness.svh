@@ -7,6 +7,9 @@ localparam logic [63:0] PC_BREAK_LOAD = CODE_BASE + 64'h90C;
 localparam logic [63:0] PC_ZERO_DISTANCE_LOAD = CODE_BASE + 64'h910;
 localparam logic [63:0] PC_ALIAS_STREAM_LOAD = CODE_BASE + 64'h914;
 localparam logic [63:0] PC_ALIAS_OUTLIER_LOAD = PC_ALIAS_STREAM_LOAD ^ 64'h1004;
+localparam logic [63:0] PC_USELESS_LOAD = CODE_BASE + 64'h918;
+localparam logic [63:0] PC_KEPT_STREAM_LOAD = CODE_BASE + 64'h91C;
+localparam logic [63:0] PC_RETURN_LOAD = CODE_BASE + 64'h920;
 localparam logic [63:0] PC_CHURN_OTHER = CODE_BASE + 64'hA00;
 localparam logic [63:0] BUFFER_BASE = 64'h0000_0000_7800_0000;
 localparam logic [63:0] LONG_STREAM_BASE = 64'h0000_0000_7900_0000;
@@ -16,6 +19,9 @@ localparam logic [63:0] BREAK_BASE = 64'h0000_0000_7C00_0000;
 localparam logic [63:0] ZERO_DISTANCE_BASE = 64'h0000_0000_7D00_0000;
 localparam logic [63:0] ALIAS_STREAM_BASE = 64'h0000_0000_7E00_0000;
 localparam logic [63:0] ALIAS_OUTLIER_ADDRESS = 64'h0000_0000_7F00_0040;
+localparam logic [63:0] USELESS_BASE = 64'h0000_0000_7880_0000;
+localparam logic [63:0] KEPT_STREAM_BASE = 64'h0000_0000_7980_0000;
+localparam logic [63:0] RETURN_BASE = 64'h0000_0000_7A80_0000;
 localparam logic [63:0] RUN_PAGE_STEP = 64'h1_0000;
 localparam int unsigned BUFFER_LINES = 16;
 localparam int unsigned BUFFERS = 20;
@@ -28,7 +34,18 @@ localparam int unsigned ZERO_DISTANCE_RUN = 30;
 localparam int unsigned ALIAS_STREAM_LINES = 64;
 localparam int unsigned ALIAS_OUTLIER_PERIOD = 10;
 localparam int unsigned ALIAS_CHECK_FIRST = 30;
+localparam int unsigned TWO_LOADS_ROUNDS = 200;
+localparam int unsigned USELESS_PER_ROUND = 4;
+localparam int unsigned KEPT_STREAM_CHECK_FIRST = 100;
+localparam int unsigned LOAD_USE_RESET = 32;
+localparam int unsigned PROBE_PERIOD = 16;
+localparam int unsigned RETURN_RUNS = 8;
+localparam int unsigned RETURN_SILENT_RUN = 6;
+localparam int unsigned RETURN_STREAM_LINES = 80;
+localparam int unsigned RETURN_PROBE_ACCESS = 10;
+localparam int unsigned RETURN_CHECK_FIRST = 53;
 localparam logic [31:0] BASELINE_STRIDE_DISTANCE_ZERO = 32'h0000_4202;
+localparam logic [31:0] CTRL_STRIDE_PAGE_CROSS = 32'h0000_0105;
 
 function automatic int stride_requests_in_page(input logic [63:0] page_address,
                                                input longint unsigned after_edge);
@@ -59,6 +76,58 @@ function automatic logic stride_request_seen(input logic [63:0] address,
   end
   return 1'b0;
 endfunction
+
+function automatic logic [LOAD_ID_W-1:0] load_id_of(input logic [63:0] pc);
+  logic [CPC_W-1:0] cpc;
+  cpc = hash_cpc(pc);
+  return cpc[LOAD_ID_W-1:0];
+endfunction
+
+function automatic logic stride_load_request_seen(input logic [63:0] address,
+                                                  input logic [LOAD_ID_W-1:0] load_id,
+                                                  input longint unsigned after_edge);
+  logic [PLINE_W-1:0] pline;
+  pline = u_dtlb.physical_line(address);
+  foreach (u_l1.transfers[i]) begin
+    if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == REQ_STRIDE) &&
+        (u_l1.transfers[i].load_id == load_id) && (u_l1.transfers[i].pline == pline) &&
+        (u_l1.transfers[i].accept_edge > after_edge)) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Stride lines of one load seen since the last call are reported evicted
+// unused, which must not change its counter.
+task automatic report_unused(input logic [LOAD_ID_W-1:0] load_id, inout int seen,
+                             inout int unsigned issued);
+  /*verilator no_inline_task*/
+  while (seen < u_l1.transfers.size()) begin
+    if (!u_l1.transfers[seen].cancel && (u_l1.transfers[seen].requester == REQ_STRIDE) &&
+        (u_l1.transfers[seen].load_id == load_id)) begin
+      feedback_queue[0].push_back(u_l1.feedback_event(
+                                  u_l1.transfers[seen].pline, FEEDBACK_UNUSED_EVICT));
+      issued++;
+    end
+    seen++;
+  end
+endtask
+
+// A stream access reports its line used when a stride request brought it.
+task automatic stream_access(input logic [63:0] pc, input logic [63:0] address,
+                             input longint unsigned after_edge, inout int unsigned used);
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] pline;
+  pline = u_dtlb.physical_line(address);
+  if (stride_load_request_seen(address, load_id_of(pc), after_edge)) begin
+    u_core.demand(hash_cpc(pc), address, DEMAND_PREFETCH_HIT);
+    feedback_queue[0].push_back(u_l1.feedback_event(pline, FEEDBACK_USED));
+    used++;
+  end else begin
+    u_core.demand(hash_cpc(pc), address, DEMAND_MISS);
+  end
+endtask
 
 // Every new stride request is reported used when its line lies in the
 // demanded range of the buffer, and evicted unused otherwise.
@@ -276,6 +345,151 @@ task automatic test_stride_alias_outlier();
   end
 endtask
 
+// Two loads share the stride engine: one whose lines are never used, with
+// four accesses for each access of a stream whose lines are all used. Each
+// useless access requests one new line, so without a counter per load the
+// stride requester would see 1 used in 5 issues and fall to LOW. The useless
+// load pays 1 per issue from 32, so after about 32 issues only one trigger in
+// 16 issues, and the stream keeps the requester out of LOW.
+task automatic test_stride_two_loads();
+  /*verilator no_inline_task*/
+  logic [63:0] useless;
+  logic [63:0] stream;
+  longint unsigned start_edge;
+  int seen;
+  int unsigned useless_issued;
+  int unsigned useless_triggers;
+  int unsigned useless_limit;
+  int unsigned stream_used;
+  int unsigned shadow;
+  int unsigned throttled;
+  int unsigned silenced;
+  int missing;
+  setup(CTRL_STRIDE_PAGE_CROSS);
+  u_l1.auto_fill = 1'b0;
+  check(load_id_of(PC_USELESS_LOAD) != load_id_of(PC_KEPT_STREAM_LOAD),
+        "test setup: the two loads share a load ID");
+  start_edge = edge_count;
+  seen = 0;
+  useless_issued = 0;
+  stream_used = 0;
+
+  for (int unsigned round = 0; round < TWO_LOADS_ROUNDS; round++) begin
+    for (int unsigned access = 0; access < USELESS_PER_ROUND; access ++) begin
+      useless = USELESS_BASE + 64'((round * USELESS_PER_ROUND + access) * 64);
+      u_core.demand(hash_cpc(PC_USELESS_LOAD), useless, DEMAND_MISS);
+      cycles(2);
+    end
+    stream = KEPT_STREAM_BASE + 64'(round * 64);
+    stream_access(PC_KEPT_STREAM_LOAD, stream, start_edge, stream_used);
+    cycles(2);
+    report_unused(load_id_of(PC_USELESS_LOAD), seen, useless_issued);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+  report_unused(load_id_of(PC_USELESS_LOAD), seen, useless_issued);
+
+  // the 3rd access trains, so every later one triggers
+  useless_triggers = TWO_LOADS_ROUNDS * USELESS_PER_ROUND - 3;
+  useless_limit = LOAD_USE_RESET + 2 * USELESS_PER_ROUND +
+      2 * ((useless_triggers + PROBE_PERIOD - 1) / PROBE_PERIOD);
+  read_event(EV_SHADOW, shadow);
+  read_event(EV_THROTTLED, throttled);
+  read_event(EV_LOAD_SILENCED, silenced);
+  missing = 0;
+  for (int unsigned line = KEPT_STREAM_CHECK_FIRST; line < TWO_LOADS_ROUNDS + 12; line++) begin
+    if (!stride_load_request_seen(
+            KEPT_STREAM_BASE + 64'(line * 64), load_id_of(PC_KEPT_STREAM_LOAD), start_edge
+        )) begin
+      missing++;
+    end
+  end
+  $display(
+      "%s measured %0d requests of the useless load (limit %0d), %0d stream lines used, %0d silenced, %0d shadow, %0d throttled, %0d stream lines missing",
+      test_name, useless_issued, useless_limit, stream_used, silenced, shadow, throttled, missing);
+  check(useless_issued <= useless_limit, $sformatf(
+        "%0d requests of the useless load, more than %0d", useless_issued, useless_limit));
+  check((shadow == 0) && (throttled == 0), $sformatf(
+        "the stride requester fell to LOW (%0d shadow, %0d throttled)", shadow, throttled));
+  check(missing == 0, $sformatf(
+        "%0d lines of the stream from line %0d on were not requested",
+        missing,
+        KEPT_STREAM_CHECK_FIRST
+        ));
+endtask
+
+// A load of short runs whose lines are never used falls silent, then turns
+// into a long stream that reaches its candidates. Runs 0 to 5 issue 4, then 6
+// lines each, so the counter is 0 after run 5 and the 10 triggers of runs 6
+// and 7 are silenced. The stream triggers from its 6th access, so its 11th
+// access is the probe. Nothing is used until the stream reaches the probe's
+// lines 12 accesses later, and from then on the load issues again.
+task automatic test_stride_probe_return();
+  /*verilator no_inline_task*/
+  logic [63:0] run_base;
+  logic [63:0] stream;
+  longint unsigned start_edge;
+  longint unsigned stream_edge;
+  int seen;
+  int unsigned issued;
+  int unsigned used;
+  int requested;
+  logic expected;
+  logic [LOAD_ID_W-1:0] load_id;
+  setup(CTRL_STRIDE_PAGE_CROSS);
+  u_l1.auto_fill = 1'b0;
+  load_id = load_id_of(PC_RETURN_LOAD);
+  start_edge = edge_count;
+  seen = 0;
+  issued = 0;
+  used = 0;
+
+  // runs of six on new pages, their lines evicted unused
+  for (int unsigned run = 0; run < RETURN_RUNS; run++) begin
+    run_base = RETURN_BASE + 64'(run) * RUN_PAGE_STEP;
+    for (int unsigned access = 0; access < CHURN_RUN_LENGTH; access ++) begin
+      u_core.demand(hash_cpc(PC_RETURN_LOAD), run_base + 64'(access * USEFUL_RUN_STRIDE),
+                    DEMAND_MISS);
+      cycles(2);
+    end
+    u_core.drain();
+    cycles(40);
+    report_unused(load_id, seen, issued);
+  end
+  for (int unsigned run = RETURN_SILENT_RUN; run < RETURN_RUNS; run++) begin
+    requested = stride_requests_in_page(RETURN_BASE + 64'(run) * RUN_PAGE_STEP, start_edge);
+    check(requested == 0, $sformatf(
+          "run %0d: %0d stride requests after the counter reached 0", run, requested));
+  end
+
+  // the stream, each line used when a stride request brought it
+  stream_edge = edge_count;
+  stream = RETURN_BASE + 64'(RETURN_RUNS) * RUN_PAGE_STEP;
+  for (int unsigned line = 0; line < RETURN_STREAM_LINES; line++) begin
+    stream_access(PC_RETURN_LOAD, stream + 64'(line * 64), stream_edge, used);
+    cycles(2);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+  $display("%s measured %0d unused lines of the runs, %0d stream lines used", test_name, issued,
+           used);
+
+  // only the probe's two lines are requested before the stream reaches them
+  for (int unsigned line = 17; line <= RETURN_PROBE_ACCESS + 23; line++) begin
+    expected = (line == RETURN_PROBE_ACCESS + 12) || (line == RETURN_PROBE_ACCESS + 13);
+    check(stride_load_request_seen(stream + 64'(line * 64), load_id, stream_edge) == expected,
+          $sformatf(
+          "stream line %0d: %s",
+          line,
+          expected ? "no request from the probe" : "a request from a trigger that must be silenced"
+          ));
+  end
+  for (int unsigned line = RETURN_CHECK_FIRST; line < RETURN_STREAM_LINES + 12; line++) begin
+    check(stride_load_request_seen(stream + 64'(line * 64), load_id, stream_edge), $sformatf(
+          "stream line %0d not requested after the load's lines were used", line));
+  end
+endtask
+
 task automatic run_usefulness_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -285,6 +499,8 @@ task automatic run_usefulness_test(input string name, output logic found);
     "stride_two_breaks": test_stride_two_breaks();
     "stride_distance_zero": test_stride_distance_zero();
     "stride_alias_outlier": test_stride_alias_outlier();
+    "stride_two_loads": test_stride_two_loads();
+    "stride_probe_return": test_stride_probe_return();
     default: found = 1'b0;
   endcase
 endtask
