@@ -65,6 +65,7 @@ module cpf_formal_prefetch_queue
   cpf_friendly_key_t queue_extractor_friendly_key_s10;
   logic queue_arbiter_issued_valid_s12;
   cpf_requester_e queue_arbiter_issued_requester_s12;
+  logic [LOAD_ID_W-1:0] queue_stride_issued_load_id_s12;
   logic queue_regs_hold_ack;
   cpf_events_t queue_regs_events;
 
@@ -104,6 +105,7 @@ module cpf_formal_prefetch_queue
       .extractor_queue_friendly_word_mask_s10(extractor_queue_friendly_word_mask_s10),
       .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
       .queue_arbiter_issued_requester_s12(queue_arbiter_issued_requester_s12),
+      .queue_stride_issued_load_id_s12(queue_stride_issued_load_id_s12),
       .regs_queue_hold_req(regs_queue_hold_req),
       .queue_regs_hold_ack(queue_regs_hold_ack),
       .regs_queue_cfg_changed(regs_queue_cfg_changed),

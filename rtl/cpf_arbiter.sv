@@ -20,10 +20,13 @@ module cpf_arbiter
     input logic spatial_arbiter_valid_s8,
     input cpf_candidate_t spatial_arbiter_candidate_s8,
     output logic arbiter_spatial_ready_s8,
+    // the load ID of a feedback event is read by the stride engine only
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic l1_arbiter_feedback_valid_s0,
     input cpf_feedback_t l1_arbiter_feedback_s0,
     input logic l2_arbiter_feedback_valid_s0,
     input cpf_feedback_t l2_arbiter_feedback_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [PRESSURE_W-1:0] mem_arbiter_pressure_s0,
     input logic [DEMAND_LANES-1:0] l1_arbiter_demand_valid_s0,
     input cpf_demand_t [DEMAND_LANES-1:0] l1_arbiter_demand_s0,

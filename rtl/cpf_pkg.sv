@@ -646,6 +646,7 @@ package cpf_pkg;
     logic [PLINE_W-1:0] line;
     logic [FILTER_HASH_W-1:0] hash;
     cpf_requester_e requester;
+    logic [LOAD_ID_W-1:0] load_id;
     cpf_level_e level;
     logic probation;
     logic root_valid;

@@ -41,6 +41,7 @@ module cpf_prefetch_queue
     input logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10,
     output logic queue_arbiter_issued_valid_s12,
     output cpf_requester_e queue_arbiter_issued_requester_s12,
+    output logic [LOAD_ID_W-1:0] queue_stride_issued_load_id_s12,
     input logic regs_queue_hold_req,
     output logic queue_regs_hold_ack,
     input logic regs_queue_cfg_changed,
@@ -434,6 +435,7 @@ module cpf_prefetch_queue
       .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
       .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
       .queue_arbiter_issued_requester_s12(queue_arbiter_issued_requester_s12),
+      .queue_stride_issued_load_id_s12(queue_stride_issued_load_id_s12),
       .regs_queue_hold_req(regs_queue_hold_req),
       .queue_regs_hold_ack(queue_regs_hold_ack),
       .regs_queue_cfg_changed(regs_queue_cfg_changed)

@@ -132,6 +132,8 @@ module cpf_queue_insert
     insert_entry.line = PLINE_W'(candidate_line);
     insert_entry.hash = candidate_hash;
     insert_entry.requester = cpf_candidate_requester(candidate.engine, candidate.trigger);
+    insert_entry.load_id = (insert_entry.requester == REQ_STRIDE) ?
+        candidate.trigger_cpc[LOAD_ID_W-1:0] : '0;
     insert_entry.level = candidate.level;
     insert_entry.probation = candidate.probation;
     insert_entry.root_valid = candidate.root_valid;

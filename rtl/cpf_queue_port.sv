@@ -40,6 +40,7 @@ module cpf_queue_port
     output cpf_track_t queue_tracker_alloc_s12,
     output logic queue_arbiter_issued_valid_s12,
     output cpf_requester_e queue_arbiter_issued_requester_s12,
+    output logic [LOAD_ID_W-1:0] queue_stride_issued_load_id_s12,
     input logic regs_queue_hold_req,
     output logic queue_regs_hold_ack,
     input logic regs_queue_cfg_changed
@@ -124,11 +125,13 @@ module cpf_queue_port
       port_req_q.pline <= present_entry.line;
       port_req_q.level <= present_entry.level;
       port_req_q.requester <= present_entry.requester;
+      port_req_q.load_id <= present_entry.load_id;
       port_req_q.asid <= control.asid;
     end else if (port_load_bypass) begin
       port_req_q.pline <= queue_port_bypass_pline;
       port_req_q.level <= bypass_entry.level;
       port_req_q.requester <= bypass_entry.requester;
+      port_req_q.load_id <= bypass_entry.load_id;
       port_req_q.asid <= control.asid;
     end
   end
@@ -172,6 +175,7 @@ module cpf_queue_port
     end
     if (port_issue) begin
       queue_arbiter_issued_requester_s12 <= port_req_q.requester;
+      queue_stride_issued_load_id_s12 <= port_req_q.load_id;
     end
   end
 
