@@ -30,7 +30,8 @@ module cpf_formal_issue_ledger
       held += LEDGER_W'(fifo_count[lane]);
     end
     counted = LEDGER_W'(issue_parent_events[EV_ENGINE_FULL]) +
-        LEDGER_W'(issue_parent_events[EV_FLUSHED]);
+        LEDGER_W'(issue_parent_events[EV_FLUSHED]) +
+        LEDGER_W'(issue_parent_events[EV_LOAD_SILENCED]);
     granted = issue_arbiter_valid_s8 && arbiter_issue_ready_s8;
   end
 

@@ -14,6 +14,7 @@ module cpf_formal_stride_generator
     input logic [LANES-1:0][STEP_W-1:0] trigger_generator_step_s4,
     input logic [LANES-1:0][CPC_W-1:0] trigger_generator_cpc_s4,
     input logic [LANES-1:0] trigger_generator_crossed_s4,
+    input logic [LANES-1:0] trigger_generator_zero_s4,
     input logic arbiter_generator_ready_s8
 );
 
@@ -28,7 +29,8 @@ module cpf_formal_stride_generator
   cpf_stride_generator #(
       .ENGINE(ENGINE_STRIDE),
       .STEP_W(STEP_W),
-      .LANES (LANES)
+      .LANES(LANES),
+      .LOAD_PROBE(1'b1)
   ) u_generator (
       .clk(clk),
       .rst_n(rst_n),
@@ -41,6 +43,7 @@ module cpf_formal_stride_generator
       .trigger_generator_count_s4(trigger_generator_count_s4),
       .trigger_generator_cpc_s4(trigger_generator_cpc_s4),
       .trigger_generator_crossed_s4(trigger_generator_crossed_s4),
+      .trigger_generator_zero_s4(trigger_generator_zero_s4),
       .generator_arbiter_valid_s8(generator_arbiter_valid_s8),
       .generator_arbiter_candidate_s8(generator_arbiter_candidate_s8),
       .arbiter_generator_ready_s8(arbiter_generator_ready_s8),

@@ -4,7 +4,8 @@ module cpf_baseline_issue
     parameter cpf_engine_e ENGINE = ENGINE_STRIDE,
     parameter int unsigned WORK_W = 8,
     parameter int unsigned LANES = DEMAND_LANES,
-    parameter int unsigned TRIGGER_STAGE = 3
+    parameter int unsigned TRIGGER_STAGE = 3,
+    parameter bit LOAD_PROBE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,10 @@ module cpf_baseline_issue
 
     input logic [LANES-1:0] trigger_issue_valid,
     input logic [LANES-1:0][WORK_W-1:0] trigger_issue_work,
+    // read only by an engine that judges its loads
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [LANES-1:0] trigger_issue_zero,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [WORK_W-1:0] issue_parent_work,
     input logic [WORK_W-1:0] parent_issue_work_next,
@@ -37,6 +42,7 @@ module cpf_baseline_issue
   logic context_drop;
   logic trigger_stale;
   logic [LANES-1:0] push_valid;
+  logic [LANES-1:0] trigger_silenced;
 
   logic [LANES-1:0] push_ready;
   logic [LANES-1:0] pop_valid;
@@ -94,6 +100,42 @@ module cpf_baseline_issue
     assign trigger_stale = 1'b0;
   end
 
+  // load judgement
+  // Only a trigger that would enter its buffer is judged, so a dropped or full trigger leaves
+  // the probe count alone. Lane 0 is judged first.
+  if (LOAD_PROBE) begin : g_probe
+    logic [LOAD_PROBE_W-1:0] probe_q;
+    logic [LOAD_PROBE_W-1:0] probe_next;
+    logic [LANES-1:0] judged;
+
+    assign judged = trigger_issue_valid & ~{LANES{trigger_stale}} & push_ready & trigger_issue_zero;
+
+    always_comb begin
+      probe_next = probe_q;
+      trigger_silenced = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (judged[lane]) begin
+          if (&probe_next) begin
+            probe_next = '0;
+          end else begin
+            probe_next = probe_next + 1'b1;
+            trigger_silenced[lane] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        probe_q <= '0;
+      end else if (|judged) begin
+        probe_q <= probe_next;
+      end
+    end
+  end else begin : g_no_probe
+    assign trigger_silenced = '0;
+  end
+
   // trigger buffers
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     cpf_fifo #(
@@ -112,8 +154,9 @@ module cpf_baseline_issue
         .count(fifo_count[lane])
     );
 
-    assign push_valid[lane] = trigger_issue_valid[lane] && !trigger_stale;
-    assign pop_ready[lane]  = work_load && (load_lane == LANE_IDX_W'(lane));
+    assign push_valid[lane] = trigger_issue_valid[lane] && !trigger_stale &&
+        !trigger_silenced[lane];
+    assign pop_ready[lane] = work_load && (load_lane == LANE_IDX_W'(lane));
   end
 
   // round robin between lanes
@@ -216,6 +259,7 @@ module cpf_baseline_issue
     issue_parent_events = '0;
     issue_parent_events[EV_ENGINE_FULL] = EVENT_INC_W'(full_drops);
     issue_parent_events[EV_FLUSHED] = EVENT_INC_W'(flushed);
+    issue_parent_events[EV_LOAD_SILENCED] = EVENT_INC_W'($countones(trigger_silenced));
   end
 
 endmodule

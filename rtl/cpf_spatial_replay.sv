@@ -72,6 +72,7 @@ module cpf_spatial_replay
       .control_issue_priv_s2(control_replay_priv_s2),
       .trigger_issue_valid(table_replay_valid_s3),
       .trigger_issue_work(push_entry),
+      .trigger_issue_zero('0),
       .issue_parent_work(work_q),
       .parent_issue_work_next(work_next),
       .parent_issue_work_last(work_last),

@@ -4,7 +4,8 @@ module cpf_stride_generator
     parameter cpf_engine_e ENGINE = ENGINE_STRIDE,
     parameter int unsigned STEP_W = 16,
     parameter int unsigned LANES = 2,
-    parameter int unsigned TRIGGER_STAGE = 4
+    parameter int unsigned TRIGGER_STAGE = 4,
+    parameter bit LOAD_PROBE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,7 @@ module cpf_stride_generator
     input logic [LANES-1:0][DEGREE_W-1:0] trigger_generator_count_s4,
     input logic [LANES-1:0][CPC_W-1:0] trigger_generator_cpc_s4,
     input logic [LANES-1:0] trigger_generator_crossed_s4,
+    input logic [LANES-1:0] trigger_generator_zero_s4,
 
     output logic generator_arbiter_valid_s8,
     output cpf_candidate_t generator_arbiter_candidate_s8,
@@ -71,7 +73,8 @@ module cpf_stride_generator
       .ENGINE(ENGINE),
       .WORK_W(WORK_W),
       .LANES(LANES),
-      .TRIGGER_STAGE(TRIGGER_STAGE)
+      .TRIGGER_STAGE(TRIGGER_STAGE),
+      .LOAD_PROBE(LOAD_PROBE)
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -80,6 +83,7 @@ module cpf_stride_generator
       .control_issue_priv_s2(control_generator_priv_s2),
       .trigger_issue_valid(trigger_generator_valid_s4),
       .trigger_issue_work(push_entry),
+      .trigger_issue_zero(trigger_generator_zero_s4),
       .issue_parent_work(work_q),
       .parent_issue_work_next(work_next),
       .parent_issue_work_last(work_last),

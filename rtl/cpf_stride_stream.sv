@@ -10,6 +10,13 @@ module cpf_stride_stream
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] l1_stride_demand_valid_s0,
     input cpf_demand_t [1:0] l1_stride_demand_s0,
+    input logic l1_stride_feedback_valid_s0,
+    input cpf_feedback_t l1_stride_feedback_s0,
+    input logic l2_stride_feedback_valid_s0,
+    input cpf_feedback_t l2_stride_feedback_s0,
+    input logic queue_stride_issued_valid_s12,
+    input cpf_requester_e queue_stride_issued_requester_s12,
+    input logic [LOAD_ID_W-1:0] queue_stride_issued_load_id_s12,
     output logic stride_arbiter_valid_s8,
     output cpf_candidate_t stride_arbiter_candidate_s8,
     input logic arbiter_stride_ready_s8,
@@ -36,7 +43,26 @@ module cpf_stride_stream
   logic [LANES-1:0][DEGREE_W-1:0] stride_generator_count_s4;
   logic [LANES-1:0][CPC_W-1:0] stride_generator_cpc_s4;
   logic [LANES-1:0] stride_generator_crossed_s4;
+  logic [LANES-1:0] stride_generator_zero_s4;
+  logic [LANES-1:0][LOAD_ID_W-1:0] table_usefulness_load_id_s3;
+  logic [LANES-1:0] usefulness_table_zero_s3;
   cpf_events_t [EVENT_PARTS-1:0] part_events;
+
+  cpf_stride_usefulness #(
+      .LANES(LANES)
+  ) u_usefulness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_usefulness_feedback_valid_s0(l1_stride_feedback_valid_s0),
+      .l1_usefulness_feedback_s0(l1_stride_feedback_s0),
+      .l2_usefulness_feedback_valid_s0(l2_stride_feedback_valid_s0),
+      .l2_usefulness_feedback_s0(l2_stride_feedback_s0),
+      .queue_usefulness_issued_valid_s12(queue_stride_issued_valid_s12),
+      .queue_usefulness_issued_requester_s12(queue_stride_issued_requester_s12),
+      .queue_usefulness_issued_load_id_s12(queue_stride_issued_load_id_s12),
+      .table_usefulness_load_id_s3(table_usefulness_load_id_s3),
+      .usefulness_table_zero_s3(usefulness_table_zero_s3)
+  );
 
   cpf_stride_table #(
       .STRIDE_W(STEP_W),
@@ -54,14 +80,18 @@ module cpf_stride_stream
       .table_generator_step_s4(stride_generator_step_s4),
       .table_generator_count_s4(stride_generator_count_s4),
       .table_generator_cpc_s4(stride_generator_cpc_s4),
-      .table_generator_crossed_s4(stride_generator_crossed_s4)
+      .table_generator_crossed_s4(stride_generator_crossed_s4),
+      .table_generator_zero_s4(stride_generator_zero_s4),
+      .table_usefulness_load_id_s3(table_usefulness_load_id_s3),
+      .usefulness_table_zero_s3(usefulness_table_zero_s3)
   );
 
   cpf_stride_generator #(
       .ENGINE(ENGINE_STRIDE),
       .STEP_W(STEP_W),
       .LANES(LANES),
-      .TRIGGER_STAGE(4)
+      .TRIGGER_STAGE(4),
+      .LOAD_PROBE(1'b1)
   ) u_stride_generator (
       .clk(clk),
       .rst_n(rst_n),
@@ -74,6 +104,7 @@ module cpf_stride_stream
       .trigger_generator_count_s4(stride_generator_count_s4),
       .trigger_generator_cpc_s4(stride_generator_cpc_s4),
       .trigger_generator_crossed_s4(stride_generator_crossed_s4),
+      .trigger_generator_zero_s4(stride_generator_zero_s4),
       .generator_arbiter_valid_s8(stride_arbiter_valid_s8),
       .generator_arbiter_candidate_s8(stride_arbiter_candidate_s8),
       .arbiter_generator_ready_s8(arbiter_stride_ready_s8),
@@ -122,6 +153,7 @@ module cpf_stride_stream
       .trigger_generator_count_s4(stream_generator_count_s3),
       .trigger_generator_cpc_s4(stream_generator_cpc_s3),
       .trigger_generator_crossed_s4('0),
+      .trigger_generator_zero_s4('0),
       .generator_arbiter_valid_s8(stream_arbiter_valid_s8),
       .generator_arbiter_candidate_s8(stream_arbiter_candidate_s8),
       .arbiter_generator_ready_s8(arbiter_stream_ready_s8),

@@ -17,7 +17,11 @@ module cpf_stride_table
     output logic [LANES-1:0][STRIDE_W-1:0] table_generator_step_s4,
     output logic [LANES-1:0][DEGREE_W-1:0] table_generator_count_s4,
     output logic [LANES-1:0][CPC_W-1:0] table_generator_cpc_s4,
-    output logic [LANES-1:0] table_generator_crossed_s4
+    output logic [LANES-1:0] table_generator_crossed_s4,
+    output logic [LANES-1:0] table_generator_zero_s4,
+
+    output logic [LANES-1:0][LOAD_ID_W-1:0] table_usefulness_load_id_s3,
+    input logic [LANES-1:0] usefulness_table_zero_s3
 );
 
   localparam int unsigned IDX_W = $clog2(STRIDE_ENTRIES);
@@ -335,6 +339,13 @@ module cpf_stride_table
     ));
   end
 
+  // usefulness read of each lane's load
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      table_usefulness_load_id_s3[lane] = cpc_s3[lane][LOAD_ID_W-1:0];
+    end
+  end
+
   // allocation in s2 owns the entry over a late update in s3
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -358,6 +369,7 @@ module cpf_stride_table
   logic [LANES-1:0][STRIDE_W-1:0] step_s4;
   logic [LANES-1:0][CPC_W-1:0] cpc_s4;
   logic [LANES-1:0][DEGREE_W-1:0] degree_s4;
+  logic [LANES-1:0] zero_s4;
   logic [LANES-1:0] crossed_s4;
   // only the carry into the page number is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -380,6 +392,7 @@ module cpf_stride_table
         step_s4[lane] <= step_s3[lane];
         cpc_s4[lane] <= cpc_s3[lane];
         degree_s4[lane] <= cfg_table_degree;
+        zero_s4[lane] <= usefulness_table_zero_s3[lane];
       end
     end
   end
@@ -396,6 +409,7 @@ module cpf_stride_table
       table_generator_count_s4[lane] = degree_s4[lane];
       table_generator_cpc_s4[lane] = cpc_s4[lane];
       table_generator_crossed_s4[lane] = crossed_s4[lane];
+      table_generator_zero_s4[lane] = zero_s4[lane];
     end
   end
 

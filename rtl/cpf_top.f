@@ -32,6 +32,7 @@ rtl/cpf_chain_executor.sv
 rtl/cpf_baseline_demand.sv
 rtl/cpf_baseline_victim.sv
 rtl/cpf_baseline_issue.sv
+rtl/cpf_stride_usefulness.sv
 rtl/cpf_stride_table.sv
 rtl/cpf_stride_stream_table.sv
 rtl/cpf_stride_generator.sv

@@ -123,6 +123,7 @@ module cpf_top
   cpf_candidate_t arbiter_queue_candidate_s9;
   logic queue_arbiter_issued_valid_s12;
   cpf_requester_e queue_arbiter_issued_requester_s12;
+  logic [LOAD_ID_W-1:0] queue_stride_issued_load_id_s12;
 
   // queue side
   logic queue_tracker_check_valid_s11;
@@ -329,6 +330,13 @@ module cpf_top
       .ingest_all_control_s2(ingest_all_control_s2),
       .l1_stride_demand_valid_s0(l1_cpf_demand_valid_s0),
       .l1_stride_demand_s0(l1_cpf_demand_s0),
+      .l1_stride_feedback_valid_s0(l1_cpf_feedback_valid_s0),
+      .l1_stride_feedback_s0(l1_cpf_feedback_s0),
+      .l2_stride_feedback_valid_s0(l2_cpf_feedback_valid_s0),
+      .l2_stride_feedback_s0(l2_cpf_feedback_s0),
+      .queue_stride_issued_valid_s12(queue_arbiter_issued_valid_s12),
+      .queue_stride_issued_requester_s12(queue_arbiter_issued_requester_s12),
+      .queue_stride_issued_load_id_s12(queue_stride_issued_load_id_s12),
       .stride_arbiter_valid_s8(stride_arbiter_valid_s8),
       .stride_arbiter_candidate_s8(stride_arbiter_candidate_s8),
       .arbiter_stride_ready_s8(arbiter_stride_ready_s8),
@@ -418,6 +426,7 @@ module cpf_top
       .extractor_queue_friendly_word_mask_s10(extractor_queue_friendly_word_mask_s10),
       .queue_arbiter_issued_valid_s12(queue_arbiter_issued_valid_s12),
       .queue_arbiter_issued_requester_s12(queue_arbiter_issued_requester_s12),
+      .queue_stride_issued_load_id_s12(queue_stride_issued_load_id_s12),
       .regs_queue_hold_req(regs_queue_hold_req),
       .queue_regs_hold_ack(queue_regs_hold_ack),
       .regs_queue_cfg_changed(regs_queue_cfg_changed),

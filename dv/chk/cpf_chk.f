@@ -19,3 +19,4 @@ dv/chk/cpf_commit_ingest_formal_chk.sv
 dv/chk/cpf_corr_table_formal_chk.sv
 dv/chk/cpf_data_extractor_formal_chk.sv
 dv/chk/cpf_baseline_ledger_chk.sv
+dv/chk/cpf_stride_stream_chk.sv
