@@ -345,7 +345,13 @@ Tables and queues
      - 1,232
      - 154
      - 204 (stride and stream)
-     - -3.1
+     - +9.4
+   * - load usefulness table
+     - 16 x 6, plus a 4-bit probe count
+     - 100
+     - 12.5
+     - 
+     - 
    * - stream trackers
      - 8 x 46, plus 7 bits of pointers
      - 375
@@ -365,11 +371,11 @@ Tables and queues
      - 
      - 
    * - prefetch queue
-     - 16 x 124, plus a 120-bit age matrix
-     - 2,104
-     - 263
+     - 16 x 128, plus a 120-bit age matrix
+     - 2,168
+     - 271
      - 306 (with the three filters)
-     - +119.9
+     - +127.9
    * - recent-line filter
      - 32 x 16, plus a 5-bit pointer and a wrap flag
      - 518
@@ -402,17 +408,17 @@ Tables and queues
      - +8
    * - total
      -
-     - 27,756
-     - 3,469.5
+     - 27,920
+     - 3,490
      - 3,190
-     - +279.5
+     - +300
 
-The tables and queues come to 3,469.5 bytes, 279.5 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,490 bytes, 300 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
 The detector FIFO meets its share because a record keeps rs2 in the field of the immediate, since a register-register operation reads no immediate and no other record reads rs2.
 One verdict FIFO of 17 entries carries both the confidence and the late verdict of a candidate, which sends them together when it leaves, and it cannot fill because one candidate arrives and one verdict entry leaves each cycle, so at most the 16 live entries and the candidate of the cycle can wait.
 The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries.
-Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts, the demanded bit and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, and in the chain executor, whose four fork registers come on top of the start queue.
+Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts, the demanded bit, the load ID of a stride request and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, and in the chain executor, whose four fork registers come on top of the start queue.
 The trigger stays in every entry because all 16 entries can hold one at once, as when the queue fills with baseline L1 candidates whose trigger load is a friendly producer, and a smaller table of triggers would lose some of them.
 
 The correlation table scales with ``CT_ENTRIES`` because the set index replaces cPC bits in every entry, and the node table takes 448 bits (56 bytes) at 8 nodes and 2,560 bits (320 bytes) at 32 nodes.
@@ -455,21 +461,25 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 371
      - 46.4
    * - queue pipeline
-     - probe register and outstanding probes 94, request register 81, tracker allocation 93, verdict FIFO pointers and output 26
-     - 294
-     - 36.75
+     - probe register and outstanding probes 94, request register 85, tracker allocation 93, verdict FIFO pointers and output 26
+     - 298
+     - 37.25
    * - baseline trigger buffers
      - stride and stream 4 x 94, spatial 2 x 95
      - 566
      - 70.8
+   * - stride usefulness pipeline
+     - used feedback of both levels 2 x 5, and the credits and charge of the update stage 15
+     - 25
+     - 3.1
    * - bus and reset
      - APB response and hold state 45, reset synchronizer 2
      - 47
      - 5.9
    * - pipeline registers total
      -
-     - 7,370
-     - 921.25
+     - 7,399
+     - 924.9
    * - line buffers
      - 2 x 779 (line 512, offsets 64, width 2, sign 1, start record 200)
      - 1,558
@@ -479,9 +489,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 456
      - 57
    * - event counters
-     - 36 x 32
-     - 1,152
-     - 144
+     - 37 x 32
+     - 1,184
+     - 148
 
 Cells per unit
 ==============

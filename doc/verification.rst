@@ -1030,8 +1030,8 @@ The harnesses assume the following of the neighbouring units:
      - proved
    * - stride_generator, spatial_replay
      - ``cpf_stride_generator``, ``cpf_spatial_replay``
-     - every candidate is granted or counted as a drop, and nothing is granted twice
-     - one candidate per trigger (stride), one line per footprint (spatial)
+     - every candidate is granted or counted as a drop (a silenced stride trigger included), and nothing is granted twice
+     - one candidate per trigger and a free usefulness flag (stride), one line per footprint (spatial)
      - smtbmc bitwuzla
      - proved
 

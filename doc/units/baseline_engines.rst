@@ -33,7 +33,9 @@ around the same parts, and so are the output stages of the three engines.
        spatial engine)
    * - ``cpf_baseline_issue``
      - lane buffers, working and presented registers, context drop and drop counts, one
-       per engine
+       per engine, and in the stride engine the probe count of silenced loads
+   * - ``cpf_stride_usefulness``
+     - usefulness counters of the stride loads, with their update pipeline
    * - ``cpf_stride_generator``
      - next address, count and page crossing of a stride or stream trigger
    * - ``cpf_spatial_replay``
@@ -93,6 +95,68 @@ itself. A stride_degree of zero creates nothing.
 
 A candidate outside the 4 KB page of the trigger is offered with ``page_cross`` set, and
 the prefetch queue applies the page-cross policy to it.
+
+Load usefulness
+---------------
+
+A stride trigger makes its candidates only while its load has proved useful. The load ID is
+bits [3:0] of the cPC, and ``cpf_stride_usefulness`` holds one 6-bit counter per load ID,
+apart from the stride entries, so a load keeps its record when its entry is replaced. Loads
+whose cPCs share the low four bits share a counter. Every counter is 32 after reset, and
+nothing else clears the table.
+
+A load pays 1 for each stride request issued under its load ID and earns 4 for each
+``FEEDBACK_USED`` event of requester REQ_STRIDE that carries its load ID, from either level.
+The queue fills in the load ID when it takes a stride candidate (``trigger_cpc`` [3:0], and 0
+for every other requester) and returns it with the issue report, and the L1 and L2 return it
+in their feedback events. Unused evictions change nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Update
+   * - a
+     - edge a accepts a request or samples a feedback event. The feedback input register
+       keeps only used events of REQ_STRIDE, and the queue's issue report for the request is
+       visible in this cycle
+   * - a+1
+     - both are registered once more. Each counter adds its credits (0, 4 or 8) and its
+       charge (0 or 1), and the sum is held to 0..63
+   * - a+2
+     - the new value is visible to the trigger read
+
+The counter is read in cycle 3 of the stride pipeline, beside the trigger decision and the
+enables, at the load ID of the triggering access, and only a flag that the counter is zero
+travels with the trigger to stage 4. The judgement is made where the trigger reaches its lane
+buffer (``cpf_baseline_issue`` with ``LOAD_PROBE`` set), because only there is it known
+whether the trigger is dropped for a context change or finds its buffer full, and such a
+trigger is not judged. A trigger whose flag is clear enters its buffer as before. A trigger
+whose flag is set is judged by the 4-bit probe count. When the count is 15 the trigger is a
+probe, enters its buffer, and the count returns to 0. Otherwise the trigger is discarded and
+counted EV_LOAD_SILENCED, and the count increments. Lane 0 is judged first, and lane 1 sees
+the count that lane 0 leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - count
+     - 16 x 6
+     - usefulness of each load ID
+   * - probe
+     - 4
+     - silenced triggers since the last probe
+
+A used line earns four issues, so a load settles where one line in four of its requests is
+used, which is the reset value of ``accuracy_low``. A load below that drifts to zero and is
+then silenced for fifteen of every sixteen triggers, while the others of the stride engine
+keep issuing and the stride requester keeps its class. The probes let a silenced load earn
+its way back when its pattern or ``stride_distance`` changes. The charge is taken at issue,
+because an unused line is evicted only after about as many fills as the L1 has lines, later
+than the arbiter closes its window of 256 issues.
 
 Stream trackers
 ---------------
@@ -220,6 +284,9 @@ it, except for the drop below.
        such a cycle is dropped and counted in the same way.
    * - EV_PAGE_CROSS
      - a stride trigger is cut short at the page boundary (see above).
+   * - EV_LOAD_SILENCED
+     - a stride trigger whose load's usefulness counter was zero enters no lane buffer
+       because it is not a probe (see Load usefulness).
 
 All engine work ever buffered carries the context of the cycle in which it was created,
 and any change of context empties the buffers, so every buffered item always has the
@@ -275,11 +342,11 @@ empty buffers and a ready arbiter.
      - resolve, train, allocate, write
      - resolve, set footprint bit, allocate, pick the victim
    * - 3
-     - stride and confidence update, trigger, step × distance
+     - stride and confidence update, trigger, step × distance, usefulness read
      - first line and count in the page, push
      - pattern store of the victim, replay request push
    * - 4
-     - 64-bit first address, page check, push
+     - 64-bit first address, page check, load judgement, push
      -
      -
    * - 5, 6
@@ -316,6 +383,11 @@ Storage
      -
      - 7
      - 0.9
+   * - load usefulness counters and probe count
+     - 16
+     - 6
+     - 100
+     - 12.5
    * - stride and stream trigger buffers
      - 4
      - 94
@@ -342,6 +414,6 @@ Storage
      - 190
      - 23.8
 
-The stride and stream tables come to 1,607 bits (about 201 bytes) and the spatial tables
+The stride and stream tables come to 1,707 bits (about 213 bytes) and the spatial tables
 to 2,713 bits (about 339 bytes). The trigger buffers, the working and presented
 registers and the pipeline registers are counted separately.

@@ -37,6 +37,8 @@ line                50     virtual line (address bits 47 to 6) until the entry i
                            then the physical line
 hash                16     recent-line filter hash of the virtual line and context tag
 requester           3      requester ID of the candidate
+load_id             4      ``trigger_cpc`` [3:0] of a stride candidate, 0 for every other
+                           requester
 level               1      L1 or L2 target
 probation           1      probation candidate
 root_valid, index   1, 7   correlation root entry for verdicts
@@ -65,12 +67,12 @@ friendly trigger adds its 8-bit qualifying-word mask in the same bits.
 ==================  =======================================  ===========  =======
 Structure           Count                                    Bits         Bytes
 ==================  =======================================  ===========  =======
-entries             16 x 124                                 1,984        248
+entries             16 x 128                                 2,048        256
 age matrix          one bit per pair of entries              120          15
 recent-line filter  32 x 16-bit hash, pointer 5, wrap 1      518          64.75
 demand-line filter  32 x 12-bit hash, pointer 5, wrap 1      390          48.75
 verdict FIFO        17 x 10                                  170          21.25
-total                                                        3,182        397.75
+total                                                        3,246        405.75
 ==================  =======================================  ===========  =======
 
 Both filters are written in order from entry 0 after reset and never cleared, so an entry is
@@ -204,7 +206,7 @@ Request port
 The oldest ready entry that is not presented, not waiting for a recheck and not demanded is
 loaded into the request register. When no such entry exists, the entry that passes its response
 checks in the same cycle is loaded directly, unless it is demanded. The request carries the
-physical line, level, requester ID and the current ASID at the time it is loaded. Valid is never withdrawn and the payload is stable until
+physical line, level, requester ID, load ID and the current ASID at the time it is loaded. Valid is never withdrawn and the payload is stable until
 the L1 accepts it.
 
 ``cpf_l1_req_cancel_s12`` is raised, with valid held, from the first cycle in which the presented
@@ -224,7 +226,8 @@ On acceptance without cancel the queue:
 * sends ``VERDICT_INCREMENT`` when the entry has ``root_valid``,
 * sends a late verdict with late = 0 when the entry has ``late_report``,
 * counts ``EV_ISSUED``, and ``EV_HOP_ISSUED`` when it carries a continuation,
-* reports ``queue_arbiter_issued_valid_s12`` and the requester ID in the next cycle.
+* reports ``queue_arbiter_issued_valid_s12``, the requester ID and the load ID in the next
+  cycle, to the arbiter and the stride engine.
 
 The tracker allocation is presented in the cycle after acceptance. A physical line in that
 allocation counts as held by the tracker for the duplicate check of that cycle.
