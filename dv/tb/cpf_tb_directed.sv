@@ -264,6 +264,9 @@ module cpf_tb_directed
       for (int code = 0; code < NUM_EVENTS; code++) begin
         reg_read(reg_event(cpf_event_e'(code)), data);
       end
+
+      // the model takes the last read at the edge that ends it
+      cycles(1);
     end
     u_refmodel.finish_check();
     if ((fail_reason == "") && (u_monitor.error_count != 0)) begin

@@ -499,6 +499,9 @@ module cpf_tb_top
     repeat (drain_cycles) @(posedge clk);
 
     foreach (event_count[e]) apb_read(CPF_REG_EVENT + 4 * e, event_count[e]);
+
+    // the model takes the last read at the edge that ends it
+    @(posedge clk);
     u_refmodel.finish_check();
     report();
     if (pf_log != "") write_pf_log();
