@@ -44,12 +44,21 @@ localparam logic [31:0] CTRL_STRIDE_ONLY = 32'h0000_0005;
 localparam logic [63:0] PC_STRIDE_LOAD = CODE_BASE + 64'h500;
 localparam logic [63:0] STRIDE_BASE = 64'h0000_0000_5800_0000;
 localparam int unsigned STRIDE_USED = 70;
+localparam int unsigned STRIDE_LOADS = 16;
+
+// A load whose lines are evicted unused is silenced once it has spent its
+// usefulness credit, so the batches rotate over 16 loads with their own load
+// IDs (cPC bits 3:0) and none of them issues more than its reset credit.
+function automatic logic [63:0] stride_batch_pc(input int batch);
+  return PC_STRIDE_LOAD + 64'(2 * (batch % STRIDE_LOADS));
+endfunction
 
 // sixteen accesses one line apart, then feedback for every new stride request
-task automatic stride_batch(inout logic [63:0] address, inout int seen, inout int unsigned issued);
+task automatic stride_batch(input logic [63:0] pc, inout logic [63:0] address, inout int seen,
+                            inout int unsigned issued);
   /*verilator no_inline_task*/
   for (int i = 0; i < 16; i++) begin
-    u_core.demand(hash_cpc(PC_STRIDE_LOAD), address, DEMAND_MISS);
+    u_core.demand(hash_cpc(pc), address, DEMAND_MISS);
     address += 64;
     cycles(2);
   end
@@ -69,7 +78,7 @@ task automatic stride_batch(inout logic [63:0] address, inout int seen, inout in
 endtask
 
 // requests of one batch at one pressure, all at the expected level
-task automatic stride_level_check(inout logic [63:0] address, inout int seen,
+task automatic stride_level_check(input logic [63:0] pc, inout logic [63:0] address, inout int seen,
                                   input logic [PRESSURE_W-1:0] pressure, input cpf_level_e expected,
                                   input string what);
   /*verilator no_inline_task*/
@@ -79,7 +88,7 @@ task automatic stride_level_check(inout logic [63:0] address, inout int seen,
   cycles(4);
   first  = u_l1.transfers.size();
   issued = 0;
-  stride_batch(address, seen, issued);
+  stride_batch(pc, address, seen, issued);
   check(issued != 0, $sformatf("%s: no stride request", what));
   for (int i = first; i < u_l1.transfers.size(); i++) begin
     if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == REQ_STRIDE)) begin
@@ -98,6 +107,7 @@ task automatic test_accuracy_stride_used();
   logic [63:0] address;
   int seen;
   int unsigned issued;
+  int batch;
   setup(CTRL_STRIDE_ONLY);
   u_l1.auto_fill = 1'b0;
   address = STRIDE_BASE;
@@ -105,16 +115,18 @@ task automatic test_accuracy_stride_used();
   issued = 0;
 
   // one issue window, 70 used and the rest evicted unused
-  for (int batch = 0; (batch < 64) && (issued < 256); batch++) begin
-    stride_batch(address, seen, issued);
+  for (batch = 0; (batch < 64) && (issued < 256); batch++) begin
+    stride_batch(stride_batch_pc(batch), address, seen, issued);
   end
   $display("%s measured %0d stride requests, %0d reported used", test_name, issued, STRIDE_USED);
   check(issued >= 256, $sformatf("%0d stride requests for one issue window", issued));
   stop_if_failed();
 
   // 70 of 256 is MID: demoted to l2 at pressure 2, l1 at pressure 0
-  stride_level_check(address, seen, 2'd2, LEVEL_L2, "MID stride at pressure 2");
-  stride_level_check(address, seen, 2'd0, LEVEL_L1, "MID stride at pressure 0");
+  stride_level_check(stride_batch_pc(batch), address, seen, 2'd2, LEVEL_L2,
+                     "MID stride at pressure 2");
+  stride_level_check(stride_batch_pc(batch + 1), address, seen, 2'd0, LEVEL_L1,
+                     "MID stride at pressure 0");
 endtask
 
 task automatic run_mutant_test(input string name, output logic found);
