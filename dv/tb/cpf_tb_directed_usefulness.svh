@@ -20,7 +20,7 @@ localparam logic [63:0] ZERO_DISTANCE_BASE = 64'h0000_0000_7D00_0000;
 localparam logic [63:0] ALIAS_STREAM_BASE = 64'h0000_0000_7E00_0000;
 localparam logic [63:0] ALIAS_OUTLIER_ADDRESS = 64'h0000_0000_7F00_0040;
 localparam logic [63:0] USELESS_BASE = 64'h0000_0000_7880_0000;
-localparam logic [63:0] KEPT_STREAM_BASE = 64'h0000_0000_7980_0000;
+localparam logic [63:0] KEPT_STREAM_BASE = 64'h0000_0000_7884_0000;
 localparam logic [63:0] RETURN_BASE = 64'h0000_0000_7A80_0000;
 localparam logic [63:0] RUN_PAGE_STEP = 64'h1_0000;
 localparam int unsigned BUFFER_LINES = 16;
@@ -282,6 +282,7 @@ task automatic test_stride_distance_zero();
   /*verilator no_inline_task*/
   logic [63:0] run_base;
   longint unsigned start_edge;
+  int unsigned used;
   setup(CTRL_STRIDE_ONLY);
 
   // three runs of six break two tests and take usefulness to 0
@@ -299,10 +300,11 @@ task automatic test_stride_distance_zero();
 
   // a long run, each access after the request for its line has had time to leave
   start_edge = edge_count;
-  run_base   = ZERO_DISTANCE_BASE + 64'(3) * RUN_PAGE_STEP;
+  run_base = ZERO_DISTANCE_BASE + 64'(3) * RUN_PAGE_STEP;
+  used = 0;
   for (int unsigned access = 0; access < ZERO_DISTANCE_RUN; access ++) begin
-    u_core.demand(hash_cpc(PC_ZERO_DISTANCE_LOAD), run_base + 64'(access * USEFUL_RUN_STRIDE),
-                  DEMAND_MISS);
+    stream_access(PC_ZERO_DISTANCE_LOAD, run_base + 64'(access * USEFUL_RUN_STRIDE), start_edge,
+                  used);
     cycles(40);
   end
   u_core.drain();
@@ -321,15 +323,16 @@ endtask
 task automatic test_stride_alias_outlier();
   /*verilator no_inline_task*/
   longint unsigned start_edge;
+  int unsigned used;
   setup(CTRL_STRIDE_ONLY);
   check((hash_cpc(PC_ALIAS_OUTLIER_LOAD) == hash_cpc(PC_ALIAS_STREAM_LOAD
         )) && (PC_ALIAS_OUTLIER_LOAD != PC_ALIAS_STREAM_LOAD),
         "test setup: outlier PC does not share the cPC");
   start_edge = edge_count;
+  used = 0;
 
   for (int unsigned access = 0; access < ALIAS_STREAM_LINES; access ++) begin
-    u_core.demand(hash_cpc(PC_ALIAS_STREAM_LOAD), ALIAS_STREAM_BASE + 64'(access * 64),
-                  DEMAND_MISS);
+    stream_access(PC_ALIAS_STREAM_LOAD, ALIAS_STREAM_BASE + 64'(access * 64), start_edge, used);
     cycles(2);
     if ((access % ALIAS_OUTLIER_PERIOD) == ALIAS_OUTLIER_PERIOD - 1) begin
       u_core.demand(hash_cpc(PC_ALIAS_OUTLIER_LOAD), ALIAS_OUTLIER_ADDRESS, DEMAND_MISS);
