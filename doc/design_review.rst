@@ -7,11 +7,13 @@ Findings 14 to 17 came from a second review of the plan, and the design was buil
 Findings 18 to 22 came from a review of the revision that added requester IDs, the demand-line filter, the late counter, the shadow filter, extractor back-pressure and full-line continuation attach.
 Findings 23 to 29 came from a review of the revision that drops or cancels a queued correlation entry once the core demands its line, made on its specification before the RTL was changed.
 Findings 30 to 34 came from a review of the revision that lets a sub-line stride trigger only once its accesses have entered the next line in sequence and stops a stride entry whose own accesses do not reach its candidates, made on its specification before it was merged.
-All five are open on that revision. Finding 32 needs only a sentence in the specification, and for the others the fix column says what a fix has to achieve.
+All five are open on that revision, which was not merged. Finding 32 needs only a sentence in the specification of that revision.
+This revision replaces its usefulness test with a usefulness counter per load (Load usefulness, under Baseline engines in the Chios-PF interface specification), and the fix column of findings 30, 31, 33 and 34 says how that rule answers each.
 The five tests were also run on the design and reference model of the reviewed revision, at seed 1 at the default parameters. The tests of findings 30, 31, 33 and 34 failed there, each at its own check and with every request predicted by that model, and the test of finding 32 passed, so that design and model follow the reading given in its fix column.
 The fourth column names the test or run that covers the finding, and the tests are described in the verification plan.
-The last column gives the result of those tests and runs on the revision of this document. The stride change is not part of it, because it also lowered the coverage of csr_spmv and two trace replays failed on the reference model with it, so the tests of findings 30 to 34 check the older stride rule there.
+The last column gives the result of those tests and runs on the revision of this document.
 These results come from ``make test`` at seed 1 at the default parameters, before the reference model's two-sided counter bounds were merged. After that merge, and again after the random test was merged, the directed tests and the model self-test were run again with the same results, and the trace replays and the detector unit test were not run again.
+The results of findings 30 to 34 come instead from runs of their tests at seed 1 at the default parameters on the load usefulness counter, with the reference model that follows the same section.
 
 .. list-table::
    :header-rows: 1
@@ -169,14 +171,14 @@ These results come from ``make test`` at seed 1 at the default parameters, befor
      - passed (make test)
    * - 30. A load reads 1 KB buffers at scattered addresses, one line an access (stride 64, 16 accesses a buffer, stride_distance 12). Every buffer passes one test at its 14th access and breaks one at the next buffer's first access, so usefulness never falls, while each buffer requests 16 lines of which 3 are used. At 19% this one load takes the stride requester to LOW after about 16 buffers. A pass vouches for one trigger, and a break leaves up to stride_distance triggers unused, so runs of 14 to 17 lines all fall below accuracy_low in the same way.
      - throttling goal missed
-     - Open on the revision reviewed. A break has to outweigh a pass, for example by clearing usefulness and triggering only after two passes, or the rule has to weigh the triggers made under the broken test.
+     - The runs pay for their unused lines at issue. Each request that a load issues takes 1 from its counter and each of its used lines adds 4, whether or not a stride of the run broke, so a load whose lines are used less often than one in four drifts to 0 and is silenced.
      - ``stride_buffer_runs``
-     - failed, listed in the known issues (make test), with 49 used of 258 issued before the stride requester fell to LOW
+     - failed, listed in the known issues (``make test TEST=stride_buffer_runs``), with 49 used of 258 issued before the stride requester fell to LOW, all 258 predicted by the model. The two or three used lines of a buffer are reported after it and add 8 to 12, which pays for most of the next buffer's 13 requests, and the charges that arrive after the buffer's last trigger are lost at 0 (51 of the 258 in a run with the counter traced), so no trigger of this load reads 0
    * - 31. A load of runs of six accesses 128 bytes apart on new pages shares the stride table with 16 other missing loads, which allocate between its runs. The round-robin pointer takes its entry before every run, allocation sets usefulness to 2, and every run issues four unused lines, where the same load with its entry kept is silent from its third run.
      - throttling goal missed
-     - Open on the revision reviewed. Usefulness has to outlive replacement, for example in a small table of 2-bit counters indexed by cPC bits.
+     - The record lives in a table of 16 counters indexed by cPC bits 3:0, apart from the stride entries, so a load keeps it when its entry is replaced.
      - ``stride_useless_reallocated``
-     - failed, listed in the known issues (make test), with 4 requests in each of runs 2 to 7
+     - failed, listed in the known issues (``make test TEST=stride_useless_reallocated``), with 4 requests in each of runs 2 to 7, all predicted by the model. The record outlives the replacements, but the reset value of 32 pays for the first 32 requests, so the load falls silent after its eighth run and not from its third
    * - 32. Rule 2 of the usefulness update can be read to decrement usefulness at every access where rule 1 did not apply, or only when that access ends an open test. After a run of six that opened a test, one outlier access and the first access of the next run are two breaks in a row, and the entry at usefulness 2 then triggers in the next run under one reading (1) and stays silent under the other (0).
      - ambiguity
      - State that usefulness decrements only when an open test ends, which is the reading of the reference model on that revision.
@@ -184,11 +186,11 @@ These results come from ``make test`` at seed 1 at the default parameters, befor
      - passed (make test)
    * - 33. At stride_distance 0 no test opens, so an entry at usefulness 0 never triggers again, although the text says that it keeps opening tests, and an entry at 1 or more never loses usefulness. A load silenced by short runs at stride_distance 12 stays silent on a later regular stream once software writes 0, until its entry is replaced.
      - function lost under a legal setting
-     - Open on the revision reviewed. A test at stride_distance 0 could load 1, so that it passes at the next step.
+     - The probe lets a silenced load return. A load at 0 still makes the candidates of every 16th trigger at any stride_distance, 0 included, and each of their lines that is used adds 4.
      - ``stride_distance_zero``
-     - passed (make test), because the stride rule of this revision has no usefulness test
+     - passed (``make test TEST=stride_distance_zero``)
    * - 34. One load streams at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address (two hot loads on one cPC). The outlier ends the open test after eight steps and decrements usefulness, the stream resumes and does reach its candidates, but no test ever passes, so usefulness is 0 after two outliers and the stream is never prefetched again. Before the change it triggered on 9 of every 11 accesses of the entry. A load whose access repeats, as a replayed load can, is silenced the same way when the repeats come closer than stride_distance steps.
      - function lost in normal use
-     - Open on the revision reviewed. A test has to survive an isolated outlier, for example by keeping the tested candidate line and failing only when the load's accesses move away from it.
+     - An outlier access breaks the stride and makes no request, so it costs the load nothing, and the used lines of the stream keep its counter up.
      - ``stride_alias_outlier``
-     - passed (make test TEST=stride_alias_outlier), because the stride rule of this revision has no usefulness test
+     - passed (``make test TEST=stride_alias_outlier``)
