@@ -43,8 +43,8 @@ Stride, stream and spatial engines sit beside it under one throttling arbiter, a
 - Source predictor (8 entries) loaded from the committed register file, learning from the two lowest matching commit lanes a cycle.
 - Data extractor for demand beats, hop continuations and friendly-producer prefetch fills, with two line buffers back-pressured by the start queue, the 16-entry offset histogram and its 0.1 threshold, width and sign, and poison.
 - Chain executor with an 8-entry start queue and four contexts, each with a two-stage 64-bit ALU, and a 13-operation budget per trigger split at forks.
-- Stride and stream engine, spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
-- Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit and a 3-bit requester ID, and the issued-prefetch tracker.
+- Stride and stream engine with a usefulness counter per stride load (16 counters indexed by cPC bits, charged at issue and credited by used lines, with one probe in 16 triggers of a silenced load), spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
+- Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit, a 3-bit requester ID and a 4-bit load ID, and the issued-prefetch tracker.
 - APB3 registers and 37 event counters, one for every drop reason. The C header is `sw/include/cpf_regs.h`.
 
 The specification is `doc/interface.rst`, the design is described in `doc/microarchitecture.rst`, the test plan is `doc/verification.rst` and the trace testbench is described in `doc/testbench.rst`.
@@ -147,11 +147,11 @@ These units changed little since those layouts: the regs by one reset value, the
 Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
 Every missed target is listed here with its best figure and its cause.
 
-- The coverage target is missed: 16.7% against at least 40% (`make test`). The best figure is this revision's. cond_gather reaches 79.4% and csr_spmv 20.6%, and four kernels stay at or near 0% for causes measured with the event counters (`doc/testbench.rst`). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), so the friendly requests cannot come early. On bfs the stride engine also trains on the neighbor load, which steps 4 bytes through one 64-byte record and offers lines past the record, so the whole stride requester falls to LOW early and `queue` is never prefetched.
-- The stride engine of this release lets one useless load take the whole stride requester to LOW, as on bfs above. A sub-line step rule with a usefulness test per stride entry was built and measured in two rounds and is not in this release. It kept the stride requester out of LOW on bfs and prefetched `queue`, but bfs stayed at 0.0%: 295 correlation requests issued in the warm-up and 268 were evicted unused, because the program loaded a median of 986 other lines between a request and the next load of its line against the L1's 1,024 (the lead of the stride distance on `queue` is too long, and a shorter lead for friendly producers was not built). It also lowered csr_spmv from 20.6% to 16.6%, two replays failed on the reference model with 5 and 3 requests that it did not predict, and a review of its specification found five faults (findings 30 to 34 of the design review). The tests of findings 30 and 31 (`stride_buffer_runs`, `stride_useless_reallocated`) fail on this release too and are listed.
+- The coverage target is missed: 16.7% against at least 40% (`make test`). The best figure is this revision's. cond_gather reaches 79.4% and csr_spmv 20.6%, and four kernels stay at or near 0% for causes measured with the event counters (`doc/testbench.rst`). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), so the friendly requests cannot come early. On bfs the stride engine also trains on the neighbor load, which steps 4 bytes through one 64-byte record and offers lines past the record, so the stride requester falls to LOW early and `queue` is not prefetched in the measured region (see the next item).
+- The stride engine now keeps a usefulness counter per load ID (Load usefulness in the specification), which silences a load whose lines are used less often than one in four. It does not yet lift bfs. The neighbor load is silenced from cycle 2,156 on, but it triggers so often that its probes, one in 16 of its triggers, still make 196 of the stride engine's first 257 requests, all unused, so the stride requester falls to LOW at the end of its first window of 256 issues (its last request is at cycle 217,653, in the warm-up) and issues nothing in the measured region (15,966 triggers silenced). bfs stays at 0.0% (17,137 target misses with the correlation engine on and off). Its 295 correlation requests all issue in the warm-up, and 269 are evicted unused although every line is loaded later, after a median of 987 other distinct lines against the L1's 1,024, so the lead found with the earlier sub-line rule still holds (a shorter lead for friendly producers was not built). csr_spmv rises from 20.6% to 22.0% (19,129 target misses off, 14,915 on, 4,321 correlation requests of which 98.0% were used, 236 triggers silenced). These figures come from the seed-1 replays of this branch, and the bfs and csr_spmv replays fail on requests that follow a stride probe, because the reference model judges a trigger that finds its lane buffer full, which the specification leaves unjudged. The tests of design review findings 30 and 31 (`stride_buffer_runs`, `stride_useless_reallocated`) fail under this rule and are listed with their causes.
 - The 16 seeds of the constrained-random test (`test-random-s1` to `test-random-s16`, 50,000 instructions each) fail and are listed. The reference model refuses between 2 and 248 requests per seed, nearly all of them correlation requests that it did not predict, and in seven seeds one drop count is outside its range. Whether the model or the design is wrong is not decided. In seed 3 the block records other trees than the model within the detector's idle bound and allocates source-predictor entries at other cycles, and the model keeps one source-predictor state across such trees. In seed 3 two stride requests also follow an access sampled two edges before the CTRL write that enabled the stride engine, and the specification does not say whether the enable is judged at the access or when the trigger is made. The seeds found one design fault, a stride trigger that survived a flush or privilege change one edge after its access, which is fixed and covered by `stride_stale_trigger`. A failing seed writes no coverage data, so the cover crosses of event kind by chain state and drop reason by requester get no hits from these seeds.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (the list is in "Reference model" of the Chios-PF verification). In the six replays it predicted none of the correlation requests and drops exactly and only allowed them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values in directed tests, and four loosenesses have no pinning test yet (the LOW requester's rise, the cycle a shadow entry starts, the probation restore, and a hop whose filter hash matches).
-- Storage of tables and queues is 3,469.5 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts. The prefetch queue with its three filters is 119.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
+- Storage of tables and queues is 3,490 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts, with the load usefulness table (12.5 bytes) and the load ID of each queue entry (8 bytes). The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
 - The layout sign-off is not done. `make pnr` now takes each unit's input and output delays from the whole-design timing of `make synth` (`syn/unit_boundary.py` writes `syn/unit_boundary.tsv`, the worst arrival at each input bus and the worst required time at each output bus plus 5% of the period for wires, and `syn/constraint.sdc` reads it), aims timing repair at +20 ps setup and +10 ps hold, lays out the correlation table at 32 entries because its full size is expected to need more memory than the machine has (about 22 GB at the memory that 60,000 cells took), and counts the nets that the router leaves unrouted or open instead of comparing net totals. No unit has been laid out with the boundary delays. The sample table's earlier miss (-0.6 ps at one endpoint) is closed by the repair margins, and its 13 extra nets after detailed routing were most likely buffers from the timing repair after global routing: a layout of the same unit with the margins inserted 17 buffers there and ended with 17 more nets than global routing counted, none of them unrouted or open. Seven units, the four above 40,000 cells among them, have never been laid out. The spatial engine is dissolved into the top level by the synthesis, so the boundary table has no rows for `cpf_spatial`, and its layout stops at the SDC until the synthesis keeps that module. The table (`make boundary`, from the netlist of the synthesis above) finds six of the thirteen units short at their boundary once the wire margin is added, so they need their boundaries re-timed before their layouts can pass with these delays: the chain executor and the correlation table by 114 ps (the table's lookup result into the executor), the commit ingest and the source predictor by 78 ps (the ingest's lane records), the correlation detector by 34 ps (its edge write into the table) and the data extractor by 30 ps (the table's result into the extractor).
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
 - `make sweep` was not run on this revision. It now runs every top-level test at each of the nine sets (the directed tests, three random seeds and the 18 replays), which takes about 2 hours on an idle eight-core machine, estimated from runs at three jobs. Only the directed part of the 4/64/16 set was run on an earlier state of this revision, and passed apart from the tests listed then. On the revision before the demanded-entry rule every directed test and every replay with the correlation engine on passed at all nine sets, and the six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
