@@ -152,11 +152,17 @@ the count that lane 0 leaves.
 
 A used line earns four issues, so a load settles where one line in four of its requests is
 used, which is the reset value of ``accuracy_low``. A load below that drifts to zero and is
-then silenced for fifteen of every sixteen triggers, while the others of the stride engine
-keep issuing and the stride requester keeps its class. The probes let a silenced load earn
-its way back when its pattern or ``stride_distance`` changes. The charge is taken at issue,
-because an unused line is evicted only after about as many fills as the L1 has lines, later
-than the arbiter closes its window of 256 issues.
+then silenced for fifteen of every sixteen triggers, while the other loads of the stride
+engine keep issuing. The probes let a silenced load earn its way back when its pattern or
+``stride_distance`` changes. The charge is taken at issue, because an unused line is evicted
+only after about as many fills as the L1 has lines, later than the arbiter closes its window
+of 256 issues.
+
+The counter is held at zero, so charges that arrive after a load's counter has reached zero
+are lost. A load whose used lines are reported in bursts between its runs can therefore keep
+a counter that is nonzero at every trigger although fewer than one in four of its lines are
+used. A silenced load that triggers on nearly every access still issues through its probes,
+and on the bfs kernel those probes alone take the stride requester to LOW.
 
 Stream trackers
 ---------------
