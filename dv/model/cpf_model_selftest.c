@@ -1853,6 +1853,9 @@ static int stride_candidate(cpf_model_t *m, uint64_t addr) {
   return cpf_model_predictions(m, (addr >> 6) + 13, CPF_REQ_STRIDE);
 }
 
+/* every stride trigger so far has left the engine, as a matched request would show */
+static void engine_left(cpf_model_t *m) { m->stride_done = m->cycle; }
+
 static void steps(cpf_model_t *m, int count) {
   int i;
   for (i = 0; i < count; i++) step(m);
@@ -1863,7 +1866,7 @@ static void test_load_usefulness_counter(tally_t *t) {
   int i;
   step(m);
   EXPECT(t, "load counter after reset", m->load_use[5], CPF_M_LOAD_USE_RESET);
-  EXPECT(t, "probe count after reset", m->load_probe, 0);
+  EXPECT(t, "probe count after reset", m->load_probes, 1u << 0);
 
   /* an issue at edge a is in the counter from the start of edge a+1 */
   cpf_model_request(m, 0x1000, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0);
@@ -1929,7 +1932,7 @@ static void test_load_usefulness_probe(tally_t *t) {
   steps(m, 3);
   EXPECT(t, "trigger at 0 is silenced", stride_candidate(m, addr), 0);
   EXPECT(t, "silenced trigger counted", m->model_event[CPF_EV_LOAD_SILENCED], 1);
-  EXPECT(t, "probe count after one silenced trigger", m->load_probe, 1);
+  EXPECT(t, "probe count after one silenced trigger", m->load_probes, 1u << 1);
 
   /* fourteen more are silenced, then the 16th trigger is a probe */
   for (i = 0; i < 15; i++) {
@@ -1941,7 +1944,7 @@ static void test_load_usefulness_probe(tally_t *t) {
   }
   EXPECT(t, "silenced triggers before the probe", silenced, 14);
   EXPECT(t, "probe makes its candidates", stride_candidate(m, addr), 1);
-  EXPECT(t, "probe clears the probe count", m->load_probe, 0);
+  EXPECT(t, "probe clears the probe count", m->load_probes, 1u << 0);
   EXPECT(t, "silenced count before the probe", m->model_event[CPF_EV_LOAD_SILENCED], 15);
 
   /* a used event at the edge of the access lifts the counter in time */
@@ -1960,13 +1963,14 @@ static void test_load_usefulness_probe(tally_t *t) {
   cpf_model_request(m, 0x2001, LEVEL_L1, CPF_REQ_STRIDE, 7, 0, 0);
   steps(m, 2);
   EXPECT(t, "issue one edge later is not seen", stride_candidate(m, addr), 1);
-  EXPECT(t, "probe count unchanged by a trigger above 0", m->load_probe, 0);
+  EXPECT(t, "probe count unchanged by a trigger above 0", m->load_probes, 1u << 0);
 
   /* both lanes in one cycle: lane 0 takes the probe count to 15, lane 1 probes */
   other = stride_train(m, 0x58, 0x80420000ull);
   m->load_use[7] = 0;
   m->load_use[8] = 0;
-  m->load_probe = 14;
+  m->load_probes = 1u << 14;
+  engine_left(m);
   addr += 64;
   cpf_model_demand_peer(m, 0x58, other, 1);
   cpf_model_demand(m, 0x57, addr, 1);
@@ -1974,7 +1978,7 @@ static void test_load_usefulness_probe(tally_t *t) {
   steps(m, 3);
   EXPECT(t, "lane 0 silenced", stride_candidate(m, addr), 0);
   EXPECT(t, "lane 1 sees lane 0's probe count and probes", stride_candidate(m, other), 1);
-  EXPECT(t, "probe count after the lane 1 probe", m->load_probe, 0);
+  EXPECT(t, "probe count after the lane 1 probe", m->load_probes, 1u << 0);
   cpf_model_destroy(m);
 }
 
@@ -1985,7 +1989,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   step(m);
   addr = stride_train(m, 0x59, 0x80430000ull);
   m->load_use[9] = 0;
-  m->load_probe = 3;
+  m->load_probes = 1u << 3;
 
   /* a flush one edge after the access drops the trigger unjudged */
   silenced = m->model_event[CPF_EV_LOAD_SILENCED];
@@ -1994,7 +1998,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   steps(m, 2);
   EXPECT(t, "flushed trigger is not counted", m->model_event[CPF_EV_LOAD_SILENCED], silenced);
-  EXPECT(t, "flushed trigger leaves the probe count", m->load_probe, 3);
+  EXPECT(t, "flushed trigger leaves the probe count", m->load_probes, 1u << 3);
 
   /* a flush two edges after it comes after the judgement */
   addr += 64;
@@ -2004,7 +2008,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   step(m);
   EXPECT(t, "trigger judged before a later flush", m->model_event[CPF_EV_LOAD_SILENCED],
          silenced + 1);
-  EXPECT(t, "probe count after it", m->load_probe, 4);
+  EXPECT(t, "probe count after it", m->load_probes, 1u << 4);
 
   /* stride_degree 0 written at the judgement edge leaves the trigger unjudged */
   addr += 64;
@@ -2013,7 +2017,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   cpf_model_apb(m, 1, CPF_REG_BASELINE, CPF_BASELINE_RESET & ~CPF_BASELINE_STRIDE_DEGREE_MASK, 0,
                 0);
   step(m);
-  EXPECT(t, "degree 0 in cycle t+2 leaves the trigger unjudged", m->load_probe, 4);
+  EXPECT(t, "degree 0 in cycle t+2 leaves the trigger unjudged", m->load_probes, 1u << 4);
 
   /* written back one edge too late for the trigger at t, so it is not judged either */
   addr += 64;
@@ -2021,11 +2025,48 @@ static void test_load_usefulness_drops(tally_t *t) {
   steps(m, 3);
   cpf_model_apb(m, 1, CPF_REG_BASELINE, CPF_BASELINE_RESET, 0, 0);
   step(m);
-  EXPECT(t, "degree written back after cycle t+2", m->load_probe, 4);
+  EXPECT(t, "degree written back after cycle t+2", m->load_probes, 1u << 4);
   addr += 64;
   cpf_model_demand(m, 0x59, addr, 1);
   steps(m, 3);
-  EXPECT(t, "next trigger judged again", m->load_probe, 5);
+  EXPECT(t, "next trigger judged again", m->load_probes, 1u << 5);
+  cpf_model_destroy(m);
+}
+
+static void test_load_usefulness_full(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t issuing;
+  uint64_t silent;
+  step(m);
+  issuing = stride_train(m, 0x5B, 0x80450000ull);
+  silent = stride_train(m, 0x5C, 0x80460000ull);
+  m->load_use[0xC] = 0;
+  m->load_probes = 1u << 3;
+
+  /* a trigger at 0 right after one with candidates may have found its buffer full */
+  cpf_model_demand(m, 0x5B, issuing, 1);
+  step(m);
+  cpf_model_demand(m, 0x5C, silent, 1);
+  steps(m, 3);
+  EXPECT(t, "judged or not: probe count 3 or 4", m->load_probes, (1u << 3) | (1u << 4));
+  EXPECT(t, "no sure silenced trigger", m->model_event[CPF_EV_LOAD_SILENCED], 0);
+  EXPECT(t, "one possible silenced trigger", m->silenced_high, 1);
+
+  /* once the engine has surely moved on, the next trigger is judged */
+  engine_left(m);
+  silent += 64;
+  cpf_model_demand(m, 0x5C, silent, 1);
+  steps(m, 3);
+  EXPECT(t, "both counts advance", m->load_probes, (1u << 4) | (1u << 5));
+  EXPECT(t, "sure silenced trigger", m->model_event[CPF_EV_LOAD_SILENCED], 1);
+
+  /* a probe that only some counts give makes candidates that are allowed, not required */
+  m->load_probes = (1u << 14) | (1u << 15);
+  silent += 64;
+  cpf_model_demand(m, 0x5C, silent, 1);
+  steps(m, 3);
+  EXPECT(t, "possible probe offers its lines", stride_candidate(m, silent), 1);
+  EXPECT(t, "probe count 15 or 0", m->load_probes, (1u << 15) | 1u);
   cpf_model_destroy(m);
 }
 
@@ -2048,6 +2089,8 @@ static void test_load_id_check(tally_t *t) {
          cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0xB, 0, 0), CPF_CHECK_LOAD_ID);
   EXPECT(t, "stride request with its load ID",
          cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0xA, 0, 0), CPF_CHECK_PREDICTED);
+  check(t, m->stride_done >= m->cycle - 8, "matched stride request moves the engine on",
+        m->stride_done, m->cycle - 8);
   EXPECT(t, "request of another requester with a load ID",
          cpf_model_request(m, pline + 1, LEVEL_L1, CPF_REQ_STREAM, 0x3, 0, 0), CPF_CHECK_LOAD_ID);
   cpf_model_destroy(m);
@@ -2106,6 +2149,7 @@ int main(void) {
   test_load_usefulness_counter(&tally);
   test_load_usefulness_probe(&tally);
   test_load_usefulness_drops(&tally);
+  test_load_usefulness_full(&tally);
   test_load_id_check(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);

@@ -301,6 +301,7 @@ typedef struct {
   int ambiguous;
   int guess;
   int predictions;
+  int last_candidate;
   uint64_t page;
   uint32_t cpc;
 } cpf_m_origin_t;
@@ -345,6 +346,7 @@ typedef struct {
   uint64_t ppn;
   int window_bad;
   int resolved;
+  int last_candidate;
 } cpf_m_pred_t;
 
 typedef struct {
@@ -526,7 +528,14 @@ struct cpf_model {
   int stride_pointer;
   int load_use[CPF_M_LOADS];
   int load_change[CPF_M_LOADS];
-  int load_probe;
+  /* the probe count as the set of values it can have, bit p for count p */
+  uint32_t load_probes;
+  uint64_t silenced_high;
+  /* judgement cycles of the stride triggers that may have made candidates, and the last cycle
+     whose triggers have surely left the engine */
+  uint64_t stride_made;
+  uint64_t stride_made_before;
+  uint64_t stride_done;
   cpf_m_stride_trigger_t stride_trigger[CPF_M_STRIDE_PENDING];
   int stride_triggers;
   cpf_m_stream_t stream[CPF_M_STREAM];
