@@ -29,6 +29,7 @@ module cpf_tb_gates_demand;
   localparam int unsigned PRIV_W = 2;
   localparam int unsigned CPC_W = 10;
   localparam int unsigned REQUESTER_W = 3;
+  localparam int unsigned LOAD_ID_W = 4;
   localparam int unsigned PRESSURE_W = 2;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
@@ -40,8 +41,8 @@ module cpf_tb_gates_demand;
       LINE_OFF_W + CPC_W + ASID_W + PRIV_W;
   localparam int unsigned TLB_REQ_W = VPN_W + ASID_W + PRIV_W;
   localparam int unsigned TLB_RSP_W = 2 + PPN_W;
-  localparam int unsigned REQUEST_W = PLINE_W + 1 + REQUESTER_W + ASID_W;
-  localparam int unsigned FEEDBACK_W = 1 + REQUESTER_W;
+  localparam int unsigned REQUEST_W = PLINE_W + 1 + REQUESTER_W + LOAD_ID_W + ASID_W;
+  localparam int unsigned FEEDBACK_W = 1 + REQUESTER_W + LOAD_ID_W;
 
   // encodings
   localparam logic [1:0] REC_INSN = 2'd0;
@@ -329,7 +330,7 @@ module cpf_tb_gates_demand;
     probe_vpn = cpf_dtlb_req_s10[TLB_REQ_W-1-:VPN_W];
     request_seen = cpf_l1_req_valid_s12;
     request_line = cpf_l1_req_s12[REQUEST_W-1-:PLINE_W];
-    request_requester = cpf_l1_req_s12[ASID_W+:REQUESTER_W];
+    request_requester = cpf_l1_req_s12[ASID_W+LOAD_ID_W+:REQUESTER_W];
     request_asid = cpf_l1_req_s12[ASID_W-1:0];
     request_cancel = cpf_l1_req_cancel_s12;
     apb_ready = cpf_apb_pready_s0;
