@@ -148,7 +148,7 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target is listed here with its best figure and its cause.
 
 - The coverage target is missed: 16.7% against at least 40% (`make test`). The best figure is this revision's. cond_gather reaches 79.4% and csr_spmv 20.6%, and four kernels stay at or near 0% for causes measured with the event counters (`doc/testbench.rst`). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), so the friendly requests cannot come early. On bfs the stride engine also trains on the neighbor load, which steps 4 bytes through one 64-byte record and offers lines past the record, so the stride requester falls to LOW early and `queue` is not prefetched in the measured region (see the next item).
-- The stride engine now keeps a usefulness counter per load ID (Load usefulness in the specification), which silences a load whose lines are used less often than one in four. It does not yet lift bfs. The neighbor load is silenced from cycle 2,156 on, but it triggers so often that its probes, one in 16 of its triggers, still make 196 of the stride engine's first 257 requests, all unused, so the stride requester falls to LOW at the end of its first window of 256 issues (its last request is at cycle 217,653, in the warm-up) and issues nothing in the measured region (15,966 triggers silenced). bfs stays at 0.0% (17,137 target misses with the correlation engine on and off). Its 295 correlation requests all issue in the warm-up, and 269 are evicted unused although every line is loaded later, after a median of 987 other distinct lines against the L1's 1,024, so the lead found with the earlier sub-line rule still holds (a shorter lead for friendly producers was not built). csr_spmv rises from 20.6% to 22.0% (19,129 target misses off, 14,915 on, 4,321 correlation requests of which 98.0% were used, 236 triggers silenced). These figures come from the seed-1 replays of this branch, and the bfs and csr_spmv replays fail on requests that follow a stride probe, because the reference model judges a trigger that finds its lane buffer full, which the specification leaves unjudged. The tests of design review findings 30 and 31 (`stride_buffer_runs`, `stride_useless_reallocated`) fail under this rule and are listed with their causes.
+- The stride engine now keeps a usefulness counter per load ID (Load usefulness in the specification), which silences a load whose lines are used less often than one in four. It does not yet lift bfs. The neighbor load is silenced from cycle 2,156 on, but it triggers so often that its probes, one in 16 of its triggers, still make 196 of the stride engine's first 257 requests, all unused, so the stride requester falls to LOW at the end of its first window of 256 issues (its last request is at cycle 217,653, in the warm-up) and issues nothing in the measured region (15,966 triggers silenced). bfs stays at 0.0% (17,137 target misses with the correlation engine on and off). Its 295 correlation requests all issue in the warm-up, and 269 are evicted unused although every line is loaded later, after a median of 987 other distinct lines against the L1's 1,024, so the lead found with the earlier sub-line rule still holds (a shorter lead for friendly producers was not built). csr_spmv rises from 20.6% to 22.0% (19,129 target misses off, 14,915 on, 4,321 correlation requests of which 98.0% were used, 236 triggers silenced). These figures come from the seed-1 replays of this branch with the reference model of the same section. The bfs replay with the correlation engine on fails because the model did not predict 3 of its 295 correlation requests (two of the friendly requester, one hop), which is not yet decided between model and design, and the other 17 replays pass. The tests of design review findings 30 and 31 (`stride_buffer_runs`, `stride_useless_reallocated`) fail under this rule and are listed with their causes.
 - The 16 seeds of the constrained-random test (`test-random-s1` to `test-random-s16`, 50,000 instructions each) fail and are listed. The reference model refuses between 2 and 248 requests per seed, nearly all of them correlation requests that it did not predict, and in seven seeds one drop count is outside its range. Whether the model or the design is wrong is not decided. In seed 3 the block records other trees than the model within the detector's idle bound and allocates source-predictor entries at other cycles, and the model keeps one source-predictor state across such trees. In seed 3 two stride requests also follow an access sampled two edges before the CTRL write that enabled the stride engine, and the specification does not say whether the enable is judged at the access or when the trigger is made. The seeds found one design fault, a stride trigger that survived a flush or privilege change one edge after its access, which is fixed and covered by `stride_stale_trigger`. A failing seed writes no coverage data, so the cover crosses of event kind by chain state and drop reason by requester get no hits from these seeds.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (the list is in "Reference model" of the Chios-PF verification). In the six replays it predicted none of the correlation requests and drops exactly and only allowed them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values in directed tests, and four loosenesses have no pinning test yet (the LOW requester's rise, the cycle a shadow entry starts, the probation restore, and a hop whose filter hash matches).
 - Storage of tables and queues is 3,490 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts, with the load usefulness table (12.5 bytes) and the load ID of each queue entry (8 bytes). The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
