@@ -87,6 +87,7 @@ A context completes one operation every two cycles because the lookup of the nex
 
 The stride and stream engine (``cpf_stride_stream``) and the spatial-region engine (``cpf_spatial``) train on both demand lanes.
 Each buffers one trigger per lane and offers one candidate a cycle to the arbiter, dropping triggers that find their buffer full.
+The stride engine also keeps a usefulness counter for each of 16 load IDs, charged by the queue's issue reports and credited by used-line feedback, and drops the triggers of a load whose counter is zero except every 16th.
 
 The arbiter (``cpf_arbiter``) grants one of seven candidate lanes a cycle by strict priority and round-robin within a priority.
 It keeps an accuracy class for each of the six requester IDs from the feedback ports and applies the DRAM-pressure action, which can demote a candidate to L2 or drop it.
@@ -214,11 +215,11 @@ Demand path
      - resolve, train or set the footprint bit, allocate
    * - 2
      -
-     - stride and confidence update, trigger, step times distance
+     - stride and confidence update, trigger, step times distance, usefulness read
      - first line and count in the page, pattern store of a victim, push to the lane buffer
    * - 3
      -
-     - 64-bit first address, page check, push to the lane buffer
+     - 64-bit first address, page check, load judgement, push to the lane buffer
      - working register
    * - 4
      -
