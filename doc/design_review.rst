@@ -170,13 +170,13 @@ These results come from ``make test`` at seed 1 at the default parameters, befor
    * - 30. A load reads 1 KB buffers at scattered addresses, one line an access (stride 64, 16 accesses a buffer, stride_distance 12). Every buffer passes one test at its 14th access and breaks one at the next buffer's first access, so usefulness never falls, while each buffer requests 16 lines of which 3 are used. At 19% this one load takes the stride requester to LOW after about 16 buffers. A pass vouches for one trigger, and a break leaves up to stride_distance triggers unused, so runs of 14 to 17 lines all fall below accuracy_low in the same way.
      - throttling goal missed
      - Open on the revision reviewed. A break has to outweigh a pass, for example by clearing usefulness and triggering only after two passes, or the rule has to weigh the triggers made under the broken test.
-     - ``stride_buffer_runs``
-     - failed, listed in the known issues (make test), with 49 used of 258 issued before the stride requester fell to LOW
+     - ``stride_buffer_runs``, ``stride_two_loads``
+     - ``stride_buffer_runs`` failed, listed in the known issues (make test), with 49 used of 258 issued before the stride requester fell to LOW, also with the load usefulness table. ``stride_two_loads``, a useless load beside a used stream, passed with the table (make test)
    * - 31. A load of runs of six accesses 128 bytes apart on new pages shares the stride table with 16 other missing loads, which allocate between its runs. The round-robin pointer takes its entry before every run, allocation sets usefulness to 2, and every run issues four unused lines, where the same load with its entry kept is silent from its third run.
      - throttling goal missed
      - Open on the revision reviewed. Usefulness has to outlive replacement, for example in a small table of 2-bit counters indexed by cPC bits.
      - ``stride_useless_reallocated``
-     - failed, listed in the known issues (make test), with 4 requests in each of runs 2 to 7
+     - failed, listed in the known issues (make test), with 4 requests in each of runs 2 to 7, also with the load usefulness table, whose reset value pays for runs 0 to 7
    * - 32. Rule 2 of the usefulness update can be read to decrement usefulness at every access where rule 1 did not apply, or only when that access ends an open test. After a run of six that opened a test, one outlier access and the first access of the next run are two breaks in a row, and the entry at usefulness 2 then triggers in the next run under one reading (1) and stays silent under the other (0).
      - ambiguity
      - State that usefulness decrements only when an open test ends, which is the reading of the reference model on that revision.
@@ -185,8 +185,8 @@ These results come from ``make test`` at seed 1 at the default parameters, befor
    * - 33. At stride_distance 0 no test opens, so an entry at usefulness 0 never triggers again, although the text says that it keeps opening tests, and an entry at 1 or more never loses usefulness. A load silenced by short runs at stride_distance 12 stays silent on a later regular stream once software writes 0, until its entry is replaced.
      - function lost under a legal setting
      - Open on the revision reviewed. A test at stride_distance 0 could load 1, so that it passes at the next step.
-     - ``stride_distance_zero``
-     - passed (make test), because the stride rule of this revision has no usefulness test
+     - ``stride_distance_zero``, ``stride_probe_return``
+     - passed (make test), because the stride rule of this revision has no usefulness test. With the load usefulness table both passed (make test), ``stride_distance_zero`` with its stream's lines reported used
    * - 34. One load streams at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address (two hot loads on one cPC). The outlier ends the open test after eight steps and decrements usefulness, the stream resumes and does reach its candidates, but no test ever passes, so usefulness is 0 after two outliers and the stream is never prefetched again. Before the change it triggered on 9 of every 11 accesses of the entry. A load whose access repeats, as a replayed load can, is silenced the same way when the repeats come closer than stride_distance steps.
      - function lost in normal use
      - Open on the revision reviewed. A test has to survive an isolated outlier, for example by keeping the tested candidate line and failing only when the load's accesses move away from it.

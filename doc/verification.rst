@@ -93,7 +93,7 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
    * - commit lanes
      - valid lanes are packed from lane 0
    * - requester IDs
-     - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6
+     - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6, and a presented request of any requester but ``REQ_STRIDE`` carries load ID 0
 
 Entries translate in probe order but can issue out of it, because an entry that waits for a recheck after a held write lets younger entries pass, and a dropped entry leaves its hit behind.
 The monitor therefore takes the newest hit of the page under the request's ASID and a current context as the request's own.
@@ -111,6 +111,11 @@ Each request accepted with cancel low must match a live prediction through a DTL
 A cancelled request must follow a flush, context or privilege event, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance (for a line that the model did not predict, any such access in the 4,096 cycles before).
 A reset of the block resets the model and keeps its error counts.
 
+The model keeps the stride engine's table of load usefulness counters and its probe count as the specification gives them.
+An issued stride request is charged to the counter of the load ID it carries at the port, and a used event is credited to the load ID of the event.
+A stride trigger is judged in the model three edges after its access, when the events and APB writes that reach cycle t+2 are known, and its candidates keep the access cycle for the match window and the discard rule.
+A flush or context event sampled at edge t+1 drops the trigger unjudged, and one sampled at edge t+2 or later leaves the judgement standing, because the event is in force only from the next cycle (Chios-PF interface specification, Settle delays).
+
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
 A confidence decrement for a non-canonical candidate of the model is not seen at any port, because the block judges only the chains it had room to start.
@@ -123,11 +128,13 @@ At the end of a test the model compares its counts with the 37 event counters re
    * - check
      - fails when
    * - unpredicted request
-     - an issued line matches no live prediction of its requester and ASID, or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line) and certainly held no hop continuation, or one whose level does not follow from the pressure and the requester's accuracy class
+     - an issued line matches no live prediction of its requester and ASID (a stride request also of its load ID), or matches one of a probation chain, one discarded by a flush or context event, one of a requester at the LOW class that cannot yet have risen through shadow uses, one certainly held in the demand-line filter when it was probed, a correlation request whose entry was certainly demanded (a demand access of its filter hash sampled at least three cycles before the acceptance and no earlier than one cycle before the last DTLB hit that maps its line) and certainly held no hop continuation, or one whose level does not follow from the pressure and the requester's accuracy class
    * - window and enable
      - an issued line lies outside every enabled window, or its engine was disabled, under the registers of its cycle
    * - cancel
      - a cancelled transfer follows no flush, context or privilege event, and, for a correlation request, no demand access of its filter hash
+   * - load ID
+     - a request of any requester but ``REQ_STRIDE`` carries a load ID other than 0
    * - registers
      - an APB access ends with PRDATA or PSLVERR other than the register map gives
    * - counters read
@@ -140,6 +147,8 @@ At the end of a test the model compares its counts with the 37 event counters re
      - the counter is below the trees that the model is sure of, or above the trees that it recorded
    * - ``EV_TRIGGER_BUSY``
      - the counter is below the triggers that are surely busy, or above those plus every trigger that may have found the detector busy and every extractor job that may have found both line buffers holding unfinished jobs
+   * - ``EV_LOAD_SILENCED``
+     - the counter is below the stride triggers that the model surely silenced, or above those that it may have silenced
    * - ``EV_LATE_HELD``
      - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
    * - ``EV_HOP_ISSUED``
@@ -218,6 +227,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. The tests named in the item above record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
+* The specification does not give how long a stride trigger with candidates holds its lane buffer, and a trigger that finds its buffer full is not judged. The model therefore takes a trigger as possibly unjudged while an earlier trigger with candidates has not surely left the engine, which it has once a request of a later trigger, or of its own last candidate, is accepted, because the engine works through its triggers in order. The probe count is kept as the set of values it can have, the candidates of a trigger whose outcome is not sure are allowed but not required, and ``EV_LOAD_SILENCED`` must lie between the sure and the possible silenced triggers. A test whose stride triggers come closer together than the requests of the triggers before them reach the port gets a range. ``stride_probe_return`` gets 22 to 26 (26 counted), and ``stride_two_loads``, whose stream triggers between the useless ones, gets 0 to 762 (715 counted). No test pins the buffer yet. Triggers that come only after the requests of the trigger before them would, and none has been written.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. No test pins a hop whose hash matches, and none has been written.
 
 Parameter sweep
@@ -600,13 +610,13 @@ Design review findings
    * - 22, the insertion cycle misses the clock
      - not covered here (synthesis), ``latency_demand``, ``latency_hop``, ``latency_baseline``
    * - 30, runs of 14 to 17 lines keep their usefulness
-     - ``stride_buffer_runs``
+     - ``stride_buffer_runs``, ``stride_two_loads``
    * - 31, replacement restores usefulness
      - ``stride_useless_reallocated``
    * - 32, a break without an open test
      - ``stride_two_breaks``
    * - 33, no test opens at stride_distance 0
-     - ``stride_distance_zero``
+     - ``stride_distance_zero``, ``stride_probe_return``
    * - 34, an aliased outlier silences a useful stream
      - ``stride_alias_outlier``
 
@@ -753,10 +763,12 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
 Stride usefulness tests
 -----------------------
 
-These tests come from the design review of the stride step rule and usefulness test (findings 30 to 34).
-Each drives demand accesses of one or more load PCs with the stride engine alone enabled, and every access has the outcome ``DEMAND_MISS``.
-Their expected values are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
-Without the usefulness test in the design, ``stride_two_breaks``, ``stride_distance_zero`` and ``stride_alias_outlier`` pass and the other two fail.
+The first five tests come from the design review of the stride step rule and usefulness test (findings 30 to 34), and the last two from the load usefulness table of the stride engine (Chios-PF interface specification, Load usefulness).
+Each drives demand accesses of one or more load PCs with the stride engine alone enabled.
+An access has the outcome ``DEMAND_MISS``, except in the tests that report used lines, where an access of a line that a stride request of its load brought is a prefetch hit and the L1 reports the line used in the same cycle.
+The expected values of the first five are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
+Those of the last two follow from the counter rule: a load starts at 32, pays 1 for each issued request and earns 4 for each used line, and a trigger of a load at 0 issues only as the probe, one in 16.
+With the load usefulness table, ``stride_buffer_runs`` and ``stride_useless_reallocated`` fail, because the rule lets the buffer load issue until the stride requester is LOW and pays for the first eight runs of the reallocated load, and the other five pass.
 
 .. list-table::
    :header-rows: 1
@@ -774,11 +786,17 @@ Without the usefulness test in the design, ``stride_two_breaks``, ``stride_dista
      - a run of six accesses 128 bytes apart, one outlier access, then a run of six on the next 64 KB page
      - requests for both candidates of the second to sixth access of the last run
    * - ``stride_distance_zero``
-     - three runs of six accesses 128 bytes apart, stride_distance set to 0, then a run of 30 accesses 40 cycles apart
+     - three runs of six accesses 128 bytes apart, stride_distance set to 0, then a run of 30 accesses 40 cycles apart whose lines are reported used
      - a stride request for the line of each access from the 15th on
    * - ``stride_alias_outlier``
-     - one load streams over 64 lines at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address
+     - one load streams over 64 lines at stride 64 and its lines are reported used, and after every 10th access a load on another PC with the same cPC reads one fixed address
      - a stride request for each line from line 30 on
+   * - ``stride_two_loads``
+     - two loads with their own load IDs in rounds of four accesses of a load whose lines are evicted unused and one access of a stream whose lines are used, 200 rounds at stride 64 with page crossing allowed
+     - at most 140 requests of the useless load (32, a pipeline margin of 8 and two lines for each 16th of its 797 triggers), no ``EV_SHADOW`` or ``EV_THROTTLED``, and a request for every stream line from line 100 to the end
+   * - ``stride_probe_return``
+     - eight runs of six accesses 128 bytes apart on new pages with their lines evicted unused (4, then 6 requests a run, so the counter is 0 after run 5), then a stream of 80 lines at stride 64 whose lines are used
+     - no request in runs 6 and 7, of stream lines 17 to 33 only lines 22 and 23 (the probe, the stream's 11th access), and a request for every stream line from line 53 on
 
 Mutants
 -------
@@ -841,7 +859,7 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
      - a list node issued with its continuation, a committed load that aliases the list load's cPC, then the node's fill
      - no request from the fill, ``EV_ALIAS`` 1
    * - ``accuracy_stride_used``
-     - stride requests of one load over a window of 256 issues, with the L1 reporting the first 70 used and the others evicted unused
+     - stride requests of sixteen loads with their own load IDs, a batch of 16 accesses each in turn so that none spends its usefulness credit, over a window of 256 issues, with the L1 reporting the first 70 used and the others evicted unused
      - the stride class is MID: demoted to L2 at pressure 2, at L1 at pressure 0
    * - ``hop_two_continuations``
      - a list whose nodes hold a payload pointer at offset 0 and the next node at offset 8, trained in six rounds of four iterations, each closed by 128 filler records and a quiet gap so that every tree ends in its round, then one demand beat of a fresh list
