@@ -172,8 +172,8 @@ The results of findings 30 to 34 come instead from runs of their tests at seed 1
    * - 30. A load reads 1 KB buffers at scattered addresses, one line an access (stride 64, 16 accesses a buffer, stride_distance 12). Every buffer passes one test at its 14th access and breaks one at the next buffer's first access, so usefulness never falls, while each buffer requests 16 lines of which 3 are used. At 19% this one load takes the stride requester to LOW after about 16 buffers. A pass vouches for one trigger, and a break leaves up to stride_distance triggers unused, so runs of 14 to 17 lines all fall below accuracy_low in the same way.
      - throttling goal missed
      - The runs pay for their unused lines at issue. Each request that a load issues takes 1 from its counter and each of its used lines adds 4, whether or not a stride of the run broke, so a load whose lines are used less often than one in four drifts to 0 and is silenced.
-     - ``stride_buffer_runs``
-     - failed, listed in the known issues (``make test TEST=stride_buffer_runs``), with 49 used of 258 issued before the stride requester fell to LOW, all 258 predicted by the model. The two or three used lines of a buffer are reported after it and add 8 to 12, which pays for most of the next buffer's 13 requests, and the charges that arrive after the buffer's last trigger are lost at 0 (51 of the 258 in a run with the counter traced), so no trigger of this load reads 0
+     - ``stride_buffer_runs``, ``stride_two_loads``
+     - failed, listed in the known issues (``make test TEST=stride_buffer_runs``), with 49 used of 258 issued before the stride requester fell to LOW, all 258 predicted by the model. The two or three used lines of a buffer are reported after it and add 8 to 12, which pays for most of the next buffer's 13 requests, and the charges that arrive after the buffer's last trigger are lost at 0 (51 of the 258 in a run with the counter traced), so no trigger of this load reads 0. ``stride_two_loads``, a useless load beside a stream whose lines are used, passed (``make test``). ``stride_two_loads``, a useless load beside a stream whose lines are used, passed (``make test``)
    * - 31. A load of runs of six accesses 128 bytes apart on new pages shares the stride table with 16 other missing loads, which allocate between its runs. The round-robin pointer takes its entry before every run, allocation sets usefulness to 2, and every run issues four unused lines, where the same load with its entry kept is silent from its third run.
      - throttling goal missed
      - The record lives in a table of 16 counters indexed by cPC bits 3:0, apart from the stride entries, so a load keeps it when its entry is replaced.
@@ -187,8 +187,8 @@ The results of findings 30 to 34 come instead from runs of their tests at seed 1
    * - 33. At stride_distance 0 no test opens, so an entry at usefulness 0 never triggers again, although the text says that it keeps opening tests, and an entry at 1 or more never loses usefulness. A load silenced by short runs at stride_distance 12 stays silent on a later regular stream once software writes 0, until its entry is replaced.
      - function lost under a legal setting
      - The probe lets a silenced load return. A load at 0 still makes the candidates of every 16th trigger at any stride_distance, 0 included, and each of their lines that is used adds 4.
-     - ``stride_distance_zero``
-     - passed (``make test TEST=stride_distance_zero``)
+     - ``stride_distance_zero``, ``stride_probe_return``
+     - both passed (``make test``), ``stride_distance_zero`` with the lines of its long run reported used
    * - 34. One load streams at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address (two hot loads on one cPC). The outlier ends the open test after eight steps and decrements usefulness, the stream resumes and does reach its candidates, but no test ever passes, so usefulness is 0 after two outliers and the stream is never prefetched again. Before the change it triggered on 9 of every 11 accesses of the entry. A load whose access repeats, as a replayed load can, is silenced the same way when the repeats come closer than stride_distance steps.
      - function lost in normal use
      - An outlier access breaks the stride and makes no request, so it costs the load nothing, and the used lines of the stream keep its counter up.
