@@ -101,14 +101,17 @@ module cpf_baseline_issue
   end
 
   // load judgement
-  // Only a trigger that would enter its buffer is judged, so a dropped or full trigger leaves
-  // the probe count alone. Lane 0 is judged first.
+  // The judgement belongs to cycle t+2 of the access, where the counter was read, so only the
+  // stale drop keeps a trigger unjudged. A context event of this cycle came later and drops a
+  // judged trigger, unless the judgement silenced it. A full buffer also leaves the probe count
+  // alone. Lane 0 is judged first.
   if (LOAD_PROBE) begin : g_probe
     logic [LOAD_PROBE_W-1:0] probe_q;
     logic [LOAD_PROBE_W-1:0] probe_next;
     logic [LANES-1:0] judged;
 
-    assign judged = trigger_issue_valid & ~{LANES{trigger_stale}} & push_ready & trigger_issue_zero;
+    assign judged = trigger_issue_valid & ~{LANES{trigger_stale}} & ~fifo_count &
+        trigger_issue_zero;
 
     always_comb begin
       probe_next = probe_q;
@@ -241,7 +244,7 @@ module cpf_baseline_issue
     full_drops = 0;
     flushed = 0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (trigger_issue_valid[lane]) begin
+      if (trigger_issue_valid[lane] && !trigger_silenced[lane]) begin
         if (context_drop || trigger_stale) begin
           flushed++;
         end else if (!push_ready[lane]) begin

@@ -18,7 +18,7 @@ module cpf_stride_stream_chk
     input logic [LANES-1:0] trigger_issue_valid,
     input logic [LANES-1:0] trigger_issue_zero,
     input logic [LANES-1:0] trigger_issue_push_valid,
-    input logic [LANES-1:0] trigger_issue_push_ready,
+    input logic [LANES-1:0] trigger_issue_full,
     input logic trigger_issue_stale,
     input logic [LOAD_PROBE_W-1:0] probe_count,
     input logic [EVENT_INC_W-1:0] silenced_events
@@ -117,7 +117,7 @@ module cpf_stride_stream_chk
     probe_pushed = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (trigger_issue_valid[lane] && trigger_issue_zero[lane] && !trigger_issue_stale &&
-          trigger_issue_push_ready[lane]) begin
+          !trigger_issue_full[lane]) begin
         if (probe_next == PROBE_LAST) begin
           probe_next = 0;
           probe_pushed[lane] = 1'b1;
@@ -148,7 +148,7 @@ module cpf_stride_stream_chk
   probe_pushed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (probe_pushed & ~trigger_issue_push_valid) == '0)
-  else $error("a probe of a silenced load did not enter its lane buffer");
+  else $error("a probe of a silenced load was held back from its lane buffer");
 
   // only stride requests carry a load
   issued_load_id_a :
@@ -205,7 +205,7 @@ bind cpf_stride_stream cpf_stride_stream_chk #(
     .trigger_issue_valid(stride_generator_valid_s4),
     .trigger_issue_zero(stride_generator_zero_s4),
     .trigger_issue_push_valid(u_stride_generator.u_issue.push_valid),
-    .trigger_issue_push_ready(u_stride_generator.u_issue.push_ready),
+    .trigger_issue_full(u_stride_generator.u_issue.fifo_count),
     .trigger_issue_stale(u_stride_generator.u_issue.trigger_stale),
     .probe_count(u_stride_generator.u_issue.g_probe.probe_q),
     .silenced_events(part_events[0][EV_LOAD_SILENCED])
