@@ -129,10 +129,13 @@ in their feedback events. Unused evictions change nothing.
 The counter is read in cycle 3 of the stride pipeline, beside the trigger decision and the
 enables, at the load ID of the triggering access, and only a flag that the counter is zero
 travels with the trigger to stage 4. The judgement is made where the trigger reaches its lane
-buffer (``cpf_baseline_issue`` with ``LOAD_PROBE`` set), because only there is it known
-whether the trigger is dropped for a context change or finds its buffer full, and such a
-trigger is not judged. A trigger whose flag is clear enters its buffer as before. A trigger
-whose flag is set is judged by the 4-bit probe count. When the count is 15 the trigger is a
+buffer (``cpf_baseline_issue`` with ``LOAD_PROBE`` set) and stands for cycle 3. A trigger is
+not judged when a flush or a change of context tag or privilege comes into force in cycle 3,
+which the stage-4 stale drop removes, or when it finds its lane buffer full. A change that
+comes into force in cycle 4 is later than the judgement, so it drops a judged trigger
+(EV_FLUSHED) but leaves a silenced trigger counted EV_LOAD_SILENCED. A trigger whose flag is
+clear enters its buffer as before. A trigger whose flag is set is judged by the 4-bit probe
+count. When the count is 15 the trigger is a
 probe, enters its buffer, and the count returns to 0. Otherwise the trigger is discarded and
 counted EV_LOAD_SILENCED, and the count increments. Lane 0 is judged first, and lane 1 sees
 the count that lane 0 leaves.
