@@ -289,8 +289,10 @@ it, except for the drop below.
      - in a cycle with ``flush`` set, or with ctx or priv different from the
        previous cycle, every buffered trigger, the working trigger, a trigger
        arriving in that cycle and a presented candidate not accepted in that cycle
-       are dropped. Each counts one. A stride trigger arriving in the cycle after
-       such a cycle is dropped and counted in the same way.
+       are dropped. Each counts one, except an arriving stride trigger that its
+       load's judgement silenced, which counts EV_LOAD_SILENCED only. A stride trigger
+       arriving in the cycle after such a cycle is dropped and counted in the same way,
+       before any judgement.
    * - EV_PAGE_CROSS
      - a stride trigger is cut short at the page boundary (see above).
    * - EV_LOAD_SILENCED
