@@ -227,7 +227,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. The tests named in the item above record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
-* The specification does not give how long a stride trigger with candidates holds its lane buffer, and a trigger that finds its buffer full is not judged. The model therefore takes a trigger as possibly unjudged while an earlier trigger with candidates has not surely left the engine, which it has once a request of a later trigger, or of its own last candidate, is accepted, because the engine works through its triggers in order. The probe count is kept as the set of values it can have, the candidates of a trigger whose outcome is not sure are allowed but not required, and ``EV_LOAD_SILENCED`` must lie between the sure and the possible silenced triggers. A test whose stride triggers come closer together than the requests of the triggers before them reach the port gets a range. ``stride_probe_return`` gets 22 to 26 (26 counted), and ``stride_two_loads``, whose stream triggers between the useless ones, gets 0 to 762 (715 counted). No test pins the buffer yet. Triggers that come only after the requests of the trigger before them would, and none has been written.
+* The specification does not give how long a stride trigger with candidates holds its lane buffer, and a trigger that finds its buffer full is not judged. The model therefore takes a trigger as possibly unjudged while an earlier trigger with candidates has not surely left the engine, which it has once a request of a later trigger, or of its own last candidate, is accepted, because the engine works through its triggers in order. The probe count is kept as the set of values it can have, the candidates of a trigger whose outcome is not sure are allowed but not required, and ``EV_LOAD_SILENCED`` must lie between the sure and the possible silenced triggers. A test whose stride triggers come closer together than the requests of the triggers before them reach the port gets a range. ``stride_probe_return`` gets 22 to 26 (26 counted), and ``stride_two_loads``, whose stream triggers between the useless ones, gets 0 to 762 (715 counted). ``pinned_stride_probe`` spaces its triggers past the requests of the trigger before, and the model predicts its silenced triggers and both probes exactly.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. No test pins a hop whose hash matches, and none has been written.
 
 Parameter sweep
@@ -899,6 +899,9 @@ The gather tests also require the model to have predicted every correlation requ
    * - ``pinned_tlb_fault``
      - a gather trigger whose target page faults in the DTLB, then a second trigger
      - ``EV_TLB_FAULT`` 1 and no request for the first, a request for the second, one exact drop and one exact request
+   * - ``pinned_stride_probe``
+     - one stride load of 66 accesses at stride 64, 24 cycles apart with page crossing allowed, whose lines are never used
+     - a request for the new line of each trigger up to access 33 and for both lines of the probes at accesses 49 and 65, no other request, ``EV_LOAD_SILENCED`` 30 and the model's range 30 to 30
 
 Formal proofs
 -------------

@@ -53,7 +53,8 @@ DIRECTED_TEST_NAMES := \
   friendly_fault_kept trigger_busy tree_close_edges trigger_spent \
   pinned_late_drop pinned_demanded_cancel pinned_tlb_fault \
   stride_buffer_runs stride_useless_reallocated stride_two_breaks stride_distance_zero \
-  stride_alias_outlier stride_two_loads stride_probe_return baseline_degree_zero \
+  stride_alias_outlier stride_two_loads stride_probe_return pinned_stride_probe \
+  baseline_degree_zero \
   hop_two_continuations
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))

@@ -10,6 +10,7 @@ localparam logic [63:0] PC_ALIAS_OUTLIER_LOAD = PC_ALIAS_STREAM_LOAD ^ 64'h1004;
 localparam logic [63:0] PC_USELESS_LOAD = CODE_BASE + 64'h918;
 localparam logic [63:0] PC_KEPT_STREAM_LOAD = CODE_BASE + 64'h91C;
 localparam logic [63:0] PC_RETURN_LOAD = CODE_BASE + 64'h920;
+localparam logic [63:0] PC_PINNED_PROBE_LOAD = CODE_BASE + 64'h924;
 localparam logic [63:0] PC_CHURN_OTHER = CODE_BASE + 64'hA00;
 localparam logic [63:0] BUFFER_BASE = 64'h0000_0000_7800_0000;
 localparam logic [63:0] LONG_STREAM_BASE = 64'h0000_0000_7900_0000;
@@ -22,6 +23,7 @@ localparam logic [63:0] ALIAS_OUTLIER_ADDRESS = 64'h0000_0000_7F00_0040;
 localparam logic [63:0] USELESS_BASE = 64'h0000_0000_7880_0000;
 localparam logic [63:0] KEPT_STREAM_BASE = 64'h0000_0000_7884_0000;
 localparam logic [63:0] RETURN_BASE = 64'h0000_0000_7A80_0000;
+localparam logic [63:0] PINNED_PROBE_BASE = 64'h0000_0000_7B80_0000;
 localparam logic [63:0] RUN_PAGE_STEP = 64'h1_0000;
 localparam int unsigned BUFFER_LINES = 16;
 localparam int unsigned BUFFERS = 20;
@@ -44,6 +46,11 @@ localparam int unsigned RETURN_SILENT_RUN = 6;
 localparam int unsigned RETURN_STREAM_LINES = 80;
 localparam int unsigned RETURN_PROBE_ACCESS = 10;
 localparam int unsigned RETURN_CHECK_FIRST = 53;
+localparam int unsigned PINNED_PROBE_ACCESSES = 66;
+localparam int unsigned PINNED_PROBE_SPACING = 24;
+localparam int unsigned PINNED_PROBE_LAST_ISSUE = 33;
+localparam int unsigned PINNED_PROBE_FIRST = 49;
+localparam int unsigned PINNED_PROBE_SILENCED = 30;
 localparam logic [31:0] BASELINE_STRIDE_DISTANCE_ZERO = 32'h0000_4202;
 localparam logic [31:0] CTRL_STRIDE_PAGE_CROSS = 32'h0000_0105;
 
@@ -493,6 +500,64 @@ task automatic test_stride_probe_return();
   end
 endtask
 
+// Each access comes after the requests of the one before have been
+// accepted, so the counter that every trigger reads is known at the ports.
+// The first trigger (access 3) issues two lines and every later one a new
+// line 13 ahead of it, so the counter reaches 0 after access 33. Accesses 34
+// to 48 are silenced, 49 probes, 50 to 64 are silenced and 65 probes.
+task automatic test_pinned_stride_probe();
+  /*verilator no_inline_task*/
+  longint unsigned start_edge;
+  logic [63:0] address;
+  logic expected;
+  int unsigned silenced;
+  longint low;
+  longint high;
+  int compared;
+  setup(CTRL_STRIDE_PAGE_CROSS);
+  u_l1.auto_fill = 1'b0;
+  start_edge = edge_count;
+
+  for (int unsigned access = 0; access < PINNED_PROBE_ACCESSES; access ++) begin
+    u_core.demand(hash_cpc(PC_PINNED_PROBE_LOAD), PINNED_PROBE_BASE + 64'(access * 64),
+                  DEMAND_MISS);
+    cycles(PINNED_PROBE_SPACING);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+
+  // line L is requested by the trigger of access L-13, or as the first line of a probe at L-12
+  for (int unsigned line = 16; line < PINNED_PROBE_ACCESSES + 13; line++) begin
+    expected = (line - 13 <= PINNED_PROBE_LAST_ISSUE) ||
+        (line - 13 == PINNED_PROBE_FIRST) || (line - 12 == PINNED_PROBE_FIRST) ||
+        (line - 13 == PINNED_PROBE_FIRST + PROBE_PERIOD) ||
+        (line - 12 == PINNED_PROBE_FIRST + PROBE_PERIOD);
+    address = PINNED_PROBE_BASE + 64'(line * 64);
+    check(stride_load_request_seen(address, load_id_of(PC_PINNED_PROBE_LOAD), start_edge
+          ) == expected, $sformatf(
+          "line %0d: %s",
+          line,
+          expected ? "no stride request" : "a stride request from a silenced trigger"
+          ));
+  end
+
+  read_event(EV_LOAD_SILENCED, silenced);
+  compared = u_refmodel.event_bounds(int'(EV_LOAD_SILENCED), low, high);
+  $display("%s measured EV_LOAD_SILENCED %0d, model range %0d to %0d", test_name, silenced, low,
+           high);
+  check(silenced == PINNED_PROBE_SILENCED, $sformatf(
+        "EV_LOAD_SILENCED %0d, not %0d", silenced, PINNED_PROBE_SILENCED));
+  check(
+      (compared != 0) && (low == longint'(PINNED_PROBE_SILENCED)) &&
+            (high == longint'(PINNED_PROBE_SILENCED)),
+      $sformatf(
+      "the model allows %0d to %0d silenced triggers, not only %0d",
+      low,
+      high,
+      PINNED_PROBE_SILENCED
+      ));
+endtask
+
 task automatic run_usefulness_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -504,6 +569,7 @@ task automatic run_usefulness_test(input string name, output logic found);
     "stride_alias_outlier": test_stride_alias_outlier();
     "stride_two_loads": test_stride_two_loads();
     "stride_probe_return": test_stride_probe_return();
+    "pinned_stride_probe": test_pinned_stride_probe();
     default: found = 1'b0;
   endcase
 endtask
