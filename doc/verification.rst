@@ -765,7 +765,7 @@ Stride usefulness tests
 
 The first five tests come from the design review of the stride step rule and usefulness test (findings 30 to 34), and the last two from the load usefulness table of the stride engine (Chios-PF interface specification, Load usefulness).
 Each drives demand accesses of one or more load PCs with the stride engine alone enabled.
-An access has the outcome ``DEMAND_MISS``, except in the tests that report used lines, where an access of a line that a stride request of its load brought is a prefetch hit and the L1 reports the line used in the same cycle.
+An access has the outcome ``DEMAND_MISS``, except in ``stride_distance_zero``, ``stride_alias_outlier``, ``stride_two_loads`` and ``stride_probe_return``, where an access of a line that a stride request of its load brought is a prefetch hit and the L1 reports the line used in the same cycle.
 The expected values of the first five are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
 Those of the last two follow from the counter rule: a load starts at 32, pays 1 for each issued request and earns 4 for each used line, and a trigger of a load at 0 issues only as the probe, one in 16.
 With the load usefulness table, ``stride_buffer_runs`` and ``stride_useless_reallocated`` fail, because the rule lets the buffer load issue until the stride requester is LOW and pays for the first eight runs of the reallocated load, and the other five pass.
