@@ -1194,29 +1194,32 @@ Load usefulness
 
 The stride engine keeps a usefulness counter for each load ID, in a table of 16 6-bit counters indexed by the load ID (bits 3:0 of the cPC).
 The table is kept apart from the stride entries, so a load keeps its record when its stride entry is replaced.
-Every counter is 32 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
+Every counter is 8 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
 
 A load pays for each request it issues and earns for each line that a demand access uses:
 
 * an issued request with requester ``REQ_STRIDE`` (accepted with cancel low, at either level) subtracts 1 from the counter of its ``load_id``,
-* a ``FEEDBACK_USED`` event with requester ``REQ_STRIDE``, of either level, adds 4 to the counter of its ``load_id``,
+* a ``FEEDBACK_USED`` event with requester ``REQ_STRIDE``, of either level, adds 2 to the counter of its ``load_id``,
 * ``FEEDBACK_UNUSED_EVICT`` events and the events of other requesters leave the table unchanged.
 
 The changes to one counter in one cycle are added together and the result is held between 0 and 63.
 An event applies however long ago its request was issued.
 A request accepted at edge a and a feedback event sampled at edge a both change the counter at the end of cycle a+1, so a trigger that reads the counter in cycle a+2 or later sees the change.
 
-A stride access sampled at edge t that triggers reads its load's counter in cycle t+2, together with the enables, and only when the engine is enabled with a nonzero ``stride_degree``.
+A stride access sampled at edge t that triggers is judged in cycle t+2, when it reads its load's counter together with the enables, and only when the engine is enabled with a nonzero ``stride_degree``.
 A trigger whose counter is nonzero makes its candidates as described above.
-A trigger whose counter is 0 is judged by the 4-bit probe count, which is 0 after reset.
-When the probe count is 15, the trigger is a probe: it makes its candidates, and the probe count becomes 0.
+A trigger whose counter is 0 is judged by the 6-bit probe count, which is 0 after reset.
+When the probe count is 63, the trigger is a probe: it makes only its first candidate (k = 0), and the probe count becomes 0.
 Otherwise the trigger makes no candidates, is counted ``EV_LOAD_SILENCED``, and the probe count increments.
 When both lanes trigger in one cycle, lane 0 is judged first and lane 1 sees the probe count that lane 0 leaves.
-A trigger that is dropped for a flush or a change of context tag or privilege, or that finds its lane buffer full, is not judged and leaves the probe count unchanged.
+A trigger is judged before it enters its lane buffer, so a trigger with candidates that then finds the buffer full is counted ``EV_ENGINE_FULL`` after its judgement.
+A flush or a change of context tag or privilege sampled at edge t+1 drops the trigger unjudged (``EV_FLUSHED``) and leaves the probe count unchanged, and one sampled at edge t+2 or later comes after the judgement, so a silenced trigger is then counted ``EV_LOAD_SILENCED`` only and a trigger with candidates is dropped as ``EV_FLUSHED`` by the discard rule.
 
-A used line earns four times what an issue costs, so a load whose lines are used less often than one in four (the reset value of ``accuracy_low``) drifts to 0, and one in sixteen of its triggers still issues, so it can rise again when its pattern changes or ``stride_distance`` is rewritten.
+A used line earns twice what an issue costs, so a load whose lines are used less often than one in three drifts to 0.
+That is stricter than the reset value of ``accuracy_low`` (one in four), so a load near the boundary is silenced before its requests can take the whole stride requester to LOW.
 The cost is taken at issue rather than at an unused eviction, because an unused line leaves the L1 only after about as many fills as the L1 has lines, long after the arbiter has judged a window of 256 issues.
-The reset value covers the requests that a new stream issues before its first line is used.
+The reset value allows eight requests before the first line is used, so a load that never uses its lines is silent after its eighth request, and a new stream may pause until its first used lines come back.
+A probe makes one request in 64 silenced triggers, so a silenced load costs little, and its used line lets the load rise again when its pattern changes or ``stride_distance`` is rewritten.
 An access that breaks a stride makes no request, so it never lowers the counter.
 
 Arbitration

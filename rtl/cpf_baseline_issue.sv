@@ -31,6 +31,8 @@ module cpf_baseline_issue
     output cpf_candidate_t issue_arbiter_candidate_s8,
     input logic arbiter_issue_ready_s8,
 
+    output logic [LANES-1:0] issue_parent_probe,
+
     output cpf_events_t issue_parent_events
 );
 
@@ -103,23 +105,24 @@ module cpf_baseline_issue
   // load judgement
   // The judgement belongs to cycle t+2 of the access, where the counter was read, so only the
   // stale drop keeps a trigger unjudged. A context event of this cycle came later and drops a
-  // judged trigger, unless the judgement silenced it. A full buffer also leaves the probe count
-  // alone. Lane 0 is judged first.
+  // judged trigger, unless the judgement silenced it. The judgement comes before the lane
+  // buffer, so a probe that then finds its buffer full is counted full. Lane 0 is judged first.
   if (LOAD_PROBE) begin : g_probe
     logic [LOAD_PROBE_W-1:0] probe_q;
     logic [LOAD_PROBE_W-1:0] probe_next;
     logic [LANES-1:0] judged;
 
-    assign judged = trigger_issue_valid & ~{LANES{trigger_stale}} & ~fifo_count &
-        trigger_issue_zero;
+    assign judged = trigger_issue_valid & ~{LANES{trigger_stale}} & trigger_issue_zero;
 
     always_comb begin
       probe_next = probe_q;
       trigger_silenced = '0;
+      issue_parent_probe = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (judged[lane]) begin
           if (&probe_next) begin
             probe_next = '0;
+            issue_parent_probe[lane] = 1'b1;
           end else begin
             probe_next = probe_next + 1'b1;
             trigger_silenced[lane] = 1'b1;
@@ -136,7 +139,8 @@ module cpf_baseline_issue
       end
     end
   end else begin : g_no_probe
-    assign trigger_silenced = '0;
+    assign trigger_silenced   = '0;
+    assign issue_parent_probe = '0;
   end
 
   // trigger buffers

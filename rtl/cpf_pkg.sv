@@ -117,7 +117,7 @@ package cpf_pkg;
   localparam int unsigned LOAD_ID_W = 4;
   localparam int unsigned LOAD_ENTRIES = 1 << LOAD_ID_W;
   localparam int unsigned LOAD_USE_W = 6;
-  localparam int unsigned LOAD_PROBE_W = 4;
+  localparam int unsigned LOAD_PROBE_W = 6;
 
   // event counters
   localparam int unsigned NUM_EVENTS = 37;

@@ -35,6 +35,10 @@ module cpf_spatial_replay
   replay_t work_q;
   replay_t work_next;
   logic work_last;
+  // the spatial engine judges no loads, so it never probes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] replay_probe;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [REGION_OFF_W-1:0] next_line;
   logic [SPATIAL_REGION_LINES-1:0] next_bit;
   logic [VA_W-LINE_OFF_W-1:0] next_region_line;
@@ -79,6 +83,7 @@ module cpf_spatial_replay
       .parent_issue_line(next_region_line),
       .parent_issue_cpc(work_q.cpc),
       .parent_issue_page_cross(1'b0),
+      .issue_parent_probe(replay_probe),
       .issue_arbiter_valid_s8(replay_arbiter_valid_s8),
       .issue_arbiter_candidate_s8(replay_arbiter_candidate_s8),
       .arbiter_issue_ready_s8(arbiter_replay_ready_s8),

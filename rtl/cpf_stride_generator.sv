@@ -47,11 +47,14 @@ module cpf_stride_generator
   logic [PAGE_OFF_W+STEP_W-1:0] next_page_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a probe samples its load with the first candidate only
+  logic [LANES-1:0] issue_probe;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign push_entry[lane] = '{
             addr: trigger_generator_addr_s4[lane],
             step: trigger_generator_step_s4[lane],
-            count: trigger_generator_count_s4[lane],
+            count: issue_probe[lane] ? DEGREE_W'(1) : trigger_generator_count_s4[lane],
             cpc: trigger_generator_cpc_s4[lane],
             crossed: trigger_generator_crossed_s4[lane]
         };
@@ -90,6 +93,7 @@ module cpf_stride_generator
       .parent_issue_line(work_q.addr[VA_W-1:LINE_OFF_W]),
       .parent_issue_cpc(work_q.cpc),
       .parent_issue_page_cross(work_q.crossed),
+      .issue_parent_probe(issue_probe),
       .issue_arbiter_valid_s8(generator_arbiter_valid_s8),
       .issue_arbiter_candidate_s8(generator_arbiter_candidate_s8),
       .arbiter_issue_ready_s8(arbiter_generator_ready_s8),

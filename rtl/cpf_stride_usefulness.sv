@@ -18,9 +18,9 @@ module cpf_stride_usefulness
 
   localparam int unsigned FEEDBACK_PORTS = 2;
   localparam int unsigned SUM_W = LOAD_USE_W + 2;
-  localparam logic [LOAD_USE_W-1:0] USE_RESET = LOAD_USE_W'(32);
+  localparam logic [LOAD_USE_W-1:0] USE_RESET = LOAD_USE_W'(8);
   localparam logic [LOAD_USE_W-1:0] USE_MAX = '1;
-  localparam logic signed [SUM_W-1:0] USE_CREDIT = SUM_W'(4);
+  localparam logic signed [SUM_W-1:0] USE_CREDIT = SUM_W'(2);
   localparam logic signed [SUM_W-1:0] USE_COST = SUM_W'(1);
 
   logic [LOAD_ENTRIES-1:0][LOAD_USE_W-1:0] count_q;
