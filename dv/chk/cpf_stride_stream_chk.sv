@@ -18,18 +18,17 @@ module cpf_stride_stream_chk
     input logic [LANES-1:0] trigger_issue_valid,
     input logic [LANES-1:0] trigger_issue_zero,
     input logic [LANES-1:0] trigger_issue_push_valid,
-    input logic [LANES-1:0] trigger_issue_full,
     input logic trigger_issue_stale,
     input logic [LOAD_PROBE_W-1:0] probe_count,
     input logic [EVENT_INC_W-1:0] silenced_events
 );
 
   localparam int unsigned CHANGE_W = 8;
-  localparam int unsigned USE_RESET = 32;
+  localparam int unsigned USE_RESET = 8;
   localparam int unsigned USE_LIMIT = 63;
-  localparam int unsigned USE_CREDIT = 4;
+  localparam int unsigned USE_CREDIT = 2;
   localparam int unsigned USE_COST = 1;
-  localparam int unsigned PROBE_LAST = 15;
+  localparam int unsigned PROBE_LAST = 63;
 
   // expected counters from the ports
   logic [1:0] credit_valid_q;
@@ -116,8 +115,7 @@ module cpf_stride_stream_chk
     silenced_expected = 0;
     probe_pushed = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (trigger_issue_valid[lane] && trigger_issue_zero[lane] && !trigger_issue_stale &&
-          !trigger_issue_full[lane]) begin
+      if (trigger_issue_valid[lane] && trigger_issue_zero[lane] && !trigger_issue_stale) begin
         if (probe_next == PROBE_LAST) begin
           probe_next = 0;
           probe_pushed[lane] = 1'b1;
@@ -205,7 +203,6 @@ bind cpf_stride_stream cpf_stride_stream_chk #(
     .trigger_issue_valid(stride_generator_valid_s4),
     .trigger_issue_zero(stride_generator_zero_s4),
     .trigger_issue_push_valid(u_stride_generator.u_issue.push_valid),
-    .trigger_issue_full(u_stride_generator.u_issue.fifo_count),
     .trigger_issue_stale(u_stride_generator.u_issue.trigger_stale),
     .probe_count(u_stride_generator.u_issue.g_probe.probe_q),
     .silenced_events(part_events[0][EV_LOAD_SILENCED])
