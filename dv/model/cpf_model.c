@@ -344,7 +344,7 @@ void cpf_model_reset(cpf_model_t *m) {
 
   regs_reset(&m->regs);
   for (i = 0; i < CPF_M_LOADS; i++) m->load_use[i] = CPF_M_LOAD_USE_RESET;
-  m->load_probes = 1;
+  m->load_probe_count = 0;
   m->priv = 3;
   m->asid_valid[0] = 1;
   m->asid_allocated = -1;
@@ -1495,26 +1495,12 @@ static void stride_access(cpf_model_t *m, uint32_t cpc, uint64_t addr, int outco
   }
 }
 
-/* probe counts after a judgement of a trigger at 0 */
-static uint32_t probes_judged(uint32_t probes) {
-  uint32_t turn = 1u << CPF_M_LOAD_PROBE_TURN;
-  uint32_t next = (probes & ~turn) << 1;
-  if (probes & turn) next |= 1;
-  return next & 0xFFFF;
-}
-
-/* The trigger reads its load's counter, the enables, degree and distance in cycle t+2. A
-   flush or context event sampled at edge t+1 drops it unjudged. The specification does not
-   give how long a trigger with candidates holds its lane buffer, so a trigger that follows
-   one that has not surely left the engine may have found its buffer full and gone unjudged. */
+/* The trigger reads its load's counter, the enables, degree and distance in cycle t+2, before
+   it enters its lane buffer. A flush or context event sampled at edge t+1 drops it unjudged. */
 static void stride_judge(cpf_model_t *m, cpf_m_stride_trigger_t *x) {
   int degree = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DEGREE);
   int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DISTANCE);
   int cross_ok = (int)CPF_M_FIELD(m->regs.ctrl, CPF_CTRL_PAGE_CROSS_ALLOW);
-  uint32_t turn = 1u << CPF_M_LOAD_PROBE_TURN;
-  uint64_t judged = x->origin.created + 2;
-  uint64_t before;
-  int full;
   int ctx = m->ctx;
   int priv = m->priv;
   int k;
@@ -1522,25 +1508,15 @@ static void stride_judge(cpf_model_t *m, cpf_m_stride_trigger_t *x) {
   if (cpf_m_discarded_at(m, x->origin.created + 1)) return;
   if (!cpf_m_engine_enabled(m, ENGINE_STRIDE) || degree == 0) return;
 
-  before = m->stride_made < judged ? m->stride_made : m->stride_made_before;
-  full = before != 0 && before > m->stride_done;
-
-  /* silenced load */
+  /* silenced load, and its probe of one candidate */
   if (x->use == 0) {
-    uint32_t after = probes_judged(m->load_probes);
-    int probe = (m->load_probes & turn) != 0;
-    if (m->load_probes & ~turn) m->silenced_high++;
-    if (!probe && !full) cpf_m_event(m, CPF_EV_LOAD_SILENCED, 1);
-    x->origin.ambiguous |= full || m->load_probes != turn;
-    m->load_probes = full ? (m->load_probes | after) : after;
-    if (!probe) return;
-  } else {
-    x->origin.ambiguous |= full;
-  }
-
-  if (judged != m->stride_made) {
-    m->stride_made_before = m->stride_made;
-    m->stride_made = judged;
+    if (m->load_probe_count != CPF_M_LOAD_PROBE_TURN) {
+      m->load_probe_count++;
+      cpf_m_event(m, CPF_EV_LOAD_SILENCED, 1);
+      return;
+    }
+    m->load_probe_count = 0;
+    degree = 1;
   }
 
   /* An event at edge t+2 comes after the judgement, so the candidates are made under the
@@ -1553,7 +1529,6 @@ static void stride_judge(cpf_model_t *m, cpf_m_stride_trigger_t *x) {
       cpf_m_event(m, CPF_EV_PAGE_CROSS, 1);
       break;
     }
-    x->origin.last_candidate = k == degree - 1;
     cpf_m_predict(m, &x->origin, candidate & ~63ull, 0, NULL);
   }
   m->ctx = ctx;

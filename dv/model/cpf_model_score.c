@@ -563,7 +563,6 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   p->late_report = origin->late_report;
   p->fill = origin->fill;
   p->cpc = origin->cpc;
-  p->last_candidate = origin->last_candidate;
   p->line_hash = cpf_model_line_hash(p->vline);
   p->demand_mark = m->demand_count;
   p->level = origin->level;
@@ -1280,11 +1279,6 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
           } else if (is_corr(requester)) {
             m->corr_request_allowed++;
           }
-          /* the engine works through its triggers in order, so the ones judged before this
-             candidate's trigger have left it, and that trigger too after its last candidate */
-          if (requester == CPF_REQ_STRIDE &&
-              p->created + 1 + (uint64_t)p->last_candidate > m->stride_done)
-            m->stride_done = p->created + 1 + (uint64_t)p->last_candidate;
           request_matched(m, i, pline, level);
           known_vline = vline;
           rise = allowed == 2;
@@ -1366,7 +1360,7 @@ int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64
       return 1;
     case CPF_EV_LOAD_SILENCED:
       *low = m->model_event[CPF_EV_LOAD_SILENCED];
-      *high = m->silenced_high;
+      *high = *low;
       return 1;
     case CPF_EV_TRIGGER_BUSY:
       *low = m->busy_sure;

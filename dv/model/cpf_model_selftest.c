@@ -1853,8 +1853,10 @@ static int stride_candidate(cpf_model_t *m, uint64_t addr) {
   return cpf_model_predictions(m, (addr >> 6) + 13, CPF_REQ_STRIDE);
 }
 
-/* every stride trigger so far has left the engine, as a matched request would show */
-static void engine_left(cpf_model_t *m) { m->stride_done = m->cycle; }
+/* predictions for the first candidate, the only one of a probe */
+static int stride_first_candidate(cpf_model_t *m, uint64_t addr) {
+  return cpf_model_predictions(m, (addr >> 6) + 12, CPF_REQ_STRIDE);
+}
 
 static void steps(cpf_model_t *m, int count) {
   int i;
@@ -1866,37 +1868,37 @@ static void test_load_usefulness_counter(tally_t *t) {
   int i;
   step(m);
   EXPECT(t, "load counter after reset", m->load_use[5], CPF_M_LOAD_USE_RESET);
-  EXPECT(t, "probe count after reset", m->load_probes, 1u << 0);
+  EXPECT(t, "probe count after reset", m->load_probe_count, 0);
 
   /* an issue at edge a is in the counter from the start of edge a+1 */
   cpf_model_request(m, 0x1000, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0);
-  EXPECT(t, "issue not yet applied", m->load_use[5], 32);
+  EXPECT(t, "issue not yet applied", m->load_use[5], 8);
   step(m);
-  EXPECT(t, "issue costs one", m->load_use[5], 31);
+  EXPECT(t, "issue costs one", m->load_use[5], 7);
   cpf_model_request(m, 0x1001, LEVEL_L2, CPF_REQ_STRIDE, 5, 0, 0);
   cpf_model_request(m, 0x1002, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 1);
   step(m);
-  EXPECT(t, "L2 issue costs one, a cancelled transfer nothing", m->load_use[5], 30);
+  EXPECT(t, "L2 issue costs one, a cancelled transfer nothing", m->load_use[5], 6);
 
   /* used events of both levels, and events that change nothing */
   cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE, 5);
   cpf_model_feedback(m, 1, 0, CPF_REQ_STRIDE, 5);
   step(m);
-  EXPECT(t, "used lines of both levels earn four each", m->load_use[5], 38);
+  EXPECT(t, "used lines of both levels earn two each", m->load_use[5], 10);
   cpf_model_feedback(m, 0, 1, CPF_REQ_STRIDE, 5);
   cpf_model_feedback(m, 1, 0, CPF_REQ_STREAM, 5);
   cpf_model_request(m, 0x1003, LEVEL_L1, CPF_REQ_STREAM, 0, 0, 0);
   step(m);
-  EXPECT(t, "unused evictions and other requesters change nothing", m->load_use[5], 38);
-  EXPECT(t, "other loads keep their counters", m->load_use[6], 32);
+  EXPECT(t, "unused evictions and other requesters change nothing", m->load_use[5], 10);
+  EXPECT(t, "other loads keep their counters", m->load_use[6], 8);
 
   /* one cycle's changes are summed before the limits apply */
-  m->load_use[5] = 1;
+  m->load_use[5] = 2;
   for (i = 0; i < 3; i++)
     cpf_model_request(m, 0x1010 + (uint64_t)i, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0);
   cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE, 5);
   step(m);
-  EXPECT(t, "three issues and a use from 1", m->load_use[5], 2);
+  EXPECT(t, "three issues and a use from 2", m->load_use[5], 1);
   m->load_use[5] = 61;
   cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE, 5);
   cpf_model_feedback(m, 1, 0, CPF_REQ_STRIDE, 5);
@@ -1911,7 +1913,7 @@ static void test_load_usefulness_counter(tally_t *t) {
   /* a flush leaves the table */
   cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   step(m);
-  EXPECT(t, "flush leaves the counters", m->load_use[6], 32);
+  EXPECT(t, "flush leaves the counters", m->load_use[6], 8);
   cpf_model_destroy(m);
 }
 
@@ -1932,20 +1934,22 @@ static void test_load_usefulness_probe(tally_t *t) {
   steps(m, 3);
   EXPECT(t, "trigger at 0 is silenced", stride_candidate(m, addr), 0);
   EXPECT(t, "silenced trigger counted", m->model_event[CPF_EV_LOAD_SILENCED], 1);
-  EXPECT(t, "probe count after one silenced trigger", m->load_probes, 1u << 1);
+  EXPECT(t, "probe count after one silenced trigger", m->load_probe_count, 1);
 
-  /* fourteen more are silenced, then the 16th trigger is a probe */
-  for (i = 0; i < 15; i++) {
+  /* 62 more are silenced, then the 64th trigger is a probe */
+  for (i = 0; i < 63; i++) {
     addr += 64;
     cpf_model_demand(m, 0x57, addr, 1);
     steps(m, 3);
-    if (stride_candidate(m, addr) != 0) made++;
+    if (stride_first_candidate(m, addr) != 0) made++;
     else silenced++;
   }
-  EXPECT(t, "silenced triggers before the probe", silenced, 14);
-  EXPECT(t, "probe makes its candidates", stride_candidate(m, addr), 1);
-  EXPECT(t, "probe clears the probe count", m->load_probes, 1u << 0);
-  EXPECT(t, "silenced count before the probe", m->model_event[CPF_EV_LOAD_SILENCED], 15);
+  EXPECT(t, "silenced triggers before the probe", silenced, 62);
+  EXPECT(t, "one probe among them", made, 1);
+  EXPECT(t, "probe makes its first candidate", stride_first_candidate(m, addr), 1);
+  EXPECT(t, "probe makes no second candidate", stride_candidate(m, addr), 0);
+  EXPECT(t, "probe clears the probe count", m->load_probe_count, 0);
+  EXPECT(t, "silenced count before the probe", m->model_event[CPF_EV_LOAD_SILENCED], 63);
 
   /* a used event at the edge of the access lifts the counter in time */
   addr += 64;
@@ -1953,7 +1957,7 @@ static void test_load_usefulness_probe(tally_t *t) {
   cpf_model_feedback(m, 1, 0, CPF_REQ_STRIDE, 7);
   steps(m, 3);
   EXPECT(t, "used line at the access edge lets it issue", stride_candidate(m, addr), 1);
-  EXPECT(t, "counter after the use and the access", m->load_use[7], 4);
+  EXPECT(t, "counter after the use and the access", m->load_use[7], 2);
 
   /* an issue one edge after the access is not seen */
   m->load_use[7] = 1;
@@ -1963,22 +1967,21 @@ static void test_load_usefulness_probe(tally_t *t) {
   cpf_model_request(m, 0x2001, LEVEL_L1, CPF_REQ_STRIDE, 7, 0, 0);
   steps(m, 2);
   EXPECT(t, "issue one edge later is not seen", stride_candidate(m, addr), 1);
-  EXPECT(t, "probe count unchanged by a trigger above 0", m->load_probes, 1u << 0);
+  EXPECT(t, "probe count unchanged by a trigger above 0", m->load_probe_count, 0);
 
-  /* both lanes in one cycle: lane 0 takes the probe count to 15, lane 1 probes */
+  /* both lanes in one cycle: lane 0 takes the probe count to 63, lane 1 probes */
   other = stride_train(m, 0x58, 0x80420000ull);
   m->load_use[7] = 0;
   m->load_use[8] = 0;
-  m->load_probes = 1u << 14;
-  engine_left(m);
+  m->load_probe_count = 62;
   addr += 64;
   cpf_model_demand_peer(m, 0x58, other, 1);
   cpf_model_demand(m, 0x57, addr, 1);
   cpf_model_demand(m, 0x58, other, 1);
   steps(m, 3);
   EXPECT(t, "lane 0 silenced", stride_candidate(m, addr), 0);
-  EXPECT(t, "lane 1 sees lane 0's probe count and probes", stride_candidate(m, other), 1);
-  EXPECT(t, "probe count after the lane 1 probe", m->load_probes, 1u << 0);
+  EXPECT(t, "lane 1 sees lane 0's probe count and probes", stride_first_candidate(m, other), 1);
+  EXPECT(t, "probe count after the lane 1 probe", m->load_probe_count, 0);
   cpf_model_destroy(m);
 }
 
@@ -1989,7 +1992,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   step(m);
   addr = stride_train(m, 0x59, 0x80430000ull);
   m->load_use[9] = 0;
-  m->load_probes = 1u << 3;
+  m->load_probe_count = 3;
 
   /* a flush one edge after the access drops the trigger unjudged */
   silenced = m->model_event[CPF_EV_LOAD_SILENCED];
@@ -1998,7 +2001,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   steps(m, 2);
   EXPECT(t, "flushed trigger is not counted", m->model_event[CPF_EV_LOAD_SILENCED], silenced);
-  EXPECT(t, "flushed trigger leaves the probe count", m->load_probes, 1u << 3);
+  EXPECT(t, "flushed trigger leaves the probe count", m->load_probe_count, 3);
 
   /* a flush two edges after it comes after the judgement */
   addr += 64;
@@ -2008,7 +2011,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   step(m);
   EXPECT(t, "trigger judged before a later flush", m->model_event[CPF_EV_LOAD_SILENCED],
          silenced + 1);
-  EXPECT(t, "probe count after it", m->load_probes, 1u << 4);
+  EXPECT(t, "probe count after it", m->load_probe_count, 4);
 
   /* stride_degree 0 written at the judgement edge leaves the trigger unjudged */
   addr += 64;
@@ -2017,7 +2020,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   cpf_model_apb(m, 1, CPF_REG_BASELINE, CPF_BASELINE_RESET & ~CPF_BASELINE_STRIDE_DEGREE_MASK, 0,
                 0);
   step(m);
-  EXPECT(t, "degree 0 in cycle t+2 leaves the trigger unjudged", m->load_probes, 1u << 4);
+  EXPECT(t, "degree 0 in cycle t+2 leaves the trigger unjudged", m->load_probe_count, 4);
 
   /* written back one edge too late for the trigger at t, so it is not judged either */
   addr += 64;
@@ -2025,48 +2028,50 @@ static void test_load_usefulness_drops(tally_t *t) {
   steps(m, 3);
   cpf_model_apb(m, 1, CPF_REG_BASELINE, CPF_BASELINE_RESET, 0, 0);
   step(m);
-  EXPECT(t, "degree written back after cycle t+2", m->load_probes, 1u << 4);
+  EXPECT(t, "degree written back after cycle t+2", m->load_probe_count, 4);
   addr += 64;
   cpf_model_demand(m, 0x59, addr, 1);
   steps(m, 3);
-  EXPECT(t, "next trigger judged again", m->load_probes, 1u << 5);
+  EXPECT(t, "next trigger judged again", m->load_probe_count, 5);
   cpf_model_destroy(m);
 }
 
-static void test_load_usefulness_full(tally_t *t) {
+static void test_load_usefulness_busy(tally_t *t) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
   uint64_t issuing;
   uint64_t silent;
+  uint64_t low;
+  uint64_t high;
+  int p;
   step(m);
   issuing = stride_train(m, 0x5B, 0x80450000ull);
   silent = stride_train(m, 0x5C, 0x80460000ull);
   m->load_use[0xC] = 0;
-  m->load_probes = 1u << 3;
+  m->load_probe_count = 3;
 
-  /* a trigger at 0 right after one with candidates may have found its buffer full */
+  /* a trigger at 0 one edge behind one with candidates is judged before the lane buffer */
   cpf_model_demand(m, 0x5B, issuing, 1);
   step(m);
   cpf_model_demand(m, 0x5C, silent, 1);
   steps(m, 3);
-  EXPECT(t, "judged or not: probe count 3 or 4", m->load_probes, (1u << 3) | (1u << 4));
-  EXPECT(t, "no sure silenced trigger", m->model_event[CPF_EV_LOAD_SILENCED], 0);
-  EXPECT(t, "one possible silenced trigger", m->silenced_high, 1);
+  EXPECT(t, "busy trigger makes its candidates", stride_candidate(m, issuing), 1);
+  EXPECT(t, "trigger behind it is judged", m->load_probe_count, 4);
+  EXPECT(t, "and counted silenced", m->model_event[CPF_EV_LOAD_SILENCED], 1);
+  cpf_model_event_bounds(m, CPF_EV_LOAD_SILENCED, &low, &high);
+  EXPECT(t, "silenced count is exact", low == 1 && high == 1, 1);
 
-  /* once the engine has surely moved on, the next trigger is judged */
-  engine_left(m);
+  /* a probe right behind a busy trigger makes its one candidate, required */
+  m->load_probe_count = CPF_M_LOAD_PROBE_TURN;
+  issuing += 64;
   silent += 64;
+  cpf_model_demand(m, 0x5B, issuing, 1);
+  step(m);
   cpf_model_demand(m, 0x5C, silent, 1);
   steps(m, 3);
-  EXPECT(t, "both counts advance", m->load_probes, (1u << 4) | (1u << 5));
-  EXPECT(t, "sure silenced trigger", m->model_event[CPF_EV_LOAD_SILENCED], 1);
-
-  /* a probe that only some counts give makes candidates that are allowed, not required */
-  m->load_probes = (1u << 14) | (1u << 15);
-  silent += 64;
-  cpf_model_demand(m, 0x5C, silent, 1);
-  steps(m, 3);
-  EXPECT(t, "possible probe offers its lines", stride_candidate(m, silent), 1);
-  EXPECT(t, "probe count 15 or 0", m->load_probes, (1u << 15) | 1u);
+  p = find_pred(m, silent + 12 * 64);
+  EXPECT(t, "probe behind a busy trigger is required", p >= 0 && !m->pred[p].ambiguous, 1);
+  EXPECT(t, "and makes one candidate", stride_candidate(m, silent), 0);
+  EXPECT(t, "probe count after it", m->load_probe_count, 0);
   cpf_model_destroy(m);
 }
 
@@ -2089,8 +2094,6 @@ static void test_load_id_check(tally_t *t) {
          cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0xB, 0, 0), CPF_CHECK_LOAD_ID);
   EXPECT(t, "stride request with its load ID",
          cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0xA, 0, 0), CPF_CHECK_PREDICTED);
-  check(t, m->stride_done >= m->cycle - 8, "matched stride request moves the engine on",
-        m->stride_done, m->cycle - 8);
   EXPECT(t, "request of another requester with a load ID",
          cpf_model_request(m, pline + 1, LEVEL_L1, CPF_REQ_STREAM, 0x3, 0, 0), CPF_CHECK_LOAD_ID);
   cpf_model_destroy(m);
@@ -2149,7 +2152,7 @@ int main(void) {
   test_load_usefulness_counter(&tally);
   test_load_usefulness_probe(&tally);
   test_load_usefulness_drops(&tally);
-  test_load_usefulness_full(&tally);
+  test_load_usefulness_busy(&tally);
   test_load_id_check(&tally);
   test_verdict_order(&tally);
   test_probation_guess(&tally);

@@ -31,11 +31,11 @@
 #define CPF_M_USED_MAX 511
 #define CPF_M_STRIDE 16
 #define CPF_M_LOADS 16
-#define CPF_M_LOAD_USE_RESET 32
+#define CPF_M_LOAD_USE_RESET 8
 #define CPF_M_LOAD_USE_MAX 63
 #define CPF_M_LOAD_ISSUE_COST 1
-#define CPF_M_LOAD_USE_CREDIT 4
-#define CPF_M_LOAD_PROBE_TURN 15
+#define CPF_M_LOAD_USE_CREDIT 2
+#define CPF_M_LOAD_PROBE_TURN 63
 #define CPF_M_STRIDE_PENDING 8
 #define CPF_M_STREAM 8
 #define CPF_M_SPATIAL_GEN 16
@@ -301,7 +301,6 @@ typedef struct {
   int ambiguous;
   int guess;
   int predictions;
-  int last_candidate;
   uint64_t page;
   uint32_t cpc;
 } cpf_m_origin_t;
@@ -346,7 +345,6 @@ typedef struct {
   uint64_t ppn;
   int window_bad;
   int resolved;
-  int last_candidate;
 } cpf_m_pred_t;
 
 typedef struct {
@@ -528,14 +526,7 @@ struct cpf_model {
   int stride_pointer;
   int load_use[CPF_M_LOADS];
   int load_change[CPF_M_LOADS];
-  /* the probe count as the set of values it can have, bit p for count p */
-  uint32_t load_probes;
-  uint64_t silenced_high;
-  /* judgement cycles of the stride triggers that may have made candidates, and the last cycle
-     whose triggers have surely left the engine */
-  uint64_t stride_made;
-  uint64_t stride_made_before;
-  uint64_t stride_done;
+  int load_probe_count;
   cpf_m_stride_trigger_t stride_trigger[CPF_M_STRIDE_PENDING];
   int stride_triggers;
   cpf_m_stream_t stream[CPF_M_STREAM];
