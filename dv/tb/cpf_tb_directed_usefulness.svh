@@ -39,18 +39,19 @@ localparam int unsigned ALIAS_CHECK_FIRST = 30;
 localparam int unsigned TWO_LOADS_ROUNDS = 200;
 localparam int unsigned USELESS_PER_ROUND = 4;
 localparam int unsigned KEPT_STREAM_CHECK_FIRST = 100;
-localparam int unsigned LOAD_USE_RESET = 32;
-localparam int unsigned PROBE_PERIOD = 16;
-localparam int unsigned RETURN_RUNS = 8;
-localparam int unsigned RETURN_SILENT_RUN = 6;
-localparam int unsigned RETURN_STREAM_LINES = 80;
-localparam int unsigned RETURN_PROBE_ACCESS = 10;
-localparam int unsigned RETURN_CHECK_FIRST = 53;
-localparam int unsigned PINNED_PROBE_ACCESSES = 66;
+localparam int unsigned LOAD_USE_RESET = 8;
+localparam int unsigned PROBE_PERIOD = 64;
+localparam int unsigned RETURN_RUNS = 7;
+localparam int unsigned RETURN_RUN_LENGTH = 10;
+localparam int unsigned RETURN_SILENT_RUN = 1;
+localparam int unsigned RETURN_STREAM_LINES = 120;
+localparam int unsigned RETURN_PROBE_ACCESS = 14;
+localparam int unsigned RETURN_CHECK_FIRST = 86;
+localparam int unsigned PINNED_PROBE_ACCESSES = 138;
 localparam int unsigned PINNED_PROBE_SPACING = 24;
-localparam int unsigned PINNED_PROBE_LAST_ISSUE = 33;
-localparam int unsigned PINNED_PROBE_FIRST = 49;
-localparam int unsigned PINNED_PROBE_SILENCED = 30;
+localparam int unsigned PINNED_PROBE_LAST_ISSUE = 9;
+localparam int unsigned PINNED_PROBE_FIRST = 73;
+localparam int unsigned PINNED_PROBE_SILENCED = 126;
 localparam logic [31:0] BASELINE_STRIDE_DISTANCE_ZERO = 32'h0000_4202;
 localparam logic [31:0] CTRL_STRIDE_PAGE_CROSS = 32'h0000_0105;
 
@@ -359,8 +360,8 @@ endtask
 // four accesses for each access of a stream whose lines are all used. Each
 // useless access requests one new line, so without a counter per load the
 // stride requester would see 1 used in 5 issues and fall to LOW. The useless
-// load pays 1 per issue from 32, so after about 32 issues only one trigger in
-// 16 issues, and the stream keeps the requester out of LOW.
+// load pays 1 per issue from 8, so after about 8 issues only one trigger in 64
+// issues, and then a single line, and the stream keeps the requester out of LOW.
 task automatic test_stride_two_loads();
   /*verilator no_inline_task*/
   logic [63:0] useless;
@@ -402,7 +403,7 @@ task automatic test_stride_two_loads();
   // the 3rd access trains, so every later one triggers
   useless_triggers = TWO_LOADS_ROUNDS * USELESS_PER_ROUND - 3;
   useless_limit = LOAD_USE_RESET + 2 * USELESS_PER_ROUND +
-      2 * ((useless_triggers + PROBE_PERIOD - 1) / PROBE_PERIOD);
+      (useless_triggers + PROBE_PERIOD - 1) / PROBE_PERIOD;
   read_event(EV_SHADOW, shadow);
   read_event(EV_THROTTLED, throttled);
   read_event(EV_LOAD_SILENCED, silenced);
@@ -429,11 +430,14 @@ task automatic test_stride_two_loads();
 endtask
 
 // A load of short runs whose lines are never used falls silent, then turns
-// into a long stream that reaches its candidates. Runs 0 to 5 issue 4, then 6
-// lines each, so the counter is 0 after run 5 and the 10 triggers of runs 6
-// and 7 are silenced. The stream triggers from its 6th access, so its 11th
-// access is the probe. Nothing is used until the stream reaches the probe's
-// lines 12 accesses later, and from then on the load issues again.
+// into a long stream that reaches its candidates. The seven triggers of run 0
+// issue 8 lines, each reading a counter of at least 1, so the counter is 0
+// after run 0 and the 54 triggers of runs 1 to 6 are silenced. The stream
+// triggers from its 6th access, so its 15th access is the 64th silenced
+// trigger and probes its first line. Nothing is used until the stream reaches
+// that line 12 accesses later. The load then issues again in bursts, and
+// every line from 86 on is requested for any issue latency and for used
+// events up to three accesses late.
 task automatic test_stride_probe_return();
   /*verilator no_inline_task*/
   logic [63:0] run_base;
@@ -454,10 +458,10 @@ task automatic test_stride_probe_return();
   issued = 0;
   used = 0;
 
-  // runs of six on new pages, their lines evicted unused
+  // runs of ten on new pages, their lines evicted unused
   for (int unsigned run = 0; run < RETURN_RUNS; run++) begin
     run_base = RETURN_BASE + 64'(run) * RUN_PAGE_STEP;
-    for (int unsigned access = 0; access < CHURN_RUN_LENGTH; access ++) begin
+    for (int unsigned access = 0; access < RETURN_RUN_LENGTH; access ++) begin
       u_core.demand(hash_cpc(PC_RETURN_LOAD), run_base + 64'(access * USEFUL_RUN_STRIDE),
                     DEMAND_MISS);
       cycles(2);
@@ -484,9 +488,9 @@ task automatic test_stride_probe_return();
   $display("%s measured %0d unused lines of the runs, %0d stream lines used", test_name, issued,
            used);
 
-  // only the probe's two lines are requested before the stream reaches them
+  // only the probe's line is requested before the stream reaches it
   for (int unsigned line = 17; line <= RETURN_PROBE_ACCESS + 23; line++) begin
-    expected = (line == RETURN_PROBE_ACCESS + 12) || (line == RETURN_PROBE_ACCESS + 13);
+    expected = line == RETURN_PROBE_ACCESS + 12;
     check(stride_load_request_seen(stream + 64'(line * 64), load_id, stream_edge) == expected,
           $sformatf(
           "stream line %0d: %s",
@@ -503,8 +507,9 @@ endtask
 // Each access comes after the requests of the one before have been
 // accepted, so the counter that every trigger reads is known at the ports.
 // The first trigger (access 3) issues two lines and every later one a new
-// line 13 ahead of it, so the counter reaches 0 after access 33. Accesses 34
-// to 48 are silenced, 49 probes, 50 to 64 are silenced and 65 probes.
+// line 13 ahead of it, so the counter reaches 0 after access 9. Accesses 10
+// to 72 are silenced, 73 probes, 74 to 136 are silenced and 137 probes, each
+// probe with its first line only.
 task automatic test_pinned_stride_probe();
   /*verilator no_inline_task*/
   longint unsigned start_edge;
@@ -526,11 +531,9 @@ task automatic test_pinned_stride_probe();
   u_core.drain();
   cycles(QUIET_CYCLES);
 
-  // line L is requested by the trigger of access L-13, or as the first line of a probe at L-12
+  // line L is requested by the trigger of access L-13, or as the line of a probe at L-12
   for (int unsigned line = 16; line < PINNED_PROBE_ACCESSES + 13; line++) begin
-    expected = (line - 13 <= PINNED_PROBE_LAST_ISSUE) ||
-        (line - 13 == PINNED_PROBE_FIRST) || (line - 12 == PINNED_PROBE_FIRST) ||
-        (line - 13 == PINNED_PROBE_FIRST + PROBE_PERIOD) ||
+    expected = (line - 13 <= PINNED_PROBE_LAST_ISSUE) || (line - 12 == PINNED_PROBE_FIRST) ||
         (line - 12 == PINNED_PROBE_FIRST + PROBE_PERIOD);
     address = PINNED_PROBE_BASE + 64'(line * 64);
     check(stride_load_request_seen(address, load_id_of(PC_PINNED_PROBE_LOAD), start_edge
