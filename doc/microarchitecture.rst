@@ -87,7 +87,7 @@ A context completes one operation every two cycles because the lookup of the nex
 
 The stride and stream engine (``cpf_stride_stream``) and the spatial-region engine (``cpf_spatial``) train on both demand lanes.
 Each buffers one trigger per lane and offers one candidate a cycle to the arbiter, dropping triggers that find their buffer full.
-The stride engine also keeps a usefulness counter for each of 16 load IDs, charged by the queue's issue reports and credited by used-line feedback, and drops the triggers of a load whose counter is zero except every 16th.
+The stride engine also keeps a usefulness counter for each of 16 load IDs, charged by the queue's issue reports and credited by used-line feedback, and drops the triggers of a load whose counter is zero, except every 64th such trigger, which makes its first candidate only.
 
 The arbiter (``cpf_arbiter``) grants one of seven candidate lanes a cycle by strict priority and round-robin within a priority.
 It keeps an accuracy class for each of the six requester IDs from the feedback ports and applies the DRAM-pressure action, which can demote a candidate to L2 or drop it.
@@ -346,11 +346,11 @@ Tables and queues
      - 1,232
      - 154
      - 204 (stride and stream)
-     - +9.4
+     - +9.6
    * - load usefulness table
-     - 16 x 6, plus a 4-bit probe count
-     - 100
-     - 12.5
+     - 16 x 6, plus a 6-bit probe count
+     - 102
+     - 12.75
      - 
      - 
    * - stream trackers
@@ -409,7 +409,7 @@ Tables and queues
      - +8
    * - total
      -
-     - 27,920
+     - 27,922
      - 3,490
      - 3,190
      - +300

@@ -102,10 +102,10 @@ Load usefulness
 A stride trigger makes its candidates only while its load has proved useful. The load ID is
 bits [3:0] of the cPC, and ``cpf_stride_usefulness`` holds one 6-bit counter per load ID,
 apart from the stride entries, so a load keeps its record when its entry is replaced. Loads
-whose cPCs share the low four bits share a counter. Every counter is 32 after reset, and
+whose cPCs share the low four bits share a counter. Every counter is 8 after reset, and
 nothing else clears the table.
 
-A load pays 1 for each stride request issued under its load ID and earns 4 for each
+A load pays 1 for each stride request issued under its load ID and earns 2 for each
 ``FEEDBACK_USED`` event of requester REQ_STRIDE that carries its load ID, from either level.
 The queue fills in the load ID when it takes a stride candidate (``trigger_cpc`` [3:0], and 0
 for every other requester) and returns it with the issue report, and the L1 and L2 return it
@@ -121,24 +121,25 @@ in their feedback events. Unused evictions change nothing.
        keeps only used events of REQ_STRIDE, and the queue's issue report for the request is
        visible in this cycle
    * - a+1
-     - both are registered once more. Each counter adds its credits (0, 4 or 8) and its
+     - both are registered once more. Each counter adds its credits (0, 2 or 4) and its
        charge (0 or 1), and the sum is held to 0..63
    * - a+2
      - the new value is visible to the trigger read
 
 The counter is read in cycle 3 of the stride pipeline, beside the trigger decision and the
 enables, at the load ID of the triggering access, and only a flag that the counter is zero
-travels with the trigger to stage 4. The judgement is made where the trigger reaches its lane
-buffer (``cpf_baseline_issue`` with ``LOAD_PROBE`` set) and stands for cycle 3. A trigger is
-not judged when a flush or a change of context tag or privilege comes into force in cycle 3,
-which the stage-4 stale drop removes, or when it finds its lane buffer full. A change that
-comes into force in cycle 4 is later than the judgement, so it drops a judged trigger
-(EV_FLUSHED) but leaves a silenced trigger counted EV_LOAD_SILENCED. A trigger whose flag is
-clear enters its buffer as before. A trigger whose flag is set is judged by the 4-bit probe
-count. When the count is 15 the trigger is a
-probe, enters its buffer, and the count returns to 0. Otherwise the trigger is discarded and
-counted EV_LOAD_SILENCED, and the count increments. Lane 0 is judged first, and lane 1 sees
-the count that lane 0 leaves.
+travels with the trigger to stage 4. The judgement is made in ``cpf_baseline_issue`` (with
+``LOAD_PROBE`` set) before the trigger enters its lane buffer, and stands for cycle 3. The
+state of the buffer therefore has no part in it, and a trigger with candidates that then finds
+its buffer full is counted EV_ENGINE_FULL after its judgement. A trigger is not judged when a
+flush or a change of context tag or privilege comes into force in cycle 3, which the stage-4
+stale drop removes. A change that comes into force in cycle 4 is later than the judgement, so
+it drops a judged trigger (EV_FLUSHED) but leaves a silenced trigger counted
+EV_LOAD_SILENCED. A trigger whose flag is clear goes on to its buffer as before. A trigger
+whose flag is set is judged by the 6-bit probe count. When the count is 63 the trigger is a
+probe, goes on with its first candidate only (k = 0), and the count returns to 0. Otherwise
+the trigger is discarded and counted EV_LOAD_SILENCED, and the count increments. Lane 0 is
+judged first, and lane 1 sees the count that lane 0 leaves.
 
 .. list-table::
    :header-rows: 1
@@ -150,22 +151,27 @@ the count that lane 0 leaves.
      - 16 x 6
      - usefulness of each load ID
    * - probe
-     - 4
+     - 6
      - silenced triggers since the last probe
 
-A used line earns four issues, so a load settles where one line in four of its requests is
-used, which is the reset value of ``accuracy_low``. A load below that drifts to zero and is
-then silenced for fifteen of every sixteen triggers, while the other loads of the stride
-engine keep issuing. The probes let a silenced load earn its way back when its pattern or
-``stride_distance`` changes. The charge is taken at issue, because an unused line is evicted
-only after about as many fills as the L1 has lines, later than the arbiter closes its window
-of 256 issues.
+A used line pays for two issues, so a load holds its counter only while at least one line in
+two of its requests is used, and a load below that drifts to zero. That is stricter than the
+reset value of ``accuracy_low`` (one in four), so a load near that boundary is silenced
+before its requests can take the whole stride requester to LOW, while the other loads of the
+stride engine keep issuing. The silenced triggers of all loads share the probe count, and
+every 64th of them probes with one request, which lets a silenced load earn its way back when
+its pattern or ``stride_distance`` changes.
+The charge is taken at issue, because an unused line is evicted only after about as many
+fills as the L1 has lines, later than the arbiter closes its window of 256 issues.
+
+The reset value of 8 allows a new load eight requests before its first used line comes back.
+Because a trigger reads its counter before the requests of the triggers just ahead of it
+are accepted, a load that triggers every few cycles can issue several more than eight. A new
+stream may pause once its counter reaches zero, and it resumes when its first used lines are
+credited.
 
 The counter is held at zero, so charges that arrive after a load's counter has reached zero
-are lost. A load whose used lines are reported in bursts between its runs can therefore keep
-a counter that is nonzero at every trigger although fewer than one in four of its lines are
-used. A silenced load that triggers on nearly every access still issues through its probes,
-and on the bfs kernel those probes alone take the stride requester to LOW.
+are lost.
 
 Stream trackers
 ---------------
@@ -397,8 +403,8 @@ Storage
    * - load usefulness counters and probe count
      - 16
      - 6
-     - 100
-     - 12.5
+     - 102
+     - 12.8
    * - stride and stream trigger buffers
      - 4
      - 94
@@ -425,6 +431,6 @@ Storage
      - 190
      - 23.8
 
-The stride and stream tables come to 1,707 bits (about 213 bytes) and the spatial tables
+The stride and stream tables come to 1,709 bits (about 214 bytes) and the spatial tables
 to 2,713 bits (about 339 bytes). The trigger buffers, the working and presented
 registers and the pipeline registers are counted separately.
