@@ -396,6 +396,9 @@ Prefetch request
    * - ``requester``
      - 3
      - requester ID (see Requester IDs)
+   * - ``load_id``
+     - 4
+     - load ID of a stride request, bits 3:0 of the cPC of its triggering access, and 0 for every other requester
    * - ``asid``
      - 16
      - current ASID when the request is loaded
@@ -423,6 +426,9 @@ Feedback
    * - ``requester``
      - 3
      - requester ID of the prefetch that brought the line
+   * - ``load_id``
+     - 4
+     - load ID of that prefetch
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
 An event with requester 6 or 7 changes nothing.
@@ -431,6 +437,7 @@ Requester IDs
 ~~~~~~~~~~~~~
 
 Every request carries a 3-bit requester ID, and the L1 and L2 keep it with the prefetched line and return it in fill beats and feedback events.
+They keep the 4-bit load ID of the request in the same way and return it in feedback events.
 The baseline engines use their engine ID, and the correlation engine has one ID per trigger kind of the chain that computed the address.
 
 .. list-table::
@@ -497,7 +504,7 @@ An access completes with PSLVERR high when its offset is not in the map, when bi
 Such a write changes nothing.
 PRDATA is zero for every write and for every access that ends in an error.
 Unused bits read as zero and ignore writes.
-The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
+The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x194 to 0xFFC are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -581,7 +588,7 @@ The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x190 to 0xFFC are unmapped.
      - ``EVENT<e>``
      - RO
      - 0x00000000
-     - [31:0] counter of event code e (0 to 35), wrapping
+     - [31:0] counter of event code e (0 to 36), wrapping
 
 There are four windows (w = 0 to 3).
 A physical page is cacheable when an enabled window holds it, base and limit included.
@@ -765,6 +772,9 @@ The counters also count a few events that are not drops.
    * - 35
      - ``EV_SHADOW_USE``
      - a demand miss used a shadow-filter entry (not a drop)
+   * - 36
+     - ``EV_LOAD_SILENCED``
+     - a stride trigger made no candidates because its load's usefulness counter was 0 and it was not a probe
 
 Behaviour
 ---------
@@ -1177,6 +1187,39 @@ A flush or a change of context tag or privilege drops every buffered trigger, th
 A demand access belongs to the context tag and privilege that the commit records of its own edge leave.
 A trigger whose access was sampled at an edge before the one that samples a flush or such a change is therefore dropped and counted ``EV_FLUSHED`` even when it reaches its lane buffer after the change, and an access sampled at that edge or later trains and triggers under the new context tag and privilege.
 The first stride candidate is visible 6 cycles after its access is sampled, and the first stream or spatial candidate 5 cycles after it, with empty buffers and a free arbiter.
+
+Load usefulness
+^^^^^^^^^^^^^^^
+
+The stride engine keeps a usefulness counter for each load ID, in a table of 16 6-bit counters indexed by the load ID (bits 3:0 of the cPC).
+The table is kept apart from the stride entries, so a load keeps its record when its stride entry is replaced.
+Every counter is 8 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
+
+A load pays for each request it issues and earns for each line that a demand access uses:
+
+* an issued request with requester ``REQ_STRIDE`` (accepted with cancel low, at either level) subtracts 1 from the counter of its ``load_id``,
+* a ``FEEDBACK_USED`` event with requester ``REQ_STRIDE``, of either level, adds 2 to the counter of its ``load_id``,
+* ``FEEDBACK_UNUSED_EVICT`` events and the events of other requesters leave the table unchanged.
+
+The changes to one counter in one cycle are added together and the result is held between 0 and 63.
+An event applies however long ago its request was issued.
+A request accepted at edge a and a feedback event sampled at edge a both change the counter at the end of cycle a+1, so a trigger that reads the counter in cycle a+2 or later sees the change.
+
+A stride access sampled at edge t that triggers is judged in cycle t+2, when it reads its load's counter together with the enables, and only when the engine is enabled with a nonzero ``stride_degree``.
+A trigger whose counter is nonzero makes its candidates as described above.
+A trigger whose counter is 0 is judged by the 6-bit probe count, which is 0 after reset.
+When the probe count is 63, the trigger is a probe: it makes only its first candidate (k = 0), and the probe count becomes 0.
+Otherwise the trigger makes no candidates, is counted ``EV_LOAD_SILENCED``, and the probe count increments.
+When both lanes trigger in one cycle, lane 0 is judged first and lane 1 sees the probe count that lane 0 leaves.
+A trigger is judged before it enters its lane buffer, so a trigger with candidates that then finds the buffer full is counted ``EV_ENGINE_FULL`` after its judgement.
+A flush or a change of context tag or privilege sampled at edge t+1 drops the trigger unjudged (``EV_FLUSHED``) and leaves the probe count unchanged, and one sampled at edge t+2 or later comes after the judgement, so a silenced trigger is then counted ``EV_LOAD_SILENCED`` only and a trigger with candidates is dropped as ``EV_FLUSHED`` by the discard rule.
+
+A used line earns twice what an issue costs, so a load whose lines are used less often than one in three drifts to 0.
+That is stricter than the reset value of ``accuracy_low`` (one in four), so a load near the boundary is silenced before its requests can take the whole stride requester to LOW.
+The cost is taken at issue rather than at an unused eviction, because an unused line leaves the L1 only after about as many fills as the L1 has lines, long after the arbiter has judged a window of 256 issues.
+The reset value allows eight requests before the first line is used, so a load that never uses its lines is silent after its eighth request, and a new stream may pause until its first used lines come back.
+A probe makes one request in 64 silenced triggers, so a silenced load costs little, and its used line lets the load rise again when its pattern changes or ``stride_distance`` is rewritten.
+An access that breaks a stride makes no request, so it never lowers the counter.
 
 Arbitration
 ~~~~~~~~~~~

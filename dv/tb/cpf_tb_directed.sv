@@ -253,7 +253,7 @@ module cpf_tb_directed
     if (!condition) fail(reason);
   endfunction
 
-  // The model checks its drop counts against all 36 counters, read once the
+  // The model checks its drop counts against all 37 counters, read once the
   // block has gone quiet. A test that has already failed skips the reads,
   // because the watchdog can end it in the middle of an APB access.
   task automatic finish_test();
@@ -264,6 +264,9 @@ module cpf_tb_directed
       for (int code = 0; code < NUM_EVENTS; code++) begin
         reg_read(reg_event(cpf_event_e'(code)), data);
       end
+
+      // the model takes the last read at the edge that ends it
+      cycles(1);
     end
     u_refmodel.finish_check();
     if ((fail_reason == "") && (u_monitor.error_count != 0)) begin

@@ -7,6 +7,10 @@ localparam logic [63:0] PC_BREAK_LOAD = CODE_BASE + 64'h90C;
 localparam logic [63:0] PC_ZERO_DISTANCE_LOAD = CODE_BASE + 64'h910;
 localparam logic [63:0] PC_ALIAS_STREAM_LOAD = CODE_BASE + 64'h914;
 localparam logic [63:0] PC_ALIAS_OUTLIER_LOAD = PC_ALIAS_STREAM_LOAD ^ 64'h1004;
+localparam logic [63:0] PC_USELESS_LOAD = CODE_BASE + 64'h918;
+localparam logic [63:0] PC_KEPT_STREAM_LOAD = CODE_BASE + 64'h91C;
+localparam logic [63:0] PC_RETURN_LOAD = CODE_BASE + 64'h920;
+localparam logic [63:0] PC_PINNED_PROBE_LOAD = CODE_BASE + 64'h924;
 localparam logic [63:0] PC_CHURN_OTHER = CODE_BASE + 64'hA00;
 localparam logic [63:0] BUFFER_BASE = 64'h0000_0000_7800_0000;
 localparam logic [63:0] LONG_STREAM_BASE = 64'h0000_0000_7900_0000;
@@ -16,6 +20,10 @@ localparam logic [63:0] BREAK_BASE = 64'h0000_0000_7C00_0000;
 localparam logic [63:0] ZERO_DISTANCE_BASE = 64'h0000_0000_7D00_0000;
 localparam logic [63:0] ALIAS_STREAM_BASE = 64'h0000_0000_7E00_0000;
 localparam logic [63:0] ALIAS_OUTLIER_ADDRESS = 64'h0000_0000_7F00_0040;
+localparam logic [63:0] USELESS_BASE = 64'h0000_0000_7880_0000;
+localparam logic [63:0] KEPT_STREAM_BASE = 64'h0000_0000_7884_0000;
+localparam logic [63:0] RETURN_BASE = 64'h0000_0000_7A80_0000;
+localparam logic [63:0] PINNED_PROBE_BASE = 64'h0000_0000_7B80_0000;
 localparam logic [63:0] RUN_PAGE_STEP = 64'h1_0000;
 localparam int unsigned BUFFER_LINES = 16;
 localparam int unsigned BUFFERS = 20;
@@ -28,7 +36,24 @@ localparam int unsigned ZERO_DISTANCE_RUN = 30;
 localparam int unsigned ALIAS_STREAM_LINES = 64;
 localparam int unsigned ALIAS_OUTLIER_PERIOD = 10;
 localparam int unsigned ALIAS_CHECK_FIRST = 30;
+localparam int unsigned TWO_LOADS_ROUNDS = 200;
+localparam int unsigned USELESS_PER_ROUND = 4;
+localparam int unsigned KEPT_STREAM_CHECK_FIRST = 100;
+localparam int unsigned LOAD_USE_RESET = 8;
+localparam int unsigned PROBE_PERIOD = 64;
+localparam int unsigned RETURN_RUNS = 7;
+localparam int unsigned RETURN_RUN_LENGTH = 10;
+localparam int unsigned RETURN_SILENT_RUN = 1;
+localparam int unsigned RETURN_STREAM_LINES = 120;
+localparam int unsigned RETURN_PROBE_ACCESS = 14;
+localparam int unsigned RETURN_CHECK_FIRST = 86;
+localparam int unsigned PINNED_PROBE_ACCESSES = 138;
+localparam int unsigned PINNED_PROBE_SPACING = 24;
+localparam int unsigned PINNED_PROBE_LAST_ISSUE = 9;
+localparam int unsigned PINNED_PROBE_FIRST = 73;
+localparam int unsigned PINNED_PROBE_SILENCED = 126;
 localparam logic [31:0] BASELINE_STRIDE_DISTANCE_ZERO = 32'h0000_4202;
+localparam logic [31:0] CTRL_STRIDE_PAGE_CROSS = 32'h0000_0105;
 
 function automatic int stride_requests_in_page(input logic [63:0] page_address,
                                                input longint unsigned after_edge);
@@ -59,6 +84,58 @@ function automatic logic stride_request_seen(input logic [63:0] address,
   end
   return 1'b0;
 endfunction
+
+function automatic logic [LOAD_ID_W-1:0] load_id_of(input logic [63:0] pc);
+  logic [CPC_W-1:0] cpc;
+  cpc = hash_cpc(pc);
+  return cpc[LOAD_ID_W-1:0];
+endfunction
+
+function automatic logic stride_load_request_seen(input logic [63:0] address,
+                                                  input logic [LOAD_ID_W-1:0] load_id,
+                                                  input longint unsigned after_edge);
+  logic [PLINE_W-1:0] pline;
+  pline = u_dtlb.physical_line(address);
+  foreach (u_l1.transfers[i]) begin
+    if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == REQ_STRIDE) &&
+        (u_l1.transfers[i].load_id == load_id) && (u_l1.transfers[i].pline == pline) &&
+        (u_l1.transfers[i].accept_edge > after_edge)) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Stride lines of one load seen since the last call are reported evicted
+// unused, which must not change its counter.
+task automatic report_unused(input logic [LOAD_ID_W-1:0] load_id, inout int seen,
+                             inout int unsigned issued);
+  /*verilator no_inline_task*/
+  while (seen < u_l1.transfers.size()) begin
+    if (!u_l1.transfers[seen].cancel && (u_l1.transfers[seen].requester == REQ_STRIDE) &&
+        (u_l1.transfers[seen].load_id == load_id)) begin
+      feedback_queue[0].push_back(u_l1.feedback_event(
+                                  u_l1.transfers[seen].pline, FEEDBACK_UNUSED_EVICT));
+      issued++;
+    end
+    seen++;
+  end
+endtask
+
+// A stream access reports its line used when a stride request brought it.
+task automatic stream_access(input logic [63:0] pc, input logic [63:0] address,
+                             input longint unsigned after_edge, inout int unsigned used);
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] pline;
+  pline = u_dtlb.physical_line(address);
+  if (stride_load_request_seen(address, load_id_of(pc), after_edge)) begin
+    u_core.demand(hash_cpc(pc), address, DEMAND_PREFETCH_HIT);
+    feedback_queue[0].push_back(u_l1.feedback_event(pline, FEEDBACK_USED));
+    used++;
+  end else begin
+    u_core.demand(hash_cpc(pc), address, DEMAND_MISS);
+  end
+endtask
 
 // Every new stride request is reported used when its line lies in the
 // demanded range of the buffer, and evicted unused otherwise.
@@ -213,6 +290,7 @@ task automatic test_stride_distance_zero();
   /*verilator no_inline_task*/
   logic [63:0] run_base;
   longint unsigned start_edge;
+  int unsigned used;
   setup(CTRL_STRIDE_ONLY);
 
   // three runs of six break two tests and take usefulness to 0
@@ -230,10 +308,11 @@ task automatic test_stride_distance_zero();
 
   // a long run, each access after the request for its line has had time to leave
   start_edge = edge_count;
-  run_base   = ZERO_DISTANCE_BASE + 64'(3) * RUN_PAGE_STEP;
+  run_base = ZERO_DISTANCE_BASE + 64'(3) * RUN_PAGE_STEP;
+  used = 0;
   for (int unsigned access = 0; access < ZERO_DISTANCE_RUN; access ++) begin
-    u_core.demand(hash_cpc(PC_ZERO_DISTANCE_LOAD), run_base + 64'(access * USEFUL_RUN_STRIDE),
-                  DEMAND_MISS);
+    stream_access(PC_ZERO_DISTANCE_LOAD, run_base + 64'(access * USEFUL_RUN_STRIDE), start_edge,
+                  used);
     cycles(40);
   end
   u_core.drain();
@@ -252,15 +331,16 @@ endtask
 task automatic test_stride_alias_outlier();
   /*verilator no_inline_task*/
   longint unsigned start_edge;
+  int unsigned used;
   setup(CTRL_STRIDE_ONLY);
   check((hash_cpc(PC_ALIAS_OUTLIER_LOAD) == hash_cpc(PC_ALIAS_STREAM_LOAD
         )) && (PC_ALIAS_OUTLIER_LOAD != PC_ALIAS_STREAM_LOAD),
         "test setup: outlier PC does not share the cPC");
   start_edge = edge_count;
+  used = 0;
 
   for (int unsigned access = 0; access < ALIAS_STREAM_LINES; access ++) begin
-    u_core.demand(hash_cpc(PC_ALIAS_STREAM_LOAD), ALIAS_STREAM_BASE + 64'(access * 64),
-                  DEMAND_MISS);
+    stream_access(PC_ALIAS_STREAM_LOAD, ALIAS_STREAM_BASE + 64'(access * 64), start_edge, used);
     cycles(2);
     if ((access % ALIAS_OUTLIER_PERIOD) == ALIAS_OUTLIER_PERIOD - 1) begin
       u_core.demand(hash_cpc(PC_ALIAS_OUTLIER_LOAD), ALIAS_OUTLIER_ADDRESS, DEMAND_MISS);
@@ -276,6 +356,211 @@ task automatic test_stride_alias_outlier();
   end
 endtask
 
+// Two loads share the stride engine: one whose lines are never used, with
+// four accesses for each access of a stream whose lines are all used. Each
+// useless access requests one new line, so without a counter per load the
+// stride requester would see 1 used in 5 issues and fall to LOW. The useless
+// load pays 1 per issue from 8, so after about 8 issues only one trigger in 64
+// issues, and then a single line, and the stream keeps the requester out of LOW.
+task automatic test_stride_two_loads();
+  /*verilator no_inline_task*/
+  logic [63:0] useless;
+  logic [63:0] stream;
+  longint unsigned start_edge;
+  int seen;
+  int unsigned useless_issued;
+  int unsigned useless_triggers;
+  int unsigned useless_limit;
+  int unsigned stream_used;
+  int unsigned shadow;
+  int unsigned throttled;
+  int unsigned silenced;
+  int missing;
+  setup(CTRL_STRIDE_PAGE_CROSS);
+  u_l1.auto_fill = 1'b0;
+  check(load_id_of(PC_USELESS_LOAD) != load_id_of(PC_KEPT_STREAM_LOAD),
+        "test setup: the two loads share a load ID");
+  start_edge = edge_count;
+  seen = 0;
+  useless_issued = 0;
+  stream_used = 0;
+
+  for (int unsigned round = 0; round < TWO_LOADS_ROUNDS; round++) begin
+    for (int unsigned access = 0; access < USELESS_PER_ROUND; access ++) begin
+      useless = USELESS_BASE + 64'((round * USELESS_PER_ROUND + access) * 64);
+      u_core.demand(hash_cpc(PC_USELESS_LOAD), useless, DEMAND_MISS);
+      cycles(2);
+    end
+    stream = KEPT_STREAM_BASE + 64'(round * 64);
+    stream_access(PC_KEPT_STREAM_LOAD, stream, start_edge, stream_used);
+    cycles(2);
+    report_unused(load_id_of(PC_USELESS_LOAD), seen, useless_issued);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+  report_unused(load_id_of(PC_USELESS_LOAD), seen, useless_issued);
+
+  // the 3rd access trains, so every later one triggers
+  useless_triggers = TWO_LOADS_ROUNDS * USELESS_PER_ROUND - 3;
+  useless_limit = LOAD_USE_RESET + 2 * USELESS_PER_ROUND +
+      (useless_triggers + PROBE_PERIOD - 1) / PROBE_PERIOD;
+  read_event(EV_SHADOW, shadow);
+  read_event(EV_THROTTLED, throttled);
+  read_event(EV_LOAD_SILENCED, silenced);
+  missing = 0;
+  for (int unsigned line = KEPT_STREAM_CHECK_FIRST; line < TWO_LOADS_ROUNDS + 12; line++) begin
+    if (!stride_load_request_seen(
+            KEPT_STREAM_BASE + 64'(line * 64), load_id_of(PC_KEPT_STREAM_LOAD), start_edge
+        )) begin
+      missing++;
+    end
+  end
+  $display(
+      "%s measured %0d requests of the useless load (limit %0d), %0d stream lines used, %0d silenced, %0d shadow, %0d throttled, %0d stream lines missing",
+      test_name, useless_issued, useless_limit, stream_used, silenced, shadow, throttled, missing);
+  check(useless_issued <= useless_limit, $sformatf(
+        "%0d requests of the useless load, more than %0d", useless_issued, useless_limit));
+  check((shadow == 0) && (throttled == 0), $sformatf(
+        "the stride requester fell to LOW (%0d shadow, %0d throttled)", shadow, throttled));
+  check(missing == 0, $sformatf(
+        "%0d lines of the stream from line %0d on were not requested",
+        missing,
+        KEPT_STREAM_CHECK_FIRST
+        ));
+endtask
+
+// A load of short runs whose lines are never used falls silent, then turns
+// into a long stream that reaches its candidates. The seven triggers of run 0
+// issue 8 lines, each reading a counter of at least 1, so the counter is 0
+// after run 0 and the 54 triggers of runs 1 to 6 are silenced. The stream
+// triggers from its 6th access, so its 15th access is the 64th silenced
+// trigger and probes its first line. Nothing is used until the stream reaches
+// that line 12 accesses later. The load then issues again in bursts, and
+// every line from 86 on is requested for any issue latency and for used
+// events up to three accesses late.
+task automatic test_stride_probe_return();
+  /*verilator no_inline_task*/
+  logic [63:0] run_base;
+  logic [63:0] stream;
+  longint unsigned start_edge;
+  longint unsigned stream_edge;
+  int seen;
+  int unsigned issued;
+  int unsigned used;
+  int requested;
+  logic expected;
+  logic [LOAD_ID_W-1:0] load_id;
+  setup(CTRL_STRIDE_PAGE_CROSS);
+  u_l1.auto_fill = 1'b0;
+  load_id = load_id_of(PC_RETURN_LOAD);
+  start_edge = edge_count;
+  seen = 0;
+  issued = 0;
+  used = 0;
+
+  // runs of ten on new pages, their lines evicted unused
+  for (int unsigned run = 0; run < RETURN_RUNS; run++) begin
+    run_base = RETURN_BASE + 64'(run) * RUN_PAGE_STEP;
+    for (int unsigned access = 0; access < RETURN_RUN_LENGTH; access ++) begin
+      u_core.demand(hash_cpc(PC_RETURN_LOAD), run_base + 64'(access * USEFUL_RUN_STRIDE),
+                    DEMAND_MISS);
+      cycles(2);
+    end
+    u_core.drain();
+    cycles(40);
+    report_unused(load_id, seen, issued);
+  end
+  for (int unsigned run = RETURN_SILENT_RUN; run < RETURN_RUNS; run++) begin
+    requested = stride_requests_in_page(RETURN_BASE + 64'(run) * RUN_PAGE_STEP, start_edge);
+    check(requested == 0, $sformatf(
+          "run %0d: %0d stride requests after the counter reached 0", run, requested));
+  end
+
+  // the stream, each line used when a stride request brought it
+  stream_edge = edge_count;
+  stream = RETURN_BASE + 64'(RETURN_RUNS) * RUN_PAGE_STEP;
+  for (int unsigned line = 0; line < RETURN_STREAM_LINES; line++) begin
+    stream_access(PC_RETURN_LOAD, stream + 64'(line * 64), stream_edge, used);
+    cycles(2);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+  $display("%s measured %0d unused lines of the runs, %0d stream lines used", test_name, issued,
+           used);
+
+  // only the probe's line is requested before the stream reaches it
+  for (int unsigned line = 17; line <= RETURN_PROBE_ACCESS + 23; line++) begin
+    expected = line == RETURN_PROBE_ACCESS + 12;
+    check(stride_load_request_seen(stream + 64'(line * 64), load_id, stream_edge) == expected,
+          $sformatf(
+          "stream line %0d: %s",
+          line,
+          expected ? "no request from the probe" : "a request from a trigger that must be silenced"
+          ));
+  end
+  for (int unsigned line = RETURN_CHECK_FIRST; line < RETURN_STREAM_LINES + 12; line++) begin
+    check(stride_load_request_seen(stream + 64'(line * 64), load_id, stream_edge), $sformatf(
+          "stream line %0d not requested after the load's lines were used", line));
+  end
+endtask
+
+// Each access comes after the requests of the one before have been
+// accepted, so the counter that every trigger reads is known at the ports.
+// The first trigger (access 3) issues two lines and every later one a new
+// line 13 ahead of it, so the counter reaches 0 after access 9. Accesses 10
+// to 72 are silenced, 73 probes, 74 to 136 are silenced and 137 probes, each
+// probe with its first line only.
+task automatic test_pinned_stride_probe();
+  /*verilator no_inline_task*/
+  longint unsigned start_edge;
+  logic [63:0] address;
+  logic expected;
+  int unsigned silenced;
+  longint low;
+  longint high;
+  int compared;
+  setup(CTRL_STRIDE_PAGE_CROSS);
+  u_l1.auto_fill = 1'b0;
+  start_edge = edge_count;
+
+  for (int unsigned access = 0; access < PINNED_PROBE_ACCESSES; access ++) begin
+    u_core.demand(hash_cpc(PC_PINNED_PROBE_LOAD), PINNED_PROBE_BASE + 64'(access * 64),
+                  DEMAND_MISS);
+    cycles(PINNED_PROBE_SPACING);
+  end
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+
+  // line L is requested by the trigger of access L-13, or as the line of a probe at L-12
+  for (int unsigned line = 16; line < PINNED_PROBE_ACCESSES + 13; line++) begin
+    expected = (line - 13 <= PINNED_PROBE_LAST_ISSUE) || (line - 12 == PINNED_PROBE_FIRST) ||
+        (line - 12 == PINNED_PROBE_FIRST + PROBE_PERIOD);
+    address = PINNED_PROBE_BASE + 64'(line * 64);
+    check(stride_load_request_seen(address, load_id_of(PC_PINNED_PROBE_LOAD), start_edge
+          ) == expected, $sformatf(
+          "line %0d: %s",
+          line,
+          expected ? "no stride request" : "a stride request from a silenced trigger"
+          ));
+  end
+
+  read_event(EV_LOAD_SILENCED, silenced);
+  compared = u_refmodel.event_bounds(int'(EV_LOAD_SILENCED), low, high);
+  $display("%s measured EV_LOAD_SILENCED %0d, model range %0d to %0d", test_name, silenced, low,
+           high);
+  check(silenced == PINNED_PROBE_SILENCED, $sformatf(
+        "EV_LOAD_SILENCED %0d, not %0d", silenced, PINNED_PROBE_SILENCED));
+  check(
+      (compared != 0) && (low == longint'(PINNED_PROBE_SILENCED)) &&
+            (high == longint'(PINNED_PROBE_SILENCED)),
+      $sformatf(
+      "the model allows %0d to %0d silenced triggers, not only %0d",
+      low,
+      high,
+      PINNED_PROBE_SILENCED
+      ));
+endtask
+
 task automatic run_usefulness_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -285,6 +570,9 @@ task automatic run_usefulness_test(input string name, output logic found);
     "stride_two_breaks": test_stride_two_breaks();
     "stride_distance_zero": test_stride_distance_zero();
     "stride_alias_outlier": test_stride_alias_outlier();
+    "stride_two_loads": test_stride_two_loads();
+    "stride_probe_return": test_stride_probe_return();
+    "pinned_stride_probe": test_pinned_stride_probe();
     default: found = 1'b0;
   endcase
 endtask
