@@ -1519,9 +1519,20 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   }
   if (kind == REC_FLUSH) {
     tree_abort(m);
-    /* entries with a friendly trigger survive a flush */
-    for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-      if (!m->track[i].hop.friendly) track_drop(m, &m->track[i]);
+    /* Entries with a friendly trigger survive a flush, and so may one whose continuation
+       the block may not have merged over its friendly trigger. */
+    for (i = 0; i < CPF_M_MODEL_TRACKER; i++) {
+      cpf_m_track_t *t = &m->track[i];
+      if (t->hop.friendly) continue;
+      if (t->valid && t->dropped == 0 && t->alt_valid && t->alt.friendly &&
+          (t->unsure || t->ambiguous)) {
+        t->hop = t->alt;
+        t->alt_valid = 0;
+        t->possible = 1;
+        continue;
+      }
+      track_drop(m, t);
+    }
     cpf_m_discard_event(m);
     return;
   }
