@@ -319,7 +319,8 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     if (t->hop.friendly && !hop->friendly) {
       t->alt = t->hop;
       t->hop = *hop;
-    } else {
+    } else if (!(t->alt_valid && t->alt.friendly && !hop->friendly)) {
+      /* a friendly trigger kept beside a continuation stays possible */
       t->alt = *hop;
     }
     t->alt_valid = 1;
