@@ -1083,6 +1083,9 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     int slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
 
+    /* a continuation that only an alternative tree gives may be missing in the block */
+    if (p->hop.index == CPF_M_ALT_INDEX) m->track[slot].possible = 1;
+
     /* The hop may have reached the line only after the entry was translated, and then the
        entry kept its friendly trigger, with any word that qualified from the candidate on. */
     if (attached && p->engine != ENGINE_CORR) {
