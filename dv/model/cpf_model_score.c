@@ -1083,8 +1083,11 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     int slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
 
-    /* a continuation that only an alternative tree gives may be missing in the block */
-    if (p->hop.index == CPF_M_ALT_INDEX) m->track[slot].possible = 1;
+    /* A continuation that only an alternative tree gives, or that names an entry written by
+       a tree the model is unsure of, may be missing in the block. */
+    if (p->hop.index == CPF_M_ALT_INDEX ||
+        (p->hop.index >= 0 && p->hop.index < m->ct_entries && m->ct[p->hop.index].uncertain))
+      m->track[slot].possible = 1;
 
     /* The hop may have reached the line only after the entry was translated, and then the
        entry kept its friendly trigger, with any word that qualified from the candidate on. */
