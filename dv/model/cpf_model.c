@@ -774,7 +774,11 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     }
     index = best;
     e = &m->ct[index];
-    if (e->valid && (t->uncertain || set_uncertain(m, parent->cpc))) m->ct_lost[set] = 1;
+    if (e->valid && (t->uncertain || set_uncertain(m, parent->cpc))) {
+      m->ct_lost[set] = 1;
+      m->evicted[m->evicted_head] = *e;
+      m->evicted_head = (m->evicted_head + 1) % CPF_M_EVICTED;
+    }
     pending = e->late_pending;
     memset(e, 0, sizeof(*e));
     /* verdicts of the old owner's demanded entries still reach this index */
@@ -787,6 +791,18 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->conf = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_INIT);
     e->conf_low = e->conf;
     e->conf_high = e->conf;
+
+    /* A key that a tree the model is unsure of evicted may still be in the block's table with
+       its older confidence. */
+    for (way = 0; way < CPF_M_EVICTED; way++) {
+      cpf_m_ct_t *lost = &m->evicted[way];
+      if (lost->valid && lost->cpc == e->cpc && lost->pctag == e->pctag && lost->ctx == e->ctx &&
+          lost->priv == e->priv) {
+        if (lost->conf_low < e->conf_low) e->conf_low = lost->conf_low;
+        if (lost->conf_high > e->conf_high) e->conf_high = lost->conf_high;
+        lost->valid = 0;
+      }
+    }
     e->conf_prev = e->conf;
     e->conf_changed = m->cycle;
     e->allocated = ++m->ct_order;

@@ -91,6 +91,7 @@
 #define CPF_M_ALT_EDGES 1024
 #define CPF_M_ALT_STEPS 512
 #define CPF_M_SP_ALT 16
+#define CPF_M_EVICTED 64
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -704,6 +705,9 @@ struct cpf_model {
   int trigger_sure;
   int job_unsure;
   uint8_t ct_lost[CPF_M_CT_MAX / CPF_M_CT_WAYS];
+  /* keys that a tree the model is unsure of evicted, which the block may still hold */
+  cpf_m_ct_t evicted[CPF_M_EVICTED];
+  int evicted_head;
 
   /* correlation requests and drops, predicted exactly or only allowed */
   uint64_t corr_request_exact;
