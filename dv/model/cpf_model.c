@@ -1544,6 +1544,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
           (t->unsure || t->ambiguous)) {
         t->hop = t->alt;
         t->alt_valid = 0;
+        t->alt2_valid = 0;
         t->possible = 1;
         continue;
       }
@@ -2749,6 +2750,10 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
   }
   if (track >= 0 && m->track[track].unsure) track_ambiguous |= 2;
 
+  /* a friendly trigger that the model is unsure the block captured may be missing */
+  if (track >= 0 && m->track[track].hop.friendly && m->track[track].ambiguous)
+    track_ambiguous |= 2;
+
   /* the root lookup runs for every live demand beat, tracker hit or not */
   live_demand = demand && asid == m->asid && priv == m->priv;
   if (live_demand) {
@@ -2775,6 +2780,11 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     if (!poison && entry.ctx == m->ctx && entry.priv == m->priv) {
       entry.ambiguous = 1;
       cpf_m_continue(m, data, &entry, 0);
+      if (entry.alt2_valid) {
+        cpf_m_track_t other = entry;
+        other.hop = entry.alt2;
+        cpf_m_continue(m, data, &other, 0);
+      }
       if (entry.alt_valid) {
         entry.hop = entry.alt;
         cpf_m_continue(m, data, &entry, 0);
@@ -2808,6 +2818,11 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
       if (entry.alt_valid) {
         cpf_m_track_t alt = entry;
         alt.hop = entry.alt;
+        cpf_m_continue(m, data, &alt, 0);
+      }
+      if (entry.alt2_valid) {
+        cpf_m_track_t alt = entry;
+        alt.hop = entry.alt2;
         cpf_m_continue(m, data, &alt, 0);
       }
     }

@@ -319,8 +319,11 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     if (t->hop.friendly && !hop->friendly) {
       t->alt = t->hop;
       t->hop = *hop;
-    } else if (!(t->alt_valid && t->alt.friendly && !hop->friendly)) {
+    } else if (t->alt_valid && t->alt.friendly && !hop->friendly) {
       /* a friendly trigger kept beside a continuation stays possible */
+      t->alt2 = *hop;
+      t->alt2_valid = 1;
+    } else {
       t->alt = *hop;
     }
     t->alt_valid = 1;
@@ -341,6 +344,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].pline = pline;
   m->track[slot].hop = *hop;
   m->track[slot].alt_valid = 0;
+  m->track[slot].alt2_valid = 0;
   m->track[slot].ctx = ctx;
   m->track[slot].priv = priv;
   m->track[slot].ambiguous = 0;

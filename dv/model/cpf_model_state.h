@@ -387,6 +387,8 @@ typedef struct {
   cpf_m_hop_t hop;
   int alt_valid;
   cpf_m_hop_t alt;
+  int alt2_valid;
+  cpf_m_hop_t alt2;
   uint64_t allocated;
   uint64_t dropped;
   int unsure;
