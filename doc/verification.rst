@@ -172,32 +172,32 @@ Capacity, duplicate and throttling drops are explained only by their counters, s
      - 0
      - 0
      - 0
-     - 41,044
+     - 42,041
    * - cond_gather
      - 0
      - 20,898
      - 0
-     - 28,113
+     - 30,530
    * - csr_spmv
      - 0
      - 7,528
      - 0
-     - 24,963
+     - 25,136
    * - hash_chain
      - 0
      - 611
      - 0
-     - 113,372
+     - 160,756
    * - linked_list
      - 0
      - 0
      - 0
-     - 83,024
+     - 234,446
    * - ptr_array
      - 0
      - 1,072
      - 0
-     - 121,553
+     - 125,627
 
 The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) and count the whole replay, warm-up included.
 Every kernel roots a tree in each iteration of its loop, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree.
