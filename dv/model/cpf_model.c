@@ -777,7 +777,11 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     }
     index = best;
     e = &m->ct[index];
-    if (e->valid && (t->uncertain || set_uncertain(m, parent->cpc))) m->ct_lost[set] = 1;
+    if (e->valid && (t->uncertain || set_uncertain(m, parent->cpc))) {
+      m->ct_lost[set] = 1;
+      m->evicted[m->evicted_head] = *e;
+      m->evicted_head = (m->evicted_head + 1) % CPF_M_EVICTED;
+    }
     pending = e->late_pending;
     memset(e, 0, sizeof(*e));
     /* verdicts of the old owner's demanded entries still reach this index */
@@ -790,6 +794,18 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->conf = (int)CPF_M_FIELD(m->regs.conf, CPF_CONF_INIT);
     e->conf_low = e->conf;
     e->conf_high = e->conf;
+
+    /* A key that a tree the model is unsure of evicted may still be in the block's table with
+       its older confidence. */
+    for (way = 0; way < CPF_M_EVICTED; way++) {
+      cpf_m_ct_t *lost = &m->evicted[way];
+      if (lost->valid && lost->cpc == e->cpc && lost->pctag == e->pctag && lost->ctx == e->ctx &&
+          lost->priv == e->priv) {
+        if (lost->conf_low < e->conf_low) e->conf_low = lost->conf_low;
+        if (lost->conf_high > e->conf_high) e->conf_high = lost->conf_high;
+        lost->valid = 0;
+      }
+    }
     e->conf_prev = e->conf;
     e->conf_changed = m->cycle;
     e->allocated = ++m->ct_order;
@@ -1522,9 +1538,21 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   }
   if (kind == REC_FLUSH) {
     tree_abort(m);
-    /* entries with a friendly trigger survive a flush */
-    for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-      if (!m->track[i].hop.friendly) track_drop(m, &m->track[i]);
+    /* Entries with a friendly trigger survive a flush, and so may one whose continuation
+       the block may not have merged over its friendly trigger. */
+    for (i = 0; i < CPF_M_MODEL_TRACKER; i++) {
+      cpf_m_track_t *t = &m->track[i];
+      if (t->hop.friendly) continue;
+      if (t->valid && t->dropped == 0 && t->alt_valid && t->alt.friendly &&
+          (t->unsure || t->ambiguous)) {
+        t->hop = t->alt;
+        t->alt_valid = 0;
+        t->alt2_valid = 0;
+        t->possible = 1;
+        continue;
+      }
+      track_drop(m, t);
+    }
     cpf_m_discard_event(m);
     return;
   }
@@ -2767,6 +2795,10 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
   }
   if (track >= 0 && m->track[track].unsure) track_ambiguous |= 2;
 
+  /* a friendly trigger that the model is unsure the block captured may be missing */
+  if (track >= 0 && m->track[track].hop.friendly && m->track[track].ambiguous)
+    track_ambiguous |= 2;
+
   /* the root lookup runs for every live demand beat, tracker hit or not */
   live_demand = demand && asid == m->asid && priv == m->priv;
   if (live_demand) {
@@ -2793,6 +2825,11 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     if (!poison && entry.ctx == m->ctx && entry.priv == m->priv) {
       entry.ambiguous = 1;
       cpf_m_continue(m, data, &entry, 0);
+      if (entry.alt2_valid) {
+        cpf_m_track_t other = entry;
+        other.hop = entry.alt2;
+        cpf_m_continue(m, data, &other, 0);
+      }
       if (entry.alt_valid) {
         entry.hop = entry.alt;
         cpf_m_continue(m, data, &entry, 0);
@@ -2826,6 +2863,11 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
       if (entry.alt_valid) {
         cpf_m_track_t alt = entry;
         alt.hop = entry.alt;
+        cpf_m_continue(m, data, &alt, 0);
+      }
+      if (entry.alt2_valid) {
+        cpf_m_track_t alt = entry;
+        alt.hop = entry.alt2;
         cpf_m_continue(m, data, &alt, 0);
       }
     }

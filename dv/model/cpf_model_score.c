@@ -330,6 +330,10 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     if (t->hop.friendly && !hop->friendly) {
       t->alt = t->hop;
       t->hop = *hop;
+    } else if (t->alt_valid && t->alt.friendly && !hop->friendly) {
+      /* a friendly trigger kept beside a continuation stays possible */
+      t->alt2 = *hop;
+      t->alt2_valid = 1;
     } else {
       t->alt = *hop;
     }
@@ -351,6 +355,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].pline = pline;
   m->track[slot].hop = *hop;
   m->track[slot].alt_valid = 0;
+  m->track[slot].alt2_valid = 0;
   m->track[slot].ctx = ctx;
   m->track[slot].priv = priv;
   m->track[slot].ambiguous = 0;
@@ -1093,6 +1098,12 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   if (p->hop_valid && level == LEVEL_L1) {
     int slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
+
+    /* A continuation that only an alternative tree gives, or that names an entry written by
+       a tree the model is unsure of, may be missing in the block. */
+    if (p->hop.index == CPF_M_ALT_INDEX ||
+        (p->hop.index >= 0 && p->hop.index < m->ct_entries && m->ct[p->hop.index].uncertain))
+      m->track[slot].possible = 1;
 
     /* The hop may have reached the line only after the entry was translated, and then the
        entry kept its friendly trigger, with any word that qualified from the candidate on. */
