@@ -76,7 +76,8 @@ module cpf_baseline_ledger_chk
   flushed_counted_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    context_drop |->
-                   LEDGER_W'(engine_parent_events[EV_FLUSHED]) >= triggers_now)
+                   LEDGER_W'(engine_parent_events[EV_FLUSHED]) +
+                   LEDGER_W'(engine_parent_events[EV_LOAD_SILENCED]) >= triggers_now)
   else $error("engine dropped a trigger at a context event without counting it");
 
 endmodule
