@@ -1821,6 +1821,11 @@ static void test_pattern_restore(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+static void steps(cpf_model_t *m, int count) {
+  int i;
+  for (i = 0; i < count; i++) step(m);
+}
+
 static void test_stride(tally_t *t) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
   uint64_t base = 0x80400000ull;
@@ -1844,14 +1849,14 @@ static void test_stride(tally_t *t) {
   cpf_model_demand(m, 0x55, base + 512, 1);
   step(m);
   cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET, 0, 0);
-  step(m);
+  steps(m, 2);
   EXPECT(t, "stride enable read after the access", cpf_model_predictions(m, (base + 512 + 1664) >> 6, ENGINE_STRIDE), 1);
 
   /* and one cleared in that cycle stops it */
   cpf_model_demand(m, 0x55, base + 640, 1);
   step(m);
   cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET & ~(1u << (1 + ENGINE_STRIDE)), 0, 0);
-  step(m);
+  steps(m, 2);
   EXPECT(t, "stride disable read after the access", cpf_model_predictions(m, (base + 640 + 1664) >> 6, ENGINE_STRIDE), 0);
   cpf_model_destroy(m);
 }
@@ -1868,7 +1873,7 @@ static void test_undone_priv(tally_t *t) {
     cpf_model_demand(m, 0x55, base + 128 * (uint64_t)i, 1);
     step(m);
   }
-  step(m);
+  steps(m, 2);
   EXPECT(t, "stride candidate before the privilege records",
          cpf_model_predictions(m, line, ENGINE_STRIDE), 1);
   cpf_model_commit(m, REC_INSN, 0x1000, 0x13, 0, 0, 0, 0, 0, 0, 0);
@@ -1878,7 +1883,7 @@ static void test_undone_priv(tally_t *t) {
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90777ull);
   EXPECT(t, "undone privilege change keeps the candidate",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0), CPF_CHECK_PREDICTED);
 
   /* a change that stands at the end of the cycle discards it */
   cpf_model_demand(m, 0x55, base + 512, 1);
@@ -1894,7 +1899,7 @@ static void test_undone_priv(tally_t *t) {
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90777ull);
   EXPECT(t, "standing privilege change discards the candidate",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_DISCARDED);
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0), CPF_CHECK_DISCARDED);
   cpf_model_destroy(m);
 }
 
@@ -1918,7 +1923,7 @@ static void test_attach_raise(tally_t *t) {
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90777ull);
   EXPECT(t, "demoted stride candidate refused at L1 without a hop",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_LEVEL);
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0), CPF_CHECK_LEVEL);
 
   line = (base + 384 + 1664) >> 6;
   pline = (0x90777ull << 6) | (line & 63);
@@ -1933,7 +1938,7 @@ static void test_attach_raise(tally_t *t) {
   origin.page = line >> 6;
   cpf_m_predict(m, &origin, line << 6, 1, &hop);
   EXPECT(t, "demoted stride candidate raised to L1 by an attached hop",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0), CPF_CHECK_PREDICTED);
   cpf_model_destroy(m);
 }
 
@@ -1958,10 +1963,6 @@ static int stride_first_candidate(cpf_model_t *m, uint64_t addr) {
   return cpf_model_predictions(m, (addr >> 6) + 12, CPF_REQ_STRIDE);
 }
 
-static void steps(cpf_model_t *m, int count) {
-  int i;
-  for (i = 0; i < count; i++) step(m);
-}
 
 static void test_load_usefulness_counter(tally_t *t) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
