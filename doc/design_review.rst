@@ -13,7 +13,7 @@ The five tests were also run on the design and reference model of the reviewed r
 The fourth column names the test or run that covers the finding, and the tests are described in the verification plan.
 The last column gives the result of those tests and runs on the revision of this document.
 These results come from ``make test`` at seed 1 at the default parameters, before the reference model's two-sided counter bounds were merged. After that merge, and again after the random test was merged, the directed tests and the model self-test were run again with the same results, and the trace replays and the detector unit test were not run again.
-The results of findings 30 to 34 come instead from runs of their tests at seed 1 at the default parameters on the load usefulness counter, with the reference model that follows the same section.
+The results of findings 30 to 34 come instead from runs of their tests at seed 1 at the default parameters on the revised load usefulness rule (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its first candidate only), with the reference model that follows the same section, and from one run of ``make test`` on that revision.
 
 .. list-table::
    :header-rows: 1
@@ -171,14 +171,14 @@ The results of findings 30 to 34 come instead from runs of their tests at seed 1
      - passed (make test)
    * - 30. A load reads 1 KB buffers at scattered addresses, one line an access (stride 64, 16 accesses a buffer, stride_distance 12). Every buffer passes one test at its 14th access and breaks one at the next buffer's first access, so usefulness never falls, while each buffer requests 16 lines of which 3 are used. At 19% this one load takes the stride requester to LOW after about 16 buffers. A pass vouches for one trigger, and a break leaves up to stride_distance triggers unused, so runs of 14 to 17 lines all fall below accuracy_low in the same way.
      - throttling goal missed
-     - The runs pay for their unused lines at issue. Each request that a load issues takes 1 from its counter and each of its used lines adds 4, whether or not a stride of the run broke, so a load whose lines are used less often than one in four drifts to 0 and is silenced.
+     - The runs pay for their unused lines at issue. Each request that a load issues takes 1 from its counter and each of its used lines adds 2, whether or not a stride of the run broke, so a load whose lines are used less often than one in two drifts to 0 and is silenced before the stride requester reaches ``accuracy_low``.
      - ``stride_buffer_runs``, ``stride_two_loads``
-     - failed, listed in the known issues (``make test TEST=stride_buffer_runs``), with 49 used of 258 issued before the stride requester fell to LOW, all 258 predicted by the model. The two or three used lines of a buffer are reported after it and add 8 to 12, which pays for most of the next buffer's 13 requests, and the charges that arrive after the buffer's last trigger are lost at 0 (51 of the 258 in a run with the counter traced), so no trigger of this load reads 0. ``stride_two_loads``, a useless load beside a stream whose lines are used, passed (``make test``). ``stride_two_loads``, a useless load beside a stream whose lines are used, passed (``make test``)
+     - both passed (``make test TEST=stride_buffer_runs``, ``TEST=stride_two_loads`` and ``make test``). The buffer load made 219 stride requests, 58 of them reported used, and the long stream of the other load got 13 requests. The useless load of ``stride_two_loads`` made 24 requests against a limit of 29, with no ``EV_SHADOW`` or ``EV_THROTTLED`` and every stream line from line 100 on requested
    * - 31. A load of runs of six accesses 128 bytes apart on new pages shares the stride table with 16 other missing loads, which allocate between its runs. The round-robin pointer takes its entry before every run, allocation sets usefulness to 2, and every run issues four unused lines, where the same load with its entry kept is silent from its third run.
      - throttling goal missed
-     - The record lives in a table of 16 counters indexed by cPC bits 3:0, apart from the stride entries, so a load keeps it when its entry is replaced.
+     - The record lives in a table of 16 counters indexed by cPC bits 3:0, apart from the stride entries, so a load keeps it when its entry is replaced. The reset value of 8 pays for the requests of its first two runs only.
      - ``stride_useless_reallocated``
-     - failed, listed in the known issues (``make test TEST=stride_useless_reallocated``), with 4 requests in each of runs 2 to 7, all predicted by the model. The record outlives the replacements, but the reset value of 32 pays for the first 32 requests, so the load falls silent after its eighth run and not from its third
+     - passed (``make test TEST=stride_useless_reallocated`` and ``make test``), with no request in runs 2 to 7
    * - 32. Rule 2 of the usefulness update can be read to decrement usefulness at every access where rule 1 did not apply, or only when that access ends an open test. After a run of six that opened a test, one outlier access and the first access of the next run are two breaks in a row, and the entry at usefulness 2 then triggers in the next run under one reading (1) and stays silent under the other (0).
      - ambiguity
      - State that usefulness decrements only when an open test ends, which is the reading of the reference model on that revision.
@@ -186,9 +186,9 @@ The results of findings 30 to 34 come instead from runs of their tests at seed 1
      - passed (make test)
    * - 33. At stride_distance 0 no test opens, so an entry at usefulness 0 never triggers again, although the text says that it keeps opening tests, and an entry at 1 or more never loses usefulness. A load silenced by short runs at stride_distance 12 stays silent on a later regular stream once software writes 0, until its entry is replaced.
      - function lost under a legal setting
-     - The probe lets a silenced load return. A load at 0 still makes the candidates of every 16th trigger at any stride_distance, 0 included, and each of their lines that is used adds 4.
+     - The probe lets a silenced load return. Every 64th silenced trigger still makes its first candidate at any stride_distance, 0 included, and a used line adds 2.
      - ``stride_distance_zero``, ``stride_probe_return``
-     - both passed (``make test``), ``stride_distance_zero`` with the lines of its long run reported used
+     - ``stride_probe_return`` passed (``make test TEST=stride_probe_return`` and ``make test``), with the probe at the stream's 15th access and every stream line from line 86 on requested. ``stride_distance_zero`` failed and is listed in the known issues. Its check comes from a probe of one in 16, and its runs and its long run of 30 accesses give the silenced load at most 36 triggers, fewer than the 64 that make a probe, so no request comes for the lines of accesses 15 to 29. The model, which follows the section, predicted no request there either
    * - 34. One load streams at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address (two hot loads on one cPC). The outlier ends the open test after eight steps and decrements usefulness, the stream resumes and does reach its candidates, but no test ever passes, so usefulness is 0 after two outliers and the stream is never prefetched again. Before the change it triggered on 9 of every 11 accesses of the entry. A load whose access repeats, as a replayed load can, is silenced the same way when the repeats come closer than stride_distance steps.
      - function lost in normal use
      - An outlier access breaks the stride and makes no request, so it costs the load nothing, and the used lines of the stream keep its counter up.

@@ -115,6 +115,7 @@ The model keeps the stride engine's table of load usefulness counters and its pr
 An issued stride request is charged to the counter of the load ID it carries at the port, and a used event is credited to the load ID of the event.
 A stride trigger is judged in the model three edges after its access, when the events and APB writes that reach cycle t+2 are known, and its candidates keep the access cycle for the match window and the discard rule.
 A flush or context event sampled at edge t+1 drops the trigger unjudged, and one sampled at edge t+2 or later leaves the judgement standing, because the event is in force only from the next cycle (Chios-PF interface specification, Settle delays).
+A trigger is judged before it enters its lane buffer, so a full buffer has no part in the judgement, and the model keeps the probe count as a single value and compares ``EV_LOAD_SILENCED`` exactly.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
@@ -148,7 +149,7 @@ At the end of a test the model compares its counts with the 37 event counters re
    * - ``EV_TRIGGER_BUSY``
      - the counter is below the triggers that are surely busy, or above those plus every trigger that may have found the detector busy and every extractor job that may have found both line buffers holding unfinished jobs
    * - ``EV_LOAD_SILENCED``
-     - the counter is below the stride triggers that the model surely silenced, or above those that it may have silenced
+     - the counter differs from the stride triggers that the model silenced
    * - ``EV_LATE_HELD``
      - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
    * - ``EV_HOP_ISSUED``
@@ -227,7 +228,6 @@ Where a directed test pins the timing so that the model predicts the exact value
 * A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. The tests named in the item above record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
-* The specification does not give how long a stride trigger with candidates holds its lane buffer, and a trigger that finds its buffer full is not judged. The model therefore takes a trigger as possibly unjudged while an earlier trigger with candidates has not surely left the engine, which it has once a request of a later trigger, or of its own last candidate, is accepted, because the engine works through its triggers in order. The probe count is kept as the set of values it can have, the candidates of a trigger whose outcome is not sure are allowed but not required, and ``EV_LOAD_SILENCED`` must lie between the sure and the possible silenced triggers. A test whose stride triggers come closer together than the requests of the triggers before them reach the port gets a range. ``stride_probe_return`` gets 22 to 26 (26 counted), and ``stride_two_loads``, whose stream triggers between the useless ones, gets 0 to 762 (715 counted). ``pinned_stride_probe`` spaces its triggers past the requests of the trigger before, and the model predicts its silenced triggers and both probes exactly.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. No test pins a hop whose hash matches, and none has been written.
 
 Parameter sweep
@@ -767,8 +767,8 @@ The first five tests come from the design review of the stride step rule and use
 Each drives demand accesses of one or more load PCs with the stride engine alone enabled.
 An access has the outcome ``DEMAND_MISS``, except in ``stride_distance_zero``, ``stride_alias_outlier``, ``stride_two_loads`` and ``stride_probe_return``, where an access of a line that a stride request of its load brought is a prefetch hit and the L1 reports the line used in the same cycle.
 The expected values of the first five are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
-Those of the last two follow from the counter rule: a load starts at 32, pays 1 for each issued request and earns 4 for each used line, and a trigger of a load at 0 issues only as the probe, one in 16.
-With the load usefulness table, ``stride_buffer_runs`` and ``stride_useless_reallocated`` fail, because the rule lets the buffer load issue until the stride requester is LOW and pays for the first eight runs of the reallocated load, and the other five pass.
+Those of the last two follow from the counter rule: a load starts at 8, pays 1 for each issued request and earns 2 for each used line, and a trigger of a load at 0 issues only as the probe, one in 64 silenced triggers, with its first candidate only.
+Under this rule, at seed 1, ``stride_distance_zero`` fails and is listed in ``dv/known_issues.txt``, because its check was written for a probe of one in 16 and its silenced load meets at most 36 zero-counter triggers, fewer than the 64 that make a probe, and the other seven pass.
 
 .. list-table::
    :header-rows: 1
@@ -793,10 +793,10 @@ With the load usefulness table, ``stride_buffer_runs`` and ``stride_useless_real
      - a stride request for each line from line 30 on
    * - ``stride_two_loads``
      - two loads with their own load IDs in rounds of four accesses of a load whose lines are evicted unused and one access of a stream whose lines are used, 200 rounds at stride 64 with page crossing allowed
-     - at most 140 requests of the useless load (32, a pipeline margin of 8 and two lines for each 16th of its 797 triggers), no ``EV_SHADOW`` or ``EV_THROTTLED``, and a request for every stream line from line 100 to the end
+     - at most 29 requests of the useless load (8, a pipeline margin of 8 and one line for each 64th of its 797 triggers), no ``EV_SHADOW`` or ``EV_THROTTLED``, and a request for every stream line from line 100 to the end
    * - ``stride_probe_return``
-     - eight runs of six accesses 128 bytes apart on new pages with their lines evicted unused (4, then 6 requests a run, so the counter is 0 after run 5), then a stream of 80 lines at stride 64 whose lines are used
-     - no request in runs 6 and 7, of stream lines 17 to 33 only lines 22 and 23 (the probe, the stream's 11th access), and a request for every stream line from line 53 on
+     - seven runs of ten accesses 128 bytes apart on new pages with their lines evicted unused (8 requests in run 0, each of its seven triggers reading at least 1, so the counter is 0 after it and the 54 triggers of runs 1 to 6 are silenced), then a stream of 120 lines at stride 64 whose lines are used
+     - no request in runs 1 to 6, of stream lines 17 to 37 only line 26 (the probe, the stream's 15th access), and a request for every stream line from line 86 on, the first line from which every line is requested for any issue latency and for used events up to three accesses late
 
 Mutants
 -------
@@ -900,8 +900,8 @@ The gather tests also require the model to have predicted every correlation requ
      - a gather trigger whose target page faults in the DTLB, then a second trigger
      - ``EV_TLB_FAULT`` 1 and no request for the first, a request for the second, one exact drop and one exact request
    * - ``pinned_stride_probe``
-     - one stride load of 66 accesses at stride 64, 24 cycles apart with page crossing allowed, whose lines are never used
-     - a request for the new line of each trigger up to access 33 and for both lines of the probes at accesses 49 and 65, no other request, ``EV_LOAD_SILENCED`` 30 and the model's range 30 to 30
+     - one stride load of 138 accesses at stride 64, 24 cycles apart with page crossing allowed, whose lines are never used
+     - a request for the new line of each trigger up to access 9 and for the first line of the probes at accesses 73 and 137, no other request, ``EV_LOAD_SILENCED`` 126 and the model's range 126 to 126
 
 Formal proofs
 -------------
