@@ -1214,7 +1214,7 @@ When both lanes trigger in one cycle, lane 0 is judged first and lane 1 sees the
 A trigger is judged before it enters its lane buffer, so a trigger with candidates that then finds the buffer full is counted ``EV_ENGINE_FULL`` after its judgement.
 A flush or a change of context tag or privilege sampled at edge t+1 drops the trigger unjudged (``EV_FLUSHED``) and leaves the probe count unchanged, and one sampled at edge t+2 or later comes after the judgement, so a silenced trigger is then counted ``EV_LOAD_SILENCED`` only and a trigger with candidates is dropped as ``EV_FLUSHED`` by the discard rule.
 
-A used line earns twice what an issue costs, so a load whose lines are used less often than one in three drifts to 0.
+A used line earns twice what an issue costs, so a load whose lines are used less often than one in two drifts to 0.
 That is stricter than the reset value of ``accuracy_low`` (one in four), so a load near the boundary is silenced before its requests can take the whole stride requester to LOW.
 The cost is taken at issue rather than at an unused eviction, because an unused line leaves the L1 only after about as many fills as the L1 has lines, long after the arbiter has judged a window of 256 issues.
 The reset value allows eight requests before the first line is used, so a load that never uses its lines is silent after its eighth request, and a new stream may pause until its first used lines come back.
