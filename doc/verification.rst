@@ -872,8 +872,8 @@ These tests check at the ports the behaviour that the surviving mutants of ``dv/
      - a list node issued with its continuation, a committed load that aliases the list load's cPC, then the node's fill
      - no request from the fill, ``EV_ALIAS`` 1
    * - ``accuracy_stride_used``
-     - stride requests of sixteen loads with their own load IDs, a batch of 16 accesses each in turn so that none spends its usefulness credit, over a window of 256 issues, with the L1 reporting the first 70 used and the others evicted unused
-     - the stride class is MID: demoted to L2 at pressure 2, at L1 at pressure 0
+     - sixteen loads with their own load IDs in turn, each batch six accesses at stride 64 on its own page, with the L1 reporting the first 70 stride requests used and the others evicted unused. A load's first batch issues 4 lines and each later batch 6, so the window of 256 issues ends after 48 batches with load 0 at 12 and the other loads at 0, each batch reading a counter that covers its issues. Load 0 then makes both batches of the level checks
+     - 4 or 6 requests in each batch of the window as the training rules give, and the stride class is MID: demoted to L2 at pressure 2, at L1 at pressure 0
    * - ``hop_two_continuations``
      - a list whose nodes hold a payload pointer at offset 0 and the next node at offset 8, trained in six rounds of four iterations, each closed by 128 filler records and a quiet gap so that every tree ends in its round, then one demand beat of a fresh list
      - the line of node 1 requested once, and after its fill exactly one of the payload line and the line of node 2

@@ -45,23 +45,38 @@ localparam logic [63:0] PC_STRIDE_LOAD = CODE_BASE + 64'h500;
 localparam logic [63:0] STRIDE_BASE = 64'h0000_0000_5800_0000;
 localparam int unsigned STRIDE_USED = 70;
 localparam int unsigned STRIDE_LOADS = 16;
+localparam int unsigned STRIDE_BATCH_ACCESSES = 6;
+localparam int unsigned STRIDE_FIRST_BATCH_ISSUES = 4;
+localparam int unsigned STRIDE_LATER_BATCH_ISSUES = 6;
+localparam logic [63:0] STRIDE_BATCH_PAGE = 64'h1000;
 
-// A load whose lines are evicted unused is silenced once it has spent its
-// usefulness credit, so the batches rotate over 16 loads with their own load
-// IDs (cPC bits 3:0) and none of them issues more than its reset credit.
+// Each batch reads six lines of its own page, so no candidate crosses a page
+// and every batch issues a count fixed by the training rules. The first batch
+// of a load triggers at its 4th to 6th access and issues lines 15 to 18. A
+// later batch breaks the stride at its first access (its load was last 16
+// pages back) and triggers at its 2nd to 6th, issuing lines 13 to 18. A
+// trigger reads a counter of at least its value before the batch less the
+// lines of the triggers ahead of it, so a load whose counter covers the
+// batch's issues is never silenced. Over the 16 loads in rotation the counters
+// run as follows:
+//   batches 0 to 15, 4 lines each all used: every load 8 - 4 + 8 = 12
+//   batch 16, 6 lines used (issues 65 to 70): load 0 at 12 - 6 + 12 = 18
+//   batches 17 to 31, unused: loads 1 to 15 at 6
+//   batches 32 to 47, unused: load 0 at 12, loads 1 to 15 at 0, 256 issued
+// Only load 0 then has credit, so it makes both batches of the level checks.
 function automatic logic [63:0] stride_batch_pc(input int batch);
   return PC_STRIDE_LOAD + 64'(2 * (batch % STRIDE_LOADS));
 endfunction
 
-// sixteen accesses one line apart, then feedback for every new stride request
+// six accesses one line apart on a page, then feedback for every new stride request
 task automatic stride_batch(input logic [63:0] pc, inout logic [63:0] address, inout int seen,
                             inout int unsigned issued);
   /*verilator no_inline_task*/
-  for (int i = 0; i < 16; i++) begin
-    u_core.demand(hash_cpc(pc), address, DEMAND_MISS);
-    address += 64;
+  for (int unsigned i = 0; i < STRIDE_BATCH_ACCESSES; i++) begin
+    u_core.demand(hash_cpc(pc), address + 64'(i * 64), DEMAND_MISS);
     cycles(2);
   end
+  address += STRIDE_BATCH_PAGE;
   u_core.drain();
   cycles(40);
   while (seen < u_l1.transfers.size()) begin
@@ -107,26 +122,36 @@ task automatic test_accuracy_stride_used();
   logic [63:0] address;
   int seen;
   int unsigned issued;
+  int unsigned batch_start;
+  int unsigned expected;
   int batch;
+  logic [STRIDE_LOADS-1:0] load_seen;
   setup(CTRL_STRIDE_ONLY);
   u_l1.auto_fill = 1'b0;
+  load_seen = '0;
+  for (int load = 0; load < STRIDE_LOADS; load++) begin
+    load_seen[load_id_of(stride_batch_pc(load))] = 1'b1;
+  end
+  check(&load_seen, "test setup: the batch loads share a load ID");
   address = STRIDE_BASE;
   seen = 0;
   issued = 0;
 
   // one issue window, 70 used and the rest evicted unused
   for (batch = 0; (batch < 64) && (issued < 256); batch++) begin
+    batch_start = issued;
     stride_batch(stride_batch_pc(batch), address, seen, issued);
+    expected = (batch < STRIDE_LOADS) ? STRIDE_FIRST_BATCH_ISSUES : STRIDE_LATER_BATCH_ISSUES;
+    check(issued - batch_start == expected, $sformatf(
+          "batch %0d: %0d stride requests, not %0d", batch, issued - batch_start, expected));
   end
   $display("%s measured %0d stride requests, %0d reported used", test_name, issued, STRIDE_USED);
   check(issued >= 256, $sformatf("%0d stride requests for one issue window", issued));
   stop_if_failed();
 
   // 70 of 256 is MID: demoted to l2 at pressure 2, l1 at pressure 0
-  stride_level_check(stride_batch_pc(batch), address, seen, 2'd2, LEVEL_L2,
-                     "MID stride at pressure 2");
-  stride_level_check(stride_batch_pc(batch + 1), address, seen, 2'd0, LEVEL_L1,
-                     "MID stride at pressure 0");
+  stride_level_check(stride_batch_pc(0), address, seen, 2'd2, LEVEL_L2, "MID stride at pressure 2");
+  stride_level_check(stride_batch_pc(0), address, seen, 2'd0, LEVEL_L1, "MID stride at pressure 0");
 endtask
 
 task automatic run_mutant_test(input string name, output logic found);
