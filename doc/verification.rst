@@ -781,7 +781,9 @@ Each drives demand accesses of one or more load PCs with the stride engine alone
 An access has the outcome ``DEMAND_MISS``, except in ``stride_distance_zero``, ``stride_alias_outlier``, ``stride_two_loads`` and ``stride_probe_return``, where an access of a line that a stride request of its load brought is a prefetch hit and the L1 reports the line used in the same cycle.
 The expected values of the first five are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
 Those of the last two follow from the counter rule: a load starts at 8, pays 1 for each issued request and earns 2 for each used line, and a trigger of a load at 0 issues only as the probe, one in 64 silenced triggers, with its first candidate only.
-Under this rule, at seed 1, ``stride_distance_zero`` fails and is listed in ``dv/known_issues.txt``, because its check was written for a probe of one in 16 and its silenced load meets at most 36 zero-counter triggers, fewer than the 64 that make a probe, and the other seven pass.
+Under this rule ``stride_distance_zero`` fails at seeds 1, 2 and 3 and is listed in ``dv/known_issues.txt``, and the other seven pass at seed 1.
+At stride_distance 0 the first candidate of a trigger is its own line, so the probe requests a line that its own access has already demanded and that no later access of a regular run uses.
+The probe brings no credit, and the load stays silent at any length of the run.
 
 .. list-table::
    :header-rows: 1
@@ -799,8 +801,8 @@ Under this rule, at seed 1, ``stride_distance_zero`` fails and is listed in ``dv
      - a run of six accesses 128 bytes apart, one outlier access, then a run of six on the next 64 KB page
      - requests for both candidates of the second to sixth access of the last run
    * - ``stride_distance_zero``
-     - three runs of six accesses 128 bytes apart, stride_distance set to 0, then a run of 30 accesses 40 cycles apart whose lines are reported used
-     - a stride request for the line of each access from the 15th on
+     - three runs of six accesses 128 bytes apart, 2 cycles apart, stride_distance set to 0, then a run of 80 accesses 40 cycles apart whose lines are reported used
+     - the silenced triggers of the short runs, computed from the accept edges seen at the request port (a trigger sampled at edge t reads 8 less the load's requests accepted at edge t or before, held at 0), give the probe as access 64 less that count (access 61 at seeds 1 to 3), with a request for its line. The return is the first later access reported used, whose own trigger reads the raised counter, and every access from there on must have a stride request. ``EV_LOAD_SILENCED`` must be the short runs' count plus the return access less 2, with the run length of 80 in place of the return access when none comes (81 at seeds 1 to 3)
    * - ``stride_alias_outlier``
      - one load streams over 64 lines at stride 64 and its lines are reported used, and after every 10th access a load on another PC with the same cPC reads one fixed address
      - a stride request for each line from line 30 on

@@ -32,7 +32,8 @@ localparam int unsigned CHURN_RUNS = 8;
 localparam int unsigned CHURN_RUN_LENGTH = 6;
 localparam int unsigned CHURN_OTHERS = 16;
 localparam int unsigned USEFUL_RUN_STRIDE = 128;
-localparam int unsigned ZERO_DISTANCE_RUN = 30;
+localparam int unsigned ZERO_DISTANCE_RUN = 80;
+localparam int unsigned ZERO_DISTANCE_RUN_LENGTH = 6;
 localparam int unsigned ALIAS_STREAM_LINES = 64;
 localparam int unsigned ALIAS_OUTLIER_PERIOD = 10;
 localparam int unsigned ALIAS_CHECK_FIRST = 30;
@@ -285,18 +286,44 @@ task automatic test_stride_two_breaks();
 endtask
 
 // An entry silenced at stride_distance 12 must trigger again on a long
-// regular run once software sets stride_distance to 0.
+// regular run once software sets stride_distance to 0. The short runs are
+// judged from the accept edges seen at the request port: a trigger sampled at
+// edge t reads 8 less every request of the load accepted at edge t or before,
+// held at 0. The long run starts at counter 0, so its trigger at access i is
+// silenced until the probe count reaches 63, and the probe is access 64 less
+// the silenced triggers of the short runs. The load returns at the first
+// later access that uses a line of its own requests, whose used event is
+// sampled at the access's own edge and so is seen by that access's trigger.
 task automatic test_stride_distance_zero();
   /*verilator no_inline_task*/
   logic [63:0] run_base;
+  logic [63:0] probe_address;
+  logic [PLINE_W-1:0] probe_line;
   longint unsigned start_edge;
+  longint unsigned trigger_edges[$];
+  longint unsigned probe_edge;
+  logic [LOAD_ID_W-1:0] load_id;
+  logic reported_used[ZERO_DISTANCE_RUN];
   int unsigned used;
+  int unsigned used_before;
+  int unsigned accepted;
+  int unsigned short_silenced;
+  int unsigned probe_access;
+  int unsigned return_access;
+  int unsigned silenced;
+  int counter;
+  longint low;
+  longint high;
+  int compared;
   setup(CTRL_STRIDE_ONLY);
+  load_id = load_id_of(PC_ZERO_DISTANCE_LOAD);
 
-  // three runs of six break two tests and take usefulness to 0
+  // three runs of six take the counter to 0, the first triggering from its
+  // 4th access and the others, after the break at their first, from their 2nd
   for (int unsigned run = 0; run < 3; run++) begin
     run_base = ZERO_DISTANCE_BASE + 64'(run) * RUN_PAGE_STEP;
-    for (int unsigned access = 0; access < 6; access ++) begin
+    for (int unsigned access = 0; access < ZERO_DISTANCE_RUN_LENGTH; access ++) begin
+      if (access >= ((run == 0) ? 3 : 1)) trigger_edges.push_back(sample_edge_of_push());
       u_core.demand(hash_cpc(PC_ZERO_DISTANCE_LOAD), run_base + 64'(access * USEFUL_RUN_STRIDE),
                     DEMAND_MISS);
       cycles(2);
@@ -306,22 +333,72 @@ task automatic test_stride_distance_zero();
   cycles(QUIET_CYCLES);
   reg_write(REG_BASELINE, BASELINE_STRIDE_DISTANCE_ZERO);
 
+  // counter read by each trigger of the short runs
+  short_silenced = 0;
+  foreach (trigger_edges[i]) begin
+    accepted = 0;
+    foreach (u_l1.transfers[j]) begin
+      if (!u_l1.transfers[j].cancel && (u_l1.transfers[j].requester == REQ_STRIDE) &&
+          (u_l1.transfers[j].load_id == load_id) &&
+          (u_l1.transfers[j].accept_edge <= trigger_edges[i])) begin
+        accepted++;
+      end
+    end
+    if (accepted >= LOAD_USE_RESET) short_silenced++;
+  end
+  counter = int'(LOAD_USE_RESET) - int'(u_l1.issued_count());
+  check(counter <= 0, $sformatf(
+        "test setup: the short runs issued %0d requests, which leave the counter above 0",
+        u_l1.issued_count()
+        ));
+  stop_if_failed();
+  probe_access = PROBE_PERIOD - short_silenced;
+
   // a long run, each access after the request for its line has had time to leave
   start_edge = edge_count;
   run_base = ZERO_DISTANCE_BASE + 64'(3) * RUN_PAGE_STEP;
+  probe_address = run_base + 64'(probe_access * USEFUL_RUN_STRIDE);
+  probe_edge = 0;
   used = 0;
   for (int unsigned access = 0; access < ZERO_DISTANCE_RUN; access ++) begin
+    if (access == probe_access) probe_edge = sample_edge_of_push();
+    used_before = used;
     stream_access(PC_ZERO_DISTANCE_LOAD, run_base + 64'(access * USEFUL_RUN_STRIDE), start_edge,
                   used);
+    reported_used[access] = used != used_before;
     cycles(40);
   end
   u_core.drain();
   cycles(QUIET_CYCLES);
 
-  for (int unsigned access = ZERO_DISTANCE_RUN / 2; access < ZERO_DISTANCE_RUN; access ++) begin
+  // the probe makes its first candidate, stride_distance 0 steps ahead
+  probe_line = u_dtlb.physical_line(probe_address);
+  $display(
+      "%s measured %0d silenced triggers in the short runs, probe at access %0d, %0d lines used",
+      test_name, short_silenced, probe_access, used);
+  check(stride_load_request_seen(probe_address, load_id, probe_edge), $sformatf(
+        "no probe request for access %0d", probe_access));
+  return_access = ZERO_DISTANCE_RUN;
+  for (int unsigned access = probe_access + 1; access < ZERO_DISTANCE_RUN; access ++) begin
+    if (reported_used[access] && (return_access == ZERO_DISTANCE_RUN)) return_access = access;
+  end
+  check(return_access < ZERO_DISTANCE_RUN, $sformatf(
+        "the probe at access %0d requested its own line 0x%013h, which no later access of the run uses, so the load has no credit to return with",
+        probe_access,
+        probe_line
+        ));
+  for (int unsigned access = return_access; access < ZERO_DISTANCE_RUN; access ++) begin
     check(stride_request_seen(run_base + 64'(access * USEFUL_RUN_STRIDE), start_edge), $sformatf(
           "no stride request for access %0d of a regular run at stride_distance 0", access));
   end
+
+  // silenced triggers of the runs until the return, at most one probe in the long run
+  read_event(EV_LOAD_SILENCED, silenced);
+  compared = u_refmodel.event_bounds(int'(EV_LOAD_SILENCED), low, high);
+  $display("%s measured EV_LOAD_SILENCED %0d, model range %0d to %0d", test_name, silenced, low,
+           high);
+  check(silenced == short_silenced + return_access - 2, $sformatf(
+        "EV_LOAD_SILENCED %0d, not %0d", silenced, short_silenced + return_access - 2));
 endtask
 
 // A load streams at stride 64 while a load on another PC with the same cPC
