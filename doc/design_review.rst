@@ -186,9 +186,9 @@ The results of findings 30 to 34 come instead from runs of their tests at seed 1
      - passed (make test)
    * - 33. At stride_distance 0 no test opens, so an entry at usefulness 0 never triggers again, although the text says that it keeps opening tests, and an entry at 1 or more never loses usefulness. A load silenced by short runs at stride_distance 12 stays silent on a later regular stream once software writes 0, until its entry is replaced.
      - function lost under a legal setting
-     - The probe lets a silenced load return. Every 64th silenced trigger still makes its first candidate at any stride_distance, 0 included, and a used line adds 2.
+     - The probe lets a silenced load return. Every 64th silenced trigger still makes its last candidate, the one furthest ahead, so at stride_distance 0 it requests the next line of the stream rather than the line just demanded, and a used line adds 2.
      - ``stride_distance_zero``, ``stride_probe_return``
-     - ``stride_probe_return`` passed (``make test TEST=stride_probe_return`` and ``make test``), with the probe at the stream's 15th access and every stream line from line 86 on requested. ``stride_distance_zero`` failed at seeds 1, 2 and 3 (``make test TEST=stride_distance_zero``) and is listed in the known issues, with its cause in the specification. A silenced load returns only after a probe, which takes up to 64 silenced triggers, and only once a later access uses the probe's line and its credit arrives. With its regular run lengthened to 80 accesses, the probe came at access 61 as computed from the section and requested its line. At stride_distance 0 that line is the probe access's own line, which no later access of the run uses, so no credit came and no later access was requested. The model, which follows the section, predicted the same requests and 81 silenced triggers
+     - passed (``make test TEST=stride_distance_zero`` and ``make test TEST=stride_probe_return``, seed 1). A silenced load returns only after a probe, which takes up to 64 silenced triggers, and once a later access uses the probe's line. In ``stride_distance_zero`` the probe came at access 61 of the 80-access regular run and every access from the return on had its request, with 63 silenced triggers, the model's single value
    * - 34. One load streams at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address (two hot loads on one cPC). The outlier ends the open test after eight steps and decrements usefulness, the stream resumes and does reach its candidates, but no test ever passes, so usefulness is 0 after two outliers and the stream is never prefetched again. Before the change it triggered on 9 of every 11 accesses of the entry. A load whose access repeats, as a replayed load can, is silenced the same way when the repeats come closer than stride_distance steps.
      - function lost in normal use
      - An outlier access breaks the stride and makes no request, so it costs the load nothing, and the used lines of the stream keep its counter up.

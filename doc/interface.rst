@@ -1208,7 +1208,7 @@ A request accepted at edge a and a feedback event sampled at edge a both change 
 A stride access sampled at edge t that triggers is judged in cycle t+2, when it reads its load's counter together with the enables, and only when the engine is enabled with a nonzero ``stride_degree``.
 A trigger whose counter is nonzero makes its candidates as described above.
 A trigger whose counter is 0 is judged by the 6-bit probe count, which is 0 after reset.
-When the probe count is 63, the trigger is a probe: it makes only its first candidate (k = 0), and the probe count becomes 0.
+When the probe count is 63, the trigger is a probe: it makes only its last candidate (k = stride_degree - 1), the one furthest ahead, and the probe count becomes 0.
 Otherwise the trigger makes no candidates, is counted ``EV_LOAD_SILENCED``, and the probe count increments.
 When both lanes trigger in one cycle, lane 0 is judged first and lane 1 sees the probe count that lane 0 leaves.
 A trigger is judged before it enters its lane buffer, so a trigger with candidates that then finds the buffer full is counted ``EV_ENGINE_FULL`` after its judgement.

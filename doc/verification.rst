@@ -780,10 +780,9 @@ The first five tests come from the design review of the stride step rule and use
 Each drives demand accesses of one or more load PCs with the stride engine alone enabled.
 An access has the outcome ``DEMAND_MISS``, except in ``stride_distance_zero``, ``stride_alias_outlier``, ``stride_two_loads`` and ``stride_probe_return``, where an access of a line that a stride request of its load brought is a prefetch hit and the L1 reports the line used in the same cycle.
 The expected values of the first five are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
-Those of the last two follow from the counter rule: a load starts at 8, pays 1 for each issued request and earns 2 for each used line, and a trigger of a load at 0 issues only as the probe, one in 64 silenced triggers, with its first candidate only.
-Under this rule ``stride_distance_zero`` fails at seeds 1, 2 and 3 and is listed in ``dv/known_issues.txt``, and the other seven pass at seed 1.
-At stride_distance 0 the first candidate of a trigger is its own line, so the probe requests a line that its own access has already demanded and that no later access of a regular run uses.
-The probe brings no credit, and the load stays silent at any length of the run.
+Those of the last two follow from the counter rule: a load starts at 8, pays 1 for each issued request and earns 2 for each used line, and a trigger of a load at 0 issues only as the probe, one in 64 silenced triggers, with its last candidate only.
+The probe makes the candidate furthest ahead because at stride_distance 0 the first candidate of a trigger is the line that its own access has just demanded, so a probe of that line could never bring the load a used line.
+All eight pass at seed 1.
 
 .. list-table::
    :header-rows: 1

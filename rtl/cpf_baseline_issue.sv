@@ -23,6 +23,7 @@ module cpf_baseline_issue
     output logic [WORK_W-1:0] issue_parent_work,
     input logic [WORK_W-1:0] parent_issue_work_next,
     input logic parent_issue_work_last,
+    input logic parent_issue_work_skip,
     input logic [VA_W-LINE_OFF_W-1:0] parent_issue_line,
     input logic [CPC_W-1:0] parent_issue_cpc,
     input logic parent_issue_page_cross,
@@ -59,6 +60,7 @@ module cpf_baseline_issue
   cpf_candidate_t output_candidate_q;
 
   logic output_free;
+  logic work_step;
   logic work_emit;
   logic work_done;
   logic work_load;
@@ -184,9 +186,11 @@ module cpf_baseline_issue
   end
 
   // working trigger
+  // a skipped candidate steps the trigger without waiting for the arbiter
   assign output_free = !output_valid_q || arbiter_issue_ready_s8;
-  assign work_emit   = work_valid_q && output_free && !context_drop;
-  assign work_done   = work_emit && parent_issue_work_last;
+  assign work_step   = work_valid_q && (parent_issue_work_skip || output_free) && !context_drop;
+  assign work_emit   = work_step && !parent_issue_work_skip;
+  assign work_done   = work_step && parent_issue_work_last;
   assign work_load   = load_found && (!work_valid_q || work_done) && !context_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -206,7 +210,7 @@ module cpf_baseline_issue
   always_ff @(posedge clk) begin
     if (work_load) begin
       work_q <= pop_entry[load_lane];
-    end else if (work_emit) begin
+    end else if (work_step) begin
       work_q <= parent_issue_work_next;
     end
   end

@@ -80,6 +80,7 @@ module cpf_spatial_replay
       .issue_parent_work(work_q),
       .parent_issue_work_next(work_next),
       .parent_issue_work_last(work_last),
+      .parent_issue_work_skip(1'b0),
       .parent_issue_line(next_region_line),
       .parent_issue_cpc(work_q.cpc),
       .parent_issue_page_cross(1'b0),

@@ -34,6 +34,7 @@ module cpf_stride_generator
     logic [DEGREE_W-1:0] count;
     logic [CPC_W-1:0] cpc;
     logic crossed;
+    logic probe;
   } work_t;
 
   localparam int unsigned WORK_W = $bits(work_t);
@@ -47,16 +48,18 @@ module cpf_stride_generator
   logic [PAGE_OFF_W+STEP_W-1:0] next_page_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // a probe samples its load with the first candidate only
+  // A probe samples its load with its last candidate only, the one furthest ahead, because
+  // at stride_distance 0 the first candidate is the line that the access itself demanded.
   logic [LANES-1:0] issue_probe;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign push_entry[lane] = '{
             addr: trigger_generator_addr_s4[lane],
             step: trigger_generator_step_s4[lane],
-            count: issue_probe[lane] ? DEGREE_W'(1) : trigger_generator_count_s4[lane],
+            count: trigger_generator_count_s4[lane],
             cpc: trigger_generator_cpc_s4[lane],
-            crossed: trigger_generator_crossed_s4[lane]
+            crossed: trigger_generator_crossed_s4[lane],
+            probe: issue_probe[lane]
         };
   end
 
@@ -90,6 +93,7 @@ module cpf_stride_generator
       .issue_parent_work(work_q),
       .parent_issue_work_next(work_next),
       .parent_issue_work_last(work_last),
+      .parent_issue_work_skip(work_q.probe && !work_last),
       .parent_issue_line(work_q.addr[VA_W-1:LINE_OFF_W]),
       .parent_issue_cpc(work_q.cpc),
       .parent_issue_page_cross(work_q.crossed),

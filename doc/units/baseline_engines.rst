@@ -137,7 +137,7 @@ stale drop removes. A change that comes into force in cycle 4 is later than the 
 it drops a judged trigger (EV_FLUSHED) but leaves a silenced trigger counted
 EV_LOAD_SILENCED. A trigger whose flag is clear goes on to its buffer as before. A trigger
 whose flag is set is judged by the 6-bit probe count. When the count is 63 the trigger is a
-probe, goes on with its first candidate only (k = 0), and the count returns to 0. Otherwise
+probe, goes on with its last candidate only (k = stride_degree - 1), and the count returns to 0. Otherwise
 the trigger is discarded and counted EV_LOAD_SILENCED, and the count increments. Lane 0 is
 judged first, and lane 1 sees the count that lane 0 leaves.
 

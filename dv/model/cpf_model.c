@@ -1910,6 +1910,7 @@ static void stride_judge(cpf_model_t *m, cpf_m_stride_trigger_t *x) {
   int distance = (int)CPF_M_FIELD(m->regs.baseline, CPF_BASELINE_STRIDE_DISTANCE);
   int ctx = m->ctx;
   int priv = m->priv;
+  int first = 0;
   int k;
 
   if (cpf_m_discarded_at(m, x->origin.created + 1)) return;
@@ -1923,14 +1924,14 @@ static void stride_judge(cpf_model_t *m, cpf_m_stride_trigger_t *x) {
       return;
     }
     m->load_probe_count = 0;
-    degree = 1;
+    first = degree - 1;
   }
 
   /* An event at edge t+2 comes after the judgement, so the candidates are made under the
      trigger's context and left to the discard rule. */
   m->ctx = x->origin.ctx;
   m->priv = x->origin.priv;
-  for (k = 0; k < degree; k++) {
+  for (k = first; k < degree; k++) {
     uint64_t candidate = x->addr + (uint64_t)(x->step * (int64_t)(distance + k));
     cpf_m_predict(m, &x->origin, candidate & ~63ull, 0, NULL);
   }

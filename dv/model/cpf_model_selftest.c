@@ -1958,7 +1958,7 @@ static int stride_candidate(cpf_model_t *m, uint64_t addr) {
   return cpf_model_predictions(m, (addr >> 6) + 13, CPF_REQ_STRIDE);
 }
 
-/* predictions for the first candidate, the only one of a probe */
+/* predictions for the first candidate, which a probe does not make */
 static int stride_first_candidate(cpf_model_t *m, uint64_t addr) {
   return cpf_model_predictions(m, (addr >> 6) + 12, CPF_REQ_STRIDE);
 }
@@ -2042,13 +2042,13 @@ static void test_load_usefulness_probe(tally_t *t) {
     addr += 64;
     cpf_model_demand(m, 0x57, addr, 1);
     steps(m, 3);
-    if (stride_first_candidate(m, addr) != 0) made++;
+    if (stride_candidate(m, addr) != 0) made++;
     else silenced++;
   }
   EXPECT(t, "silenced triggers before the probe", silenced, 62);
   EXPECT(t, "one probe among them", made, 1);
-  EXPECT(t, "probe makes its first candidate", stride_first_candidate(m, addr), 1);
-  EXPECT(t, "probe makes no second candidate", stride_candidate(m, addr), 0);
+  EXPECT(t, "probe makes its last candidate", stride_candidate(m, addr), 1);
+  EXPECT(t, "probe makes no first candidate", stride_first_candidate(m, addr), 0);
   EXPECT(t, "probe clears the probe count", m->load_probe_count, 0);
   EXPECT(t, "silenced count before the probe", m->model_event[CPF_EV_LOAD_SILENCED], 63);
 
@@ -2081,7 +2081,7 @@ static void test_load_usefulness_probe(tally_t *t) {
   cpf_model_demand(m, 0x58, other, 1);
   steps(m, 3);
   EXPECT(t, "lane 0 silenced", stride_candidate(m, addr), 0);
-  EXPECT(t, "lane 1 sees lane 0's probe count and probes", stride_first_candidate(m, other), 1);
+  EXPECT(t, "lane 1 sees lane 0's probe count and probes", stride_candidate(m, other), 1);
   EXPECT(t, "probe count after the lane 1 probe", m->load_probe_count, 0);
   cpf_model_destroy(m);
 }
@@ -2169,9 +2169,9 @@ static void test_load_usefulness_busy(tally_t *t) {
   step(m);
   cpf_model_demand(m, 0x5C, silent, 1);
   steps(m, 3);
-  p = find_pred(m, silent + 12 * 64);
+  p = find_pred(m, silent + 13 * 64);
   EXPECT(t, "probe behind a busy trigger is required", p >= 0 && !m->pred[p].ambiguous, 1);
-  EXPECT(t, "and makes one candidate", stride_candidate(m, silent), 0);
+  EXPECT(t, "and makes one candidate", stride_first_candidate(m, silent), 0);
   EXPECT(t, "probe count after it", m->load_probe_count, 0);
   cpf_model_destroy(m);
 }

@@ -357,7 +357,7 @@ task automatic test_stride_distance_zero();
   // a long run, each access after the request for its line has had time to leave
   start_edge = edge_count;
   run_base = ZERO_DISTANCE_BASE + 64'(3) * RUN_PAGE_STEP;
-  probe_address = run_base + 64'(probe_access * USEFUL_RUN_STRIDE);
+  probe_address = run_base + 64'((probe_access + 1) * USEFUL_RUN_STRIDE);
   probe_edge = 0;
   used = 0;
   for (int unsigned access = 0; access < ZERO_DISTANCE_RUN; access ++) begin
@@ -371,7 +371,7 @@ task automatic test_stride_distance_zero();
   u_core.drain();
   cycles(QUIET_CYCLES);
 
-  // the probe makes its first candidate, stride_distance 0 steps ahead
+  // the probe makes its last candidate, one step ahead at stride_distance 0 and degree 2
   probe_line = u_dtlb.physical_line(probe_address);
   $display(
       "%s measured %0d silenced triggers in the short runs, probe at access %0d, %0d lines used",
@@ -383,7 +383,7 @@ task automatic test_stride_distance_zero();
     if (reported_used[access] && (return_access == ZERO_DISTANCE_RUN)) return_access = access;
   end
   check(return_access < ZERO_DISTANCE_RUN, $sformatf(
-        "the probe at access %0d requested its own line 0x%013h, which no later access of the run uses, so the load has no credit to return with",
+        "the probe at access %0d requested line 0x%013h, and no later access of the run was reported used, so the load has no credit to return with",
         probe_access,
         probe_line
         ));
@@ -511,8 +511,8 @@ endtask
 // issue 8 lines, each reading a counter of at least 1, so the counter is 0
 // after run 0 and the 54 triggers of runs 1 to 6 are silenced. The stream
 // triggers from its 6th access, so its 15th access is the 64th silenced
-// trigger and probes its first line. Nothing is used until the stream reaches
-// that line 12 accesses later. The load then issues again in bursts, and
+// trigger and probes its last line. Nothing is used until the stream reaches
+// that line 13 accesses later. The load then issues again in bursts, and
 // every line from 86 on is requested for any issue latency and for used
 // events up to three accesses late.
 task automatic test_stride_probe_return();
@@ -567,7 +567,7 @@ task automatic test_stride_probe_return();
 
   // only the probe's line is requested before the stream reaches it
   for (int unsigned line = 17; line <= RETURN_PROBE_ACCESS + 23; line++) begin
-    expected = line == RETURN_PROBE_ACCESS + 12;
+    expected = line == RETURN_PROBE_ACCESS + 13;
     check(stride_load_request_seen(stream + 64'(line * 64), load_id, stream_edge) == expected,
           $sformatf(
           "stream line %0d: %s",
@@ -586,7 +586,7 @@ endtask
 // The first trigger (access 3) issues two lines and every later one a new
 // line 13 ahead of it, so the counter reaches 0 after access 9. Accesses 10
 // to 72 are silenced, 73 probes, 74 to 136 are silenced and 137 probes, each
-// probe with its first line only.
+// probe with its last line only.
 task automatic test_pinned_stride_probe();
   /*verilator no_inline_task*/
   longint unsigned start_edge;
@@ -608,10 +608,10 @@ task automatic test_pinned_stride_probe();
   u_core.drain();
   cycles(QUIET_CYCLES);
 
-  // line L is requested by the trigger of access L-13, or as the line of a probe at L-12
+  // line L is requested by the trigger of access L-13, a probe's included
   for (int unsigned line = 16; line < PINNED_PROBE_ACCESSES + 13; line++) begin
-    expected = (line - 13 <= PINNED_PROBE_LAST_ISSUE) || (line - 12 == PINNED_PROBE_FIRST) ||
-        (line - 12 == PINNED_PROBE_FIRST + PROBE_PERIOD);
+    expected = (line - 13 <= PINNED_PROBE_LAST_ISSUE) || (line - 13 == PINNED_PROBE_FIRST) ||
+        (line - 13 == PINNED_PROBE_FIRST + PROBE_PERIOD);
     address = PINNED_PROBE_BASE + 64'(line * 64);
     check(stride_load_request_seen(address, load_id_of(PC_PINNED_PROBE_LOAD), start_edge
           ) == expected, $sformatf(
