@@ -1878,7 +1878,7 @@ static void test_undone_priv(tally_t *t) {
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90777ull);
   EXPECT(t, "undone privilege change keeps the candidate",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0, 0), CPF_CHECK_PREDICTED);
 
   /* a change that stands at the end of the cycle discards it */
   cpf_model_demand(m, 0x55, base + 512, 1);
@@ -1894,7 +1894,7 @@ static void test_undone_priv(tally_t *t) {
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90777ull);
   EXPECT(t, "standing privilege change discards the candidate",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_DISCARDED);
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0, 0), CPF_CHECK_DISCARDED);
   cpf_model_destroy(m);
 }
 
@@ -1918,7 +1918,7 @@ static void test_attach_raise(tally_t *t) {
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90777ull);
   EXPECT(t, "demoted stride candidate refused at L1 without a hop",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_LEVEL);
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0, 0), CPF_CHECK_LEVEL);
 
   line = (base + 384 + 1664) >> 6;
   pline = (0x90777ull << 6) | (line & 63);
@@ -1933,7 +1933,7 @@ static void test_attach_raise(tally_t *t) {
   origin.page = line >> 6;
   cpf_m_predict(m, &origin, line << 6, 1, &hop);
   EXPECT(t, "demoted stride candidate raised to L1 by an attached hop",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0, 0), CPF_CHECK_PREDICTED);
   cpf_model_destroy(m);
 }
 
