@@ -2871,7 +2871,8 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         cpf_m_continue(m, data, &alt, 0);
       }
     }
-    if (matches >= 2) alias_mark(m, (uint32_t)cpc);
+    /* a poisoned beat makes no demand lookup, so it marks nothing */
+    if (matches >= 2 && !poison) alias_mark(m, (uint32_t)cpc);
 
     /* The block may hold no tracker entry for the line and make the demand lookup instead,
        and then its chain is allowed. */

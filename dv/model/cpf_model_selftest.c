@@ -2230,6 +2230,46 @@ static void test_probation_guess(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a poisoned demand beat on a tracker hit makes no lookup, so two matches mark nothing */
+static void test_poison_no_alias(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int twin = entry ^ 1;
+  uint32_t line[16];
+  int pass;
+
+  m->ct[twin] = m->ct[entry];
+  m->ct[twin].pctag ^= 1;
+  for (pass = 0; pass < 2; pass++) {
+    cpf_m_track_t *track = &m->track[0];
+    m->ct[entry].alias = 0;
+    m->ct[twin].alias = 0;
+    memset(m->alias_epoch, 0, sizeof(m->alias_epoch));
+    memset(track, 0, sizeof(*track));
+    track->valid = 1;
+    track->pline = 0x7A0000 + (uint64_t)pass;
+    track->allocated = m->cycle;
+    track->ctx = 0;
+    track->priv = 3;
+    track->hop.index = entry;
+    track->hop.cpc = WALK_CPC;
+    track->hop.pctag = cpf_model_pctag(WALK_PC);
+    track->hop.width = 3;
+    track->hop.offset = 8;
+    track->hop.budget = 6;
+    fill_line(line, 8, 0x80010000ull);
+    cpf_model_fill(m, line, 0x7A0000 + (uint64_t)pass, 1, 1, CPF_REQ_CORR_HOP, pass == 0,
+                   FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    EXPECT(t, pass == 0 ? "poisoned beat consumes the tracker entry"
+                        : "clean beat consumes the tracker entry",
+           track->valid, 0);
+    EXPECT(t, pass == 0 ? "poisoned beat marks no alias" : "clean beat's lookup marks the alias",
+           m->ct[entry].alias + m->ct[twin].alias, pass == 0 ? 0 : 2);
+    step(m);
+  }
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -2274,6 +2314,7 @@ int main(void) {
   test_fault_verdicts(&tally);
   test_unsure_replacement(&tally);
   test_translation_ring(&tally);
+  test_poison_no_alias(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }
