@@ -1516,6 +1516,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   cpf_model_decode_t d;
   uint32_t cpc;
   uint32_t pctag;
+  int consumers_before;
   int i;
 
   rd &= 31;
@@ -1574,11 +1575,18 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
     m->late_close = 0;
   }
 
-  /* consumer commit of a source-predictor entry */
+  /* consumer commit of a source-predictor entry, the first two matches of a cycle only */
+  if (m->sp_consumer_cycle != m->cycle) {
+    m->sp_consumer_cycle = m->cycle;
+    m->sp_consumers = 0;
+  }
+  consumers_before = m->sp_consumers;
   for (i = 0; i < CPF_M_SP; i++) {
     cpf_m_sp_t *s = &m->sp[i];
     if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == m->ctx) {
       uint64_t current = m->regfile[s->reg];
+      if (m->sp_consumers >= 2) continue;
+      m->sp_consumers++;
       if (current == s->value) {
         sp_set(m, i, s->value, 1);
       } else {
@@ -1586,7 +1594,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       }
     }
   }
-  for (i = 0; i < CPF_M_SP_ALT; i++) {
+  for (i = 0; i < CPF_M_SP_ALT && consumers_before < 2; i++) {
     cpf_m_sp_t *s = &m->sp_alt[i];
     if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == m->ctx) {
       s->conf = m->regfile[s->reg] == s->value;

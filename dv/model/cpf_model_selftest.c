@@ -2270,6 +2270,33 @@ static void test_poison_no_alias(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* three lanes of one cycle match three source-predictor entries, and two are consumers */
+static void test_two_consumers(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t pc[3] = {0x80003000ull, 0x80003104ull, 0x80003208ull};
+  int i;
+
+  step(m);
+  for (i = 0; i < 3; i++) {
+    memset(&m->sp[i], 0, sizeof(m->sp[i]));
+    m->sp[i].valid = 1;
+    m->sp[i].cpc = cpf_model_cpc(pc[i]);
+    m->sp[i].pctag = cpf_model_pctag(pc[i]);
+    m->sp[i].reg = 5 + i;
+    m->sp[i].ctx = 0;
+    m->sp[i].value = 0x1000;
+    m->regfile[5 + i] = 0x1000;
+  }
+  for (i = 0; i < 3; i++) cpf_model_commit(m, REC_INSN, pc[i], NOP_INSN, 0, 0, 0, 0, 0, 3, 0);
+  EXPECT(t, "first consumer trains", m->sp[0].conf, 1);
+  EXPECT(t, "second consumer trains", m->sp[1].conf, 1);
+  EXPECT(t, "third match is no consumer", m->sp[2].conf, 0);
+  step(m);
+  cpf_model_commit(m, REC_INSN, pc[2], NOP_INSN, 0, 0, 0, 0, 0, 3, 0);
+  EXPECT(t, "third entry trains in the next cycle", m->sp[2].conf, 1);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -2315,6 +2342,7 @@ int main(void) {
   test_unsure_replacement(&tally);
   test_translation_ring(&tally);
   test_poison_no_alias(&tally);
+  test_two_consumers(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

@@ -588,6 +588,8 @@ struct cpf_model {
   cpf_m_sp_t sp_alt[CPF_M_SP_ALT];
   int sp_alt_head;
   int sp_pointer;
+  uint64_t sp_consumer_cycle;
+  int sp_consumers;
   cpf_m_reeval_t reeval[CPF_M_REEVAL];
   int reeval_head;
   cpf_m_track_t track[CPF_M_MODEL_TRACKER];
