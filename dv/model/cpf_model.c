@@ -1663,30 +1663,77 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
 
 /* sample table and epoch */
 
-static void sample_count(cpf_model_t *m, uint32_t cpc, int which) {
+static uint32_t sample_total(const cpf_m_sample_t *s) {
+  return s->count[0] + s->count[1] + s->count[2] + s->count[3];
+}
+
+/* The events of one cycle rank the victims on the state at its start, so the entry halved by
+   the scan of that cycle ranks by its total before the halving. Entries hit in the cycle are
+   skipped, and the allocations go in event order: lane 0, lane 1, fill. */
+void cpf_m_sample_settle(cpf_model_t *m) {
+  int entry[CPF_M_SAMPLE];
+  int taken[CPF_M_SAMPLE];
+  uint32_t total[CPF_M_SAMPLE];
+  int count = m->sample_events;
+  int e;
   int i;
-  int hit = -1;
-  for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++)
-    if (m->sample[i].valid && m->sample[i].cpc == cpc) hit = i;
-  if (hit < 0) {
-    uint32_t lowest = 0xFFFFFFFF;
-    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++)
-      if (!m->sample[i].valid) hit = i;
-    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++) {
-      uint32_t total = m->sample[i].count[0] + m->sample[i].count[1] + m->sample[i].count[2] +
-                       m->sample[i].count[3];
-      if (total < lowest) lowest = total;
-    }
-    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++) {
-      uint32_t total = m->sample[i].count[0] + m->sample[i].count[1] + m->sample[i].count[2] +
-                       m->sample[i].count[3];
-      if (total == lowest) hit = i;
-    }
-    memset(&m->sample[hit], 0, sizeof(m->sample[hit]));
-    m->sample[hit].valid = 1;
-    m->sample[hit].cpc = cpc;
+
+  m->sample_events = 0;
+  if (count == 0) return;
+  memset(taken, 0, sizeof(taken));
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    total[i] = sample_total(&m->sample[i]);
+    if (m->sample_scan_cycle == m->sample_event_cycle && m->sample_scan_cycle != 0 &&
+        i == m->sample_scan_index)
+      total[i] = sample_total(&m->judged[i]);
   }
-  if (m->sample[hit].count[which] < CPF_M_SAMPLE_MAX) m->sample[hit].count[which]++;
+
+  for (e = 0; e < count; e++) {
+    entry[e] = -1;
+    for (i = 0; i < CPF_M_SAMPLE && entry[e] < 0; i++)
+      if (m->sample[i].valid && m->sample[i].cpc == m->sample_event_cpc[e]) entry[e] = i;
+    if (entry[e] >= 0) taken[entry[e]] = 1;
+  }
+
+  for (e = 0; e < count; e++) {
+    int best = -1;
+    int earlier;
+    if (entry[e] >= 0) continue;
+    for (earlier = 0; earlier < e && best < 0; earlier++)
+      if (m->sample_event_cpc[earlier] == m->sample_event_cpc[e]) best = entry[earlier];
+    for (i = 0; i < CPF_M_SAMPLE && best < 0; i++)
+      if (!m->sample[i].valid && !taken[i]) best = i;
+    if (best < 0) {
+      for (i = 0; i < CPF_M_SAMPLE; i++) {
+        if (taken[i] || !m->sample[i].valid) continue;
+        if (best < 0 || total[i] < total[best]) best = i;
+      }
+    }
+    if (best < 0) continue;
+    if (!taken[best]) {
+      memset(&m->sample[best], 0, sizeof(m->sample[best]));
+      m->sample[best].valid = 1;
+      m->sample[best].cpc = m->sample_event_cpc[e];
+      taken[best] = 1;
+    }
+    entry[e] = best;
+  }
+
+  for (e = 0; e < count; e++) {
+    cpf_m_sample_t *s;
+    if (entry[e] < 0) continue;
+    s = &m->sample[entry[e]];
+    if (s->count[m->sample_event_which[e]] < CPF_M_SAMPLE_MAX) s->count[m->sample_event_which[e]]++;
+  }
+}
+
+static void sample_count(cpf_model_t *m, uint32_t cpc, int which) {
+  if (m->sample_events > 0 && m->sample_event_cycle != m->cycle) cpf_m_sample_settle(m);
+  if (m->sample_events >= CPF_M_SAMPLE) return;
+  m->sample_event_cycle = m->cycle;
+  m->sample_event_cpc[m->sample_events] = cpc;
+  m->sample_event_which[m->sample_events] = which;
+  m->sample_events++;
 }
 
 /* the four best entries of one category, higher key first, lower index on a tie */
@@ -1825,6 +1872,8 @@ void cpf_m_selection_cycle(cpf_model_t *m) {
   if (!m->selecting || m->cycle < m->scan_start) return;
   index = m->cycle - m->scan_start;
   m->judged[index] = m->sample[index];
+  m->sample_scan_index = (int)index;
+  m->sample_scan_cycle = m->cycle;
   for (k = 0; k < 4; k++) m->sample[index].count[k] >>= 1;
   if (index + 1 == CPF_M_SAMPLE) {
     selection_finish(m);

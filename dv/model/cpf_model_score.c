@@ -629,6 +629,7 @@ int cpf_model_predictions(const cpf_model_t *model, uint64_t vline, int requeste
 
 void cpf_model_cycle(cpf_model_t *m, uint64_t cycle) {
   cpf_m_context_settle(m);
+  cpf_m_sample_settle(m);
   m->cycle = cycle;
   cpf_m_histogram_cycle(m);
   m->regs_cycle = m->regs;

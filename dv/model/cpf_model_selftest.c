@@ -2230,6 +2230,59 @@ static void test_probation_guess(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* sample table: two lanes of one cycle, and a victim ranked before the scan's halving */
+static void test_sample_lanes(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  int i;
+
+  step(m);
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    memset(&m->sample[i], 0, sizeof(m->sample[i]));
+    m->sample[i].valid = 1;
+    m->sample[i].cpc = 0x100 + (uint32_t)i;
+    m->sample[i].count[SAMPLE_L1_MISS] = 20 + (uint32_t)i;
+  }
+  m->sample[5].count[SAMPLE_L1_MISS] = 2;
+  m->sample[9].count[SAMPLE_L1_MISS] = 4;
+
+  /* lane 0 misses a new cPC, lane 1 the cPC of the lowest entry */
+  step(m);
+  cpf_model_demand(m, 0x200, 0x80400000ull, DEMAND_MISS);
+  cpf_model_demand(m, 0x105, 0x80410000ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "lane 1 counts in the lowest entry", m->sample[5].cpc, 0x105);
+  EXPECT(t, "lowest entry keeps its count", m->sample[5].count[SAMPLE_L1_MISS], 3);
+  EXPECT(t, "lane 0 takes the next-best victim", m->sample[9].cpc, 0x200);
+  EXPECT(t, "new entry starts with its event", m->sample[9].count[SAMPLE_L1_MISS], 1);
+
+  /* one cPC on both lanes and the fill allocates once */
+  cpf_model_demand(m, 0x201, 0x80420000ull, DEMAND_MISS);
+  cpf_model_demand(m, 0x201, 0x80430000ull, DEMAND_PREFETCH_HIT);
+  step(m);
+  EXPECT(t, "one allocation for one cPC, over the lowest", m->sample[9].cpc, 0x201);
+  EXPECT(t, "shared entry takes both lanes",
+         m->sample[9].count[SAMPLE_L1_MISS] + m->sample[9].count[SAMPLE_L1_PF_HIT], 2);
+  EXPECT(t, "entry of the second-lowest kept", m->sample[0].cpc, 0x100);
+
+  /* entry 3 at 40 is halved to 20 by its scan, entry 4 holds 24 at the cycle start */
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    memset(m->sample[i].count, 0, sizeof(m->sample[i].count));
+    m->sample[i].count[SAMPLE_L1_MISS] = 30;
+  }
+  m->sample[3].count[SAMPLE_L1_MISS] = 40;
+  m->sample[4].count[SAMPLE_L1_MISS] = 24;
+  m->selecting = 1;
+  m->scan_start = m->cycle + 1 - 3;
+  step(m);
+  EXPECT(t, "scan halves entry 3", m->sample[3].count[SAMPLE_L1_MISS], 20);
+  cpf_model_demand(m, 0x202, 0x80440000ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "victim ranked before the halving", m->sample[4].cpc, 0x202);
+  EXPECT(t, "halved entry kept", m->sample[3].cpc, 0x103);
+  m->selecting = 0;
+  cpf_model_destroy(m);
+}
+
 /* a poisoned demand beat on a tracker hit makes no lookup, so two matches mark nothing */
 static void test_poison_no_alias(tally_t *t) {
   cpf_model_t *m = walk_model();
@@ -2341,6 +2394,7 @@ int main(void) {
   test_fault_verdicts(&tally);
   test_unsure_replacement(&tally);
   test_translation_ring(&tally);
+  test_sample_lanes(&tally);
   test_poison_no_alias(&tally);
   test_two_consumers(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);

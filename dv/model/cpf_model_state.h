@@ -551,6 +551,13 @@ struct cpf_model {
   int hop_unsure;
   uint64_t scan_start;
   cpf_m_sample_t judged[CPF_M_SAMPLE];
+  /* counted events of the current cycle, applied together at the next cycle start */
+  int sample_events;
+  uint64_t sample_event_cycle;
+  uint32_t sample_event_cpc[CPF_M_SAMPLE];
+  int sample_event_which[CPF_M_SAMPLE];
+  int sample_scan_index;
+  uint64_t sample_scan_cycle;
   uint8_t alias_epoch[1024];
   uint64_t alias_sent[1024];
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
@@ -750,6 +757,7 @@ void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_context_settle(cpf_model_t *m);
 void cpf_m_histogram_cycle(cpf_model_t *m);
+void cpf_m_sample_settle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);
