@@ -624,14 +624,105 @@ int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pcta
 
 /* The model keeps its best value of the confidence and bounds on the block's value, because
    verdicts of nearby cycles can reach the table in another order, and the counter saturates. */
+static int conf_after(int conf, int change) {
+  if (change > 0) return conf < 3 ? conf + 1 : 3;
+  if (change < 0) return conf > 0 ? conf - 1 : 0;
+  return 1;
+}
+
+/* way of the lowest confidence, the oldest allocation among equals */
+static int ct_rank_victim(const int *conf, const uint64_t *allocated) {
+  int way;
+  int best = 0;
+  for (way = 1; way < CPF_M_CT_WAYS; way++)
+    if (conf[way] < conf[best] || (conf[way] == conf[best] && allocated[way] < allocated[best]))
+      best = way;
+  return best;
+}
+
+static void alt_edge_keep(cpf_model_t *m, const cpf_m_ct_t *old);
+
+/* The block may have kept the model's victim and evicted the way it keeps instead, so the way
+   and the new entry become uncertain and the victim's slots stay possible. */
+static void ct_victim_swap(cpf_model_t *m, int set, int kept, int fresh, uint64_t fresh_cycle,
+                           const cpf_m_ct_t *old) {
+  cpf_m_ct_t *k = &m->ct[set * CPF_M_CT_WAYS + kept];
+  m->ct_lost[set] = 1;
+  if (k->valid && k->alloc_cycle <= fresh_cycle) k->uncertain = 1;
+  if (m->ct[fresh].valid && m->ct[fresh].alloc_cycle == fresh_cycle) m->ct[fresh].uncertain = 1;
+  if (!old->valid) return;
+  m->evicted[m->evicted_head] = *old;
+  m->evicted_head = (m->evicted_head + 1) % CPF_M_EVICTED;
+  alt_edge_keep(m, old);
+}
+
+/* A verdict that the model applies after an allocation in its set may have reached the
+   block's table before the block's edge write, which ranks the victim with it. */
+static void ct_verdict_after_write(cpf_model_t *m, int root, int change) {
+  int set = root / CPF_M_CT_WAYS;
+  int way = root % CPF_M_CT_WAYS;
+  int r;
+  for (r = 0; r < CPF_M_ALLOCS; r++) {
+    int victim;
+    if (!m->alloc[r].valid || m->alloc[r].set != set) continue;
+    if (m->alloc[r].until != 0 && m->cycle + CPF_M_VERDICT_FIRST >= m->alloc[r].until) {
+      m->alloc[r].valid = 0;
+      continue;
+    }
+    m->alloc[r].conf[way] = conf_after(m->alloc[r].conf[way], change);
+    victim = ct_rank_victim(m->alloc[r].conf, m->alloc[r].allocated);
+    if (victim == m->alloc[r].victim || ((m->alloc[r].flagged >> victim) & 1)) continue;
+    m->alloc[r].flagged |= 1 << victim;
+    ct_victim_swap(m, set, victim, set * CPF_M_CT_WAYS + m->alloc[r].victim, m->alloc[r].cycle,
+                   &m->alloc[r].old);
+  }
+}
+
+/* Verdicts the model applied before an allocation over a full set may reach the block's
+   table after its edge write, in fifo order, so the victim of every such cut is possible. */
+static void ct_victim_before(cpf_model_t *m, int set, int victim, int fresh, int *conf,
+                             uint64_t *allocated, const cpf_m_ct_t *old) {
+  int order[CPF_M_VERDICTS];
+  int count = 0;
+  int flagged = 0;
+  int cut;
+  int i;
+  for (i = 0; i < CPF_M_VERDICTS; i++) {
+    const cpf_m_verdict_t *v = &m->verdict[(m->verdict_head + i) % CPF_M_VERDICTS];
+    if (!v->valid || v->index / CPF_M_CT_WAYS != set) continue;
+    if (v->cycle + CPF_M_VERDICT_LAST < m->cycle + 1) continue;
+    if (v->cycle < m->ct[v->index].alloc_cycle) continue;
+    order[count++] = (m->verdict_head + i) % CPF_M_VERDICTS;
+  }
+  for (cut = 0; cut < count; cut++) {
+    int before[CPF_M_CT_WAYS];
+    int alternative;
+    memcpy(before, conf, sizeof(before));
+    for (i = count - 1; i >= cut; i--)
+      before[m->verdict[order[i]].index % CPF_M_CT_WAYS] = m->verdict[order[i]].before;
+    alternative = ct_rank_victim(before, allocated);
+    if (alternative == victim || ((flagged >> alternative) & 1)) continue;
+    flagged |= 1 << alternative;
+    ct_victim_swap(m, set, alternative, fresh, m->cycle, old);
+  }
+}
+
 void cpf_m_confidence(cpf_model_t *m, int root, int change) {
   cpf_m_ct_t *e;
+  cpf_m_verdict_t *verdict;
   int next;
   int slip_up;
   int slip_down;
   if (root < 0 || root >= m->ct_entries) return;
   e = &m->ct[root];
   if (!e->valid) return;
+  verdict = &m->verdict[m->verdict_head];
+  m->verdict_head = (m->verdict_head + 1) % CPF_M_VERDICTS;
+  verdict->valid = 1;
+  verdict->cycle = m->cycle;
+  verdict->index = root;
+  verdict->before = e->conf;
+  ct_verdict_after_write(m, root, change);
   slip_up = e->conf_up != 0 && m->cycle - e->conf_up <= CPF_M_VERDICT_SLIP;
   slip_down = e->conf_down != 0 && m->cycle - e->conf_down <= CPF_M_VERDICT_SLIP;
   if (change > 0) {
@@ -739,6 +830,10 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int slot = -1;
   int pending;
   int allocated;
+  int full = 0;
+  int conf[CPF_M_CT_WAYS];
+  uint64_t order[CPF_M_CT_WAYS];
+  cpf_m_ct_t old;
 
   memset(&succ, 0, sizeof(succ));
   succ.cpc = child->cpc;
@@ -777,6 +872,14 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     }
     index = best;
     e = &m->ct[index];
+    full = e->valid;
+    if (full) {
+      for (way = 0; way < CPF_M_CT_WAYS; way++) {
+        conf[way] = m->ct[set * CPF_M_CT_WAYS + way].conf;
+        order[way] = m->ct[set * CPF_M_CT_WAYS + way].allocated;
+      }
+      old = *e;
+    }
     if (e->valid && (t->uncertain || set_uncertain(m, parent->cpc))) {
       m->ct_lost[set] = 1;
       m->evicted[m->evicted_head] = *e;
@@ -809,6 +912,22 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->conf_prev = e->conf;
     e->conf_changed = m->cycle;
     e->allocated = ++m->ct_order;
+    e->alloc_cycle = m->cycle;
+
+    /* the verdicts near the write may rank another victim in the block */
+    if (full) {
+      int r = m->alloc_head;
+      m->alloc_head = (m->alloc_head + 1) % CPF_M_ALLOCS;
+      memset(&m->alloc[r], 0, sizeof(m->alloc[r]));
+      m->alloc[r].valid = 1;
+      m->alloc[r].cycle = m->cycle;
+      m->alloc[r].set = set;
+      m->alloc[r].victim = index % CPF_M_CT_WAYS;
+      memcpy(m->alloc[r].conf, conf, sizeof(conf));
+      memcpy(m->alloc[r].allocated, order, sizeof(order));
+      m->alloc[r].old = old;
+      ct_victim_before(m, set, index % CPF_M_CT_WAYS, index, conf, order, &old);
+    }
   }
 
   /* A tree the block may not have recorded can change the level and friendly flag of an
@@ -905,6 +1024,9 @@ static void tree_close(cpf_model_t *m, int closing_written) {
                   (uint64_t)m->node_entries + 8;
   for (i = 0; i < CPF_M_SP; i++)
     if (m->sp[i].alloc_until == ~0ull) m->sp[i].alloc_until = m->busy_until;
+  for (i = 0; i < CPF_M_ALLOCS; i++)
+    if (m->alloc[i].valid && m->alloc[i].cycle == m->cycle && m->alloc[i].until == 0)
+      m->alloc[i].until = m->busy_until;
 }
 
 static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) {
@@ -1104,6 +1226,31 @@ static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node
   a->level = parent->level;
   a->succ = succ;
   a->written = m->cycle;
+}
+
+/* the slots of an entry that the block may still hold */
+static void alt_edge_keep(cpf_model_t *m, const cpf_m_ct_t *old) {
+  int s;
+  for (s = 0; s < CPF_M_SLOTS; s++) {
+    cpf_m_alt_edge_t *a;
+    if (!old->slot[s].valid) continue;
+    a = &m->alt_edge[m->alt_edge_head];
+    m->alt_edge_head = (m->alt_edge_head + 1) % CPF_M_ALT_EDGES;
+    if (!a->valid) m->alt_edges++;
+    a->valid = 1;
+    a->cpc = old->cpc;
+    a->pctag = old->pctag;
+    a->ctx = old->ctx;
+    a->priv = old->priv;
+    a->is_load = old->is_load;
+    a->width = old->width;
+    a->sign = old->sign;
+    a->friendly = old->friendly;
+    a->level = old->level;
+    a->succ = old->slot[s].succ;
+    a->succ.sp_idx = -1;
+    a->written = m->cycle;
+  }
 }
 
 static void alt_tree_close(cpf_model_t *m, cpf_m_tree_t *t) {

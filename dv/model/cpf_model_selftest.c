@@ -2350,6 +2350,93 @@ static void test_two_consumers(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a full set of the walk's key, way 0 the oldest */
+static cpf_model_t *victim_model(const int *conf, int *set) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  cpf_m_ct_t walk = m->ct[entry];
+  int way;
+
+  *set = entry / CPF_M_CT_WAYS;
+  for (way = 0; way < CPF_M_CT_WAYS; way++) {
+    cpf_m_ct_t *e = &m->ct[*set * CPF_M_CT_WAYS + way];
+    *e = walk;
+    e->pctag = walk.pctag ^ (uint32_t)(way + 1);
+    e->allocated = (uint64_t)way + 1;
+    e->alloc_cycle = 0;
+    e->uncertain = 0;
+    confidence_set(m, *set * CPF_M_CT_WAYS + way, conf[way]);
+  }
+  m->ct_lost[*set] = 0;
+  memset(m->verdict, 0, sizeof(m->verdict));
+  memset(m->alloc, 0, sizeof(m->alloc));
+  return m;
+}
+
+/* the ways other than way 0, which the walk's key takes, that the block may have evicted */
+static int ways_uncertain(const cpf_model_t *m, int set) {
+  int way;
+  int mask = 0;
+  for (way = 1; way < CPF_M_CT_WAYS; way++)
+    if (m->ct[set * CPF_M_CT_WAYS + way].uncertain) mask |= 1 << way;
+  return mask;
+}
+
+static int alt_edge_of(const cpf_model_t *m, uint32_t pctag) {
+  int i;
+  for (i = 0; i < CPF_M_ALT_EDGES; i++)
+    if (m->alt_edge[i].valid && m->alt_edge[i].cpc == WALK_CPC && m->alt_edge[i].pctag == pctag)
+      return 1;
+  return 0;
+}
+
+/* an allocating write beside a verdict in its set ranks either victim within the bounds */
+static void test_victim_verdict(tally_t *t) {
+  int conf[4] = {2, 1, 2, 2};
+  int after[4] = {2, 2, 2, 2};
+  cpf_model_t *m;
+  int set;
+  int i;
+
+  /* an increment of way 1 sixteen edges before the write may still be in the fifo */
+  m = victim_model(conf, &set);
+  cpf_m_confidence(m, set * CPF_M_CT_WAYS + 1, 1);
+  for (i = 0; i < 2; i++) step(m);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "write takes the oldest way at equal confidence", m->ct[set * CPF_M_CT_WAYS].pctag,
+         cpf_model_pctag(WALK_PC));
+  EXPECT(t, "way 1 possibly evicted", ways_uncertain(m, set), 0x2);
+  EXPECT(t, "set lost", m->ct_lost[set], 1);
+  EXPECT(t, "old way 0 slots stay possible",
+         alt_edge_of(m, cpf_model_pctag(WALK_PC) ^ 1), 1);
+  cpf_model_destroy(m);
+
+  /* the same increment seventeen edges before the write has surely reached the table */
+  m = victim_model(conf, &set);
+  cpf_m_confidence(m, set * CPF_M_CT_WAYS + 1, 1);
+  for (i = 0; i < 3; i++) step(m);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "verdict outside the bound changes nothing", ways_uncertain(m, set), 0);
+  EXPECT(t, "old way 0 slots not kept", alt_edge_of(m, cpf_model_pctag(WALK_PC) ^ 1), 0);
+  cpf_model_destroy(m);
+
+  /* a decrement of way 2 after the model's write may come before the block's */
+  m = victim_model(after, &set);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "no verdict, no other victim", ways_uncertain(m, set), 0);
+  cpf_m_confidence(m, set * CPF_M_CT_WAYS + 2, -1);
+  EXPECT(t, "way 2 possibly evicted", ways_uncertain(m, set), 0x4);
+  cpf_model_destroy(m);
+
+  /* at the idle bound the write has surely been made */
+  m = victim_model(after, &set);
+  walk_tree(m, 0x80500000ull);
+  for (i = 0; i < 64; i++) step(m);
+  cpf_m_confidence(m, set * CPF_M_CT_WAYS + 2, -1);
+  EXPECT(t, "verdict after the idle bound changes nothing", ways_uncertain(m, set), 0);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -2397,6 +2484,7 @@ int main(void) {
   test_sample_lanes(&tally);
   test_poison_no_alias(&tally);
   test_two_consumers(&tally);
+  test_victim_verdict(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

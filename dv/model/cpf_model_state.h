@@ -99,6 +99,11 @@
 #define CPF_M_ALT_STEPS 512
 #define CPF_M_SP_ALT 16
 #define CPF_M_EVICTED 64
+/* a verdict sampled at edge v reaches the table from v+1 to v+17 (17-entry verdict fifo) */
+#define CPF_M_VERDICT_FIRST 1
+#define CPF_M_VERDICT_LAST 17
+#define CPF_M_VERDICTS 64
+#define CPF_M_ALLOCS 8
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -198,6 +203,7 @@ typedef struct {
   int friendly_alt;
   uint64_t level_settled;
   uint64_t sure_written;
+  uint64_t alloc_cycle;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -290,6 +296,14 @@ typedef struct {
   cpf_m_succ_t succ;
   uint64_t written;
 } cpf_m_alt_edge_t;
+
+/* a recent confidence verdict, as the model applied it */
+typedef struct {
+  int valid;
+  uint64_t cycle;
+  int index;
+  int before;
+} cpf_m_verdict_t;
 
 /* index of a continuation whose entry only an alternative tree writes */
 #define CPF_M_ALT_INDEX (-2)
@@ -738,6 +752,21 @@ struct cpf_model {
   /* keys that a tree the model is unsure of evicted, which the block may still hold */
   cpf_m_ct_t evicted[CPF_M_EVICTED];
   int evicted_head;
+  /* recent verdicts and allocations over a full set, whose order the block may swap */
+  cpf_m_verdict_t verdict[CPF_M_VERDICTS];
+  int verdict_head;
+  struct {
+    int valid;
+    int flagged;
+    uint64_t cycle;
+    uint64_t until;
+    int set;
+    int victim;
+    int conf[CPF_M_CT_WAYS];
+    uint64_t allocated[CPF_M_CT_WAYS];
+    cpf_m_ct_t old;
+  } alloc[CPF_M_ALLOCS];
+  int alloc_head;
 
   /* correlation requests and drops, predicted exactly or only allowed */
   uint64_t corr_request_exact;
