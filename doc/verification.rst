@@ -234,6 +234,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * The specification does not give how long a stride trigger with candidates holds its lane buffer, and a trigger that finds its buffer full is not judged. The model therefore takes a trigger as possibly unjudged while an earlier trigger with candidates has not surely left the engine, which it has once a request of a later trigger, or of its own last candidate, is accepted, because the engine works through its triggers in order. The probe count is kept as the set of values it can have, the candidates of a trigger whose outcome is not sure are allowed but not required, and ``EV_LOAD_SILENCED`` must lie between the sure and the possible silenced triggers. A test whose stride triggers come closer together than the requests of the triggers before them reach the port gets a range. ``stride_probe_return`` gets 22 to 26 (26 counted), and ``stride_two_loads``, whose stream triggers between the useless ones, gets 0 to 762 (715 counted). ``pinned_stride_probe`` spaces its triggers past the requests of the trigger before, and the model predicts its silenced triggers and both probes exactly.
+* An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. No test pins a hop whose hash matches, and none has been written.
 
 Parameter sweep
