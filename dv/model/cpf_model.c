@@ -952,7 +952,10 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   /* A new entry takes no alias mark that was sent before its write. The block writes the
      edge some cycles after the model, so a mark sent near the write may have come before or
      after it in the block. */
-  if (!allocated && m->alias_epoch[e->cpc]) e->alias = 1;
+  if (!allocated && m->alias_epoch[e->cpc] && !e->alias) {
+    e->alias = 1;
+    e->alias_unsure = m->alias_unsure[e->cpc];
+  }
   if (allocated && m->alias_epoch[e->cpc] && m->cycle - m->alias_sent[e->cpc] <= CPF_M_SETTLE)
     e->uncertain = 1;
 
@@ -1339,13 +1342,19 @@ static void sp_set(cpf_model_t *m, int index, uint64_t value, int conf) {
 
 /* candidates, aliasing and tree triggers */
 
-static void alias_mark(cpf_model_t *m, uint32_t cpc) {
+static void alias_mark_as(cpf_model_t *m, uint32_t cpc, int unsure) {
   int i;
   m->alias_epoch[cpc] = 1;
   m->alias_sent[cpc] = m->cycle;
-  for (i = 0; i < m->ct_entries; i++)
-    if (m->ct[i].valid && m->ct[i].cpc == cpc) m->ct[i].alias = 1;
+  m->alias_unsure[cpc] = (uint8_t)unsure;
+  for (i = 0; i < m->ct_entries; i++) {
+    if (!m->ct[i].valid || m->ct[i].cpc != cpc) continue;
+    m->ct[i].alias_unsure = unsure && (!m->ct[i].alias || m->ct[i].alias_unsure);
+    m->ct[i].alias = 1;
+  }
 }
+
+static void alias_mark(cpf_model_t *m, uint32_t cpc) { alias_mark_as(m, cpc, 0); }
 
 static void trigger_note(cpf_model_t *m, int sure) {
   if (!m->trigger_seen || m->trigger_cycle != m->cycle) {
@@ -1364,12 +1373,17 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   int use_seen = 0;
   int low_seen = 0;
 
+  /* A record between the scan end and the settle may be matched against the old candidates,
+     which would not mark it, so its mark is only possible until a load after the settle. */
   if (cand != NULL) {
     if (!cand->tag_valid) {
       cand->tag_valid = 1;
       cand->pctag = pctag;
     } else if (cand->pctag != pctag && !cand->alias) {
+      int old_marks = old != NULL && old->tag_valid && old->pctag != pctag && !old->alias;
       cand->alias = 1;
+      alias_mark_as(m, cpc, cands_settling(m) && !old_marks);
+    } else if (cand->pctag != pctag && m->alias_unsure[cpc] && !cands_settling(m)) {
       alias_mark(m, cpc);
     }
   }
@@ -1626,9 +1640,10 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
     }
     if (edge < 0) return 0;
     unsure = 1;
-  } else if (matches != 1 || m->ct[found].alias) {
+  } else if (matches != 1 || (m->ct[found].alias && !m->ct[found].alias_unsure)) {
     return 0;
   }
+  if (matches == 1 && m->ct[found].alias) unsure = 1;
   memset(trigger, 0, sizeof(*trigger));
   for (i = 0; i < CPF_M_HISTOGRAM; i++) {
     const cpf_m_histogram_t *h = &m->histogram[i];
@@ -1995,8 +2010,12 @@ static void selection_finish(cpf_model_t *m) {
 static void epoch_close(cpf_model_t *m) {
   int i;
   for (i = 0; i < m->ct_entries; i++)
-    if (m->ct[i].valid && m->ct[i].alias && !m->alias_epoch[m->ct[i].cpc]) m->ct[i].alias = 0;
+    if (m->ct[i].valid && m->ct[i].alias && !m->alias_epoch[m->ct[i].cpc]) {
+      m->ct[i].alias = 0;
+      m->ct[i].alias_unsure = 0;
+    }
   memset(m->alias_epoch, 0, sizeof(m->alias_epoch));
+  memset(m->alias_unsure, 0, sizeof(m->alias_unsure));
   m->epoch_end = m->cycle;
   m->epoch_seen = 1;
   m->selecting = 1;
@@ -2846,7 +2865,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     int turn = count ? probation_turn(m, e) : 0;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
-      if (alias_recent(m, e)) {
+      if (alias_recent(m, e) || e->alias_unsure) {
         m->start_guess = 1;
         tracker_starts(m, data, hop, 0, 1);
         m->start_guess = 0;
@@ -3126,7 +3145,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     int held;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
-      if (alias_recent(m, e)) {
+      if (alias_recent(m, e) || e->alias_unsure) {
         m->start_guess = 1;
         chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
         m->start_guess = 0;

@@ -2437,6 +2437,60 @@ static void test_victim_verdict(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a load that aliases a new candidate before the settle may have met the old table */
+static void test_alias_settle(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint64_t other = 0;
+  uint32_t line[16];
+  uint64_t k;
+  int pass;
+
+  for (k = 1; k < 4096 && other == 0; k++) {
+    uint64_t pc = WALK_PC ^ (k << 12);
+    if (cpf_model_cpc(pc) == WALK_CPC && cpf_model_pctag(pc) != cpf_model_pctag(WALK_PC)) other = pc;
+  }
+  check(t, other != 0, "a PC of the walk's cPC with another tag", other, 1);
+
+  for (pass = 0; pass < 2; pass++) {
+    cpf_m_cand_t *cand = (cpf_m_cand_t *)&m->cand[0];
+    int slot;
+    for (slot = 0; slot < CPF_M_CAND; slot++)
+      if (m->cand[slot].valid && m->cand[slot].cpc == WALK_CPC) cand = &m->cand[slot];
+    cand->alias = 0;
+    m->ct[entry].alias = 0;
+    m->ct[entry].alias_unsure = 0;
+    memset(m->cand_old, 0, sizeof(m->cand_old));
+    if (pass == 1) m->cand_old[0] = *cand;
+    m->epoch_end = m->cycle - 10;
+    cpf_model_commit(m, REC_INSN, other, WALK_LD, 11, 11, 0, 0x80010100ull, 0x80010008ull, 3, 0);
+    EXPECT(t, pass == 0 ? "mark before the settle marks the entry" : "old table marks too",
+           m->ct[entry].alias, 1);
+    EXPECT(t, pass == 0 ? "mark the old table would not make is unsure"
+                        : "mark that both tables make is sure",
+           m->ct[entry].alias_unsure, pass == 0);
+    step(m);
+  }
+
+  /* the unsure mark lets a demand beat start a chain that is allowed */
+  m->ct[entry].alias_unsure = 1;
+  m->alias_unsure[WALK_CPC] = 1;
+  fill_line(line, 8, 0x807B0000ull);
+  cpf_model_fill(m, line, 0x7B0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  k = (uint64_t)find_pred(m, 0x807B0008ull);
+  check(t, (int)k >= 0 && m->pred[k].ambiguous, "unsure mark allows the demand chain", k, 0);
+
+  /* a load with the other tag after the settle makes the mark sure */
+  m->epoch_end = m->cycle - 100;
+  cpf_model_commit(m, REC_INSN, other, WALK_LD, 11, 11, 0, 0x80010100ull, 0x80010008ull, 3, 0);
+  EXPECT(t, "load after the settle makes the mark sure", m->ct[entry].alias_unsure, 0);
+  for (pass = 0; pass <= CPF_M_ALIAS_SETTLE; pass++) step(m);
+  fill_line(line, 8, 0x807C0000ull);
+  cpf_model_fill(m, line, 0x7C0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "sure mark starts nothing", find_pred(m, 0x807C0008ull), -1);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -2485,6 +2539,7 @@ int main(void) {
   test_poison_no_alias(&tally);
   test_two_consumers(&tally);
   test_victim_verdict(&tally);
+  test_alias_settle(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

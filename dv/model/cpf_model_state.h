@@ -204,6 +204,7 @@ typedef struct {
   uint64_t level_settled;
   uint64_t sure_written;
   uint64_t alloc_cycle;
+  int alias_unsure;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -574,6 +575,8 @@ struct cpf_model {
   uint64_t sample_scan_cycle;
   uint8_t alias_epoch[1024];
   uint64_t alias_sent[1024];
+  /* marks of a load that the block may have matched against the old candidates */
+  uint8_t alias_unsure[1024];
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
