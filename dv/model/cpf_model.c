@@ -1347,7 +1347,6 @@ static void alias_mark_as(cpf_model_t *m, uint32_t cpc, int unsure) {
   m->alias_epoch[cpc] = 1;
   m->alias_sent[cpc] = m->cycle;
   m->alias_unsure[cpc] = (uint8_t)unsure;
-  m->alias_tag_after[cpc] = 0;
   for (i = 0; i < m->ct_entries; i++) {
     if (!m->ct[i].valid || m->ct[i].cpc != cpc) continue;
     m->ct[i].alias_unsure = unsure && (!m->ct[i].alias || m->ct[i].alias_unsure);
@@ -1375,8 +1374,7 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   int low_seen = 0;
 
   /* A record between the scan end and the settle may be matched against the old candidates,
-     which would not mark it, and the block's candidate may then learn its tag only after the
-     settle. The mark is therefore only possible until loads of both tags follow the settle. */
+     which would not mark it, so its mark is only possible until a load after the settle. */
   if (cand != NULL) {
     if (!cand->tag_valid) {
       cand->tag_valid = 1;
@@ -1385,12 +1383,8 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       int old_marks = old != NULL && old->tag_valid && old->pctag != pctag && !old->alias;
       cand->alias = 1;
       alias_mark_as(m, cpc, cands_settling(m) && !old_marks);
-    } else if (m->alias_unsure[cpc] && !cands_settling(m)) {
-      if (m->alias_tag_after[cpc] == 0) {
-        m->alias_tag_after[cpc] = (uint8_t)(pctag + 1);
-      } else if (m->alias_tag_after[cpc] != pctag + 1) {
-        alias_mark(m, cpc);
-      }
+    } else if (cand->pctag != pctag && m->alias_unsure[cpc] && !cands_settling(m)) {
+      alias_mark(m, cpc);
     }
   }
 
@@ -2022,7 +2016,6 @@ static void epoch_close(cpf_model_t *m) {
     }
   memset(m->alias_epoch, 0, sizeof(m->alias_epoch));
   memset(m->alias_unsure, 0, sizeof(m->alias_unsure));
-  memset(m->alias_tag_after, 0, sizeof(m->alias_tag_after));
   m->epoch_end = m->cycle;
   m->epoch_seen = 1;
   m->selecting = 1;

@@ -2480,12 +2480,10 @@ static void test_alias_settle(tally_t *t) {
   k = (uint64_t)find_pred(m, 0x807B0008ull);
   check(t, (int)k >= 0 && m->pred[k].ambiguous, "unsure mark allows the demand chain", k, 0);
 
-  /* loads of both tags after the settle make the mark sure */
+  /* a load with the other tag after the settle makes the mark sure */
   m->epoch_end = m->cycle - 100;
   cpf_model_commit(m, REC_INSN, other, WALK_LD, 11, 11, 0, 0x80010100ull, 0x80010008ull, 3, 0);
-  EXPECT(t, "one tag after the settle leaves the mark unsure", m->ct[entry].alias_unsure, 1);
-  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 11, 11, 0, 0x80010100ull, 0x80010008ull, 3, 0);
-  EXPECT(t, "both tags after the settle make the mark sure", m->ct[entry].alias_unsure, 0);
+  EXPECT(t, "load after the settle makes the mark sure", m->ct[entry].alias_unsure, 0);
   for (pass = 0; pass <= CPF_M_ALIAS_SETTLE; pass++) step(m);
   fill_line(line, 8, 0x807C0000ull);
   cpf_model_fill(m, line, 0x7C0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);

@@ -577,7 +577,6 @@ struct cpf_model {
   uint64_t alias_sent[1024];
   /* marks of a load that the block may have matched against the old candidates */
   uint8_t alias_unsure[1024];
-  uint8_t alias_tag_after[1024];
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
