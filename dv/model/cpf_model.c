@@ -624,14 +624,105 @@ int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pcta
 
 /* The model keeps its best value of the confidence and bounds on the block's value, because
    verdicts of nearby cycles can reach the table in another order, and the counter saturates. */
+static int conf_after(int conf, int change) {
+  if (change > 0) return conf < 3 ? conf + 1 : 3;
+  if (change < 0) return conf > 0 ? conf - 1 : 0;
+  return 1;
+}
+
+/* way of the lowest confidence, the oldest allocation among equals */
+static int ct_rank_victim(const int *conf, const uint64_t *allocated) {
+  int way;
+  int best = 0;
+  for (way = 1; way < CPF_M_CT_WAYS; way++)
+    if (conf[way] < conf[best] || (conf[way] == conf[best] && allocated[way] < allocated[best]))
+      best = way;
+  return best;
+}
+
+static void alt_edge_keep(cpf_model_t *m, const cpf_m_ct_t *old);
+
+/* The block may have kept the model's victim and evicted the way it keeps instead, so the way
+   and the new entry become uncertain and the victim's slots stay possible. */
+static void ct_victim_swap(cpf_model_t *m, int set, int kept, int fresh, uint64_t fresh_cycle,
+                           const cpf_m_ct_t *old) {
+  cpf_m_ct_t *k = &m->ct[set * CPF_M_CT_WAYS + kept];
+  m->ct_lost[set] = 1;
+  if (k->valid && k->alloc_cycle <= fresh_cycle) k->uncertain = 1;
+  if (m->ct[fresh].valid && m->ct[fresh].alloc_cycle == fresh_cycle) m->ct[fresh].uncertain = 1;
+  if (!old->valid) return;
+  m->evicted[m->evicted_head] = *old;
+  m->evicted_head = (m->evicted_head + 1) % CPF_M_EVICTED;
+  alt_edge_keep(m, old);
+}
+
+/* A verdict that the model applies after an allocation in its set may have reached the
+   block's table before the block's edge write, which ranks the victim with it. */
+static void ct_verdict_after_write(cpf_model_t *m, int root, int change) {
+  int set = root / CPF_M_CT_WAYS;
+  int way = root % CPF_M_CT_WAYS;
+  int r;
+  for (r = 0; r < CPF_M_ALLOCS; r++) {
+    int victim;
+    if (!m->alloc[r].valid || m->alloc[r].set != set) continue;
+    if (m->alloc[r].until != 0 && m->cycle + CPF_M_VERDICT_FIRST >= m->alloc[r].until) {
+      m->alloc[r].valid = 0;
+      continue;
+    }
+    m->alloc[r].conf[way] = conf_after(m->alloc[r].conf[way], change);
+    victim = ct_rank_victim(m->alloc[r].conf, m->alloc[r].allocated);
+    if (victim == m->alloc[r].victim || ((m->alloc[r].flagged >> victim) & 1)) continue;
+    m->alloc[r].flagged |= 1 << victim;
+    ct_victim_swap(m, set, victim, set * CPF_M_CT_WAYS + m->alloc[r].victim, m->alloc[r].cycle,
+                   &m->alloc[r].old);
+  }
+}
+
+/* Verdicts the model applied before an allocation over a full set may reach the block's
+   table after its edge write, in fifo order, so the victim of every such cut is possible. */
+static void ct_victim_before(cpf_model_t *m, int set, int victim, int fresh, int *conf,
+                             uint64_t *allocated, const cpf_m_ct_t *old) {
+  int order[CPF_M_VERDICTS];
+  int count = 0;
+  int flagged = 0;
+  int cut;
+  int i;
+  for (i = 0; i < CPF_M_VERDICTS; i++) {
+    const cpf_m_verdict_t *v = &m->verdict[(m->verdict_head + i) % CPF_M_VERDICTS];
+    if (!v->valid || v->index / CPF_M_CT_WAYS != set) continue;
+    if (v->cycle + CPF_M_VERDICT_LAST < m->cycle + 1) continue;
+    if (v->cycle < m->ct[v->index].alloc_cycle) continue;
+    order[count++] = (m->verdict_head + i) % CPF_M_VERDICTS;
+  }
+  for (cut = 0; cut < count; cut++) {
+    int before[CPF_M_CT_WAYS];
+    int alternative;
+    memcpy(before, conf, sizeof(before));
+    for (i = count - 1; i >= cut; i--)
+      before[m->verdict[order[i]].index % CPF_M_CT_WAYS] = m->verdict[order[i]].before;
+    alternative = ct_rank_victim(before, allocated);
+    if (alternative == victim || ((flagged >> alternative) & 1)) continue;
+    flagged |= 1 << alternative;
+    ct_victim_swap(m, set, alternative, fresh, m->cycle, old);
+  }
+}
+
 void cpf_m_confidence(cpf_model_t *m, int root, int change) {
   cpf_m_ct_t *e;
+  cpf_m_verdict_t *verdict;
   int next;
   int slip_up;
   int slip_down;
   if (root < 0 || root >= m->ct_entries) return;
   e = &m->ct[root];
   if (!e->valid) return;
+  verdict = &m->verdict[m->verdict_head];
+  m->verdict_head = (m->verdict_head + 1) % CPF_M_VERDICTS;
+  verdict->valid = 1;
+  verdict->cycle = m->cycle;
+  verdict->index = root;
+  verdict->before = e->conf;
+  ct_verdict_after_write(m, root, change);
   slip_up = e->conf_up != 0 && m->cycle - e->conf_up <= CPF_M_VERDICT_SLIP;
   slip_down = e->conf_down != 0 && m->cycle - e->conf_down <= CPF_M_VERDICT_SLIP;
   if (change > 0) {
@@ -739,6 +830,10 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int slot = -1;
   int pending;
   int allocated;
+  int full = 0;
+  int conf[CPF_M_CT_WAYS];
+  uint64_t order[CPF_M_CT_WAYS];
+  cpf_m_ct_t old;
 
   memset(&succ, 0, sizeof(succ));
   succ.cpc = child->cpc;
@@ -777,6 +872,14 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     }
     index = best;
     e = &m->ct[index];
+    full = e->valid;
+    if (full) {
+      for (way = 0; way < CPF_M_CT_WAYS; way++) {
+        conf[way] = m->ct[set * CPF_M_CT_WAYS + way].conf;
+        order[way] = m->ct[set * CPF_M_CT_WAYS + way].allocated;
+      }
+      old = *e;
+    }
     if (e->valid && (t->uncertain || set_uncertain(m, parent->cpc))) {
       m->ct_lost[set] = 1;
       m->evicted[m->evicted_head] = *e;
@@ -809,6 +912,22 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->conf_prev = e->conf;
     e->conf_changed = m->cycle;
     e->allocated = ++m->ct_order;
+    e->alloc_cycle = m->cycle;
+
+    /* the verdicts near the write may rank another victim in the block */
+    if (full) {
+      int r = m->alloc_head;
+      m->alloc_head = (m->alloc_head + 1) % CPF_M_ALLOCS;
+      memset(&m->alloc[r], 0, sizeof(m->alloc[r]));
+      m->alloc[r].valid = 1;
+      m->alloc[r].cycle = m->cycle;
+      m->alloc[r].set = set;
+      m->alloc[r].victim = index % CPF_M_CT_WAYS;
+      memcpy(m->alloc[r].conf, conf, sizeof(conf));
+      memcpy(m->alloc[r].allocated, order, sizeof(order));
+      m->alloc[r].old = old;
+      ct_victim_before(m, set, index % CPF_M_CT_WAYS, index, conf, order, &old);
+    }
   }
 
   /* A tree the block may not have recorded can change the level and friendly flag of an
@@ -833,7 +952,10 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   /* A new entry takes no alias mark that was sent before its write. The block writes the
      edge some cycles after the model, so a mark sent near the write may have come before or
      after it in the block. */
-  if (!allocated && m->alias_epoch[e->cpc]) e->alias = 1;
+  if (!allocated && m->alias_epoch[e->cpc] && !e->alias) {
+    e->alias = 1;
+    e->alias_unsure = m->alias_unsure[e->cpc];
+  }
   if (allocated && m->alias_epoch[e->cpc] && m->cycle - m->alias_sent[e->cpc] <= CPF_M_SETTLE)
     e->uncertain = 1;
 
@@ -905,6 +1027,9 @@ static void tree_close(cpf_model_t *m, int closing_written) {
                   (uint64_t)m->node_entries + 8;
   for (i = 0; i < CPF_M_SP; i++)
     if (m->sp[i].alloc_until == ~0ull) m->sp[i].alloc_until = m->busy_until;
+  for (i = 0; i < CPF_M_ALLOCS; i++)
+    if (m->alloc[i].valid && m->alloc[i].cycle == m->cycle && m->alloc[i].until == 0)
+      m->alloc[i].until = m->busy_until;
 }
 
 static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) {
@@ -1106,6 +1231,31 @@ static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node
   a->written = m->cycle;
 }
 
+/* the slots of an entry that the block may still hold */
+static void alt_edge_keep(cpf_model_t *m, const cpf_m_ct_t *old) {
+  int s;
+  for (s = 0; s < CPF_M_SLOTS; s++) {
+    cpf_m_alt_edge_t *a;
+    if (!old->slot[s].valid) continue;
+    a = &m->alt_edge[m->alt_edge_head];
+    m->alt_edge_head = (m->alt_edge_head + 1) % CPF_M_ALT_EDGES;
+    if (!a->valid) m->alt_edges++;
+    a->valid = 1;
+    a->cpc = old->cpc;
+    a->pctag = old->pctag;
+    a->ctx = old->ctx;
+    a->priv = old->priv;
+    a->is_load = old->is_load;
+    a->width = old->width;
+    a->sign = old->sign;
+    a->friendly = old->friendly;
+    a->level = old->level;
+    a->succ = old->slot[s].succ;
+    a->succ.sp_idx = -1;
+    a->written = m->cycle;
+  }
+}
+
 static void alt_tree_close(cpf_model_t *m, cpf_m_tree_t *t) {
   int i;
   tree_paths(t);
@@ -1192,13 +1342,19 @@ static void sp_set(cpf_model_t *m, int index, uint64_t value, int conf) {
 
 /* candidates, aliasing and tree triggers */
 
-static void alias_mark(cpf_model_t *m, uint32_t cpc) {
+static void alias_mark_as(cpf_model_t *m, uint32_t cpc, int unsure) {
   int i;
   m->alias_epoch[cpc] = 1;
   m->alias_sent[cpc] = m->cycle;
-  for (i = 0; i < m->ct_entries; i++)
-    if (m->ct[i].valid && m->ct[i].cpc == cpc) m->ct[i].alias = 1;
+  m->alias_unsure[cpc] = (uint8_t)unsure;
+  for (i = 0; i < m->ct_entries; i++) {
+    if (!m->ct[i].valid || m->ct[i].cpc != cpc) continue;
+    m->ct[i].alias_unsure = unsure && (!m->ct[i].alias || m->ct[i].alias_unsure);
+    m->ct[i].alias = 1;
+  }
 }
+
+static void alias_mark(cpf_model_t *m, uint32_t cpc) { alias_mark_as(m, cpc, 0); }
 
 static void trigger_note(cpf_model_t *m, int sure) {
   if (!m->trigger_seen || m->trigger_cycle != m->cycle) {
@@ -1217,12 +1373,17 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   int use_seen = 0;
   int low_seen = 0;
 
+  /* A record between the scan end and the settle may be matched against the old candidates,
+     which would not mark it, so its mark is only possible until a load after the settle. */
   if (cand != NULL) {
     if (!cand->tag_valid) {
       cand->tag_valid = 1;
       cand->pctag = pctag;
     } else if (cand->pctag != pctag && !cand->alias) {
+      int old_marks = old != NULL && old->tag_valid && old->pctag != pctag && !old->alias;
       cand->alias = 1;
+      alias_mark_as(m, cpc, cands_settling(m) && !old_marks);
+    } else if (cand->pctag != pctag && m->alias_unsure[cpc] && !cands_settling(m)) {
       alias_mark(m, cpc);
     }
   }
@@ -1479,9 +1640,10 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
     }
     if (edge < 0) return 0;
     unsure = 1;
-  } else if (matches != 1 || m->ct[found].alias) {
+  } else if (matches != 1 || (m->ct[found].alias && !m->ct[found].alias_unsure)) {
     return 0;
   }
+  if (matches == 1 && m->ct[found].alias) unsure = 1;
   memset(trigger, 0, sizeof(*trigger));
   for (i = 0; i < CPF_M_HISTOGRAM; i++) {
     const cpf_m_histogram_t *h = &m->histogram[i];
@@ -1516,6 +1678,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
   cpf_model_decode_t d;
   uint32_t cpc;
   uint32_t pctag;
+  int consumers_before;
   int i;
 
   rd &= 31;
@@ -1574,11 +1737,18 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
     m->late_close = 0;
   }
 
-  /* consumer commit of a source-predictor entry */
+  /* consumer commit of a source-predictor entry, the first two matches of a cycle only */
+  if (m->sp_consumer_cycle != m->cycle) {
+    m->sp_consumer_cycle = m->cycle;
+    m->sp_consumers = 0;
+  }
+  consumers_before = m->sp_consumers;
   for (i = 0; i < CPF_M_SP; i++) {
     cpf_m_sp_t *s = &m->sp[i];
     if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == m->ctx) {
       uint64_t current = m->regfile[s->reg];
+      if (m->sp_consumers >= 2) continue;
+      m->sp_consumers++;
       if (current == s->value) {
         sp_set(m, i, s->value, 1);
       } else {
@@ -1586,7 +1756,7 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       }
     }
   }
-  for (i = 0; i < CPF_M_SP_ALT; i++) {
+  for (i = 0; i < CPF_M_SP_ALT && consumers_before < 2; i++) {
     cpf_m_sp_t *s = &m->sp_alt[i];
     if (s->valid && s->cpc == cpc && s->pctag == pctag && s->ctx == m->ctx) {
       s->conf = m->regfile[s->reg] == s->value;
@@ -1655,30 +1825,77 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
 
 /* sample table and epoch */
 
-static void sample_count(cpf_model_t *m, uint32_t cpc, int which) {
+static uint32_t sample_total(const cpf_m_sample_t *s) {
+  return s->count[0] + s->count[1] + s->count[2] + s->count[3];
+}
+
+/* The events of one cycle rank the victims on the state at its start, so the entry halved by
+   the scan of that cycle ranks by its total before the halving. Entries hit in the cycle are
+   skipped, and the allocations go in event order: lane 0, lane 1, fill. */
+void cpf_m_sample_settle(cpf_model_t *m) {
+  int entry[CPF_M_SAMPLE];
+  int taken[CPF_M_SAMPLE];
+  uint32_t total[CPF_M_SAMPLE];
+  int count = m->sample_events;
+  int e;
   int i;
-  int hit = -1;
-  for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++)
-    if (m->sample[i].valid && m->sample[i].cpc == cpc) hit = i;
-  if (hit < 0) {
-    uint32_t lowest = 0xFFFFFFFF;
-    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++)
-      if (!m->sample[i].valid) hit = i;
-    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++) {
-      uint32_t total = m->sample[i].count[0] + m->sample[i].count[1] + m->sample[i].count[2] +
-                       m->sample[i].count[3];
-      if (total < lowest) lowest = total;
-    }
-    for (i = 0; i < CPF_M_SAMPLE && hit < 0; i++) {
-      uint32_t total = m->sample[i].count[0] + m->sample[i].count[1] + m->sample[i].count[2] +
-                       m->sample[i].count[3];
-      if (total == lowest) hit = i;
-    }
-    memset(&m->sample[hit], 0, sizeof(m->sample[hit]));
-    m->sample[hit].valid = 1;
-    m->sample[hit].cpc = cpc;
+
+  m->sample_events = 0;
+  if (count == 0) return;
+  memset(taken, 0, sizeof(taken));
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    total[i] = sample_total(&m->sample[i]);
+    if (m->sample_scan_cycle == m->sample_event_cycle && m->sample_scan_cycle != 0 &&
+        i == m->sample_scan_index)
+      total[i] = sample_total(&m->judged[i]);
   }
-  if (m->sample[hit].count[which] < CPF_M_SAMPLE_MAX) m->sample[hit].count[which]++;
+
+  for (e = 0; e < count; e++) {
+    entry[e] = -1;
+    for (i = 0; i < CPF_M_SAMPLE && entry[e] < 0; i++)
+      if (m->sample[i].valid && m->sample[i].cpc == m->sample_event_cpc[e]) entry[e] = i;
+    if (entry[e] >= 0) taken[entry[e]] = 1;
+  }
+
+  for (e = 0; e < count; e++) {
+    int best = -1;
+    int earlier;
+    if (entry[e] >= 0) continue;
+    for (earlier = 0; earlier < e && best < 0; earlier++)
+      if (m->sample_event_cpc[earlier] == m->sample_event_cpc[e]) best = entry[earlier];
+    for (i = 0; i < CPF_M_SAMPLE && best < 0; i++)
+      if (!m->sample[i].valid && !taken[i]) best = i;
+    if (best < 0) {
+      for (i = 0; i < CPF_M_SAMPLE; i++) {
+        if (taken[i] || !m->sample[i].valid) continue;
+        if (best < 0 || total[i] < total[best]) best = i;
+      }
+    }
+    if (best < 0) continue;
+    if (!taken[best]) {
+      memset(&m->sample[best], 0, sizeof(m->sample[best]));
+      m->sample[best].valid = 1;
+      m->sample[best].cpc = m->sample_event_cpc[e];
+      taken[best] = 1;
+    }
+    entry[e] = best;
+  }
+
+  for (e = 0; e < count; e++) {
+    cpf_m_sample_t *s;
+    if (entry[e] < 0) continue;
+    s = &m->sample[entry[e]];
+    if (s->count[m->sample_event_which[e]] < CPF_M_SAMPLE_MAX) s->count[m->sample_event_which[e]]++;
+  }
+}
+
+static void sample_count(cpf_model_t *m, uint32_t cpc, int which) {
+  if (m->sample_events > 0 && m->sample_event_cycle != m->cycle) cpf_m_sample_settle(m);
+  if (m->sample_events >= CPF_M_SAMPLE) return;
+  m->sample_event_cycle = m->cycle;
+  m->sample_event_cpc[m->sample_events] = cpc;
+  m->sample_event_which[m->sample_events] = which;
+  m->sample_events++;
 }
 
 /* the four best entries of one category, higher key first, lower index on a tie */
@@ -1793,8 +2010,12 @@ static void selection_finish(cpf_model_t *m) {
 static void epoch_close(cpf_model_t *m) {
   int i;
   for (i = 0; i < m->ct_entries; i++)
-    if (m->ct[i].valid && m->ct[i].alias && !m->alias_epoch[m->ct[i].cpc]) m->ct[i].alias = 0;
+    if (m->ct[i].valid && m->ct[i].alias && !m->alias_epoch[m->ct[i].cpc]) {
+      m->ct[i].alias = 0;
+      m->ct[i].alias_unsure = 0;
+    }
   memset(m->alias_epoch, 0, sizeof(m->alias_epoch));
+  memset(m->alias_unsure, 0, sizeof(m->alias_unsure));
   m->epoch_end = m->cycle;
   m->epoch_seen = 1;
   m->selecting = 1;
@@ -1817,6 +2038,8 @@ void cpf_m_selection_cycle(cpf_model_t *m) {
   if (!m->selecting || m->cycle < m->scan_start) return;
   index = m->cycle - m->scan_start;
   m->judged[index] = m->sample[index];
+  m->sample_scan_index = (int)index;
+  m->sample_scan_cycle = m->cycle;
   for (k = 0; k < 4; k++) m->sample[index].count[k] >>= 1;
   if (index + 1 == CPF_M_SAMPLE) {
     selection_finish(m);
@@ -2643,7 +2866,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     int turn = count ? probation_turn(m, e) : 0;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
-      if (alias_recent(m, e)) {
+      if (alias_recent(m, e) || e->alias_unsure) {
         m->start_guess = 1;
         tracker_starts(m, data, hop, 0, 1);
         m->start_guess = 0;
@@ -2872,7 +3095,8 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         cpf_m_continue(m, data, &alt, 0);
       }
     }
-    if (matches >= 2) alias_mark(m, (uint32_t)cpc);
+    /* a poisoned beat makes no demand lookup, so it marks nothing */
+    if (matches >= 2 && !poison) alias_mark(m, (uint32_t)cpc);
 
     /* The block may hold no tracker entry for the line and make the demand lookup instead,
        and then its chain is allowed. */
@@ -2922,7 +3146,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     int held;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
-      if (alias_recent(m, e)) {
+      if (alias_recent(m, e) || e->alias_unsure) {
         m->start_guess = 1;
         chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
         m->start_guess = 0;

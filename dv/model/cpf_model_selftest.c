@@ -2231,6 +2231,267 @@ static void test_probation_guess(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* sample table: two lanes of one cycle, and a victim ranked before the scan's halving */
+static void test_sample_lanes(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  int i;
+
+  step(m);
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    memset(&m->sample[i], 0, sizeof(m->sample[i]));
+    m->sample[i].valid = 1;
+    m->sample[i].cpc = 0x100 + (uint32_t)i;
+    m->sample[i].count[SAMPLE_L1_MISS] = 20 + (uint32_t)i;
+  }
+  m->sample[5].count[SAMPLE_L1_MISS] = 2;
+  m->sample[9].count[SAMPLE_L1_MISS] = 4;
+
+  /* lane 0 misses a new cPC, lane 1 the cPC of the lowest entry */
+  step(m);
+  cpf_model_demand(m, 0x200, 0x80400000ull, DEMAND_MISS);
+  cpf_model_demand(m, 0x105, 0x80410000ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "lane 1 counts in the lowest entry", m->sample[5].cpc, 0x105);
+  EXPECT(t, "lowest entry keeps its count", m->sample[5].count[SAMPLE_L1_MISS], 3);
+  EXPECT(t, "lane 0 takes the next-best victim", m->sample[9].cpc, 0x200);
+  EXPECT(t, "new entry starts with its event", m->sample[9].count[SAMPLE_L1_MISS], 1);
+
+  /* one cPC on both lanes and the fill allocates once */
+  cpf_model_demand(m, 0x201, 0x80420000ull, DEMAND_MISS);
+  cpf_model_demand(m, 0x201, 0x80430000ull, DEMAND_PREFETCH_HIT);
+  step(m);
+  EXPECT(t, "one allocation for one cPC, over the lowest", m->sample[9].cpc, 0x201);
+  EXPECT(t, "shared entry takes both lanes",
+         m->sample[9].count[SAMPLE_L1_MISS] + m->sample[9].count[SAMPLE_L1_PF_HIT], 2);
+  EXPECT(t, "entry of the second-lowest kept", m->sample[0].cpc, 0x100);
+
+  /* entry 3 at 40 is halved to 20 by its scan, entry 4 holds 24 at the cycle start */
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    memset(m->sample[i].count, 0, sizeof(m->sample[i].count));
+    m->sample[i].count[SAMPLE_L1_MISS] = 30;
+  }
+  m->sample[3].count[SAMPLE_L1_MISS] = 40;
+  m->sample[4].count[SAMPLE_L1_MISS] = 24;
+  m->selecting = 1;
+  m->scan_start = m->cycle + 1 - 3;
+  step(m);
+  EXPECT(t, "scan halves entry 3", m->sample[3].count[SAMPLE_L1_MISS], 20);
+  cpf_model_demand(m, 0x202, 0x80440000ull, DEMAND_MISS);
+  step(m);
+  EXPECT(t, "victim ranked before the halving", m->sample[4].cpc, 0x202);
+  EXPECT(t, "halved entry kept", m->sample[3].cpc, 0x103);
+  m->selecting = 0;
+  cpf_model_destroy(m);
+}
+
+/* a poisoned demand beat on a tracker hit makes no lookup, so two matches mark nothing */
+static void test_poison_no_alias(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int twin = entry ^ 1;
+  uint32_t line[16];
+  int pass;
+
+  m->ct[twin] = m->ct[entry];
+  m->ct[twin].pctag ^= 1;
+  for (pass = 0; pass < 2; pass++) {
+    cpf_m_track_t *track = &m->track[0];
+    m->ct[entry].alias = 0;
+    m->ct[twin].alias = 0;
+    memset(m->alias_epoch, 0, sizeof(m->alias_epoch));
+    memset(track, 0, sizeof(*track));
+    track->valid = 1;
+    track->pline = 0x7A0000 + (uint64_t)pass;
+    track->allocated = m->cycle;
+    track->ctx = 0;
+    track->priv = 3;
+    track->hop.index = entry;
+    track->hop.cpc = WALK_CPC;
+    track->hop.pctag = cpf_model_pctag(WALK_PC);
+    track->hop.width = 3;
+    track->hop.offset = 8;
+    track->hop.budget = 6;
+    fill_line(line, 8, 0x80010000ull);
+    cpf_model_fill(m, line, 0x7A0000 + (uint64_t)pass, 1, 1, CPF_REQ_CORR_HOP, pass == 0,
+                   FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    EXPECT(t, pass == 0 ? "poisoned beat consumes the tracker entry"
+                        : "clean beat consumes the tracker entry",
+           track->valid, 0);
+    EXPECT(t, pass == 0 ? "poisoned beat marks no alias" : "clean beat's lookup marks the alias",
+           m->ct[entry].alias + m->ct[twin].alias, pass == 0 ? 0 : 2);
+    step(m);
+  }
+  cpf_model_destroy(m);
+}
+
+/* three lanes of one cycle match three source-predictor entries, and two are consumers */
+static void test_two_consumers(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t pc[3] = {0x80003000ull, 0x80003104ull, 0x80003208ull};
+  int i;
+
+  step(m);
+  for (i = 0; i < 3; i++) {
+    memset(&m->sp[i], 0, sizeof(m->sp[i]));
+    m->sp[i].valid = 1;
+    m->sp[i].cpc = cpf_model_cpc(pc[i]);
+    m->sp[i].pctag = cpf_model_pctag(pc[i]);
+    m->sp[i].reg = 5 + i;
+    m->sp[i].ctx = 0;
+    m->sp[i].value = 0x1000;
+    m->regfile[5 + i] = 0x1000;
+  }
+  for (i = 0; i < 3; i++) cpf_model_commit(m, REC_INSN, pc[i], NOP_INSN, 0, 0, 0, 0, 0, 3, 0);
+  EXPECT(t, "first consumer trains", m->sp[0].conf, 1);
+  EXPECT(t, "second consumer trains", m->sp[1].conf, 1);
+  EXPECT(t, "third match is no consumer", m->sp[2].conf, 0);
+  step(m);
+  cpf_model_commit(m, REC_INSN, pc[2], NOP_INSN, 0, 0, 0, 0, 0, 3, 0);
+  EXPECT(t, "third entry trains in the next cycle", m->sp[2].conf, 1);
+  cpf_model_destroy(m);
+}
+
+/* a full set of the walk's key, way 0 the oldest */
+static cpf_model_t *victim_model(const int *conf, int *set) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  cpf_m_ct_t walk = m->ct[entry];
+  int way;
+
+  *set = entry / CPF_M_CT_WAYS;
+  for (way = 0; way < CPF_M_CT_WAYS; way++) {
+    cpf_m_ct_t *e = &m->ct[*set * CPF_M_CT_WAYS + way];
+    *e = walk;
+    e->pctag = walk.pctag ^ (uint32_t)(way + 1);
+    e->allocated = (uint64_t)way + 1;
+    e->alloc_cycle = 0;
+    e->uncertain = 0;
+    confidence_set(m, *set * CPF_M_CT_WAYS + way, conf[way]);
+  }
+  m->ct_lost[*set] = 0;
+  memset(m->verdict, 0, sizeof(m->verdict));
+  memset(m->alloc, 0, sizeof(m->alloc));
+  return m;
+}
+
+/* the ways other than way 0, which the walk's key takes, that the block may have evicted */
+static int ways_uncertain(const cpf_model_t *m, int set) {
+  int way;
+  int mask = 0;
+  for (way = 1; way < CPF_M_CT_WAYS; way++)
+    if (m->ct[set * CPF_M_CT_WAYS + way].uncertain) mask |= 1 << way;
+  return mask;
+}
+
+static int alt_edge_of(const cpf_model_t *m, uint32_t pctag) {
+  int i;
+  for (i = 0; i < CPF_M_ALT_EDGES; i++)
+    if (m->alt_edge[i].valid && m->alt_edge[i].cpc == WALK_CPC && m->alt_edge[i].pctag == pctag)
+      return 1;
+  return 0;
+}
+
+/* an allocating write beside a verdict in its set ranks either victim within the bounds */
+static void test_victim_verdict(tally_t *t) {
+  int conf[4] = {2, 1, 2, 2};
+  int after[4] = {2, 2, 2, 2};
+  cpf_model_t *m;
+  int set;
+  int i;
+
+  /* an increment of way 1 sixteen edges before the write may still be in the fifo */
+  m = victim_model(conf, &set);
+  cpf_m_confidence(m, set * CPF_M_CT_WAYS + 1, 1);
+  for (i = 0; i < 2; i++) step(m);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "write takes the oldest way at equal confidence", m->ct[set * CPF_M_CT_WAYS].pctag,
+         cpf_model_pctag(WALK_PC));
+  EXPECT(t, "way 1 possibly evicted", ways_uncertain(m, set), 0x2);
+  EXPECT(t, "set lost", m->ct_lost[set], 1);
+  EXPECT(t, "old way 0 slots stay possible",
+         alt_edge_of(m, cpf_model_pctag(WALK_PC) ^ 1), 1);
+  cpf_model_destroy(m);
+
+  /* the same increment seventeen edges before the write has surely reached the table */
+  m = victim_model(conf, &set);
+  cpf_m_confidence(m, set * CPF_M_CT_WAYS + 1, 1);
+  for (i = 0; i < 3; i++) step(m);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "verdict outside the bound changes nothing", ways_uncertain(m, set), 0);
+  EXPECT(t, "old way 0 slots not kept", alt_edge_of(m, cpf_model_pctag(WALK_PC) ^ 1), 0);
+  cpf_model_destroy(m);
+
+  /* a decrement of way 2 after the model's write may come before the block's */
+  m = victim_model(after, &set);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "no verdict, no other victim", ways_uncertain(m, set), 0);
+  cpf_m_confidence(m, set * CPF_M_CT_WAYS + 2, -1);
+  EXPECT(t, "way 2 possibly evicted", ways_uncertain(m, set), 0x4);
+  cpf_model_destroy(m);
+
+  /* at the idle bound the write has surely been made */
+  m = victim_model(after, &set);
+  walk_tree(m, 0x80500000ull);
+  for (i = 0; i < 64; i++) step(m);
+  cpf_m_confidence(m, set * CPF_M_CT_WAYS + 2, -1);
+  EXPECT(t, "verdict after the idle bound changes nothing", ways_uncertain(m, set), 0);
+  cpf_model_destroy(m);
+}
+
+/* a load that aliases a new candidate before the settle may have met the old table */
+static void test_alias_settle(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  uint64_t other = 0;
+  uint32_t line[16];
+  uint64_t k;
+  int pass;
+
+  for (k = 1; k < 4096 && other == 0; k++) {
+    uint64_t pc = WALK_PC ^ (k << 12);
+    if (cpf_model_cpc(pc) == WALK_CPC && cpf_model_pctag(pc) != cpf_model_pctag(WALK_PC)) other = pc;
+  }
+  check(t, other != 0, "a PC of the walk's cPC with another tag", other, 1);
+
+  for (pass = 0; pass < 2; pass++) {
+    cpf_m_cand_t *cand = (cpf_m_cand_t *)&m->cand[0];
+    int slot;
+    for (slot = 0; slot < CPF_M_CAND; slot++)
+      if (m->cand[slot].valid && m->cand[slot].cpc == WALK_CPC) cand = &m->cand[slot];
+    cand->alias = 0;
+    m->ct[entry].alias = 0;
+    m->ct[entry].alias_unsure = 0;
+    memset(m->cand_old, 0, sizeof(m->cand_old));
+    if (pass == 1) m->cand_old[0] = *cand;
+    m->epoch_end = m->cycle - 10;
+    cpf_model_commit(m, REC_INSN, other, WALK_LD, 11, 11, 0, 0x80010100ull, 0x80010008ull, 3, 0);
+    EXPECT(t, pass == 0 ? "mark before the settle marks the entry" : "old table marks too",
+           m->ct[entry].alias, 1);
+    EXPECT(t, pass == 0 ? "mark the old table would not make is unsure"
+                        : "mark that both tables make is sure",
+           m->ct[entry].alias_unsure, pass == 0);
+    step(m);
+  }
+
+  /* the unsure mark lets a demand beat start a chain that is allowed */
+  m->ct[entry].alias_unsure = 1;
+  m->alias_unsure[WALK_CPC] = 1;
+  fill_line(line, 8, 0x807B0000ull);
+  cpf_model_fill(m, line, 0x7B0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  k = (uint64_t)find_pred(m, 0x807B0008ull);
+  check(t, (int)k >= 0 && m->pred[k].ambiguous, "unsure mark allows the demand chain", k, 0);
+
+  /* a load with the other tag after the settle makes the mark sure */
+  m->epoch_end = m->cycle - 100;
+  cpf_model_commit(m, REC_INSN, other, WALK_LD, 11, 11, 0, 0x80010100ull, 0x80010008ull, 3, 0);
+  EXPECT(t, "load after the settle makes the mark sure", m->ct[entry].alias_unsure, 0);
+  for (pass = 0; pass <= CPF_M_ALIAS_SETTLE; pass++) step(m);
+  fill_line(line, 8, 0x807C0000ull);
+  cpf_model_fill(m, line, 0x7C0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "sure mark starts nothing", find_pred(m, 0x807C0008ull), -1);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -2275,6 +2536,11 @@ int main(void) {
   test_fault_verdicts(&tally);
   test_unsure_replacement(&tally);
   test_translation_ring(&tally);
+  test_sample_lanes(&tally);
+  test_poison_no_alias(&tally);
+  test_two_consumers(&tally);
+  test_victim_verdict(&tally);
+  test_alias_settle(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

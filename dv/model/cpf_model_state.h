@@ -99,6 +99,11 @@
 #define CPF_M_ALT_STEPS 512
 #define CPF_M_SP_ALT 16
 #define CPF_M_EVICTED 64
+/* a verdict sampled at edge v reaches the table from v+1 to v+17 (17-entry verdict fifo) */
+#define CPF_M_VERDICT_FIRST 1
+#define CPF_M_VERDICT_LAST 17
+#define CPF_M_VERDICTS 64
+#define CPF_M_ALLOCS 8
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -198,6 +203,8 @@ typedef struct {
   int friendly_alt;
   uint64_t level_settled;
   uint64_t sure_written;
+  uint64_t alloc_cycle;
+  int alias_unsure;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -290,6 +297,14 @@ typedef struct {
   cpf_m_succ_t succ;
   uint64_t written;
 } cpf_m_alt_edge_t;
+
+/* a recent confidence verdict, as the model applied it */
+typedef struct {
+  int valid;
+  uint64_t cycle;
+  int index;
+  int before;
+} cpf_m_verdict_t;
 
 /* index of a continuation whose entry only an alternative tree writes */
 #define CPF_M_ALT_INDEX (-2)
@@ -551,8 +566,17 @@ struct cpf_model {
   int hop_unsure;
   uint64_t scan_start;
   cpf_m_sample_t judged[CPF_M_SAMPLE];
+  /* counted events of the current cycle, applied together at the next cycle start */
+  int sample_events;
+  uint64_t sample_event_cycle;
+  uint32_t sample_event_cpc[CPF_M_SAMPLE];
+  int sample_event_which[CPF_M_SAMPLE];
+  int sample_scan_index;
+  uint64_t sample_scan_cycle;
   uint8_t alias_epoch[1024];
   uint64_t alias_sent[1024];
+  /* marks of a load that the block may have matched against the old candidates */
+  uint8_t alias_unsure[1024];
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
@@ -588,6 +612,8 @@ struct cpf_model {
   cpf_m_sp_t sp_alt[CPF_M_SP_ALT];
   int sp_alt_head;
   int sp_pointer;
+  uint64_t sp_consumer_cycle;
+  int sp_consumers;
   cpf_m_reeval_t reeval[CPF_M_REEVAL];
   int reeval_head;
   cpf_m_track_t track[CPF_M_MODEL_TRACKER];
@@ -729,6 +755,21 @@ struct cpf_model {
   /* keys that a tree the model is unsure of evicted, which the block may still hold */
   cpf_m_ct_t evicted[CPF_M_EVICTED];
   int evicted_head;
+  /* recent verdicts and allocations over a full set, whose order the block may swap */
+  cpf_m_verdict_t verdict[CPF_M_VERDICTS];
+  int verdict_head;
+  struct {
+    int valid;
+    int flagged;
+    uint64_t cycle;
+    uint64_t until;
+    int set;
+    int victim;
+    int conf[CPF_M_CT_WAYS];
+    uint64_t allocated[CPF_M_CT_WAYS];
+    cpf_m_ct_t old;
+  } alloc[CPF_M_ALLOCS];
+  int alloc_head;
 
   /* correlation requests and drops, predicted exactly or only allowed */
   uint64_t corr_request_exact;
@@ -748,6 +789,7 @@ void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_context_settle(cpf_model_t *m);
 void cpf_m_histogram_cycle(cpf_model_t *m);
+void cpf_m_sample_settle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
 void cpf_m_discard_event(cpf_model_t *m);
