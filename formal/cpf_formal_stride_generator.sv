@@ -54,8 +54,8 @@ module cpf_formal_stride_generator
   // only the strengthening that depends on the engine.
 
   // induction strengthening, every stored trigger has one candidate left
-  // the count sits above the cpc and the crossed bit in a buffered trigger
-  localparam int unsigned COUNT_LSB = CPC_W + 1;
+  // the count sits above the cpc, the crossed bit and the probe bit in a buffered trigger
+  localparam int unsigned COUNT_LSB = CPC_W + 2;
 
   logic stored_single;
 
