@@ -12,8 +12,8 @@ This revision replaces its usefulness test with a usefulness counter per load (L
 The five tests were also run on the design and reference model of the reviewed revision, at seed 1 at the default parameters. The tests of findings 30, 31, 33 and 34 failed there, each at its own check and with every request predicted by that model, and the test of finding 32 passed, so that design and model follow the reading given in its fix column.
 The fourth column names the test or run that covers the finding, and the tests are described in the verification plan.
 The last column gives the result of those tests and runs on the revision of this document.
-These results come from ``make test`` at seed 1 at the default parameters, before the reference model's two-sided counter bounds were merged. After that merge, and again after the random test was merged, the directed tests and the model self-test were run again with the same results, and the trace replays and the detector unit test were not run again.
-The results of findings 30 to 34 come instead from runs of their tests at seed 1 at the default parameters on the revised load usefulness rule (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its first candidate only), with the reference model that follows the same section, and from one run of ``make test`` on that revision.
+These results come from the ``make test COVERAGE=1`` of one full CI run on this revision, at seed 1 at the default parameters, in which every test named in the fourth column passed.
+Findings 30 to 34 were reviewed on the specification of the earlier stride rule, and their tests are those of that review, run on the load usefulness counter of this revision (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its last candidate only).
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +133,7 @@ The results of findings 30 to 34 come instead from runs of their tests at seed 1
      - clock or latency target missed
      - The recent-line and demand-line filters are matched in the DTLB probe cycle beside the probe, a match drops the entry before it is presented, and the insertion cycle keeps only the full-line compare.
      - ``make synth``, ``latency_demand``, ``latency_hop``, ``latency_baseline``
-     - the three latency tests passed (make test), and ``make synth`` was not run on this revision
+     - the three latency tests passed (make test), and ``make synth`` met 533 MHz before placement on this revision
    * - 23. A demand cancels the presented request of a correlation entry, and a flush then drops the entry before the request is accepted. The request would count both ``EV_LATE`` and ``EV_FLUSHED``, and a late verdict kept for a freed entry lets a refilled queue put 18 verdicts into the FIFO of 17.
      - counted wrong
      - A cancelled demanded request whose entry the flush and context rule drops before acceptance counts ``EV_FLUSHED`` only and sends no late verdict.
@@ -193,4 +193,4 @@ The results of findings 30 to 34 come instead from runs of their tests at seed 1
      - function lost in normal use
      - An outlier access breaks the stride and makes no request, so it costs the load nothing, and the used lines of the stream keep its counter up.
      - ``stride_alias_outlier``
-     - passed (``make test TEST=stride_alias_outlier``)
+     - passed (``make test TEST=stride_alias_outlier`` and ``make test``)

@@ -502,8 +502,8 @@ Cells per unit
 ==============
 
 ``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
-Its last run, on the design with the re-timed unit boundaries, gave 443,390 cells, 43,245 flops and 56,729 um2, with no negative setup slack at the slow corner before placement.
-The smallest slack into a unit is 155.5 ps, into the prefetch queue's event registers, and the source predictor, which held the smallest slack of the run before (64.1 ps), now has 290.7 ps.
+Its last run, on this revision (the re-timed unit boundaries and the load usefulness table), gave 445,634 cells, 43,492 flops and 56,967 um2, with no negative setup slack at the slow corner before placement.
+The smallest slack into a unit is 63.9 ps, from the commit ingest's context register into the spatial engine's working trigger, and the source predictor, which held the smallest slack two runs before (64.1 ps), now has 290.7 ps.
 The run before the verdict FIFO change missed by 45.9 ps, from the DTLB response input into the storage of the verdict FIFO, whose fifth write lane carries the verdicts of demanded drops.
 
 .. list-table::
@@ -513,54 +513,54 @@ The run before the verdict FIFO change missed by 45.9 ps, from the DTLB response
      - cells
      - flops
    * - correlation table
-     - 83,761
+     - 83,760
      - 7,302
    * - commit ingest
-     - 45,763
+     - 45,768
      - 4,622
    * - correlation detector
-     - 44,518
+     - 45,145
      - 5,667
    * - prefetch queue
-     - 42,888
-     - 3,807
+     - 43,396
+     - 3,883
    * - data extractor
-     - 42,623
+     - 42,698
      - 4,023
    * - chain executor
-     - 36,528
+     - 36,564
      - 3,355
    * - source predictor
      - 34,502
      - 844
    * - stride and stream engine
-     - 28,003
-     - 3,875
+     - 29,159
+     - 4,014
    * - sample table
      - 26,393
      - 1,786
    * - spatial engine
-     - 21,355
+     - 20,977
      - 3,767
    * - registers and counters
-     - 17,565
-     - 1,665
+     - 17,919
+     - 1,697
    * - issued-prefetch tracker
-     - 11,095
+     - 11,099
      - 1,556
    * - arbiter
-     - 8,391
+     - 8,249
      - 974
    * - top level
      - 5
      - 2
    * - total
-     - 443,390
-     - 43,245
+     - 445,634
+     - 43,492
 
 The flow keeps a module as its own level only above a minimum size and dissolves the smaller ones into their parents.
 The spatial engine's own logic is below that size, so the synthesis script names it in the flow's keep list, and its row holds the whole engine. The top level keeps only the reset synchronizer.
-The flop count of 43,245 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
+The flop count of 43,492 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
 The correlation table grew by about 12,000 cells over the run before, because every entry now selects its continuing successor ahead of the chain and fill reads and the reads carry it.
 The commit ingest keeps 27,570 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
 
@@ -606,8 +606,10 @@ Six units were short under that rule at the run before, and their boundaries wer
      - -14 ps
      - +117 ps
 
-Every other bus of the thirteen units meets as well. After the chain result, the thinnest are the tracker's check hit into the prefetch queue (+46 ps) and the arbiter's ready into the spatial engine (+80 ps).
-The tracker's check hit was +6 ps at the run before and -36 ps at an intermediate run of this revision in which neither unit had changed, so its margin moves with the synthesis by tens of picoseconds, and the chain result's +16 ps is within that spread.
+The slack after is from the synthesis of the re-timing, in which every other bus of the thirteen units met as well.
+The synthesis of the final revision, whose RTL differs from it only in the stride engine's probe, keeps these seven and finds two other buses short by tens of picoseconds, the arbiter's ready into the spatial engine (-36 ps, +17 ps before) and the commit ingest's control into the arbiter (-30 ps, +24 ps before), on paths that the change did not touch.
+The tracker's check hit into the prefetch queue moved from +6 ps to -36 ps and +46 ps between runs in which neither unit changed, so these margins move with the synthesis by tens of picoseconds, and the chain result's +16 ps is within that spread.
+The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement (README, Known issues).
 
 *****
 Units
