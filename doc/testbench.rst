@@ -508,6 +508,12 @@ The chains did not compute from data that the traversal had not yet produced, be
 The lead is set by the stride distance on ``queue``, 12 lines or 192 vertices ahead of the core, and each vertex brings about 5.5 other lines into the L1, so the chains' lines are evicted before the core reaches them.
 The same rule lowered the coverage of ``csr_spmv`` from 20.6% to 16.6%, because a 4-byte stride entry of that kernel broke often and stayed silent, and the ``bfs`` and ``csr_spmv`` replays failed with 5 and 3 requests that the reference model did not predict, whose cause was not found.
 
+This revision judges each stride load instead by its own used lines (Load usefulness in the Chios-PF interface specification).
+On ``bfs`` the neighbor load is silenced and the stride requester stays out of LOW (it went from HIGH to MID once, at cycle 530,278, read from the reference model's class changes), so ``queue`` is prefetched and 295 correlation requests issue, all in the warm-up.
+With the rule's first constants (a credit of 4 for a used line and a reset value of 32), 269 of them were evicted unused, and a request was followed by a median of 987 other distinct lines before the next load of its line, so the lead found above still holds.
+``make test`` on this revision gives 17,196 target misses with the correlation engine off and 17,193 with it on, a coverage of 0.0%.
+On ``csr_spmv`` the coverage rises from 20.6% to 21.5% (19,131 target misses off and 15,015 on), with 4,217 correlation requests, 98.3% of them used.
+
 On ``hash_chain`` the friendly chains from the query key reach the bucket head, and the chain node follows as a hop from the bucket line's fill.
 The bucket array is 64 KB, the size of the L1, and 70% of the bucket-head loads hit (4,169 misses in 14,000 lookups), so 550 of the 908 correlation requests were redundant.
 A redundant bucket request brings no fill, so its hop to the chain node, the load with 14,008 of the 18,177 target misses, is lost with it.
