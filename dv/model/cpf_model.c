@@ -821,6 +821,23 @@ static void sp_alt_add(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, in
   s->changed = m->cycle;
 }
 
+/* the successor slot that an edge to this child writes, without its source-predictor entry */
+static cpf_m_succ_t succ_of_node(const cpf_m_node_t *child) {
+  cpf_m_succ_t succ;
+  memset(&succ, 0, sizeof(succ));
+  succ.cpc = child->cpc;
+  succ.pctag = child->pctag;
+  succ.op = child->op;
+  succ.word_form = child->word_form;
+  succ.operand = child->operand;
+  succ.chain_second = child->chain_second;
+  succ.imm = child->imm;
+  succ.width = child->width;
+  succ.sign = child->sign;
+  succ.target = child->target;
+  return succ;
+}
+
 static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_m_node_t *child) {
   cpf_m_tree_t *t = &m->tree;
   cpf_m_succ_t succ;
@@ -835,17 +852,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   uint64_t order[CPF_M_CT_WAYS];
   cpf_m_ct_t old;
 
-  memset(&succ, 0, sizeof(succ));
-  succ.cpc = child->cpc;
-  succ.pctag = child->pctag;
-  succ.op = child->op;
-  succ.word_form = child->word_form;
-  succ.operand = child->operand;
-  succ.chain_second = child->chain_second;
-  succ.imm = child->imm;
-  succ.width = child->width;
-  succ.sign = child->sign;
-  succ.target = child->target;
+  succ = succ_of_node(child);
   succ.sp_idx = child->operand == OPERAND_PREDICTED
                     ? sp_allocate(m, child->cpc, child->pctag, child->sp_reg, t->ctx)
                     : 0;
@@ -1171,17 +1178,7 @@ static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node
   cpf_m_succ_t succ;
   int i;
 
-  memset(&succ, 0, sizeof(succ));
-  succ.cpc = child->cpc;
-  succ.pctag = child->pctag;
-  succ.op = child->op;
-  succ.word_form = child->word_form;
-  succ.operand = child->operand;
-  succ.chain_second = child->chain_second;
-  succ.imm = child->imm;
-  succ.width = child->width;
-  succ.sign = child->sign;
-  succ.target = child->target;
+  succ = succ_of_node(child);
   succ.sp_idx = -1;
   if (child->operand == OPERAND_PREDICTED)
     sp_alt_add(m, child->cpc, child->pctag, child->sp_reg, t->ctx);
