@@ -125,7 +125,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 31 rows, all run by this target: 28 killed, row 32 proved equivalent with eqy, and rows 23 and 29 survived as the two waivers, in 313 s with 8 copies at once |
 | every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
 | synthesis of the whole design and slow-corner timing before placement | `make synth` | 445,634 cells (43,492 flops), 56,967 um2, no negative setup slack (the smallest slack into a unit is +63.9 ps, into the spatial engine). The boundary table of the same run (`make boundary`) finds two buses short of the 5% wire margin (see Known issues) |
-| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: five units laid out (table below), two of them failing on one path between them, and eight not laid out |
+| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: five units laid out (table below), three passing and two failing on one path between them, and eight not laid out |
 | gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above, in 280 s. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end |
 
 The layouts, by `make pnr` with the delays of `syn/unit_boundary.tsv` on every port and the repair margins (setup and hold are the worst over the WC and BC corners). The last column names the RTL and the boundary table of each. "Before the probe change" is the revision before the stride engine's probe was made to offer its last candidate, a change that touched neither the arbiter, the tracker nor the spatial engine, and its table is that of the whole-design synthesis of that revision. "Before the re-timing" is the revision before the unit boundaries were re-timed and before the load ID entered the queue:
@@ -134,8 +134,8 @@ The layouts, by `make pnr` with the delays of `syn/unit_boundary.tsv` on every p
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cpf_arbiter` | 11,592 | +38.2 ps | +26.3 ps | 0 | 12,600, none unrouted or open | passed (utilization 26.7%, 18 minutes, 4.2 GB peak) | before the probe change |
 | `cpf_pf_tracker` | 12,226 | -198.3 ps | +34.9 ps | 0 | 12,174, none unrouted or open | failed at one endpoint, the check hit that it returns to the queue in the cycle of the queue's check line (utilization 47.7%, 33 minutes, 4.7 GB peak) | before the probe change |
-| `cpf_spatial` | SPATIAL_CELLS | SPATIAL_SETUP | SPATIAL_HOLD | SPATIAL_DRC | SPATIAL_NETS | SPATIAL_RESULT | before the probe change |
-| `cpf_sample_table` | 27,732 | +19.0 ps | +38.2 ps | 0 | 27,855, none unrouted or open | passed (utilization 47.3%, 45 minutes, 7.8 GB peak) | RTL unchanged since the re-timing, table before the re-timing |
+| `cpf_spatial` | 22,357 | +24.5 ps | +40.7 ps | 0 | 21,724, none unrouted or open | passed (utilization 46.3%, 43 minutes, 7.3 GB peak), the first layout of the engine as its own module with boundary delays | before the probe change |
+| `cpf_sample_table` | 27,732 | +19.0 ps | +38.2 ps | 0 | 27,855, none unrouted or open | passed (utilization 47.3%, 45 minutes, 7.8 GB peak) | RTL the same as this revision's, table before the re-timing |
 | `cpf_prefetch_queue` | 43,612 | -103.1 ps | +37.0 ps | 0 | 42,752, none unrouted or open | failed at 8 endpoints, all on the check line that it sends to the tracker (utilization 48.2%, 84 minutes, 19.9 GB peak) | before the re-timing |
 
 The regs, the stride and stream engine, the source predictor, the chain executor, the data extractor, the correlation detector, the commit ingest and the correlation table have not been laid out on this revision. The regs and the stride and stream engine passed on an earlier revision with the earlier SDC, which delayed every port by a quarter of the clock.
