@@ -1170,6 +1170,27 @@ static int succ_same(const cpf_m_succ_t *a, const cpf_m_succ_t *b) {
          a->sign == b->sign;
 }
 
+/* the next entry of the alternative edge ring, written at this cycle */
+static void alt_edge_push(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv,
+                          int is_load, int width, int sign, int friendly, int level,
+                          const cpf_m_succ_t *succ) {
+  cpf_m_alt_edge_t *a = &m->alt_edge[m->alt_edge_head];
+  m->alt_edge_head = (m->alt_edge_head + 1) % CPF_M_ALT_EDGES;
+  if (!a->valid) m->alt_edges++;
+  a->valid = 1;
+  a->cpc = cpc;
+  a->pctag = pctag;
+  a->ctx = ctx;
+  a->priv = priv;
+  a->is_load = is_load;
+  a->width = width;
+  a->sign = sign;
+  a->friendly = friendly;
+  a->level = level;
+  a->succ = *succ;
+  a->written = m->cycle;
+}
+
 /* The block may hold the entry in place of one the model keeps, so a full set makes the
    model's victim uncertain. */
 static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node_t *parent,
@@ -1211,45 +1232,20 @@ static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node
     }
   }
 
-  a = &m->alt_edge[m->alt_edge_head];
-  m->alt_edge_head = (m->alt_edge_head + 1) % CPF_M_ALT_EDGES;
-  if (!a->valid) m->alt_edges++;
-  a->valid = 1;
-  a->cpc = parent->cpc;
-  a->pctag = parent->pctag;
-  a->ctx = t->ctx;
-  a->priv = t->priv;
-  a->is_load = parent->is_load;
-  a->width = parent->width;
-  a->sign = parent->sign;
-  a->friendly = parent->friendly;
-  a->level = parent->level;
-  a->succ = succ;
-  a->written = m->cycle;
+  alt_edge_push(m, parent->cpc, parent->pctag, t->ctx, t->priv, parent->is_load, parent->width,
+                parent->sign, parent->friendly, parent->level, &succ);
 }
 
 /* the slots of an entry that the block may still hold */
 static void alt_edge_keep(cpf_model_t *m, const cpf_m_ct_t *old) {
   int s;
   for (s = 0; s < CPF_M_SLOTS; s++) {
-    cpf_m_alt_edge_t *a;
+    cpf_m_succ_t succ;
     if (!old->slot[s].valid) continue;
-    a = &m->alt_edge[m->alt_edge_head];
-    m->alt_edge_head = (m->alt_edge_head + 1) % CPF_M_ALT_EDGES;
-    if (!a->valid) m->alt_edges++;
-    a->valid = 1;
-    a->cpc = old->cpc;
-    a->pctag = old->pctag;
-    a->ctx = old->ctx;
-    a->priv = old->priv;
-    a->is_load = old->is_load;
-    a->width = old->width;
-    a->sign = old->sign;
-    a->friendly = old->friendly;
-    a->level = old->level;
-    a->succ = old->slot[s].succ;
-    a->succ.sp_idx = -1;
-    a->written = m->cycle;
+    succ = old->slot[s].succ;
+    succ.sp_idx = -1;
+    alt_edge_push(m, old->cpc, old->pctag, old->ctx, old->priv, old->is_load, old->width,
+                  old->sign, old->friendly, old->level, &succ);
   }
 }
 
