@@ -14,6 +14,7 @@ module cpf_formal_commit_ingest
   logic [COMMIT_WIDTH-1:0] ingest_sp_insn_s1;
   cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1;
   cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2;
+  cpf_control_t ingest_arbiter_control_s1;
   cpf_control_t ingest_all_control_s2;
   logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2;
   logic [CAND_ENTRIES-1:0] ingest_sample_tag_learn_s2;
@@ -32,6 +33,7 @@ module cpf_formal_commit_ingest
       .ingest_sp_insn_s1(ingest_sp_insn_s1),
       .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
       .ingest_all_lane_s2(ingest_all_lane_s2),
+      .ingest_arbiter_control_s1(ingest_arbiter_control_s1),
       .ingest_all_control_s2(ingest_all_control_s2),
       .ingest_sp_regfile_s2(ingest_sp_regfile_s2),
       .ingest_sample_tag_learn_s2(ingest_sample_tag_learn_s2),

@@ -6,7 +6,7 @@ module cpf_arbiter
     // the shared configuration and control structs are read only in part
     /* verilator lint_off UNUSEDSIGNAL */
     input cpf_cfg_t regs_all_cfg,
-    input cpf_control_t ingest_all_control_s2,
+    input cpf_control_t ingest_arbiter_control_s1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8,
     input cpf_candidate_t [CHAIN_CONTEXTS-1:0] executor_arbiter_candidate_s8,
@@ -80,6 +80,19 @@ module cpf_arbiter
       l2_used_valid_q <= l2_arbiter_feedback_valid_s0 &&
           (l2_arbiter_feedback_s0.kind == FEEDBACK_USED);
       l2_used_requester_q <= l2_arbiter_feedback_s0.requester;
+    end
+  end
+
+  // own copy of the control broadcast, read only in its stale fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  cpf_control_t control_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_s2 <= CONTROL_RESET;
+    end else begin
+      control_s2 <= ingest_arbiter_control_s1;
     end
   end
 
@@ -191,11 +204,10 @@ module cpf_arbiter
 
   always_comb begin
     for (int i = 0; i < INPUTS; i++) begin
-      request_stale[i] = ingest_all_control_s2.flush ||
-          (request_candidate[i].ctx != ingest_all_control_s2.ctx) ||
-          (request_candidate[i].priv != ingest_all_control_s2.priv) ||
-          (ingest_all_control_s2.invalidate &&
-           (request_candidate[i].ctx == ingest_all_control_s2.invalidate_ctx));
+      request_stale[i] = control_s2.flush ||
+          (request_candidate[i].ctx != control_s2.ctx) ||
+          (request_candidate[i].priv != control_s2.priv) ||
+          (control_s2.invalidate && (request_candidate[i].ctx == control_s2.invalidate_ctx));
       request_disabled[i] = request_valid[i] && !request_stale[i] &&
           (!regs_all_cfg.enable || !regs_all_cfg.engine_enable[request_engine[i]]);
       request_live[i] = request_valid[i] && !request_stale[i] && !request_disabled[i];

@@ -10,11 +10,9 @@ module cpf_ingest_context
     input logic [COMMIT_WIDTH-1:0][PRIV_W-1:0] ingest_context_priv_s1,
     input logic [COMMIT_WIDTH-1:0][ASID_W-1:0] ingest_context_asid_s1,
     output logic [COMMIT_WIDTH-1:0][CTX_W-1:0] context_ingest_ctx_s1,
+    output cpf_control_t context_arbiter_control_s1,
     output cpf_control_t ingest_all_control_s2
 );
-
-  localparam logic [CTX_W-1:0] RESET_CTX = '0;
-  localparam logic [ASID_W-1:0] RESET_ASID = '0;
 
   // asid map with a pairwise age matrix, older[i][j] set when i was used before j
   logic [ASID_MAP_ENTRIES-1:0] map_valid_q;
@@ -198,32 +196,34 @@ module cpf_ingest_context
     end
   end
 
+  // control word of the next cycle
+  cpf_control_t control_s1;
+
+  always_comb begin
+    control_s1 = ingest_all_control_s2;
+    control_s1.flush = flush_s1;
+    control_s1.trap = trap_s1;
+    control_s1.context_switch = any_switch_s1;
+    control_s1.priv_change = |priv_step_s1;
+    control_s1.invalidate = any_miss_s1;
+    if (any_miss_s1) begin
+      control_s1.invalidate_ctx = victim_s1;
+    end
+    control_s1.ctx  = final_ctx_s1;
+    control_s1.asid = final_asid_s1;
+    control_s1.priv = final_priv_s1;
+  end
+
+  // the arbiter registers its own copy of the word, because the broadcast flops fan out to
+  // every unit and their load is too slow for the arbiter's stale compare
+  assign context_arbiter_control_s1 = control_s1;
+
   // control broadcast
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ingest_all_control_s2 <= '{
-          flush: 1'b0,
-          trap: 1'b0,
-          context_switch: 1'b0,
-          priv_change: 1'b0,
-          invalidate: 1'b0,
-          invalidate_ctx: RESET_CTX,
-          ctx: RESET_CTX,
-          asid: RESET_ASID,
-          priv: PRIV_M
-      };
+      ingest_all_control_s2 <= CONTROL_RESET;
     end else begin
-      ingest_all_control_s2.flush <= flush_s1;
-      ingest_all_control_s2.trap <= trap_s1;
-      ingest_all_control_s2.context_switch <= any_switch_s1;
-      ingest_all_control_s2.priv_change <= |priv_step_s1;
-      ingest_all_control_s2.invalidate <= any_miss_s1;
-      if (any_miss_s1) begin
-        ingest_all_control_s2.invalidate_ctx <= victim_s1;
-      end
-      ingest_all_control_s2.ctx  <= final_ctx_s1;
-      ingest_all_control_s2.asid <= final_asid_s1;
-      ingest_all_control_s2.priv <= final_priv_s1;
+      ingest_all_control_s2 <= control_s1;
     end
   end
 

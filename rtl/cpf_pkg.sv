@@ -408,6 +408,18 @@ package cpf_pkg;
     logic [PRIV_W-1:0] priv;
   } cpf_control_t;
 
+  localparam cpf_control_t CONTROL_RESET = '{
+      flush: 1'b0,
+      trap: 1'b0,
+      context_switch: 1'b0,
+      priv_change: 1'b0,
+      invalidate: 1'b0,
+      invalidate_ctx: '0,
+      ctx: '0,
+      asid: '0,
+      priv: PRIV_M
+  };
+
   // candidate table entry
   typedef struct packed {
     logic valid;

@@ -72,6 +72,7 @@ module cpf_top
   logic [COMMIT_WIDTH-1:0] ingest_sp_insn_s1;
   cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1;
   cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2;
+  cpf_control_t ingest_arbiter_control_s1;
   cpf_control_t ingest_all_control_s2;
   logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2;
   logic [CAND_ENTRIES-1:0] ingest_sample_tag_learn_s2;
@@ -190,6 +191,7 @@ module cpf_top
       .ingest_sp_insn_s1(ingest_sp_insn_s1),
       .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
       .ingest_all_lane_s2(ingest_all_lane_s2),
+      .ingest_arbiter_control_s1(ingest_arbiter_control_s1),
       .ingest_all_control_s2(ingest_all_control_s2),
       .ingest_sp_regfile_s2(ingest_sp_regfile_s2),
       .ingest_sample_tag_learn_s2(ingest_sample_tag_learn_s2),
@@ -372,7 +374,7 @@ module cpf_top
       .clk(clk),
       .rst_n(reset_all_rst_n),
       .regs_all_cfg(regs_all_cfg),
-      .ingest_all_control_s2(ingest_all_control_s2),
+      .ingest_arbiter_control_s1(ingest_arbiter_control_s1),
       .executor_arbiter_valid_s8(executor_arbiter_valid_s8),
       .executor_arbiter_candidate_s8(executor_arbiter_candidate_s8),
       .arbiter_executor_ready_s8(arbiter_executor_ready_s8),

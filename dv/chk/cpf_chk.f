@@ -14,6 +14,7 @@ dv/chk/cpf_reset_sync_chk.sv
 dv/chk/cpf_sample_table_chk.sv
 dv/chk/cpf_source_predictor_chk.sv
 dv/chk/cpf_baseline_candidate_chk.sv
+dv/chk/cpf_top_chk.sv
 dv/chk/cpf_cover.sv
 dv/chk/cpf_commit_ingest_formal_chk.sv
 dv/chk/cpf_corr_table_formal_chk.sv
