@@ -462,9 +462,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 1,572
      - 196.5
    * - arbiter
-     - accuracy, shadow and sample counters and classes of six requesters, pointer and pressure 205, output register 166
-     - 371
-     - 46.4
+     - accuracy, shadow and sample counters and classes of six requesters, pointer and pressure 205, control word copy 10, output register 166
+     - 381
+     - 47.6
    * - queue pipeline
      - probe register and outstanding probes 94, request register 85, tracker allocation 93, verdict FIFO pointers and output 26
      - 298
@@ -483,8 +483,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 5.9
    * - pipeline registers total
      -
-     - 7,472
-     - 934
+     - 7,482
+     - 935.25
    * - line buffers
      - 2 x 780 (line 512, offsets 64, width 2, sign 1, start record 201)
      - 1,560
@@ -608,6 +608,30 @@ Six units were short under that rule at the run before, and their boundaries wer
 
 The slack after is from the synthesis of the re-timing, in which every other bus of the thirteen units met as well.
 The synthesis of the final revision, whose RTL differs from it only in the stride engine's probe, keeps these seven and finds two other buses short by tens of picoseconds, the arbiter's ready into the spatial engine (-36 ps, +17 ps before) and the commit ingest's control into the arbiter (-30 ps, +24 ps before), on paths that the change did not touch.
+Both lie on one path.
+It starts at the context tag of the control broadcast, whose flops drive every unit, so the tag reaches the arbiter's stale compare after about 480 ps, and it runs through the grant and the ready into the spatial engine's working trigger.
+The arbiter now registers its own copy of the control word from the word that the ingest will broadcast in the next cycle, so the compare starts at a local flop, and the copy loads at the same edge as the broadcast, so no cycle moves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - change
+     - slack before
+     - slack after, estimated
+   * - commit ingest control into the arbiter (``ingest_all_control_s2``, now ``ingest_arbiter_control_s1``)
+     - the arbiter registers its own copy of the next cycle's control word
+     - -30 ps
+     - about +600 ps
+   * - arbiter ready into the spatial engine (``arbiter_spatial_ready_s8``)
+     - the stale compare reads the arbiter's copy
+     - -36 ps
+     - about +150 ps
+
+The whole design has not been synthesized with this change, so these figures are estimates.
+The control word's figure is the arrival of the next cycle's word at the broadcast flops in the whole-design netlist (1,151 ps) against the setup of the copy.
+The ready's figure comes from a synthesis of the arbiter alone with the delays of the boundary table, which gives the ready +273 ps against +90 ps for the arbiter before the change, less about 120 ps by which the arbiter's logic on this path was slower in the whole design than in the arbiter alone.
+The broadcast keeps its other consumers, and the closest of them is the prefetch queue at +72 ps.
 The tracker's check hit into the prefetch queue moved from +6 ps to -36 ps and +46 ps between runs in which neither unit changed, so these margins move with the synthesis by tens of picoseconds, and the chain result's +16 ps is within that spread.
 The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement (README, Known issues).
 
