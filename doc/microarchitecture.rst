@@ -632,7 +632,11 @@ The whole design has not been synthesized with this change, so these figures are
 The control word's figure is the arrival of the next cycle's word at the broadcast flops in the whole-design netlist (1,151 ps) against the setup of the copy.
 The ready's figure comes from a synthesis of the arbiter alone with the delays of the boundary table, which gives the ready +273 ps against +90 ps for the arbiter before the change, less about 120 ps by which the arbiter's logic on this path was slower in the whole design than in the arbiter alone.
 The broadcast keeps its other consumers, and the closest of them is the prefetch queue at +72 ps.
-The tracker's check hit into the prefetch queue moved from +6 ps to -36 ps and +46 ps between runs in which neither unit changed, so these margins move with the synthesis by tens of picoseconds, and the chain result's +16 ps is within that spread.
+The tracker's check hit into the prefetch queue moved from +6 ps to -36 ps and +46 ps between runs in which neither unit changed, so these margins move with the synthesis by tens of picoseconds.
+The chain result into the executor (+16 ps) is the only other unit bus within 20 ps of the margin in the final table.
+A bus takes the latest arrival of any of its bits and the earliest required time of any of its bits, and on this bus they are different bits.
+The immediates arrive last (1,367 ps), because the table decodes the successor after its read, while the slot valids and the hit arrive about 100 ps earlier but are needed first (from 1,477 ps), for the intake's miss and budget ends and the context's next state.
+Taken bit by bit, every path across it keeps at least +123 ps.
 The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement (README, Known issues).
 
 *****
