@@ -637,6 +637,8 @@ The chain result into the executor (+16 ps) is the only other unit bus within 20
 A bus takes the latest arrival of any of its bits and the earliest required time of any of its bits, and on this bus they are different bits.
 The immediates arrive last (1,367 ps), because the table decodes the successor after its read, while the slot valids and the hit arrive about 100 ps earlier but are needed first (from 1,477 ps), for the intake's miss and budget ends and the context's next state.
 Taken bit by bit, every path across it keeps at least +123 ps.
+The table also lists the modules inside the units, and a module with several instances takes the latest arrival and the earliest required time over all of them.
+The correlation table's lookup module (-12 ps, six instances) and the prefetch queue's window check (-263 ps, two instances) are short for that reason alone, since every instance of the lookup keeps at least +120 ps and every instance of the window check at least +69 ps, and neither module is laid out alone.
 The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement (README, Known issues).
 
 *****
