@@ -441,6 +441,7 @@ static void counters_clear(cpf_model_t *m) {
   m->job_drops_possible = 0;
   m->hop_sure = 0;
   m->hop_possible = 0;
+  m->probation_possible = 0;
 }
 
 int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t rdata, int error) {

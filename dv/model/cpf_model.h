@@ -97,7 +97,7 @@ void cpf_model_port_state(cpf_model_t *model, int request_valid, int probe_valid
                           int probes_outstanding);
 void cpf_model_finish(cpf_model_t *model, cpf_model_summary_t *summary);
 
-/* the range the model allows for a counter it compares, 0 for a counter it does not */
+/* the range the model allows for a counter, 0 for a counter it gives no range */
 int cpf_model_event_bounds(const cpf_model_t *model, int code, uint64_t *low, uint64_t *high);
 
 /* correlation requests and drops so far, predicted exactly or only allowed */

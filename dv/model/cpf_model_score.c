@@ -940,9 +940,10 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       /* Any probation candidate of the page can be the one the block answered, also when the
          model gives the response to an older candidate or to the confident twin of the same
          chain, so its restore stays possible. */
-      if (p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad &&
-          m->ct[p->root].conf_high < 1)
-        m->ct[p->root].conf_high = 1;
+      if (p->probation && p->root >= 0 && status == TLB_HIT && !p->window_bad) {
+        if (m->ct[p->root].conf_high < 1) m->ct[p->root].conf_high = 1;
+        m->probation_possible++;
+      }
       if (!p->resolved && !p->guess) owners++;
       if (!p->resolved && !p->guess && (oldest < 0 || p->created < m->pred[oldest].created))
         oldest = i;
@@ -976,6 +977,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
     if (p->root >= 0 && p->probation && status == TLB_HIT && !p->window_bad) {
       cpf_m_confidence(m, p->root, 0);
       cpf_m_event(m, CPF_EV_PROBATION, 1);
+      m->probation_possible--;
     }
 
     /* a chain that is only allowed may be a probation chain in the block */
@@ -1444,6 +1446,11 @@ int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64
     case CPF_EV_TREE_RECORDED:
       *low = m->trees_sure;
       *high = m->model_event[CPF_EV_TREE_RECORDED] + m->trees_alt;
+      return 1;
+    case CPF_EV_PROBATION:
+      /* given to the tests that pin it, and not compared at the end of every test */
+      *low = m->model_event[CPF_EV_PROBATION];
+      *high = *low + m->probation_possible;
       return 1;
     case CPF_EV_LOAD_SILENCED:
       *low = m->model_event[CPF_EV_LOAD_SILENCED];

@@ -747,6 +747,7 @@ struct cpf_model {
   uint64_t job_drops_possible;
   uint64_t hop_sure;
   uint64_t hop_possible;
+  uint64_t probation_possible;
   uint64_t trigger_cycle;
   int trigger_seen;
   int trigger_sure;
