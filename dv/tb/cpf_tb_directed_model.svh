@@ -9,6 +9,7 @@ localparam int unsigned SPENT_BUSY = 2;
 localparam int unsigned TREE_WINDOW = 128;
 localparam int unsigned GATHER_RECORDS = 6;
 localparam int unsigned PINNED_ROUNDS = 12;
+localparam int unsigned PINNED_PERIOD = 3;
 
 // the model's range for a counter must be the single value the block counted
 task automatic check_model_exact(input cpf_event_e code);
@@ -284,6 +285,51 @@ task automatic test_pinned_tlb_fault();
   check_model_counters_exact();
 endtask
 
+// New entries start at zero confidence, and with probation_period 3 the fourth lookup is the
+// turn. Only two lookups start chains, so no extractor job can find both line buffers busy.
+task automatic test_pinned_probation_restore();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] expected;
+  logic [PLINE_W-1:0] probation_line;
+  longint unsigned start_edge;
+  int unsigned count;
+  setup(CTRL_CORR_ONLY);
+  reg_write(REG_CONF, 32'(PINNED_PERIOD) << 4);
+  train_gather_pinned(TARGET_BASE);
+
+  // lookups before the turn start nothing
+  for (int i = 0; i < PINNED_PERIOD; i++) begin
+    trigger_gather(fresh_index(), expected);
+    cycles(2 * QUIET_CYCLES);
+  end
+  event_delta(EV_ZERO_CONFIDENCE, count);
+  check(count == PINNED_PERIOD, $sformatf(
+        "EV_ZERO_CONFIDENCE %0d for %0d lookups before the probation turn", count, PINNED_PERIOD));
+  event_delta(EV_PROBATION, count);
+  check(count == 0, $sformatf("EV_PROBATION %0d before the probation turn", count));
+  check(u_l1.issued_count() == 0, "request issued at zero confidence");
+
+  // the turn's candidate hits the dtlb, is dropped and restores confidence
+  start_edge = edge_count;
+  trigger_gather(fresh_index(), probation_line);
+  cycles(2 * QUIET_CYCLES);
+  event_delta(EV_PROBATION, count);
+  check(count == 1, $sformatf("EV_PROBATION %0d for the probation turn", count));
+  event_delta(EV_ZERO_CONFIDENCE, count);
+  check(count == PINNED_PERIOD, $sformatf("EV_ZERO_CONFIDENCE %0d after the probation turn", count));
+  check(find_transfer(probation_line, start_edge) < 0, "probation line issued");
+  check_model_tally(0, 1);
+
+  trigger_gather(fresh_index(), expected);
+  expect_request(expected, "trigger after the probation restore");
+  cycles(QUIET_CYCLES);
+  event_delta(EV_ZERO_CONFIDENCE, count);
+  check(count == PINNED_PERIOD, $sformatf("EV_ZERO_CONFIDENCE %0d after the restore", count));
+  check_model_tally(1, 1);
+  check_model_counters_exact();
+  check_model_exact(EV_PROBATION);
+endtask
+
 task automatic run_model_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -294,6 +340,7 @@ task automatic run_model_test(input string name, output logic found);
     "pinned_late_drop": test_pinned_late_drop();
     "pinned_demanded_cancel": test_pinned_demanded_cancel();
     "pinned_tlb_fault": test_pinned_tlb_fault();
+    "pinned_probation_restore": test_pinned_probation_restore();
     default: found = 1'b0;
   endcase
 endtask
