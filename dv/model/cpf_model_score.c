@@ -839,6 +839,54 @@ static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe) {
   }
 }
 
+/* A hop candidate surely met a twin of its filter hash when the model is sure that it reached
+   the queue at L1 and is the only candidate of its page, and the twin was either issued before
+   the candidate was made and within the recent-line filter's depth, or translated before the
+   candidate was made and still held by an entry that no check, demand access, event or
+   register write can have dropped since. */
+static int track_only_sure(const cpf_model_t *m, const cpf_m_pred_t *p) {
+  uint32_t hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
+  uint64_t seq = m->recent_count > CPF_M_RECENT_FILTER ? m->recent_count - CPF_M_RECENT_FILTER : 0;
+  uint64_t pline = (p->ppn << 6) | (p->vline & 63);
+  int throttled = 0;
+  int i;
+
+  if (p->ambiguous || p->guess || p->hop_unsure || p->probation) return 0;
+  if (p->hop.index < 0 || p->hop.index >= m->ct_entries || m->ct[p->hop.index].uncertain) return 0;
+  if (discard_after(m, p->created, 0) != NEVER) return 0;
+  if (history_allows(m, p, LEVEL_L1, &throttled) != 1 || throttled) return 0;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+    if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) return 0;
+
+  for (; seq < m->recent_count; seq++) {
+    int slot = (int)(seq % CPF_M_RECENT_RING);
+    const cpf_m_issue_t *issued;
+    if (m->recent_ctx[slot] != p->ctx ||
+        cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) != hash)
+      continue;
+    issued = issue_find(m->issue_vline, vline_key(m->recent_vline[slot], p->asid));
+    if (issued != NULL && issued->cycle < p->created) return 1;
+  }
+  for (i = m->pred_filter[hash]; i >= 0; i = m->pred[i].filter_next) {
+    const cpf_m_pred_t *q = &m->pred[i];
+    if (q->state == PRED_LIVE && q->vline != p->vline && q->ctx == p->ctx && q->held_sure &&
+        q->tlb_cycle < p->created && q->held_writes == m->window_writes && !q->demanded &&
+        discard_after(m, q->created, 0) == NEVER)
+      return 1;
+  }
+  return 0;
+}
+
+/* the block's track-only entry hands the continuation to the tracker and nothing issues */
+static void track_only_keep(cpf_model_t *m, cpf_m_pred_t *p) {
+  uint64_t pline = (p->ppn << 6) | (p->vline & 63);
+  (void)tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
+  p->state = PRED_MATCHED;
+  late_pending_clear(m, p);
+  m->why[WHY_DUPLICATE]++;
+  cpf_m_corr_drop(m, 1);
+}
+
 static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
   uint64_t pline = (p->ppn << 6) | (p->vline & 63);
   int slot;
@@ -876,6 +924,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
   int line;
   int oldest = -1;
   int owners = 0;
+  int page_candidates = 0;
   int filtered = 0;
   uint64_t recent;
 
@@ -918,19 +967,44 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
     uint64_t vline = (probe.vpn << 6) | (uint64_t)line;
     int i;
     for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
+      const cpf_m_pred_t *p = &m->pred[i];
+      if (p->state == PRED_LIVE && p->vline == vline && p->asid == probe.asid &&
+          p->priv == probe.priv)
+        page_candidates++;
+    }
+  }
+
+  for (line = 0; line < 64; line++) {
+    uint64_t vline = (probe.vpn << 6) | (uint64_t)line;
+    int i;
+    for (i = m->pred_hash[pred_bucket(vline)]; i >= 0; i = m->pred[i].next) {
       cpf_m_pred_t *p = &m->pred[i];
       if (p->state != PRED_LIVE || p->vline != vline || p->asid != probe.asid ||
           p->priv != probe.priv)
         continue;
       p->tlb_seen = 1;
+      p->tlb_cycle = m->cycle;
       p->tlb_status = status;
       p->ppn = ppn;
       p->window_bad = status == TLB_HIT && !cpf_m_window_ok(&m->regs, ppn);
       if (status == TLB_HIT && !p->window_bad && !p->probation) {
         uint32_t hash = cpf_model_filter_hash(vline, (uint32_t)p->ctx);
-        if (p->hop_valid && p->level == LEVEL_L1 && cpf_m_engine_enabled(m, ENGINE_CORR) &&
-            track_only_possible(m, p))
+        int track_only = p->hop_valid && p->level == LEVEL_L1 &&
+                         cpf_m_engine_enabled(m, ENGINE_CORR) && track_only_possible(m, p);
+        if (track_only && page_candidates == 1 && track_only_sure(m, p)) {
+          track_only_keep(m, p);
+        } else if (track_only) {
           track_only_allocate(m, p);
+        }
+
+        /* an entry that surely passed its checks stays translated until the port shows it */
+        p->held_sure = !track_only && page_candidates == 1 && !p->ambiguous && !p->guess &&
+                       cpf_m_engine_enabled(m, p->engine) &&
+                       discard_after(m, p->created, 0) == NEVER &&
+                       !(is_corr(p->requester) && demand_filter_possible(m, p)) &&
+                       !recent_hash_at_probe(m, p, probe.first_recent) &&
+                       !cpf_model_tracker_live(m, (ppn << 6) | (uint64_t)line);
+        p->held_writes = m->window_writes;
         m->translated_vline[hash] = vline;
         m->translated_valid[hash] = 1;
       }

@@ -397,6 +397,9 @@ typedef struct {
   uint64_t ppn;
   int window_bad;
   int resolved;
+  uint64_t tlb_cycle;
+  int held_sure;
+  uint64_t held_writes;
 } cpf_m_pred_t;
 
 typedef struct {
