@@ -330,6 +330,95 @@ task automatic test_pinned_probation_restore();
   check_model_exact(EV_PROBATION);
 endtask
 
+// A list node whose filter hash matches a node of another list, one issued and one translated
+// and held at the port, each the only candidate of its page. Both become track-only entries,
+// and the fill of the node continues its own list.
+task automatic pinned_hop_twin(input int unsigned serial, input logic held,
+                               output logic [63:0] second_b);
+  /*verilator no_inline_task*/
+  logic [63:0] head_a;
+  logic [63:0] head_b;
+  logic [63:0] first_a;
+  logic [63:0] first_b;
+  longint unsigned start_edge;
+  int index;
+  head_a = list_region(serial);
+  first_a = head_a + 64'h1040;
+  head_b = list_region(serial + 1);
+  first_b = filter_twin(first_a);
+  second_b = head_b + 64'h2080;
+  link_list(head_a, first_a, head_a + 64'h2080);
+  link_list(head_b, first_b, second_b);
+
+  if (held) u_l1.ready_mode = u_l1.READY_NEVER;
+  push_list_head(head_a);
+  if (held) begin
+    wait_presented(u_dtlb.physical_line(first_a), REQUEST_TIMEOUT, start_edge);
+    check(start_edge != 0, "node of the first list never presented");
+  end else begin
+    expect_request(u_dtlb.physical_line(first_a), "node of the first list");
+  end
+  cycles(QUIET_CYCLES);
+  push_list_head(head_b);
+  cycles(QUIET_CYCLES);
+  if (held) begin
+    u_l1.ready_mode = u_l1.READY_ALWAYS;
+    cycles(QUIET_CYCLES);
+  end
+  check(count_transfers(u_dtlb.physical_line(first_a), 0) == 1,
+        "node of the first list not requested once");
+  check(find_transfer(u_dtlb.physical_line(first_b), 0) < 0,
+        "node with the first list's hash requested");
+
+  start_edge = edge_count;
+  u_l1.push_fill(u_l1.merged_beat(
+                 u_dtlb.physical_line(first_b), 6'd8, hash_cpc(PC_LIST_NEXT), run_asid, run_priv), 0);
+  expect_request(u_dtlb.physical_line(second_b), "hop from the track-only node's own line");
+  index = find_transfer(u_dtlb.physical_line(second_b), start_edge);
+  if (index >= 0) begin
+    check(u_l1.transfers[index].requester == REQ_CORR_HOP, $sformatf(
+          "list continued by requester %0d, not by its hop", u_l1.transfers[index].requester));
+  end
+  cycles(QUIET_CYCLES);
+endtask
+
+task automatic test_pinned_hop_hash_match();
+  /*verilator no_inline_task*/
+  logic [63:0] node;
+  logic [63:0] second;
+  int unsigned count;
+  start_list_rounds(15, node);
+  list_round(node, 1'b0);
+  list_round(node, 1'b0);
+  u_l1.auto_fill = 1'b0;
+  snapshot_events();
+
+  // a recent issue in the recent-line filter at the node's probe
+  pinned_hop_twin(1, 1'b0, second);
+  event_delta(EV_DUP_FILTER, count);
+  check(count == 1, $sformatf("EV_DUP_FILTER %0d for the node behind an issued twin", count));
+  event_delta(EV_HOP_ISSUED, count);
+  check(count == 2, $sformatf("EV_HOP_ISSUED %0d for two requests with continuations", count));
+  check_model_tally(2, 1);
+  check_model_exact(EV_HOP_ISSUED);
+  stop_if_failed();
+
+  // a translated entry in the queue when the node is inserted
+  pinned_hop_twin(3, 1'b1, second);
+  event_delta(EV_DUP_QUEUE, count);
+  check(count == 1, $sformatf("EV_DUP_QUEUE %0d for the node beside a translated twin", count));
+  event_delta(EV_HOP_ISSUED, count);
+  check(count == 4, $sformatf("EV_HOP_ISSUED %0d for four requests with continuations", count));
+  check_model_tally(4, 2);
+
+  // six extractor jobs, and the model keeps no line buffer timing, so EV_TRIGGER_BUSY is a range
+  check_model_exact(EV_TLB_MISS);
+  check_model_exact(EV_TLB_FAULT);
+  check_model_exact(EV_LATE_HELD);
+  check_model_exact(EV_HOP_ISSUED);
+  check_model_exact(EV_TREE_RECORDED);
+endtask
+
 task automatic run_model_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -341,6 +430,7 @@ task automatic run_model_test(input string name, output logic found);
     "pinned_demanded_cancel": test_pinned_demanded_cancel();
     "pinned_tlb_fault": test_pinned_tlb_fault();
     "pinned_probation_restore": test_pinned_probation_restore();
+    "pinned_hop_hash_match": test_pinned_hop_hash_match();
     default: found = 1'b0;
   endcase
 endtask
