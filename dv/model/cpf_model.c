@@ -442,6 +442,10 @@ static void counters_clear(cpf_model_t *m) {
   m->hop_sure = 0;
   m->hop_possible = 0;
   m->probation_possible = 0;
+  m->shadow_inserts_sure = 0;
+  m->shadow_inserts_possible = 0;
+  m->shadow_uses_sure = 0;
+  m->shadow_uses_possible = 0;
 }
 
 int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t rdata, int error) {
@@ -3213,7 +3217,9 @@ void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester, int 
   if (kind != 0) return;
   if (requester == CPF_REQ_STRIDE)
     m->load_change[load_id & (CPF_M_LOADS - 1)] += CPF_M_LOAD_USE_CREDIT;
-  if (m->accuracy_used[requester] < CPF_M_USED_MAX) m->accuracy_used[requester]++;
+  /* a used event before a sure rise reaches the arbiter is not counted by the block */
+  if (m->accuracy_used[requester] < CPF_M_USED_MAX && !cpf_m_rise_pending(m, requester))
+    m->accuracy_used[requester]++;
   if (m->accuracy_used_high[requester] < CPF_M_USED_MAX) m->accuracy_used_high[requester]++;
 
   /* the block counts the used events after a rise that the model has not seen yet */

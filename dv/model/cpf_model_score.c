@@ -103,7 +103,20 @@ void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr) {
 
 /* shadow filter */
 
-static void shadow_record(cpf_model_t *m, int requester, uint64_t created, uint64_t vline) {
+static uint64_t last_discard(const cpf_model_t *m);
+
+static uint64_t free_since(const cpf_model_t *m, uint64_t created, uint64_t slack) {
+  return (m->cycle - created) - (m->slack - slack);
+}
+
+static void shadow_exact_clear(cpf_model_t *m) {
+  int r;
+  for (r = 0; r < CPF_M_REQUESTERS; r++) m->shadow_exact[r] = 0;
+}
+
+/* a record of a candidate that may have entered the filter, or surely did (inserted) */
+static void shadow_record(cpf_model_t *m, int requester, uint64_t created, uint64_t vline,
+                          int inserted) {
   uint32_t hash = cpf_model_line_hash(vline);
   uint64_t seq = ++m->shadow_count;
   cpf_m_shadow_t *s = &m->shadow[(seq - 1) % CPF_M_SHADOW_RECORDS];
@@ -113,8 +126,96 @@ static void shadow_record(cpf_model_t *m, int requester, uint64_t created, uint6
   s->slack = m->slack;
   s->misses = m->demand_misses;
   s->matched = 0;
+  s->inserted = inserted;
+  s->write_seq = m->shadow_writes;
   m->shadow_head[requester][hash] = seq;
-  m->shadow_candidates[requester]++;
+  if (inserted) {
+    m->shadow_inserts_sure++;
+  } else {
+    m->shadow_inserts_possible++;
+  }
+}
+
+/* The block samples one shadow candidate in 16 of each requester. When every candidate of a
+   LOW requester reaches the arbiter alone, which the model takes as made a whole match window
+   after the last LOW candidate of any requester, the model follows its sample count, inserts
+   and window exactly, and the 16th insert of a window decides the rise. */
+static int shadow_candidate(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t vline) {
+  uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
+  uint64_t discard = last_discard(m);
+  int r = origin->requester;
+  int apart = !m->shadow_last_valid ||
+              free_since(m, m->shadow_last_created, m->shadow_last_slack) > CPF_M_MATCH_WINDOW;
+  int sure = apart && !origin->ambiguous && !origin->guess && origin->ctx == m->ctx &&
+             origin->priv == m->priv &&
+             (discard == NEVER || (m->shadow_last_valid
+                                       ? discard + CPF_M_CONTEXT_SETTLE < m->shadow_last_created
+                                       : discard + CPF_M_CONTEXT_SETTLE < m->cycle));
+  int inserted;
+
+  m->shadow_candidates[r]++;
+  if (!sure || !m->shadow_exact[r]) shadow_exact_clear(m);
+  m->shadow_last_valid = 1;
+  m->shadow_last_requester = r;
+  m->shadow_last_created = m->cycle;
+  m->shadow_last_slack = m->slack;
+  m->shadow_last_ends = 0;
+  if (!m->shadow_exact[r]) {
+    shadow_record(m, r, origin->created, vline, 0);
+    return 0;
+  }
+
+  inserted = m->shadow_sample[r] == 0;
+  m->shadow_sample[r] = (m->shadow_sample[r] + 1) % CPF_M_SHADOW_SAMPLE;
+  if (!inserted) return 1;
+  m->shadow_writes++;
+  shadow_record(m, r, origin->created, vline, 1);
+  if (++m->shadow_window_inserts[r] < CPF_M_SHADOW_INSERTS) return 1;
+
+  /* the window ends at this insert */
+  m->shadow_last_ends = 1;
+  if ((uint32_t)m->shadow_window_uses[r] * CPF_M_SHADOW_INSERTS >= high) {
+    m->accuracy_class[r] = CLASS_MID;
+    m->accuracy_issued[r] = 0;
+    m->accuracy_used[r] = 0;
+    m->accuracy_used_high[r] = 0;
+    m->accuracy_alt_high[r] = 0;
+    m->shadow_rise[r] = 0;
+    m->rise_forced[r] = 0;
+    m->rise_used[r] = 0;
+    m->shadow_exact[r] = 0;
+    m->rise_pending[r] = 1;
+    m->rise_created[r] = m->cycle;
+    m->rise_slack[r] = m->slack;
+  }
+  m->shadow_window_inserts[r] = 0;
+  m->shadow_window_uses[r] = 0;
+  return 1;
+}
+
+/* the candidate of a sure rise may not have reached the arbiter yet */
+int cpf_m_rise_pending(const cpf_model_t *m, int requester) {
+  return m->rise_pending[requester] &&
+         free_since(m, m->rise_created[requester], m->rise_slack[requester]) <= CPF_M_MATCH_WINDOW;
+}
+
+/* A use of a surely inserted record is sure once the fill count must be 2 and the entry can
+   neither have expired nor been written over. Any other match of such a record, or a use while
+   the insert that ends the window may still be on its way, leaves the window unknown. */
+static void shadow_exact_match(cpf_model_t *m, int r, const cpf_m_shadow_t *s, int outcome) {
+  int filled = free_since(m, s->created, s->slack) > CPF_M_MATCH_WINDOW + CPF_M_SHADOW_FILLED;
+  int alive = m->demand_misses - s->misses < CPF_M_SHADOW_LIFE_SURE &&
+              m->shadow_writes - s->write_seq < CPF_M_SHADOW_ENTRIES;
+  int pending = m->shadow_last_valid && m->shadow_last_requester == r && m->shadow_last_ends &&
+                free_since(m, m->shadow_last_created, m->shadow_last_slack) <= CPF_M_MATCH_WINDOW;
+  if (!filled || !alive) {
+    m->shadow_exact[r] = 0;
+  } else if (outcome == DEMAND_MISS && pending) {
+    m->shadow_exact[r] = 0;
+  } else if (outcome == DEMAND_MISS) {
+    if (m->shadow_window_uses[r] < CPF_M_SHADOW_USES_MAX) m->shadow_window_uses[r]++;
+    m->shadow_uses_sure++;
+  }
 }
 
 /* The insert cycle of a candidate is not visible, only that it lies between its trigger and
@@ -142,12 +243,16 @@ void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome) {
       }
       if (s->matched != 0 && s->matched != m->cycle + 1) {
         done = 1;
-      } else if (outcome == DEMAND_MISS && m->cycle >= s->created + CPF_M_SHADOW_FILL) {
-        if (m->shadow_uses[r] < 0xFFFF) m->shadow_uses[r]++;
-        done = 1;
-      } else if (free_cycles > CPF_M_MATCH_WINDOW) {
-        /* the other lane of this cycle can still make the match a use */
-        s->matched = m->cycle + 1;
+      } else {
+        if (s->inserted && m->shadow_exact[r]) shadow_exact_match(m, r, s, outcome);
+        if (outcome == DEMAND_MISS && m->cycle >= s->created + CPF_M_SHADOW_FILL) {
+          if (m->shadow_uses[r] < 0xFFFF) m->shadow_uses[r]++;
+          m->shadow_uses_possible++;
+          done = 1;
+        } else if (free_cycles > CPF_M_MATCH_WINDOW) {
+          /* the other lane of this cycle can still make the match a use */
+          s->matched = m->cycle + 1;
+        }
       }
       if (done) {
         *link = s->next_seq;
@@ -486,6 +591,7 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
   if (is_corr(p->requester)) {
     int known = !p->ambiguous && !p->guess;
     int sure_reason = why == WHY_DISCARDED || (why == WHY_LATE && p->late_sure) ||
+                      (why == WHY_THROTTLED && p->shadow_sure) ||
                       ((why == WHY_PROBATION || why == WHY_TLB_MISS || why == WHY_TLB_FAULT ||
                         why == WHY_WINDOW) &&
                        p->resolved);
@@ -519,6 +625,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   cpf_m_origin_t *o = (cpf_m_origin_t *)origin;
   cpf_m_pred_t *p;
   int index;
+  int shadow_sure = 0;
   unsigned bucket;
 
   if (o->predictions >= CPF_M_TRIGGER_LIMIT) return;
@@ -533,7 +640,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
 
   /* a LOW requester's candidate can enter the shadow filter, one in 16 at most */
   if (m->accuracy_class[origin->requester] == CLASS_LOW)
-    shadow_record(m, origin->requester, origin->created, (addr >> 6) & VLINE_MASK);
+    shadow_sure = shadow_candidate(m, origin, (addr >> 6) & VLINE_MASK);
   if (origin->ctx != m->ctx || origin->priv != m->priv) {
     cpf_m_event(m, CPF_EV_CONTEXT, 1);
     if (origin->engine == ENGINE_CORR) cpf_m_corr_drop(m, !origin->ambiguous && !origin->guess);
@@ -586,6 +693,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   p->ambiguous = origin->ambiguous;
   p->guess = origin->guess;
   p->root = origin->root;
+  p->shadow_sure = shadow_sure;
   p->hop_valid = hop_valid;
   p->hop_unsure = m->hop_unsure;
   if (hop_valid) p->hop = *hop;
@@ -666,7 +774,7 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
   /* A shadow rise needs the 16th insert, which one insert in 16 candidates gives at the 241st,
      and enough uses. The uses are summed over every window of the LOW stay. */
   for (r = 0; r < CPF_M_REQUESTERS; r++)
-    m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW &&
+    m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW && !m->shadow_exact[r] &&
                         (m->rise_forced[r] ||
                          (m->shadow_candidates[r] >= CPF_M_SHADOW_FIRST_RISE &&
                           m->shadow_uses[r] * CPF_M_SHADOW_INSERTS >= high));
@@ -1063,22 +1171,32 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
 
 /* request port */
 
-static void accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
+/* 1 when the requester enters LOW with no candidate that can still reach the arbiter */
+static int accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
+  int quiet = 1;
   if (accuracy_class == CLASS_LOW && m->accuracy_class[requester] != CLASS_LOW) {
     int i;
     m->shadow_candidates[requester] = 0;
     m->shadow_uses[requester] = 0;
     m->shadow_rise[requester] = 0;
+    m->shadow_sample[requester] = 0;
+    m->shadow_window_inserts[requester] = 0;
+    m->shadow_window_uses[requester] = 0;
+    m->rise_pending[requester] = 0;
     memset(m->shadow_head[requester], 0, sizeof(m->shadow_head[requester]));
 
     /* candidates made before the class change can still reach the arbiter after it */
     for (i = 0; i < m->order_count; i++) {
       const cpf_m_pred_t *p = &m->pred[m->pred_order[(m->order_head + i) % CPF_M_PRED_POOL]];
-      if (p->state == PRED_LIVE && p->requester == requester)
-        shadow_record(m, requester, p->created, p->vline);
+      if (p->state == PRED_LIVE && p->requester == requester) {
+        m->shadow_candidates[requester]++;
+        shadow_record(m, requester, p->created, p->vline, 0);
+        quiet = 0;
+      }
     }
   }
   m->accuracy_class[requester] = accuracy_class;
+  return quiet;
 }
 
 static int accuracy_of(const cpf_model_t *m, int used) {
@@ -1097,10 +1215,13 @@ static int accuracy_of(const cpf_model_t *m, int used) {
 static void accuracy_issue(cpf_model_t *m, int requester) {
   int lowest;
   int highest;
+  int entering;
   if (++m->accuracy_issued[requester] < CPF_M_ACCURACY_WINDOW) return;
   lowest = accuracy_of(m, m->accuracy_used[requester]);
   highest = accuracy_of(m, m->accuracy_used_high[requester]);
-  accuracy_set(m, requester, lowest);
+  entering = lowest == CLASS_LOW && m->accuracy_class[requester] != CLASS_LOW;
+  if (accuracy_set(m, requester, lowest) && entering && highest == CLASS_LOW)
+    m->shadow_exact[requester] = 1;
   m->accuracy_alt_high[requester] = highest == CLASS_HIGH && lowest != CLASS_HIGH;
   m->rise_forced[requester] = lowest == CLASS_LOW && highest != CLASS_LOW;
   m->rise_used[requester] = 0;
@@ -1113,7 +1234,7 @@ static void accuracy_issue(cpf_model_t *m, int requester) {
    window. The rise is not visible, so the used events since it was first possible may be in
    the new window. A possible HIGH of an unsure window end stays allowed. */
 static void accuracy_rise(cpf_model_t *m, int requester) {
-  accuracy_set(m, requester, CLASS_MID);
+  (void)accuracy_set(m, requester, CLASS_MID);
   m->shadow_rise[requester] = 0;
   m->accuracy_issued[requester] = 0;
   m->accuracy_used[requester] = 0;
@@ -1521,10 +1642,18 @@ int cpf_model_event_bounds(const cpf_model_t *m, int code, uint64_t *low, uint64
       *low = m->trees_sure;
       *high = m->model_event[CPF_EV_TREE_RECORDED] + m->trees_alt;
       return 1;
+    /* ranges given to the tests that pin them, and not compared at the end of every test */
     case CPF_EV_PROBATION:
-      /* given to the tests that pin it, and not compared at the end of every test */
       *low = m->model_event[CPF_EV_PROBATION];
       *high = *low + m->probation_possible;
+      return 1;
+    case CPF_EV_SHADOW:
+      *low = m->shadow_inserts_sure;
+      *high = *low + m->shadow_inserts_possible;
+      return 1;
+    case CPF_EV_SHADOW_USE:
+      *low = m->shadow_uses_sure;
+      *high = m->shadow_uses_possible;
       return 1;
     case CPF_EV_LOAD_SILENCED:
       *low = m->model_event[CPF_EV_LOAD_SILENCED];

@@ -1079,6 +1079,9 @@ static void issue_window(cpf_model_t *m, int requester, int issues) {
 static void rise_with_uses(cpf_model_t *m, int requester, int uses) {
   int i;
   for (i = 0; i < 4; i++) step(m);
+
+  /* the counts stand for candidates that did not reach the arbiter one by one */
+  m->shadow_exact[requester] = 0;
   m->shadow_candidates[requester] = CPF_M_SHADOW_FIRST_RISE;
   m->shadow_uses[requester] = 10;
   step(m);
@@ -1189,6 +1192,66 @@ static void test_shadow_life(tally_t *t) {
   cpf_model_demand(m, 0x3FF, 0x80201000ull, DEMAND_MISS);
   step(m);
   EXPECT(t, "no use after the life", m->shadow_uses[CPF_REQ_CORR_HOP], 1);
+  cpf_model_destroy(m);
+}
+
+static void steps(cpf_model_t *m, int count);
+
+/* LOW candidates of one requester a match window apart, the first insert of every window
+   used until the given count, then the 16th insert of the window */
+static cpf_model_t *shadow_exact_run(int uses, int together) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  cpf_m_origin_t origin;
+  uint64_t line;
+  int k;
+
+  step(m);
+  issue_window(m, CPF_REQ_CORR_HOP, CPF_M_ACCURACY_WINDOW);
+  step(m);
+  memset(&origin, 0, sizeof(origin));
+  origin.priv = 3;
+  origin.engine = ENGINE_CORR;
+  origin.requester = CPF_REQ_CORR_HOP;
+  origin.root = -1;
+  for (k = 0; k < CPF_M_SHADOW_FIRST_RISE; k++) {
+    line = 0x80500000ull + 0x1000 * (uint64_t)k;
+    origin.created = cycle_of(m);
+    origin.predictions = 0;
+    cpf_m_predict(m, &origin, line, 0, NULL);
+    if (together && k == 1) cpf_m_predict(m, &origin, line + 0x40, 0, NULL);
+    steps(m, CPF_M_MATCH_WINDOW + CPF_M_SHADOW_FILLED + 20);
+    if (k % CPF_M_SHADOW_SAMPLE == 0 && k / CPF_M_SHADOW_SAMPLE < uses)
+      cpf_model_demand(m, 0x3FF, line + 8, DEMAND_MISS);
+    steps(m, 20);
+  }
+  return m;
+}
+
+static void test_shadow_exact(tally_t *t) {
+  cpf_model_t *m = shadow_exact_run(10, 0);
+  uint64_t low;
+  uint64_t high;
+
+  EXPECT(t, "rise at the 16th insert with ten uses", m->accuracy_class[CPF_REQ_CORR_HOP],
+         CLASS_MID);
+  (void)cpf_model_event_bounds(m, CPF_EV_SHADOW, &low, &high);
+  check(t, low == 16 && high == 16, "shadow inserts known exactly", low, high);
+  (void)cpf_model_event_bounds(m, CPF_EV_SHADOW_USE, &low, &high);
+  check(t, low == 10 && high == 10, "shadow uses known exactly", low, high);
+  cpf_model_destroy(m);
+
+  /* nine uses end the window without a rise, and no rise stays possible */
+  m = shadow_exact_run(9, 0);
+  EXPECT(t, "no rise with nine uses", m->accuracy_class[CPF_REQ_CORR_HOP], CLASS_LOW);
+  EXPECT(t, "no possible rise after a sure window end", m->shadow_rise[CPF_REQ_CORR_HOP], 0);
+  EXPECT(t, "next window starts empty", m->shadow_window_inserts[CPF_REQ_CORR_HOP], 0);
+  cpf_model_destroy(m);
+
+  /* two candidates of one cycle leave the sample count unknown */
+  m = shadow_exact_run(10, 1);
+  EXPECT(t, "no sure rise after two candidates of one cycle", m->accuracy_class[CPF_REQ_CORR_HOP],
+         CLASS_LOW);
+  EXPECT(t, "rise possible after two candidates of one cycle", m->shadow_rise[CPF_REQ_CORR_HOP], 1);
   cpf_model_destroy(m);
 }
 
@@ -2523,6 +2586,7 @@ int main(void) {
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
   test_shadow_life(&tally);
+  test_shadow_exact(&tally);
   test_shadow_at_low_entry(&tally);
   test_rise_window(&tally);
   test_demand_filter_and_late(&tally);

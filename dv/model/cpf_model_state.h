@@ -48,6 +48,10 @@
 #define CPF_M_SHADOW_FIRST_RISE ((CPF_M_SHADOW_INSERTS - 1) * CPF_M_SHADOW_SAMPLE + 1)
 #define CPF_M_SHADOW_FILL 18
 #define CPF_M_SHADOW_LIFE 513
+#define CPF_M_SHADOW_FILLED 33
+#define CPF_M_SHADOW_LIFE_SURE 505
+#define CPF_M_SHADOW_ENTRIES 16
+#define CPF_M_SHADOW_USES_MAX 31
 #define CPF_M_DEMAND_FILTER 32
 #define CPF_M_LINE_HASHES 4096
 #define CPF_M_LATE_MAX 3
@@ -397,6 +401,7 @@ typedef struct {
   uint64_t ppn;
   int window_bad;
   int resolved;
+  int shadow_sure;
   uint64_t tlb_cycle;
   int held_sure;
   uint64_t held_writes;
@@ -528,6 +533,8 @@ typedef struct {
   uint64_t slack;
   uint64_t misses;
   uint64_t matched;
+  int inserted;
+  uint64_t write_seq;
 } cpf_m_shadow_t;
 
 struct cpf_model {
@@ -665,6 +672,25 @@ struct cpf_model {
   cpf_m_shadow_t shadow[CPF_M_SHADOW_RECORDS];
   uint64_t shadow_count;
   uint64_t demand_misses;
+
+  /* exact shadow sampling while every LOW candidate reaches the arbiter alone */
+  int shadow_exact[CPF_M_REQUESTERS];
+  int shadow_sample[CPF_M_REQUESTERS];
+  int shadow_window_inserts[CPF_M_REQUESTERS];
+  int shadow_window_uses[CPF_M_REQUESTERS];
+  int shadow_last_valid;
+  int shadow_last_requester;
+  int shadow_last_ends;
+  uint64_t shadow_last_created;
+  uint64_t shadow_last_slack;
+  uint64_t shadow_writes;
+  int rise_pending[CPF_M_REQUESTERS];
+  uint64_t rise_created[CPF_M_REQUESTERS];
+  uint64_t rise_slack[CPF_M_REQUESTERS];
+  uint64_t shadow_inserts_sure;
+  uint64_t shadow_inserts_possible;
+  uint64_t shadow_uses_sure;
+  uint64_t shadow_uses_possible;
 
   /* demand-line filter: every demand access in order, with its sequence number */
   uint32_t demand_hash[CPF_M_DEMAND_RING];
@@ -809,6 +835,7 @@ void cpf_m_corr_drop(cpf_model_t *m, int exact);
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr);
 void cpf_m_demanded_cycle(cpf_model_t *m);
 void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome);
+int cpf_m_rise_pending(const cpf_model_t *m, int requester);
 int cpf_m_requester_engine(int requester);
 int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pctag);
 int cpf_m_ct_find_load(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv);
