@@ -10,6 +10,10 @@ localparam int unsigned TREE_WINDOW = 128;
 localparam int unsigned GATHER_RECORDS = 6;
 localparam int unsigned PINNED_ROUNDS = 12;
 localparam int unsigned PINNED_PERIOD = 3;
+localparam int unsigned SHADOW_SPACING = 200;
+localparam int unsigned SHADOW_USE_WAIT = 180;
+localparam int unsigned SHADOW_SAMPLE = 16;
+localparam int unsigned SHADOW_WINDOW = 16;
 
 // the model's range for a counter must be the single value the block counted
 task automatic check_model_exact(input cpf_event_e code);
@@ -419,6 +423,146 @@ task automatic test_pinned_hop_hash_match();
   check_model_exact(EV_TREE_RECORDED);
 endtask
 
+// what the core does with the line of one inserted shadow candidate
+typedef enum int {
+  SHADOW_UNTOUCHED,
+  SHADOW_MISS,
+  SHADOW_HIT_THEN_MISS
+} shadow_access_e;
+
+// The model's tally must have grown by exactly these predictions, all of them exact.
+task automatic check_model_tally_since(input longint start[4], input longint requests,
+                                       input longint drops);
+  /*verilator no_inline_task*/
+  longint now[4];
+  u_refmodel.corr_tally(now[0], now[1], now[2], now[3]);
+  check((now[0] - start[0] == requests) && (now[1] == start[1]), $sformatf(
+        "reference model predicted %0d correlation requests exactly and allowed %0d, expected %0d exact",
+        now[0] - start[0],
+        now[1] - start[1],
+        requests
+        ));
+  check((now[2] - start[2] == drops) && (now[3] == start[3]), $sformatf(
+        "reference model predicted %0d correlation drops exactly and allowed %0d, expected %0d exact",
+        now[2] - start[2],
+        now[3] - start[3],
+        drops
+        ));
+endtask
+
+// Candidates of the LOW demand requester, one every SHADOW_SPACING cycles so that each reaches
+// the arbiter alone and past the match window of the one before. The sample count starts at
+// zero, so candidates 0, 16, 32 and so on enter the filter. The line of an inserted candidate
+// is demanded SHADOW_USE_WAIT cycles after its trigger, past its match window plus the 33
+// cycles in which its fill count must reach 2.
+task automatic shadow_candidates(inout int unsigned serial, input int unsigned count,
+                                 input shadow_access_e accesses[$]);
+  /*verilator no_inline_task*/
+  logic [63:0] node;
+  int unsigned insert;
+  for (int unsigned k = 0; k < count; k++) begin
+    trigger_list(2, list_region(serial));
+    serial++;
+    node = list_nodes[1];
+    cycles(SHADOW_USE_WAIT);
+    insert = k / SHADOW_SAMPLE;
+    if ((k % SHADOW_SAMPLE == 0) && (insert < accesses.size())) begin
+      if (accesses[insert] == SHADOW_HIT_THEN_MISS) begin
+        u_core.demand(hash_cpc(PC_FILLER), node + 8, DEMAND_HIT);
+        u_core.drain();
+      end
+      if (accesses[insert] != SHADOW_UNTOUCHED) u_core.demand(hash_cpc(PC_FILLER), node + 8,
+                                                              DEMAND_MISS);
+      u_core.drain();
+    end
+    cycles(SHADOW_SPACING - SHADOW_USE_WAIT);
+  end
+endtask
+
+// Pinned list training, then 256 demand-beat requests without used feedback take
+// REQ_CORR_DEMAND to LOW.
+task automatic shadow_start(output int unsigned serial, output longint tally[4]);
+  /*verilator no_inline_task*/
+  logic [63:0] node;
+  logic [63:0] walk[$];
+  start_list_rounds(15, node);
+  list_round(node, 1'b0);
+  list_round(node, 1'b0);
+  drive_demand_low(1'b0, walk);
+  stop_if_failed();
+  cycles(2 * QUIET_CYCLES);
+  snapshot_events();
+  u_refmodel.corr_tally(tally[0], tally[1], tally[2], tally[3]);
+  serial = 400;
+endtask
+
+// the first candidate after the rise issues at MID, and the shadow counters are exact
+task automatic shadow_rise_check(input int unsigned serial, input longint tally[4],
+                                 input int unsigned candidates, input int unsigned uses);
+  /*verilator no_inline_task*/
+  int unsigned inserts;
+  int unsigned count;
+  inserts = (candidates + SHADOW_SAMPLE - 1) / SHADOW_SAMPLE;
+  check(u_l1.issued_count() == 256, $sformatf(
+        "%0d requests before the rise, only the 256 that took the requester to LOW",
+        u_l1.issued_count()));
+  event_delta(EV_SHADOW, count);
+  check(count == inserts, $sformatf(
+        "EV_SHADOW %0d for %0d candidates, expected %0d", count, candidates, inserts));
+  event_delta(EV_THROTTLED, count);
+  check(count == candidates - inserts, $sformatf(
+        "EV_THROTTLED %0d for %0d candidates, expected %0d", count, candidates,
+        candidates - inserts));
+  event_delta(EV_SHADOW_USE, count);
+  check(count == uses, $sformatf("EV_SHADOW_USE %0d, expected %0d", count, uses));
+  stop_if_failed();
+
+  trigger_list(2, list_region(serial));
+  expect_request(u_dtlb.physical_line(list_nodes[1]), "first candidate after the rise");
+  if (u_l1.transfers.size() != 0) begin
+    check(u_l1.transfers[$].requester == REQ_CORR_DEMAND, $sformatf(
+          "request after the rise carries requester %0d", u_l1.transfers[$].requester));
+  end
+  cycles(2 * QUIET_CYCLES);
+  check_model_tally_since(tally, 1, candidates);
+  check_model_exact(EV_SHADOW);
+  check_model_exact(EV_SHADOW_USE);
+endtask
+
+// Ten of the first 15 inserts are used, and 10 x 16 >= accuracy_high (154), so the 16th insert,
+// the 241st candidate, ends the window with a rise to MID.
+task automatic test_pinned_shadow_rise();
+  /*verilator no_inline_task*/
+  int unsigned serial;
+  longint tally[4];
+  shadow_access_e accesses[$];
+  shadow_start(serial, tally);
+  for (int i = 0; i < SHADOW_WINDOW; i++) accesses.push_back((i < 10) ? SHADOW_MISS : SHADOW_UNTOUCHED);
+  shadow_candidates(serial, (SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, accesses);
+  shadow_rise_check(serial, tally, (SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, 10);
+endtask
+
+// The first window has nine uses and an entry taken by a hit before its miss, so it ends
+// without a rise. The second window has ten uses and rises at its own 16th insert, the 497th
+// candidate.
+task automatic test_pinned_shadow_window();
+  /*verilator no_inline_task*/
+  int unsigned serial;
+  longint tally[4];
+  shadow_access_e accesses[$];
+  shadow_start(serial, tally);
+  for (int i = 0; i < SHADOW_WINDOW; i++) begin
+    if (i < 9) accesses.push_back(SHADOW_MISS);
+    else if (i == 9) accesses.push_back(SHADOW_HIT_THEN_MISS);
+    else accesses.push_back(SHADOW_UNTOUCHED);
+  end
+  for (int i = 0; i < SHADOW_WINDOW; i++) begin
+    accesses.push_back(((i >= 1) && (i <= 10)) ? SHADOW_MISS : SHADOW_UNTOUCHED);
+  end
+  shadow_candidates(serial, (2 * SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, accesses);
+  shadow_rise_check(serial, tally, (2 * SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, 19);
+endtask
+
 task automatic run_model_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -431,6 +575,8 @@ task automatic run_model_test(input string name, output logic found);
     "pinned_tlb_fault": test_pinned_tlb_fault();
     "pinned_probation_restore": test_pinned_probation_restore();
     "pinned_hop_hash_match": test_pinned_hop_hash_match();
+    "pinned_shadow_rise": test_pinned_shadow_rise();
+    "pinned_shadow_window": test_pinned_shadow_window();
     default: found = 1'b0;
   endcase
 endtask

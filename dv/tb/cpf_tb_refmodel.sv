@@ -365,7 +365,7 @@ module cpf_tb_refmodel
     end
   end
 
-  // the range the model allows for a compared counter, 0 when it compares none
+  // the range the model allows for a counter, 0 when it gives none
   function automatic int event_bounds(input int code, output longint low, output longint high);
     return cpf_refmodel_event_bounds(model, code, low, high);
   endfunction
