@@ -10,6 +10,8 @@ localparam int unsigned TREE_WINDOW = 128;
 localparam int unsigned GATHER_RECORDS = 6;
 localparam int unsigned PINNED_ROUNDS = 12;
 localparam int unsigned PINNED_PERIOD = 3;
+localparam int unsigned FRIENDLY_STRIDE_MISSES = 8;
+localparam int unsigned FRIENDLY_FILLS = 2;
 localparam int unsigned SHADOW_SPACING = 200;
 localparam int unsigned SHADOW_USE_WAIT = 180;
 localparam int unsigned SHADOW_SAMPLE = 16;
@@ -191,12 +193,12 @@ endtask
 
 // One gather iteration per tree window, each past the detector's idle bound, so the model knows
 // every tree and every entry it writes.
-task automatic train_gather_pinned(input logic [63:0] base);
+task automatic train_gather_pinned(input logic [63:0] base, input logic friendly = 1'b0);
   /*verilator no_inline_task*/
   logic [CPC_W-1:0] cpcs[$];
   cpf_outcome_e outcomes[$];
   cpcs = '{hash_cpc(PC_GATHER_ROOT), hash_cpc(PC_GATHER_TARGET)};
-  outcomes = '{DEMAND_MISS, DEMAND_MISS};
+  outcomes = '{friendly ? DEMAND_PREFETCH_HIT : DEMAND_MISS, DEMAND_MISS};
   train_sample(cpcs, outcomes);
   set_gather_base(base);
   commit(PC_GATHER_SETUP + 4, insn_lui(A1, INDEX_BASE[31:12]), INDEX_BASE, '0);
@@ -563,6 +565,56 @@ task automatic test_pinned_shadow_window();
   shadow_rise_check(serial, tally, (2 * SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, 19);
 endtask
 
+// A friendly gather root, then stride misses of the root whose prefetches carry its trigger.
+// Each stride line is filled alone, with its index word at offset 0, the only offset at which
+// the root loaded, and every other word 0 so that no other word gives a chain.
+task automatic test_pinned_friendly_trigger();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] stride_lines[$];
+  logic [PLINE_W-1:0] expected;
+  int unsigned count;
+  int index;
+  setup(CTRL_CORR_STRIDE);
+  train_gather_pinned(TARGET_BASE, 1'b1);
+
+  u_l1.auto_fill = 1'b0;
+  for (int i = 0; i < FRIENDLY_STRIDE_MISSES; i++) begin
+    u_core.demand(hash_cpc(PC_GATHER_ROOT), INDEX_BASE + 64'h0200_0000 + 64'(i) * 64, DEMAND_MISS);
+    cycles(4);
+  end
+  u_core.drain();
+  cycles(2 * QUIET_CYCLES);
+  foreach (u_l1.transfers[i]) begin
+    if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == REQ_STRIDE) &&
+        (u_l1.transfers[i].level == LEVEL_L1) && (stride_lines.size() < FRIENDLY_FILLS)) begin
+      stride_lines.push_back(u_l1.transfers[i].pline);
+    end
+  end
+  if (stride_lines.size() < FRIENDLY_FILLS) begin
+    fail($sformatf("test setup: %0d stride prefetches to carry friendly triggers, expected %0d",
+                   stride_lines.size(), FRIENDLY_FILLS));
+    return;
+  end
+  snapshot_events();
+
+  for (int i = 0; i < FRIENDLY_FILLS; i++) begin
+    friendly_fill(stride_lines[i], fresh_index(), expected);
+    expect_request(expected, $sformatf("friendly fill %0d", i));
+    index = find_transfer(expected, 0);
+    if (index >= 0) begin
+      check(u_l1.transfers[index].requester == REQ_CORR_FRIENDLY, $sformatf(
+            "friendly request carries requester %0d", u_l1.transfers[index].requester));
+    end
+    cycles(2 * QUIET_CYCLES);
+  end
+  event_delta(EV_CHAIN_START, count);
+  check(count == FRIENDLY_FILLS, $sformatf(
+        "EV_CHAIN_START %0d for %0d friendly fills with one index word each", count,
+        FRIENDLY_FILLS));
+  check_model_tally(FRIENDLY_FILLS, 0);
+  check_model_counters_exact();
+endtask
+
 task automatic run_model_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -577,6 +629,7 @@ task automatic run_model_test(input string name, output logic found);
     "pinned_hop_hash_match": test_pinned_hop_hash_match();
     "pinned_shadow_rise": test_pinned_shadow_rise();
     "pinned_shadow_window": test_pinned_shadow_window();
+    "pinned_friendly_trigger": test_pinned_friendly_trigger();
     default: found = 1'b0;
   endcase
 endtask
