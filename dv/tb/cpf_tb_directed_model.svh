@@ -10,6 +10,8 @@ localparam int unsigned TREE_WINDOW = 128;
 localparam int unsigned GATHER_RECORDS = 6;
 localparam int unsigned PINNED_ROUNDS = 12;
 localparam int unsigned PINNED_PERIOD = 3;
+localparam logic [63:0] PC_SLOT_SECOND = CODE_BASE + 64'h02C;
+localparam logic [63:0] PC_SLOT_THIRD = CODE_BASE + 64'h030;
 localparam int unsigned FRIENDLY_STRIDE_MISSES = 8;
 localparam int unsigned FRIENDLY_FILLS = 2;
 localparam int unsigned SHADOW_SPACING = 200;
@@ -615,6 +617,60 @@ task automatic test_pinned_friendly_trigger();
   check_model_counters_exact();
 endtask
 
+// one gather iteration whose index is shifted by the given amount at the given PC
+task automatic gather_shift_round(input int unsigned index, input logic [63:0] shift_pc,
+                                  input int unsigned amount);
+  /*verilator no_inline_task*/
+  logic [63:0] pointer;
+  logic [63:0] value;
+  logic [63:0] target;
+  pointer = INDEX_BASE + 64'(index) * 64;
+  value   = 64'($urandom_range(8191, 512));
+  target  = gather_base + (value << amount);
+  commit(PC_GATHER_ROOT, insn_ld(A0, A1, 0), value, pointer);
+  commit(shift_pc, insn_slli(A2, A0, 5'(amount)), value << amount, '0);
+  commit(PC_GATHER_ADD, insn_add(A3, A2, A4), target, '0);
+  commit(PC_GATHER_TARGET, insn_ld(A5, A3, 0), 64'($urandom), target);
+  commit(PC_GATHER_STEP, insn_addi(A1, A1, 64), pointer + 64, '0);
+  commit(PC_GATHER_BRANCH, insn_bne(A1, A6, -24), '0, '0);
+  commit_filler(TREE_WINDOW - GATHER_RECORDS);
+  u_core.drain();
+  cycles(QUIET_CYCLES);
+endtask
+
+// The pinned gather fills slot 0 of the root entry with the shift by 3 at count 3. One tree
+// through a shift by 4 at another PC takes the empty slot 1, and one through a shift by 5 at a
+// third PC finds both slots held, takes both counts down (3 to 2 and 1 to 0) and replaces slot 1.
+// A trigger then follows the shift by 3 and forks to the shift by 5.
+task automatic test_pinned_slot_replaced();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] expected;
+  logic [63:0] value;
+  longint unsigned start_edge;
+  int unsigned count;
+  setup(CTRL_CORR_ONLY);
+  train_gather_pinned(TARGET_BASE);
+  gather_shift_round(PINNED_ROUNDS, PC_SLOT_SECOND, 4);
+  gather_shift_round(PINNED_ROUNDS + 1, PC_SLOT_THIRD, 5);
+  event_delta(EV_TREE_RECORDED, count);
+  check(count == 2, $sformatf("EV_TREE_RECORDED %0d for the two shift rounds", count));
+  snapshot_events();
+
+  start_edge = edge_count;
+  value = fresh_index();
+  trigger_gather(value, expected);
+  expect_request(expected, "chain through slot 0, the shift by 3");
+  expect_request(u_dtlb.physical_line(gather_base + (value << 5)),
+                 "fork through the replaced slot 1, the shift by 5");
+  cycles(2 * QUIET_CYCLES);
+  check(find_transfer(u_dtlb.physical_line(gather_base + (value << 4)), start_edge) < 0,
+        "request through the replaced successor, the shift by 4");
+  check(issued_after(start_edge) == 2, $sformatf(
+        "%0d requests from one trigger through two live slots", issued_after(start_edge)));
+  check_model_tally(2, 0);
+  check_model_counters_exact();
+endtask
+
 task automatic run_model_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -630,6 +686,7 @@ task automatic run_model_test(input string name, output logic found);
     "pinned_shadow_rise": test_pinned_shadow_rise();
     "pinned_shadow_window": test_pinned_shadow_window();
     "pinned_friendly_trigger": test_pinned_friendly_trigger();
+    "pinned_slot_replaced": test_pinned_slot_replaced();
     default: found = 1'b0;
   endcase
 endtask
