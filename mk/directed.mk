@@ -53,6 +53,7 @@ DIRECTED_TEST_NAMES := \
   friendly_fault_kept trigger_busy tree_close_edges trigger_spent \
   pinned_late_drop pinned_demanded_cancel pinned_tlb_fault pinned_probation_restore pinned_hop_hash_match \
   pinned_shadow_rise pinned_shadow_window pinned_friendly_trigger pinned_slot_replaced \
+  pinned_source_allocation \
   stride_buffer_runs stride_useless_reallocated stride_two_breaks stride_distance_zero \
   stride_alias_outlier stride_two_loads stride_probe_return pinned_stride_probe \
   baseline_degree_zero hop_two_continuations hop_attach_response_cycle

@@ -671,6 +671,51 @@ task automatic test_pinned_slot_replaced();
   check_model_counters_exact();
 endtask
 
+// The first tree allocates the source-predictor entry of the add's base register between its
+// closing record and the idle bound, so it predicts the first base. The base changes only after
+// that bound, so the next consumer takes the new base with confident clear and the one after it
+// sets confident.
+task automatic test_pinned_source_allocation();
+  /*verilator no_inline_task*/
+  logic [CPC_W-1:0] cpcs[$];
+  cpf_outcome_e outcomes[$];
+  logic [PLINE_W-1:0] expected;
+  longint unsigned start_edge;
+  int unsigned count;
+  setup(CTRL_CORR_ONLY);
+  cpcs = '{hash_cpc(PC_GATHER_ROOT), hash_cpc(PC_GATHER_TARGET)};
+  outcomes = '{DEMAND_MISS, DEMAND_MISS};
+  train_sample(cpcs, outcomes);
+  set_gather_base(TARGET_BASE);
+  commit(PC_GATHER_SETUP + 4, insn_lui(A1, INDEX_BASE[31:12]), INDEX_BASE, '0);
+  commit(PC_GATHER_SETUP + 8, insn_lui(A6, 20'hFFFFF), 64'hFFFF_FFFF_FFFF_F000, '0);
+  gather_shift_round(0, PC_GATHER_SHIFT, 3);
+  event_delta(EV_TREE_RECORDED, count);
+  check(count == 1, $sformatf("EV_TREE_RECORDED %0d after the first round", count));
+
+  // one consumer of the new base leaves the entry unconfident
+  set_gather_base(TARGET_BASE + 64'h0100_0000);
+  gather_shift_round(1, PC_GATHER_SHIFT, 3);
+  snapshot_events();
+  start_edge = edge_count;
+  trigger_gather(fresh_index(), expected);
+  cycles(2 * QUIET_CYCLES);
+  check(issued_after(start_edge) == 0, "request from a base predicted after one consumer");
+  event_delta(EV_SOURCE_UNCONFIDENT, count);
+  check(count == 1, $sformatf("EV_SOURCE_UNCONFIDENT %0d for one trigger", count));
+  check_model_tally(0, 0);
+
+  // the second consumer of the new base sets confident
+  gather_shift_round(2, PC_GATHER_SHIFT, 3);
+  trigger_gather(fresh_index(), expected);
+  expect_request(expected, "trigger after the second consumer of the new base");
+  cycles(QUIET_CYCLES);
+  event_delta(EV_SOURCE_UNCONFIDENT, count);
+  check(count == 1, $sformatf("EV_SOURCE_UNCONFIDENT %0d after confidence returned", count));
+  check_model_tally(1, 0);
+  check_model_counters_exact();
+endtask
+
 task automatic run_model_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -687,6 +732,7 @@ task automatic run_model_test(input string name, output logic found);
     "pinned_shadow_window": test_pinned_shadow_window();
     "pinned_friendly_trigger": test_pinned_friendly_trigger();
     "pinned_slot_replaced": test_pinned_slot_replaced();
+    "pinned_source_allocation": test_pinned_source_allocation();
     default: found = 1'b0;
   endcase
 endtask
