@@ -225,15 +225,15 @@ Where a directed test pins the timing so that the model predicts the exact value
 * It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
 * It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. The model follows the sampling exactly instead while the requester entered LOW with no candidate of it live in the model and every LOW candidate of any requester, made by a chain that the model is sure of under the current context, comes more than 128 free cycles after the one before, so that each reaches the arbiter alone. It then counts the sample count, the inserts and the sure uses of each shadow window, and at the 16th insert it either raises the requester to MID or restarts the window, and the used events until that candidate's match window ends count only towards the upper end. Any other candidate, or a match that is not surely a use or surely none, returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` pin the rise at the 241st and at the 497th candidate, and the model predicts it and the request after it exactly.
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. While it follows a requester exactly (item above), a match of an inserted entry is sure when it comes more than 161 free cycles after the trigger (the match window and the 33 cycles in which the fill count must reach 2), within 505 demand misses and before 16 further inserts, and any other match of an inserted entry returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` demand each used line 180 cycles after its trigger, one of them first with a hit that takes the entry, and the model predicts `EV_SHADOW_USE` (10 and 19) exactly.
-* After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the three `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. No test pins a friendly trigger, and none has been written.
+* After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. `pinned_friendly_trigger` pins friendly triggers: the offset histogram does not change between the stride candidates and their fills, and the model predicts both friendly requests exactly.
 * A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes, a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
-* It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. No directed test pins the allocation cycle.
+* It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. `pinned_source_allocation` pins the allocation cycle: the register that the entry predicts changes only after the idle bound of the tree that allocates it, so every allocation cycle gives the same state, and the model predicts the unconfident path and the request after confidence returns exactly.
 * A chain also runs at the other level when such a tree wrote its entry's key at that level after the last tree that both record, and its candidates are allowed at either level.
 * It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and the loads of a friendly producer whose flag changes at the selection are kept apart in the offset histogram, so that a friendly trigger may take the words that qualify with them added or removed.
 * It applies an alias mark when the aliasing load commits, but the block's table takes the marks one a cycle from four cycles after the load, so a lookup of a marked entry within twelve cycles of the mark may still start chains, which are allowed. A new entry written within the settle window after a mark of its cPC may hold the mark or not, and its chains are allowed.
 * A load that aliases a new candidate after the selection scan ends and before the new candidates settle may be matched by the block against the old candidates, which do not mark it when the old table does not hold the cPC with another learned tag or holds it aliased already. The model then takes the alias mark as possible only, so the lookups of a marked entry may start chains (allowed, not required) and a friendly trigger of the entry is allowed, until a load with the other tag after the settle makes the mark sure. The model self-test checks both cases, and no directed test pins this.
 * A friendly trigger may take any word that qualified from the oldest live duplicate candidate of its line to its issue, because the queue keeps the first of the duplicates. A baseline request whose line a hop candidate also reached keeps its friendly trigger possible beside the continuation, because the hop attaches only while the entry is untranslated. A beat that hits a tracker entry that the block may not hold also runs its demand chain, as an allowed one. The block may hold no tracker entry for a request whose continuation only such a tree gives or names an entry that only trees the model is unsure of wrote, and a friendly trigger kept beside a continuation that the block may not have merged survives a flush and later merges. A beat whose tracker entry holds a friendly trigger that the model is unsure the block captured also runs its demand chain as an allowed one. A key that such a tree, or a tree recorded while the detector may be busy, evicted keeps its confidence range, which widens the bounds of the key's next entry, because the block may still hold the older entry.
-* A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. `trigger_busy`, `tree_close_edges` and the `pinned_` tests record no uncertain tree, so no successor stays possible there, but no test replaces a slot with trees that the model is sure of.
+* A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. `trigger_busy`, `tree_close_edges` and the `pinned_` tests record no uncertain tree, so no successor stays possible there. `pinned_slot_replaced` replaces slot 1 of a gather root with trees that the model is sure of, and the model predicts the chain and its fork through the new successor exactly and allows nothing through the old one.
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. `pinned_probation_restore` pins both: its entry is at zero confidence from its allocation, the fourth lookup is its turn, and its candidate is the only one of its page, so the model predicts the probation drop, `EV_PROBATION` and the request after the restore exactly.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
@@ -889,7 +889,7 @@ These tests drive the block so that the reference model has a single allowed val
 Each tree root follows the idle bound of the tree before it, so the model knows every tree and every entry it writes.
 The list tests commit one list load a round as the root with five more list loads in its 128-record window, and the gather tests commit one loop iteration a window, twelve windows in all, each followed by 100 quiet cycles.
 Every test checks its counters against values computed from the stimulus.
-All but ``tree_close_edges`` then require the model's range of each counter they name, and in the four gather tests of every compared counter, to be that single value.
+All but ``tree_close_edges`` then require the model's range of each counter they name, and in the gather tests of every compared counter, to be that single value.
 The gather, hop and shadow tests also require the model to have predicted every correlation request and drop exactly, with none only allowed (the shadow tests count those made after the requester reached LOW).
 ``pinned_hop_hash_match`` leaves ``EV_TRIGGER_BUSY`` to the range checked at the end of every test, because its six extractor jobs exceed the two that the model counts as surely finding a free line buffer.
 
@@ -932,6 +932,15 @@ The gather, hop and shadow tests also require the model to have predicted every 
    * - ``pinned_shadow_window``
      - as ``pinned_shadow_rise`` with 497 head beats, nine inserted lines of the first window demanded and a tenth hit before its miss, and ten of the second window demanded
      - no request from the 497 beats, ``EV_SHADOW`` 32, ``EV_THROTTLED`` 465 and ``EV_SHADOW_USE`` 19 (no rise at the 16th insert, a rise at the 32nd), the request for the last beat, and the same exact ranges and tally
+   * - ``pinned_friendly_trigger``
+     - a gather whose root is selected as a friendly producer, eight demand misses of the root 64 bytes apart with the stride engine on, then two of the stride lines filled 200 cycles apart, each with its index word at offset 0
+     - one ``REQ_CORR_FRIENDLY`` request for the target of each fill, ``EV_CHAIN_START`` 2, two exact requests
+   * - ``pinned_slot_replaced``
+     - the pinned gather, then one round with the shift by 4 at another PC and one with the shift by 5 at a third PC, then a gather trigger
+     - ``EV_TREE_RECORDED`` 2 for the two rounds, requests for the targets of the shifts by 3 (slot 0 at count 2) and 5 (slot 1, replaced at count 0), none for the shift by 4, two exact requests
+   * - ``pinned_source_allocation``
+     - one gather round, a new base committed after the tree's idle bound, one round with the new base, a trigger, a second round and a second trigger
+     - no request and ``EV_SOURCE_UNCONFIDENT`` 1 for the first trigger, a request for the second trigger's target with the new base, one exact request
 
 Formal proofs
 -------------

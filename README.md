@@ -148,7 +148,7 @@ Every missed target is listed here with its best figure and its cause.
 - The coverage target is missed: 16.9% against at least 40% (`make test`). The best figure is this revision's. cond_gather reaches 79.4% and csr_spmv 21.5% (20.6% on the revision before), and four kernels stay at or near 0% for causes measured with the event counters (`doc/testbench.rst`). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), so the friendly requests cannot come early. On bfs the correlation requests on `visited` come too early (next item).
 - bfs stays at 0.0%, and the control of the lead of friendly-producer chains that it needs is not built. The stride engine now judges each load by its own used lines (Load usefulness in the specification). That silences bfs's neighbor load and keeps the stride requester out of LOW (one drop from HIGH to MID, at cycle 530,278, read from the reference model's class changes in a replay with the rule's constants), so `queue` is prefetched and 295 correlation requests issue. All of them issue in the warm-up, and 269 were evicted unused although every line is loaded later, after a median of 987 other distinct lines against the L1's 1,024 (measured from a request log and the trace under the rule's first constants, a credit of 4 and a reset value of 32). The lead of a friendly chain is the stride distance of its producer's line plus the chain, and nothing in the design shortens it. The tests of design review findings 30, 31, 33 and 34 pass on this revision.
 - Nine of the 19 listed seeds of the constrained-random test fail (seeds 2, 4, 5, 11, 12, 14, 16, 31 and 42, 50,000 instructions each) and are listed in `dv/known_issues.txt`, each with its first refusal. Every refusal is a correlation request (requesters 0, 4 and 5) that the reference model did not predict, holds discarded or derives at the other level, and no baseline, queue or arbiter refusal and no drop count outside its range is left. Every cause found so far was in the reference model, or an outcome that the specification had left open and now states (trees rooted at a trigger counted busy, source-predictor states within the idle bound, a trap and its return in one commit cycle, the offset histogram's one allocation a cycle, candidate matching between a selection's scan and its settle, alias marks after an epoch, the sample table's lanes of one cycle, two source-predictor consumers a cycle, a victim ranked beside a verdict, a poisoned beat's lookup, the stride and stream enables read after the access, and DTLB status 3). The first refusal of seed 14 was traced to the model's alias marks after an epoch and is still refused after that fix, and the other eight are not traced to their rule, so their causes are not decided. Seeds 4, 12 and 16 passed with the model fixes until the stride probe was changed to offer its last candidate, which changes the stride lines that are queued and so the friendly triggers that are captured. Sixteen further seeds (101 to 116, at the default length) were run once on an earlier state of this revision's model, before the stride rule was merged: 3 passed, and the other 13 refused only correlation requests. They were not run on the final revision. A reading of the specification against the RTL found one design fault, fixed with a directed test: a hop attached to an L2 entry in the cycle its DTLB response passed left at L2 without its continuation (`hop_attach_response_cycle`). The cover crosses that no passing seed reaches are named in "Random test" of the Chios-PF verification (7 of 47).
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports (the list is in "Reference model" of the Chios-PF verification). In the six replays it predicted none of the correlation requests and drops exactly and only allowed them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values in directed tests, including the LOW requester's rise, the cycle a shadow entry starts, the probation restore and a hop whose filter hash matches. No test pins a friendly-producer trigger, a slot replaced by trees that the model is sure of, or the allocation cycle of a source-predictor entry.
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports (the list is in "Reference model" of the Chios-PF verification). In the six replays it predicted none of the correlation requests and drops exactly and only allowed them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values in directed tests, including the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of and the allocation cycle of a source-predictor entry.
 - Storage of tables and queues is 3,490 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts, with the load usefulness table (12.5 bytes) and the load ID of each queue entry (8 bytes). The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
 - The layout sign-off is not done. Five units have been laid out with the boundary delays (table in Sign-off), and the eight others not. The tracker check is a path through two units in one cycle: the queue's probe slot sends its line (`queue_tracker_check_pline_s11`), the tracker compares it with its 16 entries and returns the hit (`tracker_queue_check_hit_s11`). The synthesis gives each side 23 to 89 ps of boundary slack, and placement took more: the queue misses setup by 103.1 ps on the line and the tracker by 198.3 ps on the hit. This is the first attempt at both, and the path needs a flop at that boundary or the compare moved to one side, which changes a cycle of the check. The correlation table has not been laid out at its shipped 64 entries (83,760 cells in the synthesis), neither by its submodules nor with its storage in the register-file macro. The boundary table of the final synthesis finds two buses short of the wire margin: the ingest's control into the arbiter (`ingest_all_control_s2`, -30 ps) and the arbiter's ready into the spatial engine (`arbiter_spatial_ready_s8`, -36 ps). Both met in the synthesis of the revision before the probe change (+24 ps and +17 ps), which touched neither path, so these margins lie within the spread between synthesis runs and need re-timing. The re-timing of this revision closed the six boundaries that the previous table found short by 30 to 114 ps without moving a cycle ("Unit boundaries" in the Chios-PF microarchitecture).
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
