@@ -1754,6 +1754,83 @@ static void test_track_only(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+static int track_possible(const cpf_model_t *m, uint64_t pline) {
+  int i;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+    if (m->track[i].valid && m->track[i].pline == pline) return m->track[i].possible;
+  return -1;
+}
+
+/* a hash twin made after the other line was translated, or after it issued, surely meets it */
+static void test_track_only_sure(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint64_t node_a = 0x80012008ull;
+  uint64_t node_b = node_a ^ 0x400040ull;
+  uint64_t pline_b = (0x90412ull << 6) | ((node_b >> 6) & 63);
+  uint64_t node_c = 0x80720008ull;
+  uint64_t node_d = node_c ^ 0x400040ull;
+  uint64_t pline_d = (0x90B20ull << 6) | ((node_d >> 6) & 63);
+  uint64_t before[4];
+  uint64_t after[4];
+  int hop = 0;
+  int demand = 0;
+  int i;
+
+  /* the walk's entries stand for ones that a tree the model is sure of wrote */
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  fill_line(line, 8, node_a - 8);
+  cpf_model_fill(m, line, 0x600000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_a >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90012);
+  step(m);
+  cpf_model_corr_tally(m, before);
+  fill_line(line, 8, node_b - 8);
+  cpf_model_fill(m, line, 0x600001, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_b >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90412);
+  cpf_model_corr_tally(m, after);
+  EXPECT(t, "twin made after a translation is surely track-only", track_possible(m, pline_b), 0);
+  EXPECT(t, "its drop is exact", after[2] - before[2], 1);
+
+  /* its own line continues the hop only */
+  fill_line(line, 8, 0x80700000ull);
+  cpf_model_fill(m, line, pline_b, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  for (i = 0; i < CPF_M_PRED_POOL; i++) {
+    const cpf_m_pred_t *p = &m->pred[i];
+    if (p->state != PRED_LIVE || p->vline != (0x80700008ull >> 6)) continue;
+    if (p->requester == CPF_REQ_CORR_HOP && !p->ambiguous) hop = 1;
+    if (p->requester == CPF_REQ_CORR_DEMAND) demand = 1;
+  }
+  EXPECT(t, "sure track-only fill continues the hop", hop, 1);
+  EXPECT(t, "sure track-only fill starts no demand chain", demand, 0);
+
+  /* a twin made after its line issued meets it in the recent-line filter */
+  fill_line(line, 8, node_c - 8);
+  cpf_model_fill(m, line, 0x600002, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_c >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90720);
+  EXPECT(t, "request of the first line",
+         cpf_model_request(m, (0x90720ull << 6) | ((node_c >> 6) & 63), LEVEL_L1,
+                           CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         CPF_CHECK_PREDICTED);
+  step(m);
+  fill_line(line, 8, node_d - 8);
+  cpf_model_fill(m, line, 0x600003, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_d >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90B20);
+  EXPECT(t, "twin made after an issue is surely track-only", track_possible(m, pline_d), 0);
+  cpf_model_destroy(m);
+}
+
 static void walk_tree(cpf_model_t *m, uint64_t node) {
   int i;
   for (i = 0; i < 16; i++) {
@@ -2594,6 +2671,7 @@ int main(void) {
   test_demanded_entries(&tally);
   test_probation_two_matches(&tally);
   test_track_only(&tally);
+  test_track_only_sure(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
