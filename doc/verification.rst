@@ -887,7 +887,7 @@ Pinned-timing tests
 
 These tests drive the block so that the reference model has a single allowed value where it otherwise accepts a range.
 Each tree root follows the idle bound of the tree before it, so the model knows every tree and every entry it writes.
-The list tests commit one list load a round as the root with five more list loads in its 128-record window, and the gather tests commit one loop iteration a window, twelve windows in all, each followed by 100 quiet cycles.
+The list tests commit one list load a round as the root with five more list loads in its 128-record window, and the gather tests commit one loop iteration a window, twelve windows in all unless the test names others, each followed by 100 quiet cycles.
 Every test checks its counters against values computed from the stimulus.
 All but ``tree_close_edges`` then require the model's range of each counter they name, and in the gather tests of every compared counter, to be that single value.
 The gather, hop and shadow tests also require the model to have predicted every correlation request and drop exactly, with none only allowed (the shadow tests count those made after the requester reached LOW).
