@@ -237,7 +237,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. `pinned_probation_restore` pins both: its entry is at zero confidence from its allocation, the fourth lookup is its turn, and its candidate is the only one of its page, so the model predicts the probation drop, `EV_PROBATION` and the request after the restore exactly.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
-* A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. The entry is required, and the candidate's drop exact, when the candidate is the only one of its page and surely reached the queue at L1, and the matching line was issued before the candidate was made and within the last 32 issues at its response, or was translated before the candidate was made by an entry that is still live with no demand access of its hash, flush, context event or ``CTRL`` or window write since. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. `pinned_hop_hash_match` pins a hop behind an issued twin and one beside a translated twin, and the model predicts both drops, the hops from their own lines and `EV_HOP_ISSUED` exactly.
+* A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. The entry is required, and the candidate's drop exact, when the candidate is the only one of its page and surely reached the queue at L1, and the matching line was issued before the candidate was made with fewer than 32 issues since, or was translated before the candidate was made by an entry that is still live with no demand access of its hash, flush, context event or ``CTRL`` or window write since. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. `pinned_hop_hash_match` pins a hop behind an issued twin and one beside a translated twin, and the model predicts both drops, the hops from their own lines and `EV_HOP_ISSUED` exactly.
 
 Parameter sweep
 ---------------

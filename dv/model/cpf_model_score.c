@@ -949,7 +949,7 @@ static void late_probe(cpf_model_t *m, const cpf_m_probe_t *probe) {
 
 /* A hop candidate surely met a twin of its filter hash when the model is sure that it reached
    the queue at L1 and is the only candidate of its page, and the twin was either issued before
-   the candidate was made and within the recent-line filter's depth, or translated before the
+   the candidate was made and fewer than 32 issues ago, or translated before the
    candidate was made and still held by an entry that no check, demand access, event or
    register write can have dropped since. */
 static int track_only_sure(const cpf_model_t *m, const cpf_m_pred_t *p) {
@@ -969,8 +969,10 @@ static int track_only_sure(const cpf_model_t *m, const cpf_m_pred_t *p) {
   for (; seq < m->recent_count; seq++) {
     int slot = (int)(seq % CPF_M_RECENT_RING);
     const cpf_m_issue_t *issued;
+    /* every issue writes the filter, also one whose line the model does not know */
     if (m->recent_ctx[slot] != p->ctx ||
-        cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) != hash)
+        cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) != hash ||
+        m->requests - m->recent_requests[slot] >= CPF_M_RECENT_FILTER)
       continue;
     issued = issue_find(m->issue_vline, vline_key(m->recent_vline[slot], p->asid));
     if (issued != NULL && issued->cycle < p->created) return 1;
@@ -1575,6 +1577,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
     issue_record(m->issue_vline, vline_key(known_vline, asid), m->cycle, pline);
     m->recent_vline[m->recent_count % CPF_M_RECENT_RING] = known_vline;
     m->recent_ctx[m->recent_count % CPF_M_RECENT_RING] = m->ctx;
+    m->recent_requests[m->recent_count % CPF_M_RECENT_RING] = m->requests;
     m->recent_count++;
   }
   issue_record(m->issue_pline, pline, m->cycle, pline);

@@ -743,6 +743,7 @@ struct cpf_model {
   /* recent-line filter as the issues show it, and the last translated line of each hash */
   uint64_t recent_vline[CPF_M_RECENT_RING];
   int recent_ctx[CPF_M_RECENT_RING];
+  uint64_t recent_requests[CPF_M_RECENT_RING];
   uint64_t recent_count;
   uint64_t translated_vline[CPF_M_FILTER_HASHES];
   int translated_valid[CPF_M_FILTER_HASHES];
