@@ -10,8 +10,9 @@ localparam int unsigned TREE_WINDOW = 128;
 localparam int unsigned GATHER_RECORDS = 6;
 localparam int unsigned PINNED_ROUNDS = 12;
 localparam int unsigned PINNED_PERIOD = 3;
-localparam logic [63:0] PC_SLOT_SECOND = CODE_BASE + 64'h02C;
-localparam logic [63:0] PC_SLOT_THIRD = CODE_BASE + 64'h030;
+// pc bit 11 puts their entries in the other set of an 8-entry table
+localparam logic [63:0] PC_SLOT_SECOND = CODE_BASE + 64'h82C;
+localparam logic [63:0] PC_SLOT_THIRD = CODE_BASE + 64'h830;
 localparam int unsigned FRIENDLY_STRIDE_MISSES = 8;
 localparam int unsigned FRIENDLY_FILLS = 2;
 localparam int unsigned SHADOW_SPACING = 200;
@@ -341,13 +342,13 @@ endtask
 // A list node whose filter hash matches a node of another list, one issued and one translated
 // and held at the port, each the only candidate of its page. Both become track-only entries,
 // and the fill of the node continues its own list.
-task automatic pinned_hop_twin(input int unsigned serial, input logic held,
-                               output logic [63:0] second_b);
+task automatic pinned_hop_twin(input int unsigned serial, input logic held);
   /*verilator no_inline_task*/
   logic [63:0] head_a;
   logic [63:0] head_b;
   logic [63:0] first_a;
   logic [63:0] first_b;
+  logic [63:0] second_b;
   longint unsigned start_edge;
   int index;
   head_a = list_region(serial);
@@ -393,7 +394,6 @@ endtask
 task automatic test_pinned_hop_hash_match();
   /*verilator no_inline_task*/
   logic [63:0] node;
-  logic [63:0] second;
   int unsigned count;
   start_list_rounds(15, node);
   list_round(node, 1'b0);
@@ -402,7 +402,7 @@ task automatic test_pinned_hop_hash_match();
   snapshot_events();
 
   // a recent issue in the recent-line filter at the node's probe
-  pinned_hop_twin(1, 1'b0, second);
+  pinned_hop_twin(1, 1'b0);
   event_delta(EV_DUP_FILTER, count);
   check(count == 1, $sformatf("EV_DUP_FILTER %0d for the node behind an issued twin", count));
   event_delta(EV_HOP_ISSUED, count);
@@ -412,7 +412,7 @@ task automatic test_pinned_hop_hash_match();
   stop_if_failed();
 
   // a translated entry in the queue when the node is inserted
-  pinned_hop_twin(3, 1'b1, second);
+  pinned_hop_twin(3, 1'b1);
   event_delta(EV_DUP_QUEUE, count);
   check(count == 1, $sformatf("EV_DUP_QUEUE %0d for the node beside a translated twin", count));
   event_delta(EV_HOP_ISSUED, count);
@@ -569,7 +569,7 @@ endtask
 
 // A friendly gather root, then stride misses of the root whose prefetches carry its trigger.
 // Each stride line is filled alone, with its index word at offset 0, the only offset at which
-// the root loaded, and every other word 0 so that no other word gives a chain.
+// the root loaded, so each fill starts one chain.
 task automatic test_pinned_friendly_trigger();
   /*verilator no_inline_task*/
   logic [PLINE_W-1:0] stride_lines[$];
