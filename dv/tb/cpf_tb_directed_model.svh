@@ -325,7 +325,8 @@ task automatic test_pinned_probation_restore();
   event_delta(EV_PROBATION, count);
   check(count == 1, $sformatf("EV_PROBATION %0d for the probation turn", count));
   event_delta(EV_ZERO_CONFIDENCE, count);
-  check(count == PINNED_PERIOD, $sformatf("EV_ZERO_CONFIDENCE %0d after the probation turn", count));
+  check(count == PINNED_PERIOD, $sformatf(
+        "EV_ZERO_CONFIDENCE %0d after the probation turn", count));
   check(find_transfer(probation_line, start_edge) < 0, "probation line issued");
   check_model_tally(0, 1);
 
@@ -351,10 +352,10 @@ task automatic pinned_hop_twin(input int unsigned serial, input logic held);
   logic [63:0] second_b;
   longint unsigned start_edge;
   int index;
-  head_a = list_region(serial);
-  first_a = head_a + 64'h1040;
-  head_b = list_region(serial + 1);
-  first_b = filter_twin(first_a);
+  head_a   = list_region(serial);
+  first_a  = head_a + 64'h1040;
+  head_b   = list_region(serial + 1);
+  first_b  = filter_twin(first_a);
   second_b = head_b + 64'h2080;
   link_list(head_a, first_a, head_a + 64'h2080);
   link_list(head_b, first_b, second_b);
@@ -475,8 +476,8 @@ task automatic shadow_candidates(inout int unsigned serial, input int unsigned c
         u_core.demand(hash_cpc(PC_FILLER), node + 8, DEMAND_HIT);
         u_core.drain();
       end
-      if (accesses[insert] != SHADOW_UNTOUCHED) u_core.demand(hash_cpc(PC_FILLER), node + 8,
-                                                              DEMAND_MISS);
+      if (accesses[insert] != SHADOW_UNTOUCHED)
+        u_core.demand(hash_cpc(PC_FILLER), node + 8, DEMAND_MISS);
       u_core.drain();
     end
     cycles(SHADOW_SPACING - SHADOW_USE_WAIT);
@@ -541,7 +542,8 @@ task automatic test_pinned_shadow_rise();
   longint tally[4];
   shadow_access_e accesses[$];
   shadow_start(serial, tally);
-  for (int i = 0; i < SHADOW_WINDOW; i++) accesses.push_back((i < 10) ? SHADOW_MISS : SHADOW_UNTOUCHED);
+  for (int i = 0; i < SHADOW_WINDOW; i++)
+    accesses.push_back((i < 10) ? SHADOW_MISS : SHADOW_UNTOUCHED);
   shadow_candidates(serial, (SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, accesses);
   shadow_rise_check(serial, tally, (SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, 10);
 endtask
