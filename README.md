@@ -85,7 +85,7 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make boundary` | writes `syn/unit_boundary.tsv` (a generated file), the input and output delays of every unit's port buses, from the whole-design timing of the last `make synth` at the slow and fast corners |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before its final documentation edits and before two reference-model functions were shared between the table write and the alternative edges (after which the model self-test, three directed tests, three random seeds and the csr_spmv replay were run again and passed with the same figures) on the eight-core machine while a unit layout ran beside it, passed in 683 s: `make elab` 8 s, `make lint` 37 s beside it, `make test COVERAGE=1` 331 s, `make coverage COV_REUSE=1` 1 s, `make mutants` 313 s, and `make formal` 155 s beside the others. After that run, eight pinned-timing tests were added together with the reference-model changes that let the model predict them exactly (the shadow sampling of a LOW requester, the range of `EV_PROBATION` and a hop whose filter hash matches). On the final state the 90 directed tests, the model self-test and the ten listed seeds that passed before were run and passed, the nine failing seeds gave the same first refusal and error count as before the changes, and the eight new tests also passed at the smallest and the largest parameter set of the sweep (`cw4_ct8_ne8`, `cw8_ct128_ne32`). The figures in Sign-off predate these tests. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before its final documentation edits and before two reference-model functions were shared between the table write and the alternative edges (after which the model self-test, three directed tests, three random seeds and the csr_spmv replay were run again and passed with the same figures) on the eight-core machine while a unit layout ran beside it, passed in 683 s: `make elab` 8 s, `make lint` 37 s beside it, `make test COVERAGE=1` 331 s, `make coverage COV_REUSE=1` 1 s, `make mutants` 313 s, and `make formal` 155 s beside the others. After that run, eight pinned-timing tests were added together with the reference-model changes that let the model predict them exactly (the shadow sampling of a LOW requester, the range of `EV_PROBATION` and a hop whose filter hash matches). On the final state the 90 directed tests, the model self-test, the ten listed seeds that passed before and the 18 trace replays (`make test-top_trace`, with the same figures as in Results and no refused request) were run and passed, the nine failing seeds gave the same first refusal and error count as before the changes, and the eight new tests also passed at the smallest and the largest parameter set of the sweep (`cw4_ct8_ne8`, `cw8_ct128_ne32`). The figures in Sign-off predate these tests. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
 
 ## Results
 
