@@ -210,7 +210,8 @@ Capacity, duplicate and throttling drops are explained only by their counters, s
      - 0
      - 125,627
 
-The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) on this revision, with the reference model before and after the changes of the pinned-timing tests of this revision, which gave the same figures, and count the whole replay, warm-up included.
+The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) and count the whole replay, warm-up included.
+The reference model gave the same figures before and after the changes made for the pinned-timing tests.
 Every kernel roots a tree in each iteration of its loop, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree.
 The model is therefore sure of at most one tree in each replay (the first), and every entry that an uncertain tree writes is uncertain too.
 The pinned-timing tests below give the model single values by rooting each tree past the idle bound of the one before.
