@@ -1079,6 +1079,9 @@ static void issue_window(cpf_model_t *m, int requester, int issues) {
 static void rise_with_uses(cpf_model_t *m, int requester, int uses) {
   int i;
   for (i = 0; i < 4; i++) step(m);
+
+  /* the counts stand for candidates that did not reach the arbiter one by one */
+  m->shadow_exact[requester] = 0;
   m->shadow_candidates[requester] = CPF_M_SHADOW_FIRST_RISE;
   m->shadow_uses[requester] = 10;
   step(m);
@@ -1189,6 +1192,66 @@ static void test_shadow_life(tally_t *t) {
   cpf_model_demand(m, 0x3FF, 0x80201000ull, DEMAND_MISS);
   step(m);
   EXPECT(t, "no use after the life", m->shadow_uses[CPF_REQ_CORR_HOP], 1);
+  cpf_model_destroy(m);
+}
+
+static void steps(cpf_model_t *m, int count);
+
+/* LOW candidates of one requester a match window apart, the first insert of every window
+   used until the given count, then the 16th insert of the window */
+static cpf_model_t *shadow_exact_run(int uses, int together) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  cpf_m_origin_t origin;
+  uint64_t line;
+  int k;
+
+  step(m);
+  issue_window(m, CPF_REQ_CORR_HOP, CPF_M_ACCURACY_WINDOW);
+  step(m);
+  memset(&origin, 0, sizeof(origin));
+  origin.priv = 3;
+  origin.engine = ENGINE_CORR;
+  origin.requester = CPF_REQ_CORR_HOP;
+  origin.root = -1;
+  for (k = 0; k < CPF_M_SHADOW_FIRST_RISE; k++) {
+    line = 0x80500000ull + 0x1000 * (uint64_t)k;
+    origin.created = cycle_of(m);
+    origin.predictions = 0;
+    cpf_m_predict(m, &origin, line, 0, NULL);
+    if (together && k == 1) cpf_m_predict(m, &origin, line + 0x40, 0, NULL);
+    steps(m, CPF_M_MATCH_WINDOW + CPF_M_SHADOW_FILLED + 20);
+    if (k % CPF_M_SHADOW_SAMPLE == 0 && k / CPF_M_SHADOW_SAMPLE < uses)
+      cpf_model_demand(m, 0x3FF, line + 8, DEMAND_MISS);
+    steps(m, 20);
+  }
+  return m;
+}
+
+static void test_shadow_exact(tally_t *t) {
+  cpf_model_t *m = shadow_exact_run(10, 0);
+  uint64_t low;
+  uint64_t high;
+
+  EXPECT(t, "rise at the 16th insert with ten uses", m->accuracy_class[CPF_REQ_CORR_HOP],
+         CLASS_MID);
+  (void)cpf_model_event_bounds(m, CPF_EV_SHADOW, &low, &high);
+  check(t, low == 16 && high == 16, "shadow inserts known exactly", low, high);
+  (void)cpf_model_event_bounds(m, CPF_EV_SHADOW_USE, &low, &high);
+  check(t, low == 10 && high == 10, "shadow uses known exactly", low, high);
+  cpf_model_destroy(m);
+
+  /* nine uses end the window without a rise, and no rise stays possible */
+  m = shadow_exact_run(9, 0);
+  EXPECT(t, "no rise with nine uses", m->accuracy_class[CPF_REQ_CORR_HOP], CLASS_LOW);
+  EXPECT(t, "no possible rise after a sure window end", m->shadow_rise[CPF_REQ_CORR_HOP], 0);
+  EXPECT(t, "next window starts empty", m->shadow_window_inserts[CPF_REQ_CORR_HOP], 0);
+  cpf_model_destroy(m);
+
+  /* two candidates of one cycle leave the sample count unknown */
+  m = shadow_exact_run(10, 1);
+  EXPECT(t, "no sure rise after two candidates of one cycle", m->accuracy_class[CPF_REQ_CORR_HOP],
+         CLASS_LOW);
+  EXPECT(t, "rise possible after two candidates of one cycle", m->shadow_rise[CPF_REQ_CORR_HOP], 1);
   cpf_model_destroy(m);
 }
 
@@ -1688,6 +1751,83 @@ static void test_track_only(tally_t *t) {
   EXPECT(t, "hash twin of an issued line may be track-only",
          cpf_model_tracker_live(m, (0x90B20ull << 6) | (((0x80720008ull ^ 0x400040ull) >> 6) & 63)),
          1);
+  cpf_model_destroy(m);
+}
+
+static int track_possible(const cpf_model_t *m, uint64_t pline) {
+  int i;
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+    if (m->track[i].valid && m->track[i].pline == pline) return m->track[i].possible;
+  return -1;
+}
+
+/* a hash twin made after the other line was translated, or after it issued, surely meets it */
+static void test_track_only_sure(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint64_t node_a = 0x80012008ull;
+  uint64_t node_b = node_a ^ 0x400040ull;
+  uint64_t pline_b = (0x90412ull << 6) | ((node_b >> 6) & 63);
+  uint64_t node_c = 0x80720008ull;
+  uint64_t node_d = node_c ^ 0x400040ull;
+  uint64_t pline_d = (0x90B20ull << 6) | ((node_d >> 6) & 63);
+  uint64_t before[4];
+  uint64_t after[4];
+  int hop = 0;
+  int demand = 0;
+  int i;
+
+  /* the walk's entries stand for ones that a tree the model is sure of wrote */
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  fill_line(line, 8, node_a - 8);
+  cpf_model_fill(m, line, 0x600000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_a >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90012);
+  step(m);
+  cpf_model_corr_tally(m, before);
+  fill_line(line, 8, node_b - 8);
+  cpf_model_fill(m, line, 0x600001, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_b >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90412);
+  cpf_model_corr_tally(m, after);
+  EXPECT(t, "twin made after a translation is surely track-only", track_possible(m, pline_b), 0);
+  EXPECT(t, "its drop is exact", after[2] - before[2], 1);
+
+  /* its own line continues the hop only */
+  fill_line(line, 8, 0x80700000ull);
+  cpf_model_fill(m, line, pline_b, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  for (i = 0; i < CPF_M_PRED_POOL; i++) {
+    const cpf_m_pred_t *p = &m->pred[i];
+    if (p->state != PRED_LIVE || p->vline != (0x80700008ull >> 6)) continue;
+    if (p->requester == CPF_REQ_CORR_HOP && !p->ambiguous) hop = 1;
+    if (p->requester == CPF_REQ_CORR_DEMAND) demand = 1;
+  }
+  EXPECT(t, "sure track-only fill continues the hop", hop, 1);
+  EXPECT(t, "sure track-only fill starts no demand chain", demand, 0);
+
+  /* a twin made after its line issued meets it in the recent-line filter */
+  fill_line(line, 8, node_c - 8);
+  cpf_model_fill(m, line, 0x600002, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_c >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90720);
+  EXPECT(t, "request of the first line",
+         cpf_model_request(m, (0x90720ull << 6) | ((node_c >> 6) & 63), LEVEL_L1,
+                           CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         CPF_CHECK_PREDICTED);
+  step(m);
+  fill_line(line, 8, node_d - 8);
+  cpf_model_fill(m, line, 0x600003, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, node_d >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90B20);
+  EXPECT(t, "twin made after an issue is surely track-only", track_possible(m, pline_d), 0);
   cpf_model_destroy(m);
 }
 
@@ -2523,6 +2663,7 @@ int main(void) {
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
   test_shadow_life(&tally);
+  test_shadow_exact(&tally);
   test_shadow_at_low_entry(&tally);
   test_rise_window(&tally);
   test_demand_filter_and_late(&tally);
@@ -2530,6 +2671,7 @@ int main(void) {
   test_demanded_entries(&tally);
   test_probation_two_matches(&tally);
   test_track_only(&tally);
+  test_track_only_sure(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
