@@ -7,15 +7,14 @@ module cpf_formal_pf_tracker
     input cpf_control_t ingest_all_control_s2,
     input logic extractor_tracker_lookup_valid_s1,
     input logic [PLINE_W-1:0] extractor_tracker_pline_s1,
-    input logic queue_tracker_check_valid_s11,
-    input logic [PLINE_W-1:0] queue_tracker_check_pline_s11,
     input logic queue_tracker_alloc_valid_s12,
     input cpf_track_t queue_tracker_alloc_s12
 );
 
   logic tracker_extractor_hit_s1;
   cpf_track_t tracker_extractor_entry_s1;
-  logic tracker_queue_check_hit_s11;
+  logic [TRACKER_ENTRIES-1:0] tracker_queue_valid_s11;
+  logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] tracker_queue_pline_s11;
   logic tracker_queue_alloc_ready_s12;
   cpf_events_t tracker_regs_events;
 
@@ -28,9 +27,8 @@ module cpf_formal_pf_tracker
       .extractor_tracker_pline_s1(extractor_tracker_pline_s1),
       .tracker_extractor_hit_s1(tracker_extractor_hit_s1),
       .tracker_extractor_entry_s1(tracker_extractor_entry_s1),
-      .queue_tracker_check_valid_s11(queue_tracker_check_valid_s11),
-      .queue_tracker_check_pline_s11(queue_tracker_check_pline_s11),
-      .tracker_queue_check_hit_s11(tracker_queue_check_hit_s11),
+      .tracker_queue_valid_s11(tracker_queue_valid_s11),
+      .tracker_queue_pline_s11(tracker_queue_pline_s11),
       .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
       .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
       .tracker_queue_alloc_ready_s12(tracker_queue_alloc_ready_s12),
@@ -40,7 +38,6 @@ module cpf_formal_pf_tracker
   logic [TRACKER_ENTRIES-1:0] valid;
   logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] entry_pline;
   logic [TRACKER_ENTRIES-1:0] line_live;
-  logic [TRACKER_ENTRIES-1:0] check_live;
   logic [TRACKER_ENTRIES-1:0] stored_live;
   logic alloc_taken_q;
   logic [PLINE_W-1:0] alloc_pline_q;
@@ -51,7 +48,6 @@ module cpf_formal_pf_tracker
     for (int index = 0; index < TRACKER_ENTRIES; index++) begin
       entry_pline[index] = u_tracker.entry_q[index].pline;
       line_live[index]   = valid[index] && (entry_pline[index] == extractor_tracker_pline_s1);
-      check_live[index]  = valid[index] && (entry_pline[index] == queue_tracker_check_pline_s11);
       stored_live[index] = valid[index] && (entry_pline[index] == alloc_pline_q);
     end
   end
@@ -85,8 +81,8 @@ module cpf_formal_pf_tracker
     if (rst_n) begin
       fill_hit_a :
       assert (tracker_extractor_hit_s1 == (extractor_tracker_lookup_valid_s1 && line_live != '0));
-      check_hit_a :
-      assert (tracker_queue_check_hit_s11 == (queue_tracker_check_valid_s11 && check_live != '0));
+      check_view_a :
+      assert (tracker_queue_valid_s11 == valid && tracker_queue_pline_s11 == entry_pline);
       fill_hit_single_a : assert ($countones(line_live) <= 1);
       refused_when_full_a : assert (!u_tracker.alloc_refused || valid == '1);
       ready_a : assert (tracker_queue_alloc_ready_s12 == (valid != '1));

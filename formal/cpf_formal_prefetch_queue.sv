@@ -16,7 +16,8 @@ module cpf_formal_prefetch_queue
     input logic dtlb_queue_rsp_valid_s11,
     input cpf_tlb_rsp_t dtlb_queue_rsp_s11,
     input logic l1_queue_req_ready_s12,
-    input logic tracker_queue_check_hit_s11,
+    input logic [TRACKER_ENTRIES-1:0] tracker_queue_valid_s11,
+    input logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] tracker_queue_pline_s11,
     input logic tracker_queue_alloc_ready_s12,
     input cpf_ct_friendly_result_t table_queue_friendly_result_s10,
     input logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10,
@@ -51,8 +52,6 @@ module cpf_formal_prefetch_queue
   logic queue_l1_req_valid_s12;
   cpf_request_t queue_l1_req_s12;
   logic queue_l1_req_cancel_s12;
-  logic queue_tracker_check_valid_s11;
-  logic [PLINE_W-1:0] queue_tracker_check_pline_s11;
   logic queue_tracker_alloc_valid_s12;
   cpf_track_t queue_tracker_alloc_s12;
   logic queue_table_verdict_valid_s12;
@@ -87,9 +86,8 @@ module cpf_formal_prefetch_queue
       .l1_queue_req_ready_s12(l1_queue_req_ready_s12),
       .queue_l1_req_s12(queue_l1_req_s12),
       .queue_l1_req_cancel_s12(queue_l1_req_cancel_s12),
-      .queue_tracker_check_valid_s11(queue_tracker_check_valid_s11),
-      .queue_tracker_check_pline_s11(queue_tracker_check_pline_s11),
-      .tracker_queue_check_hit_s11(tracker_queue_check_hit_s11),
+      .tracker_queue_valid_s11(tracker_queue_valid_s11),
+      .tracker_queue_pline_s11(tracker_queue_pline_s11),
       .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
       .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
       .tracker_queue_alloc_ready_s12(tracker_queue_alloc_ready_s12),

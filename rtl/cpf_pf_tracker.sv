@@ -12,9 +12,8 @@ module cpf_pf_tracker
     input logic [PLINE_W-1:0] extractor_tracker_pline_s1,
     output logic tracker_extractor_hit_s1,
     output cpf_track_t tracker_extractor_entry_s1,
-    input logic queue_tracker_check_valid_s11,
-    input logic [PLINE_W-1:0] queue_tracker_check_pline_s11,
-    output logic tracker_queue_check_hit_s11,
+    output logic [TRACKER_ENTRIES-1:0] tracker_queue_valid_s11,
+    output logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] tracker_queue_pline_s11,
     input logic queue_tracker_alloc_valid_s12,
     input cpf_track_t queue_tracker_alloc_s12,
     output logic tracker_queue_alloc_ready_s12,
@@ -89,12 +88,13 @@ module cpf_pf_tracker
 
   assign tracker_extractor_hit_s1 = |fill_match;
 
-  // duplicate check from the queue
+  // entries for the queue's duplicate check
+  // The queue compares its translated line with these flops itself, because a compare here
+  // would put the DTLB response, this unit and the queue's response checks in one cycle.
   always_comb begin
-    tracker_queue_check_hit_s11 = 1'b0;
     for (int i = 0; i < TRACKER_ENTRIES; i++) begin
-      tracker_queue_check_hit_s11 = tracker_queue_check_hit_s11 | (queue_tracker_check_valid_s11 &&
-          valid_q[i] && (entry_q[i].pline == queue_tracker_check_pline_s11));
+      tracker_queue_valid_s11[i] = valid_q[i];
+      tracker_queue_pline_s11[i] = entry_q[i].pline;
     end
   end
 

@@ -16,9 +16,8 @@ module cpf_queue_response
     input logic dtlb_queue_rsp_valid_s11,
     input cpf_tlb_rsp_t dtlb_queue_rsp_s11,
     input logic queue_tracker_alloc_valid_s12,
-    output logic queue_tracker_check_valid_s11,
-    output logic [PLINE_W-1:0] queue_tracker_check_pline_s11,
-    input logic tracker_queue_check_hit_s11,
+    input logic [TRACKER_ENTRIES-1:0] tracker_queue_valid_s11,
+    input logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] tracker_queue_pline_s11,
     output logic [PLINE_W-1:0] response_queue_pline_s11,
     output logic response_queue_active_s11,
     output logic response_queue_hit_s11,
@@ -61,6 +60,7 @@ module cpf_queue_response
   logic response_ready;
   logic [ENTRIES-1:0] response_line_match;
   logic alloc_line_match;
+  logic [TRACKER_ENTRIES-1:0] tracker_line_match;
   cpf_event_e response_event;
 
   assign response_pline  = {dtlb_queue_rsp_s11.ppn, response_entry.line[PAGE_LINE_W-1:0]};
@@ -74,12 +74,6 @@ module cpf_queue_response
       .window_queue_inside(response_inside)
   );
 
-  // the tracker check is driven from the dtlb response port, not from a flop, because a
-  // register here would cost the request cycle
-  assign queue_tracker_check_valid_s11 = dtlb_queue_rsp_valid_s11 && response_live &&
-      (dtlb_queue_rsp_s11.status == TLB_HIT);
-  assign queue_tracker_check_pline_s11 = response_pline;
-
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       response_line_match[i] = queue_response_ready[i] && !entry_q[i].track_only &&
@@ -87,6 +81,10 @@ module cpf_queue_response
     end
     alloc_line_match = queue_tracker_alloc_valid_s12 &&
         (queue_tracker_alloc_s12.pline == response_pline);
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      tracker_line_match[i] = tracker_queue_valid_s11[i] &&
+          (tracker_queue_pline_s11[i] == response_pline);
+    end
 
     response_hit = response_active && (dtlb_queue_rsp_s11.status == TLB_HIT);
     response_miss = response_active && (dtlb_queue_rsp_s11.status == TLB_MISS);
@@ -99,7 +97,7 @@ module cpf_queue_response
         !response_entry.probation && response_entry.track_only;
     response_duplicate = response_hit && response_enabled && response_inside &&
         !response_entry.probation && !response_entry.track_only &&
-        ((|response_line_match) || alloc_line_match || tracker_queue_check_hit_s11);
+        ((|response_line_match) || alloc_line_match || (|tracker_line_match));
     response_ready = response_hit && response_enabled && response_inside &&
         !response_entry.probation && !response_entry.track_only && !response_duplicate;
 

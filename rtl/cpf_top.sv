@@ -129,9 +129,8 @@ module cpf_top
   logic [LOAD_ID_W-1:0] queue_stride_issued_load_id_s12;
 
   // queue side
-  logic queue_tracker_check_valid_s11;
-  logic [PLINE_W-1:0] queue_tracker_check_pline_s11;
-  logic tracker_queue_check_hit_s11;
+  logic [TRACKER_ENTRIES-1:0] tracker_queue_valid_s11;
+  logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] tracker_queue_pline_s11;
   logic queue_tracker_alloc_valid_s12;
   cpf_track_t queue_tracker_alloc_s12;
   logic tracker_queue_alloc_ready_s12;
@@ -417,9 +416,8 @@ module cpf_top
       .l1_queue_req_ready_s12(l1_cpf_req_ready_s12),
       .queue_l1_req_s12(cpf_l1_req_s12),
       .queue_l1_req_cancel_s12(cpf_l1_req_cancel_s12),
-      .queue_tracker_check_valid_s11(queue_tracker_check_valid_s11),
-      .queue_tracker_check_pline_s11(queue_tracker_check_pline_s11),
-      .tracker_queue_check_hit_s11(tracker_queue_check_hit_s11),
+      .tracker_queue_valid_s11(tracker_queue_valid_s11),
+      .tracker_queue_pline_s11(tracker_queue_pline_s11),
       .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
       .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
       .tracker_queue_alloc_ready_s12(tracker_queue_alloc_ready_s12),
@@ -451,9 +449,8 @@ module cpf_top
       .extractor_tracker_pline_s1(extractor_tracker_pline_s1),
       .tracker_extractor_hit_s1(tracker_extractor_hit_s1),
       .tracker_extractor_entry_s1(tracker_extractor_entry_s1),
-      .queue_tracker_check_valid_s11(queue_tracker_check_valid_s11),
-      .queue_tracker_check_pline_s11(queue_tracker_check_pline_s11),
-      .tracker_queue_check_hit_s11(tracker_queue_check_hit_s11),
+      .tracker_queue_valid_s11(tracker_queue_valid_s11),
+      .tracker_queue_pline_s11(tracker_queue_pline_s11),
       .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
       .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
       .tracker_queue_alloc_ready_s12(tracker_queue_alloc_ready_s12),

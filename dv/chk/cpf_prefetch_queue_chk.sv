@@ -48,6 +48,10 @@ module cpf_prefetch_queue_chk
     input logic [5:0] flushed_backlog_q,
     input logic queue_tracker_alloc_valid_s12,
     input cpf_track_t queue_tracker_alloc_s12,
+    input logic [TRACKER_ENTRIES-1:0] tracker_queue_valid_s11,
+    input logic [TRACKER_ENTRIES-1:0][PLINE_W-1:0] tracker_queue_pline_s11,
+    input logic response_ready,
+    input logic [PLINE_W-1:0] response_pline,
     input logic friendly_request_load,
     input logic friendly_request_valid_q,
     input logic [$clog2(QUEUE_ENTRIES)-1:0] friendly_request_index_q,
@@ -192,6 +196,19 @@ module cpf_prefetch_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n) !pline_twice);
 
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
+
+  // a line that a live tracker entry holds is never made ready at the response
+  logic response_tracked;
+
+  always_comb begin
+    response_tracked = 1'b0;
+    for (int i = 0; i < TRACKER_ENTRIES; i++) begin
+      response_tracked = response_tracked |
+          (tracker_queue_valid_s11[i] && (tracker_queue_pline_s11[i] == response_pline));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) response_ready |-> !response_tracked);
 
   // the line field holds the virtual line until translation, and the hash is kept throughout
   assert property (@(posedge clk) disable iff (!rst_n) !hash_lost);
@@ -628,6 +645,10 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .flushed_backlog_q(u_events.flushed_backlog_q),
     .queue_tracker_alloc_valid_s12(queue_tracker_alloc_valid_s12),
     .queue_tracker_alloc_s12(queue_tracker_alloc_s12),
+    .tracker_queue_valid_s11(tracker_queue_valid_s11),
+    .tracker_queue_pline_s11(tracker_queue_pline_s11),
+    .response_ready(response_ready),
+    .response_pline(response_pline),
     .friendly_request_load(u_friendly.request_load),
     .friendly_request_valid_q(u_friendly.request_valid_q),
     .friendly_request_index_q(u_friendly.request_index_q),
