@@ -142,7 +142,7 @@ The table follows a three-operation chain (two operations and the address add of
    * - 10
      - DTLB probe presented and accepted (s10), recent-line and demand-line filters matched
    * - 11
-     - DTLB response (s11), enable, window, physical duplicate and tracker checks, request register loaded directly
+     - DTLB response (s11), enable, window, physical duplicate and tracker checks (the tracker's lines compared in the queue), request register loaded directly
    * - 12
      - request valid (s12)
 
@@ -609,7 +609,11 @@ Six units were short under that rule at the run before, and their boundaries wer
 The slack after is from the synthesis of the re-timing, in which every other bus of the thirteen units met as well.
 The synthesis of the final revision, whose RTL differs from it only in the stride engine's probe, keeps these seven and finds two other buses short by tens of picoseconds, the arbiter's ready into the spatial engine (-36 ps, +17 ps before) and the commit ingest's control into the arbiter (-30 ps, +24 ps before), on paths that the change did not touch.
 The tracker's check hit into the prefetch queue moved from +6 ps to -36 ps and +46 ps between runs in which neither unit changed, so these margins move with the synthesis by tens of picoseconds, and the chain result's +16 ps is within that spread.
-The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement (README, Known issues).
+The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement.
+The queue sent the translated line to the tracker (``queue_tracker_check_pline_s11``) and took back its hit (``tracker_queue_check_hit_s11``) in the DTLB response cycle, so one path ran from the DTLB response through both units into the request register, the verdict order and the free list.
+The tracker now presents the valid bit and line of every entry from its flops (``tracker_queue_valid_s11`` and ``tracker_queue_pline_s11``, 816 bits), and the queue compares them with the translated line beside its own ready entries and the allocation in flight.
+Both new buses start at flops, and the queue's compare has about the depth of the compare with its own entries that it already made. The behaviour at the ports is unchanged.
+The boundary table has no rows for the new buses until it is written again from a whole-design synthesis.
 
 *****
 Units

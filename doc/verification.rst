@@ -1019,7 +1019,7 @@ The harnesses assume the following of the neighbouring units:
      - proved
    * - pf_tracker
      - ``cpf_pf_tracker``
-     - no two valid entries hold one physical line, fill and duplicate-check hits exact, allocation refused only when every entry is live, an accepted allocation leaves its line live
+     - no two valid entries hold one physical line, fill hits exact, the entry lines for the queue's duplicate check equal the valid bits and lines held, allocation refused only when every entry is live, an accepted allocation leaves its line live
      - 16 entries
      - smtbmc bitwuzla
      - proved
@@ -1103,9 +1103,9 @@ Bitwuzla was stopped after 15 minutes, and yices and bitwuzla with the history a
 
 Every task cuts the results of the recent-line filter, the demand filter and the demanded-line match (``recent_hit``, ``demand_hit`` and ``u_demanded.match_s2``) to free values.
 These results only decide whether an entry is dropped, marked track-only or held as demanded, and a free value allows every such outcome, so each cut adds behaviour and assumes nothing of the filters.
-The lines property rests on the duplicate check at the DTLB response against the translated entries, the tracker allocation in flight and the tracker's answer, and none of these is cut (the tracker's answer is a free input).
+The lines property rests on the duplicate check at the DTLB response against the translated entries, the tracker allocation in flight and the tracker's entries, and none of these is cut (the tracker's valid bits and lines are free inputs).
 The property proved is therefore still that two translated entries never hold one physical line, whatever the filters decide.
-The verdict tasks also cut the insertion's line and hash matches (``u_insert.line_match``, ``u_insert.hash_match``), the duplicate matches at the response (``u_response.response_line_match``, ``u_response.alloc_line_match``) and the enable and window results of the response and the recheck (``u_response.response_enabled``, ``u_response.response_inside``, ``recheck_enabled``, ``recheck_inside``).
+The verdict tasks also cut the insertion's line and hash matches (``u_insert.line_match``, ``u_insert.hash_match``), the duplicate matches at the response (``u_response.response_line_match``, ``u_response.alloc_line_match``, ``u_response.tracker_line_match``) and the enable and window results of the response and the recheck (``u_response.response_enabled``, ``u_response.response_inside``, ``recheck_enabled``, ``recheck_inside``).
 A free value again allows every outcome of each check, and these groups count entries and verdicts without reading lines or windows.
 The lines, issue and entry tasks, whose properties are about lines and windows, make none of these cuts.
 

@@ -42,12 +42,16 @@ Port                Cycle  Function
 ==================  =====  ==================================================================
 fill lookup         s1     hit when a live entry holds the line, with that entry, in the same
                            cycle
-duplicate check     s11    hit when a live entry holds the line, in the same cycle
+entry lines         s11    valid bit and line of every entry, straight from the flops, for
+                           the queue's duplicate check
 allocation          s12    posted, ``tracker_queue_alloc_ready_s12`` is high when an entry is
                            free
 ==================  =====  ==================================================================
 
-Both lookups see the entries as they were at the start of the cycle.
+The fill lookup and the queue's duplicate check both see the entries as they were at the start
+of the cycle. The duplicate check is made in the queue (``cpf_queue_response``), because the
+translated line arrives from the DTLB late in the cycle and its result drives the request
+register, so a compare in the tracker would place one combinational path across both units.
 
 Allocation
 ----------

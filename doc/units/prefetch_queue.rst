@@ -9,10 +9,11 @@ stage. Submodules are ``cpf_queue_insert`` (insertion checks and the free entry)
 ``cpf_queue_age`` (age matrix), ``cpf_queue_filter`` (recent-line filter),
 ``cpf_queue_demand_filter`` (demand-line filter and its port register), ``cpf_queue_demanded``
 (demanded bits, access hash register and the demanded drop), ``cpf_queue_probe`` (DTLB probe
-register and outstanding probes), ``cpf_queue_response`` (DTLB response checks and the tracker
-check), ``cpf_queue_window_check`` (enable and window check), ``cpf_queue_port`` (request
-register, cancel and tracker allocation), ``cpf_queue_friendly`` (friendly lookup register and
-capture), ``cpf_queue_events`` (event counts and the ``EV_FLUSHED`` carry) and
+register and outstanding probes), ``cpf_queue_response`` (DTLB response checks, the compare
+with the tracker's lines among them), ``cpf_queue_window_check`` (enable and window check),
+``cpf_queue_port`` (request register, cancel and tracker allocation), ``cpf_queue_friendly``
+(friendly lookup register and capture), ``cpf_queue_events`` (event counts and the
+``EV_FLUSHED`` carry) and
 ``cpf_queue_verdicts`` (the five verdict lanes, the verdict FIFO ``cpf_queue_verdict_fifo`` and
 the table outputs). The top module keeps the entry state and payload, the context kill, the
 choice of the oldest entry for each stage, the probe-cycle checks and the recheck. Every pick of
@@ -193,6 +194,9 @@ or by the tracker allocation in flight
 A DTLB fault of a friendly-producer chain (``REQ_CORR_FRIENDLY``) sends no verdict, because the
 index array of a gather often holds negative or sentinel values that lead to unmapped pages next
 to good ones. Every other correlation requester's fault decrements its root.
+
+The tracker presents the valid bit and line of each of its 16 entries from its flops, and the
+response logic compares them with the translated line beside the queue's own ready entries.
 
 A window *w* contains a page when ``window[w].enable`` is set and
 ``window[w].base <= ppn <= window[w].limit``. A probation candidate is dropped after it passes
