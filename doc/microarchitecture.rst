@@ -142,7 +142,7 @@ The table follows a three-operation chain (two operations and the address add of
    * - 10
      - DTLB probe presented and accepted (s10), recent-line and demand-line filters matched
    * - 11
-     - DTLB response (s11), enable, window, physical duplicate and tracker checks, request register loaded directly
+     - DTLB response (s11), enable, window, physical duplicate and tracker checks (the tracker's lines compared in the queue), request register loaded directly
    * - 12
      - request valid (s12)
 
@@ -639,7 +639,11 @@ The immediates arrive last (1,367 ps), because the table decodes the successor a
 Taken bit by bit, every path across it keeps at least +123 ps.
 The table also lists the modules inside the units, and a module with several instances takes the latest arrival and the earliest required time over all of them.
 The correlation table's lookup module (-12 ps, six instances) and the prefetch queue's window check (-263 ps, two instances) are short for that reason alone, since every instance of the lookup keeps at least +120 ps and every instance of the window check at least +69 ps, and neither module is laid out alone.
-The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement (README, Known issues).
+The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement.
+The queue sent the translated line to the tracker (``queue_tracker_check_pline_s11``) and took back its hit (``tracker_queue_check_hit_s11``) in the DTLB response cycle, so one path ran from the DTLB response through both units into the request register, the verdict order and the free list.
+The tracker now presents the valid bit and line of every entry from its flops (``tracker_queue_valid_s11`` and ``tracker_queue_pline_s11``, 816 bits), and the queue compares them with the translated line beside its own ready entries and the allocation in flight.
+Both new buses start at flops, and the queue's compare has about the depth of the compare with its own entries that it already made. The behaviour at the ports is unchanged.
+The boundary table has no rows for the new buses until it is written again from a whole-design synthesis.
 
 *****
 Units
