@@ -132,7 +132,7 @@ The stage suffix is the cycle of the fill-to-request path at which the port sits
      - prefetch request ready
    * - ``cpf_l1_req_s12``
      - out
-     - 70 (``cpf_request_t``)
+     - 77 (``cpf_request_t``)
      - physical line, target level, requester and ASID
    * - ``cpf_l1_req_cancel_s12``
      - out
@@ -144,7 +144,7 @@ The stage suffix is the cycle of the fill-to-request path at which the port sits
      - L1 feedback event valid
    * - ``l1_cpf_feedback_s0``
      - in
-     - 4 (``cpf_feedback_t``)
+     - 11 (``cpf_feedback_t``)
      - L1 used or unused-eviction event
    * - ``l2_cpf_feedback_valid_s0``
      - in
@@ -152,7 +152,7 @@ The stage suffix is the cycle of the fill-to-request path at which the port sits
      - L2 feedback event valid
    * - ``l2_cpf_feedback_s0``
      - in
-     - 4 (``cpf_feedback_t``)
+     - 11 (``cpf_feedback_t``)
      - L2 used or unused-eviction event
    * - ``mem_cpf_pressure_s0``
      - in
@@ -397,8 +397,8 @@ Prefetch request
      - 3
      - requester ID (see Requester IDs)
    * - ``load_id``
-     - 4
-     - load ID of a stride request, bits 3:0 of the cPC of its triggering access, and 0 for every other requester
+     - 7
+     - load ID: for a stride request bits 3:0 of the cPC of its triggering access with bits 6:4 zero, for a correlation request (requester 0, 4 or 5) the index of its root entry (see Correlation table), and 0 for every other requester
    * - ``asid``
      - 16
      - current ASID when the request is loaded
@@ -427,7 +427,7 @@ Feedback
      - 3
      - requester ID of the prefetch that brought the line
    * - ``load_id``
-     - 4
+     - 7
      - load ID of that prefetch
 
 One L1 and one L2 event are accepted every cycle, and the DRAM pressure level is sampled every cycle.
@@ -437,7 +437,7 @@ Requester IDs
 ~~~~~~~~~~~~~
 
 Every request carries a 3-bit requester ID, and the L1 and L2 keep it with the prefetched line and return it in fill beats and feedback events.
-They keep the 4-bit load ID of the request in the same way and return it in feedback events.
+They keep the 7-bit load ID of the request in the same way and return it in feedback events.
 The baseline engines use their engine ID, and the correlation engine has one ID per trigger kind of the chain that computed the address.
 
 .. list-table::
@@ -942,11 +942,11 @@ Correlation table
 
 The table has ``CT_ENTRIES`` entries in 4 ways of ``CT_ENTRIES``/4 sets.
 The set is the low log2(``CT_ENTRIES``/4) bits of the cPC and the entry index is set x 4 + way.
-An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and holds the producer's attributes, a 2-bit confidence, an alias mark, a 4-bit probation count, a 2-bit late counter and two successor slots with 2-bit counters.
+An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and holds the producer's attributes, a 2-bit confidence, an alias mark, a 4-bit probation count, a 2-bit late counter, a 2-bit early counter and two successor slots with 2-bit counters.
 
 An edge whose key is in the table refreshes the producer attributes and updates a slot.
 An edge with a new key takes the lowest invalid way of its set, otherwise the way with the lowest confidence, the oldest allocation among equals.
-The new entry has confidence ``conf_init``, the successor in slot 0 with count 1, slot 1 empty, probation count 0, late counter 0, and no alias mark unless an alias mark for its cPC arrives in the same cycle.
+The new entry has confidence ``conf_init``, the successor in slot 0 with count 1, slot 1 empty, probation count 0, late counter 0, early counter 0, and no alias mark unless an alias mark for its cPC arrives in the same cycle.
 
 .. list-table:: Successor slot update (first matching case)
    :header-rows: 1
@@ -1001,6 +1001,29 @@ A held-back lookup still advances or restarts the entry's probation count like a
 Hop and friendly-producer lookups never read or change the late counter or the late-turn count.
 A demand-beat start that runs carries ``late_report`` set in its start, and hop and friendly-producer starts carry it clear.
 
+The early counter learns whether the friendly-producer chains of an entry run so far ahead that their lines are evicted from the L1 before the core loads them.
+The lead of such a chain is the baseline distance of its producer's line plus the chain, and an entry whose friendly requests keep being evicted unused sends them to the L2 instead.
+Every correlation request carries the index of its root entry in ``load_id``, and the L1 returns it with its feedback events.
+Only the L1 feedback port changes the counter, one event a cycle:
+
+* ``FEEDBACK_UNUSED_EVICT`` with requester ``REQ_CORR_FRIENDLY`` increments the counter of the entry whose index equals ``load_id``, saturating at 3,
+* ``FEEDBACK_USED`` with requester ``REQ_CORR_FRIENDLY`` decrements it, saturating at 0,
+* every other requester, every event of the L2 port, and an event whose ``load_id`` is not the index of a valid entry change nothing.
+
+An event sampled at edge t changes the counter at the end of cycle t+1, so the friendly-producer trigger of a fill beat sampled at edge t+1 or later sees it, and that of a beat sampled at edge t or earlier does not.
+The counter is 0 after reset and is set to 0 when its entry is allocated.
+An event names an entry by index, so an event that arrives after its entry was reallocated applies to the new owner, as a verdict does.
+Flushes, traps, context switches and privilege changes leave the counter unchanged, and an entry invalidated with its context tag keeps no state that a later owner can see.
+
+The table also holds one 4-bit early-turn count, 0 after reset.
+A friendly-producer lookup is early when it would start chains (its entry hits by index and full key, the tracker entry's context tag and privilege are current, the entry is not alias-marked, and its confidence is nonzero or the lookup is its probation turn) and that entry's early counter is 3.
+An early lookup whose early-turn count is 15 starts its chains at the entry's level and the count wraps to 0.
+Every other early lookup increments the count and starts its chains at L2.
+The lookup reads the early counter and the early-turn count as they were at the start of the cycle, and the count advances whether or not the job of the beat then finds a line buffer (see Triggering and extraction).
+Demand and hop lookups never read or change the early counter or the early-turn count.
+A chain started at L2 follows the rules of an L2-level chain (see Execution): its candidates are at L2, carry no hop continuation and allocate no tracker entry, and their feedback comes from the L2 and does not change the counter.
+The one early lookup in 16 that starts at L1 therefore keeps measuring the entry, and a line that it brings and the core uses brings the counter below 3.
+
 Source predictor
 ~~~~~~~~~~~~~~~~
 
@@ -1039,7 +1062,7 @@ A beat that hits a live tracker entry consumes it, and the tracker entry takes p
      - one chain from the element at the recorded offset, with the recorded width, sign and remaining budget, from the recorded entry
    * - friendly producer
      - tracker hit on an entry with a friendly-producer trigger
-     - one chain, budget 13, from each qualifying word of the recorded mask, and from both 32-bit halves of each word for a 4-byte producer
+     - one chain, budget 13, from each qualifying word of the recorded mask, and from both 32-bit halves of each word for a 4-byte producer, at L2 when the lookup is early and not its turn (see Correlation table)
 
 The entry of a hop or friendly trigger is read by its recorded index with its full key checked, and a miss is counted ``EV_TABLE_MISS``.
 A tracker entry carries either a continuation or a friendly trigger, never both.
@@ -1115,7 +1138,7 @@ The candidates of an L2-level chain never carry one, and nothing is counted.
 The continuation holds that entry's index, the address's byte offset in its line, the load's width and sign, and the units left.
 A floating-point load never carries a continuation.
 The candidate's level, probation flag and root entry are those of the start that began the trigger.
-A start takes the level of the entry it begins at, so a hop start takes the level of the entry that its continuation names.
+A start takes the level of the entry it begins at, so a hop start takes the level of the entry that its continuation names, except that the starts of an early friendly-producer lookup that is not its turn are at L2 (see Correlation table).
 The candidate carries the ``late_report`` of its start, and a fork or a chain continued from a hop carries it clear.
 Fills start chains whatever the enables are, and the candidates of a disabled correlation engine are dropped by the arbiter.
 
@@ -1191,14 +1214,14 @@ The first stride candidate is visible 6 cycles after its access is sampled, and 
 Load usefulness
 ^^^^^^^^^^^^^^^
 
-The stride engine keeps a usefulness counter for each load ID, in a table of 16 6-bit counters indexed by the load ID (bits 3:0 of the cPC).
+The stride engine keeps a usefulness counter for each load ID, in a table of 16 6-bit counters indexed by bits 3:0 of the load ID (bits 3:0 of the cPC).
 The table is kept apart from the stride entries, so a load keeps its record when its stride entry is replaced.
 Every counter is 8 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
 
 A load pays for each request it issues and earns for each line that a demand access uses:
 
-* an issued request with requester ``REQ_STRIDE`` (accepted with cancel low, at either level) subtracts 1 from the counter of its ``load_id``,
-* a ``FEEDBACK_USED`` event with requester ``REQ_STRIDE``, of either level, adds 2 to the counter of its ``load_id``,
+* an issued request with requester ``REQ_STRIDE`` (accepted with cancel low, at either level) subtracts 1 from the counter of bits 3:0 of its ``load_id``,
+* a ``FEEDBACK_USED`` event with requester ``REQ_STRIDE``, of either level, adds 2 to the counter of bits 3:0 of its ``load_id``, whatever bits 6:4 hold,
 * ``FEEDBACK_UNUSED_EVICT`` events and the events of other requesters leave the table unchanged.
 
 The changes to one counter in one cycle are added together and the result is held between 0 and 63.
@@ -1588,7 +1611,7 @@ Settle delays
    * - APB write completed in cycle t
      - decisions from cycle t+1
    * - feedback event or pressure level
-     - cycle t+1
+     - cycle t+1, except the load usefulness counters and the early counters of the correlation table, whose timing is given with them
 
 Same-cycle collisions
 ---------------------
@@ -1614,16 +1637,16 @@ Same-cycle collisions
      - the read sees the contents from before the write. The cycle of an edge write is not visible at the ports and is bounded only by the detector's idle bound (see Detection), so a chain that runs before that bound can follow either contents
    * - a fill lookup and a confidence verdict for one entry
      - the lookup sees the confidence from before the verdict, and both apply. A verdict reaches the table through the verdict FIFO, so the ports give only its earliest cycle (see Late verdicts)
-   * - an edge write that hits an entry, and a verdict, late verdict, alias mark or probation count for it
+   * - an edge write that hits an entry, and a verdict, late verdict, early-counter event, alias mark or probation count for it
      - all apply
-   * - an edge write that allocates over an entry, and a verdict, late verdict, alias mark or probation count for the old owner
+   * - an edge write that allocates over an entry, and a verdict, late verdict, early-counter event, alias mark or probation count for the old owner
      - the allocation wins
    * - an edge write that allocates in a set and a confidence verdict for a way of that set
      - the victim is ranked by the confidences from before the verdict. The ports show neither cycle, only the bounds given in Detection and Late verdicts
-   * - a confidence verdict, a late verdict and an alias mark for one entry
+   * - a confidence verdict, a late verdict, an early-counter event and an alias mark for one entry
      - all apply
-   * - a confidence or late verdict for an entry that is invalid or whose context tag is invalidated in that cycle
-     - the verdict is ignored
+   * - a confidence or late verdict or an early-counter event for an entry that is invalid or whose context tag is invalidated in that cycle
+     - the verdict or event is ignored
    * - an edge write whose context tag is invalidated in that cycle
      - the edge is dropped and counted ``EV_FLUSHED``
    * - both fill lookups hit one zero-confidence entry
