@@ -300,11 +300,11 @@ Tables and queues
      - 
      - 
    * - correlation table
-     - 64 x 112 (late counter included), 16 sets x 8 bits of way ages, 4-bit late turn
-     - 7,300
-     - 912.5
+     - 64 x 114 (late and early counters included), 16 sets x 8 bits of way ages, 4-bit late turn, and the 4-bit early turn kept in the data extractor
+     - 7,432
+     - 929
      - 920
-     - -7.5
+     - +9
    * - source predictor
      - 8 x 90, plus a 56-bit age matrix
      - 776
@@ -409,13 +409,14 @@ Tables and queues
      - +8
    * - total
      -
-     - 27,922
-     - 3,490
+     - 28,054
+     - 3,506.75
      - 3,190
-     - +300
+     - +316.75
 
-The tables and queues come to 3,490 bytes, 300 bytes (9%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
-The correlation table meets its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
+The tables and queues come to 3,506.75 bytes, 316.75 bytes (10%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The early counters of the friendly-producer chains (16.5 bytes with their turn count) take the correlation table 9 bytes over its share.
+The correlation table comes close to its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
 The detector FIFO meets its share because a record keeps rs2 in the field of the immediate, since a register-register operation reads no immediate and no other record reads rs2.
 One verdict FIFO of 17 entries carries both the confidence and the late verdict of a candidate, which sends them together when it leaves, and it cannot fill because one candidate arrives and one verdict entry leaves each cycle, so at most the 16 live entries and the candidate of the cycle can wait.
 The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries.

@@ -27,6 +27,8 @@ module cpf_corr_table
     input cpf_verdict_t queue_table_verdict_s12,
     input logic queue_table_late_valid_s12,
     input cpf_late_verdict_t queue_table_late_s12,
+    input logic l1_table_feedback_valid_s0,
+    input cpf_feedback_t l1_table_feedback_s0,
     output cpf_events_t table_regs_events
 );
 
@@ -35,6 +37,7 @@ module cpf_corr_table
   localparam int unsigned CPC_HIGH_W = CPC_W - SET_W;
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
   localparam logic [LATE_CNT_W-1:0] LATE_MAX = '1;
+  localparam logic [EARLY_CNT_W-1:0] EARLY_MAX = '1;
 
   typedef struct packed {
     logic [CPC_HIGH_W-1:0] cpc_high;
@@ -66,6 +69,7 @@ module cpf_corr_table
   logic [CT_ENTRIES-1:0] entry_alias_recent_q;
   logic [CT_ENTRIES-1:0][PROBATION_W-1:0] entry_probation_q;
   logic [CT_ENTRIES-1:0][LATE_CNT_W-1:0] entry_late_q;
+  logic [CT_ENTRIES-1:0][EARLY_CNT_W-1:0] entry_early_q;
   key_store_t [CT_ENTRIES-1:0] entry_key_q;
   cpf_producer_t [CT_ENTRIES-1:0] entry_producer_q;
   logic [CT_ENTRIES-1:0][CONF_W-1:0] entry_conf_q;
@@ -77,6 +81,7 @@ module cpf_corr_table
   logic [CT_ENTRIES-1:0] entry_due_s1;
   logic [CT_ENTRIES-1:0] entry_due_after_s1;
   logic [CT_ENTRIES-1:0] entry_late_full;
+  logic [CT_ENTRIES-1:0] entry_early_full;
   logic [CT_ENTRIES-1:0] friendly_live;
   chain_read_t [CT_ENTRIES-1:0] chain_view;
   friendly_read_t [CT_ENTRIES-1:0] friendly_view;
@@ -140,6 +145,7 @@ module cpf_corr_table
       entry_due_after_s1[i] = {1'b0, entry_probation_q[i]} + (PROBATION_W + 1)'(1) >=
           {1'b0, regs_all_cfg.probation_period};
       entry_late_full[i] = entry_late_q[i] == LATE_MAX;
+      entry_early_full[i] = entry_early_q[i] == EARLY_MAX;
 
       chain_view[i].is_load = entry_producer_q[i].is_load;
       chain_view[i].slot = entry_slot_q[i];
@@ -183,6 +189,7 @@ module cpf_corr_table
       .table_due(entry_due_s1),
       .table_due_after(entry_due_after_s1),
       .table_late_full(entry_late_full),
+      .table_early_full(entry_early_full),
       .table_slot(entry_slot_q),
       .table_shape(table_shape),
       .table_second(table_second),
@@ -292,15 +299,47 @@ module cpf_corr_table
   assign edge_alloc_mark_s4 = sample_table_alias_valid_s1 &
       (sample_table_alias_cpc_s1 == detector_table_edge_s4.key.cpc);
 
+  // friendly feedback, registered on arrival and decoded to an entry a cycle later
+  logic early_valid_s1;
+  logic early_unused_s1;
+  logic [REQUEST_ID_W-1:0] early_index_s1;
+  logic [CT_ENTRIES-1:0] early_select_s2;
+  logic early_unused_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_valid_s1 <= 1'b0;
+      early_select_s2 <= '0;
+    end else begin
+      early_valid_s1 <= l1_table_feedback_valid_s0 &&
+          (l1_table_feedback_s0.requester == REQ_CORR_FRIENDLY);
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        early_select_s2[i] <= early_valid_s1 && (early_index_s1 == REQUEST_ID_W'(i));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_table_feedback_valid_s0) begin
+      early_unused_s1 <= l1_table_feedback_s0.kind == FEEDBACK_UNUSED_EVICT;
+      early_index_s1  <= l1_table_feedback_s0.load_id;
+    end
+    if (early_valid_s1) begin
+      early_unused_s2 <= early_unused_s1;
+    end
+  end
+
   // entries
   for (genvar i = 0; i < CT_ENTRIES; i++) begin : g_entry
     logic entry_alloc;
     logic entry_verdict;
     logic entry_late_verdict;
+    logic entry_early_event;
     logic entry_invalidate;
     logic entry_mark;
     logic [CONF_W-1:0] entry_conf_d;
     logic [LATE_CNT_W-1:0] entry_late_d;
+    logic [EARLY_CNT_W-1:0] entry_early_d;
     logic [PROBATION_W-1:0] entry_probation_d;
     logic [FILL_PORTS-1:0] entry_counted;
     logic entry_first_turn;
@@ -313,6 +352,7 @@ module cpf_corr_table
           (queue_table_verdict_s12.index == CT_IDX_W'(i));
       entry_late_verdict = queue_table_late_valid_s12 & entry_valid_q[i] &
           (queue_table_late_s12.index == CT_IDX_W'(i));
+      entry_early_event = early_select_s2[i] & entry_valid_q[i];
       entry_invalidate = ingest_all_control_s2.invalidate & entry_valid_q[i] &
           (entry_key_q[i].ctx == ingest_all_control_s2.invalidate_ctx);
       entry_mark = (sample_table_alias_valid_s1 & entry_valid_q[i] &
@@ -329,6 +369,17 @@ module cpf_corr_table
         end else begin
           entry_late_d = (entry_late_q[i] == '0) ? entry_late_q[i] :
               entry_late_q[i] - LATE_CNT_W'(1);
+        end
+      end
+
+      entry_early_d = '0;
+      if (!entry_alloc) begin
+        if (early_unused_s2) begin
+          entry_early_d = (entry_early_q[i] == EARLY_MAX) ? entry_early_q[i] :
+              entry_early_q[i] + EARLY_CNT_W'(1);
+        end else begin
+          entry_early_d = (entry_early_q[i] == '0) ? entry_early_q[i] :
+              entry_early_q[i] - EARLY_CNT_W'(1);
         end
       end
 
@@ -358,6 +409,7 @@ module cpf_corr_table
         entry_alias_recent_q[i] <= 1'b0;
         entry_probation_q[i] <= '0;
         entry_late_q[i] <= '0;
+        entry_early_q[i] <= '0;
       end else begin
         if (entry_alloc || entry_invalidate) begin
           entry_valid_q[i] <= entry_alloc;
@@ -375,6 +427,9 @@ module cpf_corr_table
         entry_probation_q[i] <= entry_probation_d;
         if (entry_alloc || entry_late_verdict) begin
           entry_late_q[i] <= entry_late_d;
+        end
+        if (entry_alloc || entry_early_event) begin
+          entry_early_q[i] <= entry_early_d;
         end
       end
     end

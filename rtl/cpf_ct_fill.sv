@@ -19,6 +19,7 @@ module cpf_ct_fill
     input logic [CT_ENTRIES-1:0] table_due,
     input logic [CT_ENTRIES-1:0] table_due_after,
     input logic [CT_ENTRIES-1:0] table_late_full,
+    input logic [CT_ENTRIES-1:0] table_early_full,
     input cpf_ct_slot_t [CT_ENTRIES-1:0][SLOTS-1:0] table_slot,
     input cpf_ct_shape_t [CT_ENTRIES-1:0][SLOTS-1:0] table_shape,
     input logic [CT_ENTRIES-1:0] table_second,
@@ -52,6 +53,7 @@ module cpf_ct_fill
     logic [CONF_W-1:0] conf;
     logic due;
     logic due_after;
+    logic early_full;
     cpf_level_e level;
     cpf_ct_slot_t [SLOTS-1:0] slot;
     cpf_ct_shape_t [SLOTS-1:0] shape;
@@ -100,6 +102,7 @@ module cpf_ct_fill
       track_view[i].conf = table_conf[i];
       track_view[i].due = table_due[i];
       track_view[i].due_after = table_due_after[i];
+      track_view[i].early_full = table_early_full[i];
       track_view[i].level = table_producer[i].level;
       track_view[i].slot = table_slot[i];
       track_view[i].shape = table_shape[i];
@@ -217,6 +220,7 @@ module cpf_ct_fill
 
     table_extractor_result_s1[1].hit = fill_hit_s1[1];
     table_extractor_result_s1[1].probation = fill_turn_s1[1];
+    table_extractor_result_s1[1].early = track_read_s1.early_full;
     table_extractor_result_s1[1].index = fill_index_s1[1];
     table_extractor_result_s1[1].entry.valid = fill_hit_s1[1];
     table_extractor_result_s1[1].entry.key = extractor_table_lookup_s1[1].key;

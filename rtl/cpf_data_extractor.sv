@@ -201,6 +201,26 @@ module cpf_data_extractor
       ((track_result_s2.entry.conf != '0) || track_result_s2.probation) &&
       (new_job_s2.offsets != '0);
 
+  // early turns: an entry whose friendly lines are evicted unused starts at l2, except one
+  // early lookup in 16, which starts at the entry's level so that its feedback keeps coming
+  localparam logic [EARLY_TURN_W-1:0] EARLY_TURN_LAST = '1;
+
+  logic [EARLY_TURN_W-1:0] early_turn_q;
+  logic early_lookup_s2;
+  logic early_l2_s2;
+
+  assign early_lookup_s2 = track_go_s2 && (track_q.trigger.kind == TRACK_FRIENDLY) &&
+      track_result_s2.early;
+  assign early_l2_s2 = track_result_s2.early && (early_turn_q != EARLY_TURN_LAST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_turn_q <= '0;
+    end else if (early_lookup_s2) begin
+      early_turn_q <= early_turn_q + EARLY_TURN_W'(1);
+    end
+  end
+
   assign demand_live_s2 = context_live(
       demand_ctx_q,
       demand_priv_q,
@@ -232,12 +252,15 @@ module cpf_data_extractor
         new_job_s2.start.budget  = BUDGET_W'(CHAIN_BUDGET);
         new_job_s2.start.trigger = TRIGGER_BASELINE;
       end
+      new_job_s2.start.level = track_result_s2.entry.producer.level;
+      if ((track_q.trigger.kind == TRACK_FRIENDLY) && early_l2_s2) begin
+        new_job_s2.start.level = LEVEL_L2;
+      end
       new_job_s2.start.index = track_result_s2.index;
       new_job_s2.start.cpc = track_q.trigger.cpc;
       new_job_s2.start.pctag = track_q.trigger.pctag;
       new_job_s2.start.ctx = track_q.ctx;
       new_job_s2.start.priv = track_q.priv;
-      new_job_s2.start.level = track_result_s2.entry.producer.level;
       new_job_s2.start.probation = track_result_s2.probation;
       new_job_s2.start.late_report = track_result_s2.late_report;
       new_job_s2.start.root_index = track_result_s2.index;

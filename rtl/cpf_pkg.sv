@@ -105,6 +105,8 @@ package cpf_pkg;
   localparam int unsigned LINE_HASH_W = 12;
   localparam int unsigned LATE_CNT_W = 2;
   localparam int unsigned LATE_TURN_W = 4;
+  localparam int unsigned EARLY_CNT_W = 2;
+  localparam int unsigned EARLY_TURN_W = 4;
 
   // baseline engines
   localparam int unsigned STRIDE_ENTRIES = 16;
@@ -115,6 +117,7 @@ package cpf_pkg;
   localparam int unsigned DEGREE_W = 3;
   localparam int unsigned DISTANCE_W = 4;
   localparam int unsigned LOAD_ID_W = 4;
+  localparam int unsigned REQUEST_ID_W = CT_IDX_W;
   localparam int unsigned LOAD_ENTRIES = 1 << LOAD_ID_W;
   localparam int unsigned LOAD_USE_W = 6;
   localparam int unsigned LOAD_PROBE_W = 6;
@@ -324,7 +327,7 @@ package cpf_pkg;
     logic [PLINE_W-1:0] pline;
     cpf_level_e level;
     cpf_requester_e requester;
-    logic [LOAD_ID_W-1:0] load_id;
+    logic [REQUEST_ID_W-1:0] load_id;
     logic [ASID_W-1:0] asid;
   } cpf_request_t;
 
@@ -332,7 +335,7 @@ package cpf_pkg;
   typedef struct packed {
     cpf_feedback_kind_e kind;
     cpf_requester_e requester;
-    logic [LOAD_ID_W-1:0] load_id;
+    logic [REQUEST_ID_W-1:0] load_id;
   } cpf_feedback_t;
 
   // configuration
@@ -499,6 +502,7 @@ package cpf_pkg;
     logic multiple;
     logic probation;
     logic late_report;
+    logic early;
     logic [CT_IDX_W-1:0] index;
     cpf_ct_entry_t entry;
     logic second;

@@ -57,6 +57,13 @@ module cpf_queue_port
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign control = ingest_all_control_s2;
+
+  // a correlation request returns its root entry with the feedback, a stride request its load
+  function automatic logic [REQUEST_ID_W-1:0] request_load_id(
+      input logic root_valid, input logic [CT_IDX_W-1:0] root_index,
+      input logic [LOAD_ID_W-1:0] load_id);
+    return root_valid ? REQUEST_ID_W'(root_index) : REQUEST_ID_W'(load_id);
+  endfunction
   assign present_entry = queue_port_entry[queue_port_present_index];
   assign bypass_entry = queue_port_entry[queue_port_bypass_index];
 
@@ -126,7 +133,8 @@ module cpf_queue_port
       port_req_q.pline <= present_entry.line;
       port_req_q.level <= present_entry.level;
       port_req_q.requester <= present_entry.requester;
-      port_req_q.load_id <= present_entry.load_id;
+      port_req_q.load_id <= request_load_id(
+          present_entry.root_valid, present_entry.root_index, present_entry.load_id);
       port_req_q.asid <= control.asid;
     end else if (port_load_bypass) begin
       port_req_q.pline <= queue_port_bypass_pline;
@@ -134,7 +142,8 @@ module cpf_queue_port
       // end of that cycle, so the bypass takes its level from the attach
       port_req_q.level <= queue_port_bypass_attach ? LEVEL_L1 : bypass_entry.level;
       port_req_q.requester <= bypass_entry.requester;
-      port_req_q.load_id <= bypass_entry.load_id;
+      port_req_q.load_id <= request_load_id(
+          bypass_entry.root_valid, bypass_entry.root_index, bypass_entry.load_id);
       port_req_q.asid <= control.asid;
     end
   end
@@ -178,7 +187,7 @@ module cpf_queue_port
     end
     if (port_issue) begin
       queue_arbiter_issued_requester_s12 <= port_req_q.requester;
-      queue_stride_issued_load_id_s12 <= port_req_q.load_id;
+      queue_stride_issued_load_id_s12 <= issue_entry.load_id;
     end
   end
 

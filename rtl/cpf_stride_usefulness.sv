@@ -48,7 +48,7 @@ module cpf_stride_usefulness
   always_ff @(posedge clk) begin
     for (int port = 0; port < FEEDBACK_PORTS; port++) begin
       if (feedback_valid_s0[port]) begin
-        used_load_id_s1[port] <= feedback_s0[port].load_id;
+        used_load_id_s1[port] <= feedback_s0[port].load_id[LOAD_ID_W-1:0];
       end
     end
   end

@@ -262,6 +262,8 @@ module cpf_top
       .queue_table_verdict_s12(queue_table_verdict_s12),
       .queue_table_late_valid_s12(queue_table_late_valid_s12),
       .queue_table_late_s12(queue_table_late_s12),
+      .l1_table_feedback_valid_s0(l1_cpf_feedback_valid_s0),
+      .l1_table_feedback_s0(l1_cpf_feedback_s0),
       .table_regs_events(table_regs_events)
   );
 

@@ -109,7 +109,8 @@ A load pays 1 for each stride request issued under its load ID and earns 2 for e
 ``FEEDBACK_USED`` event of requester REQ_STRIDE that carries its load ID, from either level.
 The queue fills in the load ID when it takes a stride candidate (``trigger_cpc`` [3:0], and 0
 for every other requester) and returns it with the issue report, and the L1 and L2 return it
-in their feedback events. Unused evictions change nothing.
+in their feedback events. The feedback field is 7 bits wide because correlation requests carry
+their root entry in it, and the table reads bits [3:0]. Unused evictions change nothing.
 
 .. list-table::
    :header-rows: 1

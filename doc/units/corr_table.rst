@@ -5,8 +5,9 @@ The correlation table (``cpf_corr_table``) holds the learned producer-to-success
 Each entry describes one producer node, keyed by its cPC, PC tag, context tag and privilege,
 and names up to two successors with a 2-bit counter each. The detector writes edges, the data
 extractor looks producers up for fills, the chain executor follows entries from one operation
-to the next, and the prefetch queue moves each entry's confidence and late counter and finds
-the friendly producer behind each baseline prefetch. The table has CT_ENTRIES entries (8, 32,
+to the next, the prefetch queue moves each entry's confidence and late counter and finds
+the friendly producer behind each baseline prefetch, and the L1 feedback moves each entry's
+early counter. The table has CT_ENTRIES entries (8, 32,
 64 or 128), organised as 4 ways by CT_ENTRIES/4 sets. The set is the low log2(CT_ENTRIES/4)
 bits of the cPC and an entry index is set x 4 + way, so every size uses the same logic. All
 lookups are answered from flops in the cycle they are presented, and all writes take effect
@@ -64,6 +65,10 @@ Storage
      - 2
      - yes
      - late counter of demand-beat chains
+   * - early
+     - 2
+     - yes
+     - early counter of friendly-producer chains
    * - slot[0..1]
      - 2 x 39
      - no
@@ -111,29 +116,29 @@ at 0, and they read back as 0.
      - Total bits
      - Bytes
    * - 8
-     - 115
+     - 117
      - 16
      - 4
-     - 940
-     - 118
+     - 956
+     - 120
    * - 32
-     - 113
+     - 115
      - 64
      - 4
-     - 3,684
-     - 461
+     - 3,748
+     - 469
    * - 64
-     - 112
+     - 114
      - 128
      - 4
-     - 7,300
-     - 913
+     - 7,428
+     - 929
    * - 128
-     - 111
+     - 113
      - 256
      - 4
-     - 14,468
-     - 1,809
+     - 14,724
+     - 1,841
 
 Ports and stages
 ----------------
@@ -153,8 +158,8 @@ Ports and stages
    * - fill lookup, port 1 (tracker hit), by index
      - s1
      - valid, full key at the index
-     - hit, probation, index, and the entry's level, alias mark, confidence, slots and continuing
-       slot
+     - hit, probation, early, index, and the entry's level, alias mark, confidence, slots and
+       continuing slot
    * - friendly lookup, by key
      - s10
      - valid, is_load, friendly, cpc, ctx, priv (no PC tag)
@@ -175,6 +180,10 @@ Ports and stages
      - s12
      - valid entry at the index
      - late counter update at the edge
+   * - L1 feedback of ``REQ_CORR_FRIENDLY``
+     - s0, applied in s2
+     - valid entry at the index in ``load_id``
+     - early counter update at the edge that ends s2
    * - alias mark by cPC
      - s1
      - valid entries with that cPC (every ctx, privilege and PC tag)
@@ -336,6 +345,31 @@ restarts the probation count. The tracker port never reads or changes the late c
 count. Port 0 sets ``late_report`` on every hit it returns, so a demand-beat start that runs
 reports its first request's lateness, and port 1 leaves it clear.
 
+Early counter
+-------------
+
+Every correlation request carries its root entry's index in ``load_id``, and the L1 returns
+it with its feedback. The table takes only the L1 feedback port, whose events of requester
+``REQ_CORR_FRIENDLY`` move the early counter of the entry at that index.
+
+.. list-table:: Early counter updates
+   :header-rows: 1
+
+   * - L1 feedback kind
+     - New early counter
+   * - ``FEEDBACK_UNUSED_EVICT``
+     - early + 1, saturating at 3
+   * - ``FEEDBACK_USED``
+     - early - 1, saturating at 0
+
+The event is registered on arrival with its requester compared (s1), decoded to a one-hot
+entry select in the next register (s2), and applied at the edge that ends s2, so the update
+never sits on the input path and a 7-bit compare per entry fits in a cycle of its own. An
+event for an invalid entry or for an index at or above CT_ENTRIES changes nothing, and an
+allocation clears the counter and discards an event for the old owner. Port 1 returns
+``early`` set when the entry it reads has its early counter at 3, and port 0 leaves it clear.
+The early-turn count and the level of the starts are decided by the data extractor.
+
 Alias marks
 -----------
 
@@ -355,11 +389,11 @@ Same-cycle rules
      - Outcome
    * - any lookup and an edge write, verdict, late verdict, mark or invalidate
      - the lookup sees the contents from before the edge
-   * - edge write that hits, and a verdict or late verdict
+   * - edge write that hits, and a verdict, late verdict or early-counter event
      - all apply: the edge updates producer and slots, the verdicts update confidence and the
-       late counter
-   * - edge write that allocates over the entry, and a verdict, late verdict, mark or probation
-       count
+       late counter, and the event the early counter
+   * - edge write that allocates over the entry, and a verdict, late verdict, early-counter
+       event, mark or probation count
      - the allocation wins and the others are discarded
    * - edge write whose ctx is invalidated in the same cycle
      - the edge is dropped and counted ``EV_FLUSHED``

@@ -207,7 +207,11 @@ The oldest ready entry that is not presented, not waiting for a recheck and not 
 loaded into the request register. When no such entry exists, the entry that passes its response
 checks in the same cycle is loaded directly, unless it is demanded. The request carries the
 physical line, level, requester ID, load ID and the current ASID at the time it is loaded. Valid is never withdrawn and the payload is stable until
-the L1 accepts it.
+the L1 accepts it. The 7-bit load ID of the request is the root entry index for an entry with
+``root_valid`` (every correlation entry), so that the L1 feedback of a friendly request can
+reach its entry's early counter, and otherwise the entry's 4-bit ``load_id`` with the upper
+bits zero. The entry keeps no wider field, because the root index is already stored for the
+verdicts.
 
 ``cpf_l1_req_cancel_s12`` is raised, with valid held, from the first cycle in which the presented
 request is killed by a flush or by a change of context tag or privilege, or its entry is
@@ -226,8 +230,8 @@ On acceptance without cancel the queue:
 * sends ``VERDICT_INCREMENT`` when the entry has ``root_valid``,
 * sends a late verdict with late = 0 when the entry has ``late_report``,
 * counts ``EV_ISSUED``, and ``EV_HOP_ISSUED`` when it carries a continuation,
-* reports ``queue_arbiter_issued_valid_s12``, the requester ID and the load ID in the next
-  cycle, to the arbiter and the stride engine.
+* reports ``queue_arbiter_issued_valid_s12``, the requester ID and the entry's 4-bit
+  ``load_id`` in the next cycle, to the arbiter and the stride engine.
 
 The tracker allocation is presented in the cycle after acceptance. A physical line in that
 allocation counts as held by the tracker for the duplicate check of that cycle.

@@ -27,9 +27,12 @@ module cpf_corr_table_chk
     input cpf_ct_friendly_result_t table_queue_friendly_result_s10,
     input logic queue_table_late_valid_s12,
     input cpf_late_verdict_t queue_table_late_s12,
+    input logic l1_table_feedback_valid_s0,
+    input cpf_feedback_t l1_table_feedback_s0,
     input cpf_events_t table_regs_events,
     input logic [CT_ENTRIES-1:0][PROBATION_W-1:0] entry_probation_q,
     input logic [CT_ENTRIES-1:0][LATE_CNT_W-1:0] entry_late_q,
+    input logic [CT_ENTRIES-1:0][EARLY_CNT_W-1:0] entry_early_q,
     input cpf_ct_entry_t [CT_ENTRIES-1:0] table_view
 );
 
@@ -39,6 +42,7 @@ module cpf_corr_table_chk
   localparam logic [SLOT_CNT_W-1:0] SLOT_CNT_MAX = '1;
   localparam logic [LATE_CNT_W-1:0] LATE_MAX = '1;
   localparam logic [LATE_TURN_W-1:0] LATE_TURN_LAST = '1;
+  localparam logic [EARLY_CNT_W-1:0] EARLY_MAX = '1;
 
   cpf_ct_entry_t [CT_ENTRIES-1:0] table_view_q;
   logic [CT_ENTRIES-1:0] entry_rewritten;
@@ -397,6 +401,59 @@ module cpf_corr_table_chk
     assert property (@(posedge clk) disable iff (!rst_n) entry_late_q[i] == late_model_q[i]);
   end
 
+  // early counters follow the l1 feedback of friendly requests two cycles after it is sampled
+  logic [1:0] early_valid_q;
+  logic [1:0] early_unused_q;
+  logic [1:0][REQUEST_ID_W-1:0] early_index_q;
+  logic [CT_ENTRIES-1:0][EARLY_CNT_W-1:0] early_model_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_valid_q <= '0;
+      early_unused_q <= '0;
+      early_index_q <= '0;
+    end else begin
+      early_valid_q[0] <= l1_table_feedback_valid_s0 &&
+          (l1_table_feedback_s0.requester == REQ_CORR_FRIENDLY);
+      early_unused_q[0] <= l1_table_feedback_s0.kind == FEEDBACK_UNUSED_EVICT;
+      early_index_q[0] <= l1_table_feedback_s0.load_id;
+      early_valid_q[1] <= early_valid_q[0];
+      early_unused_q[1] <= early_unused_q[0];
+      early_index_q[1] <= early_index_q[0];
+    end
+  end
+
+  for (genvar i = 0; i < CT_ENTRIES; i++) begin : g_early
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        early_model_q[i] <= '0;
+      end else if (edge_alloc_s4 && edge_write_s4[i]) begin
+        early_model_q[i] <= '0;
+      end else if (early_valid_q[1] && table_view[i].valid &&
+                   early_index_q[1] == REQUEST_ID_W'(i)) begin
+        if (early_unused_q[1] && early_model_q[i] != EARLY_MAX) begin
+          early_model_q[i] <= early_model_q[i] + EARLY_CNT_W'(1);
+        end else if (!early_unused_q[1] && early_model_q[i] != '0) begin
+          early_model_q[i] <= early_model_q[i] - EARLY_CNT_W'(1);
+        end
+      end
+    end
+
+    a_early_count :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_early_q[i] == early_model_q[i]);
+  end
+
+  // the tracker lookup reports a saturated early counter of the entry it reads, and the demand
+  // lookup never does
+  a_track_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_extractor_result_s1[1].hit |->
+      table_extractor_result_s1[1].early ==
+      (entry_early_q[table_extractor_result_s1[1].index[IDX_W-1:0]] == EARLY_MAX));
+
+  a_demand_no_early :
+  assert property (@(posedge clk) disable iff (!rst_n) !table_extractor_result_s1[0].early);
+
 endmodule
 
 bind cpf_corr_table cpf_corr_table_chk #(
@@ -426,8 +483,11 @@ bind cpf_corr_table cpf_corr_table_chk #(
     .table_queue_friendly_result_s10(table_queue_friendly_result_s10),
     .queue_table_late_valid_s12(queue_table_late_valid_s12),
     .queue_table_late_s12(queue_table_late_s12),
+    .l1_table_feedback_valid_s0(l1_table_feedback_valid_s0),
+    .l1_table_feedback_s0(l1_table_feedback_s0),
     .table_regs_events(table_regs_events),
     .entry_probation_q(entry_probation_q),
     .entry_late_q(entry_late_q),
+    .entry_early_q(entry_early_q),
     .table_view(table_view)
 );

@@ -13,6 +13,10 @@ module cpf_data_extractor_chk
     input logic demand_go_s1,
     input logic track_go_s1,
     input logic track_go_s2,
+    input cpf_track_kind_e track_kind_s2,
+    input logic track_early_s2,
+    input cpf_level_e track_level_s2,
+    input cpf_level_e new_level_s2,
     input logic demand_valid_q,
     input logic track_valid_q,
     input logic start_live_s2,
@@ -67,6 +71,28 @@ module cpf_data_extractor_chk
       start_live_s2 |=> extractor_executor_start_valid_s2 && $stable(
       extractor_executor_start_s2
   ));
+
+  // an early friendly lookup starts at l2 except on its turn, one in 16, and every other tracker
+  // job starts at its entry's level
+  localparam logic [EARLY_TURN_W-1:0] EARLY_TURN_LAST = '1;
+  logic [EARLY_TURN_W-1:0] early_turn_model_q;
+  logic early_lookup;
+
+  assign early_lookup = track_go_s2 && (track_kind_s2 == TRACK_FRIENDLY) && track_early_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_turn_model_q <= '0;
+    end else if (early_lookup) begin
+      early_turn_model_q <= early_turn_model_q + EARLY_TURN_W'(1);
+    end
+  end
+
+  early_level_a :
+  assert property (early_lookup |-> new_level_s2 ==
+      ((early_turn_model_q == EARLY_TURN_LAST) ? track_level_s2 : LEVEL_L2));
+  track_level_a :
+  assert property (track_go_s2 && !early_lookup |-> new_level_s2 == track_level_s2);
 
   // one job per beat, a demand root or a tracker entry
   single_job_a :
@@ -154,6 +180,10 @@ bind cpf_data_extractor cpf_data_extractor_chk u_data_extractor_chk (
     .demand_go_s1(demand_go_s1),
     .track_go_s1(track_go_s1),
     .track_go_s2(track_go_s2),
+    .track_kind_s2(track_q.trigger.kind),
+    .track_early_s2(track_result_s2.early),
+    .track_level_s2(track_result_s2.entry.producer.level),
+    .new_level_s2(new_job_s2.start.level),
     .demand_valid_q(demand_valid_q),
     .track_valid_q(track_valid_q),
     .start_live_s2(start_live_s2),

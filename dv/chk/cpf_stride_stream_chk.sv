@@ -51,8 +51,8 @@ module cpf_stride_stream_chk
       credit_valid_q[1] <= l2_stride_feedback_valid_s0 &&
           (l2_stride_feedback_s0.kind == FEEDBACK_USED) &&
           (l2_stride_feedback_s0.requester == REQ_STRIDE);
-      credit_load_id_q[0] <= l1_stride_feedback_s0.load_id;
-      credit_load_id_q[1] <= l2_stride_feedback_s0.load_id;
+      credit_load_id_q[0] <= l1_stride_feedback_s0.load_id[LOAD_ID_W-1:0];
+      credit_load_id_q[1] <= l2_stride_feedback_s0.load_id[LOAD_ID_W-1:0];
       for (int entry = 0; entry < LOAD_ENTRIES; entry++) begin
         int change;
         int sum;
@@ -169,18 +169,38 @@ module cpf_request_load_id_chk
     input logic clk,
     input logic rst_n,
     input logic queue_l1_req_valid_s12,
-    input cpf_request_t queue_l1_req_s12
+    input logic queue_l1_req_cancel_s12,
+    input cpf_request_t queue_l1_req_s12,
+    input logic [CT_IDX_W-1:0] issue_root_index
 );
+
+  // a stride request carries its load in the low bits, a correlation request its root entry
+  logic request_corr;
+
+  assign request_corr = cpf_requester_engine(queue_l1_req_s12.requester) == ENGINE_CORR;
 
   request_load_id_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   queue_l1_req_valid_s12 && (queue_l1_req_s12.requester != REQ_STRIDE) |->
+                   queue_l1_req_valid_s12 && !request_corr |->
+                   (queue_l1_req_s12.requester == REQ_STRIDE) ?
+                   (queue_l1_req_s12.load_id[REQUEST_ID_W-1:LOAD_ID_W] == '0) :
                    (queue_l1_req_s12.load_id == '0))
   else
     $error(
         "request of requester %0d carries load %0d",
         queue_l1_req_s12.requester,
         queue_l1_req_s12.load_id
+    );
+
+  request_root_index_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_l1_req_valid_s12 && !queue_l1_req_cancel_s12 && request_corr |->
+                   (queue_l1_req_s12.load_id == REQUEST_ID_W'(issue_root_index)))
+  else
+    $error(
+        "correlation request carries load ID %0d for root entry %0d",
+        queue_l1_req_s12.load_id,
+        issue_root_index
     );
 
 endmodule
@@ -212,5 +232,7 @@ bind cpf_queue_port cpf_request_load_id_chk u_request_load_id_chk (
     .clk(clk),
     .rst_n(rst_n),
     .queue_l1_req_valid_s12(queue_l1_req_valid_s12),
-    .queue_l1_req_s12(queue_l1_req_s12)
+    .queue_l1_req_cancel_s12(queue_l1_req_cancel_s12),
+    .queue_l1_req_s12(queue_l1_req_s12),
+    .issue_root_index(issue_entry.root_index)
 );

@@ -40,7 +40,7 @@ module cpf_tb_directed_l1
 
   // requester and load ID of the prefetch that brought each line
   cpf_requester_e line_requester[logic [PLINE_W-1:0]];
-  logic [LOAD_ID_W-1:0] line_load_id[logic [PLINE_W-1:0]];
+  logic [REQUEST_ID_W-1:0] line_load_id[logic [PLINE_W-1:0]];
   longint unsigned edge_count;
   longint unsigned present_edge;
   logic waiting;

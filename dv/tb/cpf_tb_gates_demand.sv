@@ -29,7 +29,7 @@ module cpf_tb_gates_demand;
   localparam int unsigned PRIV_W = 2;
   localparam int unsigned CPC_W = 10;
   localparam int unsigned REQUESTER_W = 3;
-  localparam int unsigned LOAD_ID_W = 4;
+  localparam int unsigned LOAD_ID_W = 7;
   localparam int unsigned PRESSURE_W = 2;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;

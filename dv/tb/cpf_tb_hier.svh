@@ -66,7 +66,7 @@ typedef enum byte {
 typedef struct {
   cpf_engine_e engine;
   cpf_requester_e requester;
-  logic [LOAD_ID_W-1:0] load_id;
+  logic [REQUEST_ID_W-1:0] load_id;
   cpf_level_e level;
   longint unsigned pline;
   longint cycle;

@@ -311,8 +311,12 @@ module cpf_tb_monitor
       if (cpf_l1_req_valid_s12 && !requester_known(cpf_l1_req_s12.requester)) begin
         report_error($sformatf("request with unused requester ID %0d", cpf_l1_req_s12.requester));
       end
-      if (cpf_l1_req_valid_s12 && (cpf_l1_req_s12.requester != REQ_STRIDE) &&
-          (cpf_l1_req_s12.load_id != '0)) begin
+      // a correlation request carries its root entry, which only the model knows
+      if (cpf_l1_req_valid_s12 && (cpf_requester_engine(cpf_l1_req_s12.requester) !=
+                                   ENGINE_CORR) &&
+          ((cpf_l1_req_s12.requester == REQ_STRIDE) ?
+               (cpf_l1_req_s12.load_id[REQUEST_ID_W-1:LOAD_ID_W] != '0) :
+               (cpf_l1_req_s12.load_id != '0))) begin
         report_error($sformatf("request of requester %0d with load ID %0d", cpf_l1_req_s12.requester,
                                cpf_l1_req_s12.load_id));
       end

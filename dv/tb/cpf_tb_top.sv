@@ -336,12 +336,13 @@ module cpf_tb_top
   // one line per accepted request, for looking into a run
   function automatic void write_pf_log();
     int fd = $fopen(pf_log, "w");
-    $fdisplay(fd, "# cycle head engine level pline vline state late in_flight measured scored any_load");
+    $fdisplay(fd,
+              "# cycle head engine level pline vline state late in_flight measured scored any_load requester load_id");
     foreach (hier.pf[id]) begin
       cpf_tb_pf_t p = hier.pf[id];
-      $fdisplay(fd, "%0d %0d %0d %0d %0x %0x %s %0d %0d %0d %0d %0d", p.cycle, p.head, p.engine,
-                p.level, p.pline, hier.reverse_line(p.pline), p.state.name(), p.late, p.in_flight,
-                p.measured, p.scored, p.any_load);
+      $fdisplay(fd, "%0d %0d %0d %0d %0x %0x %s %0d %0d %0d %0d %0d %0d %0d", p.cycle, p.head,
+                p.engine, p.level, p.pline, hier.reverse_line(p.pline), p.state.name(), p.late,
+                p.in_flight, p.measured, p.scored, p.any_load, p.requester, p.load_id);
     end
     $fclose(fd);
   endfunction
