@@ -846,6 +846,8 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int s;
   int slot = -1;
   int pending;
+  int early_high;
+  int early_unsure;
   int allocated;
   int full = 0;
   int conf[CPF_M_CT_WAYS];
@@ -893,9 +895,13 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
       m->evicted_head = (m->evicted_head + 1) % CPF_M_EVICTED;
     }
     pending = e->late_pending;
+    early_high = e->early_high;
+    early_unsure = e->valid && (t->uncertain || set_uncertain(m, parent->cpc));
     memset(e, 0, sizeof(*e));
     /* verdicts of the old owner's demanded entries still reach this index */
     e->late_pending = pending;
+    /* the block may have kept the old owner, and its early counter with it */
+    if (early_unsure) e->early_high = early_high;
     e->valid = 1;
     e->cpc = parent->cpc;
     e->pctag = parent->pctag;
@@ -2727,10 +2733,13 @@ static void alt_chain_start(cpf_model_t *m, int edge, const uint32_t *data, int 
   origin.level = a->level;
   origin.engine = ENGINE_CORR;
   origin.root = -1;
+  origin.root_set = (int)(a->cpc % (uint32_t)m->ct_sets);
   origin.ambiguous = 1;
   origin.alt = 1;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
-  if (alt_level(m, a->cpc, a->pctag, origin.ctx, origin.priv, origin.level)) {
+  if (alt_level(m, a->cpc, a->pctag, origin.ctx, origin.priv, origin.level) ||
+      (requester == CPF_REQ_CORR_FRIENDLY && m->early_mode != EARLY_NONE &&
+       origin.level == LEVEL_L1)) {
     cpf_m_origin_t other = origin;
     other.level = 1 - origin.level;
     m->alt_steps = 0;
@@ -2744,6 +2753,7 @@ static void alt_chain_start(cpf_model_t *m, int edge, const uint32_t *data, int 
 
 static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, int probation,
                         int ambiguous, int requester) {
+  int early = requester == CPF_REQ_CORR_FRIENDLY ? m->early_mode : EARLY_NONE;
   cpf_m_origin_t origin;
   memset(&origin, 0, sizeof(origin));
   origin.requester = requester;
@@ -2753,19 +2763,23 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
   origin.asid = m->asid;
   origin.ctx = m->ctx;
   origin.priv = m->priv;
-  origin.level = m->ct[entry].level;
+  origin.level = early == EARLY_L2 ? LEVEL_L2 : m->ct[entry].level;
   origin.engine = ENGINE_CORR;
   origin.probation = probation;
   origin.root = entry;
-  origin.ambiguous = ambiguous;
+  origin.root_set = -1;
+  origin.ambiguous = ambiguous || early == EARLY_EITHER;
   origin.guess = m->start_guess;
   m->alt_steps = 0;
   cpf_m_event(m, CPF_EV_CHAIN_START, 1);
 
-  /* either level of an unsettled entry, or of one that an alternative tree wrote at the
-     other level */
-  if ((m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) ||
-      alt_level(m, m->ct[entry].cpc, m->ct[entry].pctag, origin.ctx, origin.priv, origin.level)) {
+  /* either level of an unsettled entry, of one that an alternative tree wrote at the other
+     level, or of an early friendly lookup that the model cannot place */
+  if ((early != EARLY_L2 &&
+       ((m->ct[entry].level_alt_valid && m->cycle < m->ct[entry].level_settled) ||
+        alt_level(m, m->ct[entry].cpc, m->ct[entry].pctag, origin.ctx, origin.priv,
+                  origin.level))) ||
+      (early == EARLY_EITHER && origin.level == LEVEL_L1)) {
     cpf_m_origin_t other = origin;
     other.level = 1 - origin.level;
     other.ambiguous = 1;
@@ -2828,8 +2842,103 @@ static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop
               hop->budget, probation, ambiguous, CPF_REQ_CORR_HOP);
 }
 
-void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry, int count) {
+/* early-turn count */
+
+static uint32_t early_advance(uint32_t turns) {
+  uint32_t top = 1u << (CPF_M_EARLY_TURN - 1);
+  uint32_t every = (1u << CPF_M_EARLY_TURN) - 1;
+  return ((turns << 1) & every) | ((turns & top) ? 1u : 0u);
+}
+
+/* The early counter and the index of an entry that a tree the model is unsure of wrote, or
+   that the block may still hold under an older key, are not known exactly. */
+static int early_unsure(const cpf_model_t *m, const cpf_m_ct_t *e) {
+  int set = (int)(e->cpc % (uint32_t)m->ct_sets);
+  return !e->valid || e->uncertain || m->ct_lost[set];
+}
+
+/* the early-turn counts that a lookup leaves, applied now or gathered over the lookups of one
+   beat, which are alternatives of one block lookup */
+static void early_leave(cpf_model_t *m, uint32_t next, int sure) {
+  uint32_t base = m->early_beat ? m->early_base : m->early_turns;
+  if (!sure) next |= base;
+  if (m->early_beat) {
+    m->early_next |= next;
+    m->early_lookups++;
+  } else {
+    m->early_turns = next;
+  }
+}
+
+/* An early friendly lookup (early counter 3) starts at L2 unless the early-turn count is 15,
+   and advances the count. Sure only for a lookup that surely starts chains from an entry
+   whose counter the model knows, outside the cycles where a flush or context change may
+   discard the beat's starts. */
+static void early_decide(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
+  uint32_t top = 1u << (CPF_M_EARLY_TURN - 1);
+  uint32_t base = m->early_beat ? m->early_base : m->early_turns;
+  int entry_level;
+  int l2;
+
+  if (e->early_high < CPF_M_EARLY_MAX) {
+    m->early_mode = EARLY_NONE;
+    early_leave(m, base, 1);
+    return;
+  }
+  sure = sure && e->early_low >= CPF_M_EARLY_MAX && !early_unsure(m, e) &&
+         !cpf_m_discarded_at(m, m->cycle) && !cpf_m_discarded_at(m, m->cycle - 1);
+  if (m->early_beat) sure = sure && m->early_beat_sure;
+  entry_level = !sure || (base & top) != 0;
+  l2 = (base & ~top) != 0;
+  m->early_mode = entry_level && l2 ? EARLY_EITHER : (l2 ? EARLY_L2 : EARLY_NONE);
+  early_leave(m, early_advance(base), sure);
+}
+
+/* a friendly start from an entry that only an alternative tree writes may find any counter of
+   its set's ways, and any index there */
+static void early_decide_alt(cpf_model_t *m, uint32_t cpc) {
+  int set = (int)(cpc % (uint32_t)m->ct_sets);
+  uint32_t base = m->early_beat ? m->early_base : m->early_turns;
+  int way;
+  int high = 0;
+  for (way = 0; way < CPF_M_CT_WAYS; way++)
+    if (m->ct[set * CPF_M_CT_WAYS + way].early_high > high)
+      high = m->ct[set * CPF_M_CT_WAYS + way].early_high;
+  if (high < CPF_M_EARLY_MAX) {
+    m->early_mode = EARLY_NONE;
+    early_leave(m, base, 1);
+    return;
+  }
+  m->early_mode = EARLY_EITHER;
+  early_leave(m, early_advance(base), 0);
+}
+
+/* An L1 feedback event of a friendly request names its root entry by index. The block takes
+   it one cycle after the model, and an entry that the model allocated within the settle window,
+   or that it is unsure of, may hold the event or not. */
+void cpf_m_early_event(cpf_model_t *m, int index, int unused) {
+  cpf_m_ct_t *e;
+  int low;
+  int high;
+  if (index < 0 || index >= m->ct_entries) return;
+  e = &m->ct[index];
+  low = unused ? (e->early_low < CPF_M_EARLY_MAX ? e->early_low + 1 : CPF_M_EARLY_MAX)
+               : (e->early_low > 0 ? e->early_low - 1 : 0);
+  high = unused ? (e->early_high < CPF_M_EARLY_MAX ? e->early_high + 1 : CPF_M_EARLY_MAX)
+                : (e->early_high > 0 ? e->early_high - 1 : 0);
+  if (early_unsure(m, e) || m->cycle <= e->alloc_cycle + CPF_M_SETTLE) {
+    if (low < e->early_low) e->early_low = low;
+    if (high > e->early_high) e->early_high = high;
+    return;
+  }
+  e->early_low = low;
+  e->early_high = high;
+}
+
+static void continue_entry(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry,
+                           int count) {
   const cpf_m_hop_t *hop = &entry->hop;
+  int decided = !hop->friendly;
   if (hop->index == CPF_M_ALT_INDEX) {
     int edge = alt_key(m, hop->cpc, hop->pctag, entry->ctx, entry->priv, 1);
     int word;
@@ -2838,6 +2947,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
       alt_chain_start(m, edge, data, hop->offset, hop->budget, CPF_REQ_CORR_HOP);
       return;
     }
+    early_decide_alt(m, hop->cpc);
     for (word = 0; word < 8; word++) {
       if (!((hop->mask >> word) & 1)) continue;
       alt_chain_start(m, edge, data, word * 8, CPF_M_BUDGET, CPF_REQ_CORR_FRIENDLY);
@@ -2857,9 +2967,11 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
     int high = e->conf_high;
     int turn = count ? probation_turn(m, e) : 0;
+    int ambiguous;
     if (e->alias) {
       cpf_m_event(m, CPF_EV_ALIAS, 1);
       if (alias_recent(m, e) || e->alias_unsure) {
+        if (!decided) early_decide(m, e, 0);
         m->start_guess = 1;
         tracker_starts(m, data, hop, 0, 1);
         m->start_guess = 0;
@@ -2872,26 +2984,33 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
     if (e->conf == 0) {
       if (turn) {
+        if (!decided) early_decide(m, e, 0);
+        decided = 1;
         tracker_starts(m, data, hop, 1, recent);
       } else {
         cpf_m_event(m, CPF_EV_ZERO_CONFIDENCE, 1);
         if (e->probation_unsure) {
+          if (!decided) early_decide(m, e, 0);
+          decided = 1;
           m->start_guess = 1;
           tracker_starts(m, data, hop, 1, 1);
           m->start_guess = 0;
         }
       }
       if ((recent && e->conf_prev != 0) || high > 0) {
+        if (!decided) early_decide(m, e, 0);
         tracker_starts(m, data, hop, 0, 1);
       } else if (e->conf_guess) {
+        if (!decided) early_decide(m, e, 0);
         m->start_guess = 1;
         tracker_starts(m, data, hop, 0, 1);
         m->start_guess = 0;
       }
       return;
     }
-    tracker_starts(m, data, hop, 0,
-                   (recent && e->conf_prev == 0) || e->conf_low == 0 || entry->ambiguous);
+    ambiguous = (recent && e->conf_prev == 0) || e->conf_low == 0 || entry->ambiguous;
+    if (!decided) early_decide(m, e, !ambiguous && count);
+    tracker_starts(m, data, hop, 0, ambiguous);
 
     /* the block can be at zero already, and then this lookup can be its probation turn */
     if (e->conf_low == 0) {
@@ -2900,6 +3019,11 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
       m->start_guess = 0;
     }
   }
+}
+
+void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry, int count) {
+  continue_entry(m, data, entry, count);
+  m->early_mode = EARLY_NONE;
 }
 
 /* Late-counter hold of a demand lookup that would start a chain: 0 runs, 2 starts nothing,
@@ -3076,7 +3200,9 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         cpf_m_continue(m, data, &entry, 0);
       }
     } else {
+      m->early_beat_sure = track_ambiguous == 0 && !entry.alt_valid && !entry.alt2_valid;
       cpf_m_continue(m, data, &entry, 1);
+      m->early_beat_sure = 0;
       if (entry.alt_valid) {
         cpf_m_track_t alt = entry;
         alt.hop = entry.alt;
@@ -3196,8 +3322,16 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   cpf_m_context_settle(m);
   starts = m->model_event[CPF_EV_CHAIN_START];
   m->job_unsure = 0;
+  m->early_beat = 1;
+  m->early_beat_sure = 0;
+  m->early_lookups = 0;
+  m->early_base = m->early_turns;
+  m->early_next = 0;
   fill_beat(m, data, pline, demand, prefetched, requester, poison, source, offset, cpc, asid,
             priv);
+  m->early_beat = 0;
+  if (m->early_lookups > 0)
+    m->early_turns = m->early_lookups > 1 ? (m->early_next | m->early_base) : m->early_next;
   if (m->model_event[CPF_EV_CHAIN_START] == starts && !m->job_unsure) return;
   if (m->job_beats >= 2) m->job_drops_possible++;
   m->job_beats++;
@@ -3206,9 +3340,10 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
 /* feedback and pressure */
 
 void cpf_model_feedback(cpf_model_t *m, int level, int kind, int requester, int load_id) {
-  (void)level;
   requester &= 7;
   if (requester >= CPF_REQ_COUNT) return;
+  if (level == 0 && requester == CPF_REQ_CORR_FRIENDLY)
+    cpf_m_early_event(m, load_id & CPF_M_LOAD_ID_MASK, kind != 0);
   if (kind != 0) return;
   if (requester == CPF_REQ_STRIDE)
     m->load_change[load_id & (CPF_M_LOADS - 1)] += CPF_M_LOAD_USE_CREDIT;

@@ -52,6 +52,7 @@ void cpf_m_scoreboard_reset(cpf_model_t *m) {
   for (i = 0; i < CPF_M_XLATE_HASH; i++) m->xlate_by_ppn[i] = -1;
   for (i = 0; i < CPF_M_REQUESTERS; i++) m->accuracy_class[i] = CLASS_HIGH;
   m->late_turns = 1;
+  m->early_turns = 1;
 }
 
 static int is_corr(int requester) {
@@ -586,6 +587,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   p->ambiguous = origin->ambiguous;
   p->guess = origin->guess;
   p->root = origin->root;
+  p->root_set = origin->root_set;
   p->hop_valid = hop_valid;
   p->hop_unsure = m->hop_unsure;
   if (hop_valid) p->hop = *hop;
@@ -1264,6 +1266,20 @@ static int cancel_demanded(cpf_model_t *m, uint64_t ppn, int line, int level, in
   return 2;
 }
 
+/* The load ID of a correlation request is the index of its root entry. Where the model is
+   unsure which way of the set the block gave the root's key, any way of that set is allowed. */
+static int root_index_ok(const cpf_model_t *m, const cpf_m_pred_t *p, int load_id) {
+  int set = p->root_set;
+  if (p->root >= 0) {
+    const cpf_m_ct_t *e = &m->ct[p->root];
+    if (load_id == p->root) return 1;
+    set = p->root / CPF_M_CT_WAYS;
+    if (!e->uncertain && !m->ct_lost[set] && e->alloc_cycle + CPF_M_SETTLE < p->created)
+      return 0;
+  }
+  return set >= 0 && load_id < m->ct_entries && load_id / CPF_M_CT_WAYS == set;
+}
+
 int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, int load_id,
                       int asid, int cancel) {
   uint64_t ppn = pline >> 6;
@@ -1281,7 +1297,7 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   asid &= 0xFFFF;
   requester &= 7;
   level &= 1;
-  load_id &= CPF_M_LOADS - 1;
+  load_id &= CPF_M_LOAD_ID_MASK;
   engine = cpf_model_requester_engine(requester);
   m->request_calls++;
 
@@ -1299,7 +1315,8 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
 
   m->requests++;
   cpf_m_event(m, CPF_EV_ISSUED, 1);
-  if (requester == CPF_REQ_STRIDE) m->load_change[load_id] -= CPF_M_LOAD_ISSUE_COST;
+  if (requester == CPF_REQ_STRIDE)
+    m->load_change[load_id & (CPF_M_LOADS - 1)] -= CPF_M_LOAD_ISSUE_COST;
 
   if (!cpf_m_window_ok(&m->regs_cycle, ppn)) {
     result = CPF_CHECK_WINDOW;
@@ -1327,7 +1344,8 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
         if (p->state != PRED_LIVE || p->vline != vline || p->asid != asid ||
             p->requester != requester || p->priv != t->priv)
           continue;
-        if (requester == CPF_REQ_STRIDE && (int)(p->cpc % CPF_M_LOADS) != load_id) {
+        if ((requester == CPF_REQ_STRIDE && (int)(p->cpc % CPF_M_LOADS) != load_id) ||
+            (is_corr(requester) && !root_index_ok(m, p, load_id))) {
           load_other = 1;
           continue;
         }
@@ -1382,9 +1400,13 @@ int cpf_model_request(cpf_model_t *m, uint64_t pline, int level, int requester, 
   }
   issue_record(m->issue_pline, pline, m->cycle, pline);
 
-  /* a stride request carries the load ID of a trigger of its line, every other request 0 */
+  /* a stride request carries the load ID of a trigger of its line, a correlation request the
+     index of its root entry, and every other request 0 */
   if (result == CPF_CHECK_NO_PREDICTION && load_other) result = CPF_CHECK_LOAD_ID;
-  if (requester != CPF_REQ_STRIDE && load_id != 0) result = CPF_CHECK_LOAD_ID;
+  if (requester == CPF_REQ_STRIDE && load_id >= CPF_M_LOADS) result = CPF_CHECK_LOAD_ID;
+  if ((requester == CPF_REQ_STREAM || requester == CPF_REQ_SPATIAL) && load_id != 0)
+    result = CPF_CHECK_LOAD_ID;
+  if (is_corr(requester) && load_id >= m->ct_entries) result = CPF_CHECK_LOAD_ID;
   if (result != CPF_CHECK_PREDICTED) m->unpredicted++;
 
   /* a refused correlation request at L1 may carry a continuation, and is counted once as refused */

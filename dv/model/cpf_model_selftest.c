@@ -227,6 +227,17 @@ static cpf_model_t *walk_model(void) {
   return m;
 }
 
+/* load ID of a correlation request rooted at the walk entry, and of a request of any requester
+   that the walk model predicts */
+static int walk_root(const cpf_model_t *m) {
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  return entry < 0 ? 0 : entry;
+}
+
+static int load_id_of(const cpf_model_t *m, int requester) {
+  return requester == CPF_REQ_CORR_DEMAND || requester >= (int)CPF_REQ_CORR_FRIENDLY ? walk_root(m) : 0;
+}
+
 #define NOP_PC 0x80009000ull
 #define NOP_INSN 0x00000013u
 
@@ -443,12 +454,12 @@ static void test_chain(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90002);
   pline = (0x90002ull << 6) | ((0x80002008ull >> 6) & 63);
   step(m);
-  EXPECT(t, "request predicted", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0),
+  EXPECT(t, "request predicted", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
   EXPECT(t, "tracker entry for a hop", cpf_model_tracker_live(m, pline), 1);
   EXPECT(t, "confidence up on issue", m->ct[entry].conf, 3);
   EXPECT(t, "second request not predicted",
-         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0), CPF_CHECK_NO_PREDICTION);
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, walk_root(m), 0, 0), CPF_CHECK_NO_PREDICTION);
   EXPECT(t, "engine is part of the match",
          cpf_model_request(m, pline, LEVEL_L1, ENGINE_STRIDE, 0, 0, 0), CPF_CHECK_NO_PREDICTION);
 
@@ -508,7 +519,7 @@ static void test_discard_and_probation(tally_t *t) {
   step(m);
   step(m);
   EXPECT(t, "request three cycles after a flush is issued work",
-         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, walk_root(m), 0, 0), CPF_CHECK_PREDICTED);
 
   fill_line(line, 8, 0x80007000ull);
   cpf_model_fill(m, line, 0x901, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
@@ -520,10 +531,10 @@ static void test_discard_and_probation(tally_t *t) {
   for (i = 0; i < 4; i++) step(m);
   EXPECT(t, "request four cycles after a flush must carry cancel",
          cpf_model_request(m, (0x90007ull << 6) | ((0x80007008ull >> 6) & 63), LEVEL_L1,
-                           ENGINE_CORR, 0, 0, 0),
+                           ENGINE_CORR, walk_root(m), 0, 0),
          CPF_CHECK_DISCARDED);
   EXPECT(t, "cancel after a flush is accepted",
-         cpf_model_request(m, (0x90007ull << 6), LEVEL_L1, ENGINE_CORR, 0, 0, 1),
+         cpf_model_request(m, (0x90007ull << 6), LEVEL_L1, ENGINE_CORR, walk_root(m), 0, 1),
          CPF_CHECK_PREDICTED);
 
   /* zero confidence: period + 1 triggers give one probation chain */
@@ -550,7 +561,7 @@ static void test_discard_and_probation(tally_t *t) {
   EXPECT(t, "probation drop counted", m->model_event[CPF_EV_PROBATION], 1);
   EXPECT(t, "probation result is never issued",
          cpf_model_request(m, (0x90200ull << 6) | ((0x80200008ull >> 6) & 63), LEVEL_L1,
-                           ENGINE_CORR, 0, 0, 0),
+                           ENGINE_CORR, walk_root(m), 0, 0),
          CPF_CHECK_PROBATION);
 
   /* the block's turn can come a lookup later, so the next lookup may start a chain */
@@ -772,7 +783,7 @@ static void test_translation_ring(tally_t *t) {
   check(t, steps <= CPF_M_XLATE_RING, "translation lists end", (unsigned long long)steps,
         CPF_M_XLATE_RING);
   EXPECT(t, "request after the ring wrapped",
-         cpf_model_request(m, (0x90600ull << 6) | 5, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 1) ==
+         cpf_model_request(m, (0x90600ull << 6) | 5, LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 1) ==
              CPF_CHECK_PREDICTED,
          0);
   cpf_model_destroy(m);
@@ -801,7 +812,7 @@ static void test_tracker_expiry(tally_t *t) {
     step(m);
     cpf_model_response(m, TLB_HIT, 0x90400ull + (uint64_t)k);
     EXPECT(t, "request for the expiry test",
-           cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+           cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
            CPF_CHECK_PREDICTED);
     for (i = 0; i < (k < 3 ? delay[k] : 1041); i++) step(m);
     fill_line(line, 8, next);
@@ -839,7 +850,7 @@ static void test_tracker_context(tally_t *t) {
     step(m);
     cpf_model_response(m, TLB_HIT, 0x90500ull + (uint64_t)k);
     EXPECT(t, "request for the context test",
-           cpf_model_request(m, pline[k], LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+           cpf_model_request(m, pline[k], LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
            CPF_CHECK_PREDICTED);
     step(m);
   }
@@ -905,7 +916,7 @@ static void test_tracker_age_and_split(tally_t *t) {
   cpf_model_probe(m, 0x80008, 0, 3);
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90008);
-  EXPECT(t, "request for the age test", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0),
+  EXPECT(t, "request for the age test", cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
   for (i = 0; i < 96 + CPF_M_TRACKER_TICK + 1; i++) step(m);
   EXPECT(t, "tracker entry ages out", cpf_model_tracker_live(m, pline), 0);
@@ -923,7 +934,7 @@ static void test_tracker_age_and_split(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x9000A);
   pline = (0x9000Aull << 6) | ((0x8000A008ull >> 6) & 63);
   EXPECT(t, "demoted request predicted at L2",
-         cpf_model_request(m, pline, LEVEL_L2, ENGINE_CORR, 0, 0, 0), CPF_CHECK_PREDICTED);
+         cpf_model_request(m, pline, LEVEL_L2, ENGINE_CORR, walk_root(m), 0, 0), CPF_CHECK_PREDICTED);
   EXPECT(t, "demoted hop has no tracker entry", cpf_model_tracker_live(m, pline), 0);
   m->pressure = 0;
   for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
@@ -972,7 +983,7 @@ static int walk_request(cpf_model_t *m, uint64_t addr, uint64_t ppn, int request
   cpf_model_probe(m, addr >> 12, 0, 3);
   step(m);
   cpf_model_response(m, TLB_HIT, ppn);
-  return cpf_model_request(m, pline, level, requester, 0, 0, 0);
+  return cpf_model_request(m, pline, level, requester, load_id_of(m, requester), 0, 0);
 }
 
 static void test_accuracy_and_shadow(tally_t *t) {
@@ -988,7 +999,7 @@ static void test_accuracy_and_shadow(tally_t *t) {
   cpf_model_feedback(m, 0, 0, CPF_REQ_STRIDE, 0);
   EXPECT(t, "used counted per requester", m->accuracy_used[CPF_REQ_CORR_DEMAND], 2);
   for (i = 0; i < CPF_M_ACCURACY_WINDOW; i++)
-    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0);
+    cpf_model_request(m, 0x5000 + (uint64_t)i, LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0);
   for (i = 0; i < 4; i++) step(m);
   EXPECT(t, "LOW after a poor window", m->accuracy_class[CPF_REQ_CORR_DEMAND], CLASS_LOW);
   EXPECT(t, "other requesters keep their class", m->accuracy_class[CPF_REQ_CORR_HOP], CLASS_HIGH);
@@ -1072,7 +1083,7 @@ static void test_accuracy_and_shadow(tally_t *t) {
 static void issue_window(cpf_model_t *m, int requester, int issues) {
   int i;
   for (i = 0; i < issues; i++)
-    cpf_model_request(m, 0x7000 + (uint64_t)i, LEVEL_L1, requester, 0, 0, 0);
+    cpf_model_request(m, 0x7000 + (uint64_t)i, LEVEL_L1, requester, load_id_of(m, requester), 0, 0);
 }
 
 /* a possible rise, then used events that the window after the rise may count */
@@ -1246,7 +1257,7 @@ static void test_demand_filter_and_late(tally_t *t) {
     cpf_model_probe(m, 0x80050, 0, 3);
     step(m);
     cpf_model_response(m, TLB_HIT, 0x90050);
-    EXPECT(t, "turn request", cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+    EXPECT(t, "turn request", cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
            CPF_CHECK_PREDICTED);
     EXPECT(t, "issue takes the counter down", m->ct[entry].late_low, CPF_M_LATE_MAX - 1);
     m->ct[entry].late_low = CPF_M_LATE_MAX;
@@ -1310,10 +1321,10 @@ static void test_demanded_entries(tally_t *t) {
   EXPECT(t, "demanded candidate's verdict is pending", m->ct[entry].late_pending, 1);
   EXPECT(t, "pending verdict is not applied yet", m->ct[entry].late_high, 0);
   EXPECT(t, "demanded request without cancel refused",
-         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_DEMANDED);
   EXPECT(t, "its cancelled request is accepted",
-         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 1),
+         cpf_model_request(m, walk_pline(node, 0x90800), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 1),
          CPF_CHECK_PREDICTED);
   EXPECT(t, "cancelled demanded request settles the verdict", m->ct[entry].late_pending, 0);
   EXPECT(t, "sure late verdict raises the upper bound", m->ct[entry].late_high, 1);
@@ -1328,7 +1339,7 @@ static void test_demanded_entries(tally_t *t) {
   step(m);
   step(m);
   EXPECT(t, "request two cycles after the access issues",
-         cpf_model_request(m, walk_pline(node, 0x90810), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90810), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
   EXPECT(t, "issue settles the pending verdict", m->ct[entry].late_pending, 0);
 
@@ -1343,7 +1354,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90820);
   step(m);
   EXPECT(t, "access before the last hit of the page may miss the entry",
-         cpf_model_request(m, walk_pline(node, 0x90820), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90820), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* the compare is by filter hash, so a twin line demands the entry too */
@@ -1353,7 +1364,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node ^ 0x400040ull, DEMAND_HIT);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "hash twin's access refuses the request",
-         cpf_model_request(m, walk_pline(node, 0x90830), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90830), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_DEMANDED);
 
   /* an entry that holds a continuation is not compared */
@@ -1362,7 +1373,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "demanded line with a continuation issues",
-         cpf_model_request(m, walk_pline(node, 0x90880), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90880), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* nor one that a twin hop candidate of its line may have handed a continuation */
@@ -1377,7 +1388,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "demanded line with a hop twin issues",
-         cpf_model_request(m, walk_pline(node, 0x90890), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x90890), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* nor one whose table lookup may have hit in the block */
@@ -1389,7 +1400,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "demanded line with a possible continuation issues",
-         cpf_model_request(m, walk_pline(node, 0x908A0), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x908A0), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* a demoted hop has lost its continuation, so its request at L2 is compared */
@@ -1400,7 +1411,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_demand(m, 0x3FF, node, DEMAND_MISS);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "demanded demoted request refused",
-         cpf_model_request(m, walk_pline(node, 0x908B0), LEVEL_L2, CPF_REQ_CORR_DEMAND, 0, 0, 0),
+         cpf_model_request(m, walk_pline(node, 0x908B0), LEVEL_L2, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_DEMANDED);
   m->pressure = 0;
   for (i = 0; i < 4; i++) step(m);
@@ -1419,13 +1430,13 @@ static void test_demanded_entries(tally_t *t) {
          cpf_model_request(m, walk_pline(node, 0x90840), LEVEL_L1, CPF_REQ_STRIDE, 0, 0, 1),
          CPF_CHECK_CANCEL);
   EXPECT(t, "cancel of an undemanded correlation request refused",
-         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, 0,
+         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, walk_root(m),
                            0, 1),
          CPF_CHECK_CANCEL);
   cpf_model_demand(m, 0x3FF, 0x80840048ull, DEMAND_HIT);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "cancel of an unpredicted line after an access of it",
-         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, 0,
+         cpf_model_request(m, walk_pline(0x80840048ull, 0x90840), LEVEL_L1, CPF_REQ_CORR_HOP, walk_root(m),
                            0, 1),
          CPF_CHECK_PREDICTED);
 
@@ -1464,7 +1475,7 @@ static void test_demanded_entries(tally_t *t) {
   cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   for (i = 0; i < 3; i++) step(m);
   EXPECT(t, "cancel after a demand and a flush accepted",
-         cpf_model_request(m, walk_pline(node, 0x90870), LEVEL_L1, CPF_REQ_CORR_DEMAND, 0, 0, 1),
+         cpf_model_request(m, walk_pline(node, 0x90870), LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 1),
          CPF_CHECK_PREDICTED);
   EXPECT(t, "late verdict possible after a flush", m->ct[entry].late_high, 1);
   EXPECT(t, "late verdict not sure after a flush", m->ct[entry].late_low, 0);
@@ -1661,7 +1672,7 @@ static void test_track_only(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90700);
   EXPECT(t, "hop request of the track-only entry",
          cpf_model_request(m, (0x90700ull << 6) | ((0x80700008ull >> 6) & 63), LEVEL_L1,
-                           CPF_REQ_CORR_HOP, 0, 0, 0),
+                           CPF_REQ_CORR_HOP, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
 
   /* a line that shares no hash is presented, so it gets no entry before its issue */
@@ -1679,7 +1690,7 @@ static void test_track_only(tally_t *t) {
   cpf_model_fill(m, line, 0x600003, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
   EXPECT(t, "request of the filtered line",
          cpf_model_request(m, (0x90720ull << 6) | ((0x80720008ull >> 6) & 63), LEVEL_L1,
-                           CPF_REQ_CORR_DEMAND, 0, 0, 0),
+                           CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
   step(m);
   cpf_model_probe(m, (0x80720008ull ^ 0x400040ull) >> 12, 0, 3);
@@ -2492,6 +2503,142 @@ static void test_alias_settle(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* the early counter of an entry, fed by the L1 feedback of its friendly requests, and the
+   early-turn count that sends all but one early lookup in 16 to the L2 */
+static void early_beat(cpf_model_t *m, int entry, uint64_t pline, uint64_t value, int poison) {
+  uint32_t line[16];
+  cpf_m_track_t *track = &m->track[0];
+  memset(track, 0, sizeof(*track));
+  track->valid = 1;
+  track->pline = pline;
+  track->priv = 3;
+  track->allocated = m->cycle;
+  track->hop.index = entry;
+  track->hop.cpc = WALK_CPC;
+  track->hop.pctag = cpf_model_pctag(WALK_PC);
+  track->hop.width = 3;
+  track->hop.friendly = 1;
+  track->hop.mask = 1u << 1;
+  fill_line(line, 8, value);
+  cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_STRIDE, poison, FILL_FROM_MEMORY, 0, 0, 0, 3);
+}
+
+static void test_early_counter(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = walk_root(m);
+  uint64_t node = 0x80A00000ull;
+  int p;
+  int i;
+
+  /* the walk's trees root inside each other's idle bound, so its entry is taken as sure here */
+  m->ct[entry].uncertain = 0;
+  confidence_set(m, entry, 2);
+  EXPECT(t, "early counter of a new entry", m->ct[entry].early_high, 0);
+  EXPECT(t, "early-turn count after reset", m->early_turns, 1);
+
+  /* below 3 a friendly start keeps the entry's level and leaves the turn count */
+  friendly_start(m, entry, node);
+  p = find_pred_level(m, node + 8, LEVEL_L1);
+  check(t, p >= 0 && !m->pred[p].ambiguous, "friendly start below 3 at L1", (unsigned long long)p, 0);
+  EXPECT(t, "friendly start below 3 has no L2 candidate", find_pred_level(m, node + 8, LEVEL_L2), -1);
+  EXPECT(t, "friendly start below 3 leaves the turn count", m->early_turns, 1);
+
+  /* only L1 unused and used events of the friendly requester change the counter */
+  cpf_model_feedback(m, 1, 1, CPF_REQ_CORR_FRIENDLY, entry);
+  cpf_model_feedback(m, 0, 1, CPF_REQ_CORR_DEMAND, entry);
+  cpf_model_feedback(m, 0, 1, CPF_REQ_CORR_HOP, entry);
+  cpf_model_feedback(m, 0, 1, CPF_REQ_STRIDE, entry);
+  cpf_model_feedback(m, 0, 1, CPF_REQ_CORR_FRIENDLY, 100);
+  EXPECT(t, "L2 and other requesters leave the counter", m->ct[entry].early_high, 0);
+  cpf_model_feedback(m, 0, 0, CPF_REQ_CORR_FRIENDLY, entry);
+  EXPECT(t, "used event held at 0", m->ct[entry].early_high, 0);
+  for (i = 0; i < 4; i++) {
+    cpf_model_feedback(m, 0, 1, CPF_REQ_CORR_FRIENDLY, entry);
+    step(m);
+  }
+  EXPECT(t, "unused evictions saturate at 3", m->ct[entry].early_low, 3);
+  cpf_model_feedback(m, 0, 0, CPF_REQ_CORR_FRIENDLY, entry);
+  step(m);
+  EXPECT(t, "used event takes it down", m->ct[entry].early_high, 2);
+  cpf_model_feedback(m, 0, 1, CPF_REQ_CORR_FRIENDLY, entry | 0x40);
+  EXPECT(t, "index outside the table changes nothing", m->ct[entry].early_high, 2);
+  cpf_model_feedback(m, 0, 1, CPF_REQ_CORR_FRIENDLY, entry);
+  step(m);
+  EXPECT(t, "lower bound back at 3", m->ct[entry].early_low, 3);
+  EXPECT(t, "upper bound back at 3", m->ct[entry].early_high, 3);
+
+  /* fifteen early lookups start at L2 without a continuation, the sixteenth at L1 */
+  for (i = 0; i < 17; i++) {
+    int level = i == 15 ? LEVEL_L1 : LEVEL_L2;
+    node += 0x1000;
+    friendly_start(m, entry, node);
+    p = find_pred_level(m, node + 8, level);
+    check(t, p >= 0 && !m->pred[p].ambiguous, i == 15 ? "turn 15 starts at L1" : "early start at L2",
+          (unsigned long long)i, 0);
+    EXPECT(t, "early start has no candidate at the other level",
+           find_pred_level(m, node + 8, 1 - level), -1);
+    if (p >= 0) EXPECT(t, "continuation only at L1", m->pred[p].hop_valid, level == LEVEL_L1);
+    EXPECT(t, "early lookup advances the turn count", m->early_turns, 1u << ((i + 1) % 16));
+  }
+
+  /* the root index is the load ID of every correlation request */
+  node += 0x1000;
+  friendly_start(m, entry, node);
+  step(m);
+  cpf_model_probe(m, (node + 8) >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90A00);
+  EXPECT(t, "request with another entry's index",
+         cpf_model_request(m, walk_pline(node + 8, 0x90A00), LEVEL_L2, CPF_REQ_CORR_FRIENDLY,
+                           entry ^ 1, 0, 0),
+         CPF_CHECK_LOAD_ID);
+  node += 0x1000;
+  friendly_start(m, entry, node);
+  step(m);
+  cpf_model_probe(m, (node + 8) >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90A01);
+  EXPECT(t, "early request at L1 refused", 
+         cpf_model_request(m, walk_pline(node + 8, 0x90A01), LEVEL_L1, CPF_REQ_CORR_FRIENDLY,
+                           entry, 0, 0),
+         CPF_CHECK_LEVEL);
+  EXPECT(t, "early request at L2 with its root index",
+         cpf_model_request(m, walk_pline(node + 8, 0x90A01), LEVEL_L2, CPF_REQ_CORR_FRIENDLY,
+                           entry, 0, 0),
+         CPF_CHECK_PREDICTED);
+  EXPECT(t, "stride load ID with bits 6:4 set",
+         cpf_model_request(m, 0x12345, LEVEL_L1, CPF_REQ_STRIDE, 0x15, 0, 0), CPF_CHECK_LOAD_ID);
+
+  /* a beat's lookup advances the count, a poisoned beat's does not */
+  m->early_turns = 1;
+  early_beat(m, entry, 0x7A001, node + 0x1000, 0);
+  EXPECT(t, "tracker lookup of an early entry", find_pred_level(m, node + 0x1008, LEVEL_L2) >= 0, 1);
+  EXPECT(t, "tracker lookup advances the count", m->early_turns, 2);
+  step(m);
+  early_beat(m, entry, 0x7A002, node + 0x2000, 1);
+  EXPECT(t, "poisoned beat starts nothing", find_pred(m, node + 0x2008), -1);
+  EXPECT(t, "poisoned beat leaves the count", m->early_turns, 2);
+  step(m);
+
+  /* a counter the model is unsure of allows both levels and both counts */
+  m->ct[entry].early_low = 2;
+  friendly_start(m, entry, node + 0x3000);
+  EXPECT(t, "unsure counter allows L1", find_pred_level(m, node + 0x3008, LEVEL_L1) >= 0, 1);
+  EXPECT(t, "unsure counter allows L2", find_pred_level(m, node + 0x3008, LEVEL_L2) >= 0, 1);
+  p = find_pred_level(m, node + 0x3008, LEVEL_L1);
+  if (p >= 0) EXPECT(t, "unsure level is only allowed", m->pred[p].ambiguous, 1);
+  EXPECT(t, "unsure lookup keeps both counts", m->early_turns, 6);
+
+  /* an event near the entry's allocation may come before the block's write */
+  m->ct[entry].early_low = 0;
+  m->ct[entry].early_high = 0;
+  m->ct[entry].alloc_cycle = m->cycle;
+  cpf_model_feedback(m, 0, 1, CPF_REQ_CORR_FRIENDLY, entry);
+  EXPECT(t, "event near the allocation may be lost", m->ct[entry].early_low, 0);
+  EXPECT(t, "event near the allocation may count", m->ct[entry].early_high, 1);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -2541,6 +2688,7 @@ int main(void) {
   test_two_consumers(&tally);
   test_victim_verdict(&tally);
   test_alias_settle(&tally);
+  test_early_counter(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

@@ -53,6 +53,9 @@
 #define CPF_M_LATE_MAX 3
 #define CPF_M_LATE_TURN 16
 #define CPF_M_LATE_SETTLE 24
+#define CPF_M_EARLY_MAX 3
+#define CPF_M_EARLY_TURN 16
+#define CPF_M_LOAD_ID_MASK 0x7F
 #define CPF_M_FILL_STARTS 16
 #define CPF_M_RECENT_FILTER 32
 #define CPF_M_RECENT_RING 1024
@@ -115,6 +118,8 @@ enum { DEMAND_HIT = 0, DEMAND_MISS = 1, DEMAND_PREFETCH_HIT = 2 };
 enum { FILL_FROM_L2 = 0, FILL_FROM_L2_PREFETCHED = 1, FILL_FROM_MEMORY = 2 };
 enum { TLB_HIT = 0, TLB_MISS = 1, TLB_FAULT = 2 };
 enum { PRED_FREE = 0, PRED_LIVE, PRED_MATCHED, PRED_DONE };
+/* level of friendly starts: the entry's, L2 for an early lookup, or either */
+enum { EARLY_NONE = 0, EARLY_L2, EARLY_EITHER };
 
 /* reasons an unmatched prediction is accounted for */
 enum {
@@ -193,6 +198,8 @@ typedef struct {
   int late_prev_high;
   uint64_t late_changed;
   int late_pending;
+  int early_low;
+  int early_high;
   int conf_low;
   int conf_high;
   uint64_t conf_up;
@@ -349,6 +356,8 @@ typedef struct {
   uint64_t fill;
   int probation;
   int root;
+  /* set of the root entry when only an alternative tree writes it, otherwise -1 */
+  int root_set;
   int ambiguous;
   int guess;
   int predictions;
@@ -376,6 +385,7 @@ typedef struct {
   int ambiguous;
   int guess;
   int root;
+  int root_set;
   uint32_t line_hash;
   uint64_t demand_mark;
   int late_possible;
@@ -675,8 +685,17 @@ struct cpf_model {
   int demand_delay_count;
   uint64_t demand_filter_cycle[CPF_M_FILTER_HASHES];
 
-  /* late-turn count of the table, as the set of values it can have */
+  /* late-turn and early-turn counts of the table, as the sets of values they can have */
   uint32_t late_turns;
+  uint32_t early_turns;
+  /* level rule of the friendly starts being made, and the early-turn counts that the
+     lookups of one beat leave */
+  int early_mode;
+  int early_beat;
+  int early_beat_sure;
+  int early_lookups;
+  uint32_t early_base;
+  uint32_t early_next;
   uint64_t late_held_possible;
   uint64_t fill_count;
   uint64_t fill_capacity;
@@ -801,6 +820,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
 void cpf_m_confidence(cpf_model_t *m, int root, int change);
 void cpf_m_confidence_maybe(cpf_model_t *m, int root);
 void cpf_m_late_verdict(cpf_model_t *m, int root, int late, int sure);
+void cpf_m_early_event(cpf_model_t *m, int index, int unused);
 void cpf_m_corr_drop(cpf_model_t *m, int exact);
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr);
 void cpf_m_demanded_cycle(cpf_model_t *m);

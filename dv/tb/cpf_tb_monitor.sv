@@ -311,8 +311,13 @@ module cpf_tb_monitor
       if (cpf_l1_req_valid_s12 && !requester_known(cpf_l1_req_s12.requester)) begin
         report_error($sformatf("request with unused requester ID %0d", cpf_l1_req_s12.requester));
       end
-      if (cpf_l1_req_valid_s12 && (cpf_l1_req_s12.requester != REQ_STRIDE) &&
-          (cpf_l1_req_s12.load_id != '0)) begin
+      // a stride load ID is a 4-bit cPC slice, and a correlation load ID a root index that
+      // the reference model checks
+      if (cpf_l1_req_valid_s12 && (((cpf_l1_req_s12.requester == REQ_STREAM) ||
+                                    (cpf_l1_req_s12.requester == REQ_SPATIAL)) &&
+                                   (cpf_l1_req_s12.load_id != '0) ||
+                                   (cpf_l1_req_s12.requester == REQ_STRIDE) &&
+                                   ((cpf_l1_req_s12.load_id >> 4) != '0))) begin
         report_error($sformatf("request of requester %0d with load ID %0d", cpf_l1_req_s12.requester,
                                cpf_l1_req_s12.load_id));
       end
