@@ -93,7 +93,7 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
    * - commit lanes
      - valid lanes are packed from lane 0
    * - requester IDs
-     - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6, and a presented request of any requester but ``REQ_STRIDE`` carries load ID 0
+     - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6, a presented stride request carries a load ID below 16, and a presented request of the stream or spatial engine carries load ID 0 (the root index of a correlation request is checked by the reference model)
 
 Entries translate in probe order but can issue out of it, because an entry that waits for a recheck after a held write lets younger entries pass, and a dropped entry leaves its hit behind.
 The monitor therefore takes the newest hit of the page under the request's ASID and a current context as the request's own.
@@ -117,6 +117,12 @@ A stride trigger is judged in the model three edges after its access, when the e
 A flush or context event sampled at edge t+1 drops the trigger unjudged, and one sampled at edge t+2 or later leaves the judgement standing, because the event is in force only from the next cycle (Chios-PF interface specification, Settle delays).
 A trigger is judged before it enters its lane buffer, so a full buffer has no part in the judgement, and the model keeps the probe count as a single value and compares ``EV_LOAD_SILENCED`` exactly.
 
+The model keeps the early counter of each correlation table entry as a lower and an upper bound, and the early-turn count as the set of values it can have, as it does for the late counter.
+An L1 unused-eviction or used event of ``REQ_CORR_FRIENDLY`` moves both bounds of the entry that its load ID names, and the model applies it after the fill beats of its own edge, so a beat sampled at the next edge sees it (Chios-PF interface specification, Correlation table).
+A friendly-producer lookup of an entry whose upper bound is 3 is early.
+When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
+A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
+
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
 A confidence decrement for a non-canonical candidate of the model is not seen at any port, because the block judges only the chains it had room to start.
@@ -135,7 +141,7 @@ At the end of a test the model compares its counts with the 37 event counters re
    * - cancel
      - a cancelled transfer follows no flush, context or privilege event sampled two or more edges before it, and, for a correlation request, no demand access of its filter hash
    * - load ID
-     - a request of any requester but ``REQ_STRIDE`` carries a load ID other than 0
+     - a stride request carries a load ID of 16 or more, a correlation request carries another load ID than the index of its prediction's root entry, or a stream or spatial request carries a load ID other than 0
    * - registers
      - an APB access ends with PRDATA or PSLVERR other than the register map gives
    * - counters read
@@ -236,6 +242,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. No directed test pins this yet, and none has been written.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
+* An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry (the block writes the edge up to the idle bound later and its allocation clears the counter) only widens the counter's bounds. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. No test pins a hop whose hash matches, and none has been written.
 
 Parameter sweep
@@ -669,7 +676,7 @@ For AMO, LR/SC, CSR, floating-point compare and floating-point-to-integer instru
 Revision tests
 --------------
 
-These tests cover the requester IDs, the late counter, the shadow filter, extractor back-pressure and continuation attach.
+These tests cover the requester IDs, the late and early counters, the shadow filter, extractor back-pressure and continuation attach.
 Their expected values come from the rules of the specification, and the reference model checks every request and drop count as in the other tests.
 
 .. list-table::
@@ -714,6 +721,9 @@ Their expected values come from the rules of the specification, and the referenc
    * - ``dr2_window_second_entry``
      - R1 in window 0 presented with ready low, R2 in window 1 translated behind it, three window-1 responses delayed, then a write disabling window 1
      - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
+   * - ``friendly_lead_pulled``
+     - gather trained with a friendly root, one iteration a tree window, then stride prefetches of the root (reported used) whose fills carry index words. The first three friendly requests are evicted unused on the L1 port, the next seventeen are evicted unused on the L2 port except the 16th, whose line is reported used, and one more is evicted unused on the L1 port
+     - every friendly request carries ``REQ_CORR_FRIENDLY`` and the root entry index (its set x 4, the first way of the set), the first three at L1, the next fifteen at L2, the 16th at L1 and the 17th at L2, then one at L1 after the used line and one at L2 after the last eviction
 
 Demanded-entry tests
 --------------------
