@@ -480,7 +480,7 @@ endtask
 // port stimulus
 
 function automatic cpf_feedback_t make_feedback(input logic used, input cpf_requester_e requester,
-                                                input logic [LOAD_ID_W-1:0] load_id);
+                                                input logic [REQUEST_ID_W-1:0] load_id);
   cpf_feedback_t event_out;
   event_out.kind = used ? FEEDBACK_USED : FEEDBACK_UNUSED_EVICT;
   event_out.requester = requester;
