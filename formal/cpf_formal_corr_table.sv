@@ -21,7 +21,9 @@ module cpf_formal_corr_table
     input logic queue_table_verdict_valid_s12,
     input cpf_verdict_t queue_table_verdict_s12,
     input logic queue_table_late_valid_s12,
-    input cpf_late_verdict_t queue_table_late_s12
+    input cpf_late_verdict_t queue_table_late_s12,
+    input logic l1_table_feedback_valid_s0,
+    input cpf_feedback_t l1_table_feedback_s0
 );
 
   cpf_ct_fill_result_t [1:0] table_extractor_result_s1;
@@ -54,6 +56,8 @@ module cpf_formal_corr_table
       .queue_table_verdict_s12(queue_table_verdict_s12),
       .queue_table_late_valid_s12(queue_table_late_valid_s12),
       .queue_table_late_s12(queue_table_late_s12),
+      .l1_table_feedback_valid_s0(l1_table_feedback_valid_s0),
+      .l1_table_feedback_s0(l1_table_feedback_s0),
       .table_regs_events(table_regs_events)
   );
 
