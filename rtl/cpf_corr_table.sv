@@ -308,7 +308,7 @@ module cpf_corr_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_valid_s1 <= 1'b0;
+      early_valid_s1  <= 1'b0;
       early_select_s2 <= '0;
     end else begin
       early_valid_s1 <= l1_table_feedback_valid_s0 &&

@@ -59,13 +59,14 @@ module cpf_queue_port
   assign control = ingest_all_control_s2;
 
   // a correlation request returns its root entry with the feedback, a stride request its load
-  function automatic logic [REQUEST_ID_W-1:0] request_load_id(
-      input logic root_valid, input logic [CT_IDX_W-1:0] root_index,
-      input logic [LOAD_ID_W-1:0] load_id);
-    return root_valid ? REQUEST_ID_W'(root_index) : REQUEST_ID_W'(load_id);
+  function automatic logic [REQUEST_ID_W-1:0] request_load_id(input logic root_valid,
+                                                              input logic [CT_IDX_W-1:0] root_index,
+                                                              input logic [LOAD_ID_W-1:0] load_id);
+    return root_valid ? root_index : REQUEST_ID_W'(load_id);
   endfunction
+
   assign present_entry = queue_port_entry[queue_port_present_index];
-  assign bypass_entry = queue_port_entry[queue_port_bypass_index];
+  assign bypass_entry  = queue_port_entry[queue_port_bypass_index];
 
   // request register
   logic port_valid_q;
@@ -134,7 +135,8 @@ module cpf_queue_port
       port_req_q.level <= present_entry.level;
       port_req_q.requester <= present_entry.requester;
       port_req_q.load_id <= request_load_id(
-          present_entry.root_valid, present_entry.root_index, present_entry.load_id);
+          present_entry.root_valid, present_entry.root_index, present_entry.load_id
+      );
       port_req_q.asid <= control.asid;
     end else if (port_load_bypass) begin
       port_req_q.pline <= queue_port_bypass_pline;
@@ -143,7 +145,8 @@ module cpf_queue_port
       port_req_q.level <= queue_port_bypass_attach ? LEVEL_L1 : bypass_entry.level;
       port_req_q.requester <= bypass_entry.requester;
       port_req_q.load_id <= request_load_id(
-          bypass_entry.root_valid, bypass_entry.root_index, bypass_entry.load_id);
+          bypass_entry.root_valid, bypass_entry.root_index, bypass_entry.load_id
+      );
       port_req_q.asid <= control.asid;
     end
   end

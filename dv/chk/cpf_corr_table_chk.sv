@@ -409,9 +409,9 @@ module cpf_corr_table_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_valid_q <= '0;
+      early_valid_q  <= '0;
       early_unused_q <= '0;
-      early_index_q <= '0;
+      early_index_q  <= '0;
     end else begin
       early_valid_q[0] <= l1_table_feedback_valid_s0 &&
           (l1_table_feedback_s0.requester == REQ_CORR_FRIENDLY);
