@@ -316,7 +316,7 @@ Coverage compares the target misses with the run in which the correlation engine
      - ``visited[u]`` and the vertex record (PCs 0x8000007e and 0x80000060)
      - friendly producer on ``queue`` for the vertex record, and a hop from the record for ``visited[u]``
      - 0.0%
-     - 23,480 held back late, 2,514 late drops, 23,081 throttled
+     - 23,480 held back late, 2,071 late drops, 13,950 throttled
    * - ``hash_chain``
      - the chain-node and bucket-head loads (PCs 0x8000005e and 0x80000054)
      - friendly producer on the query key for the bucket head, and a hop from the bucket line for the node
@@ -513,6 +513,48 @@ On ``bfs`` the neighbor load is silenced and the stride requester stays out of L
 With the rule's first constants (a credit of 4 for a used line and a reset value of 32), 269 of them were evicted unused, and a request was followed by a median of 987 other distinct lines before the next load of its line, so the lead found above still holds.
 ``make test`` on this revision gives 17,196 target misses with the correlation engine off and 17,193 with it on, a coverage of 0.0%.
 On ``csr_spmv`` the coverage rises from 20.6% to 21.5% (19,131 target misses off and 15,015 on), with 4,217 correlation requests, 98.3% of them used.
+
+The early counter of each correlation entry now controls the lead of friendly chains (Correlation table in the Chios-PF interface specification).
+It counts the L1 unused evictions against the used lines of the entry's friendly requests, which carry the root entry in their load ID, and an entry at 3 starts its friendly chains at L2, except one early lookup in 16.
+Two actions for a saturated entry were measured on ``bfs`` (seed 1, whole run, from the request log of the replay, whose split by requester and level is not in the result line).
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - correlation requests
+     - friendly requests
+     - used, redundant, evicted unused
+     - last request (cycle)
+     - target misses (measured)
+   * - no control (the revision before)
+     - 300
+     - not split
+     - 17, 17, 266
+     - 131,683
+     - 17,193
+   * - friendly trigger only from the first candidate of a baseline trigger (a build of its own, not part of the design)
+     - 250
+     - 217 at L1
+     - 17, 12, 221 (every friendly request evicted unused)
+     - 985,351
+     - 17,196
+   * - friendly chains at L2 (this design)
+     - 264
+     - 39 at L1, 220 at L2
+     - 151, 2, 111 (149 of the L2 requests used, every L1 friendly request evicted unused)
+     - 129,554
+     - 17,196
+
+The first candidate of a stride trigger on ``queue`` lies 12 lines ahead against 13 for the second, so it leaves the lead almost as it was, and none of its friendly requests were used although the friendly requester stayed out of LOW long enough to issue 70 requests in the measured region.
+At L2 the same lines are no longer lost, and 149 of the 220 L2 requests were used, while the L1 keeps its lines for the core.
+The 39 friendly requests at L1 are those issued before the first unused evictions reached the counter, about a thousand lines after each request, and the turns.
+The control leaves the coverage of ``bfs`` at 0.0% (17,196 target misses with the correlation engine on and off).
+Every correlation request still issues in the warm-up, and the friendly requests stop after 259 issues, at cycle 129,554, which fits a fall of the friendly requester to LOW at the end of its first issue window of 256 (the class itself was not read in this run).
+A used line of an L2 request is reported only when the core loads it, about a thousand lines after the request, so many of the window's used events can arrive after it closes, and the shadow filter's entries expire after 505 to 513 demand misses, before the core reaches their lines.
+The whole run counts 13,950 throttled candidates, 796 shadow entries with 53 uses, 2,071 late drops and 23,480 demand triggers held back late.
+Friendly chains at L2 carry no hop continuation, so the requests that carried one fell from 259 to 39 (``EV_HOP_ISSUED``).
+On ``csr_spmv`` and ``cond_gather`` no entry saturates its early counter in the measured region, and their figures are unchanged (15,015 and 2,932 target misses).
 
 On ``hash_chain`` the friendly chains from the query key reach the bucket head, and the chain node follows as a hop from the bucket line's fill.
 The bucket array is 64 KB, the size of the L1, and 70% of the bucket-head loads hit (4,169 misses in 14,000 lookups), so 550 of the 908 correlation requests were redundant.
