@@ -39,12 +39,12 @@ Stride, stream and spatial engines sit beside it under one throttling arbiter, a
 - Commit ingest of up to 8 records a cycle with no ready, instruction classification with RV64 W-form and shift rules, cPC and PC-tag hashing, an 8-entry ASID map with 3-bit context tags, the committed integer register file, and trap, flush, context-switch and privilege-change ordering by lane.
 - Sample table and classifier with per-level demand misses and prefetch hits, epoch decay, target and friendly-producer selection by multiplication, and an 8-entry candidate table with use counts, learned PC tags and alias marks.
 - Correlation detector with a 64-record FIFO banked by commit lane, a node table with ancestor masks, a produce map over the 31 writable registers, overwrite invalidation, four records drained a cycle, and one edge recorded a cycle.
-- Correlation table of CT_ENTRIES entries (4-way), two successor slots with counters, confidence with probation, a late counter per entry that holds back the demand-beat triggers of an entry whose requests come too late, alias protection, context tags and privilege.
+- Correlation table of CT_ENTRIES entries (4-way), two successor slots with counters, confidence with probation, a late counter per entry that holds back the demand-beat triggers of an entry whose requests come too late, an early counter per entry, moved by the L1 used and unused-eviction feedback of its friendly-producer requests, that sends the friendly chains of an entry whose lines are evicted unused to the L2, alias protection, context tags and privilege.
 - Source predictor (8 entries) loaded from the committed register file, learning from the two lowest matching commit lanes a cycle.
 - Data extractor for demand beats, hop continuations and friendly-producer prefetch fills, with two line buffers back-pressured by the start queue, the 16-entry offset histogram and its 0.1 threshold, width and sign, and poison.
 - Chain executor with an 8-entry start queue and four contexts, each with a two-stage 64-bit ALU, and a 13-operation budget per trigger split at forks.
 - Stride and stream engine with a usefulness counter per stride load (16 counters indexed by cPC bits, charged 1 at issue and credited 2 by each used line that the L1 or L2 reports for the load ID of the request, so a load whose lines are used less often than one in two falls silent, and one probe in 64 silenced triggers lets it return), spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
-- Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit, a 3-bit requester ID and a 4-bit load ID, and the issued-prefetch tracker.
+- Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit, a 3-bit requester ID and a 7-bit load ID (the stride load, or the root entry of a correlation request, which the L1 returns with its feedback), and the issued-prefetch tracker.
 - APB3 registers and 37 event counters, one for every drop reason. The C header is `sw/include/cpf_regs.h`.
 
 The specification is `doc/interface.rst`, the design is described in `doc/microarchitecture.rst`, the test plan is `doc/verification.rst` and the trace testbench is described in `doc/testbench.rst`.
@@ -85,7 +85,7 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make boundary` | writes `syn/unit_boundary.tsv` (a generated file), the input and output delays of every unit's port buses, from the whole-design timing of the last `make synth` at the slow and fast corners |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before its final documentation edits and before two reference-model functions were shared between the table write and the alternative edges (after which the model self-test, three directed tests, three random seeds and the csr_spmv replay were run again and passed with the same figures) on the eight-core machine while a unit layout ran beside it, passed in 683 s: `make elab` 8 s, `make lint` 37 s beside it, `make test COVERAGE=1` 331 s, `make coverage COV_REUSE=1` 1 s, `make mutants` 313 s, and `make formal` 155 s beside the others. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before its final documentation edits and before two reference-model functions were shared between the table write and the alternative edges (after which the model self-test, three directed tests, three random seeds and the csr_spmv replay were run again and passed with the same figures) on the eight-core machine while a unit layout ran beside it, passed in 683 s: `make elab` 8 s, `make lint` 37 s beside it, `make test COVERAGE=1` 331 s, `make coverage COV_REUSE=1` 1 s, `make mutants` 313 s, and `make formal` 155 s beside the others. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once. After the early counter of friendly-producer chains was added, `make test` (without coverage), `make lint`, `make elab` and the proofs of the correlation table, the data extractor, the arbiter and the eleven proofs of the queue were run on it and passed, with the nine random seeds failing as listed. The CI run, `make coverage`, `make mutants`, the other proofs, `make synth`, `make gates`, the layouts and the sweep were not run on it.
 
 ## Results
 
@@ -96,18 +96,18 @@ The four targets of the statement of work, measured by the trace replays of `mak
 | target | figure | measured | result |
 | --- | --- | --- | --- |
 | coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 16.9% | missed |
-| accuracy: correlation prefetches used before eviction | at least 60% | 97.7% of 16,543 requests | met |
-| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.250 (cond_gather, the worst kernel) | met |
+| accuracy: correlation prefetches used before eviction | at least 60% | 97.6% of 16,650 requests | met |
+| noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.245 (cond_gather, the worst kernel) | met |
 | latency: fill to request of a three-operation chain with a DTLB hit | at most 12 cycles | demand beat 12, friendly-producer fill 12, hop 12 | met |
 
 Per kernel, from the same runs (seed 1, measured region only):
 
 | kernel | target misses off / on | coverage | correlation requests issued / used | accuracy | score against Spike | noise per 1,000 |
 | --- | --- | --- | --- | --- | --- | --- |
-| bfs | 17,196 / 17,193 | 0.0% | 0 / 0 | none issued | none issued | 0.003 |
-| cond_gather | 14,228 / 2,932 | 79.4% | 11,686 / 11,386 | 97.4% | 99.8% | 0.250 |
-| csr_spmv | 19,131 / 15,015 | 21.5% | 4,217 / 4,144 | 98.3% | 84.5% | 0.026 |
-| hash_chain | 18,177 / 18,177 | 0.0% | 1 / 1 | 100.0% | 100.0% | 0.216 |
+| bfs | 17,196 / 17,196 | 0.0% | 0 / 0 | none issued | none issued | 0.003 |
+| cond_gather | 14,228 / 2,932 | 79.4% | 11,791 / 11,474 | 97.3% | 99.8% | 0.245 |
+| csr_spmv | 19,131 / 15,015 | 21.5% | 4,217 / 4,144 | 98.3% | 84.5% | 0.020 |
+| hash_chain | 18,177 / 18,177 | 0.0% | 3 / 2 | 66.7% | 100.0% | 0.237 |
 | linked_list | 13,000 / 13,000 | 0.0% | 0 / 0 | none issued | none issued | 0.000 |
 | ptr_array | 49,990 / 49,802 | 0.4% | 639 / 626 | 98.0% | 100.0% | 0.000 |
 
@@ -119,7 +119,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed, random and trace tests | `make test` | 123 tests: 114 passed and 9 failed as listed known issues (nine random seeds, each refusing correlation requests only), in 209 s of test time on eight jobs after the coverage builds and kernel traces |
+| unit, directed, random and trace tests | `make test` | 124 tests: 115 passed and 9 failed as listed known issues (nine random seeds, each refusing correlation requests only), in 695 s of test time on two jobs after the builds and kernel traces, run without coverage on the revision with the early counter (the 209 s on eight jobs of the last CI run was on the revision before) |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 98.8% of lines (1,068 of 1,081) and 99.5% of branches (1,065 of 1,070), from the runs of `make test COVERAGE=1`. 53 of 60 cover points hit: the 13 of the test plan and 40 of the 47 crosses of the random test, whose other 7 no passing run reaches (see Known issues) |
 | SymbiYosys proofs (see `doc/verification.rst`) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 155 s on three jobs beside the other CI targets |
 | mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 31 rows, all run by this target: 28 killed, row 32 proved equivalent with eqy, and rows 23 and 29 survived as the two waivers, in 313 s with 8 copies at once |
@@ -146,10 +146,10 @@ Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so th
 Every missed target is listed here with its best figure and its cause.
 
 - The coverage target is missed: 16.9% against at least 40% (`make test`). The best figure is this revision's. cond_gather reaches 79.4% and csr_spmv 21.5% (20.6% on the revision before), and four kernels stay at or near 0% for causes measured with the event counters (`doc/testbench.rst`). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), so the friendly requests cannot come early. On bfs the correlation requests on `visited` come too early (next item).
-- bfs stays at 0.0%, and the control of the lead of friendly-producer chains that it needs is not built. The stride engine now judges each load by its own used lines (Load usefulness in the specification). That silences bfs's neighbor load and keeps the stride requester out of LOW (one drop from HIGH to MID, at cycle 530,278, read from the reference model's class changes in a replay with the rule's constants), so `queue` is prefetched and 295 correlation requests issue. All of them issue in the warm-up, and 269 were evicted unused although every line is loaded later, after a median of 987 other distinct lines against the L1's 1,024 (measured from a request log and the trace under the rule's first constants, a credit of 4 and a reset value of 32). The lead of a friendly chain is the stride distance of its producer's line plus the chain, and nothing in the design shortens it. The tests of design review findings 30, 31, 33 and 34 pass on this revision.
+- bfs stays at 0.0% with the control of the lead of friendly-producer chains built. The stride engine judges each load by its own used lines (Load usefulness in the specification), so `queue` is prefetched and friendly chains issue requests for the vertex records, which are right but come after a median of 987 other distinct lines against the L1's 1,024. Each correlation entry now has an early counter fed by the L1 feedback of its friendly requests, and an entry at 3 starts its friendly chains at L2 except one lookup in 16 (Correlation table in the specification). On bfs (seed 1, whole run) this turned 220 of the 259 friendly requests into L2 requests, 149 of them used, where the revision before had 300 correlation requests with 17 used and 266 evicted unused. A friendly trigger taken only from the first candidate of a baseline trigger was also measured and rejected: its 217 friendly requests were all evicted unused, because that candidate is 12 lines ahead against 13. The friendly requests still all issue in the warm-up and stop after 259 issues, which fits a fall of the friendly requester to LOW at the end of its first issue window, since the used events of lines that far ahead come after the window closes and the shadow filter's entries expire before the core reaches their lines (`doc/testbench.rst`). Bringing the chains into the L1 at the right time needs a nearer trigger than any baseline prefetch of `queue` gives, and no such trigger exists in the design. The tests of design review findings 30, 31, 33 and 34 pass on this revision.
 - Nine of the 19 listed seeds of the constrained-random test fail (seeds 2, 4, 5, 11, 12, 14, 16, 31 and 42, 50,000 instructions each) and are listed in `dv/known_issues.txt`, each with its first refusal. Every refusal is a correlation request (requesters 0, 4 and 5) that the reference model did not predict, holds discarded or derives at the other level, and no baseline, queue or arbiter refusal and no drop count outside its range is left. Every cause found so far was in the reference model, or an outcome that the specification had left open and now states (trees rooted at a trigger counted busy, source-predictor states within the idle bound, a trap and its return in one commit cycle, the offset histogram's one allocation a cycle, candidate matching between a selection's scan and its settle, alias marks after an epoch, the sample table's lanes of one cycle, two source-predictor consumers a cycle, a victim ranked beside a verdict, a poisoned beat's lookup, the stride and stream enables read after the access, and DTLB status 3). The first refusal of seed 14 was traced to the model's alias marks after an epoch and is still refused after that fix, and the other eight are not traced to their rule, so their causes are not decided. Seeds 4, 12 and 16 passed with the model fixes until the stride probe was changed to offer its last candidate, which changes the stride lines that are queued and so the friendly triggers that are captured. Sixteen further seeds (101 to 116, at the default length) were run once on an earlier state of this revision's model, before the stride rule was merged: 3 passed, and the other 13 refused only correlation requests. They were not run on the final revision. A reading of the specification against the RTL found one design fault, fixed with a directed test: a hop attached to an L2 entry in the cycle its DTLB response passed left at L2 without its continuation (`hop_attach_response_cycle`). The cover crosses that no passing seed reaches are named in "Random test" of the Chios-PF verification (7 of 47).
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (the list is in "Reference model" of the Chios-PF verification). In the six replays it predicted none of the correlation requests and drops exactly and only allowed them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values in directed tests, and four loosenesses have no pinning test yet (the LOW requester's rise, the cycle a shadow entry starts, the probation restore, and a hop whose filter hash matches).
-- Storage of tables and queues is 3,490 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts, with the load usefulness table (12.5 bytes) and the load ID of each queue entry (8 bytes). The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
+- Storage of tables and queues is 3,506.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts, with the load usefulness table (12.5 bytes), the load ID of each queue entry (8 bytes) and the early counters with their turn count (16.5 bytes). The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
 - The layout sign-off is not done. Five units have been laid out with the boundary delays (table in Sign-off), and the eight others not. The tracker check is a path through two units in one cycle: the queue's probe slot sends its line (`queue_tracker_check_pline_s11`), the tracker compares it with its 16 entries and returns the hit (`tracker_queue_check_hit_s11`). The synthesis gives each side 23 to 89 ps of boundary slack, and placement took more: the queue misses setup by 103.1 ps on the line and the tracker by 198.3 ps on the hit. This is the first attempt at both, and the path needs a flop at that boundary or the compare moved to one side, which changes a cycle of the check. The correlation table has not been laid out at its shipped 64 entries (83,760 cells in the synthesis), neither by its submodules nor with its storage in the register-file macro. The boundary table of the final synthesis finds two buses short of the wire margin: the ingest's control into the arbiter (`ingest_all_control_s2`, -30 ps) and the arbiter's ready into the spatial engine (`arbiter_spatial_ready_s8`, -36 ps). Both met in the synthesis of the revision before the probe change (+24 ps and +17 ps), which touched neither path, so these margins lie within the spread between synthesis runs and need re-timing. The re-timing of this revision closed the six boundaries that the previous table found short by 30 to 114 ps without moving a cycle ("Unit boundaries" in the Chios-PF microarchitecture).
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
 - `make sweep` was not run on this revision. It runs every top-level test at each of the nine sets (the directed tests, three random seeds and the 18 replays), which takes about 2 hours on an idle eight-core machine, estimated from runs at three jobs. On the revision before the demanded-entry rule every directed test and every replay with the correlation engine on passed at all nine sets, and the six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
