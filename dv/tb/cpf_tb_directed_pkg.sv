@@ -152,7 +152,7 @@ package cpf_tb_directed_pkg;
     logic [PLINE_W-1:0] pline;
     cpf_level_e level;
     cpf_requester_e requester;
-    logic [LOAD_ID_W-1:0] load_id;
+    logic [REQUEST_ID_W-1:0] load_id;
     logic [ASID_W-1:0] asid;
     logic cancel;
     longint unsigned present_edge;
