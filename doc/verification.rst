@@ -122,6 +122,7 @@ An L1 unused-eviction or used event of ``REQ_CORR_FRIENDLY`` moves both bounds o
 A friendly-producer lookup of an entry whose upper bound is 3 is early.
 When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
 A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
+The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by ``friendly_lead_pulled``.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
@@ -723,7 +724,7 @@ Their expected values come from the rules of the specification, and the referenc
      - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
    * - ``friendly_lead_pulled``
      - gather trained with a friendly root, one iteration a tree window, then stride prefetches of the root (reported used) whose fills carry index words. The first three friendly requests are evicted unused on the L1 port, the next seventeen are evicted unused on the L2 port except the 16th, whose line is reported used, and one more is evicted unused on the L1 port
-     - every friendly request carries ``REQ_CORR_FRIENDLY`` and the root entry index (its set x 4, the first way of the set), the first three at L1, the next fifteen at L2, the 16th at L1 and the 17th at L2, then one at L1 after the used line and one at L2 after the last eviction
+     - every friendly request carries ``REQ_CORR_FRIENDLY`` and the root entry index (its set x 4, the first way of the set), the first three at L1, the next fifteen at L2, the 16th at L1 and the 17th at L2, then one at L1 after the used line and one at L2 after the last eviction, and the model's prediction of all 22 friendly requests exact
 
 Demanded-entry tests
 --------------------

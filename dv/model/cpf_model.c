@@ -2888,6 +2888,11 @@ static void early_decide(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
   sure = sure && e->early_low >= CPF_M_EARLY_MAX && !early_unsure(m, e) &&
          !cpf_m_discarded_at(m, m->cycle) && !cpf_m_discarded_at(m, m->cycle - 1);
   if (m->early_beat) sure = sure && m->early_beat_sure;
+  if (sure) {
+    m->early_sure++;
+  } else {
+    m->early_possible++;
+  }
   entry_level = !sure || (base & top) != 0;
   l2 = (base & ~top) != 0;
   m->early_mode = entry_level && l2 ? EARLY_EITHER : (l2 ? EARLY_L2 : EARLY_NONE);
@@ -2910,6 +2915,7 @@ static void early_decide_alt(cpf_model_t *m, uint32_t cpc) {
     return;
   }
   m->early_mode = EARLY_EITHER;
+  m->early_possible++;
   early_leave(m, early_advance(base), 0);
 }
 
@@ -2922,6 +2928,7 @@ void cpf_m_early_event(cpf_model_t *m, int index, int unused) {
   int high;
   if (index < 0 || index >= m->ct_entries) return;
   e = &m->ct[index];
+  m->early_events++;
   low = unused ? (e->early_low < CPF_M_EARLY_MAX ? e->early_low + 1 : CPF_M_EARLY_MAX)
                : (e->early_low > 0 ? e->early_low - 1 : 0);
   high = unused ? (e->early_high < CPF_M_EARLY_MAX ? e->early_high + 1 : CPF_M_EARLY_MAX)

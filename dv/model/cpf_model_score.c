@@ -1508,6 +1508,9 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
          (unsigned long long)m->cancelled, (unsigned long long)m->cancelled_demanded,
          (unsigned long long)m->cancelled_late_sure, (unsigned long long)m->trees_uncertain,
          (unsigned long long)m->register_mismatch);
+  printf("refmodel: early-counter events=%llu early lookups sure=%llu possible=%llu\n",
+         (unsigned long long)m->early_events, (unsigned long long)m->early_sure,
+         (unsigned long long)m->early_possible);
 
   if (!any_read) {
     printf("refmodel: mismatch: the event counters were never read over APB, so the drop counts "

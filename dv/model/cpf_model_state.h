@@ -696,6 +696,9 @@ struct cpf_model {
   int early_lookups;
   uint32_t early_base;
   uint32_t early_next;
+  uint64_t early_events;
+  uint64_t early_sure;
+  uint64_t early_possible;
   uint64_t late_held_possible;
   uint64_t fill_count;
   uint64_t fill_capacity;
