@@ -459,6 +459,7 @@ static void pred_account(cpf_model_t *m, cpf_m_pred_t *p) {
   } else if (p->tlb_seen && p->window_bad) {
     why = WHY_WINDOW;
   } else if ((issued != NULL && issued->cycle + CPF_M_DUP_LIFE >= p->created) ||
+             p->recent_filtered ||
              (p->tlb_seen && p->tlb_status == TLB_HIT &&
               issue_find(m->issue_pline, (p->ppn << 6) | (p->vline & 63)) != NULL &&
               issue_find(m->issue_pline, (p->ppn << 6) | (p->vline & 63))->cycle + CPF_M_DUP_LIFE >=
@@ -938,7 +939,10 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
       }
       if (!p->probation && is_corr(p->requester) && demand_filter_possible(m, p)) filtered = 1;
       /* an entry that the recent-line filter drops in its probe cycle discards its response */
-      if (!p->probation && recent_hash_at_probe(m, p, probe.first_recent)) filtered = 1;
+      if (!p->probation && recent_hash_at_probe(m, p, probe.first_recent)) {
+        filtered = 1;
+        p->recent_filtered = 1;
+      }
       /* Any probation candidate of the page can be the one the block answered, also when the
          model gives the response to an older candidate or to the confident twin of the same
          chain, so its restore stays possible. */

@@ -407,6 +407,8 @@ typedef struct {
   uint64_t ppn;
   int window_bad;
   int resolved;
+  /* the recent-line filter may have held its hash when its probe was presented */
+  int recent_filtered;
 } cpf_m_pred_t;
 
 typedef struct {
