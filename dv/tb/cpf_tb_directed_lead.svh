@@ -96,13 +96,17 @@ endtask
 
 // The root entry is the first entry of its set, so its index is set x 4. Three friendly requests
 // evicted unused take its early counter to 3. Of the next 17 friendly lookups the first 15 start
-// at L2, the 16th (early-turn count 15) at L1 and the 17th at L2 again, and L2 feedback changes
-// nothing. A used L1 line brings the counter to 2, so the next lookup starts at L1, and one more
-// unused eviction takes it back to 3, where the lookup starts at L2.
+// at L2, the 16th (early-turn count 15) at L1 and the 17th at L2 again. A used L1 line brings the
+// counter to 2, and an L2 unused eviction of a friendly line and an L1 one of a demand-beat
+// request of the root leave it there, so the next two lookups start at L1 and leave the turn
+// count at 1. One more friendly L1 unused eviction takes the counter back to 3, and the turn
+// comes again at the 15th lookup after it.
 task automatic test_friendly_lead_pulled();
   /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [PLINE_W-1:0] turn_line;
+  logic [PLINE_W-1:0] l2_line;
+  cpf_feedback_t other;
   int unsigned root;
   int index;
   cpf_level_e level;
@@ -128,33 +132,45 @@ task automatic test_friendly_lead_pulled();
 
   // early lookups at L2 except the one at early-turn count 15
   turn_line = '0;
+  l2_line = '0;
   for (int unsigned i = 0; i <= EARLY_TURNS; i++) begin
     level = (i == EARLY_TURNS - 1) ? LEVEL_L1 : LEVEL_L2;
     early_friendly_fill(index, expected);
     early_expect($sformatf("early lookup %0d", i), index, expected, level, root);
-    if (level == LEVEL_L1) begin
-      turn_line = expected;
-    end else if (index >= 0) begin
-      feedback_queue[1].push_back(u_l1.feedback_event(expected, FEEDBACK_UNUSED_EVICT));
-    end
+    if (level == LEVEL_L1) turn_line = expected;
+    else l2_line = expected;
   end
   stop_if_failed();
 
-  // the turn's line is used, so the counter leaves 3 until the next unused eviction
+  // the turn's line is used, and neither the L2 port nor another requester moves the counter
   feedback_queue[0].push_back(u_l1.feedback_event(turn_line, FEEDBACK_USED));
+  feedback_queue[1].push_back(u_l1.feedback_event(l2_line, FEEDBACK_UNUSED_EVICT));
+  other.kind = FEEDBACK_UNUSED_EVICT;
+  other.requester = REQ_CORR_DEMAND;
+  other.load_id = REQUEST_ID_W'(root);
+  feedback_queue[0].push_back(other);
   cycles(4);
-  early_friendly_fill(index, expected);
-  early_expect("lookup after a used line", index, expected, LEVEL_L1, root);
+  for (int unsigned i = 0; i < 2; i++) begin
+    early_friendly_fill(index, expected);
+    early_expect($sformatf("lookup %0d after a used line", i), index, expected, LEVEL_L1, root);
+  end
   if (index >= 0) begin
     feedback_queue[0].push_back(u_l1.feedback_event(expected, FEEDBACK_UNUSED_EVICT));
   end
   cycles(4);
-  early_friendly_fill(index, expected);
-  early_expect("lookup after one more unused eviction", index, expected, LEVEL_L2, root);
+  stop_if_failed();
+
+  // the lookups below 3 left the turn count at 1
+  for (int unsigned i = 1; i < EARLY_TURNS; i++) begin
+    level = (i == EARLY_TURNS - 1) ? LEVEL_L1 : LEVEL_L2;
+    early_friendly_fill(index, expected);
+    early_expect($sformatf("early lookup at turn count %0d after the return", i), index, expected,
+                 level, root);
+  end
   print_events();
 
   // every tree is sure, so the model predicts each friendly request exactly
-  check_model_tally(longint'(EARLY_EVICTIONS + EARLY_TURNS + 3), 0);
+  check_model_tally(longint'(EARLY_EVICTIONS + 2 * EARLY_TURNS + 2), 0);
 endtask
 
 task automatic run_lead_test(input string name, output logic found);
