@@ -123,6 +123,7 @@ A friendly-producer lookup of an entry whose upper bound is 3 is early.
 When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
 A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
 The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by ``friendly_lead_pulled``.
+In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,621 and 13,242 early-counter events and was sure of no early lookup, allowing 388, 1,510 and 3,096 lookups at either level, because every entry there is written by a tree that it is unsure of, so the replays check the early rule only within those bounds.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
