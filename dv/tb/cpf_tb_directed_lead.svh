@@ -97,9 +97,9 @@ endtask
 // The root entry is the first entry of its set, so its index is set x 4. Three friendly requests
 // evicted unused take its early counter to 3. Of the next 17 friendly lookups the first 15 start
 // at L2, the 16th (early-turn count 15) at L1 and the 17th at L2 again. A used L1 line brings the
-// counter to 2, and an L2 unused eviction of a friendly line and an L1 one of a demand-beat
-// request of the root leave it there, so the next two lookups start at L1 and leave the turn
-// count at 1. One more friendly L1 unused eviction takes the counter back to 3, and the turn
+// counter to 2, and an L2 unused eviction of a friendly line, an L1 one of a demand-beat request
+// of the root and an L1 one that names the root's index plus CT_ENTRIES leave it there, so the
+// next two lookups start at L1 and leave the turn count at 1. One more friendly L1 unused eviction takes the counter back to 3, and the turn
 // comes again at the 15th lookup after it.
 task automatic test_friendly_lead_pulled();
   /*verilator no_inline_task*/
@@ -149,6 +149,13 @@ task automatic test_friendly_lead_pulled();
   other.requester = REQ_CORR_DEMAND;
   other.load_id = REQUEST_ID_W'(root);
   feedback_queue[0].push_back(other);
+
+  // an index past the table that aliases the root in its low bits names no entry
+  if (root + CT_ENTRIES < (1 << REQUEST_ID_W)) begin
+    other.requester = REQ_CORR_FRIENDLY;
+    other.load_id = REQUEST_ID_W'(root + CT_ENTRIES);
+    feedback_queue[0].push_back(other);
+  end
   cycles(4);
   for (int unsigned i = 0; i < 2; i++) begin
     early_friendly_fill(index, expected);
