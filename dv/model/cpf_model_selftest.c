@@ -2629,6 +2629,20 @@ static void test_early_counter(tally_t *t) {
   if (p >= 0) EXPECT(t, "unsure level is only allowed", m->pred[p].ambiguous, 1);
   EXPECT(t, "unsure lookup keeps both counts", m->early_turns, 6);
 
+  /* a new owner of the index starts at 0 */
+  m->ct[entry].valid = 0;
+  m->ct[entry].early_low = 3;
+  m->ct[entry].early_high = 3;
+  node = 0x80B00000ull;
+  for (i = 0; i < 16; i++) {
+    cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 0);
+    node += 0x100;
+    step(m);
+  }
+  steps(m, 2 * CPF_M_SETTLE);
+  EXPECT(t, "the walk's key is written again at its index", walk_root(m), entry);
+  EXPECT(t, "allocation clears the early counter", m->ct[entry].early_high, 0);
+
   /* an event near the entry's allocation may come before the block's write */
   m->ct[entry].early_low = 0;
   m->ct[entry].early_high = 0;
