@@ -99,13 +99,18 @@ endtask
 // at L2, the 16th (early-turn count 15) at L1 and the 17th at L2 again. A used L1 line brings the
 // counter to 2, and an L2 unused eviction of a friendly line, an L1 one of a demand-beat request
 // of the root and an L1 one that names the root's index plus CT_ENTRIES leave it there, so the
-// next two lookups start at L1 and leave the turn count at 1. One more friendly L1 unused eviction takes the counter back to 3, and the turn
-// comes again at the 15th lookup after it.
+// next two lookups start at L1 and leave the turn count at 1. One more friendly L1 unused
+// eviction takes the counter back to 3, and the turn comes again at the 15th lookup after it.
+// Last, the beat of the edge that samples an unused eviction still sees the counter at 2, and
+// the beat of the next edge sees 3.
 task automatic test_friendly_lead_pulled();
   /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
   logic [PLINE_W-1:0] turn_line;
   logic [PLINE_W-1:0] l2_line;
+  logic [PLINE_W-1:0] below_line;
+  logic [PLINE_W-1:0] same_edge;
+  logic [PLINE_W-1:0] next_edge;
   cpf_feedback_t other;
   int unsigned root;
   int index;
@@ -160,6 +165,7 @@ task automatic test_friendly_lead_pulled();
   for (int unsigned i = 0; i < 2; i++) begin
     early_friendly_fill(index, expected);
     early_expect($sformatf("lookup %0d after a used line", i), index, expected, LEVEL_L1, root);
+    if (i == 0) below_line = expected;
   end
   if (index >= 0) begin
     feedback_queue[0].push_back(u_l1.feedback_event(expected, FEEDBACK_UNUSED_EVICT));
@@ -174,10 +180,27 @@ task automatic test_friendly_lead_pulled();
     early_expect($sformatf("early lookup at turn count %0d after the return", i), index, expected,
                  level, root);
   end
+  stop_if_failed();
+
+  // An unused eviction sampled at the edge of one beat and before the beat of the next edge.
+  // The stride batch queues used events of its own, so the eviction waits until they have left.
+  while (early_stride_lines.size() < 2) early_stride_batch();
+  feedback_queue[0].push_back(u_l1.feedback_event(expected, FEEDBACK_USED));
+  while (feedback_queue[0].size() != 0) @(posedge clk);
+  cycles(4);
+  feedback_queue[0].push_back(u_l1.feedback_event(below_line, FEEDBACK_UNUSED_EVICT));
+  friendly_fill(early_stride_lines.pop_front(), fresh_gather_value(), same_edge);
+  friendly_fill(early_stride_lines.pop_front(), fresh_gather_value(), next_edge);
+  cycles(REQUEST_TIMEOUT);
+  check(u_l1.fill_edges[$] == u_l1.fill_edges[$-1] + 1,
+        "the two beats are not on consecutive edges");
+  early_expect("beat of the event's edge", find_transfer(same_edge, 0), same_edge, LEVEL_L1, root);
+  early_expect("beat of the edge after the event", find_transfer(next_edge, 0), next_edge, LEVEL_L2,
+               root);
   print_events();
 
   // every tree is sure, so the model predicts each friendly request exactly
-  check_model_tally(longint'(EARLY_EVICTIONS + 2 * EARLY_TURNS + 2), 0);
+  check_model_tally(longint'(EARLY_EVICTIONS + 2 * EARLY_TURNS + 4), 0);
 endtask
 
 task automatic run_lead_test(input string name, output logic found);
