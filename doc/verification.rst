@@ -535,6 +535,9 @@ The block is reset in mid-traffic, and a commit record, a demand access, a fill 
    * - ``P_MISS``, ``P_FILL``, ``P_POISON``, ``P_READY``
      - 40, 90, 3, 70
      - percent of accesses that miss, of misses and requests that are filled, of beats that are poisoned, and the starting request ready rate
+   * - ``P_EARLY``
+     - 0
+     - percent of the L1 friendly-producer requests that the L1 reports evicted unused as soon as they issue. At 0 no draw is made, so the seeds keep their stimulus
    * - ``RANDOM_TRACE``
      - off
      - prints every context change, probe, response, request, fill, demand access and register write
@@ -542,6 +545,12 @@ The block is reset in mid-traffic, and a commit record, a demand access, a fill 
 At the end the test lets the block go idle, reads the counters and prints one ``random measured seed <n>`` line with its instructions, issued and cancelled requests, chain starts, resets, register writes and events, and one with every nonzero counter summed over its resets (the counters read before a reset are read with traffic running).
 A seed fails when it issues no request or starts no chain, besides the checks of every test.
 ``+RANDOM_TRACE`` with a short ``RANDOM_INSNS`` is the usual way to study a failing seed, because a seed gives the same run up to the instruction count at which it is cut.
+
+``RANDOM_ARGS=+P_EARLY=100`` was run once at seeds 1, 2, 3, 6, 7 and 8 to bring early lookups into the random test.
+Seeds 3, 6 and 7 passed with no early lookup.
+Seed 1 gave 83 early-counter events and 13 early lookups, all allowed at either level, and refused two friendly requests at L2 that the model never predicted. Their fill hit a tracker entry that the block filled with a friendly trigger naming entry 34, where the model's trigger of the same cPC names entry 35 and the model holds no trigger for that line.
+Seed 8 refused two friendly requests at L2 of a lookup whose trigger names entry 32 in the block and entry 35 in the model, and seed 2, a listed known issue, refused correlation requests of requester 0.
+These are refusals of the kind listed for seeds 14 and 31 (a friendly producer that the block holds in another way of its set than the model) and not of the early rule, whose level the model allowed in every early lookup, but their cause is not decided and the runs are not in ``RANDOM_SEEDS``.
 
 A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
 

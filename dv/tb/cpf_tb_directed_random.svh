@@ -57,6 +57,7 @@ int unsigned weight_unsupported;
 int unsigned weight_alias;
 int unsigned percent_miss;
 int unsigned percent_poison;
+int unsigned percent_early;
 int unsigned percent_ready;
 int unsigned percent_fill;
 int unsigned weight_tlb_miss;
@@ -511,6 +512,11 @@ task automatic random_requests();
     end
     random_issued++;
     if (transfer.level == LEVEL_L1) begin
+      // No draw is made at 0, so the default seeds keep their stimulus.
+      if ((percent_early != 0) && (transfer.requester == REQ_CORR_FRIENDLY) &&
+          draw_percent(percent_early)) begin
+        feedback_queue[0].push_back(make_feedback(1'b0, transfer.requester, transfer.load_id));
+      end
       if (draw_percent(percent_fill)) begin
         beat = u_l1.prefetch_beat(transfer.pline, transfer.requester);
         beat.poison = draw_percent(percent_poison);
@@ -740,6 +746,7 @@ task automatic test_random();
   weight_alias = weight_arg("W_ALIAS", 2500);
   percent_miss = weight_arg("P_MISS", 40);
   percent_poison = weight_arg("P_POISON", 3);
+  percent_early = weight_arg("P_EARLY", 0);
   percent_ready = weight_arg("P_READY", 70);
   percent_fill = weight_arg("P_FILL", 90);
   weight_tlb_miss = weight_arg("W_TLB_MISS", 30);
