@@ -407,6 +407,8 @@ typedef struct {
   uint64_t ppn;
   int window_bad;
   int resolved;
+  /* the recent-line filter may have held its hash when its probe was presented */
+  int recent_filtered;
 } cpf_m_pred_t;
 
 typedef struct {
@@ -696,6 +698,9 @@ struct cpf_model {
   int early_lookups;
   uint32_t early_base;
   uint32_t early_next;
+  uint64_t early_events;
+  uint64_t early_sure;
+  uint64_t early_possible;
   uint64_t late_held_possible;
   uint64_t fill_count;
   uint64_t fill_capacity;
