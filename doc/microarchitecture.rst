@@ -75,6 +75,8 @@ Each node carries an ancestor mask, so after the close the walk writes every roo
 
 The correlation table (``cpf_corr_table``) keeps ``CT_ENTRIES`` producer entries in four ways, each with two successor slots.
 It answers two fill lookups, two chain lookups and one friendly-producer lookup from flops every cycle, takes one edge write, one verdict, alias marks and tag invalidates, and keeps the per-entry probation counts.
+It also takes the L1 feedback port, where a friendly request's used or unused-eviction event names its root entry by the load ID that the queue put in the request, and moves that entry's early counter two cycles later.
+The data extractor starts the friendly chains of an entry whose early counter is saturated at L2, except one such lookup in 16, so that chains that run too far ahead stop taking L1 lines the core still needs.
 
 The source predictor (``cpf_source_predictor``) holds eight predicted base-register values with a confident bit.
 Every committed lane trains it, using the ingest's register file so that a base written once before a loop is still known.
