@@ -1015,7 +1015,7 @@ The counter is 0 after reset and is set to 0 when its entry is allocated.
 An event names an entry by index, so an event that arrives after its entry was reallocated applies to the new owner, as a verdict does.
 Flushes, traps, context switches and privilege changes leave the counter unchanged, and an entry invalidated with its context tag keeps no state that a later owner can see.
 
-The table also holds one 4-bit early-turn count, 0 after reset.
+The block also holds one 4-bit early-turn count, 0 after reset.
 A friendly-producer lookup is early when it would start chains (its entry hits by index and full key, the tracker entry's context tag and privilege are current, the entry is not alias-marked, and its confidence is nonzero or the lookup is its probation turn) and that entry's early counter is 3.
 An early lookup whose early-turn count is 15 starts its chains at the entry's level and the count wraps to 0.
 Every other early lookup increments the count and starts its chains at L2.
