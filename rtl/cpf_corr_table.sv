@@ -299,23 +299,22 @@ module cpf_corr_table
   assign edge_alloc_mark_s4 = sample_table_alias_valid_s1 &
       (sample_table_alias_cpc_s1 == detector_table_edge_s4.key.cpc);
 
-  // friendly feedback, registered on arrival and decoded to an entry a cycle later
+  // friendly feedback, registered on arrival and again before the entries compare its index
   logic early_valid_s1;
   logic early_unused_s1;
   logic [REQUEST_ID_W-1:0] early_index_s1;
-  logic [CT_ENTRIES-1:0] early_select_s2;
+  logic early_valid_s2;
   logic early_unused_s2;
+  logic [REQUEST_ID_W-1:0] early_index_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_valid_s1  <= 1'b0;
-      early_select_s2 <= '0;
+      early_valid_s1 <= 1'b0;
+      early_valid_s2 <= 1'b0;
     end else begin
       early_valid_s1 <= l1_table_feedback_valid_s0 &&
           (l1_table_feedback_s0.requester == REQ_CORR_FRIENDLY);
-      for (int i = 0; i < CT_ENTRIES; i++) begin
-        early_select_s2[i] <= early_valid_s1 && (early_index_s1 == REQUEST_ID_W'(i));
-      end
+      early_valid_s2 <= early_valid_s1;
     end
   end
 
@@ -326,6 +325,7 @@ module cpf_corr_table
     end
     if (early_valid_s1) begin
       early_unused_s2 <= early_unused_s1;
+      early_index_s2  <= early_index_s1;
     end
   end
 
@@ -352,7 +352,7 @@ module cpf_corr_table
           (queue_table_verdict_s12.index == CT_IDX_W'(i));
       entry_late_verdict = queue_table_late_valid_s12 & entry_valid_q[i] &
           (queue_table_late_s12.index == CT_IDX_W'(i));
-      entry_early_event = early_select_s2[i] & entry_valid_q[i];
+      entry_early_event = early_valid_s2 & entry_valid_q[i] & (early_index_s2 == REQUEST_ID_W'(i));
       entry_invalidate = ingest_all_control_s2.invalidate & entry_valid_q[i] &
           (entry_key_q[i].ctx == ingest_all_control_s2.invalidate_ctx);
       entry_mark = (sample_table_alias_valid_s1 & entry_valid_q[i] &

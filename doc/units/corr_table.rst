@@ -181,7 +181,7 @@ Ports and stages
      - valid entry at the index
      - late counter update at the edge
    * - L1 feedback of ``REQ_CORR_FRIENDLY``
-     - s0, applied in s2
+     - s0, compared and applied in s2
      - valid entry at the index in ``load_id``
      - early counter update at the edge that ends s2
    * - alias mark by cPC
@@ -362,9 +362,10 @@ it with its feedback. The table takes only the L1 feedback port, whose events of
    * - ``FEEDBACK_USED``
      - early - 1, saturating at 0
 
-The event is registered on arrival with its requester compared (s1), decoded to a one-hot
-entry select in the next register (s2), and applied at the edge that ends s2, so the update
-never sits on the input path and a 7-bit compare per entry fits in a cycle of its own. An
+The event is registered on arrival with its requester compared (s1) and registered again
+(s2), where every entry compares the 7-bit index with its own and the update is applied at
+the edge that ends s2, so the compare never sits on the input path. The two registers hold
+9 bits each and are pipeline state, not counted in the storage. An
 event for an invalid entry or for an index at or above CT_ENTRIES changes nothing, and an
 allocation clears the counter and discards an event for the old owner. Port 1 returns
 ``early`` set when the entry it reads has its early counter at 3, and port 0 leaves it clear.
