@@ -119,7 +119,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed, random and trace tests | `make test` | 124 tests: 115 passed and 9 failed as listed known issues (nine random seeds, each refusing correlation requests only), in 695 s of test time on two jobs after the builds and kernel traces, run without coverage on the revision with the early counter (the 209 s on eight jobs of the last CI run was on the revision before) |
+| unit, directed, random and trace tests | `make test` | 124 tests: 115 passed and 9 failed as listed known issues (nine random seeds, each refusing correlation requests only), in 784 s of test time on two jobs after the builds and kernel traces, run without coverage on the revision with the early counter (the 209 s on eight jobs of the last CI run was on the revision before) |
 | line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 98.8% of lines (1,068 of 1,081) and 99.5% of branches (1,065 of 1,070), from the runs of `make test COVERAGE=1`. 53 of 60 cover points hit: the 13 of the test plan and 40 of the 47 crosses of the random test, whose other 7 no passing run reaches (see Known issues) |
 | SymbiYosys proofs (see `doc/verification.rst`) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 155 s on three jobs beside the other CI targets |
 | mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 31 rows, all run by this target: 28 killed, row 32 proved equivalent with eqy, and rows 23 and 29 survived as the two waivers, in 313 s with 8 copies at once |
