@@ -848,6 +848,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int pending;
   int early_high;
   int early_unsure;
+  int index_unsure;
   int allocated;
   int full = 0;
   int conf[CPF_M_CT_WAYS];
@@ -897,11 +898,20 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     pending = e->late_pending;
     early_high = e->early_high;
     early_unsure = e->valid && (t->uncertain || set_uncertain(m, parent->cpc));
+
+    /* A way that only a tree the model is unsure of filled may be free in the block, which
+       then gives the key a lower way, so the index of the key is unsure too. */
+    index_unsure = m->ct_lost[set];
+    for (way = 0; way < CPF_M_CT_WAYS; way++) {
+      const cpf_m_ct_t *o = &m->ct[set * CPF_M_CT_WAYS + way];
+      if (o->valid && (o->uncertain || o->index_unsure)) index_unsure = 1;
+    }
     memset(e, 0, sizeof(*e));
     /* verdicts of the old owner's demanded entries still reach this index */
     e->late_pending = pending;
     /* the block may have kept the old owner, and its early counter with it */
     if (early_unsure) e->early_high = early_high;
+    e->index_unsure = index_unsure;
     e->valid = 1;
     e->cpc = parent->cpc;
     e->pctag = parent->pctag;
@@ -2854,7 +2864,7 @@ static uint32_t early_advance(uint32_t turns) {
    that the block may still hold under an older key, are not known exactly. */
 static int early_unsure(const cpf_model_t *m, const cpf_m_ct_t *e) {
   int set = (int)(e->cpc % (uint32_t)m->ct_sets);
-  return !e->valid || e->uncertain || m->ct_lost[set];
+  return !e->valid || e->uncertain || e->index_unsure || m->ct_lost[set];
 }
 
 /* the early-turn counts that a lookup leaves, applied now or gathered over the lookups of one

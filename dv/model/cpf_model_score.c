@@ -1278,7 +1278,8 @@ static int root_index_ok(const cpf_model_t *m, const cpf_m_pred_t *p, int load_i
     const cpf_m_ct_t *e = &m->ct[p->root];
     if (load_id == p->root) return 1;
     set = p->root / CPF_M_CT_WAYS;
-    if (!e->uncertain && !m->ct_lost[set] && e->alloc_cycle + CPF_M_SETTLE < p->created)
+    if (!e->uncertain && !e->index_unsure && !m->ct_lost[set] &&
+        e->alloc_cycle + CPF_M_SETTLE < p->created)
       return 0;
   }
   return set >= 0 && load_id < m->ct_entries && load_id / CPF_M_CT_WAYS == set;

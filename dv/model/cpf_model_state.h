@@ -212,6 +212,8 @@ typedef struct {
   uint64_t sure_written;
   uint64_t alloc_cycle;
   int alias_unsure;
+  /* the block may hold this key in another way of the set */
+  int index_unsure;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
