@@ -123,7 +123,7 @@ A friendly-producer lookup of an entry whose upper bound is 3 is early.
 When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
 A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
 The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by ``friendly_lead_pulled``.
-In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,621 and 13,242 early-counter events and was sure of no early lookup, allowing 388, 1,510 and 3,096 lookups at either level, because every entry there is written by a tree that it is unsure of, so the replays check the early rule only within those bounds.
+In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,621 and 13,242 early-counter events and was sure of no early lookup, allowing 388, 1,510 and 3,096 lookups at either level, because the entries there are written by trees that it is unsure of, so the replays check the early rule only within those bounds.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
@@ -734,8 +734,8 @@ Their expected values come from the rules of the specification, and the referenc
      - R1 in window 0 presented with ready low, R2 in window 1 translated behind it, three window-1 responses delayed, then a write disabling window 1
      - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
    * - ``friendly_lead_pulled``
-     - gather trained with a friendly root, one iteration a tree window, then stride prefetches of the root (reported used) whose fills carry index words. The first three friendly requests are evicted unused on the L1 port. After the next seventeen the 16th is reported used on the L1 port, the 17th evicted unused on the L2 port, and an unused eviction of a demand-beat request with the root's index and one of a friendly request with the root's index plus ``CT_ENTRIES`` sent on the L1 port. The 19th friendly request is evicted unused on the L1 port, and fifteen more follow. Last, the 34th line is reported used, and an L1 unused eviction of the 18th is sampled at the edge of one friendly beat, with a second beat at the next edge
-     - every friendly request carries ``REQ_CORR_FRIENDLY`` and the root entry index (its set x 4, the first way of the set), the first three at L1, the next fifteen at L2, the 16th at L1 and the 17th at L2, the 18th and 19th at L1, then fourteen at L2 and the 34th at L1 (the lookups at counter 2 leave the early-turn count at 1), the beat of the eviction's edge at L1 and the next one at L2, and the model's prediction of all 39 friendly requests exact. It passes at seeds 1 to 10, and at seed 1 with ``CT_ENTRIES`` 8 and 128
+     - gather trained with a friendly root, one iteration a tree window, then stride prefetches of the root (reported used) whose fills carry index words. The first three friendly requests are evicted unused on the L1 port. Of the next seventeen, the 16th is reported used on the L1 port and the 17th evicted unused on the L2 port, and an unused eviction of a demand-beat request with the root's index and one of a friendly request with the root's index plus ``CT_ENTRIES`` are sent on the L1 port. The second of the next two friendly requests is evicted unused on the L1 port, and fifteen more follow. Last, the line of the 15th of those is reported used, and an L1 unused eviction of the first of the two is sampled at the edge of one friendly beat, with a second beat at the next edge
+     - every friendly request carries ``REQ_CORR_FRIENDLY`` and the root entry index (its set x 4, the first way of the set), the first three at L1, the next fifteen at L2, the 16th at L1 and the 17th at L2, the next two at L1, then fourteen at L2 and the 15th at L1 (the lookups at counter 2 leave the early-turn count at 1), the beat of the eviction's edge at L1 and the next one at L2, and the model's prediction of all 39 friendly requests exact. It passes at seeds 1 to 10, and at seed 1 with ``CT_ENTRIES`` 8 and 128
 
 Demanded-entry tests
 --------------------
