@@ -85,7 +85,7 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make boundary` | writes `syn/unit_boundary.tsv` (a generated file), the input and output delays of every unit's port buses, from the whole-design timing of the last `make synth` at the slow and fast corners |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before its final documentation edits and before two reference-model functions were shared between the table write and the alternative edges (after which the model self-test, three directed tests, three random seeds and the csr_spmv replay were run again and passed with the same figures) on the eight-core machine while a unit layout ran beside it, passed in 683 s: `make elab` 8 s, `make lint` 37 s beside it, `make test COVERAGE=1` 331 s, `make coverage COV_REUSE=1` 1 s, `make mutants` 313 s, and `make formal` 155 s beside the others. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once. After the early counter of friendly-producer chains was added, `make test` (without coverage), `make lint`, `make elab` and the proofs of the correlation table, the data extractor, the arbiter and the eleven proofs of the queue were run on it and passed, with the nine random seeds failing as listed. The CI run, `make coverage`, `make mutants`, the other proofs, `make synth`, `make gates`, the layouts and the sweep were not run on it.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before its final documentation edits and before two reference-model functions were shared between the table write and the alternative edges (after which the model self-test, three directed tests, three random seeds and the csr_spmv replay were run again and passed with the same figures) on the eight-core machine while a unit layout ran beside it, passed in 683 s: `make elab` 8 s, `make lint` 37 s beside it, `make test COVERAGE=1` 331 s, `make coverage COV_REUSE=1` 1 s, `make mutants` 313 s, and `make formal` 155 s beside the others. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once. After the early counter of friendly-producer chains was added, `make test` (without coverage), `make lint`, `make elab` and the proofs of the correlation table, the data extractor, the arbiter and the eleven proofs of the queue were run on it and passed, with the nine random seeds failing as listed. After a later model change that takes the way of a new key beside an unsure tree as unsure, random seed 16, `friendly_lead_pulled` and the bfs, csr_spmv and cond_gather replays were run again: the replays and the directed test pass with the same figures, and seed 16 is back to its 65 refusals listed in `dv/known_issues.txt`. The CI run, `make coverage`, `make mutants`, the other proofs, `make synth`, `make gates`, the layouts and the sweep were not run on it.
 
 ## Results
 
