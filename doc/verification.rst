@@ -93,7 +93,7 @@ It counts its errors in ``error_count`` and prints one summary line at the end o
    * - commit lanes
      - valid lanes are packed from lane 0
    * - requester IDs
-     - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6, and a presented request of any requester but ``REQ_STRIDE`` carries load ID 0
+     - a presented request, a prefetched fill beat and every feedback event carry a requester ID below 6, a presented stride request carries a load ID below 16, and a presented request of the stream or spatial engine carries load ID 0 (the root index of a correlation request is checked by the reference model)
 
 Entries translate in probe order but can issue out of it, because an entry that waits for a recheck after a held write lets younger entries pass, and a dropped entry leaves its hit behind.
 The monitor therefore takes the newest hit of the page under the request's ASID and a current context as the request's own.
@@ -117,6 +117,14 @@ A stride trigger is judged in the model three edges after its access, when the e
 A flush or context event sampled at edge t+1 drops the trigger unjudged, and one sampled at edge t+2 or later leaves the judgement standing, because the event is in force only from the next cycle (Chios-PF interface specification, Settle delays).
 A trigger is judged before it enters its lane buffer, so a full buffer has no part in the judgement, and the model keeps the probe count as a single value and compares ``EV_LOAD_SILENCED`` exactly.
 
+The model keeps the early counter of each correlation table entry as a lower and an upper bound, and the early-turn count as the set of values it can have, as it does for the late counter.
+An L1 unused-eviction or used event of ``REQ_CORR_FRIENDLY`` moves both bounds of the entry that its load ID names, and the model applies it after the fill beats of its own edge, so a beat sampled at the next edge sees it (Chios-PF interface specification, Correlation table).
+A friendly-producer lookup of an entry whose upper bound is 3 is early.
+When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
+A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
+The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by ``friendly_lead_pulled``.
+In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,621 and 13,242 early-counter events and was sure of no early lookup, allowing 388, 1,510 and 3,096 lookups at either level, because the entries there are written by trees that it is unsure of, so the replays check the early rule only within those bounds.
+
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
 A confidence decrement for a non-canonical candidate of the model is not seen at any port, because the block judges only the chains it had room to start.
@@ -135,7 +143,7 @@ At the end of a test the model compares its counts with the 37 event counters re
    * - cancel
      - a cancelled transfer follows no flush, context or privilege event sampled two or more edges before it, and, for a correlation request, no demand access of its filter hash
    * - load ID
-     - a request of any requester but ``REQ_STRIDE`` carries a load ID other than 0
+     - a stride request carries a load ID of 16 or more, a correlation request carries another load ID than the index of its prediction's root entry, or a stream or spatial request carries a load ID other than 0
    * - registers
      - an APB access ends with PRDATA or PSLVERR other than the register map gives
    * - counters read
@@ -238,6 +246,8 @@ Where a directed test pins the timing so that the model predicts the exact value
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. `pinned_probation_restore` pins both: its entry is at zero confidence from its allocation, the fourth lookup is its turn, and its candidate is the only one of its page, so the model predicts the probation drop, `EV_PROBATION` and the request after the restore exactly.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
+* An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry (the block writes the edge up to the idle bound later and its allocation clears the counter) only widens the counter's bounds. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set. A key that the model allocates in a set holding an entry of such a tree may sit in a lower way in the block, which need not hold that entry, so the requests rooted at it may carry any index of the set and its early counter is kept as bounds. Random seed 16 refused eleven of its first twenty correlation requests for their load ID before the model allowed this. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
+* A candidate that never issues is counted as a duplicate, and not against the capacity counters, when one of the 32 issues before its probe was first presented had its filter hash, because the recent-line filter drops it ``EV_DUP_FILTER`` on a hash match with another line as well. ``friendly_lead_pulled`` at seed 2 drops a stride line this way, on the hash of a friendly request issued 263 cycles before its probe.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. The entry is required, and the candidate's drop exact, when the candidate is the only one of its page and surely reached the queue at L1, and the matching line was issued before the candidate was made with fewer than 32 issues since, or was translated before the candidate was made by an entry that is still live with no demand access of its hash, flush, context event or ``CTRL`` or window write since. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. `pinned_hop_hash_match` pins a hop behind an issued twin and one beside a translated twin, and the model predicts both drops, the hops from their own lines and `EV_HOP_ISSUED` exactly.
 
 Parameter sweep
@@ -527,6 +537,9 @@ The block is reset in mid-traffic, and a commit record, a demand access, a fill 
    * - ``P_MISS``, ``P_FILL``, ``P_POISON``, ``P_READY``
      - 40, 90, 3, 70
      - percent of accesses that miss, of misses and requests that are filled, of beats that are poisoned, and the starting request ready rate
+   * - ``P_EARLY``
+     - 0
+     - percent of the L1 friendly-producer requests that the L1 reports evicted unused as soon as they issue. At 0 no draw is made, so the seeds keep their stimulus
    * - ``RANDOM_TRACE``
      - off
      - prints every context change, probe, response, request, fill, demand access and register write
@@ -534,6 +547,12 @@ The block is reset in mid-traffic, and a commit record, a demand access, a fill 
 At the end the test lets the block go idle, reads the counters and prints one ``random measured seed <n>`` line with its instructions, issued and cancelled requests, chain starts, resets, register writes and events, and one with every nonzero counter summed over its resets (the counters read before a reset are read with traffic running).
 A seed fails when it issues no request or starts no chain, besides the checks of every test.
 ``+RANDOM_TRACE`` with a short ``RANDOM_INSNS`` is the usual way to study a failing seed, because a seed gives the same run up to the instruction count at which it is cut.
+
+``RANDOM_ARGS=+P_EARLY=100`` was run once at seeds 1, 2, 3, 6, 7 and 8 to bring early lookups into the random test.
+Seeds 3, 6 and 7 passed with no early lookup.
+Seed 1 gave 83 early-counter events and 13 early lookups, all allowed at either level, and refused two friendly requests at L2 that the model never predicted. Their fill hit a tracker entry that the block filled with a friendly trigger naming entry 34, where the model's trigger of the same cPC names entry 35 and the model holds no trigger for that line.
+Seed 8 refused two friendly requests at L2 of a lookup whose trigger names entry 32 in the block and entry 35 in the model, and seed 2, a listed known issue, refused correlation requests of requester 0.
+These are refusals of the kind listed for seeds 14 and 31 (a friendly producer that the block holds in another way of its set than the model) and not of the early rule, whose level the model allowed in every early lookup, but their cause is not decided and the runs are not in ``RANDOM_SEEDS``.
 
 A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
 
@@ -671,7 +690,7 @@ For AMO, LR/SC, CSR, floating-point compare and floating-point-to-integer instru
 Revision tests
 --------------
 
-These tests cover the requester IDs, the late counter, the shadow filter, extractor back-pressure and continuation attach.
+These tests cover the requester IDs, the late and early counters, the shadow filter, extractor back-pressure and continuation attach.
 Their expected values come from the rules of the specification, and the reference model checks every request and drop count as in the other tests.
 
 .. list-table::
@@ -716,6 +735,9 @@ Their expected values come from the rules of the specification, and the referenc
    * - ``dr2_window_second_entry``
      - R1 in window 0 presented with ready low, R2 in window 1 translated behind it, three window-1 responses delayed, then a write disabling window 1
      - R1 leaves, nothing of window 1 leaves, ``EV_WINDOW`` 4
+   * - ``friendly_lead_pulled``
+     - gather trained with a friendly root, one iteration a tree window, then stride prefetches of the root (reported used) whose fills carry index words. The first three friendly requests are evicted unused on the L1 port. Of the next seventeen, the 16th is reported used on the L1 port and the 17th evicted unused on the L2 port, and an unused eviction of a demand-beat request with the root's index and one of a friendly request with the root's index plus ``CT_ENTRIES`` are sent on the L1 port. The second of the next two friendly requests is evicted unused on the L1 port, and fifteen more follow. Last, the line of the 15th of those is reported used, and an L1 unused eviction of the first of the two is sampled at the edge of one friendly beat, with a second beat at the next edge
+     - every friendly request carries ``REQ_CORR_FRIENDLY`` and the root entry index (its set x 4, the first way of the set), the first three at L1, the next fifteen at L2, the 16th at L1 and the 17th at L2, the next two at L1, then fourteen at L2 and the 15th at L1 (the lookups at counter 2 leave the early-turn count at 1), the beat of the eviction's edge at L1 and the next one at L2, and the model's prediction of all 39 friendly requests exact. It passes at seeds 1 to 10, and at seed 1 with ``CT_ENTRIES`` 8 and 128
 
 Demanded-entry tests
 --------------------
