@@ -101,8 +101,9 @@ endtask
 // of the root and an L1 one that names the root's index plus CT_ENTRIES leave it there, so the
 // next two lookups start at L1 and leave the turn count at 1. One more friendly L1 unused
 // eviction takes the counter back to 3, and the turn comes again at the 15th lookup after it.
-// Last, the beat of the edge that samples an unused eviction still sees the counter at 2, and
-// the beat of the next edge sees 3.
+// Then the beat of the edge that samples an unused eviction still sees the counter at 2, and
+// the beat of the next edge sees 3. Last, a poisoned friendly beat starts nothing and leaves the
+// turn count, so the turn comes at the 15th lookup after it.
 task automatic test_friendly_lead_pulled();
   /*verilator no_inline_task*/
   logic [PLINE_W-1:0] expected;
@@ -197,10 +198,27 @@ task automatic test_friendly_lead_pulled();
   early_expect("beat of the event's edge", find_transfer(same_edge, 0), same_edge, LEVEL_L1, root);
   early_expect("beat of the edge after the event", find_transfer(next_edge, 0), next_edge, LEVEL_L2,
                root);
+  stop_if_failed();
+
+  // a poisoned friendly beat starts nothing, so it is no early lookup and leaves the count at 1
+  while (early_stride_lines.size() < 1) early_stride_batch();
+  begin
+    cpf_fill_t beat;
+    beat = u_l1.prefetch_beat(early_stride_lines.pop_front(), REQ_STRIDE);
+    beat.poison = 1'b1;
+    u_l1.push_fill(beat, 0);
+  end
+  cycles(QUIET_CYCLES);
+  for (int unsigned i = 1; i < EARLY_TURNS; i++) begin
+    level = (i == EARLY_TURNS - 1) ? LEVEL_L1 : LEVEL_L2;
+    early_friendly_fill(index, expected);
+    early_expect($sformatf("early lookup at turn count %0d after a poisoned beat", i), index,
+                 expected, level, root);
+  end
   print_events();
 
   // every tree is sure, so the model predicts each friendly request exactly
-  check_model_tally(longint'(EARLY_EVICTIONS + 2 * EARLY_TURNS + 4), 0);
+  check_model_tally(longint'(EARLY_EVICTIONS + 3 * EARLY_TURNS + 3), 0);
 endtask
 
 task automatic run_lead_test(input string name, output logic found);
