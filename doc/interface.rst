@@ -901,7 +901,8 @@ When only ``rs2`` maps, the chain value is the second operand of the operation (
 A child writes its ``rd`` into the produce map.
 A record that writes ``rd`` and does not become a child clears ``rd`` from the map, so an overwritten register never links a later consumer to a stale producer.
 A floating-point load ends its path and never writes the map.
-A load child whose candidate match marked it as a target is a target.
+A load child is a target when its cPC and PC tag match a target candidate that is not aliased, as for a trigger.
+A load with the candidate's cPC and another PC tag is therefore never a target, and the alias that it raises already holds for the later lanes of its cycle.
 
 The tree closes at the end of the window, when the ``NODE_ENTRIES``-th node (root included) is inserted, or when the detector FIFO drops a record.
 Records of the window after a full node table are discarded.
