@@ -239,6 +239,7 @@ The block maps ASIDs to 3-bit context tags through an 8-entry ASID map, which ho
 A context-switch record whose ASID is in the map takes that tag.
 When records of one cycle miss the map, one tag is allocated for all of them: the lowest invalid tag, otherwise the least recently used tag that is neither the current one at the start of the cycle nor the hit of another record of that cycle, otherwise the least recently used tag other than the current one.
 Every table entry, queued candidate and tracker entry of a reallocated tag is invalidated in the cycle of the allocation, so a new address space never inherits learned state.
+The invalidate comes with every allocation, also of a tag that was never in use and holds nothing.
 After a context switch the allocated tag (if any) and then the final tag become the most recently used.
 
 A context-switch record whose ASID equals the current one leaves the context tag unchanged.
@@ -1074,7 +1075,7 @@ The extractor never counts ``EV_START_FULL``.
 The offset histogram has 16 entries keyed by cPC and context tag, each with eight 4-bit word counters.
 It learns from committed integer loads whose cPC matches a friendly producer candidate, whatever the candidate's use count, by their word ``addr[5:3]``.
 Of the lanes of one commit cycle that carry such a load, the two lowest are counted and the others are not.
-A load is counted in the cycle after its commit cycle, and a load whose context tag is invalidated in its commit cycle is not counted.
+A load is counted in the cycle after its commit cycle, and a load whose context tag is invalidated in its commit cycle is not counted and takes no place among the two lowest lanes, so no load of a newly allocated tag is counted in the cycle of the allocation, whether or not the tag was in use before.
 When a counter would pass 15, all eight counters of the entry are halved before the new counts are added.
 One entry is allocated a cycle, for the key of the lower counted load that misses, and the other counted load of that cycle with the same key goes to it.
 A counted load of that cycle with another missing key is not counted.
