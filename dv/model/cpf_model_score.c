@@ -525,10 +525,12 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   o->predictions++;
 
   /* insertion checks in the specified order; capacity and duplicates are left to the ports */
+  /* Chains run whatever the enables are, and the arbiter reads the enable only when it groups
+     the candidate, so a write that sets it before then lets the candidate through. */
   if (!cpf_m_engine_enabled(m, origin->engine)) {
     cpf_m_event(m, CPF_EV_DISABLED, 1);
-    if (origin->engine == ENGINE_CORR) cpf_m_corr_drop(m, !origin->ambiguous && !origin->guess);
-    return;
+    if (origin->engine != ENGINE_CORR) return;
+    o->ambiguous = 1;
   }
 
   /* a LOW requester's candidate can enter the shadow filter, one in 16 at most */

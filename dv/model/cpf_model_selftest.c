@@ -2492,6 +2492,40 @@ static void test_alias_settle(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+static void test_enable_at_arbiter(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint32_t corr_off = CPF_CTRL_RESET & ~(1u << (CPF_CTRL_ENGINE_ENABLE_SHIFT + ENGINE_CORR));
+  uint64_t pline;
+  int p;
+
+  /* a chain of a beat while the engine is off may reach the arbiter after it is set again */
+  cpf_model_apb(m, 1, CPF_REG_CTRL, corr_off, 0, 0);
+  step(m);
+  fill_line(line, 8, 0x80002000ull);
+  cpf_model_fill(m, line, 0x123456, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  p = find_pred(m, 0x80002008ull);
+  check(t, p >= 0, "beat with the engine off predicts the next node", (unsigned long long)p, 0);
+  if (p >= 0) EXPECT(t, "its request is allowed, not required", m->pred[p].ambiguous, 1);
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET, 0, 0);
+  step(m);
+  cpf_model_probe(m, 0x80002, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90002);
+  pline = (0x90002ull << 6) | ((0x80002008ull >> 6) & 63);
+  step(m);
+  EXPECT(t, "request after the enable write predicted",
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0), CPF_CHECK_PREDICTED);
+
+  /* the port check still refuses a request while the engine is off */
+  cpf_model_apb(m, 1, CPF_REG_CTRL, corr_off, 0, 0);
+  step(m);
+  EXPECT(t, "request of the engine that is off refused",
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0), CPF_CHECK_DISABLED);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -2541,6 +2575,7 @@ int main(void) {
   test_two_consumers(&tally);
   test_victim_verdict(&tally);
   test_alias_settle(&tally);
+  test_enable_at_arbiter(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }
