@@ -1142,7 +1142,8 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
     n->is_load = d->op == CPF_OP_LOAD;
     n->fp = d->op == CPF_OP_FP_LOAD;
     n->parent = parent;
-    n->target = is_load && cand != NULL && cand->target && !cand->alias;
+    n->target = is_load && cand != NULL && cand->target && !cand->alias &&
+                (!cand->tag_valid || cand->pctag == pctag);
     n->friendly = is_load && cand != NULL && cand->friendly;
     n->level = is_load && cand != NULL ? cand->level : LEVEL_L1;
     if (d->writes_rd && d->op != CPF_OP_FP_LOAD) t->map[rd] = t->nodes;

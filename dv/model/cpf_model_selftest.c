@@ -2492,6 +2492,34 @@ static void test_alias_settle(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a load of the other PC tag aliases the target candidate and is never a target itself */
+static void test_target_tag(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t alias_pc = WALK_PC ^ 0x1004ull;
+  uint64_t node = 0x80010000ull;
+  int i;
+
+  check(t, cpf_model_cpc(alias_pc) == WALK_CPC && cpf_model_pctag(alias_pc) != cpf_model_pctag(WALK_PC),
+        "aliasing PC shares the cPC", cpf_model_cpc(alias_pc), WALK_CPC);
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_EPOCH, (4u << CPF_EPOCH_USE_COUNT_SHIFT) | 4u, 0, 0);
+  for (i = 0; i < 4; i++) cpf_model_demand(m, WALK_CPC, node + 64 * (uint64_t)i, 1);
+  step(m);
+  for (i = 0; i < CPF_M_CAND_SETTLE; i++) step(m);
+
+  /* root at one PC, its child at the other, then children at the root's PC */
+  for (i = 0; i < 16; i++) {
+    cpf_model_commit(m, REC_INSN, i == 1 ? alias_pc : WALK_PC, WALK_LD, 10, 10, 0, node + 0x100,
+                     node + 8, 3, 0);
+    node += 0x100;
+    step(m);
+  }
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  EXPECT(t, "tree without a target writes no edge", m->model_event[CPF_EV_EDGE_WRITTEN], 0);
+  EXPECT(t, "no producer entry", cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3) < 0, 1);
+  cpf_model_destroy(m);
+}
+
 static void test_enable_at_arbiter(tally_t *t) {
   cpf_model_t *m = walk_model();
   uint32_t line[16];
@@ -2576,6 +2604,7 @@ int main(void) {
   test_victim_verdict(&tally);
   test_alias_settle(&tally);
   test_enable_at_arbiter(&tally);
+  test_target_tag(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }
