@@ -1142,7 +1142,8 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
     n->is_load = d->op == CPF_OP_LOAD;
     n->fp = d->op == CPF_OP_FP_LOAD;
     n->parent = parent;
-    n->target = is_load && cand != NULL && cand->target && !cand->alias &&
+    n->target = is_load && cand != NULL && cand->target &&
+                (!cand->alias || (t != &m->tree && cand->alias_unsure)) &&
                 (!cand->tag_valid || cand->pctag == pctag);
     n->friendly = is_load && cand != NULL && cand->friendly;
     n->level = is_load && cand != NULL ? cand->level : LEVEL_L1;
@@ -1376,8 +1377,11 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
     } else if (cand->pctag != pctag && !cand->alias) {
       int old_marks = old != NULL && old->tag_valid && old->pctag != pctag && !old->alias;
       cand->alias = 1;
+      cand->alias_unsure = cands_settling(m);
       alias_mark_as(m, cpc, cands_settling(m) && !old_marks);
-    } else if (cand->pctag != pctag && m->alias_unsure[cpc] && !cands_settling(m)) {
+    } else if (cand->pctag != pctag && (m->alias_unsure[cpc] || cand->alias_unsure) &&
+               !cands_settling(m)) {
+      cand->alias_unsure = 0;
       alias_mark(m, cpc);
     }
   }
@@ -1442,13 +1446,34 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       }
     }
     trigger_note(m, sure);
+  } else if (cand != NULL && cand->alias && cand->alias_unsure && cand->pctag == pctag &&
+             use_seen > 0 && !cands_settling(m)) {
+    /* The block's candidate may be unaliased, and then this load is a trigger. A tree it
+       opens here is followed beside the model's, and its use is only possibly spent. */
+    if (m->tree.open || (m->trigger_seen && m->trigger_cycle == m->cycle)) {
+      m->busy_possible++;
+      if (m->tree.open && m->tree.uncertain) {
+        m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+        alt_tree_open(m, cand, cpc, pctag, d, rd, 0);
+      }
+    } else {
+      m->busy_possible++;
+      m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+      if (cand->use_low > 0) cand->use_low--;
+      alt_tree_open(m, cand, cpc, pctag, d, rd, 0);
+    }
+    trigger_note(m, 0);
   } else if (settling && old != NULL && !old->alias && old->tag_valid && old->pctag == pctag &&
              old->use > 0) {
-    /* the hardware may still select from the previous epoch's table */
+    /* The hardware may still select from the previous epoch's table. A tree that the model
+       is unsure the block opened may have left it idle for this one. */
     m->busy_possible++;
     if (!m->tree.open) {
       tree_open(m, old, cpc, pctag, d, rd, 1);
       m->tree.old_cands = 1;
+    } else if (m->tree.uncertain) {
+      m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+      alt_tree_open(m, old, cpc, pctag, d, rd, 1);
     }
     trigger_note(m, 0);
   }
@@ -3145,6 +3170,9 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
         m->start_guess = 0;
       }
+
+      /* the block may hold no such entry and an unmarked one of the key from another tree */
+      if (e->uncertain) alt_demand_start(m, data, offset, cpc);
       return;
     }
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;

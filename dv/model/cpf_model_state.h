@@ -232,6 +232,8 @@ typedef struct {
   uint64_t decrement_cycle;
   int use_before;
   int use_low_before;
+  /* marked by a load that the block may have matched against the old candidates */
+  int alias_unsure;
 } cpf_m_cand_t;
 
 typedef struct {
