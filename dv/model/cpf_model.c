@@ -2986,13 +2986,14 @@ static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, i
 /* fill snoop */
 
 /* a demand beat whose producer only alternative trees write, under a single PC tag */
-static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, int cpc) {
+static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, int cpc,
+                             uint64_t after) {
   int found = -1;
   int i;
   for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
     const cpf_m_alt_edge_t *a = &m->alt_edge[i];
     if (!a->valid || !a->is_load || a->cpc != (uint32_t)cpc || a->ctx != m->ctx ||
-        a->priv != m->priv)
+        a->priv != m->priv || a->written + CPF_M_SETTLE < after)
       continue;
     if (found >= 0 && m->alt_edge[found].pctag != a->pctag) return;
     found = i;
@@ -3129,7 +3130,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
       } else {
         late_hold_unsure(m, (uint32_t)cpc, matched, matches);
       }
-      if (matches == 0) alt_demand_start(m, data, offset, cpc);
+      if (matches == 0) alt_demand_start(m, data, offset, cpc, 0);
     }
     return;
   }
@@ -3144,7 +3145,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     /* the block may hold an entry of this set that the model replaced */
     if (set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
     late_hold_unsure(m, (uint32_t)cpc, matched, 0);
-    alt_demand_start(m, data, offset, cpc);
+    alt_demand_start(m, data, offset, cpc, 0);
     return;
   }
   if (matches >= 2) {
@@ -3171,8 +3172,11 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         m->start_guess = 0;
       }
 
-      /* the block may hold no such entry and an unmarked one of the key from another tree */
-      if (e->uncertain) alt_demand_start(m, data, offset, cpc);
+      /* The block may hold no such entry and one of the key from another tree, unmarked when
+         that tree wrote it after the last sure mark. */
+      if (e->uncertain)
+        alt_demand_start(m, data, offset, cpc,
+                         m->alias_unsure[e->cpc] ? 0 : m->alias_sent[e->cpc]);
       return;
     }
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;

@@ -2470,6 +2470,7 @@ static void test_alias_settle(tally_t *t) {
     EXPECT(t, pass == 0 ? "mark the old table would not make is unsure"
                         : "mark that both tables make is sure",
            m->ct[entry].alias_unsure, pass == 0);
+    EXPECT(t, "candidate only possibly aliased before the settle", cand->alias_unsure, 1);
     step(m);
   }
 
@@ -2481,10 +2482,23 @@ static void test_alias_settle(tally_t *t) {
   k = (uint64_t)find_pred(m, 0x807B0008ull);
   check(t, (int)k >= 0 && m->pred[k].ambiguous, "unsure mark allows the demand chain", k, 0);
 
-  /* a load with the other tag after the settle makes the mark sure */
+  /* a load of the learned tag after the settle may root a tree in the block */
   m->epoch_end = m->cycle - 100;
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0x80010200ull, 0x80010108ull, 3, 0);
+  for (pass = 0, k = 0; pass < CPF_M_ALT_TREES; pass++) k |= (uint64_t)m->alt_tree[pass].open;
+  EXPECT(t, "trigger of a possibly aliased candidate follows the block's tree", k, 1);
+  nops(m, 130);
+  for (pass = 0; pass < 2 * CPF_M_SETTLE; pass++) step(m);
+
+  /* a load with the other tag after the settle makes the mark sure */
   cpf_model_commit(m, REC_INSN, other, WALK_LD, 11, 11, 0, 0x80010100ull, 0x80010008ull, 3, 0);
   EXPECT(t, "load after the settle makes the mark sure", m->ct[entry].alias_unsure, 0);
+  {
+    int slot;
+    for (slot = 0; slot < CPF_M_CAND; slot++)
+      if (m->cand[slot].valid && m->cand[slot].cpc == WALK_CPC)
+        EXPECT(t, "and the candidate's alias sure", m->cand[slot].alias_unsure, 0);
+  }
   for (pass = 0; pass <= CPF_M_ALIAS_SETTLE; pass++) step(m);
   fill_line(line, 8, 0x807C0000ull);
   cpf_model_fill(m, line, 0x7C0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
