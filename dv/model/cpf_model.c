@@ -906,13 +906,14 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->conf_high = e->conf;
 
     /* A key that a tree the model is unsure of evicted may still be in the block's table with
-       its older confidence. */
+       its older confidence, raised by verdicts of chains that the model followed only through
+       alternative edges, which give no verdict. */
     for (way = 0; way < CPF_M_EVICTED; way++) {
       cpf_m_ct_t *lost = &m->evicted[way];
       if (lost->valid && lost->cpc == e->cpc && lost->pctag == e->pctag && lost->ctx == e->ctx &&
           lost->priv == e->priv) {
         if (lost->conf_low < e->conf_low) e->conf_low = lost->conf_low;
-        if (lost->conf_high > e->conf_high) e->conf_high = lost->conf_high;
+        e->conf_high = 3;
         lost->valid = 0;
       }
     }
