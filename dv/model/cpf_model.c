@@ -960,9 +960,10 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   /* A new entry takes no alias mark that was sent before its write. The block writes the
      edge some cycles after the model, so a mark sent near the write may have come before or
      after it in the block. */
-  if (!allocated && m->alias_epoch[e->cpc] && !e->alias) {
+  if (!allocated && m->alias_epoch[e->cpc] && !e->alias &&
+      e->alloc_cycle <= m->alias_sent[e->cpc] + CPF_M_SETTLE) {
     e->alias = 1;
-    e->alias_unsure = m->alias_unsure[e->cpc];
+    e->alias_unsure = 1;
   }
   if (allocated && m->alias_epoch[e->cpc] && m->cycle - m->alias_sent[e->cpc] <= CPF_M_SETTLE)
     e->uncertain = 1;
@@ -1145,7 +1146,8 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
     n->parent = parent;
     n->target = is_load && cand != NULL && cand->target &&
                 (!cand->alias || (t != &m->tree && cand->alias_unsure)) &&
-                (!cand->tag_valid || cand->pctag == pctag);
+                (!cand->tag_valid || cand->pctag == pctag ||
+                 (t != &m->tree && cand->alt_tag_valid && cand->alt_pctag == pctag));
     n->friendly = is_load && cand != NULL && cand->friendly;
     n->level = is_load && cand != NULL ? cand->level : LEVEL_L1;
     if (d->writes_rd && d->op != CPF_OP_FP_LOAD) t->map[rd] = t->nodes;
@@ -1372,19 +1374,40 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
   /* A record between the scan end and the settle may be matched against the old candidates,
      which would not mark it, so its mark is only possible until a load after the settle. */
   if (cand != NULL) {
+    int learned_here = 0;
     if (!cand->tag_valid) {
       cand->tag_valid = 1;
       cand->pctag = pctag;
+      cand->tag_unsure = cands_settling(m);
+    } else if (cand->pctag != pctag && cand->tag_unsure && !cand->alt_tag_valid &&
+               !cands_settling(m) && (!cand->alias || cand->alias_unsure)) {
+      /* a block that did not learn the earlier tag learns this one and marks nothing */
+      cand->alt_tag_valid = 1;
+      cand->alt_pctag = pctag;
+      learned_here = 1;
+      if (!cand->alias) alias_mark_as(m, cpc, 1);
+      cand->alias = 1;
+      cand->alias_unsure = 1;
     } else if (cand->pctag != pctag && !cand->alias) {
       int old_marks = old != NULL && old->tag_valid && old->pctag != pctag && !old->alias;
       cand->alias = 1;
       cand->alias_unsure = cands_settling(m);
       alias_mark_as(m, cpc, cands_settling(m) && !old_marks);
     } else if (cand->pctag != pctag && (m->alias_unsure[cpc] || cand->alias_unsure) &&
-               !cands_settling(m)) {
+               !cands_settling(m) && !(cand->alt_tag_valid && cand->alt_pctag == pctag)) {
       cand->alias_unsure = 0;
+      cand->alt_tag_valid = 0;
+      alias_mark(m, cpc);
+    } else if (cand->pctag == pctag && cand->alt_tag_valid && !cands_settling(m)) {
+      /* the earlier tag aliases a candidate that learned the later one */
+      cand->alias_unsure = 0;
+      cand->alt_tag_valid = 0;
       alias_mark(m, cpc);
     }
+    /* the tag is settled once the mark is sure or a load of it comes first after the settle */
+    if (!cands_settling(m) && !learned_here &&
+        ((cand->alias && !cand->alias_unsure) || (cand->pctag == pctag && !cand->alt_tag_valid)))
+      cand->tag_unsure = 0;
   }
 
   /* a trigger of a disabled engine is neither opened nor counted */
@@ -1447,7 +1470,8 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       }
     }
     trigger_note(m, sure);
-  } else if (cand != NULL && cand->alias && cand->alias_unsure && cand->pctag == pctag &&
+  } else if (cand != NULL && cand->alias && cand->alias_unsure &&
+             (cand->pctag == pctag || (cand->alt_tag_valid && cand->alt_pctag == pctag)) &&
              use_seen > 0 && !cands_settling(m)) {
     /* The block's candidate may be unaliased, and then this load is a trigger. A tree it
        opens here is followed beside the model's, and its use is only possibly spent. */
@@ -1636,6 +1660,7 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   int way;
   int i;
   int edge = -1;
+  uint64_t after = 0;
   for (way = 0; way < CPF_M_CT_WAYS; way++) {
     const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
     int alt = e->level_alt_valid && m->cycle < e->level_settled && e->friendly_alt != e->friendly;
@@ -1648,15 +1673,21 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
     unsure |= alt;
   }
 
-  /* a friendly producer that only an alternative tree writes gives a trigger that is allowed */
-  if (matches == 0) {
+  /* A friendly producer that only an alternative tree writes gives a trigger that is allowed,
+     also beside a marked entry that the block may not hold when that tree wrote the key after
+     the last sure mark. */
+  if (matches == 1 && m->ct[found].alias && !m->ct[found].alias_unsure && m->ct[found].uncertain &&
+      !m->alias_unsure[cpc])
+    after = m->alias_sent[cpc];
+  if (matches == 0 || after != 0) {
     for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
       const cpf_m_alt_edge_t *a = &m->alt_edge[i];
       if (!a->valid || !a->is_load || !a->friendly || a->cpc != cpc || a->ctx != ctx ||
-          a->priv != priv)
+          a->priv != priv || a->written + CPF_M_SETTLE < after)
         continue;
-      if (edge >= 0 && m->alt_edge[edge].pctag != a->pctag) return 0;
-      edge = i;
+      /* beside a marked entry the block may hold either tag's entry, so take the newest */
+      if (edge >= 0 && m->alt_edge[edge].pctag != a->pctag && after == 0) return 0;
+      if (edge < 0 || a->written >= m->alt_edge[edge].written) edge = i;
     }
     if (edge < 0) return 0;
     unsure = 1;
@@ -2018,6 +2049,7 @@ static void selection_finish(cpf_model_t *m) {
     if (old != NULL && old->tag_valid) {
       next[i].tag_valid = 1;
       next[i].pctag = old->pctag;
+      next[i].tag_unsure = old->tag_unsure && !old->alt_tag_valid;
     }
     next[i].use = (int)CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_USE_COUNT);
     next[i].use_low = next[i].use;
@@ -2855,12 +2887,41 @@ static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop
               hop->budget, probation, ambiguous, CPF_REQ_CORR_HOP);
 }
 
+/* the cycle after which an alternative tree's entry of a marked entry's key would be unmarked,
+   or 0 when the model's entry is one that the block surely holds */
+static uint64_t marked_alt_after(const cpf_model_t *m, const cpf_m_ct_t *e) {
+  if (!e->alias || !e->uncertain || e->alias_unsure) return ~0ull;
+  return m->alias_unsure[e->cpc] ? 1 : m->alias_sent[e->cpc];
+}
+
+static int alt_key_after(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv,
+                         uint64_t after) {
+  int i;
+  if (m->alt_edges == 0 || after == ~0ull) return -1;
+  for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+    const cpf_m_alt_edge_t *a = &m->alt_edge[i];
+    if (a->valid && a->is_load && a->cpc == cpc && a->pctag == pctag && a->ctx == ctx &&
+        a->priv == priv && a->written + CPF_M_SETTLE >= after)
+      return i;
+  }
+  return -1;
+}
+
 void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *entry, int count) {
   const cpf_m_hop_t *hop = &entry->hop;
-  if (hop->index == CPF_M_ALT_INDEX) {
-    int edge = alt_key(m, hop->cpc, hop->pctag, entry->ctx, entry->priv, 1);
+  int marked_edge = -1;
+
+  /* the block may hold an unmarked entry of the key from another tree at the recorded index */
+  if (hop->index >= 0 && hop->index < m->ct_entries &&
+      cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag))
+    marked_edge = alt_key_after(m, hop->cpc, hop->pctag, entry->ctx, entry->priv,
+                                marked_alt_after(m, &m->ct[hop->index]));
+  if (hop->index == CPF_M_ALT_INDEX || marked_edge >= 0) {
+    int edge = marked_edge >= 0 ? marked_edge
+                                : alt_key(m, hop->cpc, hop->pctag, entry->ctx, entry->priv, 1);
     int word;
     if (edge < 0 || entry->ctx != m->ctx || entry->priv != m->priv) return;
+    if (marked_edge >= 0) cpf_m_event(m, CPF_EV_ALIAS, 1);
     if (!hop->friendly) {
       alt_chain_start(m, edge, data, hop->offset, hop->budget, CPF_REQ_CORR_HOP);
       return;
@@ -2989,19 +3050,28 @@ static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, i
 /* a demand beat whose producer only alternative trees write, under a single PC tag */
 static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, int cpc,
                              uint64_t after) {
-  int found = -1;
+  int found[2] = {-1, -1};
   int i;
+  int k;
+
+  /* The block may hold the entry of either PC tag alone, so each tag's chain is allowed,
+     although a lookup that matches both starts nothing. */
   for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
     const cpf_m_alt_edge_t *a = &m->alt_edge[i];
     if (!a->valid || !a->is_load || a->cpc != (uint32_t)cpc || a->ctx != m->ctx ||
         a->priv != m->priv || a->written + CPF_M_SETTLE < after)
       continue;
-    if (found >= 0 && m->alt_edge[found].pctag != a->pctag) return;
-    found = i;
+    if (found[0] < 0 || m->alt_edge[found[0]].pctag == a->pctag) {
+      found[0] = i;
+    } else if (found[1] < 0 || m->alt_edge[found[1]].pctag == a->pctag) {
+      found[1] = i;
+    }
   }
-  if (found < 0) return;
-  m->job_unsure = 1;
-  alt_chain_start(m, found, data, offset & 63, CPF_M_BUDGET, CPF_REQ_CORR_DEMAND);
+  for (k = 0; k < 2; k++) {
+    if (found[k] < 0) continue;
+    m->job_unsure = 1;
+    alt_chain_start(m, found[k], data, offset & 63, CPF_M_BUDGET, CPF_REQ_CORR_DEMAND);
+  }
 }
 
 static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,
@@ -3132,6 +3202,8 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         late_hold_unsure(m, (uint32_t)cpc, matched, matches);
       }
       if (matches == 0) alt_demand_start(m, data, offset, cpc, 0);
+      if (matches == 1 && marked_alt_after(m, &m->ct[found]) != ~0ull)
+        alt_demand_start(m, data, offset, cpc, marked_alt_after(m, &m->ct[found]));
     }
     return;
   }
@@ -3175,9 +3247,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
 
       /* The block may hold no such entry and one of the key from another tree, unmarked when
          that tree wrote it after the last sure mark. */
-      if (e->uncertain)
-        alt_demand_start(m, data, offset, cpc,
-                         m->alias_unsure[e->cpc] ? 0 : m->alias_sent[e->cpc]);
+      if (marked_alt_after(m, e) != ~0ull) alt_demand_start(m, data, offset, cpc, marked_alt_after(m, e));
       return;
     }
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;

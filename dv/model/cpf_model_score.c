@@ -1153,13 +1153,17 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
       int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
       uint64_t since = p->created;
       uint32_t masks;
+      int older_bare = 0;
 
-      /* the queue entry may be that of an older duplicate candidate of the line */
+      /* The queue entry may be that of an older duplicate candidate of the line, which may
+         have found no trigger. */
       for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
         const cpf_m_pred_t *other = &m->pred[i];
         if (other->state == PRED_LIVE && other->vline == p->vline && other->asid == p->asid &&
-            other->ctx == p->ctx && other->requester == p->requester && other->created < since)
+            other->ctx == p->ctx && other->requester == p->requester && other->created < since) {
           since = other->created;
+          if (!other->friendly_valid) older_bare = 1;
+        }
       }
       masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, since);
       if (!same) m->track[slot].ambiguous = 1;
@@ -1173,7 +1177,8 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
         m->track[slot].ambiguous = 1;
       }
       /* a friendly flag that only a tree the block may have lost gives may find no trigger */
-      if (!held && (p->friendly_valid == 2 || now_valid == 2)) m->track[slot].possible = 1;
+      if (!held && (p->friendly_valid == 2 || now_valid == 2 || older_bare))
+        m->track[slot].possible = 1;
     }
   }
 }

@@ -234,6 +234,11 @@ typedef struct {
   int use_low_before;
   /* marked by a load that the block may have matched against the old candidates */
   int alias_unsure;
+  /* a tag learned before the settle, which the block may not have learned, and the tag of
+     the first later load that it may have learned instead */
+  int tag_unsure;
+  int alt_tag_valid;
+  uint32_t alt_pctag;
 } cpf_m_cand_t;
 
 typedef struct {
