@@ -525,10 +525,12 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
   o->predictions++;
 
   /* insertion checks in the specified order; capacity and duplicates are left to the ports */
+  /* Chains run whatever the enables are, and the arbiter reads the enable only when it groups
+     the candidate, so a write that sets it before then lets the candidate through. */
   if (!cpf_m_engine_enabled(m, origin->engine)) {
     cpf_m_event(m, CPF_EV_DISABLED, 1);
-    if (origin->engine == ENGINE_CORR) cpf_m_corr_drop(m, !origin->ambiguous && !origin->guess);
-    return;
+    if (origin->engine != ENGINE_CORR) return;
+    o->ambiguous = 1;
   }
 
   /* a LOW requester's candidate can enter the shadow filter, one in 16 at most */
@@ -1151,13 +1153,17 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
       int slot = tracker_allocate(m, pline, p->friendly_valid ? &p->friendly : &now, p->ctx, p->priv);
       uint64_t since = p->created;
       uint32_t masks;
+      int older_bare = 0;
 
-      /* the queue entry may be that of an older duplicate candidate of the line */
+      /* The queue entry may be that of an older duplicate candidate of the line, which may
+         have found no trigger. */
       for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
         const cpf_m_pred_t *other = &m->pred[i];
         if (other->state == PRED_LIVE && other->vline == p->vline && other->asid == p->asid &&
-            other->ctx == p->ctx && other->requester == p->requester && other->created < since)
+            other->ctx == p->ctx && other->requester == p->requester && other->created < since) {
           since = other->created;
+          if (!other->friendly_valid) older_bare = 1;
+        }
       }
       masks = cpf_m_friendly_masks(m, p->cpc, p->ctx, since);
       if (!same) m->track[slot].ambiguous = 1;
@@ -1171,7 +1177,8 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
         m->track[slot].ambiguous = 1;
       }
       /* a friendly flag that only a tree the block may have lost gives may find no trigger */
-      if (!held && (p->friendly_valid == 2 || now_valid == 2)) m->track[slot].possible = 1;
+      if (!held && (p->friendly_valid == 2 || now_valid == 2 || older_bare))
+        m->track[slot].possible = 1;
     }
   }
 }
