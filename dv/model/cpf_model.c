@@ -483,6 +483,7 @@ int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t 
 
 static void invalidate_ctx(cpf_model_t *m, int ctx) {
   int i;
+  m->ctx_invalidated[ctx] = m->cycle + 1;
   for (i = 0; i < m->ct_entries; i++)
     if (m->ct[i].valid && m->ct[i].ctx == ctx) m->ct[i].valid = 0;
   for (i = 0; i < CPF_M_SP; i++)
@@ -557,7 +558,7 @@ static int asid_allocate(cpf_model_t *m) {
     if (!m->asid_valid[i]) ctx = i;
   if (ctx < 0) ctx = asid_lru(m, m->asid_hits);
   if (ctx < 0) ctx = asid_lru(m, 0);
-  if (m->asid_valid[ctx]) invalidate_ctx(m, ctx);
+  invalidate_ctx(m, ctx);
   m->asid_allocated = ctx;
   return ctx;
 }
@@ -1277,7 +1278,8 @@ static void alt_tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc
   /* the twin that the block opens against the old candidates */
   if (!old_cands && cands_settling(m)) {
     const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
-    if (old != NULL && !old->alias && old->pctag == pctag) alt_tree_open(m, old, cpc, pctag, d, rd, 1);
+    if (old != NULL && !old->alias && (!old->tag_valid || old->pctag == pctag))
+      alt_tree_open(m, old, cpc, pctag, d, rd, 1);
   }
 }
 
@@ -1346,8 +1348,10 @@ static void alias_mark_as(cpf_model_t *m, uint32_t cpc, int unsure) {
   m->alias_sent[cpc] = m->cycle;
   m->alias_unsure[cpc] = (uint8_t)unsure;
   for (i = 0; i < m->ct_entries; i++) {
+    /* the block writes an entry up to the idle bound after the model, maybe after the mark */
+    int fresh = m->cycle <= m->ct[i].alloc_cycle + CPF_M_SETTLE;
     if (!m->ct[i].valid || m->ct[i].cpc != cpc) continue;
-    m->ct[i].alias_unsure = unsure && (!m->ct[i].alias || m->ct[i].alias_unsure);
+    m->ct[i].alias_unsure = (unsure || fresh) && (!m->ct[i].alias || m->ct[i].alias_unsure);
     m->ct[i].alias = 1;
   }
 }
@@ -1388,6 +1392,12 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       if (!cand->alias) alias_mark_as(m, cpc, 1);
       cand->alias = 1;
       cand->alias_unsure = 1;
+    } else if (cand->pctag != pctag && !cand->alias && cand->alt_tag_valid &&
+               cand->alt_pctag == pctag && !cands_settling(m)) {
+      /* a load of the tag that the block may have learned instead is possibly a trigger */
+      cand->alias = 1;
+      cand->alias_unsure = 1;
+      alias_mark_as(m, cpc, 1);
     } else if (cand->pctag != pctag && !cand->alias) {
       int old_marks = old != NULL && old->tag_valid && old->pctag != pctag && !old->alias;
       cand->alias = 1;
@@ -1396,12 +1406,11 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
     } else if (cand->pctag != pctag && (m->alias_unsure[cpc] || cand->alias_unsure) &&
                !cands_settling(m) && !(cand->alt_tag_valid && cand->alt_pctag == pctag)) {
       cand->alias_unsure = 0;
-      cand->alt_tag_valid = 0;
       alias_mark(m, cpc);
-    } else if (cand->pctag == pctag && cand->alt_tag_valid && !cands_settling(m)) {
+    } else if (cand->pctag == pctag && cand->alt_tag_valid && cand->alias &&
+               cand->alias_unsure && !cands_settling(m)) {
       /* the earlier tag aliases a candidate that learned the later one */
       cand->alias_unsure = 0;
-      cand->alt_tag_valid = 0;
       alias_mark(m, cpc);
     }
     /* the tag is settled once the mark is sure or a load of it comes first after the settle */
@@ -1465,7 +1474,7 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       tree_open(m, cand, cpc, pctag, d, rd, uncertain);
       if (cands_settling(m)) {
         const cpf_m_cand_t *twin = cand_lookup(m->cand_old, cpc);
-        if (twin != NULL && !twin->alias && twin->pctag == pctag)
+        if (twin != NULL && !twin->alias && (!twin->tag_valid || twin->pctag == pctag))
           alt_tree_open(m, twin, cpc, pctag, d, rd, 1);
       }
     }
@@ -1488,7 +1497,7 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       alt_tree_open(m, cand, cpc, pctag, d, rd, 0);
     }
     trigger_note(m, 0);
-  } else if (settling && old != NULL && !old->alias && old->tag_valid && old->pctag == pctag &&
+  } else if (settling && old != NULL && !old->alias && (!old->tag_valid || old->pctag == pctag) &&
              old->use > 0) {
     /* The hardware may still select from the previous epoch's table. A tree that the model
        is unsure the block opened may have left it idle for this one. */
@@ -1685,8 +1694,7 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
       if (!a->valid || !a->is_load || !a->friendly || a->cpc != cpc || a->ctx != ctx ||
           a->priv != priv || a->written + CPF_M_SETTLE < after)
         continue;
-      /* beside a marked entry the block may hold either tag's entry, so take the newest */
-      if (edge >= 0 && m->alt_edge[edge].pctag != a->pctag && after == 0) return 0;
+      /* the block may hold either tag's entry alone, so take the newest */
       if (edge < 0 || a->written >= m->alt_edge[edge].written) edge = i;
     }
     if (edge < 0) return 0;
@@ -1828,11 +1836,13 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       m->histogram_cycle = m->cycle;
       m->histogram_lanes = 0;
     }
-    if (cand != NULL && cand->friendly && m->histogram_lanes < 2) {
+    /* a load of a tag invalidated in its commit cycle is not counted and takes no lane */
+    int invalidated = m->ctx_invalidated[m->ctx] == m->cycle + 1;
+    if (!invalidated && cand != NULL && cand->friendly && m->histogram_lanes < 2) {
       const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
       m->histogram_lanes++;
       histogram_count(m, cpc, addr, cands_settling(m) && (old == NULL || !old->friendly));
-    } else if (cands_settling(m) && m->histogram_lanes < 2) {
+    } else if (!invalidated && cands_settling(m) && m->histogram_lanes < 2) {
       /* the block may still count this load against the old candidates */
       const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
       if (old != NULL && old->friendly) histogram_missed(m, cpc, addr);
@@ -2050,6 +2060,8 @@ static void selection_finish(cpf_model_t *m) {
       next[i].tag_valid = 1;
       next[i].pctag = old->pctag;
       next[i].tag_unsure = old->tag_unsure && !old->alt_tag_valid;
+      next[i].alt_tag_valid = old->alt_tag_valid;
+      next[i].alt_pctag = old->alt_pctag;
     }
     next[i].use = (int)CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_USE_COUNT);
     next[i].use_low = next[i].use;
@@ -2835,6 +2847,13 @@ static void chain_start(cpf_model_t *m, int entry, uint64_t value, int budget, i
 }
 
 /* A mark that the model applied when it was queued may not have reached the block's table. */
+/* An entry that a tree the model is unsure of wrote may stand in the block beside edges of its
+   key from other trees, whose chains the model follows without a root, so the verdicts of their
+   requests may have raised the block's confidence. */
+static int conf_raised_possible(const cpf_model_t *m, const cpf_m_ct_t *e) {
+  return e->uncertain && alt_key(m, e->cpc, e->pctag, e->ctx, e->priv, 1) >= 0;
+}
+
 static int alias_recent(const cpf_model_t *m, const cpf_m_ct_t *e) {
   return m->alias_sent[e->cpc] != 0 && m->cycle < m->alias_sent[e->cpc] + CPF_M_ALIAS_SETTLE;
 }
@@ -2890,8 +2909,8 @@ static void tracker_starts(cpf_model_t *m, const uint32_t *data, const cpf_m_hop
 /* the cycle after which an alternative tree's entry of a marked entry's key would be unmarked,
    or 0 when the model's entry is one that the block surely holds */
 static uint64_t marked_alt_after(const cpf_model_t *m, const cpf_m_ct_t *e) {
-  if (!e->alias || !e->uncertain || e->alias_unsure) return ~0ull;
-  return m->alias_unsure[e->cpc] ? 1 : m->alias_sent[e->cpc];
+  if (!e->alias || !e->uncertain) return ~0ull;
+  return m->alias_unsure[e->cpc] || e->alias_unsure ? 1 : m->alias_sent[e->cpc];
 }
 
 static int alt_key_after(const cpf_model_t *m, uint32_t cpc, uint32_t pctag, int ctx, int priv,
@@ -2969,7 +2988,7 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
           m->start_guess = 0;
         }
       }
-      if ((recent && e->conf_prev != 0) || high > 0) {
+      if ((recent && e->conf_prev != 0) || high > 0 || conf_raised_possible(m, e)) {
         tracker_starts(m, data, hop, 0, 1);
       } else if (e->conf_guess) {
         m->start_guess = 1;
@@ -3233,6 +3252,9 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
   {
     cpf_m_ct_t *e = &m->ct[found];
     uint64_t value = cpf_model_extract(data, offset & 63, e->width, e->sign);
+
+    /* the block may hold an entry of the cPC from another tree in place of an unsure one */
+    if (e->uncertain && !e->alias) alt_demand_start(m, data, offset, cpc, 1);
     int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
     int high = e->conf_high;
     int turn = probation_turn(m, e);
@@ -3269,7 +3291,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         }
       }
       if (held == 2) return;
-      if ((recent && e->conf_prev != 0) || high > 0) {
+      if ((recent && e->conf_prev != 0) || high > 0 || conf_raised_possible(m, e)) {
         chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
       } else if (e->conf_guess) {
         m->start_guess = 1;

@@ -587,6 +587,8 @@ struct cpf_model {
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
+  /* cycle plus one of the last invalidate of each context tag */
+  uint64_t ctx_invalidated[CPF_M_ASID_MAP];
   /* the counted loads of the last commit cycle, which count in the next cycle */
   int histogram_pending;
   uint32_t pending_cpc[2];
