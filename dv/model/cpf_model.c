@@ -1455,9 +1455,14 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       }
       if (m->tree.open && m->tree.uncertain) m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
 
-      /* The block may have been busy at the model's root and idle here. It then opened one
-         tree in place of the model's, so the use counts stand. */
-      if (!certain && !earlier) alt_tree_open(m, cand, cpc, pctag, d, rd, 0);
+      /* The block may have been busy at the model's root and idle here, and then opened a
+         tree in place of the model's. It may do so at every such trigger while the model's
+         tree is unsure, so each one may spend a use, and a later lane behind a trigger that is
+         not sure may be the first of its cycle. */
+      if (!certain && (!earlier || !m->trigger_sure)) {
+        alt_tree_open(m, cand, cpc, pctag, d, rd, 0);
+        if (cand->use_low > 0) cand->use_low--;
+      }
     } else {
       int busy = m->cycle <= m->busy_until || m->late_close != 0 || settling || earlier;
       int uncertain = busy || low_seen == 0;

@@ -1740,6 +1740,8 @@ static void test_unsure_attributes(tally_t *t) {
   cpf_model_commit(m, REC_TRAP, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   m->busy_until = 0;
   m->late_close = 0;
+  for (i = 0; i < CPF_M_CAND; i++)
+    if (m->cand[i].valid && m->cand[i].cpc == WALK_CPC) m->cand[i].use_low = m->cand[i].use;
   for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
   walk_tree(m, 0x80040000ull);
   check(t, m->ct[entry].level_settled <= m->cycle + CPF_M_SETTLE, "sure tree settles the level",
