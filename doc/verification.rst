@@ -466,7 +466,7 @@ Random test
 
 The random test (``+TEST=random``, file ``dv/tb/cpf_tb_directed_random.svh``) runs in the directed testbench and is checked by the same port monitor, reference model and bound checkers.
 Every choice is drawn from the xorshift generator of ``dv/tb/cpf_tb_rng.svh``, seeded by ``+SEED=<n>``, so a seed always gives the same run.
-``make test`` runs the 19 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` (1 to 16, and 31, 42 and 55, which reach cover crosses that the first 16 miss) as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
+``make test`` runs the 21 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` (1 to 16, then 17, 31, 42 and 55, which reach cover crosses that the first 16 miss, and 108, whose list kernel roots the block's trees at a later lane while the model's own tree is unsure) as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
 ``RANDOM_ARGS`` passes weights to both, ahead of ``RANDOM_LIST_ARGS``, so its plusargs win.
 
 Each seed builds two to four loop kernels at their own PCs and data regions and commits short runs of them in random order, so their loads stay hot and the tables train.
@@ -575,8 +575,15 @@ The counters carry no requester, so a drop is put on a requester only when every
 The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
 
 A drop is put on a correlation requester only in a window in which no other requester offered a candidate, and the stride, stream and spatial engines offer candidates in most cycles of the random test, so the drop crosses of requesters 4 and 5 are rare.
-At the default weights no seed from 1 to 60 (50,000 instructions each, counted from runs that kept their coverage data although the reference model refused requests) reaches ``cover_throttled_corr_hop``, ``cover_disabled_stream``, ``cover_noncanonical_corr_hop`` or ``cover_first_page_corr_hop``.
-``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither was made the default because that would change the run of every listed seed.
+The passing listed seeds of ``make test COVERAGE=1`` (seeds 1 to 16, 31 and 55, before seeds 17 and 108 were listed) reach 43 of the 47 crosses.
+Four are not reached. To look for them, seeds 17 to 24 and 101 to 116 were run once with coverage data at 50,000 instructions, and the 17 of them that passed wrote data (seeds 18, 23, 106, 108, 109, 110 and 112 stopped at a refusal):
+
+* ``cover_disabled_corr_friendly`` needs friendly-producer chains offered while the correlation engine is disabled and no baseline engine offers, which takes a ``CTRL`` write that clears the baseline enables too while prefetches with friendly triggers are in flight. Seeds 17 and 24 reach it, so seed 17 is listed.
+* ``cover_disabled_stride`` needs stride candidates offered after a ``CTRL`` write clears the stride enable, with no stream or spatial candidate in the four cycles before. The same demand accesses train all three engines, and the stride engine reads its enable two cycles after the access, so its candidates of a disabled cycle are rare. None of those seeds reaches it.
+* ``cover_throttled_stride`` needs the stride requester at a class whose action under pressure is drop, and the load usefulness counters keep the useless stride loads silent, so the stride class stays high and its candidates come beside stream and spatial ones. None of those seeds reaches it.
+* ``cover_throttled_corr_hop`` needs a hop candidate dropped by throttling in a window with no other offer, and hop candidates are few and come while baseline candidates are offered. None of those seeds reaches it, as before on seeds 1 to 60.
+
+``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither weight was raised by default because that would change the run of every listed seed.
 
 Design review findings
 ----------------------
