@@ -1708,6 +1708,9 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
     return 0;
   }
   if (matches == 1 && m->ct[found].alias) unsure = 1;
+
+  /* the block may not hold an entry that only trees the model is unsure of wrote */
+  if (matches == 1 && m->ct[found].uncertain && m->ct[found].sure_written == 0) unsure = 1;
   memset(trigger, 0, sizeof(*trigger));
   for (i = 0; i < CPF_M_HISTOGRAM; i++) {
     const cpf_m_histogram_t *h = &m->histogram[i];
