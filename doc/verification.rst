@@ -466,7 +466,7 @@ Random test
 
 The random test (``+TEST=random``, file ``dv/tb/cpf_tb_directed_random.svh``) runs in the directed testbench and is checked by the same port monitor, reference model and bound checkers.
 Every choice is drawn from the xorshift generator of ``dv/tb/cpf_tb_rng.svh``, seeded by ``+SEED=<n>``, so a seed always gives the same run.
-``make test`` runs the 21 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` (1 to 16, then 17, 31, 42 and 55, which reach cover crosses that the first 16 miss, and 108, whose list kernel roots the block's trees at a later lane while the model's own tree is unsure) as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
+``make test`` runs the 23 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` (1 to 16, then 17, 31, 42 and 55, which reach cover crosses that the first 16 miss, and 106, 108 and 112, which reach cases of the reference model that the others do not) as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
 ``RANDOM_ARGS`` passes weights to both, ahead of ``RANDOM_LIST_ARGS``, so its plusargs win.
 
 Each seed builds two to four loop kernels at their own PCs and data regions and commits short runs of them in random order, so their loads stay hot and the tables train.
