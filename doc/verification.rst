@@ -235,19 +235,20 @@ Where a directed test pins the timing so that the model predicts the exact value
 * It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. The model follows the sampling exactly instead while the requester entered LOW with no candidate of it live in the model and every LOW candidate of any requester, made by a chain that the model is sure of under the current context, comes more than 128 free cycles after the one before, so that each reaches the arbiter alone. It takes every such candidate as made by the block, because no capacity drop is likely while the block is idle between them. It then counts the sample count, the inserts and the sure uses of each shadow window, and at the 16th insert it either raises the requester to MID or restarts the window, and the used events until that candidate's match window ends count only towards the upper end. Any other candidate, or a match that is not surely a use or surely none, returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` pin the rise at the 241st and at the 497th candidate, and the model predicts it and the request after it exactly.
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. While it follows a requester exactly (item above), a match of an inserted entry is sure when it comes more than 161 free cycles after the trigger (the match window and the 33 cycles in which the fill count must reach 2), within 505 demand misses and before 16 further inserts, and any other match of an inserted entry returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` demand each used line 180 cycles after its trigger, one of them first with a hit that takes the entry, and the model predicts `EV_SHADOW_USE` (10 and 19) exactly.
 * After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. `pinned_friendly_trigger` pins friendly triggers: the offset histogram does not change between the stride candidates and their fills, and the model predicts both friendly requests exactly.
-* A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes, a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
+* A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, takes a use of the trigger's candidate as possibly spent by each, and also follows a later lane of a cycle whose earlier trigger is not sure, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes (one chain for each PC tag when such trees wrote the producer under two, because the block may hold either entry alone), a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
 * It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. `pinned_source_allocation` pins the allocation cycle: the register that the entry predicts changes only after the idle bound of the tree that allocates it, so every allocation cycle gives the same state, and the model predicts the unconfident path and the request after confidence returns exactly.
 * A chain also runs at the other level when such a tree wrote its entry's key at that level after the last tree that both record, and its candidates are allowed at either level.
-* It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and the loads of a friendly producer whose flag changes at the selection are kept apart in the offset histogram, so that a friendly trigger may take the words that qualify with them added or removed.
-* It applies an alias mark when the aliasing load commits, but the block's table takes the marks one a cycle from four cycles after the load, so a lookup of a marked entry within twelve cycles of the mark may still start chains, which are allowed. A new entry written within the settle window after a mark of its cPC may hold the mark or not, and its chains are allowed.
-* A load that aliases a new candidate after the selection scan ends and before the new candidates settle may be matched by the block against the old candidates, which do not mark it when the old table does not hold the cPC with another learned tag or holds it aliased already. The model then takes the alias mark as possible only, so the lookups of a marked entry may start chains (allowed, not required) and a friendly trigger of the entry is allowed, until a load with the other tag after the settle makes the mark sure. The model self-test checks both cases, and no directed test pins this.
-* A friendly trigger may take any word that qualified from the oldest live duplicate candidate of its line to its issue, because the queue keeps the first of the duplicates. A baseline request whose line a hop candidate also reached keeps its friendly trigger possible beside the continuation, because the hop attaches only while the entry is untranslated. A beat that hits a tracker entry that the block may not hold also runs its demand chain, as an allowed one. The block may hold no tracker entry for a request whose continuation only such a tree gives or names an entry that only trees the model is unsure of wrote, and a friendly trigger kept beside a continuation that the block may not have merged survives a flush and later merges. A beat whose tracker entry holds a friendly trigger that the model is unsure the block captured also runs its demand chain as an allowed one. A key that such a tree, or a tree recorded while the detector may be busy, evicted keeps its confidence range, which widens the bounds of the key's next entry, because the block may still hold the older entry.
+* It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and so is a trigger of an old candidate (of its learned tag, or of any tag when it has learned none) that arrives while the model's own tree is one it is unsure the block opened, and the loads of a friendly producer whose flag changes at the selection are kept apart in the offset histogram, so that a friendly trigger may take the words that qualify with them added or removed.
+* It applies an alias mark when the aliasing load commits, but the block's table takes the marks one a cycle from four cycles after the load, so a lookup of a marked entry within twelve cycles of the mark may still start chains, which are allowed. A new entry written within the settle window after a mark of its cPC may hold the mark or not, and its chains are allowed. An edge that later hits an entry allocated after the mark leaves it unmarked, and one allocated within the settle window of the mark possibly marked. A mark that comes within the settle window after the model allocated an entry is possible on it only, because the block writes the edge up to its idle bound later.
+* A load that aliases a new candidate after the selection scan ends and before the new candidates settle may be matched by the block against the old candidates, which do not mark it when the old table does not hold the cPC with another learned tag or holds it aliased already. The model then takes the alias mark as possible only, so the lookups of a marked entry may start chains (allowed, not required) and a friendly trigger of the entry is allowed, until a load with the other tag after the settle makes the mark sure. The candidate itself is only possibly aliased in that case whatever the old candidates hold, because every candidate starts the epoch unaliased in the block when it matched the load against the old table. A tag that a new candidate learns from a load in that interval is only possibly learned for the same reason, and the two possible tags stay with the candidate through later selections, so a load of the other one after a settle is a possible trigger, so the first load after the settle with another tag may have taught the block that tag instead, and the candidate stays only possibly aliased until a load of the earlier tag follows. A load of either possible tag after the settle may then root a tree in the block, which the model follows beside its own with the possibly aliased candidates taken as targets, and a demand lookup that finds the model's marked entry of the key, written by a tree it is unsure of, also runs the chains of the edges that such trees wrote near or after the last sure mark, and so do a tracker continuation or friendly trigger that names that entry and the demand lookup beside a tracker hit that the model is unsure of. A demand lookup that finds an unmarked entry that such a tree wrote also runs the chains of the alternative edges of its cPC, because the block may hold an entry of another PC tag in its place. The model self-test checks both cases, and no directed test pins this.
+* A friendly trigger may take any word that qualified from the oldest live duplicate candidate of its line to its issue, because the queue keeps the first of the duplicates, and when that older candidate found no trigger the tracker entry is only possible, so its beat also runs the demand chain as an allowed one. Beside a marked entry that a tree the model is unsure of wrote, a friendly producer that only alternative trees wrote near or after the last sure mark of its cPC gives an allowed trigger, from the newest of them when they hold both PC tags. A baseline request whose line a hop candidate also reached keeps its friendly trigger possible beside the continuation, because the hop attaches only while the entry is untranslated. A beat that hits a tracker entry that the block may not hold also runs its demand chain, as an allowed one. The block may hold no tracker entry for a request whose continuation only such a tree gives or names an entry that only trees the model is unsure of wrote, and a friendly trigger kept beside a continuation that the block may not have merged survives a flush and later merges. A beat whose tracker entry holds a friendly trigger that the model is unsure the block captured also runs its demand chain as an allowed one, and a trigger captured from an entry that only trees the model is unsure of wrote is such a trigger, because the block may not hold that entry. A key that such a tree, or a tree recorded while the detector may be busy, evicted gives the key's next entry a confidence from the lowest of the evicted entry's range up to 3, because the block may still hold the older entry, and the verdicts of its chains, which the model followed only through alternative edges, may have raised it. For the same reason a lookup of an entry that such a tree wrote, whose key alternative edges also hold, starts a chain that is not a probation chain at zero confidence, as an allowed one.
 * A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. `trigger_busy`, `tree_close_edges` and the `pinned_` tests record no uncertain tree, so no successor stays possible there. `pinned_slot_replaced` replaces slot 1 of a gather root with trees that the model is sure of, and the model predicts the chain and its fork through the new successor exactly and allows nothing through the old one.
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. `pinned_probation_restore` pins both: its entry is at zero confidence from its allocation, the fourth lookup is its turn, and its candidate is the only one of its page, so the model predicts the probation drop, `EV_PROBATION` and the request after the restore exactly.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
 * An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry (the block writes the edge up to the idle bound later and its allocation clears the counter) only widens the counter's bounds. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set. A key that the model allocates in a set holding an entry of such a tree may sit in a lower way in the block, which need not hold that entry, so the requests rooted at it may carry any index of the set and its early counter is kept as bounds. Random seed 16 refused eleven of its first twenty correlation requests for their load ID before the model allowed this. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
 * A candidate that never issues is counted as a duplicate, and not against the capacity counters, when one of the 32 issues before its probe was first presented had its filter hash, because the recent-line filter drops it ``EV_DUP_FILTER`` on a hash match with another line as well. ``friendly_lead_pulled`` at seed 2 drops a stride line this way, on the hash of a friendly request issued 263 cycles before its probe.
+* It allows, and does not require, the candidates of a chain that starts while ``CTRL.enable`` or the correlation engine enable is clear, because chains run whatever the enables are and the arbiter reads the enable only in the cycle it groups the candidate, which the ports do not show. A write that sets the enable before then lets the candidate through. The request check still refuses a correlation request accepted while the enable is clear. The model self-test checks this, and no directed test pins it.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. The entry is required, and the candidate's drop exact, when the candidate is the only one of its page and surely reached the queue at L1, and the matching line was issued before the candidate was made with fewer than 32 issues since, or was translated before the candidate was made by an entry that is still live with no demand access of its hash, flush, context event or ``CTRL`` or window write since. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. `pinned_hop_hash_match` pins a hop behind an issued twin and one beside a translated twin, and the model predicts both drops, the hops from their own lines and `EV_HOP_ISSUED` exactly.
 
 Parameter sweep
@@ -477,7 +478,7 @@ Random test
 
 The random test (``+TEST=random``, file ``dv/tb/cpf_tb_directed_random.svh``) runs in the directed testbench and is checked by the same port monitor, reference model and bound checkers.
 Every choice is drawn from the xorshift generator of ``dv/tb/cpf_tb_rng.svh``, seeded by ``+SEED=<n>``, so a seed always gives the same run.
-``make test`` runs the 19 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` (1 to 16, and 31, 42 and 55, which reach cover crosses that the first 16 miss) as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
+``make test`` runs the 23 seeds of ``RANDOM_SEEDS`` in ``mk/random.mk`` (1 to 16, then 17, 31, 42 and 55, which reach cover crosses that the first 16 miss, and 106, 108 and 112, which reach cases of the reference model that the others do not) as ``test-random-s<n>``, each with ``RANDOM_LIST_ARGS`` (50,000 instructions), and ``make test TEST=random SEED=<n>`` runs one seed at the default length.
 ``RANDOM_ARGS`` passes weights to both, ahead of ``RANDOM_LIST_ARGS``, so its plusargs win.
 
 Each seed builds two to four loop kernels at their own PCs and data regions and commits short runs of them in random order, so their loads stay hot and the tables train.
@@ -595,8 +596,15 @@ The counters carry no requester, so a drop is put on a requester only when every
 The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
 
 A drop is put on a correlation requester only in a window in which no other requester offered a candidate, and the stride, stream and spatial engines offer candidates in most cycles of the random test, so the drop crosses of requesters 4 and 5 are rare.
-At the default weights no seed from 1 to 60 (50,000 instructions each, counted from runs that kept their coverage data although the reference model refused requests) reaches ``cover_throttled_corr_hop``, ``cover_disabled_stream``, ``cover_noncanonical_corr_hop`` or ``cover_first_page_corr_hop``.
-``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither was made the default because that would change the run of every listed seed.
+The passing listed seeds of ``make test COVERAGE=1`` (seeds 1 to 16, 31 and 55, before seeds 17, 106, 108 and 112 were listed and before the last three reference-model changes) reach 43 of the 47 crosses.
+Four are not reached. To look for them, seeds 17 to 24 and 101 to 116 were run once with coverage data at 50,000 instructions, and the 17 of them that passed wrote data (seeds 18, 23, 106, 108, 109, 110 and 112 stopped at a refusal):
+
+* ``cover_disabled_corr_friendly`` needs friendly-producer chains offered while the correlation engine is disabled and no baseline engine offers, which takes a ``CTRL`` write that clears the baseline enables too while prefetches with friendly triggers are in flight. Seeds 17 and 24 reach it, so seed 17 is listed.
+* ``cover_disabled_stride`` needs stride candidates offered after a ``CTRL`` write clears the stride enable, with no stream or spatial candidate in the four cycles before. The same demand accesses train all three engines, and the stride engine reads its enable two cycles after the access, so its candidates of a disabled cycle are rare. None of those seeds reaches it.
+* ``cover_throttled_stride`` needs the stride requester at a class whose action under pressure is drop, and the load usefulness counters keep the useless stride loads silent, so the stride class stays high and its candidates come beside stream and spatial ones. None of those seeds reaches it.
+* ``cover_throttled_corr_hop`` needs a hop candidate dropped by throttling in a window with no other offer, and hop candidates are few and come while baseline candidates are offered. None of those seeds reaches it, as before on seeds 1 to 60.
+
+``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither weight was raised by default because that would change the run of every listed seed.
 
 Design review findings
 ----------------------

@@ -1829,7 +1829,7 @@ static void test_track_only_sure(tally_t *t) {
   cpf_model_response(m, TLB_HIT, 0x90720);
   EXPECT(t, "request of the first line",
          cpf_model_request(m, (0x90720ull << 6) | ((node_c >> 6) & 63), LEVEL_L1,
-                           CPF_REQ_CORR_DEMAND, 0, 0, 0),
+                           CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
   step(m);
   fill_line(line, 8, node_d - 8);
@@ -1891,6 +1891,8 @@ static void test_unsure_attributes(tally_t *t) {
   cpf_model_commit(m, REC_TRAP, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   m->busy_until = 0;
   m->late_close = 0;
+  for (i = 0; i < CPF_M_CAND; i++)
+    if (m->cand[i].valid && m->cand[i].cpc == WALK_CPC) m->cand[i].use_low = m->cand[i].use;
   for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
   walk_tree(m, 0x80040000ull);
   check(t, m->ct[entry].level_settled <= m->cycle + CPF_M_SETTLE, "sure tree settles the level",
@@ -2621,6 +2623,7 @@ static void test_alias_settle(tally_t *t) {
     EXPECT(t, pass == 0 ? "mark the old table would not make is unsure"
                         : "mark that both tables make is sure",
            m->ct[entry].alias_unsure, pass == 0);
+    EXPECT(t, "candidate only possibly aliased before the settle", cand->alias_unsure, 1);
     step(m);
   }
 
@@ -2632,10 +2635,23 @@ static void test_alias_settle(tally_t *t) {
   k = (uint64_t)find_pred(m, 0x807B0008ull);
   check(t, (int)k >= 0 && m->pred[k].ambiguous, "unsure mark allows the demand chain", k, 0);
 
-  /* a load with the other tag after the settle makes the mark sure */
+  /* a load of the learned tag after the settle may root a tree in the block */
   m->epoch_end = m->cycle - 100;
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0x80010200ull, 0x80010108ull, 3, 0);
+  for (pass = 0, k = 0; pass < CPF_M_ALT_TREES; pass++) k |= (uint64_t)m->alt_tree[pass].open;
+  EXPECT(t, "trigger of a possibly aliased candidate follows the block's tree", k, 1);
+  nops(m, 130);
+  for (pass = 0; pass < 2 * CPF_M_SETTLE; pass++) step(m);
+
+  /* a load with the other tag after the settle makes the mark sure */
   cpf_model_commit(m, REC_INSN, other, WALK_LD, 11, 11, 0, 0x80010100ull, 0x80010008ull, 3, 0);
   EXPECT(t, "load after the settle makes the mark sure", m->ct[entry].alias_unsure, 0);
+  {
+    int slot;
+    for (slot = 0; slot < CPF_M_CAND; slot++)
+      if (m->cand[slot].valid && m->cand[slot].cpc == WALK_CPC)
+        EXPECT(t, "and the candidate's alias sure", m->cand[slot].alias_unsure, 0);
+  }
   for (pass = 0; pass <= CPF_M_ALIAS_SETTLE; pass++) step(m);
   fill_line(line, 8, 0x807C0000ull);
   cpf_model_fill(m, line, 0x7C0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
@@ -2793,6 +2809,68 @@ static void test_early_counter(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a load of the other PC tag aliases the target candidate and is never a target itself */
+static void test_target_tag(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t alias_pc = WALK_PC ^ 0x1004ull;
+  uint64_t node = 0x80010000ull;
+  int i;
+
+  check(t, cpf_model_cpc(alias_pc) == WALK_CPC && cpf_model_pctag(alias_pc) != cpf_model_pctag(WALK_PC),
+        "aliasing PC shares the cPC", cpf_model_cpc(alias_pc), WALK_CPC);
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_EPOCH, (4u << CPF_EPOCH_USE_COUNT_SHIFT) | 4u, 0, 0);
+  for (i = 0; i < 4; i++) cpf_model_demand(m, WALK_CPC, node + 64 * (uint64_t)i, 1);
+  step(m);
+  for (i = 0; i < CPF_M_CAND_SETTLE; i++) step(m);
+
+  /* root at one PC, its child at the other, then children at the root's PC */
+  for (i = 0; i < 16; i++) {
+    cpf_model_commit(m, REC_INSN, i == 1 ? alias_pc : WALK_PC, WALK_LD, 10, 10, 0, node + 0x100,
+                     node + 8, 3, 0);
+    node += 0x100;
+    step(m);
+  }
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  EXPECT(t, "tree without a target writes no edge", m->model_event[CPF_EV_EDGE_WRITTEN], 0);
+  EXPECT(t, "no producer entry", cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3) < 0, 1);
+  cpf_model_destroy(m);
+}
+
+static void test_enable_at_arbiter(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint32_t corr_off = CPF_CTRL_RESET & ~(1u << (CPF_CTRL_ENGINE_ENABLE_SHIFT + ENGINE_CORR));
+  uint64_t pline;
+  int p;
+
+  /* a chain of a beat while the engine is off may reach the arbiter after it is set again */
+  cpf_model_apb(m, 1, CPF_REG_CTRL, corr_off, 0, 0);
+  step(m);
+  fill_line(line, 8, 0x80002000ull);
+  cpf_model_fill(m, line, 0x123456, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  p = find_pred(m, 0x80002008ull);
+  check(t, p >= 0, "beat with the engine off predicts the next node", (unsigned long long)p, 0);
+  if (p >= 0) EXPECT(t, "its request is allowed, not required", m->pred[p].ambiguous, 1);
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_CTRL, CPF_CTRL_RESET, 0, 0);
+  step(m);
+  cpf_model_probe(m, 0x80002, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90002);
+  pline = (0x90002ull << 6) | ((0x80002008ull >> 6) & 63);
+  step(m);
+  EXPECT(t, "request after the enable write predicted",
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, walk_root(m), 0, 0), CPF_CHECK_PREDICTED);
+
+  /* the port check still refuses a request while the engine is off */
+  cpf_model_apb(m, 1, CPF_REG_CTRL, corr_off, 0, 0);
+  step(m);
+  EXPECT(t, "request of the engine that is off refused",
+         cpf_model_request(m, pline, LEVEL_L1, ENGINE_CORR, 0, 0, 0), CPF_CHECK_DISABLED);
+  cpf_model_destroy(m);
+}
+
 int main(void) {
   tally_t tally = {0, 0};
   test_hashes(&tally);
@@ -2845,6 +2923,8 @@ int main(void) {
   test_victim_verdict(&tally);
   test_alias_settle(&tally);
   test_early_counter(&tally);
+  test_enable_at_arbiter(&tally);
+  test_target_tag(&tally);
   printf("model_selftest: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

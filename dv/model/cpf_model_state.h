@@ -245,6 +245,13 @@ typedef struct {
   uint64_t decrement_cycle;
   int use_before;
   int use_low_before;
+  /* marked by a load that the block may have matched against the old candidates */
+  int alias_unsure;
+  /* a tag learned before the settle, which the block may not have learned, and the tag of
+     the first later load that it may have learned instead */
+  int tag_unsure;
+  int alt_tag_valid;
+  uint32_t alt_pctag;
 } cpf_m_cand_t;
 
 typedef struct {
@@ -604,6 +611,8 @@ struct cpf_model {
   cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
   uint64_t histogram_cycle;
   int histogram_lanes;
+  /* cycle plus one of the last invalidate of each context tag */
+  uint64_t ctx_invalidated[CPF_M_ASID_MAP];
   /* the counted loads of the last commit cycle, which count in the next cycle */
   int histogram_pending;
   uint32_t pending_cpc[2];
