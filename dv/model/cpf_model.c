@@ -906,13 +906,14 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->conf_high = e->conf;
 
     /* A key that a tree the model is unsure of evicted may still be in the block's table with
-       its older confidence. */
+       its older confidence, raised by verdicts of chains that the model followed only through
+       alternative edges, which give no verdict. */
     for (way = 0; way < CPF_M_EVICTED; way++) {
       cpf_m_ct_t *lost = &m->evicted[way];
       if (lost->valid && lost->cpc == e->cpc && lost->pctag == e->pctag && lost->ctx == e->ctx &&
           lost->priv == e->priv) {
         if (lost->conf_low < e->conf_low) e->conf_low = lost->conf_low;
-        if (lost->conf_high > e->conf_high) e->conf_high = lost->conf_high;
+        e->conf_high = 3;
         lost->valid = 0;
       }
     }
@@ -1142,7 +1143,8 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
     n->is_load = d->op == CPF_OP_LOAD;
     n->fp = d->op == CPF_OP_FP_LOAD;
     n->parent = parent;
-    n->target = is_load && cand != NULL && cand->target && !cand->alias &&
+    n->target = is_load && cand != NULL && cand->target &&
+                (!cand->alias || (t != &m->tree && cand->alias_unsure)) &&
                 (!cand->tag_valid || cand->pctag == pctag);
     n->friendly = is_load && cand != NULL && cand->friendly;
     n->level = is_load && cand != NULL ? cand->level : LEVEL_L1;
@@ -1376,8 +1378,11 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
     } else if (cand->pctag != pctag && !cand->alias) {
       int old_marks = old != NULL && old->tag_valid && old->pctag != pctag && !old->alias;
       cand->alias = 1;
+      cand->alias_unsure = cands_settling(m);
       alias_mark_as(m, cpc, cands_settling(m) && !old_marks);
-    } else if (cand->pctag != pctag && m->alias_unsure[cpc] && !cands_settling(m)) {
+    } else if (cand->pctag != pctag && (m->alias_unsure[cpc] || cand->alias_unsure) &&
+               !cands_settling(m)) {
+      cand->alias_unsure = 0;
       alias_mark(m, cpc);
     }
   }
@@ -1442,13 +1447,34 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       }
     }
     trigger_note(m, sure);
+  } else if (cand != NULL && cand->alias && cand->alias_unsure && cand->pctag == pctag &&
+             use_seen > 0 && !cands_settling(m)) {
+    /* The block's candidate may be unaliased, and then this load is a trigger. A tree it
+       opens here is followed beside the model's, and its use is only possibly spent. */
+    if (m->tree.open || (m->trigger_seen && m->trigger_cycle == m->cycle)) {
+      m->busy_possible++;
+      if (m->tree.open && m->tree.uncertain) {
+        m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+        alt_tree_open(m, cand, cpc, pctag, d, rd, 0);
+      }
+    } else {
+      m->busy_possible++;
+      m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+      if (cand->use_low > 0) cand->use_low--;
+      alt_tree_open(m, cand, cpc, pctag, d, rd, 0);
+    }
+    trigger_note(m, 0);
   } else if (settling && old != NULL && !old->alias && old->tag_valid && old->pctag == pctag &&
              old->use > 0) {
-    /* the hardware may still select from the previous epoch's table */
+    /* The hardware may still select from the previous epoch's table. A tree that the model
+       is unsure the block opened may have left it idle for this one. */
     m->busy_possible++;
     if (!m->tree.open) {
       tree_open(m, old, cpc, pctag, d, rd, 1);
       m->tree.old_cands = 1;
+    } else if (m->tree.uncertain) {
+      m->late_close = m->insns + CPF_M_TREE_WINDOW - 1;
+      alt_tree_open(m, old, cpc, pctag, d, rd, 1);
     }
     trigger_note(m, 0);
   }
@@ -2961,13 +2987,14 @@ static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, i
 /* fill snoop */
 
 /* a demand beat whose producer only alternative trees write, under a single PC tag */
-static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, int cpc) {
+static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, int cpc,
+                             uint64_t after) {
   int found = -1;
   int i;
   for (i = 0; i < CPF_M_ALT_EDGES && m->alt_edges > 0; i++) {
     const cpf_m_alt_edge_t *a = &m->alt_edge[i];
     if (!a->valid || !a->is_load || a->cpc != (uint32_t)cpc || a->ctx != m->ctx ||
-        a->priv != m->priv)
+        a->priv != m->priv || a->written + CPF_M_SETTLE < after)
       continue;
     if (found >= 0 && m->alt_edge[found].pctag != a->pctag) return;
     found = i;
@@ -3104,7 +3131,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
       } else {
         late_hold_unsure(m, (uint32_t)cpc, matched, matches);
       }
-      if (matches == 0) alt_demand_start(m, data, offset, cpc);
+      if (matches == 0) alt_demand_start(m, data, offset, cpc, 0);
     }
     return;
   }
@@ -3119,7 +3146,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     /* the block may hold an entry of this set that the model replaced */
     if (set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
     late_hold_unsure(m, (uint32_t)cpc, matched, 0);
-    alt_demand_start(m, data, offset, cpc);
+    alt_demand_start(m, data, offset, cpc, 0);
     return;
   }
   if (matches >= 2) {
@@ -3145,6 +3172,12 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         chain_start(m, found, value, CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
         m->start_guess = 0;
       }
+
+      /* The block may hold no such entry and one of the key from another tree, unmarked when
+         that tree wrote it after the last sure mark. */
+      if (e->uncertain)
+        alt_demand_start(m, data, offset, cpc,
+                         m->alias_unsure[e->cpc] ? 0 : m->alias_sent[e->cpc]);
       return;
     }
     if (e->conf_low == 0 && high > 0) e->probation_unsure = 1;
