@@ -284,11 +284,11 @@ def run(selected, record):
                 row["test"] = single
         row["verdict"] = verdict if record else row["verdict"]
 
-        # a waiver needs its reason, and a row that does not build or whose line is gone is
-        # left out of the verdict
+        # A waiver needs its reason. A row that does not build or whose line is gone was not
+        # judged, so it fails the run until the row is replaced or moved.
         waived = row["id"] in waivers and len(row["note"].split()) >= 5
         expected = "equivalent" if row["test"] == "eqy" else "killed"
-        excused = verdict in ("no build", "line gone") or (verdict == "survived" and waived)
+        excused = verdict == "survived" and waived
         failed |= verdict != expected and not excused
         note = f" ({row['note']})" if row["note"] else ""
         print(f"mutant {row['id']:>3} {row['unit']:<20} {row['file']}:{row['line']} "
