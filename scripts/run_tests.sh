@@ -48,8 +48,13 @@ for target in "$@"; do
   fi
 done
 
-if [ -x scripts/targets.sh ]; then
-  scripts/targets.sh
+# A missing figure fails its own test, so an incomplete summary is reported
+# here, and a summary that cannot run at all fails make test.
+if [ ! -x scripts/targets.sh ]; then
+  echo "test: scripts/targets.sh is missing, so the four targets are not reported"
+  fail=$((fail + 1))
+elif ! scripts/targets.sh; then
+  echo "test: the target summary is incomplete, see the lines marked FAILED above"
 fi
 
 echo "known issues failing as listed: $known_fail"
