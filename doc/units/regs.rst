@@ -2,7 +2,7 @@ Registers and counters
 ======================
 
 The register block (``cpf_regs``) is a 32-bit APB3 slave on ``clk``. It holds the
-configuration that every unit reads from ``regs_all_cfg`` and the 32 event counters.
+configuration that every unit reads from ``regs_all_cfg`` and the 37 event counters.
 The reset that the block and every other unit see comes from ``cpf_reset_sync``, a
 two-flop synchronizer that asserts asynchronously with ``rst_n`` and releases on the
 second rising edge of ``clk`` after ``rst_n`` rises.
@@ -139,8 +139,8 @@ read as zero and ignore writes.
      - RO
      - 0x00000000
 
-There are four windows (w = 0 to 3) and 32 event registers (e = 0 to 31, the codes of
-``cpf_event_e``). The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x180 to 0xFFC are
+There are four windows (w = 0 to 3) and 37 event registers (e = 0 to 36, the codes of
+``cpf_event_e``). The offsets 0x028 to 0x03C, 0x080 to 0x0FC and 0x194 to 0xFFC are
 unmapped.
 
 Fields
@@ -278,11 +278,11 @@ Storage
      - Bits
      - Bytes
    * - configuration (``cpf_cfg_t``)
-     - 456
-     - 57
-   * - event counters, 32 of 32 bits
-     - 1,024
-     - 128
+     - 462
+     - 57.75
+   * - event counters, 37 of 32 bits
+     - 1,184
+     - 148
    * - bus response and hold state
      - 45
      - 5.6
