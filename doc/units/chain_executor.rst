@@ -199,8 +199,8 @@ Storage
        amount 6
      - 688
    * - Candidate lane, 4 contexts
-     - valid 1, candidate 165
-     - 664
+     - valid 1, candidate 167
+     - 672
    * - Event flag register
      - queue clear count 4, fork drops 4, flushed 8, table miss 4, budget 8, unconfident 4
      - 32
@@ -214,7 +214,7 @@ holds one context tag and privilege, those of the last start pushed, because a s
 only under the current ones and a change empties the queue. A fork keeps no late report, which
 forks always clear. The queue, the fork registers and the path state come to 1,809 bits (226.1
 bytes). The entry-read, ALU, lane and event
-registers are pipeline registers and add 1,644 bits (205.5 bytes). The idle and EXEC1 copies of
+registers are pipeline registers and add 1,652 bits (206.5 bytes). The idle and EXEC1 copies of
 the state (2 bits a context) repeat the state register and are not counted.
 
 Collisions and ordering
