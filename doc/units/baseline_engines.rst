@@ -93,8 +93,10 @@ direction of ``stride``. The trigger asks for ``stride_degree`` candidates at
 each rounded down to its line. A distance of zero includes the line of the trigger
 itself. A stride_degree of zero creates nothing.
 
-A candidate outside the 4 KB page of the trigger is offered with ``page_cross`` set, and
-the prefetch queue applies the page-cross policy to it.
+A candidate outside the 4 KB page of the trigger, and every later candidate of that
+trigger, is offered with ``page_cross`` set. The prefetch queue applies the page-cross
+policy to it at insertion and counts EV_PAGE_CROSS there, so the engine counts no
+page-cross drop.
 
 Load usefulness
 ---------------
@@ -299,8 +301,6 @@ it, except for the drop below.
        load's judgement silenced, which counts EV_LOAD_SILENCED only. A stride trigger
        arriving in the cycle after such a cycle is dropped and counted in the same way,
        before any judgement.
-   * - EV_PAGE_CROSS
-     - a stride trigger is cut short at the page boundary (see above).
    * - EV_LOAD_SILENCED
      - a stride trigger whose load's usefulness counter was zero enters no lane buffer
        because it is not a probe (see Load usefulness).
