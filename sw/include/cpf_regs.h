@@ -109,9 +109,11 @@
 #define CPF_WIN_LIMIT_LO_MASK      0xFFFFFFFFu
 #define CPF_WIN_LIMIT_HI_SHIFT     0u
 #define CPF_WIN_LIMIT_HI_MASK      0x00000FFFu
+/* window enable, in WIN_LIMIT_HI */
 #define CPF_WIN_ENABLE_SHIFT       31u
 #define CPF_WIN_ENABLE_MASK        0x80000000u
 
+/* reset values, window 0 and windows 1 to 3 */
 #define CPF_WIN0_BASE_LO_RESET     0x00000000u
 #define CPF_WIN0_BASE_HI_RESET     0x00000000u
 #define CPF_WIN0_LIMIT_LO_RESET    0xFFFFFFFFu
@@ -121,7 +123,7 @@
 #define CPF_WINN_LIMIT_LO_RESET    0x00000000u
 #define CPF_WINN_LIMIT_HI_RESET    0x00000000u
 
-/* EVENT<e> */
+/* EVENT<e>, e = 0 to CPF_NUM_EVENTS - 1 */
 #define CPF_EVENT_RESET            0x00000000u
 
 /* engine identifiers, CTRL engine_enable bit is 1 + id */
