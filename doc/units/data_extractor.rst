@@ -14,7 +14,9 @@ root of the same beat.
 
 * A demand beat whose ASID and privilege equal the current ones looks up the correlation table by
   cPC, context tag and privilege on port 0. A single hit starts one chain from the bytes at
-  ``fill.offset`` with the producer's width and sign, with a budget of 13.
+  ``fill.offset`` with the producer's width and sign, with a budget of 13. The table reports no
+  hit for a beat that it holds back by its entry's late counter, and counts that beat
+  ``EV_LATE_HELD`` itself.
 * A tracker hit whose trigger is a hop continuation (``trigger.kind`` is ``TRACK_HOP``) reads
   ``trigger.index`` on port 1 with the key checked and continues the chain from
   ``detail.hop.offset`` with ``trigger.width``, ``trigger.sign`` and ``detail.hop.budget``.
@@ -22,6 +24,9 @@ root of the same beat.
   one chain, with a budget of 13, at every word set in ``detail.friendly.word_mask``. For a 4-byte producer
   both 32-bit elements of each such word start a chain. Narrower and 8-byte producers use the
   lowest element.
+
+A hit of either port starts nothing when the entry is alias-marked, or has zero confidence and
+the lookup is not its probation turn (see Drops).
 
 The start carries the entry index as both ``index`` and ``root_index``, the entry's cPC and PC
 tag, the producer's level, the table's probation flag and the trigger kind (``TRIGGER_DEMAND``,
