@@ -25,6 +25,13 @@ fi
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c \
   "$run"'{} > '"$logs"'/{}.log 2>&1; echo $? > '"$logs"'/{}.rc'
 
+# a listed line gives the failure its log must show in brackets after the target
+seen() {
+  local text
+  text=$(sed -nE "s/^$1 \[([^]]+)\].*/\1/p" "$known")
+  echo "${text:-no failure given in $known}"
+}
+
 pass=0
 fail=0
 known_fail=0
@@ -38,9 +45,12 @@ for target in "$@"; do
     pass=$((pass + 1))
     echo "PASS  $target"
     [ $listed = 1 ] && echo "      $target is listed as a known issue but passed; remove it from $known"
+  elif [ $listed = 1 ] && ! grep -qF -- "$(seen "$target")" "$logs/$target.log"; then
+    fail=$((fail + 1))
+    echo "FAIL  $target (listed in $known, but its log lacks the failure given there; log $logs/$target.log)"
   elif [ $listed = 1 ]; then
     known_fail=$((known_fail + 1))
-    echo "KNOWN $target (fails, listed in $known; log $logs/$target.log)"
+    echo "KNOWN $target (fails as listed in $known; log $logs/$target.log)"
   else
     fail=$((fail + 1))
     echo "FAIL  $target (log $logs/$target.log)"
