@@ -978,7 +978,7 @@ Re-recording never changes confidence.
      - 1
 
 A confidence or late verdict names an entry by index, so a verdict that arrives after its entry was reallocated applies to the new owner.
-Verdicts reach the table in the order issue, response, insertion within a cycle, one a cycle.
+Verdicts reach the table one a cycle, in the order given under Same-cycle order of the prefetch queue.
 
 Every fill lookup that hits a zero-confidence entry is counted in that entry's probation count.
 The lookup is a probation turn when the count before it is at least ``probation_period``, and the count then restarts at 0.

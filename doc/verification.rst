@@ -1134,7 +1134,7 @@ The induction closes only with four invariants beside the ledger: the state regi
 Without them the induction did not decide at depths 1 to 4 (yices and bitwuzla, stopped after 2 to 15 minutes), nor did PDR within 17 minutes, since an induction trace may start from a context that is loaded while busy or from a pointer past the last requester.
 The ledger holds for one trigger only, which a simulation cannot isolate, so its twin in the executor checker is the per-path budget conservation.
 The four invariants are asserted in simulation too, by the executor, context and start-queue checkers.
-The whole-executor proof is the longest of ``make formal`` (376 s in the last run, against a limit of 540 s for each proof).
+The whole-executor proof is the longest of ``make formal`` (376 s in the longest run, against the limit of 540 s that ``make formal`` gives each proof unless ``FORMAL_TIMEOUT`` sets another, and ``.ci/run`` sets 1,800 s).
 
 The prefetch queue proof is unbounded, so it covers a full queue of 16 entries and a full verdict FIFO.
 With every invariant in one induction, bitwuzla at depths 1 and 2 was stopped undecided after 10 to 15 minutes, so the properties and the invariants that close the induction are split into eleven groups.

@@ -73,3 +73,4 @@ grep '^unit ' sta.log | sed 's/^/synth: /' > units.txt || { echo "synth: the per
   { echo "synth: the per-unit cell count failed"; exit 1; }
 cat unit_cells.txt units.txt
 awk '$1 + 0 < 0 {bad = 1} END {exit bad}' <<< "$wns" || { echo "synth: negative slack at 533 MHz"; exit 1; }
+! grep -qE 'no endpoint|no constrained path' units.txt || { echo "synth: a unit has no timed path"; exit 1; }
