@@ -48,47 +48,25 @@ module cpf_ct_lookup
   end
 
   if (SEARCH) begin : g_search
-    logic [SET_W-1:0] read_set;
-    logic [CT_WAYS-1:0] set_live;
-    cpf_ct_key_t [CT_WAYS-1:0] set_key;
-    logic [CT_WAYS-1:0][PAYLOAD_W-1:0] set_payload;
     logic [CT_WAYS-1:0] way_match;
     logic [CT_WAYS-1:0] way_first;
-    logic [CT_WAYS-1:0] read_way;
     logic [WAY_W-1:0] way_index;
     logic [WAY_W:0] way_count;
     logic [CT_ENTRIES-1:0] key_match;
     logic by_index;
 
     assign by_index = BY_INDEX && lookup_request.by_index;
-    assign read_set = by_index ? lookup_request.index[IDX_W-1:WAY_W] :
-        lookup_request.key.cpc[SET_W-1:0];
 
-    // set read
+    // key compare, with the ways folded across sets since only one set can match
+    // the valid is applied after the fold, because a requester's valid can come later than its
+    // key, and the way select of the read does not need it
     always_comb begin
-      for (int way = 0; way < CT_WAYS; way++) begin
-        set_live[way] = 1'b0;
-        set_key[way] = '0;
-        set_payload[way] = '0;
-        for (int set = 0; set < SETS; set++) begin
-          set_live[way] = set_live[way] | (table_live[set*CT_WAYS+way] & (read_set == SET_W'(set)));
-          set_key[way] = set_key[way] |
-              (table_key[set*CT_WAYS+way] & {$bits(cpf_ct_key_t) {read_set == SET_W'(set)}});
-          set_payload[way] = set_payload[way] |
-              (table_payload[set*CT_WAYS+way] & {PAYLOAD_W{read_set == SET_W'(set)}});
-        end
-      end
-    end
-
-    // way compare
-    // the valid is applied after the compare, because a requester's valid can come later than
-    // its key, and the way select of the read does not need it
-    always_comb begin
-      for (int way = 0; way < CT_WAYS; way++) begin
-        way_match[way] = set_live[way] & key_equal(set_key[way], lookup_request.key);
-      end
       for (int i = 0; i < CT_ENTRIES; i++) begin
-        key_match[i] = way_match[i%CT_WAYS] & (read_set == SET_W'(i / CT_WAYS));
+        key_match[i] = table_live[i] & key_equal(table_key[i], lookup_request.key);
+      end
+      way_match = '0;
+      for (int i = 0; i < CT_ENTRIES; i++) begin
+        way_match[i%CT_WAYS] = way_match[i%CT_WAYS] | key_match[i];
       end
     end
 
@@ -123,10 +101,24 @@ module cpf_ct_lookup
     end
 
     // payload read
+    // the set is chosen from the request alone, beside the compare, so only the way select
+    // follows the match
+    logic [SET_W-1:0] read_set;
+    logic [CT_WAYS-1:0] read_way;
+    logic [CT_WAYS-1:0][PAYLOAD_W-1:0] set_payload;
+
+    assign read_set = by_index ? lookup_request.index[IDX_W-1:WAY_W] :
+        lookup_request.key.cpc[SET_W-1:0];
+
     always_comb begin
       for (int way = 0; way < CT_WAYS; way++) begin
         read_way[way] = by_index ? (lookup_valid & index_in_range &
             (lookup_request.index[WAY_W-1:0] == WAY_W'(way))) : way_first[way];
+        set_payload[way] = '0;
+        for (int set = 0; set < SETS; set++) begin
+          set_payload[way] = set_payload[way] |
+              (table_payload[set*CT_WAYS+way] & {PAYLOAD_W{read_set == SET_W'(set)}});
+        end
       end
       lookup_payload = '0;
       for (int way = 0; way < CT_WAYS; way++) begin

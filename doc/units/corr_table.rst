@@ -203,18 +203,24 @@ hit, as is_load set on port 0, and as 0 otherwise. The demand port searches by k
 tracker port reads by index only, whatever ``by_index`` says, and the bound checker asserts
 that the extractor asks them that way.
 
-Every port uses ``cpf_ct_lookup``. For a search, the set is decoded from the request's cPC,
-and the keys, live bits and fields of its four ways are read through an AND-OR tree on the
-decoded set. The four keys are then compared with the request, and a four-way select on the
-lowest matching way picks the fields, so a chain port's answer is ready early enough for the
-context that uses it in the same cycle. An entry's set bits are implied by its index and are
-not stored, so no entry of another set can hold the key. A by-index read takes its set and way
-from the index. The tracker port reads through a one-hot select decoded from the index and
-compares the key after the read, since it never searches. Its read ignores the request's
-valid, which only qualifies the hit, so the valid is not needed before the read select. A chain
-port does both and checks a by-index read against the compare of the way it names. A search
-that matches two or more ways returns hit clear, multiple set and the lowest matching way in
-index and fields. An index at or above CT_ENTRIES misses.
+Every port uses ``cpf_ct_lookup``. For a search, each entry compares its own key with the
+request in parallel, and because the set bits of the cPC take part in the compare only the
+request's set can match, so the four way matches are folded across sets. The fields of the
+four ways of the request's set are read through an AND-OR tree on the decoded set while the
+compare runs, and only a four-way select on the lowest matching way follows the compare, so a
+chain port's answer is ready early enough for the context that uses it in the same cycle. A
+by-index read takes its set and way from the index. The tracker port reads through a one-hot
+select decoded from the index and compares the key after the read, since it never searches.
+Its read ignores the request's valid, which only qualifies the hit, so the valid is not needed
+before the read select. A chain port does both and checks a by-index read against the
+parallel compare. A search that matches two or more ways returns hit clear, multiple set and
+the lowest matching way in index and fields. An index at or above CT_ENTRIES misses.
+
+The search compares every entry with the request rather than reading the request's set
+first and comparing its four ways, because the set read in front of the compare made the
+chain port's result about 180 ps later in the whole-design synthesis, and the boundary into
+the executor had no such margin. A table in RAM would need one more pipeline stage on each
+lookup port.
 
 The stored successor is decoded after each read. The load and predicted-operand flags of
 every slot are computed from the flops and read with the slot, so the decode after the read
@@ -228,7 +234,7 @@ decoded after it. The executor therefore compares no counts behind the table's a
 its own path from the answer into its registers is a few selects. The bound checker asserts
 the choice against the entry that a hit names.
 
-A search applies the request's valid after the way compare, in the hit and multiple flags,
+A search applies the request's valid after the ways are folded, in the hit and multiple flags,
 so the way select of the read follows the key alone. A requester's valid can come later than
 its key, as the demand beat's context check does.
 
