@@ -14,6 +14,7 @@ The fourth column names the test or run that covers the finding, and the tests a
 The last column gives the result of those tests and runs on the revision of this document.
 These results come from the ``make test COVERAGE=1`` of one full CI run on this revision, at seed 1 at the default parameters, in which every test named in the fourth column passed.
 Findings 30 to 34 were reviewed on the specification of the earlier stride rule, and their tests are those of that review, run on the load usefulness counter of this revision (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its last candidate only).
+Findings 35 onward came from a review of the revision that added the early counter of friendly-producer chains, made on its specification after it was merged, and no test has been written for them.
 
 .. list-table::
    :header-rows: 1
@@ -194,3 +195,28 @@ Findings 30 to 34 were reviewed on the specification of the earlier stride rule,
      - An outlier access breaks the stride and makes no request, so it costs the load nothing, and the used lines of the stream keep its counter up.
      - ``stride_alias_outlier``
      - passed (``make test TEST=stride_alias_outlier`` and ``make test``)
+   * - 35. A loop computes ``x[ia[i]] + y[ib[i]]`` while the stride engine streams ``ia`` and ``ib`` in step, so the friendly lookups of entry A (for ``ia``) and entry B (for ``ib``) alternate. Both entries are at early counter 3, B because its ``y`` lines are always evicted unused and A from an earlier phase in which its ``x`` lines were evicted. When the early-turn count is even at A's lookups, A sees only the values 0, 2 and so on up to 14, B sees the odd values and takes every turn, and A never starts at L1 again. A then issues no L1 friendly request, its L2 feedback changes nothing, and its counter stays at 3 for as long as the loop runs, although its ``x`` lines would now be used in the L1. Any order of early lookups whose period divides 16 gives every turn to one position of the period, so the one-in-16 turn does not keep measuring every entry.
+     - target at risk (coverage)
+     - Keep a 4-bit turn count in each entry, cleared at allocation, so that every early entry starts one of its own early lookups in 16 at its level (32 bytes more at 64 entries). A cheaper choice is one 16-bit maximal-length LFSR that advances at each early lookup and gives the turn when its low four bits are all ones, whose odd period keeps a power-of-two order from holding the turn on one position, at 1.5 bytes more, with the guarantee given only over its period.
+     - none written
+     - open
+   * - 36. Entry 21 (set 5, way 1, 64 entries) holds friendly producer P, whose chains have left twelve lines in the L1 with load ID 21. An edge with a new key in set 5 takes way 1, because P has the lowest confidence in the set, and the new owner Q starts at early counter 0. In the following L1 life (about 1,024 fills) P's lines are evicted unused, and the third of these events takes Q to 3 before Q has issued a single friendly request, so Q's friendly chains start at L2 on 15 of 16 early lookups. After a context tag is reallocated the same happens across processes, so the lines of one process set the level of another's prefetches, although the specification says that an entry invalidated with its context tag keeps no state that a later owner can see. The rule takes such an event for the new owner as it takes a verdict, but a verdict reaches the table within the life of a queue entry, tens of cycles, while an unused eviction comes a whole L1 life after its request. The victim is the way of lowest confidence, whose lines are the least likely to be used, so a new owner often inherits evictions.
+     - target at risk (coverage)
+     - Keep one allocation bit per entry that toggles when the entry is allocated, carry it in the load ID above the index (8 bits at 128 entries, a port change) and ignore an event whose bit differs from the entry's. A line that outlives two allocations of its entry still reaches the owner after next, and it moves the counter by one.
+     - none written
+     - open
+   * - 37. An entry's friendly lookups come in phases. In a phase of 100 lookups that each make one L1 request, shorter than one L1 life, 90 lines are used within the phase and their used events hold the counter at 0. The other 10 lines are evicted unused after the phase has ended, during the first L1 life of the code that follows, and the third of those events takes the counter to 3. When the phase runs again its early lookups start at L2 until the line of a turn is used, which is up to 15 lookups plus those made in that line's lead, 15% or more of the phase. The entry loses that part of its L1 coverage although 90% of its L1 lines are used, well above the accuracy target of 60%. An unused eviction always comes a line's life after the used events of its neighbours, so the counter follows the order of the last three events and not the share of used lines.
+     - target at risk (coverage)
+     - Charge and credit the entry as the stride engine charges a load. Each issued L1 request of requester ``REQ_CORR_FRIENDLY`` takes 1 from a 4-bit counter of its root entry (the queue already sends that index at issue for the increment verdict), each L1 used event adds 2 up to 15, and the entry is early at 0. An entry whose L1 lines are used less often than one in two then goes to L2, and a late run of evictions costs nothing because its lines were paid for at issue. The counters take 16 bytes more at 64 entries.
+     - none written
+     - open
+   * - 38. A friendly chain's lines are right but are used after about 1,000 other distinct lines, against the L1's 1,024, as on bfs. In the first issue window of ``REQ_CORR_FRIENDLY`` its L1 lines are evicted unused, so the entries reach early counter 3 and the requester, with fewer than ``accuracy_low`` used lines in its 256 issues, falls to LOW. From then on every friendly candidate is a shadow candidate, the L2 starts of the early entries included, and a sampled one expires from the shadow filter after 505 to 513 demand misses, before the core reaches its line. No shadow window passes, so the requester stays LOW and the L2 placement that the early counter chose never issues, while the early counters get no L1 feedback at all. The filter's life stands for the life of an L1 line, which is exactly what an early entry's lines outlive. The bfs replay of ``make test`` (seed 1), whose friendly requests stop after 259 issues in the warm-up, fits this case, but its class was not read.
+     - target at risk (coverage)
+     - Keep the level of the start in each shadow entry (16 bits) and age an entry of an L2 candidate at one tick in 8 of the age timer, so that it lives for about 4,000 demand misses, closer to the life of an L2 line than of an L1 line.
+     - none written
+     - open
+   * - 39. A tree's closing record is sampled at edge t0, and its edge write allocates entry 21 over an old owner in a cycle before the idle bound that the ports do not show. An L1 unused eviction with requester ``REQ_CORR_FRIENDLY`` and load ID 21 is sampled at edge t0 + 5, inside that bound. It can reach the old owner and be cleared by the allocation, meet the allocation and lose, or reach the new owner and leave it at 1, after which the new owner's friendly lookups become early one event sooner, and the request level shows the difference. The specification gives the event's timing as one cycle and the collision outcome as fixed, but it says neither that the allocation cycle is hidden nor which counter values are allowed, as it does for a victim ranked beside a verdict. The reference model accepts such events within 64 cycles of its own allocation, a window that the specification does not give.
+     - specification gap
+     - Add to the collision row of an allocation and an early-counter event that the allocation cycle is not visible at the ports and is bounded by the detector's idle bound, so that an event for the entry's index sampled between the closing record and that bound may be cleared by the allocation or counted for the new owner, and every counter value between those outcomes is allowed.
+     - none written
+     - open
