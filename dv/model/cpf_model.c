@@ -486,6 +486,22 @@ int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t 
 
 /* asid map and context */
 
+/* entries and waiting loads of an invalidated tag */
+static void histogram_view_invalidate(cpf_m_histogram_view_t *v, int ctx) {
+  int i;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++)
+    if (v->entry[i].valid && v->entry[i].ctx == ctx) v->entry[i].valid = 0;
+  for (i = v->pending - 1; i >= 0; i--) {
+    if (v->pending_ctx[i] != ctx) continue;
+    if (i == 0 && v->pending == 2) {
+      v->pending_cpc[0] = v->pending_cpc[1];
+      v->pending_ctx[0] = v->pending_ctx[1];
+      v->pending_word[0] = v->pending_word[1];
+    }
+    v->pending--;
+  }
+}
+
 static void invalidate_ctx(cpf_model_t *m, int ctx) {
   int i;
   m->ctx_invalidated[ctx] = m->cycle + 1;
@@ -497,17 +513,8 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
     if (m->sp_alt[i].valid && m->sp_alt[i].ctx == ctx) m->sp_alt[i].valid = 0;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
     if (m->track[i].valid && m->track[i].ctx == ctx) m->track[i].valid = 0;
-  for (i = 0; i < CPF_M_HISTOGRAM; i++)
-    if (m->histogram[i].valid && m->histogram[i].ctx == ctx) m->histogram[i].valid = 0;
-  for (i = m->histogram_pending - 1; i >= 0; i--) {
-    if (m->pending_ctx[i] != ctx) continue;
-    if (i == 0 && m->histogram_pending == 2) {
-      m->pending_cpc[0] = m->pending_cpc[1];
-      m->pending_ctx[0] = m->pending_ctx[1];
-      m->pending_word[0] = m->pending_word[1];
-    }
-    m->histogram_pending--;
-  }
+  histogram_view_invalidate(&m->histogram, ctx);
+  for (i = 0; i < m->histogram_views; i++) histogram_view_invalidate(&m->histogram_view[i], ctx);
   for (i = 0; i < CPF_M_ALT_EDGES; i++)
     if (m->alt_edge[i].valid && m->alt_edge[i].ctx == ctx) m->alt_edge[i].valid = 0;
 }
@@ -1551,27 +1558,36 @@ static uint32_t histogram_mask(const cpf_model_t *m, const cpf_m_histogram_t *h)
   return mask;
 }
 
-/* every qualifying mask of a histogram entry from a cycle on, because the block reads it at
-   a queue insertion that the model does not time */
+/* words that an entry of a view qualifies or was given by a merged view */
+static uint32_t histogram_words(const cpf_model_t *m, const cpf_m_histogram_t *h) {
+  return histogram_mask(m, h) | h->also;
+}
+
+static const cpf_m_histogram_view_t *histogram_view(const cpf_model_t *m, int view) {
+  return view == 0 ? &m->histogram : &m->histogram_view[view - 1];
+}
+
+static const cpf_m_histogram_t *histogram_find(const cpf_m_histogram_view_t *v, uint32_t cpc,
+                                               int ctx) {
+  int i;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++)
+    if (v->entry[i].valid && v->entry[i].cpc == cpc && v->entry[i].ctx == ctx) return &v->entry[i];
+  return NULL;
+}
+
+/* every qualifying mask of a histogram entry from a cycle on, in every view, because the block
+   reads it at a queue insertion that the model does not time */
 uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since) {
   uint32_t masks = 0;
-  uint64_t before = 0;
-  int earlier = -1;
-  int i;
+  int view;
   int k;
   int n;
-  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
-    const cpf_m_histogram_t *h = &m->histogram[i];
-    if (!h->valid || h->cpc != cpc || h->ctx != ctx) continue;
-    masks |= histogram_mask(m, h);
-    {
-      cpf_m_histogram_t other = *h;
-      for (k = 0; k < 8; k++)
-        other.count[k] = h->count[k] > h->unsure_counted[k] ? h->count[k] - h->unsure_counted[k] : 0;
-      masks |= histogram_mask(m, &other);
-      for (k = 0; k < 8; k++) other.count[k] = h->count[k] + h->unsure_missed[k];
-      masks |= histogram_mask(m, &other);
-    }
+  for (view = 0; view <= m->histogram_views; view++) {
+    const cpf_m_histogram_t *h = histogram_find(histogram_view(m, view), cpc, ctx);
+    uint64_t before = 0;
+    int earlier = -1;
+    if (h == NULL) continue;
+    masks |= histogram_words(m, h);
     n = h->mask_changes < CPF_M_MASK_LOG ? h->mask_changes : CPF_M_MASK_LOG;
     for (k = 0; k < n; k++) {
       if (h->mask_cycle[k] >= since || h->mask_changes > CPF_M_MASK_LOG) {
@@ -1590,50 +1606,50 @@ uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint6
    for the lower load that misses, over an invalid entry or the lowest total at the start of the
    cycle, never the entry allocated in the cycle before. A load with another missing key is not
    counted, and a counter that would pass 15 halves the entry before the counts are added. */
-void cpf_m_histogram_cycle(cpf_model_t *m) {
+static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v) {
   int slot[2];
   int alloc = -1;
-  int n = m->histogram_pending;
+  int n = v->pending;
   int i;
   int j;
   int k;
 
-  m->histogram_pending = 0;
+  v->pending = 0;
   for (i = 0; i < n; i++) {
     slot[i] = -1;
     for (j = 0; j < CPF_M_HISTOGRAM && slot[i] < 0; j++)
-      if (m->histogram[j].valid && m->histogram[j].cpc == m->pending_cpc[i] &&
-          m->histogram[j].ctx == m->pending_ctx[i])
+      if (v->entry[j].valid && v->entry[j].cpc == v->pending_cpc[i] &&
+          v->entry[j].ctx == v->pending_ctx[i])
         slot[i] = j;
   }
 
   for (i = 0; i < n; i++) {
     if (slot[i] >= 0) continue;
     if (alloc >= 0) {
-      if (m->pending_cpc[i] == m->pending_cpc[0] && m->pending_ctx[i] == m->pending_ctx[0])
+      if (v->pending_cpc[i] == v->pending_cpc[0] && v->pending_ctx[i] == v->pending_ctx[0])
         slot[i] = alloc;
       continue;
     }
     for (j = 0; j < CPF_M_HISTOGRAM && alloc < 0; j++)
-      if (!m->histogram[j].valid) alloc = j;
+      if (!v->entry[j].valid) alloc = j;
     if (alloc < 0) {
       uint32_t lowest = 0xFFFFFFFF;
       for (j = 0; j < CPF_M_HISTOGRAM; j++) {
         uint32_t total = 0;
-        if (j == m->histogram_alloc && m->histogram_alloc_cycle + 1 == m->cycle) continue;
-        for (k = 0; k < 8; k++) total += m->histogram[j].count[k];
+        if (j == v->alloc && v->alloc_cycle + 1 == m->cycle) continue;
+        for (k = 0; k < 8; k++) total += v->entry[j].count[k];
         if (total < lowest) {
           lowest = total;
           alloc = j;
         }
       }
     }
-    memset(&m->histogram[alloc], 0, sizeof(m->histogram[alloc]));
-    m->histogram[alloc].valid = 1;
-    m->histogram[alloc].cpc = m->pending_cpc[i];
-    m->histogram[alloc].ctx = m->pending_ctx[i];
-    m->histogram_alloc = alloc;
-    m->histogram_alloc_cycle = m->cycle;
+    memset(&v->entry[alloc], 0, sizeof(v->entry[alloc]));
+    v->entry[alloc].valid = 1;
+    v->entry[alloc].cpc = v->pending_cpc[i];
+    v->entry[alloc].ctx = v->pending_ctx[i];
+    v->alloc = alloc;
+    v->alloc_cycle = m->cycle;
     slot[i] = alloc;
   }
 
@@ -1644,19 +1660,13 @@ void cpf_m_histogram_cycle(cpf_model_t *m) {
     uint32_t after;
     int halve = 0;
     if (slot[i] < 0 || (i == 1 && slot[1] == slot[0])) continue;
-    h = &m->histogram[slot[i]];
+    h = &v->entry[slot[i]];
     for (j = i; j < n; j++)
-      if (slot[j] == slot[i]) add[m->pending_word[j]]++;
+      if (slot[j] == slot[i]) add[v->pending_word[j]]++;
     before = histogram_mask(m, h);
     for (k = 0; k < 8; k++)
       if (h->count[k] + add[k] > 15) halve = 1;
     for (k = 0; k < 8; k++) h->count[k] = (halve ? h->count[k] >> 1 : h->count[k]) + add[k];
-    for (k = 0; k < 8 && halve; k++) {
-      h->unsure_counted[k] >>= 1;
-      h->unsure_missed[k] >>= 1;
-    }
-    for (j = i; j < n; j++)
-      if (slot[j] == slot[i] && m->pending_unsure[j]) h->unsure_counted[m->pending_word[j]]++;
     after = histogram_mask(m, h);
     if (after != before || h->mask_changes == 0) {
       h->mask_log[h->mask_changes % CPF_M_MASK_LOG] = after;
@@ -1666,28 +1676,191 @@ void cpf_m_histogram_cycle(cpf_model_t *m) {
   }
 }
 
-static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr, int unsure) {
-  int n = m->histogram_pending;
-  if (n >= 2) return;
-  m->pending_cpc[n] = cpc;
-  m->pending_ctx[n] = m->ctx;
-  m->pending_word[n] = (int)((addr >> 3) & 7);
-  m->pending_unsure[n] = unsure;
-  m->histogram_pending = n + 1;
+/* Two views that hold the same entries and counts, wait on the same loads and match them
+   against the same candidates go on alike, so one of them is enough. The mask logs are not
+   compared. */
+static int histogram_view_same(const cpf_m_histogram_view_t *a, const cpf_m_histogram_view_t *b,
+                               uint64_t cycle) {
+  int i;
+  int k;
+  if (a->old_cands != b->old_cands || a->pending != b->pending || a->lanes != b->lanes ||
+      a->lane_cycle != b->lane_cycle)
+    return 0;
+  if ((a->alloc_cycle + 1 >= cycle || b->alloc_cycle + 1 >= cycle) &&
+      (a->alloc != b->alloc || a->alloc_cycle != b->alloc_cycle))
+    return 0;
+  for (i = 0; i < a->pending; i++)
+    if (a->pending_cpc[i] != b->pending_cpc[i] || a->pending_ctx[i] != b->pending_ctx[i] ||
+        a->pending_word[i] != b->pending_word[i])
+      return 0;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    const cpf_m_histogram_t *x = &a->entry[i];
+    const cpf_m_histogram_t *y = &b->entry[i];
+    if (x->valid != y->valid) return 0;
+    if (!x->valid) continue;
+    if (x->cpc != y->cpc || x->ctx != y->ctx) return 0;
+    for (k = 0; k < 8; k++)
+      if (x->count[k] != y->count[k]) return 0;
+  }
+  return 1;
 }
 
-static void histogram_missed(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+/* the words of each key of one view become allowed words of the same key in another */
+static void histogram_view_absorb(cpf_model_t *m, cpf_m_histogram_view_t *into,
+                                  const cpf_m_histogram_view_t *from) {
   int i;
-  for (i = 0; i < CPF_M_HISTOGRAM; i++)
-    if (m->histogram[i].valid && m->histogram[i].cpc == cpc && m->histogram[i].ctx == m->ctx)
-      m->histogram[i].unsure_missed[(addr >> 3) & 7]++;
+  int j;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    const cpf_m_histogram_t *x = &from->entry[i];
+    if (!x->valid) continue;
+    for (j = 0; j < CPF_M_HISTOGRAM; j++) {
+      cpf_m_histogram_t *y = &into->entry[j];
+      if (y->valid && y->cpc == x->cpc && y->ctx == x->ctx) y->also |= histogram_words(m, x);
+    }
+  }
 }
+
+/* how far apart two views are, the number of keys that they place apart plus the count
+   differences of the keys that they place alike */
+static uint32_t histogram_view_distance(const cpf_m_histogram_view_t *a,
+                                        const cpf_m_histogram_view_t *b) {
+  uint32_t distance = 0;
+  int i;
+  int k;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    const cpf_m_histogram_t *x = &a->entry[i];
+    const cpf_m_histogram_t *y = &b->entry[i];
+    if (x->valid != y->valid || (x->valid && (x->cpc != y->cpc || x->ctx != y->ctx))) {
+      distance += 256;
+      continue;
+    }
+    for (k = 0; k < 8 && x->valid; k++)
+      distance += x->count[k] > y->count[k] ? x->count[k] - y->count[k] : y->count[k] - x->count[k];
+  }
+  return distance;
+}
+
+/* A view beyond the limit is merged into the nearest view that matches loads against the
+   same candidates, whose entries then also allow its words. */
+static void histogram_view_add(cpf_model_t *m, const cpf_m_histogram_view_t *v) {
+  cpf_m_histogram_view_t *nearest = NULL;
+  uint32_t best = 0xFFFFFFFF;
+  int i;
+  if (m->histogram_views < CPF_M_HISTOGRAM_VIEWS) {
+    m->histogram_view[m->histogram_views++] = *v;
+    return;
+  }
+  m->histogram_merged++;
+  if (!v->old_cands) {
+    nearest = &m->histogram;
+    best = histogram_view_distance(v, &m->histogram);
+  }
+  for (i = 0; i < m->histogram_views; i++) {
+    uint32_t distance;
+    if (m->histogram_view[i].old_cands != v->old_cands) continue;
+    distance = histogram_view_distance(v, &m->histogram_view[i]);
+    if (distance < best) {
+      best = distance;
+      nearest = &m->histogram_view[i];
+    }
+  }
+  if (nearest != NULL) histogram_view_absorb(m, nearest, v);
+}
+
+/* At the end of a selection scan every view gains a twin that keeps matching loads against
+   the old candidates. */
+void cpf_m_histogram_fork(cpf_model_t *m) {
+  int n = m->histogram_views;
+  int i;
+  cpf_m_histogram_view_t twin = m->histogram;
+  for (i = 0; i < n; i++) m->histogram_view[i].old_cands = 0;
+
+  /* both candidate sets count the same loads when they hold the same friendly producers */
+  for (i = 0; i < CPF_M_CAND; i++) {
+    const cpf_m_cand_t *old = &m->cand_old[i];
+    const cpf_m_cand_t *cand = &m->cand[i];
+    const cpf_m_cand_t *twin_old = old->valid ? cand_lookup(m->cand, old->cpc) : NULL;
+    const cpf_m_cand_t *twin_new = cand->valid ? cand_lookup(m->cand_old, cand->cpc) : NULL;
+    if (old->valid && old->friendly && (twin_old == NULL || !twin_old->friendly)) break;
+    if (cand->valid && cand->friendly && (twin_new == NULL || !twin_new->friendly)) break;
+  }
+  if (i == CPF_M_CAND) return;
+
+  twin.old_cands = 1;
+  histogram_view_add(m, &twin);
+  for (i = 0; i < n; i++) {
+    twin = m->histogram_view[i];
+    twin.old_cands = 1;
+    histogram_view_add(m, &twin);
+  }
+}
+
+void cpf_m_histogram_cycle(cpf_model_t *m) {
+  int settling = m->epoch_seen && !m->selecting && m->cycle < m->epoch_end + CPF_M_CAND_SETTLE;
+  int n = m->histogram_views;
+  int i;
+  int j;
+
+  /* A view on the old candidates may take the new ones from the records of this cycle, and
+     from the 51st edge after the epoch's end it must. */
+  for (i = 0; i < n; i++) {
+    cpf_m_histogram_view_t *v = &m->histogram_view[i];
+    if (!v->old_cands) continue;
+    if (settling) {
+      cpf_m_histogram_view_t switched = *v;
+      switched.old_cands = 0;
+      histogram_view_add(m, &switched);
+    } else {
+      v->old_cands = 0;
+    }
+  }
+
+  histogram_view_cycle(m, &m->histogram);
+  for (i = 0; i < m->histogram_views; i++) histogram_view_cycle(m, &m->histogram_view[i]);
+
+  for (i = m->histogram_views - 1; i >= 0; i--) {
+    int same = histogram_view_same(&m->histogram_view[i], &m->histogram, m->cycle);
+    for (j = 0; j < i && !same; j++)
+      same = histogram_view_same(&m->histogram_view[i], &m->histogram_view[j], m->cycle);
+    if (!same) continue;
+    histogram_view_absorb(m, j > 0 ? &m->histogram_view[j - 1] : &m->histogram,
+                          &m->histogram_view[i]);
+    m->histogram_view[i] = m->histogram_view[m->histogram_views - 1];
+    m->histogram_views--;
+  }
+}
+
+/* the two lowest lanes of a commit cycle with a load of a friendly candidate are counted */
+static void histogram_view_count(cpf_model_t *m, cpf_m_histogram_view_t *v, uint32_t cpc,
+                                 uint64_t addr) {
+  const cpf_m_cand_t *cand = cand_lookup(v->old_cands ? m->cand_old : m->cand, cpc);
+  if (v->lane_cycle != m->cycle) {
+    v->lane_cycle = m->cycle;
+    v->lanes = 0;
+  }
+  if (cand == NULL || !cand->friendly || v->lanes >= 2) return;
+  v->lanes++;
+  v->pending_cpc[v->pending] = cpc;
+  v->pending_ctx[v->pending] = m->ctx;
+  v->pending_word[v->pending] = (int)((addr >> 3) & 7);
+  v->pending++;
+}
+
+static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+  int i;
+  histogram_view_count(m, &m->histogram, cpc, addr);
+  for (i = 0; i < m->histogram_views; i++) histogram_view_count(m, &m->histogram_view[i], cpc, addr);
+}
+
 
 /* friendly-producer trigger of a baseline candidate, zero when none is recorded and 2 when it
    rests on a friendly flag that the block may not hold */
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger) {
-  uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
+  uint32_t common = 0xFFFFFFFF;
+  uint32_t others = 0;
+  int empty = 0;
+  int view;
   int set = (int)(cpc % (uint32_t)m->ct_sets);
   int found = -1;
   int matches = 0;
@@ -1732,17 +1905,26 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
 
   /* the block may not hold an entry that only trees the model is unsure of wrote */
   if (matches == 1 && m->ct[found].uncertain && m->ct[found].sure_written == 0) unsure = 1;
+  /* The block may hold the histogram of any view. The words that every view qualifies are
+     recorded, and the others are allowed from the masks at the issue. When some view
+     qualifies no word, the views share none, or an entry holds the words of a merged view,
+     the trigger may be missing. */
   memset(trigger, 0, sizeof(*trigger));
-  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
-    const cpf_m_histogram_t *h = &m->histogram[i];
-    uint32_t total = 0;
-    int k;
-    if (!h->valid || h->cpc != cpc || h->ctx != ctx) continue;
-    for (k = 0; k < 8; k++) total += h->count[k];
-    for (k = 0; k < 8; k++)
-      if (h->count[k] * divisor > total) trigger->mask |= 1u << k;
+  for (view = 0; view <= m->histogram_views; view++) {
+    const cpf_m_histogram_t *h = histogram_find(histogram_view(m, view), cpc, ctx);
+    uint32_t mask = h != NULL ? histogram_mask(m, h) : 0;
+    if (view == 0) trigger->mask = mask;
+    if (mask == 0 || (h != NULL && h->also != 0)) empty = 1;
+    common &= mask;
+    others |= mask | (h != NULL ? h->also : 0);
   }
-  if (trigger->mask == 0) return 0;
+  if (others == 0) return 0;
+  if (empty || common == 0) {
+    unsure = 1;
+    if (trigger->mask == 0) trigger->mask = others;
+  } else {
+    trigger->mask = common;
+  }
   trigger->friendly = 1;
   trigger->budget = CPF_M_BUDGET;
   if (edge >= 0) {
@@ -1859,23 +2041,8 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
       alt_tree_close(m, &m->alt_tree[i]);
 
   if (d.op == CPF_OP_LOAD) {
-    const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
-    /* the two lowest lanes of a commit cycle with such a load are counted */
-    if (m->histogram_cycle != m->cycle) {
-      m->histogram_cycle = m->cycle;
-      m->histogram_lanes = 0;
-    }
     /* a load of a tag invalidated in its commit cycle is not counted and takes no lane */
-    int invalidated = m->ctx_invalidated[m->ctx] == m->cycle + 1;
-    if (!invalidated && cand != NULL && cand->friendly && m->histogram_lanes < 2) {
-      const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
-      m->histogram_lanes++;
-      histogram_count(m, cpc, addr, cands_settling(m) && (old == NULL || !old->friendly));
-    } else if (!invalidated && cands_settling(m) && m->histogram_lanes < 2) {
-      /* the block may still count this load against the old candidates */
-      const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
-      if (old != NULL && old->friendly) histogram_missed(m, cpc, addr);
-    }
+    if (m->ctx_invalidated[m->ctx] != m->cycle + 1) histogram_count(m, cpc, addr);
     load_lookup(m, &d, cpc, pctag, rd);
   }
 
@@ -2097,6 +2264,7 @@ static void selection_finish(cpf_model_t *m) {
   }
   memcpy(m->cand_old, m->cand, sizeof(m->cand));
   memcpy(m->cand, next, sizeof(next));
+  cpf_m_histogram_fork(m);
 }
 
 /* The epoch ends at the end of the cycle whose lanes reach the length. */

@@ -1903,10 +1903,10 @@ static void test_unsure_attributes(tally_t *t) {
   EXPECT(t, "settled entry runs at its own level only", find_pred_level(m, 0x80740008ull, LEVEL_L1), -1);
 
   /* a friendly flag that an unsure tree set may find no trigger in the block */
-  memset(&m->histogram[0], 0, sizeof(m->histogram[0]));
-  m->histogram[0].valid = 1;
-  m->histogram[0].cpc = WALK_CPC;
-  m->histogram[0].count[1] = 4;
+  memset(&m->histogram.entry[0], 0, sizeof(m->histogram.entry[0]));
+  m->histogram.entry[0].valid = 1;
+  m->histogram.entry[0].cpc = WALK_CPC;
+  m->histogram.entry[0].count[1] = 4;
   m->ct[entry].friendly = 1;
   m->ct[entry].level_alt_valid = 0;
   EXPECT(t, "friendly capture", cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 1);
@@ -1933,14 +1933,171 @@ static void test_histogram_lanes(tally_t *t) {
   m->cand[0].friendly = 1;
   for (i = 0; i < 3; i++)
     cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0, 0x80010000ull + 8 * (uint64_t)i, 3, 0);
-  EXPECT(t, "counted in the cycle after the commit", m->histogram[0].valid, 0);
+  EXPECT(t, "counted in the cycle after the commit", m->histogram.entry[0].valid, 0);
   step(m);
-  for (k = 0; k < 8; k++) total += m->histogram[0].count[k];
+  for (k = 0; k < 8; k++) total += m->histogram.entry[0].count[k];
   EXPECT(t, "two lanes of a commit cycle counted", total, 2);
-  EXPECT(t, "third lane not counted", m->histogram[0].count[2], 0);
+  EXPECT(t, "third lane not counted", m->histogram.entry[0].count[2], 0);
   cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0, 0x80010010ull, 3, 0);
   step(m);
-  EXPECT(t, "next cycle counted", m->histogram[0].count[2], 1);
+  EXPECT(t, "next cycle counted", m->histogram.entry[0].count[2], 1);
+  cpf_model_destroy(m);
+}
+
+/* the views of the offset histogram around a selection, each counted, halved and replaced
+   on its own, and a trigger that takes the mask of any of them */
+#define HIST_OLD_CPC 0x121
+#define HIST_NEW_CPC 0x123
+
+static void hist_load(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+  uint64_t pc = WALK_PC;
+  while (cpf_model_cpc(pc) != cpc) pc += 4;
+  cpf_model_commit(m, REC_INSN, pc, WALK_LD, 12, 12, 0, 0, addr, 3, 0);
+}
+
+static const cpf_m_histogram_t *hist_entry(const cpf_m_histogram_view_t *v, uint32_t cpc) {
+  int i;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++)
+    if (v->entry[i].valid && v->entry[i].cpc == cpc && v->entry[i].ctx == 0) return &v->entry[i];
+  return NULL;
+}
+
+/* a scan that ends in this cycle, from candidates old_cpc to new_cpc, both friendly */
+static void hist_select(cpf_model_t *m, uint32_t old_cpc, uint32_t new_cpc) {
+  memset(m->cand_old, 0, sizeof(m->cand_old));
+  memset(m->cand, 0, sizeof(m->cand));
+  m->cand_old[0].valid = 1;
+  m->cand_old[0].cpc = old_cpc;
+  m->cand_old[0].friendly = 1;
+  m->cand[0].valid = 1;
+  m->cand[0].cpc = new_cpc;
+  m->cand[0].friendly = 1;
+  m->epoch_seen = 1;
+  m->selecting = 0;
+  m->epoch_end = m->cycle - CPF_M_SAMPLE;
+  cpf_m_histogram_fork(m);
+}
+
+static void test_histogram_views(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  const cpf_m_histogram_t *h;
+  cpf_m_hop_t trigger;
+  uint64_t settled;
+  int held;
+  int i;
+  int k;
+
+  cpf_model_apb(m, 1, CPF_REG_EXTRACT, 10u << CPF_EXTRACT_OFFSET_DIV_SHIFT, 0, 0);
+  step(m);
+  m->ct[entry].friendly = 1;
+  m->ct[entry].level_alt_valid = 0;
+  memset(&m->histogram, 0, sizeof(m->histogram));
+  m->histogram_views = 0;
+
+  /* a selection that keeps the friendly producers needs no other view */
+  hist_select(m, WALK_CPC, WALK_CPC);
+  EXPECT(t, "same friendly candidates fork no view", m->histogram_views, 0);
+
+  /* A load of a candidate that only the old selection holds counts in the views that have
+     not switched yet. Before the fix the model counted it nowhere and refused the trigger. */
+  hist_select(m, WALK_CPC, HIST_NEW_CPC);
+  EXPECT(t, "scan end forks a view on the old candidates", m->histogram_views, 1);
+  settled = m->epoch_end + CPF_M_CAND_SETTLE;
+  hist_load(m, WALK_CPC, 0x80020008ull);
+  step(m);
+  EXPECT(t, "the model does not count the old candidate's load", hist_entry(&m->histogram, WALK_CPC) == NULL, 1);
+  held = 0;
+  for (i = 0; i < m->histogram_views; i++) {
+    h = hist_entry(&m->histogram_view[i], WALK_CPC);
+    if (h != NULL && h->count[1] == 1) held++;
+  }
+  EXPECT(t, "the views that still match the old candidates count it", held, 2);
+  m->ct[entry].uncertain = 0;
+  EXPECT(t, "trigger from another view's mask is possible",
+         cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 2);
+  EXPECT(t, "with that view's word", trigger.mask, 1u << 1);
+  EXPECT(t, "the word is allowed at the issue", cpf_m_friendly_masks(m, WALK_CPC, 0, m->cycle), 1u << 1);
+
+  /* each view halves at its own overflow */
+  for (i = 0; i < 15; i++) {
+    hist_load(m, WALK_CPC, 0x80020008ull);
+    step(m);
+  }
+  held = -1;
+  for (i = 0; i < m->histogram_views; i++) {
+    h = hist_entry(&m->histogram_view[i], WALK_CPC);
+    if (h != NULL && m->histogram_view[i].old_cands) held = (int)h->count[1];
+  }
+  EXPECT(t, "the old view halves before its sixteenth count", held, 8);
+
+  /* from the settle on, every view matches the new candidates */
+  while (m->cycle + 1 < settled) step(m);
+  k = m->histogram_views;
+  step(m);
+  held = 0;
+  for (i = 0; i < m->histogram_views; i++) held |= m->histogram_view[i].old_cands;
+  EXPECT(t, "no view matches the old candidates after the settle", held, 0);
+  hist_load(m, WALK_CPC, 0x80020010ull);
+  step(m);
+  held = 0;
+  for (i = 0; i < m->histogram_views; i++) {
+    h = hist_entry(&m->histogram_view[i], WALK_CPC);
+    if (h != NULL && h->count[2] != 0) held++;
+  }
+  EXPECT(t, "a load after the settle counts in no view", held, 0);
+  check(t, m->histogram_views > 0 && m->histogram_views <= k, "views kept past the settle",
+        (unsigned long long)m->histogram_views, (unsigned long long)k);
+  cpf_model_destroy(m);
+
+  /* The model replaces the entry of the lowest total for a new candidate's load that the
+     block may still match against the old candidates, and then keeps the entry itself. */
+  m = walk_model();
+  entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  cpf_model_apb(m, 1, CPF_REG_EXTRACT, 10u << CPF_EXTRACT_OFFSET_DIV_SHIFT, 0, 0);
+  step(m);
+  m->ct[entry].friendly = 1;
+  m->ct[entry].level_alt_valid = 0;
+  memset(&m->histogram, 0, sizeof(m->histogram));
+  m->histogram_views = 0;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    cpf_m_histogram_t *e = &m->histogram.entry[i];
+    e->valid = 1;
+    e->cpc = i == 3 ? WALK_CPC : 0x200 + (uint32_t)i;
+    e->count[3] = i == 3 ? 2 : 6;
+  }
+  hist_select(m, HIST_OLD_CPC, HIST_NEW_CPC);
+  hist_load(m, HIST_NEW_CPC, 0x80030000ull);
+  step(m);
+  EXPECT(t, "the model replaces the lowest total", hist_entry(&m->histogram, WALK_CPC) == NULL, 1);
+  held = 0;
+  for (i = 0; i < m->histogram_views; i++) held += hist_entry(&m->histogram_view[i], WALK_CPC) != NULL;
+  EXPECT(t, "the old view and its switched twin keep it", held, 2);
+  m->ct[entry].uncertain = 0;
+  EXPECT(t, "its trigger is possible", cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 2);
+  EXPECT(t, "with the kept word", trigger.mask, 1u << 3);
+
+  /* views past the limit are merged, and the merged words make the trigger unsure */
+  memset(&m->histogram, 0, sizeof(m->histogram));
+  m->histogram.entry[0].valid = 1;
+  m->histogram.entry[0].cpc = WALK_CPC;
+  m->histogram.entry[0].count[0] = 9;
+  EXPECT(t, "a single view gives a sure trigger", (m->histogram_views = 0, cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger)), 1);
+  EXPECT(t, "with its own word", trigger.mask, 1u);
+  for (i = 0; i < CPF_M_HISTOGRAM_VIEWS; i++) {
+    m->histogram_view[i] = m->histogram;
+    m->histogram_view[i].old_cands = 1;
+    m->histogram_view[i].entry[0].count[4] = 1 + (uint32_t)i / 8;
+    m->histogram_view[i].entry[0].count[5] = 1 + (uint32_t)i % 8;
+  }
+  m->histogram_views = CPF_M_HISTOGRAM_VIEWS;
+  m->histogram_merged = 0;
+  step(m);
+  EXPECT(t, "switched views past the limit merge", m->histogram_merged, CPF_M_HISTOGRAM_VIEWS);
+  EXPECT(t, "into the model's view", m->histogram.entry[0].also != 0, 1);
+  EXPECT(t, "which makes its trigger unsure", cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 2);
+  check(t, (cpf_m_friendly_masks(m, WALK_CPC, 0, m->cycle) & 0x30u) == 0x30u, "merged words allowed",
+        cpf_m_friendly_masks(m, WALK_CPC, 0, m->cycle), 0x31);
   cpf_model_destroy(m);
 }
 
@@ -2914,6 +3071,7 @@ int main(void) {
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
+  test_histogram_views(&tally);
   test_fault_verdicts(&tally);
   test_unsure_replacement(&tally);
   test_translation_ring(&tally);

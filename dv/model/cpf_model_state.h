@@ -64,6 +64,7 @@
 #define CPF_M_RECENT_FILTER 32
 #define CPF_M_RECENT_RING 1024
 #define CPF_M_MASK_LOG 16
+#define CPF_M_HISTOGRAM_VIEWS 64
 #define CPF_M_FILTER_HASHES 65536
 #define CPF_M_DEMANDED_SETTLE 3
 #define CPF_M_ABORT_SETTLE 4
@@ -347,14 +348,28 @@ typedef struct {
   uint32_t cpc;
   int ctx;
   uint32_t count[8];
-  /* loads counted near a candidate-table change that the block may not have counted, and
-     loads that it may have counted while the model did not */
-  uint32_t unsure_counted[8];
-  uint32_t unsure_missed[8];
+  /* words of a view merged into this one, allowed until the entry is taken again */
+  uint32_t also;
   uint32_t mask_log[CPF_M_MASK_LOG];
   uint64_t mask_cycle[CPF_M_MASK_LOG];
   int mask_changes;
 } cpf_m_histogram_t;
+
+/* The whole histogram as the block may hold it. The loads of one commit cycle count in the
+   next, so they wait in pending. */
+typedef struct {
+  cpf_m_histogram_t entry[CPF_M_HISTOGRAM];
+  uint64_t lane_cycle;
+  int lanes;
+  int pending;
+  uint32_t pending_cpc[2];
+  int pending_ctx[2];
+  int pending_word[2];
+  int alloc;
+  uint64_t alloc_cycle;
+  /* still matches loads against the candidates of the last selection */
+  int old_cands;
+} cpf_m_histogram_view_t;
 
 /* what every candidate of one trigger shares */
 typedef struct {
@@ -608,19 +623,14 @@ struct cpf_model {
   uint64_t alias_sent[1024];
   /* marks of a load that the block may have matched against the old candidates */
   uint8_t alias_unsure[1024];
-  cpf_m_histogram_t histogram[CPF_M_HISTOGRAM];
-  uint64_t histogram_cycle;
-  int histogram_lanes;
+  /* The model's own histogram takes the new candidates from the end of the scan, and each
+     further view switches to them at a later cycle up to the settle. */
+  cpf_m_histogram_view_t histogram;
+  cpf_m_histogram_view_t histogram_view[CPF_M_HISTOGRAM_VIEWS];
+  int histogram_views;
+  uint64_t histogram_merged;
   /* cycle plus one of the last invalidate of each context tag */
   uint64_t ctx_invalidated[CPF_M_ASID_MAP];
-  /* the counted loads of the last commit cycle, which count in the next cycle */
-  int histogram_pending;
-  uint32_t pending_cpc[2];
-  int pending_ctx[2];
-  int pending_word[2];
-  int pending_unsure[2];
-  int histogram_alloc;
-  uint64_t histogram_alloc_cycle;
 
   /* detector, and the trees that the block may have opened at triggers the model counts busy */
   cpf_m_tree_t tree;
@@ -855,6 +865,7 @@ void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_context_settle(cpf_model_t *m);
 void cpf_m_histogram_cycle(cpf_model_t *m);
+void cpf_m_histogram_fork(cpf_model_t *m);
 void cpf_m_sample_settle(cpf_model_t *m);
 void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, int hop_valid,
                    const cpf_m_hop_t *hop);
