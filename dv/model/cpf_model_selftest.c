@@ -1999,8 +1999,8 @@ static void test_histogram_views(tally_t *t) {
   hist_select(m, WALK_CPC, WALK_CPC);
   EXPECT(t, "same friendly candidates fork no view", m->histogram_views, 0);
 
-  /* A load of a candidate that only the old selection holds counts in the views that have
-     not switched yet. Before the fix the model counted it nowhere and refused the trigger. */
+  /* a load of a candidate that only the old selection holds counts in the views that have
+     not switched yet */
   hist_select(m, WALK_CPC, HIST_NEW_CPC);
   EXPECT(t, "scan end forks a view on the old candidates", m->histogram_views, 1);
   settled = m->epoch_end + CPF_M_CAND_SETTLE;
