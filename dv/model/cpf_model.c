@@ -983,6 +983,9 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   e->sign = parent->sign;
   e->friendly = parent->friendly;
   e->level = parent->level;
+  /* The block may not hold an entry that only unsure trees wrote, and then it allocates the
+     entry at this write, without a mark sent before. */
+  if (!allocated && e->alias && e->uncertain && e->sure_written == 0) e->alias_unsure = 1;
   e->written = m->cycle;
   if (!t->uncertain) e->sure_written = m->cycle;
   e->uncertain |= t->uncertain;
@@ -1385,6 +1388,18 @@ static void alias_mark_as(cpf_model_t *m, uint32_t cpc, int unsure) {
 }
 
 static void alias_mark(cpf_model_t *m, uint32_t cpc) { alias_mark_as(m, cpc, 0); }
+
+/* an entry that only trees the model is unsure of wrote, which the block may not hold */
+static int ct_maybe_absent(const cpf_m_ct_t *e) { return e->uncertain && e->sure_written == 0; }
+
+/* A lookup that matches two entries marks the cPC for sure only when the block surely holds
+   two of them. */
+static void alias_mark_matched(cpf_model_t *m, uint32_t cpc, const int *matched, int matches) {
+  int present = 0;
+  int i;
+  for (i = 0; i < matches; i++) present += !ct_maybe_absent(&m->ct[matched[i]]);
+  alias_mark_as(m, cpc, present < 2);
+}
 
 static void trigger_note(cpf_model_t *m, int sure) {
   if (!m->trigger_seen || m->trigger_cycle != m->cycle) {
@@ -3388,6 +3403,31 @@ static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, i
 
 /* fill snoop */
 
+/* A demand lookup that matches two entries may find one alone in the block when the others
+   are entries that it may not hold, and then it may start that entry's chain. The late turn
+   is read before the lookup advances it, and the probation count after. */
+static void alone_starts(cpf_model_t *m, const uint32_t *data, int offset, const int *matched,
+                         int matches) {
+  uint32_t top = 1u << (CPF_M_LATE_TURN - 1);
+  int i;
+  int j;
+  for (i = 0; i < matches; i++) {
+    const cpf_m_ct_t *e = &m->ct[matched[i]];
+    int recent = e->late_changed != 0 && m->cycle - e->late_changed <= CPF_M_LATE_SETTLE;
+    int alone = 1;
+    for (j = 0; j < matches; j++)
+      if (j != i && !ct_maybe_absent(&m->ct[matched[j]])) alone = 0;
+    if (!alone || (e->alias && !e->alias_unsure && !alias_recent(m, e))) continue;
+    if (e->late_low >= CPF_M_LATE_MAX && !recent && !(m->late_turns & top)) continue;
+    /* an entry surely at zero confidence starts only on its probation turn */
+    if (e->conf_high == 0 && e->probation != 0) continue;
+    m->start_guess = 1;
+    chain_start(m, matched[i], cpf_model_extract(data, offset & 63, e->width, e->sign),
+                CPF_M_BUDGET, e->conf_high == 0, 1, CPF_REQ_CORR_DEMAND);
+    m->start_guess = 0;
+  }
+}
+
 /* a demand beat whose producer only alternative trees write, under a single PC tag */
 static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, int cpc,
                              uint64_t after) {
@@ -3530,7 +3570,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
       }
     }
     /* a poisoned beat makes no demand lookup, so it marks nothing */
-    if (matches >= 2 && !poison) alias_mark(m, (uint32_t)cpc);
+    if (matches >= 2 && !poison) alias_mark_matched(m, (uint32_t)cpc, matched, matches);
 
     /* The block may hold no tracker entry for the line and make the demand lookup instead,
        and then its chain is allowed. */
@@ -3542,6 +3582,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
           chain_start(m, found, cpf_model_extract(data, offset & 63, e->width, e->sign),
                       CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
       } else {
+        if (matches >= 2) alone_starts(m, data, offset, matched, matches);
         late_hold_unsure(m, (uint32_t)cpc, matched, matches);
       }
       if (matches == 0) alt_demand_start(m, data, offset, cpc, 0);
@@ -3568,8 +3609,9 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     cpf_m_event(m, CPF_EV_ALIAS, 1);
     for (i = 0; i < matches; i++)
       if (m->ct[matched[i]].uncertain) m->job_unsure = 1;
+    alone_starts(m, data, offset, matched, matches);
     late_hold_unsure(m, (uint32_t)cpc, matched, matches);
-    alias_mark(m, (uint32_t)cpc);
+    alias_mark_matched(m, (uint32_t)cpc, matched, matches);
     return;
   }
 

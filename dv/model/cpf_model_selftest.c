@@ -1554,6 +1554,7 @@ static void test_probation_two_matches(tally_t *t) {
   uint64_t alias;
   int i;
 
+  m->ct[entry].sure_written = m->cycle;
   m->ct[twin] = m->ct[entry];
   m->ct[twin].pctag ^= 1;
   for (i = 0; i < 2; i++) {
@@ -2099,6 +2100,79 @@ static void test_histogram_views(tally_t *t) {
   check(t, (cpf_m_friendly_masks(m, WALK_CPC, 0, m->cycle) & 0x30u) == 0x30u, "merged words allowed",
         cpf_m_friendly_masks(m, WALK_CPC, 0, m->cycle), 0x31);
   cpf_model_destroy(m);
+}
+
+/* a lookup that matches two entries, each written only by trees the model is unsure of, may
+   find one of them alone in the block */
+static void test_double_match_unsure(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  int twin = entry ^ 1;
+  uint32_t line[16];
+  int pass;
+  int k;
+
+  m->ct[entry].conf = 3;
+  m->ct[entry].conf_low = 3;
+  m->ct[entry].conf_high = 3;
+  m->ct[twin] = m->ct[entry];
+  m->ct[twin].pctag ^= 1;
+  for (pass = 0; pass < 2; pass++) {
+    uint64_t base = 0x807A0000ull + ((uint64_t)pass << 16);
+    m->ct[entry].alias = 0;
+    m->ct[entry].alias_unsure = 0;
+    m->ct[twin].alias = 0;
+    m->ct[twin].alias_unsure = 0;
+    m->ct[entry].uncertain = pass == 0;
+    m->ct[entry].sure_written = pass == 0 ? 0 : m->cycle;
+    m->ct[twin].uncertain = 1;
+    m->ct[twin].sure_written = 0;
+    fill_line(line, 8, base);
+    cpf_model_fill(m, line, base >> 12 & 0xFFFFFF, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+    k = find_pred(m, base + 8);
+    check(t, k >= 0 && m->pred[k].guess, pass == 0 ? "either unsure entry alone starts an allowed chain"
+                                                  : "the sure entry alone starts an allowed chain",
+          (unsigned long long)k, 0);
+    EXPECT(t, "the mark is only possible", m->ct[entry].alias && m->ct[entry].alias_unsure, 1);
+    for (k = 0; k < 2 * CPF_M_SETTLE; k++) step(m);
+  }
+
+  /* two entries that the block surely holds start nothing and mark for sure */
+  m->ct[entry].alias = 0;
+  m->ct[twin].alias = 0;
+  m->ct[twin].uncertain = 0;
+  m->ct[twin].sure_written = m->cycle;
+  fill_line(line, 8, 0x807C0000ull);
+  cpf_model_fill(m, line, 0x7C0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "two sure entries start nothing", find_pred(m, 0x807C0008ull), -1);
+  EXPECT(t, "and mark for sure", m->ct[entry].alias && !m->ct[entry].alias_unsure, 1);
+  cpf_model_destroy(m);
+}
+
+/* An edge write into a marked entry that only unsure trees wrote may allocate the entry fresh
+   in the block, without the mark. */
+static void test_mark_fresh_write(tally_t *t) {
+  int pass;
+  for (pass = 0; pass < 2; pass++) {
+    cpf_model_t *m = walk_model();
+    int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+    int i;
+    cpf_model_commit(m, REC_TRAP, 0, 0, 0, 0, 0, 0, 0, 3, 0);
+    m->busy_until = 0;
+    m->late_close = 0;
+    for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+    m->ct[entry].alias = 1;
+    m->ct[entry].alias_unsure = 0;
+    m->ct[entry].uncertain = 1;
+    m->ct[entry].sure_written = pass == 0 ? 0 : 1;
+    walk_tree(m, 0x80050000ull);
+    check(t, m->ct[entry].written + 16 >= m->cycle, "the tree writes the entry",
+          (unsigned long long)m->ct[entry].written, (unsigned long long)m->cycle);
+    EXPECT(t, pass == 0 ? "write into an entry of unsure trees leaves the mark possible"
+                        : "write into an entry a sure tree wrote keeps the mark sure",
+           m->ct[entry].alias && m->ct[entry].alias_unsure, pass == 0);
+    cpf_model_destroy(m);
+  }
 }
 
 /* two stores of one key a cycle apart leave both old footprints possible */
@@ -3072,6 +3146,8 @@ int main(void) {
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
   test_histogram_views(&tally);
+  test_double_match_unsure(&tally);
+  test_mark_fresh_write(&tally);
   test_fault_verdicts(&tally);
   test_unsure_replacement(&tally);
   test_translation_ring(&tally);
