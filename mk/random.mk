@@ -3,9 +3,10 @@
 # the seeds of make test; make test TEST=random SEED=n runs one seed
 # 17, 31, 42 and 55 reach drop crosses of the correlation requesters that the first 16 miss, 108
 # roots the block's trees at the later lane of a list kernel while the model's own tree is unsure,
-# 112 captures a friendly trigger from an entry that only unsure trees wrote, and 106 replaces an
-# offset histogram entry that the block keeps
-RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 31 42 55 106 108 112
+# 112 captures a friendly trigger from an entry that only unsure trees wrote, 106 replaces an
+# offset histogram entry that the block keeps, and 109 and 110 look up two entries of one cPC
+# that only unsure trees wrote while the block holds one
+RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 31 42 55 106 108 109 110 112
 RANDOM_RUNS := $(addprefix random-s,$(RANDOM_SEEDS))
 
 # The seeds of make test run shorter than a seed run alone, to keep their share of the
