@@ -1007,11 +1007,9 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   if (slot >= 0) {
     if (e->slot[slot].count < 3) e->slot[slot].count++;
     e->slot[slot].succ = succ;
-    if (!t->uncertain) e->slot[slot].unsure = 0;
   } else {
     for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
       if (!e->slot[s].valid) slot = s;
-    if (slot >= 0) e->slot[slot].unsure = t->uncertain;
     if (slot < 0) {
       for (s = 0; s < CPF_M_SLOTS; s++)
         if (e->slot[s].count > 0) e->slot[s].count--;
@@ -1022,7 +1020,6 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
         e->slot[slot].prev = e->slot[slot].succ;
         e->slot[slot].replaced = m->cycle;
         e->slot[slot].prev_unsure = t->uncertain;
-        e->slot[slot].unsure = 0;
       }
     }
     if (slot >= 0) {
@@ -2928,18 +2925,6 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
       exec_step(m, &alt, value, &a->succ, budget, 0);
       origin->predictions = alt.predictions;
     }
-  }
-
-  /* A slot that only such a tree added may be missing in the block, and then the other
-     successor takes the whole budget. */
-  for (s = 0; s < CPF_M_SLOTS && live[0] && live[1]; s++) {
-    cpf_m_origin_t alt = *origin;
-    if (!e->slot[1 - s].unsure) continue;
-    origin->ambiguous = 1;
-    if (!alternatives) continue;
-    alt.ambiguous = 1;
-    exec_step(m, &alt, value, &e->slot[s].succ, budget, 0);
-    origin->predictions = alt.predictions;
   }
 
   if (live[0] && live[1]) {

@@ -943,7 +943,6 @@ static void test_tracker_age_and_split(tally_t *t) {
   other = m->ct[entry].slot[0].succ;
   other.imm = 64;
   other.cpc = 0x200;
-  m->ct[entry].slot[0].unsure = 0;
   m->ct[entry].slot[1].valid = 1;
   m->ct[entry].slot[1].succ = other;
   m->ct[entry].slot[1].count = 1;
@@ -957,19 +956,6 @@ static void test_tracker_age_and_split(tally_t *t) {
   if (b >= 0) EXPECT(t, "fork has no producer entry, so no hop", m->pred[b].hop_valid, 0);
   if (a >= 0) EXPECT(t, "own path reports lateness", m->pred[a].late_report, 1);
   if (b >= 0) EXPECT(t, "fork reports no lateness", m->pred[b].late_report, 0);
-
-  /* a slot that only an unsure tree added may be missing, so the other takes the budget */
-  m->ct[entry].slot[1].unsure = 1;
-  fill_line(line, 8, 0x8000C000ull);
-  cpf_model_fill(m, line, 0x907, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
-  a = -1;
-  for (i = 0; i < CPF_M_PRED_POOL; i++)
-    if (m->pred[i].state == PRED_LIVE && m->pred[i].vline == (0x8000C008ull >> 6) &&
-        m->pred[i].hop.budget == 12 && m->pred[i].ambiguous)
-      a = i;
-  check(t, a >= 0, "successor alone keeps the whole budget, allowed", (unsigned long long)a, 0);
-  b = find_pred(m, 0x8000C040ull);
-  check(t, b >= 0 && m->pred[b].ambiguous, "fork of the unsure slot allowed", (unsigned long long)b, 0);
   cpf_model_destroy(m);
 }
 
