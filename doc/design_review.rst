@@ -12,7 +12,7 @@ This revision replaces its usefulness test with a usefulness counter per load (L
 The five tests were also run on the design and reference model of the reviewed revision, at seed 1 at the default parameters. The tests of findings 30, 31, 33 and 34 failed there, each at its own check and with every request predicted by that model, and the test of finding 32 passed, so that design and model follow the reading given in its fix column.
 The fourth column names the test or run that covers the finding, and the tests are described in the verification plan.
 The last column gives the result of those tests and runs on the revision of this document.
-These results come from the ``make test COVERAGE=1`` of one full CI run on this revision, at seed 1 at the default parameters, in which every test named in the fourth column passed.
+These results come from one ``make test COVERAGE=1`` run on this revision, at seed 1 at the default parameters, in which every test named in the fourth column passed.
 Findings 30 to 34 were reviewed on the specification of the earlier stride rule, and their tests are those of that review, run on the load usefulness counter of this revision (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its last candidate only).
 Findings 35 onward came from a review of the revision that added the early counter of friendly-producer chains, made on its specification after it was merged, and no test has been written for them.
 

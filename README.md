@@ -45,10 +45,10 @@ Stride, stream and spatial engines sit beside it under one throttling arbiter, a
 - Chain executor with an 8-entry start queue and four contexts, each with a two-stage 64-bit ALU, and a 13-operation budget per trigger split at forks.
 - Stride and stream engine with a usefulness counter per stride load (16 counters indexed by cPC bits, charged 1 at issue and credited 2 by each used line that the L1 or L2 reports for the load ID of the request, so a load whose lines are used less often than one in two falls silent, and one probe in 64 silenced triggers lets it return), spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
 - Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit, a 3-bit requester ID and a 7-bit load ID (the stride load, or the root entry of a correlation request, which the L1 returns with its feedback), and the issued-prefetch tracker.
-- APB3 registers and 37 event counters, one for every drop reason. The C header is `sw/include/cpf_regs.h`.
+- APB3 registers and 37 event counters, one for each drop reason and event. The C header is `sw/include/cpf_regs.h`.
 
 The specification is `doc/interface.rst`, the design is described in `doc/microarchitecture.rst`, the test plan is `doc/verification.rst` and the trace testbench is described in `doc/testbench.rst`.
-The design review findings and the tests that cover them are in `doc/design_review.rst`.
+The design review findings and the tests of each are in `doc/design_review.rst`.
 
 ## Layout
 
@@ -85,11 +85,11 @@ The design review findings and the tests that cover them are in `doc/design_revi
 | `make boundary` | writes `syn/unit_boundary.tsv` (a generated file), the input and output delays of every unit's port buses, from the whole-design timing of the last `make synth` at the slow and fast corners |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before its final documentation edits and before two reference-model functions were shared between the table write and the alternative edges (after which the model self-test, three directed tests, three random seeds and the csr_spmv replay were run again and passed with the same figures) on the eight-core machine while a unit layout ran beside it, passed in 683 s: `make elab` 8 s, `make lint` 37 s beside it, `make test COVERAGE=1` 331 s, `make coverage COV_REUSE=1` 1 s, `make mutants` 313 s, and `make formal` 155 s beside the others. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once. After the early counter of friendly-producer chains was added, `make test` (without coverage), `make lint`, `make elab` and the proofs of the correlation table, the data extractor, the arbiter and the eleven proofs of the queue were run on it and passed, with the nine random seeds failing as listed. After a later model change that takes the way of a new key beside an unsure tree as unsure, random seed 16, `friendly_lead_pulled` and the bfs, csr_spmv and cond_gather replays were run again: the replays and the directed test pass with the same figures, and seed 16 is back to its 65 refusals listed in `dv/known_issues.txt`. The CI run, `make coverage`, `make mutants`, the other proofs, `make synth`, `make gates`, the layouts and the sweep were not run on it.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before three later changes (the correlation table's lookup went back from a set read to its parallel key compare, the reference model's offset histogram became whole views, and the documents and scripts were edited), passed in 1,480 s while unit layouts and a whole-design synthesis ran beside it: `make elab` 20 s, `make lint` 57 s beside it, `make test COVERAGE=1` 1,023 s, `make coverage COV_REUSE=1` 2 s, `make mutants` 398 s and `make formal` 411 s beside the others. On the final revision `make lint`, `make elab`, the correlation table's proof, `make test COVERAGE=1` and `make coverage COV_REUSE=1` were run again, and the test and coverage figures of Sign-off are from those runs. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
 
 ## Results
 
-This revision is the candidate for release 1.0 of Chios-PF. Every feature of the statement of work is built. Its sign-off is not complete: the layouts of most units, the parameter sweep and nine random seeds are open (see Known issues). The figures below were measured on this revision unless a row says otherwise.
+This revision is a candidate for release 1.0 of Chios-PF. Every feature of the statement of work is built. Its sign-off is not complete: the layouts of several units, the correlation table at its shipped size and the parameter sweep are open, and two of the further random seeds outside the list of `make test` fail, one on a decided fault of the reference model and one on a cause not yet decided (see Known issues). The figures below were measured on this revision unless a row says otherwise.
 
 The four targets of the statement of work, measured by the trace replays of `make test` (`make test TEST=top_trace`, seed 1) and the directed latency tests, after a warm-up of at least 200,000 instructions per kernel:
 
@@ -111,7 +111,7 @@ Per kernel, from the same runs (seed 1, measured region only):
 | linked_list | 13,000 / 13,000 | 0.0% | 0 / 0 | none issued | none issued | 0.000 |
 | ptr_array | 49,990 / 49,802 | 0.4% | 639 / 626 | 98.0% | 100.0% | 0.000 |
 
-Target loads are chosen from the trace alone (the non-strided load PCs with the most misses in a prefetch-free L1 model, at most four), so the runs with and without the correlation engine count the same loads. `doc/testbench.rst` explains the figure of each kernel.
+Target loads are chosen from the trace alone (the non-strided load PCs with the most misses in a prefetch-free L1 model, at most four), so the runs with and without the correlation engine count the same loads. The testbench description in the Chios-PF documents explains the figure of each kernel.
 
 ### Sign-off
 
@@ -119,42 +119,50 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed, random and trace tests | `make test` | 124 tests: 115 passed and 9 failed as listed known issues (nine random seeds, each refusing correlation requests only), in 784 s of test time on two jobs after the builds and kernel traces, run without coverage on the revision with the early counter (the 209 s on eight jobs of the last CI run was on the revision before) |
-| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 98.8% of lines (1,068 of 1,081) and 99.5% of branches (1,065 of 1,070), from the runs of `make test COVERAGE=1`. 53 of 60 cover points hit: the 13 of the test plan and 40 of the 47 crosses of the random test, whose other 7 no passing run reaches (see Known issues) |
-| SymbiYosys proofs (see `doc/verification.rst`) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 155 s on three jobs beside the other CI targets |
-| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 31 rows, all run by this target: 28 killed, row 32 proved equivalent with eqy, and rows 23 and 29 survived as the two waivers, in 313 s with 8 copies at once |
+| unit, directed, random and trace tests | `make test` | 137 tests, all passed (the model self-test, two unit testbenches, 91 directed tests, 25 random seeds and 18 trace replays), with none failing as a listed known issue, in 387 s of test time on five jobs on the final revision |
+| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 98.9% of lines (1,077 of 1,089) and 99.5% of branches (1,089 of 1,094), from the runs of `make test COVERAGE=1`. 57 of 60 cover points hit: the 13 of the test plan and 44 of the 47 crosses of the random test, whose other 3 no seed reaches (named in Random test of the Chios-PF verification) |
+| SymbiYosys proofs (see the Chios-PF verification) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 411 s on three jobs beside the other CI targets |
+| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, 15 in control logic and 15 in the datapath, all run by this target: 28 killed, row 32 proved equivalent with eqy, and row 23 survived as the one waiver, in 398 s |
 | every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
-| synthesis of the whole design and slow-corner timing before placement | `make synth` | 445,634 cells (43,492 flops), 56,967 um2, no negative setup slack (the smallest slack into a unit is +63.9 ps, into the spatial engine). The boundary table of the same run (`make boundary`) finds two buses short of the 5% wire margin (see Known issues) |
-| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: five units laid out (table below), three passing and two failing on one path between them, and eight not laid out |
-| gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above, in 280 s. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end |
+| synthesis of the whole design and slow-corner timing before placement | `make synth` | 448,990 cells (43,656 flops), 57,261 um2, no negative setup slack (the smallest slack into a unit is +137.6 ps, into the prefetch queue). The boundary table of the same run (`make boundary`) finds every bus of the thirteen units within the 5% wire margin, the closest being the table's result into the chain executor (+9 ps) |
+| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: five units pass (the arbiter with this revision's boundary table, the tracker, regs, sample table and spatial engine with the tables of earlier syntheses of the same RTL), the source predictor fails by 31.3 ps, the commit ingest stops in hold repair, and six units are not laid out on this revision (table below) |
+| gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above, in 254 s. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end |
 
-The layouts, by `make pnr` with the delays of `syn/unit_boundary.tsv` on every port and the repair margins (setup and hold are the worst over the WC and BC corners). The last column names the RTL and the boundary table of each. "Before the probe change" is the revision before the stride engine's probe was made to offer its last candidate, a change that touched neither the arbiter, the tracker nor the spatial engine, and its table is that of the whole-design synthesis of that revision. "Before the re-timing" is the revision before the unit boundaries were re-timed and before the load ID entered the queue:
+The layouts, by `make pnr` with the delays of `syn/unit_boundary.tsv` on every port and the repair margins (setup and hold are the worst over the WC and BC corners). The last column names the RTL and the boundary table of each, where "this revision" is the RTL of this revision with the table committed with it:
 
 | unit | cells | setup slack | hold slack | DRC | nets | result | RTL and boundary table |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cpf_arbiter` | 11,592 | +38.2 ps | +26.3 ps | 0 | 12,600, none unrouted or open | passed (utilization 26.7%, 18 minutes, 4.2 GB peak) | before the probe change |
-| `cpf_pf_tracker` | 12,226 | -198.3 ps | +34.9 ps | 0 | 12,174, none unrouted or open | failed at one endpoint, the check hit that it returns to the queue in the cycle of the queue's check line (utilization 47.7%, 33 minutes, 4.7 GB peak) | before the probe change |
-| `cpf_spatial` | 22,357 | +24.5 ps | +40.7 ps | 0 | 21,724, none unrouted or open | passed (utilization 46.3%, 43 minutes, 7.3 GB peak), the first layout of the engine as its own module with boundary delays | before the probe change |
-| `cpf_sample_table` | 27,732 | +19.0 ps | +38.2 ps | 0 | 27,855, none unrouted or open | passed (utilization 47.3%, 45 minutes, 7.8 GB peak) | RTL the same as this revision's, table before the re-timing |
-| `cpf_prefetch_queue` | 43,612 | -103.1 ps | +37.0 ps | 0 | 42,752, none unrouted or open | failed at 8 endpoints, all on the check line that it sends to the tracker (utilization 48.2%, 84 minutes, 19.9 GB peak) | before the re-timing |
-
-The regs, the stride and stream engine, the source predictor, the chain executor, the data extractor, the correlation detector, the commit ingest and the correlation table have not been laid out on this revision. The regs and the stride and stream engine passed on an earlier revision with the earlier SDC, which delayed every port by a quarter of the clock.
+| `cpf_arbiter` | 11,838 | +81.2 ps | +26.1 ps | 0 | 12,850, none unrouted or open | passed (utilization 26.8%, 16 minutes, 4.3 GB peak) | this revision |
+| `cpf_chain_executor` | | | | | | not laid out | |
+| `cpf_commit_ingest` | | | | | | flow stopped in clock-tree synthesis: hold repair reached the flow's buffer limit after 10,688 buffers with -198 ps left at the lane registers that capture the commit port, whose minimum input delay does not count the launching flop's clock latency (first attempt) | this revision |
+| `cpf_corr_detector` | | | | | | not laid out | |
+| `cpf_corr_table` | | | | | | not laid out at 64 entries | |
+| `cpf_data_extractor` | | | | | | not laid out | |
+| `cpf_pf_tracker` | 11,667 | +224.5 ps | +29.9 ps | 0 | 11,587, none unrouted or open | passed (utilization 47.3%, 27 minutes, 6.0 GB peak), with the check compare moved into the queue | this revision's RTL, table of the synthesis before the early counter, whose tracker rows differ from this revision's by at most 7 ps |
+| `cpf_prefetch_queue` | | | | | | not laid out on this revision. The layout of the revision before the check compare moved into it failed by 103.1 ps on that check | |
+| `cpf_regs` | 21,977 | +77.9 ps | +34.6 ps | 0 | 22,471, none unrouted or open | passed (utilization 50.2%, 33 minutes, 5.9 GB peak) | this revision's RTL, table of the synthesis before the arbiter's own control copy, in which the configuration output is required 60 ps later than in this revision's |
+| `cpf_sample_table` | 27,732 | +19.0 ps | +38.2 ps | 0 | 27,855, none unrouted or open | passed (utilization 47.3%, 45 minutes, 7.8 GB peak) | this revision's RTL, table of the synthesis before the unit boundaries were re-timed |
+| `cpf_source_predictor` | 39,171 | -31.3 ps | +35.6 ps | 0 | 40,776, none unrouted or open | failed at 8 endpoints, on an internal path of about 30 levels from the entry valid flops through the replacement choice to the confidence flops, in a die sized by its 3,703 pins (utilization 29.2%, 128 minutes, 14.0 GB peak, first attempt) | this revision's RTL, table of the synthesis before the arbiter's own control copy |
+| `cpf_spatial` | 22,357 | +24.5 ps | +40.7 ps | 0 | 21,724, none unrouted or open | passed (utilization 46.3%, 43 minutes, 7.3 GB peak) | this revision's RTL, table of the synthesis before the stride probe offered its last candidate |
+| `cpf_stride_stream` | | | | | | not laid out on this revision (the run had not finished) | |
 
 ## Known issues
 
-Failing tests are listed in `dv/known_issues.txt`, which `make test` reads so that they do not fail CI.
+Failing tests are listed in `dv/known_issues.txt`, each with the failure that its log must show and its decided cause, and `make test` fails a listed test that fails otherwise.
 Every missed target is listed here with its best figure and its cause.
 
-- The coverage target is missed: 16.9% against at least 40% (`make test`). The best figure is this revision's. cond_gather reaches 79.4% and csr_spmv 21.5% (20.6% on the revision before), and four kernels stay at or near 0% for causes measured with the event counters (`doc/testbench.rst`). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain 70% of the bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs (2.03 cycles per iteration), so the friendly requests cannot come early. On bfs the correlation requests on `visited` come too early (next item).
-- bfs stays at 0.0% with the control of the lead of friendly-producer chains built. The stride engine judges each load by its own used lines (Load usefulness in the specification), so `queue` is prefetched and friendly chains issue requests for the vertex records, which are right but come after a median of 987 other distinct lines against the L1's 1,024. Each correlation entry now has an early counter fed by the L1 feedback of its friendly requests, and an entry at 3 starts its friendly chains at L2 except one lookup in 16 (Correlation table in the specification). On bfs (seed 1, whole run) this turned 220 of the 259 friendly requests into L2 requests, 149 of them used, where the revision before had 300 correlation requests with 17 used and 266 evicted unused. A friendly trigger taken only from the first candidate of a baseline trigger was also measured and rejected: its 217 friendly requests were all evicted unused, because that candidate is 12 lines ahead against 13. The friendly requests still all issue in the warm-up and stop after 259 issues, which fits a fall of the friendly requester to LOW at the end of its first issue window, since the used events of lines that far ahead come after the window closes and the shadow filter's entries expire before the core reaches their lines (`doc/testbench.rst`). Bringing the chains into the L1 at the right time needs a nearer trigger than any baseline prefetch of `queue` gives, and no such trigger exists in the design. The tests of design review findings 30, 31, 33 and 34 pass on this revision.
-- Nine of the 19 listed seeds of the constrained-random test fail (seeds 2, 4, 5, 11, 12, 14, 16, 31 and 42, 50,000 instructions each) and are listed in `dv/known_issues.txt`, each with its first refusal. Every refusal is a correlation request (requesters 0, 4 and 5) that the reference model did not predict, holds discarded or derives at the other level, and no baseline, queue or arbiter refusal and no drop count outside its range is left. Every cause found so far was in the reference model, or an outcome that the specification had left open and now states (trees rooted at a trigger counted busy, source-predictor states within the idle bound, a trap and its return in one commit cycle, the offset histogram's one allocation a cycle, candidate matching between a selection's scan and its settle, alias marks after an epoch, the sample table's lanes of one cycle, two source-predictor consumers a cycle, a victim ranked beside a verdict, a poisoned beat's lookup, the stride and stream enables read after the access, and DTLB status 3). The first refusal of seed 14 was traced to the model's alias marks after an epoch and is still refused after that fix, and the other eight are not traced to their rule, so their causes are not decided. Seeds 4, 12 and 16 passed with the model fixes until the stride probe was changed to offer its last candidate, which changes the stride lines that are queued and so the friendly triggers that are captured. Sixteen further seeds (101 to 116, at the default length) were run once on an earlier state of this revision's model, before the stride rule was merged: 3 passed, and the other 13 refused only correlation requests. They were not run on the final revision. A reading of the specification against the RTL found one design fault, fixed with a directed test: a hop attached to an L2 entry in the cycle its DTLB response passed left at L2 without its continuation (`hop_attach_response_cycle`). The cover crosses that no passing seed reaches are named in "Random test" of the Chios-PF verification (7 of 47).
-- The reference model accepts more than one outcome where the block's timing is not visible at the ports (the list is in "Reference model" of the Chios-PF verification). In the six replays it predicted none of the correlation requests and drops exactly and only allowed them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values in directed tests, including the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of and the allocation cycle of a source-predictor entry.
-- Storage of tables and queues is 3,506.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table in `doc/microarchitecture.rst`, counted from field widths), after two attempts, with the load usefulness table (12.5 bytes), the load ID of each queue entry (8 bytes) and the early counters with their turn count (16.5 bytes). The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
-- The layout sign-off is not done. Five units have been laid out with the boundary delays (table in Sign-off), and the eight others not. The tracker check is a path through two units in one cycle: the queue's probe slot sends its line (`queue_tracker_check_pline_s11`), the tracker compares it with its 16 entries and returns the hit (`tracker_queue_check_hit_s11`). The synthesis gives each side 23 to 89 ps of boundary slack, and placement took more: the queue misses setup by 103.1 ps on the line and the tracker by 198.3 ps on the hit. This is the first attempt at both, and the path needs a flop at that boundary or the compare moved to one side, which changes a cycle of the check. The correlation table has not been laid out at its shipped 64 entries (83,760 cells in the synthesis), neither by its submodules nor with its storage in the register-file macro. The boundary table of the final synthesis finds two buses short of the wire margin: the ingest's control into the arbiter (`ingest_all_control_s2`, -30 ps) and the arbiter's ready into the spatial engine (`arbiter_spatial_ready_s8`, -36 ps). Both met in the synthesis of the revision before the probe change (+24 ps and +17 ps), which touched neither path, so these margins lie within the spread between synthesis runs and need re-timing. The re-timing of this revision closed the six boundaries that the previous table found short by 30 to 114 ps without moving a cycle ("Unit boundaries" in the Chios-PF microarchitecture).
+- The coverage target is missed: 16.9% against at least 40% (`make test`). cond_gather reaches 79.4% and csr_spmv 21.5%, and four kernels stay at or near 0% for causes measured with the event counters (testbench description, Kernel results). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain most bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs, so the friendly requests cannot come early. On bfs the friendly requests on `visited` come too early (next item).
+- bfs stays at 0.0% after two measured rounds. The stride engine judges each load by its own used lines, so `queue` is prefetched and friendly chains issue requests for the vertex records, which are right but arrive about one L1 life before their use. Each correlation entry now has an early counter fed by the L1 feedback of its friendly requests, and an entry at 3 starts its friendly chains at L2 except one lookup in 16 (Correlation table in the specification). In the bfs replay (`make test TEST=top_trace KERNEL=bfs`, whole run) 220 of the 259 friendly requests went to L2 and 149 of them were used, against 17 used of 300 correlation requests without the counter. A friendly trigger taken only from the nearest candidate of a baseline trigger was measured and rejected, because that candidate is 12 lines ahead against 13. Every friendly request still issues in the warm-up and none in the measured region, since the friendly requester falls to LOW at the end of its first issue window and its shadow entries expire before their lines are used (design review finding 38). Bringing the chains into the L1 in time needs a trigger nearer than any baseline prefetch of `queue`, and the design has none.
+- The early counter has five open design review findings (35 to 39): the one early-turn count of the block can starve an entry, feedback that returns after its entry was reallocated moves the new owner's counter, the counter follows the order of the last events rather than the share of used lines, the shadow filter judges L2 candidates by the life of an L1 line, and the specification does not bound the collision of an event with an allocation. No test has been written for them.
+- Random test: all 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112). Every cause decided on the way lay in the reference model or in a gap of the specification, now closed (a target child's PC tag, and the invalidation of a context tag at every allocation of the ASID map), and none in the design. Of the 16 further seeds (101 to 116, 150,000 instructions, `make test TEST=random SEED=n`), 14 passed in one run on the model before its last two changes, and they were not run again on the final model. Seed 108 fails at cycle 30455 on a decided fault of the reference model: a second slot of an entry that only a tree the model is unsure of added must be allowed to be absent, because the block holds the entry with one slot and its hop chains run the whole budget. A fix of the model let the seed pass but refused five hop requests of the bfs replay, so it was taken back. Seed 109 fails at cycle 40887 on a cause not decided: the block writes a fresh, unmarked entry of cPC 0x248 after an alias mark and starts chains from it, while the model's entry of that key, written only by trees it is unsure of, takes the mark as sure. The model keeps at most 256 offset histogram views around a selection and merges the rest, which can lose a view that the block holds (Where the model is looser).
+- The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
+- Storage of tables and queues is 3,506.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry and the early counters with their turn count. The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
+- The layout sign-off is not done (table in Sign-off). Five units pass, four of them with the boundary table of an earlier synthesis of the same RTL. The source predictor fails by 31.3 ps on an internal path in a die whose size its pins set, and needs that path re-timed. The commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The chain executor, data extractor, correlation detector, prefetch queue and stride and stream engine have not been laid out on this revision. The tracker check no longer crosses between the queue and the tracker in one cycle, since the tracker presents its entries' lines from flops and the queue makes the compare. The tracker's layout passes with it, and the queue has not been laid out since. The correlation table has not been laid out at its shipped 64 entries (84,519 cells in the synthesis), neither by its submodules nor with its storage in the register-file macro, and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis. The boundary table merges the instances of a module inside a unit, so the table's lookup module (-148 ps) and the queue's window check (-278 ps) show as short there although neither is laid out alone.
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
-- `make sweep` was not run on this revision. It runs every top-level test at each of the nine sets (the directed tests, three random seeds and the 18 replays), which takes about 2 hours on an idle eight-core machine, estimated from runs at three jobs. On the revision before the demanded-entry rule every directed test and every replay with the correlation engine on passed at all nine sets, and the six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
-- Mutants: the table has 31 rows, 15 in control logic and 16 in the datapath, short of half in control by one. Row 10 left the table when the slot-count compare moved from the chain executor into the correlation table, and two control rows were drawn. Rows 23 (the reset value of the extractor's line-buffer order flop) and 29 (the queue's tracker check without a live DTLB response) are the two waivers, argued from the code and not proved. Row 32 is proved equivalent with eqy.
-- Formal: the whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided. The longest proofs took 49 s (the queue's sum invariant) and 43 s (the detector FIFO's lanes) in the last CI run, and earlier runs on a more heavily loaded machine took up to 376 s for one proof, against the limit of 1,800 s that `.ci/run` gives each proof.
+- `make sweep` was not run on this revision. It runs every top-level test at each of the nine sets, which takes about 2 hours on an idle eight-core machine. The six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
+- Mutants: row 23 (the reset value of the extractor's line-buffer order flop) is the one waiver, argued from the code and not proved. Row 32 is proved equivalent with eqy.
+- Formal: the whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
+- Review of the repository against the house style, not yet acted on: about a third of the RTL comments are bare labels where the style asks for three quarters; some state and pointer flops load every cycle from a next-state expression rather than under an enable; the successor form, the RV64 decode and the event sources use bare bit positions; every table is a flop array and no RAM sits behind a wrapper; `cpf_pkg.sv` has about 640 lines of logic; the APB slave does not read PENABLE, which the specification states as an integration rule. In the specification, the order in which the baseline engines' two lane buffers are served and when `EV_ENGINE_FULL` is counted are not given, so the model does not compare that counter.
 - The arbiter's wait bound holds among requesters of equal priority only, and priority between classes is strict.
 - The specification bounds, rather than fixes, the time in which the detector becomes idle after a tree closes, and the edge at which a spatial pattern written at a generation's eviction becomes visible to a trigger. The reference model accepts every outcome within those bounds.
 - The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
