@@ -154,7 +154,7 @@ Every missed target is listed here with its best figure and its cause.
 - The coverage target is missed: 16.9% against at least 40% (`make test`). cond_gather reaches 79.4% and csr_spmv 21.5%, and four kernels stay at or near 0% for causes measured with the event counters (testbench description, Kernel results). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain most bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs, so the friendly requests cannot come early. On bfs the friendly requests on `visited` come too early (next item).
 - bfs stays at 0.0% after two measured rounds. The stride engine judges each load by its own used lines, so `queue` is prefetched and friendly chains issue requests for the vertex records, which are right but arrive about one L1 life before their use. Each correlation entry now has an early counter fed by the L1 feedback of its friendly requests, and an entry at 3 starts its friendly chains at L2 except one lookup in 16 (Correlation table in the specification). In the bfs replay (`make test TEST=top_trace KERNEL=bfs`, whole run) 220 of the 259 friendly requests went to L2 and 149 of them were used, against 17 used of 300 correlation requests without the counter. A friendly trigger taken only from the nearest candidate of a baseline trigger was measured and rejected, because that candidate is 12 lines ahead against 13. Every friendly request still issues in the warm-up and none in the measured region, since the friendly requester falls to LOW at the end of its first issue window and its shadow entries expire before their lines are used (design review finding 38). Bringing the chains into the L1 in time needs a trigger nearer than any baseline prefetch of `queue`, and the design has none.
 - The early counter has five open design review findings (35 to 39): the one early-turn count of the block can starve an entry, feedback that returns after its entry was reallocated moves the new owner's counter, the counter follows the order of the last events rather than the share of used lines, the shadow filter judges L2 candidates by the life of an L1 line, and the specification does not bound the collision of an event with an allocation. No test has been written for them.
-- Random test: all 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112). Every cause decided on the way lay in the reference model or in a gap of the specification, now closed (a target child's PC tag, and the invalidation of a context tag at every allocation of the ASID map), and none in the design. Of the 16 further seeds (101 to 116, 150,000 instructions, `make test TEST=random SEED=n`), 14 passed in one run on the model before its last two changes, and they were not run again on the final model. Seed 108 fails at cycle 30455 on a decided fault of the reference model: a second slot of an entry that only a tree the model is unsure of added must be allowed to be absent, because the block holds the entry with one slot and its hop chains run the whole budget. A fix of the model let the seed pass but refused five hop requests of the bfs replay, so it was taken back. Seed 109 fails at cycle 40887 on a cause not decided: the block writes a fresh, unmarked entry of cPC 0x248 after an alias mark and starts chains from it, while the model's entry of that key, written only by trees it is unsure of, takes the mark as sure. The model keeps at most 256 offset histogram views around a selection and merges the rest, which can lose a view that the block holds (Where the model is looser).
+- Random test: all 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112). Every cause decided on the way lay in the reference model or in a gap of the specification, now closed (a target child's PC tag, and the invalidation of a context tag at every allocation of the ASID map), and none in the design. Of the 16 further seeds (101 to 116, 150,000 instructions, `make test TEST=random SEED=n`, one run each on this revision), 14 pass. Seed 108 fails at cycle 30455 on a decided fault of the reference model: a second slot of an entry that only a tree the model is unsure of added must be allowed to be absent, because the block holds the entry with one slot and its hop chains run the whole budget. A fix of the model let the seed pass but refused five hop requests of the bfs replay, so it was taken back. Seed 109 fails at cycle 40887 on a cause not decided: the block writes a fresh, unmarked entry of cPC 0x248 after an alias mark and starts chains from it, while the model's entry of that key, written only by trees it is unsure of, takes the mark as sure. The model keeps at most 256 offset histogram views around a selection and merges the rest, which can lose a view that the block holds (Where the model is looser).
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
 - Storage of tables and queues is 3,506.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry and the early counters with their turn count. The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
 - The layout sign-off is not done (table in Sign-off). Six units pass, four of them with the boundary table of an earlier synthesis of the same RTL. The source predictor fails by 31.3 ps on an internal path in a die whose size its pins set, and needs that path re-timed. The commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The chain executor, data extractor, correlation detector and prefetch queue have not been laid out on this revision. The tracker check no longer crosses between the queue and the tracker in one cycle, since the tracker presents its entries' lines from flops and the queue makes the compare. The tracker's layout passes with it, and the queue has not been laid out since. The correlation table has not been laid out at its shipped 64 entries (84,519 cells in the synthesis), neither by its submodules nor with its storage in the register-file macro, and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis. The boundary table merges the instances of a module inside a unit, so the table's lookup module (-148 ps) and the queue's window check (-278 ps) show as short there although neither is laid out alone.
