@@ -125,7 +125,7 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, 15 in control logic and 15 in the datapath, all run by this target: 28 killed, row 32 proved equivalent with eqy, and row 23 survived as the one waiver, in 398 s |
 | every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
 | synthesis of the whole design and slow-corner timing before placement | `make synth` | 448,990 cells (43,656 flops), 57,261 um2, no negative setup slack (the smallest slack into a unit is +137.6 ps, into the prefetch queue). The boundary table of the same run (`make boundary`) finds every bus of the thirteen units within the 5% wire margin, the closest being the table's result into the chain executor (+9 ps) |
-| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: six units pass (the arbiter and the stride and stream engine with this revision's boundary table, the tracker, regs, sample table and spatial engine with the tables of earlier syntheses of the same RTL), the source predictor fails by 31.3 ps, the commit ingest stops in hold repair, and five units are not laid out on this revision (table below) |
+| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: six units pass (the arbiter, the stride and stream engine and the tracker with this revision's boundary table, and the regs, sample table and spatial engine with the tables of earlier syntheses of the same RTL), the source predictor fails by 31.3 ps, the commit ingest stops in hold repair, and five units are not laid out on this revision (table below) |
 | gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above, in 254 s. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end |
 
 The layouts, by `make pnr` with the delays of `syn/unit_boundary.tsv` on every port and the repair margins (setup and hold are the worst over the WC and BC corners). The last column names the RTL and the boundary table of each, where "this revision" is the RTL of this revision with the table committed with it:
@@ -138,7 +138,7 @@ The layouts, by `make pnr` with the delays of `syn/unit_boundary.tsv` on every p
 | `cpf_corr_detector` | | | | | | not laid out | |
 | `cpf_corr_table` | | | | | | not laid out at 64 entries | |
 | `cpf_data_extractor` | | | | | | not laid out | |
-| `cpf_pf_tracker` | 11,667 | +224.5 ps | +29.9 ps | 0 | 11,587, none unrouted or open | passed (utilization 47.3%, 27 minutes, 6.0 GB peak), with the check compare moved into the queue | this revision's RTL, table of the synthesis before the early counter, whose tracker rows differ from this revision's by at most 7 ps |
+| `cpf_pf_tracker` | 11,636 | +288.9 ps | +31.8 ps | 0 | 11,550, none unrouted or open | passed (utilization 47.4%, 27 minutes, 4.2 GB peak), with the check compare moved into the queue | this revision |
 | `cpf_prefetch_queue` | | | | | | not laid out on this revision. The layout of the revision before the check compare moved into it failed by 103.1 ps on that check | |
 | `cpf_regs` | 21,977 | +77.9 ps | +34.6 ps | 0 | 22,471, none unrouted or open | passed (utilization 50.2%, 33 minutes, 5.9 GB peak) | this revision's RTL, table of the synthesis before the arbiter's own control copy, in which the configuration output is required 60 ps later than in this revision's |
 | `cpf_sample_table` | 27,732 | +19.0 ps | +38.2 ps | 0 | 27,855, none unrouted or open | passed (utilization 47.3%, 45 minutes, 7.8 GB peak) | this revision's RTL, table of the synthesis before the unit boundaries were re-timed |
@@ -157,7 +157,7 @@ Every missed target is listed here with its best figure and its cause.
 - Random test: all 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112). Every cause decided on the way lay in the reference model or in a gap of the specification, now closed (a target child's PC tag, and the invalidation of a context tag at every allocation of the ASID map), and none in the design. Of the 16 further seeds (101 to 116, 150,000 instructions, `make test TEST=random SEED=n`, one run each on this revision), 14 pass. Seed 108 fails at cycle 30455 on a decided fault of the reference model: a second slot of an entry that only a tree the model is unsure of added must be allowed to be absent, because the block holds the entry with one slot and its hop chains run the whole budget. A fix of the model let the seed pass but refused five hop requests of the bfs replay, so it was taken back. Seed 109 fails at cycle 40887 on a cause not decided: the block writes a fresh, unmarked entry of cPC 0x248 after an alias mark and starts chains from it, while the model's entry of that key, written only by trees it is unsure of, takes the mark as sure. The model keeps at most 256 offset histogram views around a selection and merges the rest, which can lose a view that the block holds (Where the model is looser).
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
 - Storage of tables and queues is 3,506.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry and the early counters with their turn count. The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
-- The layout sign-off is not done (table in Sign-off). Six units pass, four of them with the boundary table of an earlier synthesis of the same RTL. The source predictor fails by 31.3 ps on an internal path in a die whose size its pins set, and needs that path re-timed. The commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The chain executor, data extractor, correlation detector and prefetch queue have not been laid out on this revision. The tracker check no longer crosses between the queue and the tracker in one cycle, since the tracker presents its entries' lines from flops and the queue makes the compare. The tracker's layout passes with it, and the queue has not been laid out since. The correlation table has not been laid out at its shipped 64 entries (84,519 cells in the synthesis), neither by its submodules nor with its storage in the register-file macro, and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis. The boundary table merges the instances of a module inside a unit, so the table's lookup module (-148 ps) and the queue's window check (-278 ps) show as short there although neither is laid out alone.
+- The layout sign-off is not done (table in Sign-off). Six units pass, three of them with the boundary table of an earlier synthesis of the same RTL. The source predictor fails by 31.3 ps on an internal path in a die whose size its pins set, and needs that path re-timed. The commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The chain executor, data extractor, correlation detector and prefetch queue have not been laid out on this revision. The tracker check no longer crosses between the queue and the tracker in one cycle, since the tracker presents its entries' lines from flops and the queue makes the compare. The tracker's layout passes with it, and the queue has not been laid out since. The correlation table has not been laid out at its shipped 64 entries (84,519 cells in the synthesis), neither by its submodules nor with its storage in the register-file macro, and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis. The boundary table merges the instances of a module inside a unit, so the table's lookup module (-148 ps) and the queue's window check (-278 ps) show as short there although neither is laid out alone.
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
 - `make sweep` was not run on this revision. It runs every top-level test at each of the nine sets, which takes about 2 hours on an idle eight-core machine. The six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
 - Mutants: row 23 (the reset value of the extractor's line-buffer order flop) is the one waiver, argued from the code and not proved. Row 32 is proved equivalent with eqy.
