@@ -944,11 +944,13 @@ Correlation table
 
 The table has ``CT_ENTRIES`` entries in 4 ways of ``CT_ENTRIES``/4 sets.
 The set is the low log2(``CT_ENTRIES``/4) bits of the cPC and the entry index is set x 4 + way.
-An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and holds the producer's attributes, a 2-bit confidence, an alias mark, a 4-bit probation count, a 2-bit late counter, a 2-bit early counter and two successor slots with 2-bit counters.
+An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and holds the producer's attributes, a 2-bit confidence, an alias mark, a 4-bit probation count, a 2-bit late counter with a 4-bit late-turn count, a 2-bit early counter with a 4-bit early-turn count, a recent bit and two successor slots with 2-bit counters.
 
 An edge whose key is in the table refreshes the producer attributes and updates a slot.
-An edge with a new key takes the lowest invalid way of its set, otherwise the way with the lowest confidence, the oldest allocation among equals.
-The new entry has confidence ``conf_init``, the successor in slot 0 with count 1, slot 1 empty, probation count 0, late counter 0, early counter 0, and no alias mark unless an alias mark for its cPC arrives in the same cycle.
+An edge with a new key takes the lowest invalid way of its set.
+In a full set it takes the way with the lowest confidence among the ways whose recent bit is clear, the oldest allocation among equals.
+When every way of the set is recent, it takes the way with the lowest confidence of the four, the oldest allocation among equals, and clears the recent bits of the other three ways.
+The new entry has confidence ``conf_init``, the successor in slot 0 with count 1, slot 1 empty, probation count 0, late counter and late-turn count 0, early counter and early-turn count 0, its recent bit set, and no alias mark unless an alias mark for its cPC arrives in the same cycle.
 
 .. list-table:: Successor slot update (first matching case)
    :header-rows: 1
@@ -964,6 +966,12 @@ The new entry has confidence ``conf_init``, the successor in slot 0 with count 1
 
 A slot at count 0 stays live.
 Re-recording never changes confidence.
+
+The recent bit tells the ways of code that still runs from those of code that has stopped, whose confidence no longer moves.
+An entry's recent bit is set at the end of every cycle in which an edge allocates or refreshes the entry, a demand lookup matches it, a hop or friendly-producer lookup hits it, or a lookup of the chain executor finds it, by key or by index with its key checked.
+It is cleared only by an allocation in its set that finds every way recent, and a set in the same cycle wins over that clear.
+The victim is chosen from the valid bits, recent bits, confidences and allocation ages as they were at the start of the cycle of the edge write.
+A set whose ways hold entries that nothing looks up any more therefore gives those ways to new keys, even at confidence 3, by the second allocation that needs one at the latest.
 
 .. list-table:: Confidence verdicts
    :header-rows: 1
@@ -994,9 +1002,10 @@ The late counter learns whether the demand-beat chains of an entry arrive after 
 The queue sends at most one late verdict a cycle, naming the root entry by index.
 A verdict with ``late`` set increments the counter, saturating at 3, and one with ``late`` clear decrements it, saturating at 0.
 
-The table also holds one 4-bit late-turn count, 0 after reset.
+Each entry also holds a 4-bit late-turn count, 0 after reset and when the entry is allocated.
 A demand lookup is a late candidate when it would start a chain (exactly one entry matches, the entry is not alias-marked, and its confidence is nonzero or the lookup is its probation turn) and that entry's late counter is 3.
-For a late candidate whose beat does not hit the tracker, the lookup runs when the late-turn count is 15 and the count then wraps to 0, and otherwise the count increments and the trigger is held back and counted ``EV_LATE_HELD``.
+For a late candidate whose beat does not hit the tracker, the lookup runs when its entry's late-turn count is 15 and that count then wraps to 0, and otherwise the entry's count increments and the trigger is held back and counted ``EV_LATE_HELD``.
+Every entry held at late counter 3 therefore runs one in 16 of its own late candidates, whatever the order of the lookups of other entries.
 A late candidate whose beat hits the tracker leaves the count unchanged and counts nothing.
 The hold reads the late counter and the late-turn count as they were at the start of the cycle.
 A held-back lookup still advances or restarts the entry's probation count like any other fill lookup.
@@ -1015,13 +1024,14 @@ Only the L1 feedback port changes the counter, one event a cycle:
 An event sampled at edge t changes the counter at the end of cycle t+1, so the friendly-producer trigger of a fill beat sampled at edge t+1 or later sees it, and that of a beat sampled at edge t or earlier does not.
 The counter is 0 after reset and is set to 0 when its entry is allocated.
 An event names an entry by index, so an event that arrives after its entry was reallocated applies to the new owner, as a verdict does.
-Flushes, traps, context switches and privilege changes leave the counter unchanged, and an entry invalidated with its context tag keeps no state that a later owner can see.
+Flushes, traps, context switches and privilege changes leave the counters and turn counts unchanged, and an entry invalidated with its context tag keeps no state that a later owner can see.
 
-The block also holds one 4-bit early-turn count, 0 after reset.
+Each entry also holds a 4-bit early-turn count, 0 after reset and when the entry is allocated.
 A friendly-producer lookup is early when it would start chains (its entry hits by index and full key, the tracker entry's context tag and privilege are current, the entry is not alias-marked, and its confidence is nonzero or the lookup is its probation turn) and that entry's early counter is 3.
-An early lookup whose early-turn count is 15 starts its chains at the entry's level and the count wraps to 0.
-Every other early lookup increments the count and starts its chains at L2.
-The lookup reads the early counter and the early-turn count as they were at the start of the cycle, and the count advances whether or not the job of the beat then finds a line buffer (see Triggering and extraction).
+An early lookup whose entry's early-turn count is 15 starts its chains at the entry's level and that count wraps to 0.
+Every other early lookup increments its entry's count and starts its chains at L2.
+The lookup reads the early counter and the early-turn count as they were at the start of the cycle, and the count advances at the end of that cycle whether or not the job of the beat then finds a line buffer (see Triggering and extraction), so a lookup of the next cycle sees it.
+An allocation of the entry in the cycle of a lookup leaves both turn counts of the new entry at 0.
 Demand and hop lookups never read or change the early counter or the early-turn count.
 A chain started at L2 follows the rules of an L2-level chain (see Execution): its candidates are at L2, carry no hop continuation and allocate no tracker entry, and their feedback comes from the L2 and does not change the counter.
 The one early lookup in 16 that starts at L1 therefore keeps measuring the entry, and a line that it brings and the core uses brings the counter below 3.
@@ -1057,7 +1067,7 @@ A beat that hits a live tracker entry consumes it, and the tracker entry takes p
      - condition
      - start
    * - demand
-     - ``demand`` set, ``asid`` and ``priv`` equal to the current ones, no tracker hit, exactly one load producer entry with the beat's cPC, context tag and privilege (no PC tag), and that entry's late counter below 3 or the late-turn count at 15
+     - ``demand`` set, ``asid`` and ``priv`` equal to the current ones, no tracker hit, exactly one load producer entry with the beat's cPC, context tag and privilege (no PC tag), and that entry's late counter below 3 or its late-turn count at 15
      - one chain from the element at ``offset``, budget 13, with ``late_report`` set
    * - hop
      - tracker hit on an entry with a hop continuation
@@ -1073,7 +1083,7 @@ A demand lookup that matches two entries starts nothing and counts ``EV_ALIAS``.
 A demand beat of another ASID or privilege starts nothing and counts ``EV_CONTEXT``.
 A tracker entry of another context or privilege than the current is consumed and counted ``EV_FLUSHED``.
 The demand lookup of a beat that also hits the tracker is still made, so it counts a probation turn and can set alias marks, but it starts and counts nothing.
-A demand beat that would start a chain from an entry whose late counter is saturated is held back and counted ``EV_LATE_HELD``, except one such beat in 16, which runs (the late-turn count of the correlation table).
+A demand beat that would start a chain from an entry whose late counter is saturated is held back and counted ``EV_LATE_HELD``, except one such beat in 16 of that entry, which runs (the entry's late-turn count in the correlation table).
 A held-back beat counts nothing else.
 
 A poisoned beat starts and continues nothing, still consumes a matching tracker entry, and is counted ``EV_POISON`` whether or not it would have started a chain.
