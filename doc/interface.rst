@@ -600,6 +600,7 @@ Held writes
 A write to ``CTRL`` or to a window register is held (PREADY low) while a request checked under the old setting is presented at the request port.
 The write completes in the first cycle of its access phase in which no request is presented or the presented request is accepted (with or without cancel).
 While such a write waits, and in the cycle after it completes, the block presents no new request.
+A request loaded at the edge that samples the setup phase was checked under the old setting, and the write waits for it.
 Every queued request that passed a window or enable check under the old setting is then checked again against the new one before it can be presented, oldest first and one a cycle.
 A request that fails the recheck is dropped with no confidence verdict, and it is counted ``EV_DISABLED`` when ``CTRL.enable`` or its engine's enable is 0 and ``EV_WINDOW`` otherwise, in the order of the response checks.
 No request leaves after the write completes that the new enables or windows would refuse.
@@ -853,6 +854,7 @@ A target candidate is also a producer candidate.
 
 The candidate table never sees a full PC.
 A candidate learns its PC tag from the first committed load (integer or floating point) with its cPC.
+The load that teaches the tag is matched with it, so it can be a trigger or a target.
 A later committed load with that cPC and another PC tag marks the candidate aliased until the next selection, and lanes of the same cycle are taken in lane order.
 An aliased candidate opens no tree and marks no target.
 Every correlation table entry with the cPC of a newly aliased candidate is alias-marked, and alias marks are sent one a cycle, lowest slot first.
@@ -1176,6 +1178,8 @@ Fills start chains whatever the enables are, and the candidates of a disabled co
    * - a flush, or a change of context tag or privilege
      - ``EV_FLUSHED``
 
+When several ends apply, the first of these is counted: at a start, a missing entry or slot, then a zero budget; at a successor, a predicted operand that is not confident, then the budget, then a missing entry or slot.
+
 Baseline engines
 ~~~~~~~~~~~~~~~~
 
@@ -1217,7 +1221,10 @@ The region tag is VA[35:11] XOR VA[47:36], so regions with one tag share an entr
 #. An evicted generation stores its footprint under its key, over the entry with that key, else the lowest free entry, else the entry at a 5-bit round-robin pointer. A footprint of only the trigger line updates an entry of its key but never allocates one.
 
 A pattern stored in a cycle is seen by lookups from the next cycle.
+The footprint of a generation evicted by an access sampled at edge t is seen by triggers sampled from edge t+3.
 Each engine holds one trigger per demand lane, and a trigger that finds its lane buffer full is counted ``EV_ENGINE_FULL`` once.
+A lane buffer frees at the end of the cycle in which the working trigger takes its trigger, so a trigger that arrives in that cycle finds it full.
+The working trigger takes a buffered trigger, lanes in round-robin order from the lane after the one last taken, when it holds none or in the cycle in which its last candidate moves into the register offered to the arbiter.
 A flush or a change of context tag or privilege drops every buffered trigger, the working trigger and a candidate not accepted in that cycle, each counted ``EV_FLUSHED``.
 A demand access belongs to the context tag and privilege that the commit records of its own edge leave.
 A trigger whose access was sampled at an edge before the one that samples a flush or such a change is therefore dropped and counted ``EV_FLUSHED`` even when it reaches its lane buffer after the change, and an access sampled at that edge or later trains and triggers under the new context tag and privilege.
@@ -1613,7 +1620,7 @@ Settle delays
    * - cause, sampled at edge t
      - in force
    * - flush, change of context tag, or privilege change
-     - from cycle t+1 throughout the block. The presented request of the old context is cancelled at every edge from t+2, and a request accepted at edge t+1 or earlier was issued. A fill beat sampled at edge t+1 starts nothing (``EV_FLUSHED``, or ``EV_CONTEXT`` when it carries the new ASID or privilege), and beats from edge t+2 are judged against the new context
+     - from cycle t+1 throughout the block. The presented request of the old context is cancelled at every edge from t+2, and a request accepted at edge t+1 or earlier was issued. At edge t+1 a demand beat that hits no tracker entry starts nothing and counts ``EV_FLUSHED`` (``EV_CONTEXT`` when it carries the new ASID or privilege) whether or not an entry matches it, and a prefetch beat that hits no tracker entry counts nothing. Beats from edge t+2 are judged against the new context
    * - committed write that changes a predicted base register
      - the source-predictor entry loses confidence at edge t+2, so chains of fill beats sampled at edge t+1 or later never use the old value, while chains of earlier beats can still produce requests with it
    * - demand access that ends an epoch
