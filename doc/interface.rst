@@ -36,15 +36,35 @@ Build parameters
 Clock and reset
 ---------------
 
-The block has one clock, ``clk``, the L1 data cache clock (533 MHz in the reference flow), and one active-low asynchronous reset, ``rst_n``.
-The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
-While the synchronized reset is asserted every input is ignored and every output is idle: ``cpf_dtlb_req_valid_s10``, ``cpf_l1_req_valid_s12`` and ``cpf_l1_req_cancel_s12`` are low, ``cpf_apb_pready_s0`` and ``cpf_apb_pslverr_s0`` are low and ``cpf_apb_prdata_s0`` is zero.
+The block has one clock, ``clk``, the L1 data cache clock (533 MHz in the reference flow), and one active-low reset, ``rst_n``.
+The internal logic is reset asynchronously when ``rst_n`` falls, and it is released through a two-flop synchronizer, so the logic leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+
+The block can be reset alone while the L1, the DTLB and the APB master keep running and sample its outputs at the rising edges of ``clk``.
+Every output therefore changes only after a rising edge of ``clk``, during a reset as at any other time.
+The outputs hold their values, payloads included, from the fall of ``rst_n`` until the first rising edge of ``clk`` after it, called edge r here.
+From edge r until the logic leaves reset every output is idle: ``cpf_dtlb_req_valid_s10``, ``cpf_l1_req_valid_s12`` and ``cpf_l1_req_cancel_s12`` are low, ``cpf_apb_pready_s0`` and ``cpf_apb_pslverr_s0`` are low and ``cpf_apb_prdata_s0`` is zero.
+A pulse of ``rst_n`` that ends before the next rising edge still resets the block, and that edge is edge r.
+At power-up the outputs are idle from the first rising edge of ``clk`` at which ``rst_n`` is low.
+
+The fall of ``rst_n`` is sampled like a data input, so it must meet the same setup and hold times at ``clk`` as the other inputs.
+Its rise can come at any time, because the synchronizer absorbs it.
+A fall inside the setup or hold window of edge t violates that timing.
+Edge r is then either edge t or edge t+1, and the register that samples ``rst_n`` can go metastable and disturb the outputs within cycle t, as any register does when its input misses its window.
+A reset source that is not synchronous to ``clk`` must therefore register the fall of its reset on ``clk`` before it drives ``rst_n``.
+
+A handshake at edge r is void for the block, which keeps no record of it.
+For the L1, a request taken at edge r is an ordinary transfer, an issued prefetch when cancel is low, but the block allocates no tracker entry, sends no verdict and counts nothing for it.
+Feedback for its line after the reset is taken like feedback for any line prefetched before the reset.
+A probe taken at edge r gets no outstanding slot.
+Like every probe accepted before the reset it must get no response after the reset, so the DTLB is reset with the block.
+An APB access that completes at edge r returns the PSLVERR and PRDATA presented, but a write that completes there has no effect, and every register holds its reset value after the reset.
+A probe or request that is presented and not taken at edge r is withdrawn after it, even though valid is otherwise never withdrawn, and the receiver must drop it.
+An APB access that has not completed at edge r stays in progress and completes after the release as described below.
+
 An APB access whose setup phase was sampled while the logic was in reset is taken at the first sampled edge and completes one cycle later, with one wait state.
-A commit record, demand access, fill beat, feedback event or DTLB response presented during reset, or in the cycle in which ``rst_n`` rises, is not seen.
+A commit record, demand access, fill beat, feedback event or DTLB response presented after ``rst_n`` falls and before the release, or in the cycle in which ``rst_n`` rises, is not seen.
 Inputs are sampled from the first rising edge after the synchronized reset is released, which is the third rising edge after ``rst_n`` rises.
 A reset in mid-traffic ends every transfer in flight.
-A presented probe or request is withdrawn when ``rst_n`` falls, even though valid is otherwise never withdrawn, and the receiver must drop it.
-A probe accepted before the reset must get no response after it, so the DTLB is reset with the block.
 There is one clock domain, so a reset of one domain alone is the whole-block reset described here.
 
 After reset every table is empty, every counter and round-robin pointer is zero and every register holds its reset value.
@@ -77,7 +97,7 @@ The stage suffix is the cycle of the fill-to-request path at which the port sits
    * - ``rst_n``
      - in
      - 1
-     - asynchronous reset, active low
+     - reset, active low, whose fall is timed like a data input (see Clock and reset)
    * - ``core_cpf_commit_valid_s0``
      - in
      - ``COMMIT_WIDTH``
