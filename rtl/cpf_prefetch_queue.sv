@@ -7,6 +7,7 @@ module cpf_prefetch_queue
     /* verilator lint_off UNUSEDSIGNAL */
     input cpf_cfg_t regs_all_cfg,
     input cpf_control_t ingest_all_control_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic arbiter_queue_valid_s9,
     input cpf_candidate_t arbiter_queue_candidate_s9,
     input logic [DEMAND_LANES-1:0] l1_queue_demand_valid_s0,
