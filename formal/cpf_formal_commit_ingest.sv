@@ -26,6 +26,8 @@ module cpf_formal_commit_ingest
   ) u_ingest (
       .clk(clk),
       .rst_n(rst_n),
+      // both flop groups are reset together here, the lag of the output reset is a top-level matter
+      .port_rst_n(rst_n),
       .regs_all_cfg(regs_all_cfg),
       .core_ingest_valid_s0(core_ingest_valid_s0),
       .core_ingest_commit_s0(core_ingest_commit_s0),

@@ -71,6 +71,8 @@ module cpf_formal_prefetch_queue
   cpf_prefetch_queue u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      // both flop groups are reset together here, the lag of the output reset is a top-level matter
+      .port_rst_n(rst_n),
       .regs_all_cfg(regs_all_cfg),
       .ingest_all_control_s2(ingest_all_control_s2),
       .arbiter_queue_valid_s9(arbiter_queue_valid_s9),

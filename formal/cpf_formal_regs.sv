@@ -33,6 +33,8 @@ module cpf_formal_regs
   cpf_regs u_regs (
       .clk(clk),
       .rst_n(rst_n),
+      // both flop groups are reset together here, the lag of the output reset is a top-level matter
+      .port_rst_n(rst_n),
       .apb_regs_psel_s0(apb_regs_psel_s0),
       .apb_regs_penable_s0(apb_regs_penable_s0),
       .apb_regs_pwrite_s0(apb_regs_pwrite_s0),

@@ -5,6 +5,7 @@ module cpf_commit_ingest
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
     input cpf_cfg_t regs_all_cfg,
     input logic [COMMIT_WIDTH-1:0] core_ingest_valid_s0,
     input cpf_commit_t [COMMIT_WIDTH-1:0] core_ingest_commit_s0,
@@ -168,6 +169,7 @@ module cpf_commit_ingest
   ) u_context (
       .clk(clk),
       .rst_n(rst_n),
+      .port_rst_n(port_rst_n),
       .ingest_context_valid_s1(record_valid_s1),
       .ingest_context_kind_s1(lane_kind_s1),
       .ingest_context_priv_s1(lane_priv_s1),

@@ -5,6 +5,7 @@ module cpf_ingest_context
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
     input logic [COMMIT_WIDTH-1:0] ingest_context_valid_s1,
     input cpf_rec_kind_e [COMMIT_WIDTH-1:0] ingest_context_kind_s1,
     input logic [COMMIT_WIDTH-1:0][PRIV_W-1:0] ingest_context_priv_s1,
@@ -219,8 +220,9 @@ module cpf_ingest_context
   assign context_arbiter_control_s1 = control_s1;
 
   // control broadcast
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The request cancel is decoded from the broadcast, so it takes the reset of the output flops.
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       ingest_all_control_s2 <= CONTROL_RESET;
     end else begin
       ingest_all_control_s2 <= control_s1;

@@ -3,6 +3,7 @@ module cpf_prefetch_queue
 (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
     // the shared configuration and control structs are read only in part
     /* verilator lint_off UNUSEDSIGNAL */
     input cpf_cfg_t regs_all_cfg,
@@ -257,6 +258,7 @@ module cpf_prefetch_queue
   ) u_probe (
       .clk(clk),
       .rst_n(rst_n),
+      .port_rst_n(port_rst_n),
       .queue_probe_killed(entry_killed | check_drop_onehot),
       .queue_probe_load(probe_pending || insert_allocate),
       .queue_probe_index(probe_index),
@@ -325,6 +327,7 @@ module cpf_prefetch_queue
   ) u_demanded (
       .clk(clk),
       .rst_n(rst_n),
+      .port_rst_n(port_rst_n),
       .filter_demanded_valid_s1(filter_demanded_valid_s1),
       .filter_demanded_vline_s1(filter_demanded_vline_s1),
       .queue_demanded_ctx(control.ctx),
@@ -403,6 +406,7 @@ module cpf_prefetch_queue
   ) u_port (
       .clk(clk),
       .rst_n(rst_n),
+      .port_rst_n(port_rst_n),
       .ingest_all_control_s2(ingest_all_control_s2),
       .queue_port_ctx(control_ctx_q),
       .queue_port_priv(control_priv_q),
@@ -496,8 +500,9 @@ module cpf_prefetch_queue
   );
 
   // entry state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The request cancel is decoded from these flags, so they take the reset of the output flops.
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       for (int i = 0; i < QUEUE_ENTRIES; i++) begin
         state_q[i] <= ENTRY_FREE;
       end

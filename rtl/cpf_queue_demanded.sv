@@ -5,6 +5,7 @@ module cpf_queue_demanded
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
     input logic [DEMAND_LANES-1:0] filter_demanded_valid_s1,
     input logic [DEMAND_LANES-1:0][VLINE_W-1:0] filter_demanded_vline_s1,
     input logic [CTX_W-1:0] queue_demanded_ctx,
@@ -65,11 +66,12 @@ module cpf_queue_demanded
   // demanded bits
   // A bit is kept only while its entry is live, and an entry is allocated only when it was free
   // for a whole cycle, so a new entry never sees the bit of the one before. The release clears the
-  // bit of an entry that takes a continuation in this cycle, even when it matches now.
+  // bit of an entry that takes a continuation in this cycle, even when it matches now. The request
+  // cancel is decoded from these bits, so they take the reset of the output flops.
   logic [ENTRIES-1:0] demanded_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       demanded_q <= '0;
     end else begin
       demanded_q <= queue_demanded_live & ~queue_demanded_release & (demanded_q | match_s2);

@@ -6,6 +6,7 @@ module cpf_queue_port
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
     // the control broadcast is read only in part
     /* verilator lint_off UNUSEDSIGNAL */
     input cpf_control_t ingest_all_control_s2,
@@ -108,8 +109,9 @@ module cpf_queue_port
   assign port_load_bypass = port_room && !queue_port_present_valid && queue_port_bypass_valid &&
       !queue_port_demanded[queue_port_bypass_index];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // the request register drives the port, so it takes the reset of the output flops
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       port_valid_q <= 1'b0;
       port_cancel_q <= 1'b0;
       port_index_q <= '0;

@@ -6,6 +6,7 @@ module cpf_queue_probe
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
     input logic [ENTRIES-1:0] queue_probe_killed,
     input logic queue_probe_load,
     input logic [$clog2(ENTRIES)-1:0] queue_probe_index,
@@ -49,10 +50,20 @@ module cpf_queue_probe
   assign probe_queue_room = (!probe_valid_q || probe_accept) &&
       (slot_count_next < SLOT_COUNT_W'(PROBE_SLOTS));
 
+  // the probe valid drives the port, so it takes the reset of the output flops
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      probe_valid_q <= 1'b0;
+    end else if (queue_probe_load && probe_queue_room) begin
+      probe_valid_q <= 1'b1;
+    end else if (probe_accept) begin
+      probe_valid_q <= 1'b0;
+    end
+  end
+
   // a probe whose entry is dropped stays presented and its response is discarded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      probe_valid_q <= 1'b0;
       probe_live_q  <= 1'b0;
       probe_first_q <= 1'b0;
       probe_index_q <= '0;
@@ -76,15 +87,11 @@ module cpf_queue_probe
       slot_count_q <= slot_count_next;
 
       if (queue_probe_load && probe_queue_room) begin
-        probe_valid_q <= 1'b1;
         probe_live_q  <= 1'b1;
         probe_first_q <= 1'b1;
         probe_index_q <= queue_probe_index;
       end else begin
         probe_first_q <= 1'b0;
-        if (probe_accept) begin
-          probe_valid_q <= 1'b0;
-        end
         if (queue_probe_killed[probe_index_q]) begin
           probe_live_q <= 1'b0;
         end

@@ -3,6 +3,7 @@ module cpf_regs
 (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
     input logic apb_regs_psel_s0,
     // the response starts from PSEL alone, so an access whose setup phase fell in reset still
     // completes
@@ -268,8 +269,10 @@ module cpf_regs
   end
 
   // response, registered so that the access phase sees flops only
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // These flops drive PREADY, PSLVERR and PRDATA, so they take the reset that is asserted at a
+  // clock edge and the APB master never samples them changing.
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       response_valid_q <= 1'b0;
       response_error_q <= 1'b0;
       response_write_q <= 1'b0;

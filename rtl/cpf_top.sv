@@ -52,6 +52,7 @@ module cpf_top
 );
 
   logic reset_all_rst_n;
+  logic reset_port_rst_n;
 
   // configuration and events
   cpf_cfg_t regs_all_cfg;
@@ -149,12 +150,14 @@ module cpf_top
   cpf_reset_sync u_reset_sync (
       .clk(clk),
       .rst_n(rst_n),
-      .reset_all_rst_n(reset_all_rst_n)
+      .reset_all_rst_n(reset_all_rst_n),
+      .reset_port_rst_n(reset_port_rst_n)
   );
 
   cpf_regs u_regs (
       .clk(clk),
       .rst_n(reset_all_rst_n),
+      .port_rst_n(reset_port_rst_n),
       .apb_regs_psel_s0(apb_cpf_psel_s0),
       .apb_regs_penable_s0(apb_cpf_penable_s0),
       .apb_regs_pwrite_s0(apb_cpf_pwrite_s0),
@@ -183,6 +186,7 @@ module cpf_top
   ) u_commit_ingest (
       .clk(clk),
       .rst_n(reset_all_rst_n),
+      .port_rst_n(reset_port_rst_n),
       .regs_all_cfg(regs_all_cfg),
       .core_ingest_valid_s0(core_cpf_commit_valid_s0),
       .core_ingest_commit_s0(core_cpf_commit_s0),
@@ -405,6 +409,7 @@ module cpf_top
   cpf_prefetch_queue u_prefetch_queue (
       .clk(clk),
       .rst_n(reset_all_rst_n),
+      .port_rst_n(reset_port_rst_n),
       .regs_all_cfg(regs_all_cfg),
       .ingest_all_control_s2(ingest_all_control_s2),
       .arbiter_queue_valid_s9(arbiter_queue_valid_s9),

@@ -4,10 +4,10 @@ set clk_period 1876
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
 
-# top-level ports and a unit's reset
-# A unit's rst_n is the synchronized reset and is timed to the reset pins of its flops
-# with these delays, because the netlist before placement leaves it unbuffered and
-# gives it no arrival.
+# top-level ports and a unit's resets
+# A unit's rst_n and port_rst_n are the two outputs of the reset synchronizer and are
+# timed to the reset pins of its flops with these delays, because the netlist before
+# placement leaves them unbuffered and gives them no arrival.
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * 0.25}] -clock $clk_name $data_inputs
 set_input_delay -min [expr {$clk_period * 0.05}] -clock $clk_name $data_inputs
@@ -43,11 +43,13 @@ if {$design ne "cpf_top"} {
   close $file
   foreach bit [concat [all_inputs -no_clocks] [all_outputs]] {
     set name [get_full_name $bit]
-    if {$name ne "rst_n" && ![dict exists $covered $name]} { error "$table has no delay for $design $name" }
+    if {$name ni {rst_n port_rst_n} && ![dict exists $covered $name]} { error "$table has no delay for $design $name" }
   }
 }
 
+# The top's rst_n clears the two synchronizer flops asynchronously, and those clears are
+# the only false paths. It also enters the data pin of the register that resets the
+# flops behind the outputs at a clock edge, and that path keeps the input delay above.
 if {$design eq "cpf_top"} {
-  # rst_n enters the two-flop synchronizer only, so it has no timed path
-  set_false_path -from [get_ports rst_n]
+  set_false_path -from [get_ports rst_n] -to [all_registers -async_pins]
 }

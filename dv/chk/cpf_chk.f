@@ -11,6 +11,7 @@ dv/chk/cpf_prefetch_queue_chk.sv
 dv/chk/cpf_queue_verdict_fifo_chk.sv
 dv/chk/cpf_regs_chk.sv
 dv/chk/cpf_reset_sync_chk.sv
+dv/chk/cpf_reset_port_chk.sv
 dv/chk/cpf_sample_table_chk.sv
 dv/chk/cpf_source_predictor_chk.sv
 dv/chk/cpf_baseline_candidate_chk.sv
