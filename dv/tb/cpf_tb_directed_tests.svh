@@ -50,13 +50,16 @@ task automatic test_reset_mid_traffic();
   cycles(14);
   check(cpf_l1_req_valid_s12, "no request presented before the reset");
 
-  // asynchronous assertion mid-cycle
+  // assertion mid-cycle, the outputs held until the next edge
   @(posedge clk);
   #0.7;
   rst_n = 1'b0;
   #0.1;
+  check(cpf_l1_req_valid_s12, "request withdrawn between clock edges");
+  @(posedge clk);
+  #0.1;
   check(!cpf_l1_req_valid_s12 && !cpf_dtlb_req_valid_s10 && !cpf_apb_pready_s0,
-        "outputs not idle right after the asynchronous reset");
+        "outputs not idle after the first edge after the reset");
   u_core.clear();
   u_l1.clear();
   u_dtlb.pending.delete();

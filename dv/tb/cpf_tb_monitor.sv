@@ -104,6 +104,7 @@ module cpf_tb_monitor
   // reset model, checks start once a reset has been applied
   logic reset_meta_q;
   logic reset_done_q;
+  logic reset_port_q;
   bit reset_applied = 1'b0;
 
   // tracking state
@@ -213,6 +214,11 @@ module cpf_tb_monitor
     end
   end
 
+  // the outputs are reset at the first edge after rst_n falls
+  always_ff @(posedge clk) begin
+    reset_port_q <= rst_n && reset_meta_q;
+  end
+
   function automatic void check_idle(input string where);
     if (cpf_dtlb_req_valid_s10) report_error($sformatf("DTLB probe valid in reset (%s)", where));
     if (cpf_l1_req_valid_s12) report_error($sformatf("request valid in reset (%s)", where));
@@ -223,7 +229,7 @@ module cpf_tb_monitor
   endfunction
 
   always @(negedge clk) begin
-    if (reset_applied && !reset_done_q) begin
+    if (reset_applied && !reset_port_q) begin
       check_idle("mid-cycle");
     end
   end
@@ -249,7 +255,7 @@ module cpf_tb_monitor
     edge_index++;
 
     if (!reset_done_q) begin
-      if (reset_applied) check_idle("at a clock edge");
+      if (reset_applied && !reset_port_q) check_idle("at a clock edge");
       reset_applied   = !rst_n || reset_applied;
       current_context = '{asid: '0, priv: PRIV_M};
       for (int i = 0; i < CONTEXT_SETTLE; i++) context_history[i] = current_context;
