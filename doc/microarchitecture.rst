@@ -8,7 +8,12 @@ The correlation engine learns which load produces the address of a missing load 
 The stride, stream and spatial engines are conventional.
 One arbiter throttles the engines, and one queue filters, translates and issues what survives.
 
-The block runs on one clock, the L1 data cache clock (533 MHz on ASAP7), and one active-low asynchronous reset released through ``cpf_reset_sync``.
+The block runs on one clock, the L1 data cache clock (533 MHz on ASAP7), and one active-low reset, from which ``cpf_reset_sync`` makes two.
+``reset_all_rst_n`` is asserted asynchronously when ``rst_n`` falls and resets most of the logic.
+``reset_port_rst_n`` is asserted at the first rising edge after the fall, because the L1, the DTLB and the APB master keep sampling the outputs while the block alone is reset.
+It resets every flop that an output is decoded from: the request register of the queue port, the probe valid, the state and presented flags of the queue entries, the demanded bits, the control broadcast of the commit ingest and the APB response and hold flops.
+The request and probe payloads have no reset and load only with a new request or probe, so they hold as well.
+Both resets are released at the second rising edge after ``rst_n`` rises.
 Every table is built from flops with reset valid bits, so the flow needs no memory macros.
 ``cpf_top`` only instantiates and connects the units, and the shared types, reason codes and hash functions live in ``cpf_pkg``.
 What is visible at the ports and registers is defined in the Chios-PF interface specification, and this document describes how the design meets it.
@@ -481,13 +486,13 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 25
      - 3.1
    * - bus and reset
-     - APB response and hold state 45, reset synchronizer 2
-     - 47
-     - 5.9
+     - APB response and hold state 45, reset synchronizer 3
+     - 48
+     - 6
    * - pipeline registers total
      -
-     - 7,482
-     - 935.25
+     - 7,483
+     - 935.4
    * - line buffers
      - 2 x 780 (line 512, offsets 64, width 2, sign 1, start record 201)
      - 1,560

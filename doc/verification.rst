@@ -64,6 +64,7 @@ Port monitor
 ------------
 
 The monitor models the two-flop reset synchronizer and starts checking inputs at the third rising edge after ``rst_n`` rises.
+It expects idle outputs from the first rising edge after ``rst_n`` falls until the release.
 It keeps its own copy of ``CTRL`` and the window registers from completed APB writes, the current ASID and privilege from the commit stream, the outstanding DTLB probes and the translations that hit.
 It counts its errors in ``error_count`` and prints one summary line at the end of simulation, and every directed test fails when the count is not zero.
 
@@ -366,7 +367,7 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
      - Clock and reset, Registers
    * - ``reset_mid_traffic``
      - asynchronous reset mid-cycle with chains, queue entries and a presented request
-     - outputs idle at once and through reset, counters zero, registers at reset, no request from pre-reset training
+     - request still presented between the fall of ``rst_n`` and the next edge, outputs idle from that edge and through reset, counters zero, registers at reset, no request from pre-reset training
      - Clock and reset
    * - ``first_access_after_reset``
      - commit, demand, fill and APB inputs sampled at the second and third edges after release
@@ -1031,7 +1032,7 @@ The harnesses assume the following of the neighbouring units:
      - proved
    * - reset_sync
      - ``cpf_reset_sync``
-     - output low whenever ``rst_n`` is low, released exactly at the second rising edge with ``rst_n`` high
+     - output low whenever ``rst_n`` is low, released exactly at the second rising edge with ``rst_n`` high, output reset low after an edge that sampled ``rst_n`` low, never low while the output is high, and equal to it while ``rst_n`` is high
      - full
      - smtbmc yices
      - proved

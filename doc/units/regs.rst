@@ -5,7 +5,10 @@ The register block (``cpf_regs``) is a 32-bit APB3 slave on ``clk``. It holds th
 configuration that every unit reads from ``regs_all_cfg`` and the 37 event counters.
 The reset that the block and every other unit see comes from ``cpf_reset_sync``, a
 two-flop synchronizer that asserts asynchronously with ``rst_n`` and releases on the
-second rising edge of ``clk`` after ``rst_n`` rises.
+second rising edge of ``clk`` after ``rst_n`` rises. The response and hold flops, which
+drive PREADY, PSLVERR and PRDATA, take the synchronizer's second output instead, which
+is asserted at the first rising edge after ``rst_n`` falls and released with the first,
+so the APB master never samples them changing between edges.
 
 Bus timing
 ----------
@@ -287,5 +290,5 @@ Storage
      - 45
      - 5.6
    * - reset synchronizer
-     - 2
-     - 0.25
+     - 3
+     - 0.4
