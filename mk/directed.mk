@@ -35,10 +35,10 @@ DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(RE
 DIRECTED_LATENCY_LOGS = $(foreach t,demand baseline hop,$(DIRECTED_BUILD)/latency_$(t).log)
 
 DIRECTED_TEST_NAMES := \
-  reset_alone reset_mid_traffic first_access_after_reset \
+  reset_alone reset_mid_traffic first_access_after_reset reset_short_pulse \
   regs_reset regs_rw \
   latency_demand latency_hop latency_baseline \
-  dr1_asid dr2_window_hold dr3_phys_dup dr5_confidence dr7_merged_target dr8_tracker \
+  dr1_asid dr2_window_hold dr3_phys_dup dr5_confidence dr7_merged_target dr8_tracker tracker_age_lowered \
   dr10_latency dr12_demotion \
   corner_overwrite corner_self_feeding corner_abort corner_base_change corner_alias \
   flush_ctx_inflight priv_change hop_duplicate dtlb_miss_fault queue_full_ready_low noise \

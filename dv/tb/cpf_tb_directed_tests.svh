@@ -159,6 +159,47 @@ task automatic test_first_access_after_reset();
         ));
 endtask
 
+// a reset pulse inside one low phase of the clock, with no rising edge in it
+task automatic test_reset_short_pulse();
+  /*verilator no_inline_task*/
+  logic [31:0] expected;
+  logic [31:0] writable;
+  logic [31:0] data;
+  int unsigned access;
+  int unsigned moved;
+  fail_reason = "";
+  apply_reset(5);
+
+  // every writable field away from its reset value
+  moved = 0;
+  for (int unsigned offset = 0; offset < 4096; offset += 4) begin
+    if (header_reg(
+            offset, expected, writable, access
+        ) && (access == ACCESS_RW) && (writable != 0)) begin
+      reg_write(APB_ADDR_W'(offset), ~expected & writable);
+      reg_read(APB_ADDR_W'(offset), data);
+      check(data == (~expected & writable), $sformatf(
+            "offset 0x%03h reads 0x%08h before the pulse, wrote 0x%08h",
+            offset,
+            data,
+            ~expected & writable
+            ));
+      moved++;
+    end
+  end
+  check(moved != 0, "no writable register found to move from its reset value");
+
+  @(negedge clk);
+  #0.2;
+  rst_n = 1'b0;
+  #0.5;
+  rst_n = 1'b1;
+  check(!clk, "clock rose during the reset pulse");
+
+  cycles(3);
+  check_registers_at_reset();
+endtask
+
 // registers
 
 task automatic test_regs_reset();
@@ -736,6 +777,69 @@ task automatic test_dr8_tracker();
   check(full_after == full_before, "tracker entries of dropped prefetches did not age out");
 endtask
 
+// A hop line's tracker entry is expired by a lower tracker_age written while it is live, so
+// the prefetch beat of the line continues nothing. The first round keeps the reset value and
+// shows that the same beat would have continued the walk.
+task automatic test_tracker_age_lowered();
+  /*verilator no_inline_task*/
+  logic [63:0] head;
+  logic [63:0] first;
+  logic [63:0] second;
+  logic [PLINE_W-1:0] head_line;
+  logic [PLINE_W-1:0] first_line;
+  logic [PLINE_W-1:0] second_line;
+  longint unsigned present_edge;
+  longint unsigned beat_edge;
+  int unsigned wait_before;
+  logic [31:0] limit;
+  setup(CTRL_CORR_ONLY);
+  train_hop(300);
+  check_training();
+  u_l1.auto_fill = 1'b0;
+
+  for (int round = 0; round < 2; round++) begin
+    head = 64'h0000_0abc + 64'(round) * 64'h0100;
+    first = 64'h0000_0123 + 64'(round) * 64'h0100;
+    second = 64'h0000_0456 + 64'(round) * 64'h0100;
+    head_line = u_dtlb.physical_line(hop_entry(head));
+    first_line = u_dtlb.physical_line(hop_entry(first));
+    second_line = u_dtlb.physical_line(hop_entry(second));
+    u_l1.write_word({head_line, 6'd0}, first);
+    u_l1.write_word({first_line, 6'd0}, second);
+
+    // the hop request allocates the tracker entry of the first line
+    u_l1.push_fill(u_l1.demand_beat(head_line, '0, hash_cpc(PC_HOP_ROOT), run_asid, run_priv), 0);
+    wait_presented(first_line, REQUEST_TIMEOUT, present_edge);
+    if (present_edge == 0) begin
+      fail($sformatf("round %0d: no hop request after the demand beat", round));
+      return;
+    end
+
+    wait_before = $urandom_range(76, 40);
+    cycles(wait_before);
+    if (round == 1) begin
+      limit = 32'($urandom_range(15, 0));
+      reg_write(REG_TRACKER, limit);
+      $display("%s measured tracker_age %0d written %0d cycles after the hop request", test_name,
+               limit, wait_before);
+      cycles(20);
+    end
+
+    beat_edge = edge_count;
+    u_l1.push_fill(u_l1.prefetch_beat(first_line, REQ_CORR_HOP), 0);
+    if (round == 0) begin
+      wait_presented(second_line, REQUEST_TIMEOUT, present_edge);
+      check(present_edge != 0, "the hop fill at the reset tracker_age continued nothing");
+    end else begin
+      cycles(QUIET_CYCLES);
+      check(count_transfers(second_line, beat_edge) == 0,
+            "the hop fill continued the walk after tracker_age expired its entry");
+      check(issued_after(beat_edge) == 0, $sformatf(
+            "%0d requests issued after the hop fill of an expired entry", issued_after(beat_edge)));
+    end
+  end
+endtask
+
 task automatic test_dr12_demotion();
   /*verilator no_inline_task*/
   int unsigned demoted;
@@ -1127,6 +1231,7 @@ task automatic run_test(input string name);
     "reset_alone": test_reset_alone();
     "reset_mid_traffic": test_reset_mid_traffic();
     "first_access_after_reset": test_first_access_after_reset();
+    "reset_short_pulse": test_reset_short_pulse();
     "regs_reset": test_regs_reset();
     "regs_rw": test_regs_rw();
     "latency_demand": test_latency_demand();
@@ -1138,6 +1243,7 @@ task automatic run_test(input string name);
     "dr5_confidence": test_dr5_confidence();
     "dr7_merged_target": test_dr7_merged_target();
     "dr8_tracker": test_dr8_tracker();
+    "tracker_age_lowered": test_tracker_age_lowered();
     "dr10_latency": test_dr10_latency();
     "dr12_demotion": test_dr12_demotion();
     "corner_overwrite": test_corner_overwrite();
