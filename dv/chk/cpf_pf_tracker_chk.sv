@@ -71,7 +71,9 @@ module cpf_pf_tracker_chk
   // lifetime in cycles against the 16-cycle age units, while the limit is steady
   int unsigned life[TRACKER_ENTRIES];
   int unsigned age_steady;
+  int unsigned age_steady_q;
   int unsigned age_units;
+  logic age_settled;
 
   assign age_units = int'(tracker_age[TRACKER_AGE_W-1:4]);
 
@@ -79,11 +81,20 @@ module cpf_pf_tracker_chk
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_steady <= 0;
+      age_steady_q <= 0;
     end else begin
-      age_steady <= (tracker_age != tracker_age_q) ? 0 : age_steady + 1;
+      age_steady_q <= age_steady + 1;
     end
   end
+
+  // The count restarts in the cycle in which a new limit is first seen, not one edge later,
+  // so no property pairs the new limit with the old count.
+  assign age_steady  = (tracker_age != tracker_age_q) ? 0 : age_steady_q;
+
+  // A lower limit expires live entries only at the next tick of the age timer, which can be
+  // up to 16 cycles after the limit changes. The bound on the age waits until a tick has
+  // surely passed.
+  assign age_settled = age_steady >= 16;
 
   always @(posedge clk) begin
     tracker_age_q <= tracker_age;
@@ -97,9 +108,8 @@ module cpf_pf_tracker_chk
   end
 
   for (genvar i = 0; i < TRACKER_ENTRIES; i++) begin : g_age
-    assert property (@(posedge clk) disable iff (!rst_n) $stable(
-        tracker_age
-    ) && valid_q[i] |-> age_q[i] <= tracker_age[TRACKER_AGE_W-1:4]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     age_settled && valid_q[i] |-> age_q[i] <= tracker_age[TRACKER_AGE_W-1:4]);
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      valid_q[i] && age_steady > life[i] |-> life[i] < 16 * age_units + 16);

@@ -7,15 +7,26 @@ module cpf_reset_sync_chk (
   // A reset held from time zero has no falling edge, so the flops settle only at the
   // first clock edge. Checks start after two edges.
   int unsigned edges = 0;
-  logic raw_high_one_edge_q;
-  logic raw_high_two_edges_q;
 
   always @(posedge clk) begin
     if (edges < 2) begin
       edges <= edges + 1;
     end
-    raw_high_one_edge_q  <= rst_n;
-    raw_high_two_edges_q <= rst_n && raw_high_one_edge_q;
+  end
+
+  // The history is cleared at the fall of rst_n, as the synchronizer is, because a pulse
+  // between two rising edges is never sampled by a clock.
+  logic raw_high_one_edge_q;
+  logic raw_high_two_edges_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_high_one_edge_q  <= 1'b0;
+      raw_high_two_edges_q <= 1'b0;
+    end else begin
+      raw_high_one_edge_q  <= 1'b1;
+      raw_high_two_edges_q <= raw_high_one_edge_q;
+    end
   end
 
   // asserted with the raw reset
