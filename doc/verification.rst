@@ -372,6 +372,10 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
      - commit, demand, fill and APB inputs sampled at the second and third edges after release
      - only the third-edge demand misses count (a tree trigger becomes busy only for that load), the APB read at the first sampled edge has no wait state
      - Clock and reset
+   * - ``reset_short_pulse``
+     - every writable register away from its reset value, then ``rst_n`` low for 0.5 ns inside one low phase of ``clk``
+     - no checker fires, every register reads its reset value after the release
+     - Clock and reset, Registers
    * - ``regs_reset``
      - reads of every offset after reset
      - header and specification agree on the map, reset values, PSLVERR and zero data on unmapped offsets, PSLVERR and no change on writes to ``ID`` and ``EVENT27``
@@ -420,6 +424,10 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
      - 16 hops demoted to L2, 17 L1 hops the L1 drops, 16 more after ``tracker_age``
      - demoted hops allocate nothing, the 17th allocation is refused and counted, entries age out
      - Queue, translation and issue, Arbitration
+   * - ``tracker_age_lowered``
+     - two table-walk hops with ready high and no automatic fills, each followed by the prefetch beat of its line, and for the second ``tracker_age`` written below 16 between 40 and 76 cycles after its request and the beat 20 cycles after the write
+     - the first beat continues the walk, the second continues nothing, checked directly and by the reference model
+     - Writes in operation, Issued-prefetch tracker
    * - ``dr12_demotion``
      - list hop at DRAM pressure 3, then an L1 fill of its line
      - request at L2, ``EV_HOP_DEMOTED`` once, no continuation
@@ -506,7 +514,7 @@ The other ports change at random: request ready, DTLB ready and response delay, 
 Three in four DTLB status changes hit the page of the latest probe and the others a random kernel page, and all of them are cleared together at the same rate.
 Flushes, traps, context switches over ten ASIDs (more than the ASID map holds) and privilege changes without an event record land at whatever lane the commit queue gives them, and the lanes a cycle change every run.
 The block is reset in mid-traffic, and a commit record, a demand access, a fill beat and a feedback event are sampled at the first edge after the reset while an APB read set up in reset completes.
-``TRACKER`` and ``COUNTER_CLEAR`` are not written, because a lowered ``tracker_age`` trips the tracker checker and a clear is only defined while the block is idle.
+``COUNTER_CLEAR`` is not written, because a clear is only defined while the block is idle.
 
 .. list-table:: Plusargs
    :header-rows: 1
