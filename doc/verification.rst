@@ -365,8 +365,8 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
      - every register at its header reset value, the read completes at the third edge after release
      - Clock and reset, Registers
    * - ``reset_mid_traffic``
-     - asynchronous reset mid-cycle with chains, queue entries and a presented request
-     - outputs idle at once and through reset, counters zero, registers at reset, no request from pre-reset training
+     - reset mid-cycle with chains, queue entries and a presented request
+     - outputs idle from the next edge and through reset, counters zero, registers at reset, no request from pre-reset training
      - Clock and reset
    * - ``first_access_after_reset``
      - commit, demand, fill and APB inputs sampled at the second and third edges after release
@@ -375,6 +375,10 @@ Latency is counted from the edge that samples the fill beat to the edge that rai
    * - ``reset_short_pulse``
      - every writable register away from its reset value, then ``rst_n`` low for 0.5 ns inside one low phase of ``clk``
      - no checker fires, every register reads its reset value after the release
+     - Clock and reset, Registers
+   * - ``reset_withdraw_edge``
+     - ``rst_n`` falls 0.7 ns after an edge with a request and a probe presented against low ready and a ``CTRL`` write held by the request, then again in the access phase of a ``THETA`` read and of a ``THETA`` write
+     - no output moves before the next edge (edge r), every output is idle from edge r to the release, the held write completes at the fourth edge after the release and takes effect, nothing is requested or probed after the reset, the read and the write complete at edge r without PSLVERR, the read with the value presented and the write with no effect
      - Clock and reset, Registers
    * - ``regs_reset``
      - reads of every offset after reset

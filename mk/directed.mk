@@ -35,7 +35,7 @@ DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(RE
 DIRECTED_LATENCY_LOGS = $(foreach t,demand baseline hop,$(DIRECTED_BUILD)/latency_$(t).log)
 
 DIRECTED_TEST_NAMES := \
-  reset_alone reset_mid_traffic first_access_after_reset reset_short_pulse \
+  reset_alone reset_mid_traffic first_access_after_reset reset_short_pulse reset_withdraw_edge \
   regs_reset regs_rw \
   latency_demand latency_hop latency_baseline \
   dr1_asid dr2_window_hold dr3_phys_dup dr5_confidence dr7_merged_target dr8_tracker tracker_age_lowered \

@@ -325,7 +325,15 @@ module cpf_tb_directed
     feedback_queue[1].delete();
     u_dtlb.probe_log.delete();
     u_core.set_context('0, PRIV_M);
-    cycles(hold_cycles);
+
+    // a request or probe taken at the first edge of the reset is void for the block
+    @(posedge clk);
+    #0.1;
+    u_l1.clear();
+    u_dtlb.pending.delete();
+    u_dtlb.pending_due.delete();
+    u_dtlb.probe_log.delete();
+    cycles(hold_cycles - 1);
     @(negedge clk);
     rst_n = 1'b1;
     cycles(2);

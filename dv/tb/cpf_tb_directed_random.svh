@@ -694,7 +694,14 @@ task automatic random_reset();
   random_seen_transfers = 0;
   random_line_used.delete();
   u_core.set_context('0, PRIV_M);
-  cycles(1 + random_rng.below(8));
+
+  // a request or probe taken at the first edge of the reset is void for the block
+  @(posedge clk);
+  #0.1;
+  u_l1.clear();
+  u_dtlb.pending.delete();
+  u_dtlb.pending_due.delete();
+  cycles(random_rng.below(8));
   @(negedge clk);
   rst_n = 1'b1;
   fork

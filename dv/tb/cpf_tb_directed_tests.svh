@@ -50,17 +50,18 @@ task automatic test_reset_mid_traffic();
   cycles(14);
   check(cpf_l1_req_valid_s12, "no request presented before the reset");
 
-  // asynchronous assertion mid-cycle
+  // reset mid-cycle, outputs idle from the next edge
   @(posedge clk);
   #0.7;
   rst_n = 1'b0;
-  #0.1;
-  check(!cpf_l1_req_valid_s12 && !cpf_dtlb_req_valid_s10 && !cpf_apb_pready_s0,
-        "outputs not idle right after the asynchronous reset");
   u_core.clear();
   u_l1.clear();
   u_dtlb.pending.delete();
-  cycles(8);
+  @(posedge clk);
+  #0.1;
+  check(!cpf_l1_req_valid_s12 && !cpf_dtlb_req_valid_s10 && !cpf_apb_pready_s0,
+        "outputs not idle after the first edge of the reset");
+  cycles(7);
   @(negedge clk);
   rst_n = 1'b1;
   u_l1.ready_mode = u_l1.READY_ALWAYS;
@@ -157,6 +158,199 @@ task automatic test_first_access_after_reset();
         busy_after,
         busy_before
         ));
+endtask
+
+typedef struct packed {
+  logic request_valid;
+  cpf_request_t request;
+  logic request_cancel;
+  logic probe_valid;
+  cpf_tlb_req_t probe;
+  logic apb_ready;
+  logic apb_error;
+  logic [APB_DATA_W-1:0] apb_data;
+} reset_outputs_t;
+
+function automatic reset_outputs_t reset_outputs();
+  reset_outputs_t outputs;
+  outputs.request_valid = cpf_l1_req_valid_s12;
+  outputs.request = cpf_l1_req_s12;
+  outputs.request_cancel = cpf_l1_req_cancel_s12;
+  outputs.probe_valid = cpf_dtlb_req_valid_s10;
+  outputs.probe = cpf_dtlb_req_s10;
+  outputs.apb_ready = cpf_apb_pready_s0;
+  outputs.apb_error = cpf_apb_pslverr_s0;
+  outputs.apb_data = cpf_apb_prdata_s0;
+  return outputs;
+endfunction
+
+function automatic logic outputs_idle();
+  return !cpf_l1_req_valid_s12 && !cpf_l1_req_cancel_s12 && !cpf_dtlb_req_valid_s10 &&
+      !cpf_apb_pready_s0 && !cpf_apb_pslverr_s0 && (cpf_apb_prdata_s0 == '0);
+endfunction
+
+// Drops rst_n now, between two edges. No output may move before the next edge (edge r), and
+// every output must be idle from it to the release, which comes hold_cycles edges later.
+task automatic reset_between_edges(input string what, input int unsigned hold_cycles,
+                                   output longint unsigned reset_edge,
+                                   output longint unsigned release_edge);
+  /*verilator no_inline_task*/
+  reset_outputs_t previous;
+  logic held;
+  logic idle;
+  previous = reset_outputs();
+  reset_edge = edge_count + 1;
+  rst_n = 1'b0;
+
+  // sampled every 100 ps up to the edge
+  held = 1'b1;
+  #0.05;
+  while (edge_count < reset_edge) begin
+    held = held && (reset_outputs() == previous);
+    #0.1;
+  end
+  check(held, $sformatf("%s: an output changed between the fall of rst_n and edge r", what));
+
+  // the block keeps no record of what it had out or what it hands over at edge r
+  u_l1.clear();
+  u_dtlb.pending.delete();
+  u_dtlb.pending_due.delete();
+  u_dtlb.probe_log.delete();
+  idle = outputs_idle();
+  for (int unsigned i = 1; i < hold_cycles; i++) begin
+    @(negedge clk);
+    idle = idle && outputs_idle();
+    @(posedge clk);
+    #0.1;
+    idle = idle && outputs_idle();
+  end
+  check(idle, $sformatf("%s: an output not idle between edge r and the release", what));
+  @(negedge clk);
+  rst_n = 1'b1;
+  release_edge = edge_count;
+endtask
+
+// a THETA access with zero wait states whose access phase holds the fall of rst_n
+task automatic apb_reset_in_access(input logic write, input logic [31:0] wdata, input string what,
+                                   output logic [31:0] rdata, output logic slverr,
+                                   output longint unsigned reset_edge);
+  /*verilator no_inline_task*/
+  longint unsigned release_edge;
+  logic in_access;
+  fork
+    u_apb.transfer(write, REG_THETA, wdata, rdata, slverr);
+  join_none
+  in_access = 1'b0;
+  for (int i = 0; (i < 8) && !in_access; i++) begin
+    @(posedge clk);
+    #0.1;
+    in_access = apb_cpf_psel_s0 && apb_cpf_penable_s0;
+  end
+  check(in_access && cpf_apb_pready_s0, $sformatf(
+        "%s: no access phase with PREADY high to reset in", what));
+  #0.6;
+  reset_between_edges(what, 4, reset_edge, release_edge);
+  wait (!u_apb.busy);
+  check(u_apb.complete_edge == reset_edge, $sformatf(
+        "%s: completed at edge %0d, edge r is %0d", what, u_apb.complete_edge, reset_edge));
+  check(!slverr, $sformatf("%s: PSLVERR", what));
+  cycles(3);
+endtask
+
+// Outputs hold from the fall of rst_n to edge r and are idle from it: a request and a probe
+// presented against low ready, a CTRL write held by the request, and THETA accesses that
+// complete at edge r.
+task automatic test_reset_withdraw_edge();
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] expected;
+  logic [31:0] data;
+  logic [31:0] theta;
+  logic slverr;
+  logic ctrl_slverr;
+  logic in_access;
+  longint unsigned reset_edge;
+  longint unsigned release_edge;
+  int unsigned waited;
+  setup(CTRL_ALL);
+  train_gather(TARGET_BASE, 300, 1'b0, 1'b0);
+  check_training();
+
+  // a request held at the port, then a probe held behind it
+  u_l1.ready_mode = u_l1.READY_NEVER;
+  trigger_gather(fresh_index(), expected);
+  waited = 0;
+  while (!cpf_l1_req_valid_s12 && (waited < REQUEST_TIMEOUT)) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(cpf_l1_req_valid_s12, "no request presented before the reset");
+  u_dtlb.ready_enable = 1'b0;
+  for (int i = 0; i < 4; i++) begin
+    trigger_gather(fresh_index(), expected);
+    cycles(3);
+  end
+  waited = 0;
+  while (!cpf_dtlb_req_valid_s10 && (waited < REQUEST_TIMEOUT)) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(cpf_dtlb_req_valid_s10, "no probe presented before the reset");
+
+  // a CTRL write held while the request is presented
+  fork
+    u_apb.write(REG_CTRL, CTRL_CORR_ONLY, ctrl_slverr);
+  join_none
+  in_access = 1'b0;
+  for (int i = 0; (i < 8) && !in_access; i++) begin
+    @(posedge clk);
+    #0.1;
+    in_access = apb_cpf_psel_s0 && apb_cpf_penable_s0;
+  end
+  cycles(2);
+  check(u_apb.busy && !cpf_apb_pready_s0, "CTRL write not held by the presented request");
+  stop_if_failed();
+
+  @(posedge clk);
+  #0.7;
+  check(cpf_l1_req_valid_s12 && cpf_dtlb_req_valid_s10 && u_apb.busy,
+        "request, probe and CTRL write not all in progress at the reset");
+  u_core.clear();
+  reset_between_edges("request, probe and held write", 6, reset_edge, release_edge);
+  u_l1.ready_mode = u_l1.READY_ALWAYS;
+  u_dtlb.ready_enable = 1'b1;
+
+  // the held write completes after the release, taken at the first sampled edge
+  wait (!u_apb.busy);
+  check(u_apb.complete_edge == release_edge + 4, $sformatf(
+        "CTRL write in progress at the reset completed at edge %0d, expected %0d",
+        u_apb.complete_edge,
+        release_edge + 4
+        ));
+  check(!ctrl_slverr, "PSLVERR on the CTRL write in progress at the reset");
+  reg_read(REG_CTRL, data);
+  check(data == CTRL_CORR_ONLY, $sformatf(
+        "CTRL reads 0x%08h after the write in progress at the reset, expected 0x%08h",
+        data,
+        CTRL_CORR_ONLY
+        ));
+  cycles(QUIET_CYCLES);
+  check(u_l1.issued_count() == 0, "request issued after the reset");
+  check(u_dtlb.probe_log.size() == 0, "DTLB probed after the reset");
+
+  // a read that completes at edge r returns the data presented
+  theta = 32'h0033_0505;
+  reg_write(REG_THETA, theta);
+  apb_reset_in_access(1'b0, '0, "THETA read", data, slverr, reset_edge);
+  check(data == theta, $sformatf(
+        "THETA read completing at edge r returned 0x%08h, expected 0x%08h", data, theta));
+  reg_read(REG_THETA, data);
+  check(data == 32'h0020_0404, $sformatf("THETA reads 0x%08h after the reset", data));
+
+  // a write that completes at edge r has no effect
+  apb_reset_in_access(1'b1, 32'h0044_0606, "THETA write", data, slverr, reset_edge);
+  reg_read(REG_THETA, data);
+  check(data == 32'h0020_0404, $sformatf(
+        "THETA reads 0x%08h after a write that completed at edge r", data));
 endtask
 
 // a reset pulse inside one low phase of the clock, with no rising edge in it
@@ -1232,6 +1426,7 @@ task automatic run_test(input string name);
     "reset_mid_traffic": test_reset_mid_traffic();
     "first_access_after_reset": test_first_access_after_reset();
     "reset_short_pulse": test_reset_short_pulse();
+    "reset_withdraw_edge": test_reset_withdraw_edge();
     "regs_reset": test_regs_reset();
     "regs_rw": test_regs_rw();
     "latency_demand": test_latency_demand();

@@ -106,6 +106,11 @@ module cpf_tb_monitor
   logic reset_done_q;
   bit reset_applied = 1'b0;
 
+  // The outputs hold from the fall of rst_n to the next rising edge, edge r, and are idle
+  // after it. A pulse that ends before that edge still makes it edge r.
+  bit reset_fell = 1'b0;
+  bit reset_idle = 1'b0;
+
   // tracking state
   longint unsigned edge_index;
   context_t current_context;
@@ -222,8 +227,10 @@ module cpf_tb_monitor
     if (cpf_apb_prdata_s0 != '0) report_error($sformatf("PRDATA nonzero in reset (%s)", where));
   endfunction
 
+  always @(negedge rst_n) reset_fell = 1'b1;
+
   always @(negedge clk) begin
-    if (reset_applied && !reset_done_q) begin
+    if (reset_idle && !reset_done_q) begin
       check_idle("mid-cycle");
     end
   end
@@ -249,8 +256,10 @@ module cpf_tb_monitor
     edge_index++;
 
     if (!reset_done_q) begin
-      if (reset_applied) check_idle("at a clock edge");
-      reset_applied   = !rst_n || reset_applied;
+      if (reset_idle) check_idle("at a clock edge");
+      reset_applied   = !rst_n || reset_fell || reset_applied;
+      reset_idle      = reset_applied;
+      reset_fell      = 1'b0;
       current_context = '{asid: '0, priv: PRIV_M};
       for (int i = 0; i < CONTEXT_SETTLE; i++) context_history[i] = current_context;
       kill_edges.delete();
@@ -264,6 +273,7 @@ module cpf_tb_monitor
       apb_wait_q = apb_cpf_psel_s0 && apb_cpf_penable_s0;
       apb_reset_access_q = apb_cpf_psel_s0;
     end else begin
+      reset_idle = 1'b0;
 
       // dtlb probes and in-order responses
       probe_accept = cpf_dtlb_req_valid_s10 && dtlb_cpf_req_ready_s10;
