@@ -104,12 +104,8 @@ module cpf_tb_monitor
   // reset model, checks start once a reset has been applied
   logic reset_meta_q;
   logic reset_done_q;
+  logic reset_port_q;
   bit reset_applied = 1'b0;
-
-  // The outputs hold from the fall of rst_n to the next rising edge, edge r, and are idle
-  // after it. A pulse that ends before that edge still makes it edge r.
-  bit reset_fell = 1'b0;
-  bit reset_idle = 1'b0;
 
   // tracking state
   longint unsigned edge_index;
@@ -218,6 +214,11 @@ module cpf_tb_monitor
     end
   end
 
+  // the outputs are reset at the first edge after rst_n falls
+  always_ff @(posedge clk) begin
+    reset_port_q <= rst_n && reset_meta_q;
+  end
+
   function automatic void check_idle(input string where);
     if (cpf_dtlb_req_valid_s10) report_error($sformatf("DTLB probe valid in reset (%s)", where));
     if (cpf_l1_req_valid_s12) report_error($sformatf("request valid in reset (%s)", where));
@@ -227,10 +228,8 @@ module cpf_tb_monitor
     if (cpf_apb_prdata_s0 != '0) report_error($sformatf("PRDATA nonzero in reset (%s)", where));
   endfunction
 
-  always @(negedge rst_n) reset_fell = 1'b1;
-
   always @(negedge clk) begin
-    if (reset_idle && !reset_done_q) begin
+    if (reset_applied && !reset_port_q) begin
       check_idle("mid-cycle");
     end
   end
@@ -256,10 +255,8 @@ module cpf_tb_monitor
     edge_index++;
 
     if (!reset_done_q) begin
-      if (reset_idle) check_idle("at a clock edge");
-      reset_applied   = !rst_n || reset_fell || reset_applied;
-      reset_idle      = reset_applied;
-      reset_fell      = 1'b0;
+      if (reset_applied && !reset_port_q) check_idle("at a clock edge");
+      reset_applied   = !rst_n || reset_applied;
       current_context = '{asid: '0, priv: PRIV_M};
       for (int i = 0; i < CONTEXT_SETTLE; i++) context_history[i] = current_context;
       kill_edges.delete();
@@ -273,7 +270,6 @@ module cpf_tb_monitor
       apb_wait_q = apb_cpf_psel_s0 && apb_cpf_penable_s0;
       apb_reset_access_q = apb_cpf_psel_s0;
     end else begin
-      reset_idle = 1'b0;
 
       // dtlb probes and in-order responses
       probe_accept = cpf_dtlb_req_valid_s10 && dtlb_cpf_req_ready_s10;
