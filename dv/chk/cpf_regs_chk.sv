@@ -3,6 +3,7 @@ module cpf_regs_chk
 (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
     input logic apb_regs_psel_s0,
     input logic apb_regs_penable_s0,
     input logic apb_regs_pwrite_s0,
@@ -59,7 +60,8 @@ module cpf_regs_chk
                    regs_apb_pslverr_s0 |-> regs_apb_pready_s0)
   else $error("PSLVERR without PREADY");
 
-  assert property (@(posedge clk) disable iff (edges < 2) !rst_n |-> !regs_apb_pready_s0)
+  // the response flops are cleared by the port reset, at the first edge after rst_n falls
+  assert property (@(posedge clk) disable iff (edges < 2) !port_rst_n |-> !regs_apb_pready_s0)
   else $error("PREADY during reset");
 
   assert property (@(posedge clk) disable iff (!rst_n || edges < 2)
@@ -176,6 +178,7 @@ endmodule
 bind cpf_regs cpf_regs_chk u_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .port_rst_n(port_rst_n),
     .apb_regs_psel_s0(apb_regs_psel_s0),
     .apb_regs_penable_s0(apb_regs_penable_s0),
     .apb_regs_pwrite_s0(apb_regs_pwrite_s0),
