@@ -14,13 +14,11 @@ set_input_delay -min [expr {$clk_period * 0.05}] -clock $clk_name $data_inputs
 set_output_delay -max [expr {$clk_period * 0.25}] -clock $clk_name [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock $clk_name [all_outputs]
 
-# Every unit's port buses take the delays that the whole design gives them, from a
-# table generated from the netlist of make synth. The max delay is the worst arrival
-# at an input bus, or the period less the worst required time at an output bus, both
-# at the slow corner, plus 5% of the period for the wires that the netlist before
-# placement lacks. The min delay is the earliest arrival at an input bus, or the
-# negated latest hold requirement at an output bus, at the fast corner and without
-# margin, because wires only delay a signal.
+# Every unit's port buses take their delays from a table generated from the netlist
+# of make synth. Each net between two units has one cut point at the slow corner, and
+# its driver must deliver 94 ps before the cut while its receivers may start 94 ps
+# after it, so the wire keeps a tenth of the period. The min delays share a cut point
+# at the fast corner in the same way, without a wire, because wires only delay a signal.
 if {$design ne "cpf_top"} {
   set table [file join $::env(CPF_ROOT) syn unit_boundary.tsv]
   set file [open $table]

@@ -3,28 +3,33 @@
 
 Times the hierarchical netlist of make synth with OpenSTA and writes the input and
 output delays of every unit's port buses to TABLE, which syn/constraint.sdc reads,
-so a unit laid out alone meets the timing that the whole design gives it.
+so that units laid out alone and joined by their wires meet the period together.
 
-An input bus takes as max delay the latest arrival at any of its bits at the slow
-corner, and an output bus the period less the earliest required time of any of its
-bits. Both add 5% of the period for wires. The min delays are the earliest arrival
-at an input bus and the negated latest hold requirement at an output bus, at the
-fast corner. A bus that no timed path crosses keeps the top's own delays. A unit
-whose boundary slack before placement is negative is listed as short and needs
-its boundary re-timed.
+Each net between two units, or between a unit and a top-level port, is given one cut
+point c. The driving unit must deliver by c - 94 ps and a receiving unit may start
+from c + 94 ps, which keeps a tenth of the period (188 ps) for the wire. The cut is
+the midpoint of the net's arrival and required time at the slow corner, timed with
+188 ps on every net that crosses a unit boundary, so that a path through several
+units keeps a wire reserve for each crossing and each unit keeps at least its own
+synthesis delay. A top-level port has no layout of its own, so its side of the cut
+sits at the port's delay and the unit takes all of the slack. The hold cut is the
+midpoint of the earliest arrival and the latest hold requirement at the fast corner,
+without a wire.
+
+A bus takes one value, so an input bus takes the latest cut of its bits and an output
+bus the earliest, which keeps every driver's cut no later than its receivers'. Each
+unit of the netlist is then timed alone against the table, and a bus whose slack is
+negative there is listed as short, with the units on its far side.
 """
 import math
+import os
 import pathlib
 import re
 import subprocess
 import sys
 
 PERIOD = 1876.0
-# Every boundary path crosses a wire between two units that the netlist before
-# placement lacks, and the far unit's logic also slows once it is placed. Each side
-# therefore takes 5% of the period on top of what synthesis measured, so a path
-# between two units keeps a tenth of the period for its wires.
-WIRE_MARGIN = 0.05 * PERIOD
+WIRE = 0.1 * PERIOD
 # The top's own rule, for a bus that no timed path of the whole design crosses.
 UNTIMED_MAX = 0.25 * PERIOD
 UNTIMED_MIN = 0.05 * PERIOD
@@ -35,143 +40,161 @@ LIBRARIES = ("AO_RVT_{}_nldm_211120.lib.gz", "INVBUF_RVT_{}_nldm_220122.lib.gz",
              "OA_RVT_{}_nldm_211120.lib.gz", "SIMPLE_RVT_{}_nldm_211120.lib.gz",
              "SEQ_RVT_{}_nldm_220123.lib")
 
-STA = r"""
+HEADER = r"""
 foreach lib {@LIBS@} {
   read_liberty $lib
 }
+proc finite {value} {
+  expr {[string is double -strict $value] && abs($value) < 1e20}
+}
+proc worst {args} {
+  set path [lindex [find_timing_paths -path_delay max {*}$args] 0]
+  if {$path eq ""} { return none }
+  return [get_property $path slack]
+}
+"""
+
+NETS = HEADER + r"""
 read_verilog @NETLIST@
 link_design cpf_top
 read_sdc @SDC@
 # resets are unbuffered before placement, so only data pins are timed here
 set_false_path -to [get_pins -hierarchical */SETN]
 set_false_path -to [get_pins -hierarchical */RESETN]
-report_checks -path_delay @CHECK@ -format end > /dev/null
 
-proc finite {value} {
-  expr {[string is double -strict $value] && abs($value) < 1e20}
-}
-
-# worst arrival at a pin, and the worst required time of the paths through it
-proc pin_times {pin} {
-  set arrival none
-  set required none
-  foreach rf {rise fall} {
-    if {"@CHECK@" eq "max"} {
-      set a [get_property $pin arrival_max_$rf]
-      set s [get_property $pin slack_max_$rf]
-      if {[finite $a] && ($arrival eq "none" || $a > $arrival)} { set arrival $a }
-      if {[finite $a] && [finite $s] && ($required eq "none" || $a + $s < $required)} {
-        set required [expr {$a + $s}]
-      }
-    } else {
-      set a [get_property $pin arrival_min_$rf]
-      set s [get_property $pin slack_min_$rf]
-      if {[finite $a] && ($arrival eq "none" || $a < $arrival)} { set arrival $a }
-      if {[finite $a] && [finite $s] && ($required eq "none" || $a - $s > $required)} {
-        set required [expr {$a - $s}]
-      }
-    }
+set units [dict create]
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    dict set units [get_full_name $cell] 1
+    puts "unit [get_full_name $cell] [get_property $cell ref_name]"
   }
-  return [list $arrival $required]
 }
 
-proc worse {old new} {
-  if {$old eq "none"} { return $new }
-  if {$new eq "none"} { return $old }
-  if {"@CHECK@" eq "max"} { return [expr {max($old, $new)}] }
-  return [expr {min($old, $new)}]
+# a leaf pin belongs to a unit, to the top level's own cells or is a top-level port
+proc owner {name} {
+  set slash [string first "/" $name]
+  if {$slash < 0} { return port }
+  set instance [string range $name 0 [expr {$slash - 1}]]
+  if {[dict exists $::units $instance]} { return $instance }
+  return top
 }
 
-proc tighter {old new} {
-  if {$old eq "none"} { return $new }
-  if {$new eq "none"} { return $old }
-  if {"@CHECK@" eq "max"} { return [expr {min($old, $new)}] }
-  return [expr {max($old, $new)}]
-}
-
-# A boundary pin is hierarchical, so it is timed at the leaf pins of its net: the
-# arrival at the unit's own cells and the required time at the cells and ports that
-# the other side of the pin drives (inside the unit for an input, outside for an output).
-foreach cell [get_cells -hierarchical *] {
-  if {![get_property $cell is_hierarchical]} { continue }
-  set instance [get_full_name $cell]
-  puts "unit $instance [get_property $cell ref_name]"
-  set unit_pins [$cell pin_iterator]
+# every net on a unit pin, named by its driver, with the loads outside the driver's owner
+set nets [dict create]
+foreach instance [dict keys $units] {
+  set unit_pins [[get_cells $instance] pin_iterator]
   while {[$unit_pins has_next]} {
     set pin [$unit_pins next]
-    set direction [get_property $pin direction]
-    set arrival none
-    set required none
+    set port [regsub {\[\d+\]$} [string range [get_full_name $pin] [string length "$instance/"] end] ""]
+    if {$port in {clk rst_n}} { continue }
+    set driver none
+    set loads {}
     set net [get_nets -quiet -of_objects $pin]
     if {$net ne ""} {
       set leaves [$net connected_pin_iterator]
       while {[$leaves has_next]} {
         set leaf [$leaves next]
         if {[get_property $leaf is_hierarchical]} { continue }
-        set name [get_full_name $leaf]
-        set inside [expr {[string first "$instance/" $name] == 0}]
-        set leaf_direction [get_property $leaf direction]
-        lassign [pin_times $leaf] a r
-        if {$direction eq "input" && $inside && $leaf_direction eq "input"} {
-          set arrival [worse $arrival $a]
-          set required [tighter $required $r]
-        } elseif {$direction eq "output" && $inside && $leaf_direction eq "output"} {
-          set arrival [worse $arrival $a]
-        } elseif {$direction eq "output" && !$inside && $leaf_direction ne "internal"} {
-          if {[string first "/" $name] >= 0 ? $leaf_direction eq "input" : $leaf_direction eq "output"} {
-            set required [tighter $required $r]
-          }
+        set direction [get_property $leaf direction]
+        set top_port [expr {[owner [get_full_name $leaf]] eq "port"}]
+        if {$top_port ? $direction eq "input" : $direction eq "output"} {
+          set driver $leaf
+        } elseif {$top_port ? $direction eq "output" : $direction eq "input"} {
+          lappend loads $leaf
         }
       }
       $leaves finish
     }
-    puts "pin $instance [get_full_name $pin] $direction $arrival $required"
+    set key [expr {$driver eq "none" ? "none" : [get_full_name $driver]}]
+    puts "pin $instance [get_full_name $pin] [get_property $pin direction] $key"
+    if {$driver eq "none" || [dict exists $nets $key]} { continue }
+    set outside {}
+    foreach load $loads {
+      if {[owner [get_full_name $load]] ne [owner $key]} { lappend outside $load }
+    }
+    dict set nets $key [list $driver $outside]
   }
   $unit_pins finish
+}
+
+# A net that crosses a unit boundary is given its wire before the slow corner is timed,
+# so a path through several units is timed with a wire at every crossing.
+if {"@CHECK@" eq "max"} {
+  dict for {key net} $nets {
+    lassign $net driver outside
+    if {[llength $outside] > 0} {
+      set_assigned_delay -net -max -from $driver -to $outside @WIRE@
+    }
+  }
+}
+report_checks -path_delay @CHECK@ -format end > /dev/null
+
+# the worst arrival at a driver, and the worst required time at each load
+proc pin_times {pin} {
+  set arrival none
+  set required none
+  foreach rf {rise fall} {
+    set a [get_property $pin arrival_@CHECK@_$rf]
+    set s [get_property $pin slack_@CHECK@_$rf]
+    if {![finite $a]} { continue }
+    set r [expr {"@CHECK@" eq "max" ? $a + $s : $a - $s}]
+    if {"@CHECK@" eq "max"} {
+      if {$arrival eq "none" || $a > $arrival} { set arrival $a }
+      if {[finite $s] && ($required eq "none" || $r < $required)} { set required $r }
+    } else {
+      if {$arrival eq "none" || $a < $arrival} { set arrival $a }
+      if {[finite $s] && ($required eq "none" || $r > $required)} { set required $r }
+    }
+  }
+  return [list $arrival $required]
+}
+
+dict for {key net} $nets {
+  lassign $net driver outside
+  puts "net $key [owner $key] [lindex [pin_times $driver] 0]"
+  foreach load $outside {
+    set name [get_full_name $load]
+    puts "load $key [owner $name] $name [lindex [pin_times $load] 1]"
+  }
 }
 puts "end"
 """
 
+UNIT = HEADER + r"""
+read_verilog @NETLIST@
+link_design @MODULE@
+create_clock -name clk -period @PERIOD@ [get_ports clk]
+if {[llength [get_ports -quiet rst_n]] > 0} { set_false_path -from [get_ports rst_n] }
+set_false_path -to [get_pins -hierarchical */SETN]
+set_false_path -to [get_pins -hierarchical */RESETN]
+@DELAYS@
+# paths from an input to an output, which cross two boundaries of the whole design
+foreach path [find_timing_paths -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
+    -group_path_count 100000 -endpoint_path_count 1] {
+  puts "through [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]] [get_property $path slack]"
+}
+"""
 
-def run_sta(work, check, corner):
+
+def run_sta(work, corner, name, text):
     folder = pathlib.Path(FLOW_HOME) / "platforms/asap7/lib/NLDM"
-    libs = [folder / ("asap7sc7p5t_" + name.format(corner)) for name in LIBRARIES]
+    libs = [folder / ("asap7sc7p5t_" + library.format(corner)) for library in LIBRARIES]
     for lib in libs:
         if not lib.is_file():
             sys.exit(f"unit_boundary: {lib} is missing")
     results = work / "results/asap7/cpf_top/base"
-    script = work / f"boundary_{check}.tcl"
-    log = work / f"boundary_{check}.log"
-    text = STA
     for key, value in (("LIBS", " ".join(map(str, libs))), ("NETLIST", results / "1_2_yosys.v"),
-                       ("SDC", results / "1_synth.sdc"), ("CHECK", check)):
+                       ("SDC", results / "1_synth.sdc"), ("WIRE", WIRE), ("PERIOD", PERIOD)):
         text = text.replace(f"@{key}@", str(value))
-    script.write_text(text)
+    script, log = work / f"boundary_{name}.tcl", work / f"boundary_{name}.log"
+    script.write_text(text + 'puts "end"\n')
     with open(log, "w") as out:
         status = subprocess.run(["sta", "-no_splash", "-exit", str(script)], stdout=out,
                                 stderr=subprocess.STDOUT).returncode
-    text = log.read_text()
-    if status != 0 or not text.rstrip().endswith("end"):
-        sys.exit(f"unit_boundary: sta failed at the {corner} corner (log {log})")
-
-    units = {}
-    pins = {}
-    for line in text.splitlines():
-        fields = line.split()
-        if line.startswith("unit "):
-            match = re.search(r"cpf_\w+", fields[2])
-            if not match:
-                sys.exit(f"unit_boundary: no unit module in {line!r}")
-            units[fields[1]] = match.group(0)
-        elif line.startswith("pin "):
-            if len(fields) != 6:
-                sys.exit(f"unit_boundary: unparsed line {line!r}")
-            instance, pin, direction, arrival, required = fields[1:]
-            port = pin[len(instance) + 1:]
-            pins[(instance, port)] = (direction, number(arrival), number(required))
-    if not units or not pins:
-        sys.exit(f"unit_boundary: no unit pins in {log}")
-    return units, pins
+    lines = log.read_text().splitlines()
+    if status != 0 or not lines or lines[-1] != "end":
+        sys.exit(f"unit_boundary: sta failed for {name} (log {log})")
+    return [line.split() for line in lines]
 
 
 def number(text):
@@ -182,6 +205,76 @@ def bus(port):
     return re.sub(r"\[\d+\]$", "", port)
 
 
+def time_nets(work, check, corner):
+    units, pins, drivers, loads = {}, {}, {}, {}
+    for fields in run_sta(work, corner, check, NETS.replace("@CHECK@", check)):
+        kind = fields[0] if fields else ""
+        if kind not in ("unit", "pin", "net", "load"):
+            continue
+        if len(fields) != {"unit": 3, "pin": 5, "net": 4, "load": 5}[kind]:
+            sys.exit(f"unit_boundary: unparsed line {' '.join(fields)!r}")
+        if kind == "unit":
+            match = re.search(r"cpf_\w+", fields[2])
+            if not match:
+                sys.exit(f"unit_boundary: no unit module in {' '.join(fields)!r}")
+            units[fields[1]] = (match.group(0), fields[2])
+        elif kind == "pin":
+            instance, pin, direction, key = fields[1:]
+            pins[(instance, pin[len(instance) + 1:])] = (direction, key)
+        elif kind == "net":
+            drivers[fields[1]] = (fields[2], number(fields[3]))
+            loads[fields[1]] = []
+        elif fields[1] in loads:
+            loads[fields[1]].append((fields[2], fields[3], number(fields[4])))
+        else:
+            sys.exit(f"unit_boundary: load of no net in {' '.join(fields)!r}")
+    if not units or not pins:
+        sys.exit(f"unit_boundary: no unit pins in the {check} timing")
+    return units, pins, drivers, loads
+
+
+def cut(driver, receiver, check):
+    """The cut between two buses, from a driver's arrival and a receiver's required time."""
+    (driver_module, _, arrival), (receiver_module, _, required) = driver, receiver
+    if driver_module == "port":
+        return arrival + (WIRE / 2 if check == "max" else 0)
+    if receiver_module == "port":
+        return required - (WIRE / 2 if check == "max" else 0)
+    return (arrival + required) / 2
+
+
+def unit_slacks(work, units, rows):
+    slacks, throughs = {}, set()
+    for module, reference in sorted(set(units.values())):
+        lines = [f"set_input_delay -max {UNTIMED_MAX} -clock clk [all_inputs -no_clocks]",
+                 f"set_input_delay -min {UNTIMED_MIN} -clock clk [all_inputs -no_clocks]",
+                 f"set_output_delay -max {UNTIMED_MAX} -clock clk [all_outputs]",
+                 f"set_output_delay -min {UNTIMED_MIN} -clock clk [all_outputs]"]
+        own = [row for row in rows if row[0] == module]
+        for unit, port, direction, delay_max, delay_min, _ in own:
+            lines.append(f"set_{direction}_delay -max {delay_max} -clock clk [get_ports {{{port}}}]")
+            lines.append(f"set_{direction}_delay -min {delay_min} -clock clk [get_ports {{{port}}}]")
+        for unit, port, direction, *_ in own:
+            side = "-from" if direction == "input" else "-to"
+            lines.append(f"puts \"slack {port} [worst {side} [get_ports {{{port}}}]]\"")
+        text = UNIT.replace("@MODULE@", "{" + reference + "}").replace("@DELAYS@", "\n".join(lines))
+        for fields in run_sta(work, "SS", module, text):
+            if fields[:1] == ["slack"] and len(fields) == 3:
+                key = (module, fields[1])
+            elif fields[:1] == ["through"] and len(fields) == 4:
+                key = (module, bus(fields[1]) + " to " + bus(fields[2]))
+            elif fields[:1] in (["slack"], ["through"]):
+                sys.exit(f"unit_boundary: unparsed line {' '.join(fields)!r}")
+            else:
+                continue
+            value = number(fields[-1])
+            if value is not None:
+                slacks[key] = min(slacks.get(key, value), value)
+                if fields[0] == "through":
+                    throughs.add(key)
+    return slacks, throughs
+
+
 def main():
     if len(sys.argv) != 3:
         sys.exit(__doc__.strip())
@@ -190,63 +283,85 @@ def main():
         if not (work / "results/asap7/cpf_top/base" / name).is_file():
             sys.exit(f"unit_boundary: {work} has no {name} of make synth")
 
-    units, slow = run_sta(work, "max", "SS")
-    _, fast = run_sta(work, "min", "FF")
-    if slow.keys() != fast.keys():
+    units, pins, slow_drivers, slow_loads = time_nets(work, "max", "SS")
+    fast_units, fast_pins, fast_drivers, fast_loads = time_nets(work, "min", "FF")
+    if (units, pins) != (fast_units, fast_pins):
         sys.exit("unit_boundary: the two corners disagree on the unit pins")
 
-    groups = {}
-    for (instance, port), (direction, arrival, required) in slow.items():
-        if bus(port) in SKIPPED_PORTS:
-            continue
-        _, early, hold = fast[(instance, port)]
-        group = groups.setdefault((units[instance], bus(port)), {
-            "direction": direction, "arrival": [], "required": [], "early": [], "hold": []})
-        for key, value in (("arrival", arrival), ("required", required), ("early", early),
-                           ("hold", hold)):
-            if value is not None:
-                group[key].append(value)
+    # Every bus is a node, a unit's port bus or a top-level port, and every net joins its
+    # driver's node to each receiver's node. A driver takes the latest arrival of its bits
+    # and a receiver the earliest required time of its own bits.
+    buses = {(instance, key): bus(port) for (instance, port), (_, key) in pins.items()}
+    directions = {(units[instance][0], bus(port)): direction
+                  for (instance, port), (direction, _) in pins.items()}
+    times = {"max": {}, "min": {}}
+    edges = set()
+    for check, drivers, loads in (("max", slow_drivers, slow_loads), ("min", fast_drivers, fast_loads)):
+        worse, better = (max, min) if check == "max" else (min, max)
+        for key, (owner, arrival) in drivers.items():
+            if owner not in units and owner != "port":
+                continue
+            node = ("port", bus(key)) if owner == "port" else (units[owner][0], buses[(owner, key)])
+            if arrival is not None:
+                times[check][node] = worse(times[check].get(node, arrival), arrival)
+            for side, name, required in loads[key]:
+                if side not in units and side != "port":
+                    sys.exit(f"unit_boundary: net {key} has a load outside the units")
+                far = ("port", bus(name)) if side == "port" else (units[side][0], buses[(side, key)])
+                edges.add((node, far))
+                if required is not None:
+                    times[check][far] = better(times[check].get(far, required), required)
+
+    cuts = {"max": {}, "min": {}}
+    for driver, receiver in edges:
+        for check in ("max", "min"):
+            if driver in times[check] and receiver in times[check]:
+                point = cut(driver + (times[check][driver],), receiver + (times[check][receiver],), check)
+                earlier, later = (min, max) if check == "max" else (max, min)
+                cuts[check][driver] = earlier(cuts[check].get(driver, point), point)
+                cuts[check][receiver] = later(cuts[check].get(receiver, point), point)
 
     rows = []
-    for (unit, port), group in sorted(groups.items()):
-        timed = group["arrival"] and group["required"] and group["early"]
-        if group["direction"] == "input":
-            if timed:
-                delay_max = max(group["arrival"]) + WIRE_MARGIN
-                delay_min = min(group["early"])
-                slack = min(group["required"]) - delay_max
+    for node, direction in sorted(directions.items()):
+        late, early = cuts["max"].get(node), cuts["min"].get(node)
+        if direction == "input":
+            delay_max = UNTIMED_MAX if late is None else late + WIRE / 2
+            delay_min = UNTIMED_MIN if early is None else early
         else:
-            if timed:
-                delay_max = PERIOD - min(group["required"]) + WIRE_MARGIN
-                delay_min = -max(group["hold"]) if group["hold"] else UNTIMED_MIN
-                slack = PERIOD - delay_max - max(group["arrival"])
-        if not timed:
-            delay_max, delay_min, slack = UNTIMED_MAX, UNTIMED_MIN, None
-        rows.append((unit, port, group["direction"], math.ceil(delay_max), math.floor(delay_min),
-                     "untimed" if slack is None else f"{slack:.0f}"))
+            delay_max = UNTIMED_MAX if late is None else PERIOD - late + WIRE / 2
+            delay_min = UNTIMED_MIN if early is None else -early
+        far = sorted({other[0] for edge in edges for other in edge if node in edge and other != node})
+        rows.append([*node, direction, math.ceil(delay_max), math.floor(delay_min), ",".join(far) or "none"])
 
+    slacks, throughs = unit_slacks(work, units, rows)
     with open(table, "w") as out:
         out.write("# generated by syn/unit_boundary.py from the netlist of make synth, do not edit\n")
-        out.write("# unit\tport\tdirection\tmax delay (ps)\tmin delay (ps)\tslack before placement (ps)\n")
+        out.write("# unit\tport\tdirection\tmax delay (ps)\tmin delay (ps)\t"
+                  "slack of the unit alone before placement (ps)\tfar side\n")
         for row in rows:
+            slack = slacks.get(tuple(row[:2]))
+            row.insert(5, "untimed" if slack is None else f"{slack:.0f}")
             out.write("\t".join(str(field) for field in row) + "\n")
 
     print(f"unit_boundary: {len(rows)} port buses of {len(set(units.values()))} units written to {table}")
-    for unit in sorted(set(units.values())):
+    for unit in sorted({module for module, _ in units.values()}):
         own = [row for row in rows if row[0] == unit]
-        short = [row for row in own if row[5] != "untimed" and float(row[5]) < 0]
-        untimed = [row for row in own if row[5] == "untimed"]
-        worst = min((float(row[5]) for row in own if row[5] != "untimed"), default=None)
+        timed = [row for row in own if row[5] != "untimed"]
         line = f"unit_boundary: {unit}: {len(own)} buses"
-        if worst is not None:
-            line += f", worst boundary slack {worst:.0f} ps"
+        if timed:
+            line += f", worst slack {min(float(row[5]) for row in timed):.0f} ps"
+        short = [row for row in timed if float(row[5]) < 0]
         if short:
-            line += ", short: " + " ".join(f"{row[1]} ({row[5]})" for row in short)
+            line += ", short: " + " ".join(f"{row[1]} ({row[5]}, {row[6]})" for row in short)
+        through = sorted(f"{name} ({slacks[(module, name)]:.0f})" for module, name in throughs if module == unit)
+        if through:
+            line += ", through paths: " + ", ".join(through)
+        untimed = [row for row in own if row[5] == "untimed"]
         if untimed:
             line += ", untimed: " + " ".join(row[1] for row in untimed)
         print(line)
 
 
 if __name__ == "__main__":
-    FLOW_HOME = __import__("os").environ.get("FLOW_HOME") or sys.exit("unit_boundary: FLOW_HOME is not set")
+    FLOW_HOME = os.environ.get("FLOW_HOME") or sys.exit("unit_boundary: FLOW_HOME is not set")
     main()
