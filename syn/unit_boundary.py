@@ -2,24 +2,25 @@
 """usage: unit_boundary.py SYNTH_WORK_DIR TABLE
 
 Times the hierarchical netlist of make synth with OpenSTA and writes the input and
-output delays of every unit's port buses to TABLE, which syn/constraint.sdc reads,
-so that units laid out alone and joined by their wires meet the period together.
+output delays of every unit's port buses to TABLE, which syn/constraint.sdc reads.
+Units laid out alone against the table and joined by wires of up to a tenth of the
+period (188 ps) meet the period together.
 
-Each net between two units, or between a unit and a top-level port, is given one cut
-point c. The driving unit must deliver by c - 94 ps and a receiving unit may start
-from c + 94 ps, which keeps a tenth of the period (188 ps) for the wire. The cut is
-the midpoint of the net's arrival and required time at the slow corner, timed with
-188 ps on every net that crosses a unit boundary, so that a path through several
-units keeps a wire reserve for each crossing and each unit keeps at least its own
-synthesis delay. A top-level port has no layout of its own, so its side of the cut
-sits at the port's delay and the unit takes all of the slack. The hold cut is the
-midpoint of the earliest arrival and the latest hold requirement at the fast corner,
-without a wire.
+The whole design is timed at the slow corner with 188 ps on every net that crosses a
+unit boundary. A driving bus takes the latest arrival of its bits and a receiving bus
+the earliest required time of its own bits, and each pair of buses that a net joins
+gets one cut point c midway between the two. The driver must deliver by c - 94 ps and
+the receiver may start from c + 94 ps, so each side keeps half the slack less 94 ps.
+A driver of several buses takes its earliest cut and a receiver its latest, so no
+driver's cut is later than a receiver's. A top-level port has no layout of its own,
+so the cut sits 94 ps from the port's delay and the unit takes the whole slack. The
+min delays share cut points in the same way at the fast corner, without a wire.
 
-A bus takes one value, so an input bus takes the latest cut of its bits and an output
-bus the earliest, which keeps every driver's cut no later than its receivers'. Each
-unit of the netlist is then timed alone against the table, and a bus whose slack is
-negative there is listed as short, with the units on its far side.
+Because every crossing carries its wire in the timing, a path that runs through a unit
+from an input to an output leaves that unit its own synthesis delay between the two
+cuts and the units at the ends the rest. Every unit of the netlist is then timed alone
+against the table, which checks those paths too. The table's slack column and the
+short buses come from that timing.
 """
 import math
 import os
@@ -33,7 +34,6 @@ WIRE = 0.1 * PERIOD
 # The top's own rule, for a bus that no timed path of the whole design crosses.
 UNTIMED_MAX = 0.25 * PERIOD
 UNTIMED_MIN = 0.05 * PERIOD
-SKIPPED_PORTS = {"clk", "rst_n"}
 
 # the flow's cell libraries of each corner
 LIBRARIES = ("AO_RVT_{}_nldm_211120.lib.gz", "INVBUF_RVT_{}_nldm_220122.lib.gz",
@@ -157,7 +157,6 @@ dict for {key net} $nets {
     puts "load $key [owner $name] $name [lindex [pin_times $load] 1]"
   }
 }
-puts "end"
 """
 
 UNIT = HEADER + r"""
@@ -300,7 +299,7 @@ def main():
         worse, better = (max, min) if check == "max" else (min, max)
         for key, (owner, arrival) in drivers.items():
             if owner not in units and owner != "port":
-                continue
+                sys.exit(f"unit_boundary: net {key} has a driver outside the units")
             node = ("port", bus(key)) if owner == "port" else (units[owner][0], buses[(owner, key)])
             if arrival is not None:
                 times[check][node] = worse(times[check].get(node, arrival), arrival)
