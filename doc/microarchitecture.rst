@@ -570,83 +570,202 @@ The commit ingest keeps 27,570 of its cells in the committed register file, whic
 Unit boundaries
 ===============
 
-Each unit is laid out alone with input and output delays taken from the whole-design timing (``syn/unit_boundary.tsv``, written by ``make boundary``), and each side of a boundary takes 5% of the period on top of the synthesis figure for the wires.
-Six units were short under that rule at the run before, and their boundaries were re-timed without moving a cycle.
+Each unit is laid out alone with input and output delays from the whole-design timing (``syn/unit_boundary.tsv``, written by ``make boundary`` from the netlist of ``make synth``).
+The whole design is timed at the slow corner with 188 ps, a tenth of the period, on every net that crosses a unit boundary.
+A driving bus takes the latest arrival of its bits and a receiving bus the earliest required time of its own bits, and every pair of buses that a net joins is given one cut point midway between the two.
+The driving unit must deliver the bus 94 ps before the cut and the receiving unit may start 94 ps after it, so the wire keeps 188 ps and each side keeps half of the remaining slack.
+A pair whose slack before the wire is below 188 ps is therefore short on both sides.
+A bus that feeds several units takes the earliest of its cuts and a bus with several drivers the latest, so no driver's cut is later than a receiver's.
+A top-level port has no layout of its own, so the unit on a port takes the whole slack beyond the wire.
+The min delays share cut points in the same way at the fast corner, without a wire, because a wire only delays a signal.
+
+The table gives, for each bus, its slack beyond the wire (the slack of its worst pair in the whole design with the 188 ps wires, before it is split) and the slack of the unit alone, timed on its synthesis netlist against the table.
+A bus with either slack negative is short.
+The two can differ for three reasons.
+A bus takes one value for all of its bits, which is pessimistic where its bits come from different paths.
+A unit timed alone drives no load from its outputs, while in the whole design a broadcast such as the control word or the configuration drives every unit, so the slack alone is optimistic there. The control word into the prefetch queue, for example, keeps +51 ps and +23 ps on the two sides alone and -60 ps with the wire in the whole design.
+A path can also pass through a unit from an input to an output without a flop and so cross two or three boundaries in one cycle.
+Because each crossing carries its wire in the whole-design timing, the unit in the middle is left its own synthesis delay between its two cuts, and the units at the ends share the rest, so the sum along the path still keeps 188 ps for each wire.
+The table does not bound the delay that placement adds inside a unit on such a path beyond its synthesis delay, nor the load of a receiving unit on a driver's output, which the layouts do not model either.
+
+These paths pass through a unit in the synthesis of this revision (slack of the unit alone):
 
 .. list-table::
    :header-rows: 1
 
-   * - boundary
-     - change
-     - slack before
-     - slack after
-   * - correlation table chain result into the chain executor (``table_executor_result_s3``)
-     - the continuing slot and its successor are chosen in the table ahead of the read, and the lookup request flag is loaded with the path registers
-     - -114 ps
-     - +16 ps
-   * - commit ingest lanes into the source predictor (``ingest_all_lane_s2``)
-     - consumer keys compared a cycle ahead from the s1 lanes
-     - -78 ps
-     - +442 ps
-   * - detector edge into the correlation table (``detector_table_edge_s4``)
-     - allocation key compared and victim picked a cycle ahead in the source predictor
-     - -34 ps
-     - +102 ps
-   * - correlation table fill results into the data extractor (``table_extractor_result_s1``)
-     - the search applies the valid after the way fold, and port 1 finds the demand port's entry from its own read
-     - -30 ps
-     - +314 ps
-   * - executor read index into the source predictor (``executor_sp_index_s3``)
-     - slot choice carried with the start, and a third copy of the idle state selects the read
-     - -30 ps
-     - +133 ps
-   * - executor lookup request into the correlation table (``executor_table_lookup_s3``)
-     - lookup request flag loaded with the path registers
-     - -28 ps
-     - +120 ps
-   * - extractor start into the chain executor (``extractor_executor_start_s2``)
-     - slot choice carried with the start
-     - -14 ps
-     - +117 ps
+   * - unit
+     - from
+     - to
+     - slack
+   * - arbiter
+     - configuration (``regs_all_cfg``)
+     - the four ready outputs
+     - +7 to +88 ps
+   * - chain executor
+     - extractor start (``extractor_executor_start_s2`` and its valid)
+     - source predictor read and consumer, correlation table lookup and its valid
+     - +4 to +422 ps
+   * - correlation detector
+     - source predictor allocation index (``sp_detector_alloc_index_s4``)
+     - correlation table edge (``detector_table_edge_s4``)
+     - -425 ps
+   * - correlation table
+     - lookups of the chain executor, the data extractor and the prefetch queue
+     - their results
+     - -39 to +462 ps
+   * - data extractor
+     - control word, friendly key of the prefetch queue
+     - lookup valid, friendly word mask
+     - +22 to +88 ps
+   * - issued-prefetch tracker
+     - extractor lookup
+     - its entry and hit
+     - +38 to +53 ps
+   * - prefetch queue
+     - control word, L1 request ready
+     - L1 request cancel, hold acknowledge
+     - +158 to +498 ps
+   * - registers and counters
+     - hold acknowledge
+     - APB ready
+     - +161 ps
+   * - source predictor
+     - executor read index and consumer
+     - value and confidence
+     - -25 to +143 ps
 
-The slack after is from the synthesis of the re-timing, in which every other bus of the thirteen units met as well.
-The synthesis of the final revision, whose RTL differs from it only in the stride engine's probe, keeps these seven and finds two other buses short by tens of picoseconds, the arbiter's ready into the spatial engine (-36 ps, +17 ps before) and the commit ingest's control into the arbiter (-30 ps, +24 ps before), on paths that the change did not touch.
-Both lie on one path.
-It starts at the context tag of the control broadcast, whose flops drive every unit, so the tag reaches the arbiter's stale compare after about 480 ps, and it runs through the grant and the ready into the spatial engine's working trigger.
-The arbiter now registers its own copy of the control word from the word that the ingest will broadcast in the next cycle, so the compare starts at a local flop, and the copy loads at the same edge as the broadcast, so no cycle moves.
+The whole-design timing with the wires finds five groups of paths with negative slack.
+Three pass through two units in one cycle, one passes through the arbiter, and one crosses a single boundary.
 
 .. list-table::
    :header-rows: 1
 
-   * - boundary
-     - change
-     - slack before
-     - slack after, estimated
-   * - commit ingest control into the arbiter (``ingest_all_control_s2``, now ``ingest_arbiter_control_s1``)
-     - the arbiter registers its own copy of the next cycle's control word
-     - -30 ps
-     - about +600 ps
-   * - arbiter ready into the spatial engine (``arbiter_spatial_ready_s8``)
-     - the stale compare reads the arbiter's copy
+   * - path
+     - worst slack with the wires
+     - endpoints
+   * - extractor start, chain executor, source predictor read, chain executor ALU
+     - -383 ps
+     - 135
+   * - commit ingest control, data extractor lookup, correlation table, data extractor
+     - -240 ps
+     - 13
+   * - extractor start valid, chain executor, correlation table lookup, chain executor event flags
+     - -184 ps
+     - 260
+   * - commit ingest control into the prefetch queue's verdict FIFO
+     - -50 ps
+     - 168
+   * - configuration, arbiter grant, ready into the spatial engine
+     - -18 ps
+     - 30
+
+The short buses of the table lie on these paths, apart from the detector's pair.
+The detector's edge output carries flopped bits that the table needs early and bits of the allocation index that pass through the detector late, and its one value per bus makes the pair short, although every path through the detector keeps +698 ps with the wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bus
+     - driver
+     - receiver
+     - slack beyond the wire
+     - slack alone, driver
+     - slack alone, receiver
+   * - ``extractor_executor_start_s2``
+     - data extractor
+     - chain executor
+     - -416 ps
+     - -191 ps
+     - +6 ps
+   * - ``extractor_executor_start_valid_s2``
+     - data extractor
+     - chain executor
+     - -192 ps
+     - -84 ps
+     - +4 ps
+   * - ``executor_sp_index_s3``
+     - chain executor
+     - source predictor
+     - -403 ps
+     - +6 ps
+     - -25 ps
+   * - ``sp_executor_value_s3``
+     - source predictor
+     - chain executor
+     - -435 ps
+     - -25 ps
+     - -212 ps
+   * - ``executor_table_lookup_s3``
+     - chain executor
+     - correlation table
+     - -225 ps
      - -36 ps
-     - about +150 ps
+     - -39 ps
+   * - ``table_executor_result_s3``
+     - correlation table
+     - chain executor
+     - -328 ps
+     - -39 ps
+     - -156 ps
+   * - ``ingest_all_control_s2``
+     - commit ingest
+     - data extractor
+     - -245 ps
+     - +51 ps
+     - +88 ps
+   * - ``extractor_table_lookup_valid_s1``
+     - data extractor
+     - correlation table
+     - -240 ps
+     - +88 ps
+     - +6 ps
+   * - ``table_extractor_result_s1``
+     - correlation table
+     - data extractor
+     - -269 ps
+     - +6 ps
+     - -129 ps
+   * - ``ingest_all_control_s2``
+     - commit ingest
+     - prefetch queue
+     - -60 ps
+     - +51 ps
+     - +23 ps
+   * - ``regs_all_cfg``
+     - registers and counters
+     - arbiter
+     - -52 ps
+     - +30 ps
+     - +7 ps
+   * - ``arbiter_spatial_ready_s8``
+     - arbiter
+     - spatial engine
+     - -18 ps
+     - +7 ps
+     - +2 ps
+   * - ``sp_detector_alloc_index_s4``
+     - source predictor
+     - correlation detector
+     - +694 ps
+     - +349 ps
+     - -425 ps
+   * - ``detector_table_edge_s4``
+     - correlation detector
+     - correlation table
+     - -161 ps
+     - -425 ps
+     - -74 ps
 
-The whole design has not been synthesized with this change, so these figures are estimates.
-The control word's figure is the arrival of the next cycle's word at the broadcast flops in the whole-design netlist (1,151 ps) against the setup of the copy.
-The ready's figure comes from a synthesis of the arbiter alone with the delays of the boundary table, which gives the ready +273 ps against +90 ps for the arbiter before the change, less about 120 ps by which the arbiter's logic on this path was slower in the whole design than in the arbiter alone.
-The broadcast keeps its other consumers, and the closest of them is the prefetch queue at +72 ps.
-The tracker's check hit into the prefetch queue moved from +6 ps to -36 ps and +46 ps between runs in which neither unit changed, so these margins move with the synthesis by tens of picoseconds.
-The chain result into the executor (+16 ps) is the only other unit bus within 20 ps of the margin in the final table.
-A bus takes the latest arrival of any of its bits and the earliest required time of any of its bits, and on this bus they are different bits.
-The immediates arrive last (1,367 ps), because the table decodes the successor after its read, while the slot valids and the hit arrive about 100 ps earlier but are needed first (from 1,477 ps), for the intake's miss and budget ends and the context's next state.
-Taken bit by bit, every path across it keeps at least +123 ps.
-The table also lists the modules inside the units, and a module with several instances takes the latest arrival and the earliest required time over all of them.
-The correlation table's lookup module (-12 ps, six instances) and the prefetch queue's window check (-263 ps, two instances) are short for that reason alone, since every instance of the lookup keeps at least +120 ps and every instance of the window check at least +69 ps, and neither module is laid out alone.
-The layouts of the prefetch queue and the tracker found the check path between them 103 ps and 198 ps short after placement.
-The queue sent the translated line to the tracker (``queue_tracker_check_pline_s11``) and took back its hit (``tracker_queue_check_hit_s11``) in the DTLB response cycle, so one path ran from the DTLB response through both units into the request register, the verdict order and the free list.
-The tracker now presents the valid bit and line of every entry from its flops (``tracker_queue_valid_s11`` and ``tracker_queue_pline_s11``, 816 bits), and the queue compares them with the translated line beside its own ready entries and the allocation in flight.
-Both new buses start at flops, and the queue's compare has about the depth of the compare with its own entries that it already made. The behaviour at the ports is unchanged.
-The boundary table has no rows for the new buses until it is written again from a whole-design synthesis.
+Several boundaries are arranged so that the path across them starts at a flop, without moving a cycle:
+
+* The correlation table chooses the continuing slot and its successor ahead of the read, and loads the lookup request flag with the path registers.
+* The commit ingest compares consumer keys for the source predictor a cycle ahead from the s1 lanes.
+* The source predictor compares the allocation key and picks the victim a cycle ahead of the detector's edge.
+* The correlation table's search applies the valid after the way fold, and port 1 finds the demand port's entry from its own read.
+* The chain executor carries the slot choice with the start and selects the source predictor read from a third copy of the idle state.
+* The arbiter registers its own copy of the next cycle's control word from the word that the commit ingest will broadcast, so its stale compare starts at a local flop, and the copy loads at the same edge as the broadcast.
+* The tracker presents the valid bit and line of every entry from its flops (``tracker_queue_valid_s11`` and ``tracker_queue_pline_s11``, 816 bits), and the prefetch queue compares them with the translated line beside its own ready entries and the allocation in flight.
+The check had crossed from the queue to the tracker and back in the DTLB response cycle, and both layouts found that path short after placement.
 
 *****
 Units
