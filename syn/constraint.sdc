@@ -15,10 +15,11 @@ set_output_delay -max [expr {$clk_period * 0.25}] -clock $clk_name [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock $clk_name [all_outputs]
 
 # Every unit's port buses take their delays from a table generated from the netlist
-# of make synth. Each net between two units has one cut point at the slow corner, and
-# its driver must deliver 94 ps before the cut while its receivers may start 94 ps
-# after it, so the wire keeps a tenth of the period. The min delays share a cut point
-# at the fast corner in the same way, without a wire, because wires only delay a signal.
+# of make synth. Each pair of buses that a net joins has one cut point at the slow
+# corner, and the driver must deliver 94 ps before the cut while the receiver may start
+# 94 ps after it, so the wire keeps a tenth of the period. The min delays share a cut
+# point at the fast corner in the same way, without a wire, because wires only delay a
+# signal.
 if {$design ne "cpf_top"} {
   set table [file join $::env(CPF_ROOT) syn unit_boundary.tsv]
   set file [open $table]
