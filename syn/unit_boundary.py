@@ -18,9 +18,10 @@ min delays share cut points in the same way at the fast corner, without a wire.
 
 Because every crossing carries its wire in the timing, a path that runs through a unit
 from an input to an output leaves that unit its own synthesis delay between the two
-cuts and the units at the ends the rest. Every unit of the netlist is then timed alone
-against the table, which checks those paths too. The table's slack column and the
-short buses come from that timing.
+cuts and the units at the ends the rest. The table gives every bus two slacks: that of
+its worst pair in the whole design with the wires, before the split, and that of its
+unit timed alone on the netlist against the table, which checks the paths through a
+unit too. A bus with either slack negative is listed as short.
 """
 import math
 import os
