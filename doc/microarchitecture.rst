@@ -765,6 +765,7 @@ Several boundaries are arranged so that the path across them starts at a flop, w
 * The chain executor carries the slot choice with the start and selects the source predictor read from a third copy of the idle state.
 * The arbiter registers its own copy of the next cycle's control word from the word that the commit ingest will broadcast, so its stale compare starts at a local flop, and the copy loads at the same edge as the broadcast.
 * The tracker presents the valid bit and line of every entry from its flops (``tracker_queue_valid_s11`` and ``tracker_queue_pline_s11``, 816 bits), and the prefetch queue compares them with the translated line beside its own ready entries and the allocation in flight.
+
 The check had crossed from the queue to the tracker and back in the DTLB response cycle, and both layouts found that path short after placement.
 
 *****
