@@ -587,6 +587,7 @@ A unit timed alone drives no load from its outputs, while in the whole design a 
 A path can also pass through a unit from an input to an output without a flop and so cross two or three boundaries in one cycle.
 Because each crossing carries its wire in the whole-design timing, the unit in the middle is left its own synthesis delay between its two cuts, and the units at the ends share the rest, so the sum along the path still keeps 188 ps for each wire.
 The table does not bound the delay that placement adds inside a unit on such a path beyond its synthesis delay, nor the load of a receiving unit on a driver's output, which the layouts do not model either.
+The cuts are also times against an ideal clock, so in a unit's layout the insertion delay of its clock tree counts against every output, while the receiving unit's insertion delay, which would give it back in the whole design, is not modelled. An output whose cut is early is therefore short in layout by about that delay.
 
 These paths pass through a unit in the synthesis of this revision (slack of the unit alone):
 
