@@ -20,6 +20,7 @@ module cpf_formal_data_extractor
 
   logic [1:0] extractor_table_lookup_valid_s1;
   cpf_ct_lookup_t [1:0] extractor_table_lookup_s1;
+  logic extractor_table_friendly_s1;
   logic extractor_tracker_lookup_valid_s1;
   logic [PLINE_W-1:0] extractor_tracker_pline_s1;
   logic extractor_executor_start_valid_s2;
@@ -40,6 +41,7 @@ module cpf_formal_data_extractor
       .extractor_table_lookup_valid_s1(extractor_table_lookup_valid_s1),
       .extractor_table_lookup_s1(extractor_table_lookup_s1),
       .table_extractor_result_s1(table_extractor_result_s1),
+      .extractor_table_friendly_s1(extractor_table_friendly_s1),
       .extractor_tracker_lookup_valid_s1(extractor_tracker_lookup_valid_s1),
       .extractor_tracker_pline_s1(extractor_tracker_pline_s1),
       .tracker_extractor_hit_s1(tracker_extractor_hit_s1),

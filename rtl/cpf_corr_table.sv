@@ -17,6 +17,7 @@ module cpf_corr_table
     input cpf_ct_lookup_t [FILL_PORTS-1:0] extractor_table_lookup_s1,
     output cpf_ct_fill_result_t [FILL_PORTS-1:0] table_extractor_result_s1,
     input logic tracker_table_hit_s1,
+    input logic extractor_table_friendly_s1,
     input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3,
     input cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3,
     output cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3,
@@ -38,6 +39,8 @@ module cpf_corr_table
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
   localparam logic [LATE_CNT_W-1:0] LATE_MAX = '1;
   localparam logic [EARLY_CNT_W-1:0] EARLY_MAX = '1;
+  localparam logic [LATE_TURN_W-1:0] LATE_TURN_LAST = '1;
+  localparam logic [EARLY_TURN_W-1:0] EARLY_TURN_LAST = '1;
 
   typedef struct packed {
     logic [CPC_HIGH_W-1:0] cpc_high;
@@ -67,9 +70,12 @@ module cpf_corr_table
   logic [CT_ENTRIES-1:0] entry_valid_q;
   logic [CT_ENTRIES-1:0] entry_alias_q;
   logic [CT_ENTRIES-1:0] entry_alias_recent_q;
+  logic [CT_ENTRIES-1:0] entry_recent_q;
   logic [CT_ENTRIES-1:0][PROBATION_W-1:0] entry_probation_q;
   logic [CT_ENTRIES-1:0][LATE_CNT_W-1:0] entry_late_q;
   logic [CT_ENTRIES-1:0][EARLY_CNT_W-1:0] entry_early_q;
+  logic [CT_ENTRIES-1:0][LATE_TURN_W-1:0] entry_late_turn_q;
+  logic [CT_ENTRIES-1:0][EARLY_TURN_W-1:0] entry_early_turn_q;
   key_store_t [CT_ENTRIES-1:0] entry_key_q;
   cpf_producer_t [CT_ENTRIES-1:0] entry_producer_q;
   logic [CT_ENTRIES-1:0][CONF_W-1:0] entry_conf_q;
@@ -81,7 +87,9 @@ module cpf_corr_table
   logic [CT_ENTRIES-1:0] entry_due_s1;
   logic [CT_ENTRIES-1:0] entry_due_after_s1;
   logic [CT_ENTRIES-1:0] entry_late_full;
+  logic [CT_ENTRIES-1:0] entry_late_turn;
   logic [CT_ENTRIES-1:0] entry_early_full;
+  logic [CT_ENTRIES-1:0] entry_early_turn;
   logic [CT_ENTRIES-1:0] friendly_live;
   chain_read_t [CT_ENTRIES-1:0] chain_view;
   friendly_read_t [CT_ENTRIES-1:0] friendly_view;
@@ -93,12 +101,16 @@ module cpf_corr_table
 
   logic [FILL_PORTS-1:0][CT_ENTRIES-1:0] fill_counted_s1;
   logic [CT_ENTRIES-1:0] fill_alias_mark_s1;
+  logic [CT_ENTRIES-1:0] fill_recent_s1;
+  logic [CT_ENTRIES-1:0] fill_late_turn_s1;
+  logic [CT_ENTRIES-1:0] fill_early_turn_s1;
   logic fill_late_held_s1;
 
   chain_read_t [CT_LOOKUP_PORTS-1:0] chain_read_s3;
   logic [CT_LOOKUP_PORTS-1:0] chain_multiple_unused_s3;
   logic [CT_LOOKUP_PORTS-1:0][CT_ENTRIES-1:0] chain_match_unused_s3;
-  logic [CT_LOOKUP_PORTS-1:0][CT_ENTRIES-1:0] chain_select_unused_s3;
+  logic [CT_LOOKUP_PORTS-1:0][CT_ENTRIES-1:0] chain_select_s3;
+  logic [CT_LOOKUP_PORTS-1:0][CT_ENTRIES-1:0] chain_found_s3;
 
   cpf_ct_lookup_t friendly_request_s10;
   logic friendly_hit_s10;
@@ -113,6 +125,7 @@ module cpf_corr_table
   logic edge_hit_s4;
   logic edge_alloc_s4;
   logic [CT_ENTRIES-1:0] edge_write_s4;
+  logic [CT_ENTRIES-1:0] edge_recent_clear_s4;
   cpf_ct_slot_t [SLOTS-1:0] edge_slot_s4;
   logic edge_alloc_mark_s4;
 
@@ -145,7 +158,9 @@ module cpf_corr_table
       entry_due_after_s1[i] = {1'b0, entry_probation_q[i]} + (PROBATION_W + 1)'(1) >=
           {1'b0, regs_all_cfg.probation_period};
       entry_late_full[i] = entry_late_q[i] == LATE_MAX;
+      entry_late_turn[i] = entry_late_turn_q[i] == LATE_TURN_LAST;
       entry_early_full[i] = entry_early_q[i] == EARLY_MAX;
+      entry_early_turn[i] = entry_early_turn_q[i] == EARLY_TURN_LAST;
 
       chain_view[i].is_load = entry_producer_q[i].is_load;
       chain_view[i].slot = entry_slot_q[i];
@@ -174,13 +189,12 @@ module cpf_corr_table
   cpf_ct_fill #(
       .CT_ENTRIES(CT_ENTRIES)
   ) u_fill (
-      .clk(clk),
-      .rst_n(rst_n),
       .regs_all_cfg(regs_all_cfg),
       .extractor_table_lookup_valid_s1(extractor_table_lookup_valid_s1),
       .extractor_table_lookup_s1(extractor_table_lookup_s1),
       .table_extractor_result_s1(table_extractor_result_s1),
       .tracker_table_hit_s1(tracker_table_hit_s1),
+      .extractor_table_friendly_s1(extractor_table_friendly_s1),
       .table_valid(entry_valid_q),
       .table_key(table_key),
       .table_producer(entry_producer_q),
@@ -189,12 +203,17 @@ module cpf_corr_table
       .table_due(entry_due_s1),
       .table_due_after(entry_due_after_s1),
       .table_late_full(entry_late_full),
+      .table_late_turn(entry_late_turn),
       .table_early_full(entry_early_full),
+      .table_early_turn(entry_early_turn),
       .table_slot(entry_slot_q),
       .table_shape(table_shape),
       .table_second(table_second),
       .fill_counted_s1(fill_counted_s1),
       .fill_alias_mark_s1(fill_alias_mark_s1),
+      .fill_recent_s1(fill_recent_s1),
+      .fill_late_turn_s1(fill_late_turn_s1),
+      .fill_early_turn_s1(fill_early_turn_s1),
       .fill_late_held_s1(fill_late_held_s1)
   );
 
@@ -219,9 +238,11 @@ module cpf_corr_table
         .lookup_multiple(chain_multiple_unused_s3[port]),
         .lookup_index(chain_index),
         .lookup_match(chain_match_unused_s3[port]),
-        .lookup_select(chain_select_unused_s3[port]),
+        .lookup_select(chain_select_s3[port]),
         .lookup_payload(chain_read_s3[port])
     );
+
+    assign chain_found_s3[port] = chain_select_s3[port] & {CT_ENTRIES{chain_hit}};
 
     // the executor reads the slots, the chosen successor and the load flag only
     always_comb begin
@@ -286,6 +307,7 @@ module cpf_corr_table
       .detector_table_edge_s4(detector_table_edge_s4),
       .table_valid(entry_valid_q),
       .table_key(table_key),
+      .table_recent(entry_recent_q),
       .table_conf(entry_conf_q),
       .table_slot(entry_slot_q),
       .edge_drop_s4(edge_drop_s4),
@@ -293,6 +315,7 @@ module cpf_corr_table
       .edge_hit_s4(edge_hit_s4),
       .edge_alloc_s4(edge_alloc_s4),
       .edge_write_s4(edge_write_s4),
+      .edge_recent_clear_s4(edge_recent_clear_s4),
       .edge_slot_s4(edge_slot_s4)
   );
 
@@ -337,6 +360,7 @@ module cpf_corr_table
     logic entry_early_event;
     logic entry_invalidate;
     logic entry_mark;
+    logic entry_seen;
     logic [CONF_W-1:0] entry_conf_d;
     logic [LATE_CNT_W-1:0] entry_late_d;
     logic [EARLY_CNT_W-1:0] entry_early_d;
@@ -357,6 +381,11 @@ module cpf_corr_table
           (entry_key_q[i].ctx == ingest_all_control_s2.invalidate_ctx);
       entry_mark = (sample_table_alias_valid_s1 & entry_valid_q[i] &
                     (sample_table_alias_cpc_s1 == table_key[i].cpc)) | fill_alias_mark_s1[i];
+
+      entry_seen = edge_write_s4[i] | fill_recent_s1[i];
+      for (int port = 0; port < CT_LOOKUP_PORTS; port++) begin
+        entry_seen = entry_seen | chain_found_s3[port][i];
+      end
 
       entry_conf_d = entry_alloc ? regs_all_cfg.conf_init :
           verdict_conf(entry_conf_q[i], queue_table_verdict_s12.kind);
@@ -410,6 +439,9 @@ module cpf_corr_table
         entry_probation_q[i] <= '0;
         entry_late_q[i] <= '0;
         entry_early_q[i] <= '0;
+        entry_recent_q[i] <= 1'b0;
+        entry_late_turn_q[i] <= '0;
+        entry_early_turn_q[i] <= '0;
       end else begin
         if (entry_alloc || entry_invalidate) begin
           entry_valid_q[i] <= entry_alloc;
@@ -430,6 +462,19 @@ module cpf_corr_table
         end
         if (entry_alloc || entry_early_event) begin
           entry_early_q[i] <= entry_early_d;
+        end
+        if (entry_seen || edge_recent_clear_s4[i]) begin
+          entry_recent_q[i] <= entry_seen;
+        end
+        if (entry_alloc) begin
+          entry_late_turn_q[i] <= '0;
+        end else if (fill_late_turn_s1[i]) begin
+          entry_late_turn_q[i] <= entry_late_turn_q[i] + LATE_TURN_W'(1);
+        end
+        if (entry_alloc) begin
+          entry_early_turn_q[i] <= '0;
+        end else if (fill_early_turn_s1[i]) begin
+          entry_early_turn_q[i] <= entry_early_turn_q[i] + EARLY_TURN_W'(1);
         end
       end
     end
@@ -466,7 +511,7 @@ module cpf_corr_table
   assign table_regs_events = events_q;
 
   logic unused_lookups;
-  assign unused_lookups = ^{chain_multiple_unused_s3, chain_match_unused_s3, chain_select_unused_s3,
+  assign unused_lookups = ^{chain_multiple_unused_s3, chain_match_unused_s3,
                             friendly_multiple_unused_s10, friendly_match_unused_s10,
                             friendly_select_unused_s10, edge_go_s4, edge_hit_s4};
 

@@ -11,6 +11,7 @@ module cpf_ct_edge
     input cpf_edge_t detector_table_edge_s4,
     input logic [CT_ENTRIES-1:0] table_valid,
     input cpf_ct_key_t [CT_ENTRIES-1:0] table_key,
+    input logic [CT_ENTRIES-1:0] table_recent,
     input logic [CT_ENTRIES-1:0][CONF_W-1:0] table_conf,
     input cpf_ct_slot_t [CT_ENTRIES-1:0][SLOTS-1:0] table_slot,
     output logic edge_drop_s4,
@@ -18,6 +19,7 @@ module cpf_ct_edge
     output logic edge_hit_s4,
     output logic edge_alloc_s4,
     output logic [CT_ENTRIES-1:0] edge_write_s4,
+    output logic [CT_ENTRIES-1:0] edge_recent_clear_s4,
     output cpf_ct_slot_t [SLOTS-1:0] edge_slot_s4
 );
 
@@ -42,20 +44,27 @@ module cpf_ct_edge
   edge_read_t edge_read_s4;
   logic [SETS-1:0][WAY_W-1:0] set_victim;
   logic [CT_ENTRIES-1:0] entry_victim;
+  logic [SETS-1:0] set_all_recent;
   logic [SETS-1:0][CT_WAYS-1:0][WAY_W-1:0] set_age_q;
 
-  // victim way
-  function automatic logic [WAY_W-1:0] pick_victim(input logic [CT_WAYS-1:0] valid,
-                                                   input logic [CT_WAYS-1:0][CONF_W-1:0] conf,
-                                                   input logic [CT_WAYS-1:0][WAY_W-1:0] age);
-    logic [WAY_W-1:0] best;
-    logic found;
-    best  = WAY_W'(cpf_lowest_index(PICK_W'(~valid)));
-    found = !(&valid);
-    if (!found) begin
-      for (int way = 1; way < CT_WAYS; way++) begin
-        if (conf[way] < conf[best] || (conf[way] == conf[best] && age[way] > age[best])) begin
-          best = WAY_W'(way);
+  // victim way: the lowest invalid way, else the lowest confidence and then the oldest among
+  // the ways not recent, or among all four when every way is recent
+  function automatic logic [CT_WAYS-1:0] pick_victim(
+      input logic [CT_WAYS-1:0] valid, input logic [CT_WAYS-1:0] recent,
+      input logic [CT_WAYS-1:0][CONF_W-1:0] conf, input logic [CT_WAYS-1:0][WAY_W-1:0] age);
+    logic [CT_WAYS-1:0] candidate;
+    logic [CT_WAYS-1:0] best;
+    if (!(&valid)) begin
+      best = CT_WAYS'(cpf_lowest_onehot(PICK_W'(~valid)));
+    end else begin
+      candidate = (&recent) ? '1 : ~recent;
+      for (int way = 0; way < CT_WAYS; way++) begin
+        best[way] = candidate[way];
+        for (int other = 0; other < CT_WAYS; other++) begin
+          if (other != way && candidate[other] && (conf[other] < conf[way] ||
+              (conf[other] == conf[way] && age[other] > age[way]))) begin
+            best[way] = 1'b0;
+          end
         end
       end
     end
@@ -101,18 +110,24 @@ module cpf_ct_edge
   );
 
   // victim of every set, from the flops, so the set bits of the edge only decode the write
+  // the ages of a set are distinct, so exactly one way wins
   for (genvar set = 0; set < SETS; set++) begin : g_victim
     logic [CT_WAYS-1:0] victim_valid;
+    logic [CT_WAYS-1:0] victim_recent;
     logic [CT_WAYS-1:0][CONF_W-1:0] victim_conf;
+    logic [CT_WAYS-1:0] victim_way;
 
     always_comb begin
       for (int way = 0; way < CT_WAYS; way++) begin
-        victim_valid[way] = table_valid[set*CT_WAYS+way];
-        victim_conf[way]  = table_conf[set*CT_WAYS+way];
+        victim_valid[way]  = table_valid[set*CT_WAYS+way];
+        victim_recent[way] = table_recent[set*CT_WAYS+way];
+        victim_conf[way]   = table_conf[set*CT_WAYS+way];
       end
-      set_victim[set] = pick_victim(victim_valid, victim_conf, set_age_q[set]);
+      victim_way = pick_victim(victim_valid, victim_recent, victim_conf, set_age_q[set]);
+      set_victim[set] = WAY_W'(cpf_lowest_index(PICK_W'(victim_way)));
+      set_all_recent[set] = (&victim_valid) & (&victim_recent);
       for (int way = 0; way < CT_WAYS; way++) begin
-        entry_victim[set*CT_WAYS+way] = set_victim[set] == WAY_W'(way);
+        entry_victim[set*CT_WAYS+way] = victim_way[way];
       end
     end
   end
@@ -121,10 +136,14 @@ module cpf_ct_edge
   assign edge_alloc_s4 = edge_go_s4 & ~edge_found_s4;
 
   // written entry and slots
+  // an allocation into a set that is all recent clears the set, and the write sets the victim
+  // again
   always_comb begin
     for (int i = 0; i < CT_ENTRIES; i++) begin
       edge_write_s4[i] = (edge_hit_s4 & edge_select_s4[i]) |
           (edge_alloc_s4 & (edge_set_s4 == SET_W'(i / CT_WAYS)) & entry_victim[i]);
+      edge_recent_clear_s4[i] = edge_alloc_s4 & (edge_set_s4 == SET_W'(i / CT_WAYS)) &
+          set_all_recent[i/CT_WAYS];
     end
     if (edge_found_s4) begin
       edge_slot_s4 = slots_update(edge_read_s4.slot, edge_succ_s4, edge_read_s4.same);

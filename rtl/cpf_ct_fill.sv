@@ -4,13 +4,12 @@ module cpf_ct_fill
 #(
     parameter int unsigned CT_ENTRIES = CT_ENTRIES_DEFAULT
 ) (
-    input logic clk,
-    input logic rst_n,
     input cpf_cfg_t regs_all_cfg,
     input logic [FILL_PORTS-1:0] extractor_table_lookup_valid_s1,
     input cpf_ct_lookup_t [FILL_PORTS-1:0] extractor_table_lookup_s1,
     output cpf_ct_fill_result_t [FILL_PORTS-1:0] table_extractor_result_s1,
     input logic tracker_table_hit_s1,
+    input logic extractor_table_friendly_s1,
     input logic [CT_ENTRIES-1:0] table_valid,
     input cpf_ct_key_t [CT_ENTRIES-1:0] table_key,
     input cpf_producer_t [CT_ENTRIES-1:0] table_producer,
@@ -19,16 +18,19 @@ module cpf_ct_fill
     input logic [CT_ENTRIES-1:0] table_due,
     input logic [CT_ENTRIES-1:0] table_due_after,
     input logic [CT_ENTRIES-1:0] table_late_full,
+    input logic [CT_ENTRIES-1:0] table_late_turn,
     input logic [CT_ENTRIES-1:0] table_early_full,
+    input logic [CT_ENTRIES-1:0] table_early_turn,
     input cpf_ct_slot_t [CT_ENTRIES-1:0][SLOTS-1:0] table_slot,
     input cpf_ct_shape_t [CT_ENTRIES-1:0][SLOTS-1:0] table_shape,
     input logic [CT_ENTRIES-1:0] table_second,
     output logic [FILL_PORTS-1:0][CT_ENTRIES-1:0] fill_counted_s1,
     output logic [CT_ENTRIES-1:0] fill_alias_mark_s1,
+    output logic [CT_ENTRIES-1:0] fill_recent_s1,
+    output logic [CT_ENTRIES-1:0] fill_late_turn_s1,
+    output logic [CT_ENTRIES-1:0] fill_early_turn_s1,
     output logic fill_late_held_s1
 );
-
-  localparam logic [LATE_TURN_W-1:0] LATE_TURN_LAST = '1;
 
   // fields read by the demand lookup
   typedef struct packed {
@@ -36,6 +38,7 @@ module cpf_ct_fill
     logic [CONF_W-1:0] conf;
     logic due;
     logic late_full;
+    logic late_turn;
     logic [PCTAG_W-1:0] pctag;
     cpf_width_e width;
     logic sign;
@@ -54,6 +57,7 @@ module cpf_ct_fill
     logic due;
     logic due_after;
     logic early_full;
+    logic early_turn;
     cpf_level_e level;
     cpf_ct_slot_t [SLOTS-1:0] slot;
     cpf_ct_shape_t [SLOTS-1:0] shape;
@@ -80,7 +84,7 @@ module cpf_ct_fill
   logic late_candidate_s1;
   logic late_hold_s1;
   logic late_count_s1;
-  logic [LATE_TURN_W-1:0] late_turn_q;
+  logic early_lookup_s1;
 
   always_comb begin
     for (int i = 0; i < CT_ENTRIES; i++) begin
@@ -89,6 +93,7 @@ module cpf_ct_fill
       demand_view[i].conf = table_conf[i];
       demand_view[i].due = table_due[i];
       demand_view[i].late_full = table_late_full[i];
+      demand_view[i].late_turn = table_late_turn[i];
       demand_view[i].pctag = table_key[i].pctag;
       demand_view[i].width = table_producer[i].width;
       demand_view[i].sign = table_producer[i].sign;
@@ -103,6 +108,7 @@ module cpf_ct_fill
       track_view[i].due = table_due[i];
       track_view[i].due_after = table_due_after[i];
       track_view[i].early_full = table_early_full[i];
+      track_view[i].early_turn = table_early_turn[i];
       track_view[i].level = table_producer[i].level;
       track_view[i].slot = table_slot[i];
       track_view[i].shape = table_shape[i];
@@ -179,21 +185,27 @@ module cpf_ct_fill
     fill_alias_mark_s1 = fill_match_s1[0] & {CT_ENTRIES{fill_multiple_s1[0]}};
   end
 
-  // late hold of a demand start, against the counter as it was at the start of the cycle
+  // late hold of a demand start, against the entry's counter and turn count as they were at the
+  // start of the cycle
   // a beat that also hits the tracker starts nothing from its demand lookup and leaves the turn
   // count alone
   assign late_candidate_s1 = fill_hit_s1[0] & ~demand_read_s1.alias_mark &
       ((demand_read_s1.conf != '0) | fill_turn_s1[0]) & demand_read_s1.late_full;
-  assign late_hold_s1 = late_candidate_s1 & (late_turn_q != LATE_TURN_LAST);
+  assign late_hold_s1 = late_candidate_s1 & ~demand_read_s1.late_turn;
   assign late_count_s1 = late_candidate_s1 & ~tracker_table_hit_s1;
   assign fill_late_held_s1 = late_count_s1 & late_hold_s1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_turn_q <= '0;
-    end else if (late_count_s1) begin
-      late_turn_q <= late_turn_q + LATE_TURN_W'(1);
-    end
+  // early lookup of a live friendly trigger, decided here from port 1's own read so that the
+  // turn count does not wait for the extractor's start decision
+  assign early_lookup_s1 = extractor_table_friendly_s1 & fill_hit_s1[1] &
+      ~track_read_s1.alias_mark & ((track_read_s1.conf != '0) | fill_turn_s1[1]) &
+      track_read_s1.early_full;
+
+  // turn counts and recent bits of the entries looked up
+  always_comb begin
+    fill_recent_s1 = fill_match_s1[0] | fill_counted_s1[1];
+    fill_late_turn_s1 = fill_select_s1[0] & {CT_ENTRIES{late_count_s1}};
+    fill_early_turn_s1 = fill_select_s1[1] & {CT_ENTRIES{early_lookup_s1}};
   end
 
   // results, with the fields each reader uses
@@ -220,7 +232,7 @@ module cpf_ct_fill
 
     table_extractor_result_s1[1].hit = fill_hit_s1[1];
     table_extractor_result_s1[1].probation = fill_turn_s1[1];
-    table_extractor_result_s1[1].early = track_read_s1.early_full;
+    table_extractor_result_s1[1].early = track_read_s1.early_full & ~track_read_s1.early_turn;
     table_extractor_result_s1[1].index = fill_index_s1[1];
     table_extractor_result_s1[1].entry.valid = fill_hit_s1[1];
     table_extractor_result_s1[1].entry.key = extractor_table_lookup_s1[1].key;

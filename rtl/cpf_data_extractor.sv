@@ -13,6 +13,7 @@ module cpf_data_extractor
     output logic [FILL_PORTS-1:0] extractor_table_lookup_valid_s1,
     output cpf_ct_lookup_t [FILL_PORTS-1:0] extractor_table_lookup_s1,
     input cpf_ct_fill_result_t [FILL_PORTS-1:0] table_extractor_result_s1,
+    output logic extractor_table_friendly_s1,
     output logic extractor_tracker_lookup_valid_s1,
     output logic [PLINE_W-1:0] extractor_tracker_pline_s1,
     input logic tracker_extractor_hit_s1,
@@ -201,25 +202,14 @@ module cpf_data_extractor
       ((track_result_s2.entry.conf != '0) || track_result_s2.probation) &&
       (new_job_s2.offsets != '0);
 
-  // early turns: an entry whose friendly lines are evicted unused starts at l2, except one
-  // early lookup in 16, which starts at the entry's level so that its feedback keeps coming
-  localparam logic [EARLY_TURN_W-1:0] EARLY_TURN_LAST = '1;
-
-  logic [EARLY_TURN_W-1:0] early_turn_q;
-  logic early_lookup_s2;
+  // early turns: the table keeps each entry's turn count and answers early only off its turn, so
+  // it is told of a live friendly job before the job's own verdict on the answer
   logic early_l2_s2;
 
-  assign early_lookup_s2 = track_go_s2 && (track_q.trigger.kind == TRACK_FRIENDLY) &&
-      track_result_s2.early;
-  assign early_l2_s2 = track_result_s2.early && (early_turn_q != EARLY_TURN_LAST);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_turn_q <= '0;
-    end else if (early_lookup_s2) begin
-      early_turn_q <= early_turn_q + EARLY_TURN_W'(1);
-    end
-  end
+  assign early_l2_s2 = track_result_s2.early;
+  assign extractor_table_friendly_s1 = track_valid_q && track_live_s2 &&
+      (track_q.trigger.kind == TRACK_FRIENDLY) &&
+      (track_q.trigger.detail.friendly.word_mask != '0);
 
   assign demand_live_s2 = context_live(
       demand_ctx_q,

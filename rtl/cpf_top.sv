@@ -95,6 +95,7 @@ module cpf_top
   logic [FILL_PORTS-1:0] extractor_table_lookup_valid_s1;
   cpf_ct_lookup_t [FILL_PORTS-1:0] extractor_table_lookup_s1;
   cpf_ct_fill_result_t [FILL_PORTS-1:0] table_extractor_result_s1;
+  logic extractor_table_friendly_s1;
   logic extractor_tracker_lookup_valid_s1;
   logic [PLINE_W-1:0] extractor_tracker_pline_s1;
   logic tracker_extractor_hit_s1;
@@ -253,6 +254,7 @@ module cpf_top
       .extractor_table_lookup_s1(extractor_table_lookup_s1),
       .table_extractor_result_s1(table_extractor_result_s1),
       .tracker_table_hit_s1(tracker_extractor_hit_s1),
+      .extractor_table_friendly_s1(extractor_table_friendly_s1),
       .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
       .executor_table_lookup_s3(executor_table_lookup_s3),
       .table_executor_result_s3(table_executor_result_s3),
@@ -301,6 +303,7 @@ module cpf_top
       .extractor_table_lookup_valid_s1(extractor_table_lookup_valid_s1),
       .extractor_table_lookup_s1(extractor_table_lookup_s1),
       .table_extractor_result_s1(table_extractor_result_s1),
+      .extractor_table_friendly_s1(extractor_table_friendly_s1),
       .extractor_tracker_lookup_valid_s1(extractor_tracker_lookup_valid_s1),
       .extractor_tracker_pline_s1(extractor_tracker_pline_s1),
       .tracker_extractor_hit_s1(tracker_extractor_hit_s1),
