@@ -949,7 +949,7 @@ An entry is keyed by the producer's cPC, PC tag, context tag and privilege, and 
 An edge whose key is in the table refreshes the producer attributes and updates a slot.
 An edge with a new key takes the lowest invalid way of its set.
 In a full set it takes the way with the lowest confidence among the ways whose recent bit is clear, the oldest allocation among equals.
-When every way of the set is recent, it takes the way with the lowest confidence of the four, the oldest allocation among equals, and clears the recent bits of the other three ways.
+When every way of a full set is recent, it takes the way with the lowest confidence of the four, the oldest allocation among equals, and clears the recent bits of the other three ways.
 The new entry has confidence ``conf_init``, the successor in slot 0 with count 1, slot 1 empty, probation count 0, late counter and late-turn count 0, early counter and early-turn count 0, its recent bit set, and no alias mark unless an alias mark for its cPC arrives in the same cycle.
 
 .. list-table:: Successor slot update (first matching case)
@@ -1123,7 +1123,7 @@ A baseline candidate whose trigger is not found is issued without one, and nothi
 The lookup sees the table and the histogram as they were at the start of the cycle after insertion, and the mask of a histogram entry allocated or reallocated in the cycle before is empty.
 An edge that sets or clears an entry's friendly flag (see Correlation table) is seen by this lookup only from the cycle in which the detector writes it, which depends on how fast the detector drains and walks its tree, so the trigger of a candidate queued near the close of such a tree is timing-dependent.
 A trigger whose queue entry is dropped by a flush or a context change in that cycle is not recorded.
-The lookup marks no alias and counts no probation turn.
+The lookup marks no alias, counts no probation turn and sets no recent bit.
 
 Execution
 ~~~~~~~~~

@@ -74,9 +74,9 @@ The correlation detector (``cpf_corr_detector``) opens a tree on a producer load
 Each node carries an ancestor mask, so after the close the walk writes every root-to-target edge by scanning the marked nodes one a cycle, never by chasing pointers.
 
 The correlation table (``cpf_corr_table``) keeps ``CT_ENTRIES`` producer entries in four ways, each with two successor slots.
-It answers two fill lookups, two chain lookups and one friendly-producer lookup from flops every cycle, takes one edge write, one verdict, alias marks and tag invalidates, and keeps the per-entry probation counts.
+It answers two fill lookups, two chain lookups and one friendly-producer lookup from flops every cycle, takes one edge write, one verdict, alias marks and tag invalidates, and keeps the per-entry probation counts, turn counts and recent bits.
 It also takes the L1 feedback port, where a friendly request's used or unused-eviction event names its root entry by the load ID that the queue put in the request, and moves that entry's early counter two cycles later.
-The data extractor starts the friendly chains of an entry whose early counter is saturated at L2, except one such lookup in 16, so that chains that run too far ahead stop taking L1 lines the core still needs.
+The data extractor starts the friendly chains of an entry whose early counter is saturated at L2, except one in 16 of that entry's such lookups, so that chains that run too far ahead stop taking L1 lines the core still needs.
 
 The source predictor (``cpf_source_predictor``) holds eight predicted base-register values with a confident bit.
 Every committed lane trains it, using the ingest's register file so that a base written once before a loop is still known.
@@ -302,11 +302,11 @@ Tables and queues
      - 
      - 
    * - correlation table
-     - 64 x 114 (late and early counters included), 16 sets x 8 bits of way ages, 4-bit late turn, and the 4-bit early turn kept in the data extractor
-     - 7,432
-     - 929
+     - 64 x 123 (late and early counters with their turn counts, and the recent bit, included), 16 sets x 8 bits of way ages
+     - 8,000
+     - 1,000
      - 920
-     - +9
+     - +80
    * - source predictor
      - 8 x 90, plus a 56-bit age matrix
      - 776
@@ -411,13 +411,14 @@ Tables and queues
      - +8
    * - total
      -
-     - 28,054
-     - 3,506.75
+     - 28,622
+     - 3,577.75
      - 3,190
-     - +316.75
+     - +387.75
 
-The tables and queues come to 3,506.75 bytes, 316.75 bytes (10%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
-The early counters of the friendly-producer chains (16.5 bytes with their turn count) take the correlation table 9 bytes over its share.
+The tables and queues come to 3,577.75 bytes, 387.75 bytes (12%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+Without the early counters (16 bytes), the late-turn and early-turn counts of every entry (64 bytes) and the recent bits (8 bytes), the correlation table would be 8 bytes under its share, and with them it is 80 bytes over.
+A turn count per entry keeps the lookups of one entry from taking the turns of another, and the recent bit keeps entries whose code has stopped from holding their ways at confidence 3.
 The correlation table comes close to its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
 The detector FIFO meets its share because a record keeps rs2 in the field of the immediate, since a register-register operation reads no immediate and no other record reads rs2.
 One verdict FIFO of 17 entries carries both the confidence and the late verdict of a candidate, which sends them together when it leaves, and it cannot fill because one candidate arrives and one verdict entry leaves each cycle, so at most the 16 live entries and the candidate of the cycle can wait.

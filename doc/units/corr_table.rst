@@ -14,10 +14,10 @@ lookups are answered from flops in the cycle they are presented, and all writes 
 at the clock edge that ends the cycle.
 
 The unit is split into the entry storage and update logic (``cpf_corr_table``), the fill
-lookups with the probation and late-turn decisions (``cpf_ct_fill``), the edge write with
-victim choice and allocation ages (``cpf_ct_edge``), and one lookup block (``cpf_ct_lookup``)
-used by every port. The stored successor format and its encode and decode functions are in
-``cpf_ct_pkg``.
+lookups with the probation, late-turn and early-turn decisions (``cpf_ct_fill``), the edge
+write with victim choice and allocation ages (``cpf_ct_edge``), and one lookup block
+(``cpf_ct_lookup``) used by every port. The stored successor format and its encode and decode
+functions are in ``cpf_ct_pkg``.
 
 Storage
 -------
@@ -65,18 +65,29 @@ Storage
      - 2
      - yes
      - late counter of demand-beat chains
+   * - late_turn
+     - 4
+     - yes
+     - late candidates of this entry since its last turn
    * - early
      - 2
      - yes
      - early counter of friendly-producer chains
+   * - early_turn
+     - 4
+     - yes
+     - early lookups of this entry since its last turn
+   * - recent
+     - 1
+     - yes
+     - written or found by a lookup since the set's last clear
    * - slot[0..1]
      - 2 x 39
      - no
      - valid, stored successor (33 bits), count (2 bits)
 
 Each set also holds a 2-bit allocation age per way (reset to the way number, 0 newest,
-3 oldest), and the table holds one 4-bit late-turn count (reset to 0). Datapath fields are
-only read behind a valid bit, so they are not reset.
+3 oldest). Datapath fields are only read behind a valid bit, so they are not reset.
 
 A successor is stored in 33 bits instead of the 43 of ``cpf_succ_t``. A load has no operand
 layout and an operation has no load shape, so both share a 4-bit form field, and a predicted
@@ -112,33 +123,28 @@ at 0, and they read back as 0.
    * - CT_ENTRIES
      - Bits per entry
      - Ages
-     - Late-turn count
      - Total bits
      - Bytes
    * - 8
-     - 117
+     - 126
      - 16
-     - 4
-     - 956
-     - 120
-   * - 32
-     - 115
-     - 64
-     - 4
-     - 3,748
-     - 469
-   * - 64
-     - 114
+     - 1,024
      - 128
-     - 4
-     - 7,428
-     - 929
+   * - 32
+     - 124
+     - 64
+     - 4,032
+     - 504
+   * - 64
+     - 123
+     - 128
+     - 8,000
+     - 1,000
    * - 128
-     - 113
+     - 122
      - 256
-     - 4
-     - 14,724
-     - 1,841
+     - 15,872
+     - 1,984
 
 Ports and stages
 ----------------
@@ -160,6 +166,10 @@ Ports and stages
      - valid, full key at the index
      - hit, probation, early, index, and the entry's level, alias mark, confidence, slots and
        continuing slot
+   * - live friendly job on port 1 (``extractor_table_friendly_s1``)
+     - s1
+     - the entry that port 1 reads
+     - early-turn count update at the edge
    * - friendly lookup, by key
      - s10
      - valid, is_load, friendly, cpc, ctx, priv (no PC tag)
@@ -248,11 +258,23 @@ Edge writes
 
 The detector presents at most one edge a cycle. The key is looked up in its set. On a hit the
 producer attributes are refreshed and the successor slots are updated. On a miss a way is
-allocated: the lowest invalid way, otherwise the lowest confidence, and among equal confidences
-the oldest allocation. The new entry takes the key, the producer attributes, confidence
-``conf_init``, slot 0 with the successor and count 1, slot 1 empty, a clear probation count,
-a clear late counter and a clear alias mark (set if an alias pulse for the same cPC arrives
-in that cycle).
+allocated: the lowest invalid way, otherwise the lowest confidence among the ways whose recent
+bit is clear, and among equal confidences the oldest allocation. When all four ways are valid
+and recent, the allocation takes the lowest confidence and oldest of the four and clears the
+recent bits of the set. The new entry takes the key, the producer attributes, confidence
+``conf_init``, slot 0 with the successor and count 1, slot 1 empty, its recent bit, clear
+probation, late and early counters and turn counts, and a clear alias mark (set if an alias
+pulse for the same cPC arrives in that cycle).
+
+The recent bit separates the ways of code that still runs from entries whose code has
+stopped. Confidence moves only with verdicts, so without it a set full of dead entries at
+confidence 3 would give every new key the way of the one live entry of lower confidence. The
+bit is set at the edge that ends a cycle in which an edge writes the entry, a demand lookup
+matches it (also when it matches two entries or the beat hits the tracker), port 1 hits it or
+a chain lookup hits it. The friendly lookup of the prefetch queue does not set it. A set of
+the same cycle wins over the clear. Every set chooses its victim from the valid and recent
+bits, confidences and ages in its flops, with a four-way compare of confidence and age among
+the candidate ways, so the edge's set bits only select the written way.
 
 Every entry compares both its slots with the new successor beside the key compare, so the
 slot update after the read selects counts and slots without a compare of its own. The edge's
@@ -323,14 +345,16 @@ entry by index only.
 
 A demand lookup on port 0 is a late candidate when it would start a chain (a single match,
 no alias mark, and nonzero confidence or a probation turn) and the entry's late counter is 3.
-The table keeps one 4-bit late-turn count for all entries.
+Each entry keeps its own 4-bit late-turn count, so an entry at late counter 3 runs one in 16
+of its own late candidates whatever the lookups of other entries. The demand read carries
+the flag that the entry's count is 15 beside the late counter.
 
 .. list-table:: Late candidates
    :header-rows: 1
 
    * - Case
      - Result on port 0
-     - Late-turn count
+     - Entry's late-turn count
      - Counted
    * - the beat does not hit the tracker and the count is 15
      - hit, the chain runs
@@ -346,7 +370,8 @@ The table keeps one 4-bit late-turn count for all entries.
      - nothing
 
 The tracker hit of the beat (``tracker_table_hit_s1``) arrives late in the cycle and only
-reaches the count and the event, never the result. A held-back lookup still advances or
+reaches the count and the event, never the result. An allocation of the entry in the same
+cycle leaves the new entry's count at 0. A held-back lookup still advances or
 restarts the probation count. The tracker port never reads or changes the late counter or the
 count. Port 0 sets ``late_report`` on every hit it returns, so a demand-beat start that runs
 reports its first request's lateness, and port 1 leaves it clear.
@@ -373,9 +398,18 @@ The event is registered on arrival with its requester compared (s1) and register
 the edge that ends s2, so the compare never sits on the input path. The two registers hold
 9 bits each and are pipeline state, not counted in the storage. An
 event for an invalid entry or for an index at or above CT_ENTRIES changes nothing, and an
-allocation clears the counter and discards an event for the old owner. Port 1 returns
-``early`` set when the entry it reads has its early counter at 3, and port 0 leaves it clear.
-The early-turn count and the level of the starts are decided by the data extractor.
+allocation clears the counter and discards an event for the old owner.
+
+Each entry also keeps a 4-bit early-turn count. Port 1 returns ``early`` set when the entry it
+reads has its early counter at 3 and its early-turn count below 15, and port 0 leaves it
+clear, so the data extractor starts the job at L2 exactly when ``early`` is set. The lookup
+is an early lookup when the extractor flags a live friendly job with a nonzero word mask
+(``extractor_table_friendly_s1``), port 1 hits, the entry is not alias-marked, its confidence
+is nonzero or the lookup is its probation turn, and its early counter is 3. The entry's count
+then increments at the edge that ends the cycle, wrapping from 15 to 0, whether or not the
+job finds a line buffer, so the lookup of the next cycle sees it. The flag comes from the
+extractor's registers and the control word, and the table makes the start decision again from
+its own read, so the count's enable does not wait for the extractor's answer.
 
 Alias marks
 -----------
@@ -400,7 +434,7 @@ Same-cycle rules
      - all apply: the edge updates producer and slots, the verdicts update confidence and the
        late counter, and the event the early counter
    * - edge write that allocates over the entry, and a verdict, late verdict, early-counter
-       event, mark or probation count
+       event, mark, probation count or turn count
      - the allocation wins and the others are discarded
    * - edge write whose ctx is invalidated in the same cycle
      - the edge is dropped and counted ``EV_FLUSHED``

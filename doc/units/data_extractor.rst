@@ -36,17 +36,18 @@ with ``slot_valid`` set on every start, and the table's choice of the slot that 
 ``second``. The executor uses them to run the first operation without reading the entry again. A demand start sets ``late_report``, and hop and friendly starts leave it
 clear.
 
-The starts of a friendly line are sent to L2 when their entry runs too far ahead. Port 1
-returns ``early`` when the entry's early counter is saturated, which happens after its
-friendly requests have been evicted from the L1 unused. A friendly job that would start
-(``track_go_s2``) from such an entry is an early lookup, and the extractor keeps one 4-bit
-early-turn count for all of them, reset to 0. An early lookup with the count at 15 keeps the
-entry's level and wraps the count, and every other early lookup increments the count and sets
-the level of all its starts to L2. The chains of an L2 start carry no hop continuation and
-their requests allocate no tracker entry, so the turn at L1 is what brings the used or
-unused feedback that lets the entry return. The count advances in s2 whether or not the job
-then finds a line buffer, and demand and hop jobs never read or change it. The level select
-follows the port 1 read by one AND and one multiplexer, so the job's s2 timing is unchanged.
+The starts of a friendly line are sent to L2 when their entry runs too far ahead. The early
+counter of an entry saturates after its friendly requests have been evicted from the L1
+unused, and the entry's own early-turn count in the correlation table lets one in 16 of its
+early lookups start at the entry's level. Port 1 returns ``early`` when the counter is
+saturated and the lookup is not the turn, and a friendly job then sets the level of all its
+starts to L2. The chains of an L2 start carry no hop continuation and their requests allocate
+no tracker entry, so the turn at L1 is what brings the used or unused feedback that lets the
+entry return. In s2 the extractor raises ``extractor_table_friendly_s1`` for a live friendly
+job with a nonzero word mask, from its registers and the control word, and the table advances
+the entry's count when the job is an early lookup, whether or not the job then finds a line
+buffer. Demand and hop jobs never read or change the count. The level select follows the
+port 1 read by one multiplexer.
 
 The element is taken from the line at the start offset, little-endian, and extended by width and
 sign. Bytes of a misaligned element that lie past the end of the line read as zero.
@@ -176,13 +177,10 @@ Storage
    * - Event flag register
      - thirteen flags, two buffer popcounts of 7
      - 27
-   * - Early-turn count
-     - 4
-     - 4
 
 The start record is 108 bits of chain state plus ``slot_valid``, two 46-bit slots and
 ``second``. The histogram holds 736 bits (92 bytes) and its pending entry 50 bits. The picked
-loads, masks, line buffers, pipeline registers and the early-turn count add 3,179 bits (397.4 bytes). Starts waiting in a line buffer keep
+loads, masks, line buffers and pipeline registers add 3,175 bits (396.9 bytes). Starts waiting in a line buffer keep
 their slots, so every start of a friendly line can bypass the executor's root read.
 
 Collisions and ordering

@@ -17,6 +17,7 @@ module cpf_corr_table_chk
     input cpf_ct_lookup_t [1:0] extractor_table_lookup_s1,
     input cpf_ct_fill_result_t [1:0] table_extractor_result_s1,
     input logic tracker_table_hit_s1,
+    input logic extractor_table_friendly_s1,
     input logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3,
     input cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3,
     input cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3,
@@ -33,16 +34,21 @@ module cpf_corr_table_chk
     input logic [CT_ENTRIES-1:0][PROBATION_W-1:0] entry_probation_q,
     input logic [CT_ENTRIES-1:0][LATE_CNT_W-1:0] entry_late_q,
     input logic [CT_ENTRIES-1:0][EARLY_CNT_W-1:0] entry_early_q,
+    input logic [CT_ENTRIES-1:0] entry_recent_q,
+    input logic [CT_ENTRIES-1:0][LATE_TURN_W-1:0] entry_late_turn_q,
+    input logic [CT_ENTRIES-1:0][EARLY_TURN_W-1:0] entry_early_turn_q,
     input cpf_ct_entry_t [CT_ENTRIES-1:0] table_view
 );
 
   localparam int unsigned SETS = CT_ENTRIES / CT_WAYS;
   localparam int unsigned IDX_W = $clog2(CT_ENTRIES);
+  localparam int unsigned SET_W = $clog2(SETS);
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
   localparam logic [SLOT_CNT_W-1:0] SLOT_CNT_MAX = '1;
   localparam logic [LATE_CNT_W-1:0] LATE_MAX = '1;
   localparam logic [LATE_TURN_W-1:0] LATE_TURN_LAST = '1;
   localparam logic [EARLY_CNT_W-1:0] EARLY_MAX = '1;
+  localparam logic [EARLY_TURN_W-1:0] EARLY_TURN_LAST = '1;
 
   cpf_ct_entry_t [CT_ENTRIES-1:0] table_view_q;
   logic [CT_ENTRIES-1:0] entry_rewritten;
@@ -227,7 +233,7 @@ module cpf_corr_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       extractor_table_lookup_valid_s1[1] |-> extractor_table_lookup_s1[1].by_index);
 
-  // demand lookup recomputed from the entries, with its own late-turn count
+  // demand lookup recomputed from the entries, with its own late-turn count per entry
   int unsigned demand_matches;
   logic [IDX_W-1:0] demand_index;
   cpf_ct_entry_t demand_entry;
@@ -237,7 +243,7 @@ module cpf_corr_table_chk
   logic demand_late_candidate;
   logic demand_held;
   logic demand_turn_count;
-  logic [LATE_TURN_W-1:0] late_turn_model_q;
+  logic [CT_ENTRIES-1:0][LATE_TURN_W-1:0] late_turn_model_q;
   logic late_held_q;
 
   always_comb begin
@@ -259,20 +265,33 @@ module cpf_corr_table_chk
     demand_would_start = demand_single && !demand_entry.alias_mark &&
         (demand_entry.conf != '0 || demand_turn);
     demand_late_candidate = demand_would_start && entry_late_q[demand_index] == LATE_MAX;
-    demand_held = demand_late_candidate && late_turn_model_q != LATE_TURN_LAST;
+    demand_held = demand_late_candidate && late_turn_model_q[demand_index] != LATE_TURN_LAST;
     demand_turn_count = demand_late_candidate && !tracker_table_hit_s1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late_turn_model_q <= '0;
       late_held_q <= 1'b0;
     end else begin
-      if (demand_turn_count) begin
-        late_turn_model_q <= late_turn_model_q + LATE_TURN_W'(1);
-      end
       late_held_q <= demand_turn_count && demand_held;
     end
+  end
+
+  // a late-turn count moves only by a late candidate of its own entry, and an allocation clears it
+  for (genvar i = 0; i < CT_ENTRIES; i++) begin : g_late_turn
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_turn_model_q[i] <= '0;
+      end else if (edge_alloc_s4 && edge_write_s4[i]) begin
+        late_turn_model_q[i] <= '0;
+      end else if (demand_turn_count && demand_index == IDX_W'(i)) begin
+        late_turn_model_q[i] <= late_turn_model_q[i] + LATE_TURN_W'(1);
+      end
+    end
+
+    a_late_turn_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_late_turn_q[i] == late_turn_model_q[i]);
   end
 
   a_demand_hit :
@@ -443,16 +462,129 @@ module cpf_corr_table_chk
     assert property (@(posedge clk) disable iff (!rst_n) entry_early_q[i] == early_model_q[i]);
   end
 
-  // the tracker lookup reports a saturated early counter of the entry it reads, and the demand
-  // lookup never does
+  // an early lookup is a live friendly read on port 1 that would start chains from an entry whose
+  // early counter is saturated, and only it moves the entry's early-turn count
+  logic [IDX_W-1:0] track_index;
+  logic track_early_lookup;
+  logic [CT_ENTRIES-1:0][EARLY_TURN_W-1:0] early_turn_model_q;
+
+  always_comb begin
+    track_index = table_extractor_result_s1[1].index[IDX_W-1:0];
+    track_early_lookup = extractor_table_friendly_s1 && table_extractor_result_s1[1].hit &&
+        !track_entry.alias_mark && (track_entry.conf != '0 || track_turn) &&
+        entry_early_q[track_index] == EARLY_MAX;
+  end
+
+  for (genvar i = 0; i < CT_ENTRIES; i++) begin : g_early_turn
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        early_turn_model_q[i] <= '0;
+      end else if (edge_alloc_s4 && edge_write_s4[i]) begin
+        early_turn_model_q[i] <= '0;
+      end else if (track_early_lookup && track_index == IDX_W'(i)) begin
+        early_turn_model_q[i] <= early_turn_model_q[i] + EARLY_TURN_W'(1);
+      end
+    end
+
+    a_early_turn_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_early_turn_q[i] == early_turn_model_q[i]);
+  end
+
+  // the tracker lookup answers early for a saturated early counter off its entry's turn, and the
+  // demand lookup never does
   a_track_early :
   assert property (@(posedge clk) disable iff (!rst_n)
       table_extractor_result_s1[1].hit |->
       table_extractor_result_s1[1].early ==
-      (entry_early_q[table_extractor_result_s1[1].index[IDX_W-1:0]] == EARLY_MAX));
+      (entry_early_q[track_index] == EARLY_MAX &&
+       early_turn_model_q[track_index] != EARLY_TURN_LAST));
 
   a_demand_no_early :
   assert property (@(posedge clk) disable iff (!rst_n) !table_extractor_result_s1[0].early);
+
+  // recent bits, set by every edge write and every lookup that finds the entry, and cleared by an
+  // allocation into a set whose four ways are valid and recent
+  logic [CT_ENTRIES-1:0] recent_seen;
+  logic [CT_ENTRIES-1:0] recent_model_q;
+  logic [SET_W-1:0] edge_set;
+  logic [CT_WAYS-1:0] edge_set_valid;
+  logic [CT_WAYS-1:0] edge_set_recent;
+  logic edge_set_full;
+  logic edge_set_all_recent;
+  int unsigned victim_way;
+  logic victim_seen;
+
+  always_comb begin
+    recent_seen = edge_write_s4;
+    for (int i = 0; i < CT_ENTRIES; i++) begin
+      if (extractor_table_lookup_valid_s1[0] && table_view[i].valid && table_view[i].producer.is_load &&
+          table_view[i].key.cpc == extractor_table_lookup_s1[0].key.cpc &&
+          table_view[i].key.ctx == extractor_table_lookup_s1[0].key.ctx &&
+          table_view[i].key.priv == extractor_table_lookup_s1[0].key.priv) begin
+        recent_seen[i] = 1'b1;
+      end
+    end
+    if (table_extractor_result_s1[1].hit) begin
+      recent_seen[track_index] = 1'b1;
+    end
+    for (int port = 0; port < CT_LOOKUP_PORTS; port++) begin
+      if (table_executor_result_s3[port].hit) begin
+        recent_seen[table_executor_result_s3[port].index[IDX_W-1:0]] = 1'b1;
+      end
+    end
+
+    edge_set = detector_table_edge_s4.key.cpc[SET_W-1:0];
+    victim_way = 0;
+    victim_seen = 1'b0;
+    for (int way = 0; way < CT_WAYS; way++) begin
+      edge_set_valid[way] = table_view[int'(edge_set)*CT_WAYS+way].valid;
+      edge_set_recent[way] = entry_recent_q[int'(edge_set)*CT_WAYS+way];
+      if (edge_write_s4[int'(edge_set)*CT_WAYS+way] && !victim_seen) begin
+        victim_way = way;
+        victim_seen = 1'b1;
+      end
+    end
+    edge_set_full = &edge_set_valid;
+    edge_set_all_recent = edge_set_full && (&edge_set_recent);
+  end
+
+  for (genvar i = 0; i < CT_ENTRIES; i++) begin : g_recent
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        recent_model_q[i] <= 1'b0;
+      end else if (recent_seen[i]) begin
+        recent_model_q[i] <= 1'b1;
+      end else if (edge_alloc_s4 && edge_set_all_recent && edge_set == SET_W'(i / CT_WAYS)) begin
+        recent_model_q[i] <= 1'b0;
+      end
+    end
+
+    a_recent_bit :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_recent_q[i] == recent_model_q[i]);
+  end
+
+  // victim of an allocation: the lowest invalid way, else a way of the lowest confidence among
+  // those not recent, or among all four when every way is recent
+  a_victim_written :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_alloc_s4 |-> victim_seen);
+
+  a_victim_invalid_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_alloc_s4 && !edge_set_full |->
+      victim_way == 32'(cpf_lowest_index(PICK_W'(~edge_set_valid))));
+
+  a_victim_not_recent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_alloc_s4 && edge_set_full && !edge_set_all_recent |-> !edge_set_recent[victim_way]);
+
+  for (genvar way = 0; way < CT_WAYS; way++) begin : g_victim_conf
+    a_victim_lowest_conf :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        edge_alloc_s4 && edge_set_full && (edge_set_all_recent || !edge_set_recent[way]) |->
+        table_view[int'(edge_set)*CT_WAYS+victim_way].conf <=
+        table_view[int'(edge_set)*CT_WAYS+way].conf);
+  end
 
 endmodule
 
@@ -473,6 +605,7 @@ bind cpf_corr_table cpf_corr_table_chk #(
     .extractor_table_lookup_s1(extractor_table_lookup_s1),
     .table_extractor_result_s1(table_extractor_result_s1),
     .tracker_table_hit_s1(tracker_table_hit_s1),
+    .extractor_table_friendly_s1(extractor_table_friendly_s1),
     .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
     .executor_table_lookup_s3(executor_table_lookup_s3),
     .table_executor_result_s3(table_executor_result_s3),
@@ -489,5 +622,8 @@ bind cpf_corr_table cpf_corr_table_chk #(
     .entry_probation_q(entry_probation_q),
     .entry_late_q(entry_late_q),
     .entry_early_q(entry_early_q),
+    .entry_recent_q(entry_recent_q),
+    .entry_late_turn_q(entry_late_turn_q),
+    .entry_early_turn_q(entry_early_turn_q),
     .table_view(table_view)
 );

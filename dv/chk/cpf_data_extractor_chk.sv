@@ -15,6 +15,8 @@ module cpf_data_extractor_chk
     input logic track_go_s2,
     input cpf_track_kind_e track_kind_s2,
     input logic track_early_s2,
+    input logic track_table_ok_s2,
+    input logic extractor_table_friendly_s1,
     input cpf_level_e track_level_s2,
     input cpf_level_e new_level_s2,
     input logic demand_valid_q,
@@ -72,27 +74,22 @@ module cpf_data_extractor_chk
       extractor_executor_start_s2
   ));
 
-  // an early friendly lookup starts at l2 except on its turn, one in 16, and every other tracker
-  // job starts at its entry's level
-  localparam logic [EARLY_TURN_W-1:0] EARLY_TURN_LAST = '1;
-  logic [EARLY_TURN_W-1:0] early_turn_model_q;
-  logic early_lookup;
+  // the table is told of every live friendly job that its answer lets start, and of no other
+  friendly_told_a :
+  assert property (track_go_s2 && (track_kind_s2 == TRACK_FRIENDLY) |->
+      extractor_table_friendly_s1);
+  friendly_told_go_a :
+  assert property (extractor_table_friendly_s1 && track_table_ok_s2 |->
+      track_go_s2 && (track_kind_s2 == TRACK_FRIENDLY));
 
-  assign early_lookup = track_go_s2 && (track_kind_s2 == TRACK_FRIENDLY) && track_early_s2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_turn_model_q <= '0;
-    end else if (early_lookup) begin
-      early_turn_model_q <= early_turn_model_q + EARLY_TURN_W'(1);
-    end
-  end
-
+  // a friendly job starts at l2 when the table answers early, off the entry's turn, and every
+  // other tracker job starts at its entry's level
   early_level_a :
-  assert property (early_lookup |-> new_level_s2 ==
-      ((early_turn_model_q == EARLY_TURN_LAST) ? track_level_s2 : LEVEL_L2));
+  assert property (track_go_s2 && (track_kind_s2 == TRACK_FRIENDLY) |->
+      new_level_s2 == (track_early_s2 ? LEVEL_L2 : track_level_s2));
   track_level_a :
-  assert property (track_go_s2 && !early_lookup |-> new_level_s2 == track_level_s2);
+  assert property (track_go_s2 && (track_kind_s2 != TRACK_FRIENDLY) |->
+      new_level_s2 == track_level_s2);
 
   // one job per beat, a demand root or a tracker entry
   single_job_a :
@@ -182,6 +179,9 @@ bind cpf_data_extractor cpf_data_extractor_chk u_data_extractor_chk (
     .track_go_s2(track_go_s2),
     .track_kind_s2(track_q.trigger.kind),
     .track_early_s2(track_result_s2.early),
+    .track_table_ok_s2(track_result_s2.hit && !track_result_s2.entry.alias_mark &&
+                       ((track_result_s2.entry.conf != '0) || track_result_s2.probation)),
+    .extractor_table_friendly_s1(extractor_table_friendly_s1),
     .track_level_s2(track_result_s2.entry.producer.level),
     .new_level_s2(new_job_s2.start.level),
     .demand_valid_q(demand_valid_q),
