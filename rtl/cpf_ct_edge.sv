@@ -62,7 +62,8 @@ module cpf_ct_edge
         best[way] = candidate[way];
         for (int other = 0; other < CT_WAYS; other++) begin
           if (other != way && candidate[other] && (conf[other] < conf[way] ||
-              (conf[other] == conf[way] && age[other] > age[way]))) begin
+              (conf[other] == conf[way] && (age[other] > age[way] ||
+              (age[other] == age[way] && other < way))))) begin
             best[way] = 1'b0;
           end
         end
@@ -110,7 +111,8 @@ module cpf_ct_edge
   );
 
   // victim of every set, from the flops, so the set bits of the edge only decode the write
-  // the ages of a set are distinct, so exactly one way wins
+  // the ages of a set are distinct, and the lower way wins an equal age only so that the write
+  // stays one-hot in states the set cannot reach, which the induction proof starts from
   for (genvar set = 0; set < SETS; set++) begin : g_victim
     logic [CT_WAYS-1:0] victim_valid;
     logic [CT_WAYS-1:0] victim_recent;
