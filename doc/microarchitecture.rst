@@ -76,7 +76,7 @@ Each node carries an ancestor mask, so after the close the walk writes every roo
 The correlation table (``cpf_corr_table``) keeps ``CT_ENTRIES`` producer entries in four ways, each with two successor slots.
 It answers two fill lookups, two chain lookups and one friendly-producer lookup from flops every cycle, takes one edge write, one verdict, alias marks and tag invalidates, and keeps the per-entry probation counts, turn counts and recent bits.
 It also takes the L1 feedback port, where a friendly request's used or unused-eviction event names its root entry by the load ID that the queue put in the request, and moves that entry's early counter two cycles later.
-The data extractor starts the friendly chains of an entry whose early counter is saturated at L2, except one in 16 of that entry's such lookups, so that chains that run too far ahead stop taking L1 lines the core still needs.
+The data extractor starts the friendly chains of an entry whose early counter is saturated at L2, except on one in 16 of that entry's early lookups, so that chains that run too far ahead stop taking L1 lines the core still needs.
 
 The source predictor (``cpf_source_predictor``) holds eight predicted base-register values with a confident bit.
 Every committed lane trains it, using the ingest's register file so that a base written once before a loop is still known.
@@ -419,7 +419,7 @@ Tables and queues
 The tables and queues come to 3,577.75 bytes, 387.75 bytes (12%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 Without the early counters (16 bytes), the late-turn and early-turn counts of every entry (64 bytes) and the recent bits (8 bytes), the correlation table would be 8 bytes under its share, and with them it is 80 bytes over.
 A turn count per entry keeps the lookups of one entry from taking the turns of another, and the recent bit keeps entries whose code has stopped from holding their ways at confidence 3.
-The correlation table comes close to its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
+The rest of the correlation table fits its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
 The detector FIFO meets its share because a record keeps rs2 in the field of the immediate, since a register-register operation reads no immediate and no other record reads rs2.
 One verdict FIFO of 17 entries carries both the confidence and the late verdict of a candidate, which sends them together when it leaves, and it cannot fill because one candidate arrives and one verdict entry leaves each cycle, so at most the 16 live entries and the candidate of the cycle can wait.
 The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries.
