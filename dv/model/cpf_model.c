@@ -643,14 +643,58 @@ static int conf_after(int conf, int change) {
   return 1;
 }
 
-/* way of the lowest confidence, the oldest allocation among equals */
-static int ct_rank_victim(const int *conf, const uint64_t *allocated) {
+/* way of the lowest confidence, the oldest allocation among equals, among the ways whose
+   recent bit is clear, or among all four when every way is recent */
+static int ct_rank_victim(const int *conf, const uint64_t *allocated, int recent) {
+  int all = (recent & 0xF) == 0xF;
   int way;
-  int best = 0;
-  for (way = 1; way < CPF_M_CT_WAYS; way++)
-    if (conf[way] < conf[best] || (conf[way] == conf[best] && allocated[way] < allocated[best]))
+  int best = -1;
+  for (way = 0; way < CPF_M_CT_WAYS; way++) {
+    if (!all && ((recent >> way) & 1)) continue;
+    if (best < 0 || conf[way] < conf[best] ||
+        (conf[way] == conf[best] && allocated[way] < allocated[best]))
       best = way;
+  }
   return best;
+}
+
+/* The victims of every recent mask that the block may hold, with a way at 1 only where one
+   allows it and at 0 only where zero allows it. Clears tells whether every way may be recent
+   (1) and whether one may not be (2). */
+static int ct_rank_victims(const int *conf, const uint64_t *allocated, int one, int zero,
+                           int *clears) {
+  int victims = 0;
+  int mask;
+  *clears = 0;
+  for (mask = 0; mask < (1 << CPF_M_CT_WAYS); mask++) {
+    if ((mask & ~one & 0xF) != 0 || (~mask & ~zero & 0xF) != 0) continue;
+    victims |= 1 << ct_rank_victim(conf, allocated, mask);
+    *clears |= mask == 0xF ? 1 : 2;
+  }
+  return victims;
+}
+
+/* The recent bits that the block may hold at an edge write of this cycle or later. A lookup
+   sets the bit in the block by recent_sure, and an edge write before every later one. */
+static void ct_recent_masks(const cpf_model_t *m, int set, int *recent, int *one, int *zero) {
+  int way;
+  *recent = 0;
+  *one = 0;
+  *zero = 0;
+  for (way = 0; way < CPF_M_CT_WAYS; way++) {
+    const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
+    int unsure = e->uncertain || e->recent_unsure;
+    if (e->recent) *recent |= 1 << way;
+    if (e->recent || unsure) *one |= 1 << way;
+    if (!e->recent || unsure || (!e->recent_edge && e->recent_sure >= m->cycle))
+      *zero |= 1 << way;
+  }
+}
+
+static void ct_recent_unsure(cpf_m_ct_t *e, uint64_t until) {
+  if (!e->valid) return;
+  if (!e->recent_unsure || e->recent_unsure_until < until) e->recent_unsure_until = until;
+  e->recent_unsure = 1;
 }
 
 static void alt_edge_keep(cpf_model_t *m, const cpf_m_ct_t *old);
@@ -678,23 +722,82 @@ static void ct_verdict_after_write(cpf_model_t *m, int root, int change) {
   for (r = 0; r < CPF_M_ALLOCS; r++) {
     int victim;
     if (!m->alloc[r].valid || m->alloc[r].set != set) continue;
-    if (m->alloc[r].until != 0 && m->cycle + CPF_M_VERDICT_FIRST >= m->alloc[r].until) {
-      m->alloc[r].valid = 0;
-      continue;
-    }
+    int victims;
+    int clears;
+    if (m->alloc[r].until != 0 && m->cycle + CPF_M_VERDICT_FIRST >= m->alloc[r].until) continue;
     m->alloc[r].conf[way] = conf_after(m->alloc[r].conf[way], change);
-    victim = ct_rank_victim(m->alloc[r].conf, m->alloc[r].allocated);
-    if (victim == m->alloc[r].victim || ((m->alloc[r].flagged >> victim) & 1)) continue;
-    m->alloc[r].flagged |= 1 << victim;
-    ct_victim_swap(m, set, victim, set * CPF_M_CT_WAYS + m->alloc[r].victim, m->alloc[r].cycle,
-                   &m->alloc[r].old);
+    victims = ct_rank_victims(m->alloc[r].conf, m->alloc[r].allocated, m->alloc[r].recent_one,
+                              m->alloc[r].recent_zero, &clears);
+    for (victim = 0; victim < CPF_M_CT_WAYS; victim++) {
+      if (!((victims >> victim) & 1) || victim == m->alloc[r].victim ||
+          ((m->alloc[r].flagged >> victim) & 1))
+        continue;
+      m->alloc[r].flagged |= 1 << victim;
+      ct_victim_swap(m, set, victim, set * CPF_M_CT_WAYS + m->alloc[r].victim,
+                     m->alloc[r].cycle, &m->alloc[r].old);
+    }
   }
 }
 
+/* A lookup that the model makes after an allocation in its set may set the bit in the block
+   before the block's edge write, which then ranks the victim with it, and the write's clear
+   may come after the lookup. */
+static void ct_recent_after_write(cpf_model_t *m, int index) {
+  int set = index / CPF_M_CT_WAYS;
+  int way = index % CPF_M_CT_WAYS;
+  int r;
+  for (r = 0; r < CPF_M_ALLOCS; r++) {
+    int victims;
+    int clears;
+    int victim;
+    int other;
+    if (!m->alloc[r].valid || m->alloc[r].set != set || way == m->alloc[r].victim) continue;
+    if (m->alloc[r].until != 0 && m->cycle > m->alloc[r].until) continue;
+    if (m->ct[index].alloc_cycle > m->alloc[r].cycle) continue;
+    if (m->alloc[r].clears & 1) ct_recent_unsure(&m->ct[index], m->alloc[r].until);
+    if ((m->alloc[r].recent_one >> way) & 1) continue;
+    m->alloc[r].recent_one |= 1 << way;
+    victims = ct_rank_victims(m->alloc[r].conf, m->alloc[r].allocated, m->alloc[r].recent_one,
+                              m->alloc[r].recent_zero, &clears);
+    if ((clears & 1) && !(m->alloc[r].clears & 1))
+      for (other = 0; other < CPF_M_CT_WAYS; other++)
+        if (other != m->alloc[r].victim)
+          ct_recent_unsure(&m->ct[set * CPF_M_CT_WAYS + other], m->alloc[r].until);
+    m->alloc[r].clears |= clears;
+    for (victim = 0; victim < CPF_M_CT_WAYS; victim++) {
+      if (!((victims >> victim) & 1) || victim == m->alloc[r].victim ||
+          ((m->alloc[r].flagged >> victim) & 1))
+        continue;
+      m->alloc[r].flagged |= 1 << victim;
+      ct_victim_swap(m, set, victim, set * CPF_M_CT_WAYS + m->alloc[r].victim,
+                     m->alloc[r].cycle, &m->alloc[r].old);
+    }
+  }
+}
+
+/* An edge write, a demand lookup, a hop or friendly lookup or an executor lookup of the entry,
+   which the block makes up to lag edges after the model. A lookup that the block need not make
+   only makes the bit possible. */
+static void ct_touch(cpf_model_t *m, int index, uint64_t lag, int sure) {
+  cpf_m_ct_t *e;
+  if (index < 0 || index >= m->ct_entries) return;
+  e = &m->ct[index];
+  if (!e->valid) return;
+  ct_recent_after_write(m, index);
+  if (!sure) {
+    if (!e->recent) ct_recent_unsure(e, m->cycle + lag);
+    return;
+  }
+  if (e->recent_unsure && m->cycle > e->recent_unsure_until) e->recent_unsure = 0;
+  if (!e->recent || m->cycle + lag < e->recent_sure) e->recent_sure = m->cycle + lag;
+  e->recent = 1;
+}
+
 /* Verdicts the model applied before an allocation over a full set may reach the block's
-   table after its edge write, in fifo order, so the victim of every such cut is possible. */
-static void ct_victim_before(cpf_model_t *m, int set, int victim, int fresh, int *conf,
-                             uint64_t *allocated, const cpf_m_ct_t *old) {
+   table after its edge write, in fifo order, so the victim of every such cut is possible, and
+   so is that of every recent mask that the block may hold. */
+static int ct_victim_before(cpf_model_t *m, int set, int victim, int fresh, int *conf,
+                             uint64_t *allocated, int one, int zero, const cpf_m_ct_t *old) {
   int order[CPF_M_VERDICTS];
   int count = 0;
   int flagged = 0;
@@ -707,17 +810,25 @@ static void ct_victim_before(cpf_model_t *m, int set, int victim, int fresh, int
     if (v->cycle < m->ct[v->index].alloc_cycle) continue;
     order[count++] = (m->verdict_head + i) % CPF_M_VERDICTS;
   }
-  for (cut = 0; cut < count; cut++) {
+  /* the last cut applies every verdict, and leaves only the recent bits unsure */
+  for (cut = 0; cut <= count; cut++) {
     int before[CPF_M_CT_WAYS];
+    int alternatives;
     int alternative;
+    int clears;
     memcpy(before, conf, sizeof(before));
     for (i = count - 1; i >= cut; i--)
       before[m->verdict[order[i]].index % CPF_M_CT_WAYS] = m->verdict[order[i]].before;
-    alternative = ct_rank_victim(before, allocated);
-    if (alternative == victim || ((flagged >> alternative) & 1)) continue;
-    flagged |= 1 << alternative;
-    ct_victim_swap(m, set, alternative, fresh, m->cycle, old);
+    alternatives = ct_rank_victims(before, allocated, one, zero, &clears);
+    for (alternative = 0; alternative < CPF_M_CT_WAYS; alternative++) {
+      if (!((alternatives >> alternative) & 1) || alternative == victim ||
+          ((flagged >> alternative) & 1))
+        continue;
+      flagged |= 1 << alternative;
+      ct_victim_swap(m, set, alternative, fresh, m->cycle, old);
+    }
   }
+  return flagged;
 }
 
 void cpf_m_confidence(cpf_model_t *m, int root, int change) {
@@ -866,6 +977,11 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   int full = 0;
   int conf[CPF_M_CT_WAYS];
   uint64_t order[CPF_M_CT_WAYS];
+  int recent = 0;
+  int recent_one = 0;
+  int recent_zero = 0;
+  int clears = 0;
+  uint32_t early_turns = 0;
   cpf_m_ct_t old;
 
   succ = succ_of_node(child);
@@ -882,27 +998,18 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     int best = -1;
     for (way = 0; way < CPF_M_CT_WAYS && best < 0; way++)
       if (!m->ct[set * CPF_M_CT_WAYS + way].valid) best = set * CPF_M_CT_WAYS + way;
-    for (way = 0; way < CPF_M_CT_WAYS && best < 0; way++) {
-      int candidate = set * CPF_M_CT_WAYS + way;
-      int other;
-      int lowest = 1;
-      for (other = 0; other < CPF_M_CT_WAYS; other++) {
-        const cpf_m_ct_t *o = &m->ct[set * CPF_M_CT_WAYS + other];
-        const cpf_m_ct_t *c = &m->ct[candidate];
-        if (o->conf < c->conf || (o->conf == c->conf && o->allocated < c->allocated)) lowest = 0;
-      }
-      if (lowest) best = candidate;
+    for (way = 0; way < CPF_M_CT_WAYS; way++) {
+      conf[way] = m->ct[set * CPF_M_CT_WAYS + way].conf;
+      order[way] = m->ct[set * CPF_M_CT_WAYS + way].allocated;
+    }
+    if (best < 0) {
+      ct_recent_masks(m, set, &recent, &recent_one, &recent_zero);
+      best = set * CPF_M_CT_WAYS + ct_rank_victim(conf, order, recent);
     }
     index = best;
     e = &m->ct[index];
     full = e->valid;
-    if (full) {
-      for (way = 0; way < CPF_M_CT_WAYS; way++) {
-        conf[way] = m->ct[set * CPF_M_CT_WAYS + way].conf;
-        order[way] = m->ct[set * CPF_M_CT_WAYS + way].allocated;
-      }
-      old = *e;
-    }
+    if (full) old = *e;
     if (e->valid && (t->uncertain || set_uncertain(m, parent->cpc))) {
       m->ct_lost[set] = 1;
       m->evicted[m->evicted_head] = *e;
@@ -911,6 +1018,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     pending = e->late_pending;
     early_high = e->early_high;
     early_unsure = e->valid && (t->uncertain || set_uncertain(m, parent->cpc));
+    early_turns = e->early_turns;
 
     /* A way that only a tree the model is unsure of filled may be free in the block, which
        then gives the key a lower way, so the index of the key is unsure too. */
@@ -923,8 +1031,18 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     /* verdicts of the old owner's demanded entries still reach this index */
     e->late_pending = pending;
     /* the block may have kept the old owner, and its early counter with it */
-    if (early_unsure) e->early_high = early_high;
+    e->late_turns = 1;
+    e->early_turns = 1;
+    if (early_unsure) {
+      e->early_high = early_high;
+      e->early_turns |= early_turns;
+    }
     e->index_unsure = index_unsure;
+    e->alloc_until = CPF_M_UNTIL_PENDING;
+    e->recent = 1;
+    e->recent_edge = 1;
+    e->recent_sure = m->cycle;
+    if (t->uncertain) ct_recent_unsure(e, CPF_M_UNTIL_PENDING);
     e->valid = 1;
     e->cpc = parent->cpc;
     e->pctag = parent->pctag;
@@ -951,7 +1069,28 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
     e->allocated = ++m->ct_order;
     e->alloc_cycle = m->cycle;
 
-    /* the verdicts near the write may rank another victim in the block */
+    /* The write clears the recent bits of the other ways when every way was recent. A lookup
+       that the block may make after the write keeps its bit, and the block may clear the bits
+       where the model does not, or keep them where it does. */
+    if (full) {
+      int victims = ct_rank_victims(conf, order, recent_one, recent_zero, &clears);
+      (void)victims;
+      for (way = 0; way < CPF_M_CT_WAYS; way++) {
+        cpf_m_ct_t *o = &m->ct[set * CPF_M_CT_WAYS + way];
+        if (o == e || !o->valid) continue;
+        if (recent == 0xF) {
+          if ((clears & 2) || (!o->recent_edge && o->recent_sure >= m->cycle))
+            ct_recent_unsure(o, CPF_M_UNTIL_PENDING);
+          o->recent = 0;
+          o->recent_edge = 0;
+          o->recent_sure = ~0ull;
+        } else if (clears & 1) {
+          ct_recent_unsure(o, CPF_M_UNTIL_PENDING);
+        }
+      }
+    }
+
+    /* the verdicts and lookups near the write may rank another victim in the block */
     if (full) {
       int r = m->alloc_head;
       m->alloc_head = (m->alloc_head + 1) % CPF_M_ALLOCS;
@@ -962,9 +1101,21 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
       m->alloc[r].victim = index % CPF_M_CT_WAYS;
       memcpy(m->alloc[r].conf, conf, sizeof(conf));
       memcpy(m->alloc[r].allocated, order, sizeof(order));
+      m->alloc[r].recent_one = recent_one;
+      m->alloc[r].recent_zero = recent_zero;
+      m->alloc[r].clears = clears;
       m->alloc[r].old = old;
-      ct_victim_before(m, set, index % CPF_M_CT_WAYS, index, conf, order, &old);
+      m->alloc[r].flagged = ct_victim_before(m, set, index % CPF_M_CT_WAYS, index, conf, order,
+                                             recent_one, recent_zero, &old);
     }
+  } else if (t->uncertain) {
+    /* the block may not have recorded the tree */
+    if (!m->ct[index].recent) ct_recent_unsure(&m->ct[index], CPF_M_UNTIL_PENDING);
+  } else {
+    e = &m->ct[index];
+    if (e->recent_unsure && m->cycle > e->recent_unsure_until) e->recent_unsure = 0;
+    e->recent = 1;
+    e->recent_edge = 1;
   }
 
   /* A tree the block may not have recorded can change the level and friendly flag of an
@@ -1071,6 +1222,11 @@ static void tree_close(cpf_model_t *m, int closing_written) {
   for (i = 0; i < CPF_M_ALLOCS; i++)
     if (m->alloc[i].valid && m->alloc[i].cycle == m->cycle && m->alloc[i].until == 0)
       m->alloc[i].until = m->busy_until;
+  for (i = 0; i < m->ct_entries; i++) {
+    if (m->ct[i].alloc_until == CPF_M_UNTIL_PENDING) m->ct[i].alloc_until = m->busy_until;
+    if (m->ct[i].recent_unsure_until == CPF_M_UNTIL_PENDING)
+      m->ct[i].recent_unsure_until = m->busy_until;
+  }
 }
 
 static const cpf_m_cand_t *cand_lookup(const cpf_m_cand_t *table, uint32_t cpc) {
@@ -1255,17 +1411,27 @@ static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node
   if (ct_find(m, parent->cpc, parent->pctag, t->ctx, t->priv) < 0) {
     int set = (int)(parent->cpc % (uint32_t)m->ct_sets);
     int way;
-    int victim = -1;
+    int conf[CPF_M_CT_WAYS];
+    uint64_t order[CPF_M_CT_WAYS];
+    int recent;
+    int one;
+    int zero;
+    int clears;
+    int victims;
     for (way = 0; way < CPF_M_CT_WAYS; way++) {
       const cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
       if (!e->valid) break;
-      if (victim < 0 || e->conf < m->ct[victim].conf ||
-          (e->conf == m->ct[victim].conf && e->allocated < m->ct[victim].allocated))
-        victim = set * CPF_M_CT_WAYS + way;
+      conf[way] = e->conf;
+      order[way] = e->allocated;
     }
-    if (way == CPF_M_CT_WAYS && victim >= 0) {
+    if (way == CPF_M_CT_WAYS) {
+      ct_recent_masks(m, set, &recent, &one, &zero);
+      victims = ct_rank_victims(conf, order, one, zero, &clears);
       m->ct_lost[set] = 1;
-      m->ct[victim].uncertain = 1;
+      for (way = 0; way < CPF_M_CT_WAYS; way++) {
+        if ((victims >> way) & 1) m->ct[set * CPF_M_CT_WAYS + way].uncertain = 1;
+        if (clears & 1) ct_recent_unsure(&m->ct[set * CPF_M_CT_WAYS + way], m->cycle + CPF_M_SETTLE);
+      }
     }
   }
 
@@ -2757,6 +2923,7 @@ static void exec_step(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value,
     if (s->op == CPF_OP_LOAD && left >= 1 && origin->level == 0) {
       int next = ct_find(m, s->cpc, s->pctag, origin->ctx, origin->priv);
       m->hop_unsure = next < 0 && set_uncertain(m, s->cpc);
+      if (next >= 0) ct_touch(m, next, CPF_M_SETTLE, !origin->ambiguous && !origin->alt);
 
       /* a continuation that only an alternative tree gives is allowed, not required */
       if (next < 0 && alt_key(m, s->cpc, s->pctag, origin->ctx, origin->priv, 1) >= 0) {
@@ -2877,6 +3044,7 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
     cpf_m_event(m, CPF_EV_TABLE_MISS, 1);
     return;
   }
+  ct_touch(m, entry, CPF_M_SETTLE, !origin->ambiguous && !origin->alt);
   if (e->uncertain) origin->ambiguous = 1;
   if (m->cycle - e->written < CPF_M_SETTLE && e->written != 0) origin->ambiguous = 1;
 
@@ -3141,32 +3309,41 @@ static int early_unsure(const cpf_model_t *m, const cpf_m_ct_t *e) {
   return !e->valid || e->uncertain || e->index_unsure || m->ct_lost[set];
 }
 
-/* the early-turn counts that a lookup leaves, applied now or gathered over the lookups of one
-   beat, which are alternatives of one block lookup */
-static void early_leave(cpf_model_t *m, uint32_t next, int sure) {
-  uint32_t base = m->early_beat ? m->early_base : m->early_turns;
-  if (!sure) next |= base;
-  if (m->early_beat) {
-    m->early_next |= next;
-    m->early_lookups++;
-  } else {
-    m->early_turns = next;
+/* The entry's early-turn count before the lookups of this beat. Further lookups of the entry
+   in one beat are alternatives of the block's one lookup, so they only widen the count. */
+static uint32_t early_base(const cpf_model_t *m, cpf_m_ct_t *e, int *again) {
+  *again = m->early_beat && e->early_fill == m->fill_count;
+  if (!*again) {
+    e->early_base = e->early_turns;
+    if (m->early_beat) e->early_fill = m->fill_count;
   }
+  return e->early_base;
+}
+
+static void early_leave(cpf_model_t *m, cpf_m_ct_t *e, uint32_t base, int again, int sure) {
+  uint32_t next = early_advance(base);
+  if (again) {
+    e->early_turns |= base | next;
+  } else {
+    e->early_turns = sure ? next : (base | next);
+  }
+  /* the block may not have written the entry yet, and then its count stays 0 */
+  if (m->cycle <= e->alloc_until) e->early_turns |= 1;
 }
 
 /* An early friendly lookup (early counter 3) starts at L2 unless the early-turn count is 15,
    and advances the count. Sure only for a lookup that surely starts chains from an entry
    whose counter the model knows, outside the cycles where a flush or context change may
    discard the beat's starts. */
-static void early_decide(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
+static void early_decide(cpf_model_t *m, cpf_m_ct_t *e, int sure) {
   uint32_t top = 1u << (CPF_M_EARLY_TURN - 1);
-  uint32_t base = m->early_beat ? m->early_base : m->early_turns;
+  int again;
+  uint32_t base = early_base(m, e, &again);
   int entry_level;
   int l2;
 
   if (e->early_high < CPF_M_EARLY_MAX) {
     m->early_mode = EARLY_NONE;
-    early_leave(m, base, 1);
     return;
   }
   sure = sure && e->early_low >= CPF_M_EARLY_MAX && !early_unsure(m, e) &&
@@ -3180,14 +3357,13 @@ static void early_decide(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
   entry_level = !sure || (base & top) != 0;
   l2 = (base & ~top) != 0;
   m->early_mode = entry_level && l2 ? EARLY_EITHER : (l2 ? EARLY_L2 : EARLY_NONE);
-  early_leave(m, early_advance(base), sure);
+  early_leave(m, e, base, again, sure);
 }
 
-/* a friendly start from an entry that only an alternative tree writes may find any counter of
-   its set's ways, and any index there */
+/* A friendly start from an entry that only an alternative tree writes may find any counter of
+   its set's ways, and any index there, so it may advance the count of any way held at 3. */
 static void early_decide_alt(cpf_model_t *m, uint32_t cpc) {
   int set = (int)(cpc % (uint32_t)m->ct_sets);
-  uint32_t base = m->early_beat ? m->early_base : m->early_turns;
   int way;
   int high = 0;
   for (way = 0; way < CPF_M_CT_WAYS; way++)
@@ -3195,12 +3371,18 @@ static void early_decide_alt(cpf_model_t *m, uint32_t cpc) {
       high = m->ct[set * CPF_M_CT_WAYS + way].early_high;
   if (high < CPF_M_EARLY_MAX) {
     m->early_mode = EARLY_NONE;
-    early_leave(m, base, 1);
     return;
   }
   m->early_mode = EARLY_EITHER;
   m->early_possible++;
-  early_leave(m, early_advance(base), 0);
+  for (way = 0; way < CPF_M_CT_WAYS; way++) {
+    cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
+    int again;
+    uint32_t base;
+    if (!e->valid || e->early_high < CPF_M_EARLY_MAX) continue;
+    base = early_base(m, e, &again);
+    early_leave(m, e, base, again, 0);
+  }
 }
 
 /* An L1 feedback event of a friendly request names its root entry by index. The block takes
@@ -3282,6 +3464,7 @@ static void continue_entry(cpf_model_t *m, const uint32_t *data, const cpf_m_tra
     return;
   }
 
+  ct_touch(m, hop->index, CPF_M_RECENT_FILL, count && !entry->ambiguous);
   {
     cpf_m_ct_t *e = &m->ct[hop->index];
     int recent = m->cycle - e->conf_changed < CPF_M_SETTLE;
@@ -3348,13 +3531,14 @@ void cpf_m_continue(cpf_model_t *m, const uint32_t *data, const cpf_m_track_t *e
 
 /* Late-counter hold of a demand lookup that would start a chain: 0 runs, 2 starts nothing,
    1 either. The block's counter may still differ from the model's bounds for some cycles after
-   a verdict, and may be higher by the pending verdicts of demanded entries. The shared turn
+   a verdict, and may be higher by the pending verdicts of demanded entries. The entry's turn
    count is kept as the set of values it can have. A lookup that is not surely a late candidate
-   in the block (sure clear) may leave the count unchanged. */
-static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
+   in the block (sure clear) may leave the count unchanged, and so may one that comes before
+   the block writes a new entry. */
+static int late_hold(cpf_model_t *m, cpf_m_ct_t *e, int sure) {
   uint32_t top = 1u << (CPF_M_LATE_TURN - 1);
   uint32_t every = (1u << CPF_M_LATE_TURN) - 1;
-  uint32_t turns = m->late_turns;
+  uint32_t turns = e->late_turns;
   uint32_t next = ((turns << 1) & every) | ((turns & top) ? 1u : 0u);
   int recent = e->late_changed != 0 && m->cycle - e->late_changed <= CPF_M_LATE_SETTLE;
   int saturated = e->late_low >= CPF_M_LATE_MAX && !recent;
@@ -3362,7 +3546,8 @@ static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
       !(recent && e->late_prev_high >= CPF_M_LATE_MAX))
     return 0;
 
-  m->late_turns = saturated && sure ? next : (turns | next);
+  if (m->cycle <= e->alloc_until) sure = 0;
+  e->late_turns = saturated && sure ? next : (turns | next);
   if (saturated && !(turns & top)) {
     if (sure) {
       cpf_m_event(m, CPF_EV_LATE_HELD, 1);
@@ -3378,10 +3563,8 @@ static int late_hold(cpf_model_t *m, const cpf_m_ct_t *e, int sure) {
 
 /* A demand lookup that the block may make, or may resolve to a single entry, where the model
    starts nothing can still be held there. An entry that only the block may hold has a late
-   counter that the model does not know. */
+   counter and a late-turn count that the model does not know. */
 static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, int matches) {
-  uint32_t top = 1u << (CPF_M_LATE_TURN - 1);
-  uint32_t every = (1u << CPF_M_LATE_TURN) - 1;
   int unsure = 0;
   int i;
 
@@ -3395,10 +3578,7 @@ static void late_hold_unsure(cpf_model_t *m, uint32_t cpc, const int *matched, i
       if (late_hold(m, &m->ct[matched[i]], 0) != 0) return;
     return;
   }
-  if (m->ct_lost[cpc % (uint32_t)m->ct_sets]) {
-    m->late_turns |= ((m->late_turns << 1) & every) | ((m->late_turns & top) ? 1u : 0u);
-    m->late_held_possible++;
-  }
+  if (m->ct_lost[cpc % (uint32_t)m->ct_sets]) m->late_held_possible++;
 }
 
 /* fill snoop */
@@ -3418,7 +3598,7 @@ static void alone_starts(cpf_model_t *m, const uint32_t *data, int offset, const
     for (j = 0; j < matches; j++)
       if (j != i && !ct_maybe_absent(&m->ct[matched[j]])) alone = 0;
     if (!alone || (e->alias && !e->alias_unsure && !alias_recent(m, e))) continue;
-    if (e->late_low >= CPF_M_LATE_MAX && !recent && !(m->late_turns & top)) continue;
+    if (e->late_low >= CPF_M_LATE_MAX && !recent && !(e->late_turns & top)) continue;
     /* an entry surely at zero confidence starts only on its probation turn */
     if (e->conf_high == 0 && e->probation != 0) continue;
     m->start_guess = 1;
@@ -3508,6 +3688,8 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         matched[matches++] = found;
       }
     }
+    if (!poison)
+      for (i = 0; i < matches; i++) ct_touch(m, matched[i], CPF_M_RECENT_FILL, 1);
   }
 
   /* The block may hold no entry where the model has a possible one (a track-only hop or a
@@ -3549,6 +3731,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     } else if ((track_ambiguous & 1) && !entry.hop.friendly) {
       const cpf_m_hop_t *hop = &entry.hop;
       if (cpf_m_ct_key_ok(m, hop->index, hop->cpc, hop->pctag)) {
+        ct_touch(m, hop->index, CPF_M_RECENT_FILL, 0);
         chain_start(m, hop->index, cpf_model_extract(data, hop->offset, hop->width, hop->sign),
                     hop->budget, 0, 1, CPF_REQ_CORR_HOP);
       } else if (hop->index == CPF_M_ALT_INDEX) {
@@ -3577,7 +3760,7 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     if (track_ambiguous && live_demand && !poison) {
       if (matches > 0 || set_uncertain(m, (uint32_t)cpc)) m->job_unsure = 1;
       if (matches == 1 && !m->ct[found].alias && m->ct[found].conf_high > 0) {
-        const cpf_m_ct_t *e = &m->ct[found];
+        cpf_m_ct_t *e = &m->ct[found];
         if (late_hold(m, e, 0) < 2)
           chain_start(m, found, cpf_model_extract(data, offset & 63, e->width, e->sign),
                       CPF_M_BUDGET, 0, 1, CPF_REQ_CORR_DEMAND);
@@ -3690,14 +3873,9 @@ void cpf_model_fill(cpf_model_t *m, const uint32_t *data, uint64_t pline, int de
   m->job_unsure = 0;
   m->early_beat = 1;
   m->early_beat_sure = 0;
-  m->early_lookups = 0;
-  m->early_base = m->early_turns;
-  m->early_next = 0;
   fill_beat(m, data, pline, demand, prefetched, requester, poison, source, offset, cpc, asid,
             priv);
   m->early_beat = 0;
-  if (m->early_lookups > 0)
-    m->early_turns = m->early_lookups > 1 ? (m->early_next | m->early_base) : m->early_next;
   if (m->model_event[CPF_EV_CHAIN_START] == starts && !m->job_unsure) return;
   if (m->job_beats >= 2) m->job_drops_possible++;
   m->job_beats++;

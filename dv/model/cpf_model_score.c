@@ -51,8 +51,6 @@ void cpf_m_scoreboard_reset(cpf_model_t *m) {
   m->order_count = 0;
   for (i = 0; i < CPF_M_XLATE_HASH; i++) m->xlate_by_ppn[i] = -1;
   for (i = 0; i < CPF_M_REQUESTERS; i++) m->accuracy_class[i] = CLASS_HIGH;
-  m->late_turns = 1;
-  m->early_turns = 1;
 }
 
 static int is_corr(int requester) {

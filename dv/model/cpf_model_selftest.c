@@ -1311,7 +1311,7 @@ static void test_demand_filter_and_late(tally_t *t) {
   cpf_model_fill(m, line, 0x500000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
   p = find_pred(m, 0x80050008ull);
   check(t, p >= 0, "the 16th start runs", (unsigned long long)p, 0);
-  EXPECT(t, "turn counter wraps", m->late_turns, 1);
+  EXPECT(t, "turn counter wraps", m->ct[entry].late_turns, 1);
 
   /* a hop never reads the late counter */
   if (p >= 0) {
@@ -1329,7 +1329,7 @@ static void test_demand_filter_and_late(tally_t *t) {
     fill_line(line, 8, 0x80060000ull);
     cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
     check(t, find_pred(m, 0x80060008ull) >= 0, "hop runs on a saturated entry", 0, 0);
-    EXPECT(t, "hop leaves the turn counter", m->late_turns, 1);
+    EXPECT(t, "hop leaves the turn counter", m->ct[entry].late_turns, 1);
   }
   cpf_model_destroy(m);
 }
@@ -1609,7 +1609,7 @@ static void test_late_saturation(tally_t *t) {
   i = find_pred(m, 0x80740008ull);
   check(t, i >= 0 && m->pred[i].ambiguous, "start right after the verdict is only allowed",
         (unsigned long long)i, 0);
-  EXPECT(t, "turn count unsure after it", m->late_turns, 3);
+  EXPECT(t, "turn count unsure after it", m->ct[entry].late_turns, 3);
 
   /* once settled, a lookup is held unless the turn count can be 15 */
   for (i = 0; i < CPF_M_LATE_SETTLE; i++) step(m);
@@ -1618,7 +1618,7 @@ static void test_late_saturation(tally_t *t) {
   cpf_model_fill(m, line, 0x750000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
   EXPECT(t, "settled saturated counter holds the start", find_pred(m, 0x80750008ull), -1);
   EXPECT(t, "sure hold counted", m->model_event[CPF_EV_LATE_HELD], held + 1);
-  EXPECT(t, "turn count advances", m->late_turns, 6);
+  EXPECT(t, "turn count advances", m->ct[entry].late_turns, 6);
 
   /* a second candidate in the page can own the probe, so the drop is not sure */
   m->ct[entry].late_low = 0;
@@ -2735,7 +2735,7 @@ static void test_two_consumers(tally_t *t) {
   cpf_model_destroy(m);
 }
 
-/* a full set of the walk's key, way 0 the oldest */
+/* a full set of the walk's key, way 0 the oldest, no way recent */
 static cpf_model_t *victim_model(const int *conf, int *set) {
   cpf_model_t *m = walk_model();
   int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
@@ -2750,11 +2750,20 @@ static cpf_model_t *victim_model(const int *conf, int *set) {
     e->allocated = (uint64_t)way + 1;
     e->alloc_cycle = 0;
     e->uncertain = 0;
+    e->recent = 0;
+    e->recent_edge = 0;
+    e->recent_sure = ~0ull;
+    e->recent_unsure = 0;
     confidence_set(m, *set * CPF_M_CT_WAYS + way, conf[way]);
   }
   m->ct_lost[*set] = 0;
   memset(m->verdict, 0, sizeof(m->verdict));
   memset(m->alloc, 0, sizeof(m->alloc));
+
+  /* the walk's open tree is taken as sure, and no alternative tree marks a way */
+  m->tree.uncertain = 0;
+  m->late_close = 0;
+  for (way = 0; way < CPF_M_ALT_TREES; way++) m->alt_tree[way].open = 0;
   return m;
 }
 
@@ -2921,14 +2930,14 @@ static void test_early_counter(tally_t *t) {
   m->ct[entry].uncertain = 0;
   confidence_set(m, entry, 2);
   EXPECT(t, "early counter of a new entry", m->ct[entry].early_high, 0);
-  EXPECT(t, "early-turn count after reset", m->early_turns, 1);
+  EXPECT(t, "early-turn count after reset", m->ct[entry].early_turns, 1);
 
   /* below 3 a friendly start keeps the entry's level and leaves the turn count */
   friendly_start(m, entry, node);
   p = find_pred_level(m, node + 8, LEVEL_L1);
   check(t, p >= 0 && !m->pred[p].ambiguous, "friendly start below 3 at L1", (unsigned long long)p, 0);
   EXPECT(t, "friendly start below 3 has no L2 candidate", find_pred_level(m, node + 8, LEVEL_L2), -1);
-  EXPECT(t, "friendly start below 3 leaves the turn count", m->early_turns, 1);
+  EXPECT(t, "friendly start below 3 leaves the turn count", m->ct[entry].early_turns, 1);
 
   /* only L1 unused and used events of the friendly requester change the counter */
   cpf_model_feedback(m, 1, 1, CPF_REQ_CORR_FRIENDLY, entry);
@@ -2965,7 +2974,7 @@ static void test_early_counter(tally_t *t) {
     EXPECT(t, "early start has no candidate at the other level",
            find_pred_level(m, node + 8, 1 - level), -1);
     if (p >= 0) EXPECT(t, "continuation only at L1", m->pred[p].hop_valid, level == LEVEL_L1);
-    EXPECT(t, "early lookup advances the turn count", m->early_turns, 1u << ((i + 1) % 16));
+    EXPECT(t, "early lookup advances the turn count", m->ct[entry].early_turns, 1u << ((i + 1) % 16));
   }
 
   /* the root index is the load ID of every correlation request */
@@ -2997,14 +3006,14 @@ static void test_early_counter(tally_t *t) {
          cpf_model_request(m, 0x12345, LEVEL_L1, CPF_REQ_STRIDE, 0x15, 0, 0), CPF_CHECK_LOAD_ID);
 
   /* a beat's lookup advances the count, a poisoned beat's does not */
-  m->early_turns = 1;
+  m->ct[entry].early_turns = 1;
   early_beat(m, entry, 0x7A001, node + 0x1000, 0);
   EXPECT(t, "tracker lookup of an early entry", find_pred_level(m, node + 0x1008, LEVEL_L2) >= 0, 1);
-  EXPECT(t, "tracker lookup advances the count", m->early_turns, 2);
+  EXPECT(t, "tracker lookup advances the count", m->ct[entry].early_turns, 2);
   step(m);
   early_beat(m, entry, 0x7A002, node + 0x2000, 1);
   EXPECT(t, "poisoned beat starts nothing", find_pred(m, node + 0x2008), -1);
-  EXPECT(t, "poisoned beat leaves the count", m->early_turns, 2);
+  EXPECT(t, "poisoned beat leaves the count", m->ct[entry].early_turns, 2);
   step(m);
 
   /* a counter the model is unsure of allows both levels and both counts */
@@ -3014,7 +3023,7 @@ static void test_early_counter(tally_t *t) {
   EXPECT(t, "unsure counter allows L2", find_pred_level(m, node + 0x3008, LEVEL_L2) >= 0, 1);
   p = find_pred_level(m, node + 0x3008, LEVEL_L1);
   if (p >= 0) EXPECT(t, "unsure level is only allowed", m->pred[p].ambiguous, 1);
-  EXPECT(t, "unsure lookup keeps both counts", m->early_turns, 6);
+  EXPECT(t, "unsure lookup keeps both counts", m->ct[entry].early_turns, 6);
 
   /* a new owner of the index starts at 0 */
   m->ct[entry].valid = 0;

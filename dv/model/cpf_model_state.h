@@ -112,6 +112,11 @@
 #define CPF_M_VERDICT_LAST 17
 #define CPF_M_VERDICTS 64
 #define CPF_M_ALLOCS 8
+/* the block's demand, hop and friendly lookups of a beat fall at most this many edges after
+   the model's, and its executor lookups at most CPF_M_SETTLE edges after */
+#define CPF_M_RECENT_FILL 4
+/* a cycle that the close of the current tree replaces with its idle bound */
+#define CPF_M_UNTIL_PENDING (~0ull - 1)
 
 enum { LEVEL_L1 = 0, LEVEL_L2 = 1 };
 enum { ENGINE_CORR = 0, ENGINE_STRIDE = 1, ENGINE_STREAM = 2, ENGINE_SPATIAL = 3 };
@@ -219,6 +224,22 @@ typedef struct {
   int alias_unsure;
   /* the block may hold this key in another way of the set */
   int index_unsure;
+  /* the block writes a new entry by this cycle */
+  uint64_t alloc_until;
+  /* late-turn and early-turn counts as the sets of values they can have, and the early-turn
+     counts before the lookups of the current beat */
+  uint32_t late_turns;
+  uint32_t early_turns;
+  uint32_t early_base;
+  uint64_t early_fill;
+  /* Recent bit: set by an edge write since the last clear, or surely set in the block by
+     recent_sure by a lookup. The block's bit may differ from the model's until
+     recent_unsure_until. */
+  int recent;
+  int recent_edge;
+  uint64_t recent_sure;
+  int recent_unsure;
+  uint64_t recent_unsure_until;
   cpf_m_slot_t slot[CPF_M_SLOTS];
 } cpf_m_ct_t;
 
@@ -737,17 +758,10 @@ struct cpf_model {
   int demand_delay_count;
   uint64_t demand_filter_cycle[CPF_M_FILTER_HASHES];
 
-  /* late-turn and early-turn counts of the table, as the sets of values they can have */
-  uint32_t late_turns;
-  uint32_t early_turns;
-  /* level rule of the friendly starts being made, and the early-turn counts that the
-     lookups of one beat leave */
+  /* level rule of the friendly starts being made, and whether the lookup of this beat is sure */
   int early_mode;
   int early_beat;
   int early_beat_sure;
-  int early_lookups;
-  uint32_t early_base;
-  uint32_t early_next;
   uint64_t early_events;
   uint64_t early_sure;
   uint64_t early_possible;
@@ -843,6 +857,11 @@ struct cpf_model {
     int victim;
     int conf[CPF_M_CT_WAYS];
     uint64_t allocated[CPF_M_CT_WAYS];
+    /* ways whose recent bit may be set, or clear, at the block's write, and whether the
+       write may clear the other ways' bits (1) or leave them (2) */
+    int recent_one;
+    int recent_zero;
+    int clears;
     cpf_m_ct_t old;
   } alloc[CPF_M_ALLOCS];
   int alloc_head;
