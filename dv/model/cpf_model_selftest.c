@@ -2831,6 +2831,202 @@ static void test_victim_verdict(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+static void recent_set(cpf_model_t *m, int set, int ways) {
+  int way;
+  for (way = 0; way < CPF_M_CT_WAYS; way++) {
+    cpf_m_ct_t *e = &m->ct[set * CPF_M_CT_WAYS + way];
+    e->recent = (ways >> way) & 1;
+    e->recent_edge = e->recent;
+    e->recent_sure = e->recent ? 0 : ~0ull;
+  }
+}
+
+static int recent_of(const cpf_model_t *m, int set) {
+  int way;
+  int mask = 0;
+  for (way = 0; way < CPF_M_CT_WAYS; way++)
+    if (m->ct[set * CPF_M_CT_WAYS + way].recent) mask |= 1 << way;
+  return mask;
+}
+
+/* the victim among the ways whose recent bit is clear, or among all four, which clears them */
+static void test_victim_recent(tally_t *t) {
+  int rising[4] = {0, 1, 2, 3};
+  int lowest_second[4] = {1, 0, 2, 3};
+  uint32_t pctag = cpf_model_pctag(WALK_PC);
+  uint32_t line[16];
+  cpf_model_t *m;
+  int set;
+  int way;
+  int i;
+
+  /* recent ways are passed over, whatever their confidence */
+  m = victim_model(rising, &set);
+  recent_set(m, set, 0x3);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "write takes the lowest confidence of the ways not recent",
+         m->ct[set * CPF_M_CT_WAYS + 2].pctag, pctag);
+  EXPECT(t, "no other victim beside sure recent bits", ways_uncertain(m, set), 0);
+  EXPECT(t, "write leaves the recent bits", recent_of(m, set), 0x7);
+  cpf_model_destroy(m);
+
+  /* every way recent: the lowest confidence of the four, and the other three are cleared */
+  m = victim_model(lowest_second, &set);
+  recent_set(m, set, 0xF);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "full recent set takes the lowest confidence", m->ct[set * CPF_M_CT_WAYS + 1].pctag,
+         pctag);
+  EXPECT(t, "write clears the other recent bits", recent_of(m, set), 0x2);
+  for (way = 0; way < CPF_M_CT_WAYS; way++)
+    EXPECT(t, "edge-set bits are cleared for sure", m->ct[set * CPF_M_CT_WAYS + way].recent_unsure,
+           0);
+  EXPECT(t, "no other victim of a full recent set", ways_uncertain(m, set) | m->ct[set * 4].uncertain,
+         0);
+
+  /* a demand lookup before the block's write may come after its clear */
+  fill_line(line, 8, 0x80510000ull);
+  cpf_model_fill(m, line, 0x510000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "lookup sets the bits again", recent_of(m, set), 0xF);
+  EXPECT(t, "lookup before the idle bound may be cleared", m->ct[set * CPF_M_CT_WAYS].recent_unsure,
+         1);
+  steps(m, 2 * CPF_M_SETTLE);
+  cpf_model_fill(m, line, 0x510001, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "lookup after the idle bound is sure", m->ct[set * CPF_M_CT_WAYS].recent_unsure, 0);
+  cpf_model_destroy(m);
+
+  /* a lookup that the block may make after the write leaves the way possibly clear */
+  m = victim_model(rising, &set);
+  recent_set(m, set, 0x1);
+  m->ct[set * CPF_M_CT_WAYS].recent_edge = 0;
+  m->ct[set * CPF_M_CT_WAYS].recent_sure = ~0ull - 2;
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "model passes over the looked-up way", m->ct[set * CPF_M_CT_WAYS + 1].pctag, pctag);
+  EXPECT(t, "looked-up way possibly evicted", m->ct[set * CPF_M_CT_WAYS].uncertain, 1);
+  EXPECT(t, "new entry beside it uncertain", m->ct[set * CPF_M_CT_WAYS + 1].uncertain, 1);
+  EXPECT(t, "old entry's slots stay possible", alt_edge_of(m, pctag ^ 2), 1);
+  cpf_model_destroy(m);
+
+  /* a set that nothing looks up gives a confidence-3 way by the second allocation */
+  m = victim_model(rising, &set);
+  for (way = 0; way < CPF_M_CT_WAYS; way++) confidence_set(m, set * CPF_M_CT_WAYS + way, 3);
+  recent_set(m, set, 0xF);
+  walk_tree(m, 0x80500000ull);
+  EXPECT(t, "first allocation takes the oldest way", m->ct[set * CPF_M_CT_WAYS].pctag, pctag);
+  EXPECT(t, "and leaves only its own bit", recent_of(m, set), 0x1);
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  m->ct[set * CPF_M_CT_WAYS].pctag = pctag ^ 7;
+  m->ct[set * CPF_M_CT_WAYS].recent_edge = 1;
+  walk_tree(m, 0x80600000ull);
+  EXPECT(t, "second allocation takes an unused way", m->ct[set * CPF_M_CT_WAYS + 1].pctag, pctag);
+  cpf_model_destroy(m);
+}
+
+/* the entry at way 0 of another set, a copy of the walk's entry under another cPC */
+static int second_entry(cpf_model_t *m, uint32_t cpc) {
+  int walk = walk_root(m);
+  int index = (int)(cpc % (uint32_t)m->ct_sets) * CPF_M_CT_WAYS;
+  m->ct[index] = m->ct[walk];
+  m->ct[index].cpc = cpc;
+  return index;
+}
+
+static void friendly_start_key(cpf_model_t *m, int entry, uint32_t cpc, uint64_t value) {
+  uint32_t line[16];
+  cpf_m_track_t track;
+  memset(&track, 0, sizeof(track));
+  track.valid = 1;
+  track.ctx = 0;
+  track.priv = 3;
+  track.hop.index = entry;
+  track.hop.cpc = cpc;
+  track.hop.pctag = cpf_model_pctag(WALK_PC);
+  track.hop.width = 3;
+  track.hop.friendly = 1;
+  track.hop.mask = 1u << 1;
+  fill_line(line, 8, value);
+  cpf_m_continue(m, line, &track, 1);
+}
+
+/* every entry counts its own late and early turns */
+static void test_turns_per_entry(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t other_cpc = WALK_CPC + 1;
+  int entry[2];
+  uint32_t cpc[2];
+  uint32_t line[16];
+  uint64_t held;
+  uint64_t node;
+  int k;
+  int i;
+  int p;
+
+  entry[0] = walk_root(m);
+  m->ct[entry[0]].uncertain = 0;
+  entry[1] = second_entry(m, other_cpc);
+  cpc[0] = WALK_CPC;
+  cpc[1] = other_cpc;
+
+  /* interleaved demand lookups of two saturated entries hold fifteen each */
+  for (k = 0; k < 2; k++) {
+    m->ct[entry[k]].late_low = CPF_M_LATE_MAX;
+    m->ct[entry[k]].late_high = CPF_M_LATE_MAX;
+    m->ct[entry[k]].late_turns = 1;
+  }
+  held = m->model_event[CPF_EV_LATE_HELD];
+  for (i = 0; i < 30; i++) {
+    node = 0x80C00000ull + 0x1000 * (uint64_t)i;
+    fill_line(line, 8, node);
+    cpf_model_fill(m, line, 0xC00000 + (uint64_t)i, 1, 0, 0, 0, FILL_FROM_MEMORY, 8,
+                   (int)cpc[i % 2], 0, 3);
+  }
+  EXPECT(t, "each entry holds its own fifteen", m->model_event[CPF_EV_LATE_HELD], held + 30);
+  EXPECT(t, "first late-turn count at 15", m->ct[entry[0]].late_turns, 1u << 15);
+  EXPECT(t, "second late-turn count at 15", m->ct[entry[1]].late_turns, 1u << 15);
+  for (k = 0; k < 2; k++) {
+    node = 0x80D00000ull + 0x1000 * (uint64_t)k;
+    fill_line(line, 8, node);
+    cpf_model_fill(m, line, 0xD00000 + (uint64_t)k, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, (int)cpc[k],
+                   0, 3);
+    p = find_pred(m, node + 8);
+    check(t, p >= 0 && !m->pred[p].ambiguous, "sixteenth lookup of each entry runs",
+          (unsigned long long)p, 0);
+    EXPECT(t, "its count wraps", m->ct[entry[k]].late_turns, 1);
+  }
+  EXPECT(t, "the runs hold nothing", m->model_event[CPF_EV_LATE_HELD], held + 30);
+
+  /* early lookups of one entry leave the other's early-turn count */
+  for (k = 0; k < 2; k++) {
+    confidence_set(m, entry[k], 2);
+    m->ct[entry[k]].early_low = CPF_M_EARLY_MAX;
+    m->ct[entry[k]].early_high = CPF_M_EARLY_MAX;
+    m->ct[entry[k]].early_turns = 1;
+  }
+  for (i = 0; i < 15; i++) friendly_start_key(m, entry[0], cpc[0], 0x80E00000ull + 0x1000 * (uint64_t)i);
+  EXPECT(t, "first early-turn count at 15", m->ct[entry[0]].early_turns, 1u << 15);
+  EXPECT(t, "second early-turn count untouched", m->ct[entry[1]].early_turns, 1);
+  node = 0x80F00000ull;
+  friendly_start_key(m, entry[1], cpc[1], node);
+  EXPECT(t, "other entry's lookup at L2", find_pred_level(m, node + 8, LEVEL_L2) >= 0, 1);
+  EXPECT(t, "and not at L1", find_pred_level(m, node + 8, LEVEL_L1), -1);
+  node += 0x1000;
+  friendly_start_key(m, entry[0], cpc[0], node);
+  p = find_pred_level(m, node + 8, LEVEL_L1);
+  check(t, p >= 0 && !m->pred[p].ambiguous, "first entry's turn 15 at L1", (unsigned long long)p, 0);
+  EXPECT(t, "first count wraps", m->ct[entry[0]].early_turns, 1);
+  EXPECT(t, "second count advanced once", m->ct[entry[1]].early_turns, 2);
+
+  /* before the block may have written a new entry, a lookup may find nothing to advance */
+  m->ct[entry[1]].alloc_until = m->cycle + CPF_M_SETTLE;
+  m->ct[entry[1]].late_turns = 1;
+  m->ct[entry[1]].early_turns = 1;
+  friendly_start_key(m, entry[1], cpc[1], node + 0x1000);
+  EXPECT(t, "early count of an unwritten entry may stay 0", m->ct[entry[1]].early_turns, 3);
+  fill_line(line, 8, node + 0x2000);
+  cpf_model_fill(m, line, 0xF00002, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, (int)cpc[1], 0, 3);
+  EXPECT(t, "late count of an unwritten entry may stay 0", m->ct[entry[1]].late_turns, 3);
+  cpf_model_destroy(m);
+}
+
 /* a load that aliases a new candidate before the settle may have met the old table */
 static void test_alias_settle(tally_t *t) {
   cpf_model_t *m = walk_model();
@@ -3038,6 +3234,8 @@ static void test_early_counter(tally_t *t) {
   steps(m, 2 * CPF_M_SETTLE);
   EXPECT(t, "the walk's key is written again at its index", walk_root(m), entry);
   EXPECT(t, "allocation clears the early counter", m->ct[entry].early_high, 0);
+  EXPECT(t, "allocation clears the early-turn count", m->ct[entry].early_turns, 1);
+  EXPECT(t, "allocation clears the late-turn count", m->ct[entry].late_turns, 1);
 
   /* an event near the entry's allocation may come before the block's write */
   m->ct[entry].early_low = 0;
@@ -3164,6 +3362,8 @@ int main(void) {
   test_poison_no_alias(&tally);
   test_two_consumers(&tally);
   test_victim_verdict(&tally);
+  test_victim_recent(&tally);
+  test_turns_per_entry(&tally);
   test_alias_settle(&tally);
   test_early_counter(&tally);
   test_enable_at_arbiter(&tally);
