@@ -117,10 +117,12 @@ A stride trigger is judged in the model three edges after its access, when the e
 A flush or context event sampled at edge t+1 drops the trigger unjudged, and one sampled at edge t+2 or later leaves the judgement standing, because the event is in force only from the next cycle (Chios-PF interface specification, Settle delays).
 A trigger is judged before it enters its lane buffer, so a full buffer has no part in the judgement, and the model keeps the probe count as a single value and compares ``EV_LOAD_SILENCED`` exactly.
 
-The model keeps the early counter of each correlation table entry as a lower and an upper bound, and the early-turn count as the set of values it can have, as it does for the late counter.
+The model keeps the early counter of each correlation table entry as a lower and an upper bound, as it does for the late counter, and the entry's own late-turn and early-turn counts as the sets of values they can have.
+An allocation sets both counts to 0.
 An L1 unused-eviction or used event of ``REQ_CORR_FRIENDLY`` moves both bounds of the entry that its load ID names, and the model applies it after the fill beats of its own edge, so a beat sampled at the next edge sees it (Chios-PF interface specification, Correlation table).
 A friendly-producer lookup of an entry whose upper bound is 3 is early.
-When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
+When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the entry's early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
+Further lookups of the same entry that the model follows for one beat are alternatives of the block's one lookup, so they only add values to the count.
 A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
 The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by ``friendly_lead_pulled``.
 In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,621 and 13,242 early-counter events and was sure of no early lookup, allowing 388, 1,510 and 3,096 lookups at either level, because the entries there are written by trees that it is unsure of, so the replays check the early rule only within those bounds.
@@ -159,7 +161,7 @@ At the end of a test the model compares its counts with the 37 event counters re
    * - ``EV_LOAD_SILENCED``
      - the counter differs from the stride triggers that the model silenced
    * - ``EV_LATE_HELD``
-     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while the late-turn count cannot be 15, or above those plus every hold that it allows
+     - the counter is below the holds that the model is sure of, each a demand lookup of an entry whose late counter is certainly saturated while its late-turn count cannot be 15, or above those plus every hold that it allows
    * - ``EV_HOP_ISSUED``
      - the counter is below the L1 correlation requests that carry the own continuation of the only candidate of their line, or above the L1 correlation requests that can carry a continuation, a refused one included
    * - capacity
@@ -230,7 +232,7 @@ Where the model is looser
 The model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there.
 Where a directed test pins the timing so that the model predicts the exact value, it is named with the item.
 
-* It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps the late-turn count as the set of values that it can have. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model was sure of all 15 holds of the directed test `late_held` and allowed no more, but on cond_gather it allowed 65 to 944 (831 counted) and on csr_spmv 30 to 6,648 (6,213 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
+* It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps each entry's late-turn count as the set of values that it can have. A lookup that the block may make before it writes a new entry, which then misses in the block, keeps 0 among the values. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model was sure of all 15 holds of the directed test `late_held` and allowed no more, but on cond_gather it allowed 65 to 944 (831 counted) and on csr_spmv 30 to 6,648 (6,213 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
 * It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
 * It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. The model follows the sampling exactly instead while the requester entered LOW with no candidate of it live in the model and every LOW candidate of any requester, made by a chain that the model is sure of under the current context, comes more than 128 free cycles after the one before, so that each reaches the arbiter alone. It takes every such candidate as made by the block, because no capacity drop is likely while the block is idle between them. It then counts the sample count, the inserts and the sure uses of each shadow window, and at the 16th insert it either raises the requester to MID or restarts the window, and the used events until that candidate's match window ends count only towards the upper end. Any other candidate, or a match that is not surely a use or surely none, returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` pin the rise at the 241st and at the 497th candidate, and the model predicts it and the request after it exactly.
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. While it follows a requester exactly (item above), a match of an inserted entry is sure when it comes more than 161 free cycles after the trigger (the match window and the 33 cycles in which the fill count must reach 2), within 505 demand misses and before 16 further inserts, and any other match of an inserted entry returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` demand each used line 180 cycles after its trigger, one of them first with a hit that takes the entry, and the model predicts `EV_SHADOW_USE` (10 and 19) exactly.
@@ -246,7 +248,8 @@ Where a directed test pins the timing so that the model predicts the exact value
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. `pinned_probation_restore` pins both: its entry is at zero confidence from its allocation, the fourth lookup is its turn, and its candidate is the only one of its page, so the model predicts the probation drop, `EV_PROBATION` and the request after the restore exactly.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
-* An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry (the block writes the edge up to the idle bound later and its allocation clears the counter) only widens the counter's bounds. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set. A key that the model allocates in a set holding an entry of such a tree may sit in a lower way in the block, which need not hold that entry, so the requests rooted at it may carry any index of the set and its early counter is kept as bounds. Random seed 16 refused eleven of its first twenty correlation requests for their load ID before the model allowed this. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
+* It does not see the cycles in which the block sets the recent bits. The block makes the demand, hop and friendly lookups of a beat up to four edges after the model, an executor lookup up to 64 edges after it and an edge write between the closing record and the idle bound. The model therefore keeps for each entry its own bit, the cycle by which a lookup has surely set the bit in the block, and whether the block's bit may differ after a clear near a lookup. An edge write sets the bit before every later edge write, so that bit is sure. An allocation over a full set ranks its victim over every set of recent bits that the block may hold at its write. A bit set by a lookup that may fall after the write may be clear, and one of an entry that a tree the model is unsure of wrote may take either value. A lookup that the model makes after its write and before the idle bound adds its way's bit as possibly set. Every other victim of these is taken as for a verdict, the other way and the new entry becoming uncertain. Where the block may clear the other three bits and the model does not, or the model clears them and a lookup may have set one after the block's clear, those bits are unsure until a lookup after the idle bound. A lookup of a chain that the model only allows makes a clear bit possible. The model self-test checks the victim among the ways that are not recent, the clear of a set whose ways are all recent, a lookup on either side of the write, and the second allocation in a set that nothing looks up, and no directed test pins a victim that the recent bits decide.
+* An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry (the block writes the edge up to the idle bound later and its allocation clears the counter) only widens the counter's bounds. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the entry's early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set, so every way with an upper bound of 3 keeps its count either unchanged or advanced. A key that the model allocates in a set holding an entry of such a tree may sit in a lower way in the block, which need not hold that entry, so the requests rooted at it may carry any index of the set and its early counter is kept as bounds. Random seed 16 refused eleven of its first twenty correlation requests for their load ID before the model allowed this. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
 * A candidate that never issues is counted as a duplicate, and not against the capacity counters, when one of the 32 issues before its probe was first presented had its filter hash, because the recent-line filter drops it ``EV_DUP_FILTER`` on a hash match with another line as well. ``friendly_lead_pulled`` at seed 2 drops a stride line this way, on the hash of a friendly request issued 263 cycles before its probe.
 * It allows, and does not require, the candidates of a chain that starts while ``CTRL.enable`` or the correlation engine enable is clear, because chains run whatever the enables are and the arbiter reads the enable only in the cycle it groups the candidate, which the ports do not show. A write that sets the enable before then lets the candidate through. The request check still refuses a correlation request accepted while the enable is clear. The model self-test checks this, and no directed test pins it.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. The entry is required, and the candidate's drop exact, when the candidate is the only one of its page and surely reached the queue at L1, and the matching line was issued before the candidate was made with fewer than 32 issues since, or was translated before the candidate was made by an entry that is still live with no demand access of its hash, flush, context event or ``CTRL`` or window write since. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. `pinned_hop_hash_match` pins a hop behind an issued twin and one beside a translated twin, and the model predicts both drops, the hops from their own lines and `EV_HOP_ISSUED` exactly.
