@@ -704,12 +704,23 @@ static void alt_edge_keep(cpf_model_t *m, const cpf_m_ct_t *old);
 static void ct_victim_swap(cpf_model_t *m, int set, int kept, int fresh, uint64_t fresh_cycle,
                            const cpf_m_ct_t *old) {
   cpf_m_ct_t *k = &m->ct[set * CPF_M_CT_WAYS + kept];
+  int i;
   m->ct_lost[set] = 1;
   if (k->valid && k->alloc_cycle <= fresh_cycle) k->uncertain = 1;
   if (m->ct[fresh].valid && m->ct[fresh].alloc_cycle == fresh_cycle) m->ct[fresh].uncertain = 1;
   if (!old->valid) return;
-  m->evicted[m->evicted_head] = *old;
-  m->evicted_head = (m->evicted_head + 1) % CPF_M_EVICTED;
+
+  /* every other victim of one write keeps the same old entry once */
+  for (i = 0; i < CPF_M_EVICTED; i++) {
+    const cpf_m_ct_t *lost = &m->evicted[i];
+    if (lost->valid && lost->cpc == old->cpc && lost->pctag == old->pctag &&
+        lost->ctx == old->ctx && lost->priv == old->priv && lost->alloc_cycle == old->alloc_cycle)
+      break;
+  }
+  if (i == CPF_M_EVICTED) {
+    m->evicted[m->evicted_head] = *old;
+    m->evicted_head = (m->evicted_head + 1) % CPF_M_EVICTED;
+  }
   alt_edge_keep(m, old);
 }
 
@@ -1442,11 +1453,25 @@ static void alt_edge_add(cpf_model_t *m, const cpf_m_tree_t *t, const cpf_m_node
 /* the slots of an entry that the block may still hold */
 static void alt_edge_keep(cpf_model_t *m, const cpf_m_ct_t *old) {
   int s;
+  int i;
   for (s = 0; s < CPF_M_SLOTS; s++) {
     cpf_m_succ_t succ;
     if (!old->slot[s].valid) continue;
     succ = old->slot[s].succ;
     succ.sp_idx = -1;
+
+    /* an edge already kept is only refreshed, so that the ring holds more distinct edges */
+    for (i = 0; i < CPF_M_ALT_EDGES; i++) {
+      cpf_m_alt_edge_t *a = &m->alt_edge[i];
+      if (a->valid && a->cpc == old->cpc && a->pctag == old->pctag && a->ctx == old->ctx &&
+          a->priv == old->priv && a->is_load == old->is_load && a->width == old->width &&
+          a->sign == old->sign && a->friendly == old->friendly && a->level == old->level &&
+          succ_same(&a->succ, &succ)) {
+        a->written = m->cycle;
+        break;
+      }
+    }
+    if (i < CPF_M_ALT_EDGES) continue;
     alt_edge_push(m, old->cpc, old->pctag, old->ctx, old->priv, old->is_load, old->width,
                   old->sign, old->friendly, old->level, &succ);
   }
