@@ -711,6 +711,7 @@ module cpf_tb_directed
   `include "cpf_tb_directed_usefulness.svh"
   `include "cpf_tb_directed_hop.svh"
   `include "cpf_tb_directed_lead.svh"
+  `include "cpf_tb_directed_table.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start
   initial begin
@@ -731,6 +732,7 @@ module cpf_tb_directed
     if (!found) run_usefulness_test(test_name, found);
     if (!found) run_hop_test(test_name, found);
     if (!found) run_lead_test(test_name, found);
+    if (!found) run_table_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end
