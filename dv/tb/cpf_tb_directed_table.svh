@@ -8,12 +8,31 @@ localparam logic [63:0] PC_LOCKOUT_TARGET = PC_COVER + 64'hA84;
 localparam logic [63:0] LOCKOUT_INDEX_REGION = INDEX_BASE + 64'h0300_0000;
 localparam logic [11:0] LOCKOUT_IMM = 12'h040;
 localparam int unsigned LATE_TURNS = 16;
+localparam int unsigned PRODUCER_ROUNDS = 2;
 
 int unsigned late_region;
 
 function automatic int unsigned table_set(input logic [63:0] pc);
   return int'(hash_cpc(pc)) % (CT_ENTRIES / CT_WAYS);
 endfunction
+
+// Two loads of list producer k, alone in each tree window, so the model knows every tree
+task automatic table_producer_train(input int unsigned k, input logic [63:0] region);
+  /*verilator no_inline_task*/
+  logic [63:0] pc;
+  pc = set_producer_pc(k);
+  build_list(2 * PRODUCER_ROUNDS, region);
+  for (int unsigned round = 0; round < PRODUCER_ROUNDS; round++) begin
+    commit(pc - 4, insn_lui(A0, list_nodes[2*round][31:12]), list_nodes[2*round], '0);
+    for (int unsigned i = 2 * round; i < 2 * round + 2; i++) begin
+      commit(pc, insn_ld(A0, A0, 8), list_nodes[i+1], list_nodes[i] + 8);
+      commit(pc + 4, insn_bne(A0, X0, -4), '0, '0);
+    end
+    commit_filler(TREE_WINDOW - 4);
+    u_core.drain();
+    cycles(QUIET_CYCLES);
+  end
+endtask
 
 // ld a0,0(a1); addi a3,a0,64; ld a5,0(a3), alone in its tree window
 task automatic lockout_record(input int unsigned round);
@@ -87,7 +106,7 @@ task automatic test_table_dead_set_lockout();
 
   // ways 0 to 2, each raised to confidence 3 by its issues
   for (int unsigned k = 1; k <= LOCKOUT_PRODUCERS; k++) begin
-    set_producer_train(k, 100, NODE_BASE + 64'(k) * 64'h0100_0000);
+    table_producer_train(k, NODE_BASE + 64'(k) * 64'h0100_0000);
   end
   check_training();
   for (int unsigned k = 1; k <= LOCKOUT_PRODUCERS; k++) begin
@@ -136,6 +155,11 @@ task automatic test_table_dead_set_lockout();
   set_producer_trigger(2, 1'b1, "second producer after the gather");
   set_producer_trigger(3, 1'b1, "third producer after the gather");
   print_events();
+
+  // six producer requests, three of the root and two producer requests at the end
+  check_model_tally(longint'(2 * LOCKOUT_PRODUCERS + LOCKOUT_ROUNDS - 1 + 2), 0);
+  check_model_exact(EV_TREE_RECORDED);
+  check_model_exact(EV_LATE_HELD);
 endtask
 
 // late turn of each entry
@@ -174,9 +198,7 @@ task automatic late_turn_setup();
   cpcs = '{hash_cpc(set_producer_pc(1)), hash_cpc(set_producer_pc(2))};
   outcomes = '{DEMAND_MISS, DEMAND_MISS};
   train_sample(cpcs, outcomes);
-  for (int unsigned k = 1; k <= 2; k++) begin
-    set_producer_train(k, 100, NODE_BASE + 64'(k) * 64'h0100_0000);
-  end
+  for (int unsigned k = 1; k <= 2; k++) table_producer_train(k, NODE_BASE + 64'(k) * 64'h0100_0000);
   check_training();
   for (int unsigned k = 1; k <= 2; k++) set_producer_trigger(k, 1'b1, "producer on time");
   stop_if_failed();
@@ -259,6 +281,11 @@ task automatic late_turn_sequence(input int unsigned order[$], input string what
   check(issued == runs[0] + runs[1], $sformatf(
         "%s: EV_ISSUED %0d, expected %0d", what, issued, runs[0] + runs[1]));
   $display("%s: %s runs %0d and %0d, held %0d", test_name, what, runs[0], runs[1], held);
+
+  // two requests on time and six late drops before the sequence
+  check_model_tally(longint'(2 + runs[0] + runs[1]), 6);
+  check_model_exact(EV_TREE_RECORDED);
+  check_model_exact(EV_LATE_HELD);
 endtask
 
 // fifteen beats of producer 1 then one of producer 2, six times, then ten more of producer 2
@@ -458,6 +485,7 @@ task automatic test_early_turn_per_entry();
     stop_if_failed();
   end
   print_events();
+  check_model_tally(longint'(2 * (EARLY_EVICTIONS + EARLY_TURNS + 1)), 0);
 endtask
 
 task automatic run_table_test(input string name, output logic found);
