@@ -14,7 +14,8 @@ The fourth column names the test or run that covers the finding, and the tests a
 The last column gives the result of those tests and runs on the revision of this document.
 These results come from one ``make test COVERAGE=1`` run on this revision, at seed 1 at the default parameters, in which every test named in the fourth column passed.
 Findings 30 to 34 were reviewed on the specification of the earlier stride rule, and their tests are those of that review, run on the load usefulness counter of this revision (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its last candidate only).
-Findings 35 onward came from a review of the revision that added the early counter of friendly-producer chains, made on its specification after it was merged, and no test has been written for them.
+Findings 35 onward came from a review of the revision that added the early counter of friendly-producer chains, made on its specification after it was merged.
+Finding 35 is fixed in this revision by a late-turn and an early-turn count in each entry, and its tests were run one at a time, as its row says, not in that run. No test has been written for findings 36 onward.
 
 .. list-table::
    :header-rows: 1
@@ -197,9 +198,9 @@ Findings 35 onward came from a review of the revision that added the early count
      - passed (``make test TEST=stride_alias_outlier`` and ``make test``)
    * - 35. A loop computes ``x[ia[i]] + y[ib[i]]`` while the stride engine streams ``ia`` and ``ib`` in step, so the friendly lookups of entry A (for ``ia``) and entry B (for ``ib``) alternate. Both entries are at early counter 3, B because its ``y`` lines are always evicted unused and A from an earlier phase in which its ``x`` lines were evicted. When the early-turn count is even at A's lookups, A sees only the values 0, 2 and so on up to 14, B sees the odd values and takes every turn, and A never starts at L1 again. A then issues no L1 friendly request, its L2 feedback changes nothing, and its counter stays at 3 for as long as the loop runs, although its ``x`` lines would now be used in the L1. Any order of early lookups whose period divides 16 gives every turn to one position of the period, so the one-in-16 turn does not keep measuring every entry.
      - target at risk (coverage)
-     - Keep a 4-bit turn count in each entry, cleared at allocation, so that every early entry starts one of its own early lookups in 16 at its level (32 bytes more at 64 entries). A cheaper choice is one 16-bit maximal-length LFSR that advances at each early lookup and gives the turn when its low four bits are all ones, whose odd period keeps a power-of-two order from holding the turn on one position, at 1.5 bytes more, with the guarantee given only over its period.
-     - none written
-     - open
+     - Each entry keeps its own 4-bit early-turn count, 0 after reset and at allocation, so every entry at early counter 3 starts one of its own early lookups in 16 at its level, whatever the order of the lookups of other entries (Correlation table in the Chios-PF interface specification). The late-turn count is kept per entry in the same way, so every entry held at late counter 3 runs one of its own late candidates in 16.
+     - ``early_turn_per_entry``, with ``late_turn_per_entry`` and ``late_turn_alternate`` for the late-turn count
+     - RESULT35
    * - 36. Entry 21 (set 5, way 1, 64 entries) holds friendly producer P, whose chains have left twelve lines in the L1 with load ID 21. An edge with a new key in set 5 takes way 1, because P has the lowest confidence in the set, and the new owner Q starts at early counter 0. In the following L1 life (about 1,024 fills) P's lines are evicted unused, and the third of these events takes Q to 3 before Q has issued a single friendly request, so Q's friendly chains start at L2 on 15 of 16 early lookups. After a context tag is reallocated the same happens across processes, so the lines of one process set the level of another's prefetches, although the specification says that an entry invalidated with its context tag keeps no state that a later owner can see. The rule takes such an event for the new owner as it takes a verdict, but a verdict reaches the table within the life of a queue entry, tens of cycles, while an unused eviction comes a whole L1 life after its request. The victim is the way of lowest confidence, whose lines are the least likely to be used, so a new owner often inherits evictions.
      - target at risk (coverage)
      - Keep one allocation bit per entry that toggles when the entry is allocated, carry it in the load ID above the index (8 bits at 128 entries, a port change) and ignore an event whose bit differs from the entry's. A line that outlives two allocations of its entry still reaches the owner after next, and it moves the counter by one.

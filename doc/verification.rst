@@ -248,7 +248,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. `pinned_probation_restore` pins both: its entry is at zero confidence from its allocation, the fourth lookup is its turn, and its candidate is the only one of its page, so the model predicts the probation drop, `EV_PROBATION` and the request after the restore exactly.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
-* It does not see the cycles in which the block sets the recent bits. The block makes the demand, hop and friendly lookups of a beat up to four edges after the model, an executor lookup up to 64 edges after it and an edge write between the closing record and the idle bound. The model therefore keeps for each entry its own bit, the cycle by which a lookup has surely set the bit in the block, and whether the block's bit may differ after a clear near a lookup. An edge write sets the bit before every later edge write, so that bit is sure. An allocation over a full set ranks its victim over every set of recent bits that the block may hold at its write. A bit set by a lookup that may fall after the write may be clear, and one of an entry that a tree the model is unsure of wrote may take either value. A lookup that the model makes after its write and before the idle bound adds its way's bit as possibly set. Every other victim of these is taken as for a verdict, the other way and the new entry becoming uncertain. Where the block may clear the other three bits and the model does not, or the model clears them and a lookup may have set one after the block's clear, those bits are unsure until a lookup after the idle bound. A lookup of a chain that the model only allows makes a clear bit possible. The model self-test checks the victim among the ways that are not recent, the clear of a set whose ways are all recent, a lookup on either side of the write, and the second allocation in a set that nothing looks up, and no directed test pins a victim that the recent bits decide.
+* It does not see the cycles in which the block sets the recent bits. The block makes the demand, hop and friendly lookups of a beat up to four edges after the model, an executor lookup up to 64 edges after it and an edge write between the closing record and the idle bound. The model therefore keeps for each entry its own bit, the cycle by which a lookup has surely set the bit in the block, and whether the block's bit may differ after a clear near a lookup. An edge write sets the bit before every later edge write, so that bit is sure. An allocation over a full set ranks its victim over every set of recent bits that the block may hold at its write. A bit set by a lookup that may fall after the write may be clear, and one of an entry that a tree the model is unsure of wrote may take either value. A lookup that the model makes after its write and before the idle bound adds its way's bit as possibly set. Every other victim of these is taken as for a verdict, the other way and the new entry becoming uncertain. Where the block may clear the other three bits and the model does not, or the model clears them and a lookup may have set one after the block's clear, those bits are unsure until a lookup after the idle bound. A lookup of a chain that the model only allows makes a clear bit possible. The model self-test checks the victim among the ways that are not recent, the clear of a set whose ways are all recent, a lookup on either side of the write, and the second allocation in a set that nothing looks up. ``table_dead_set_lockout`` pins the victims of a set whose other ways nothing looks up any more, and the model predicts every request of that test exactly.
 * An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry (the block writes the edge up to the idle bound later and its allocation clears the counter) only widens the counter's bounds. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the entry's early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set, so every way with an upper bound of 3 keeps its count either unchanged or advanced. A key that the model allocates in a set holding an entry of such a tree may sit in a lower way in the block, which need not hold that entry, so the requests rooted at it may carry any index of the set and its early counter is kept as bounds. Random seed 16 refused eleven of its first twenty correlation requests for their load ID before the model allowed this. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
 * A candidate that never issues is counted as a duplicate, and not against the capacity counters, when one of the 32 issues before its probe was first presented had its filter hash, because the recent-line filter drops it ``EV_DUP_FILTER`` on a hash match with another line as well. ``friendly_lead_pulled`` at seed 2 drops a stride line this way, on the hash of a friendly request issued 263 cycles before its probe.
 * It allows, and does not require, the candidates of a chain that starts while ``CTRL.enable`` or the correlation engine enable is clear, because chains run whatever the enables are and the arbiter reads the enable only in the cycle it groups the candidate, which the ports do not show. A write that sets the enable before then lets the candidate through. The request check still refuses a correlation request accepted while the enable is clear. The model self-test checks this, and no directed test pins it.
@@ -663,6 +663,8 @@ Design review findings
      - ``stride_distance_zero``, ``stride_probe_return``
    * - 34, an aliased outlier silences a useful stream
      - ``stride_alias_outlier``
+   * - 35, early lookups in a period that divides 16 keep one entry from its turn
+     - ``early_turn_per_entry``, and ``late_turn_per_entry`` and ``late_turn_alternate`` for the late-turn count
 
 Coverage-hole tests
 -------------------
@@ -701,7 +703,7 @@ For AMO, LR/SC, CSR, floating-point compare and floating-point-to-integer instru
 Revision tests
 --------------
 
-These tests cover the requester IDs, the late and early counters, the shadow filter, extractor back-pressure and continuation attach.
+These tests cover the requester IDs, the late and early counters with their turn counts, the recent bits of the correlation table, the shadow filter, extractor back-pressure and continuation attach.
 Their expected values come from the rules of the specification, and the reference model checks every request and drop count as in the other tests.
 
 .. list-table::
@@ -749,6 +751,18 @@ Their expected values come from the rules of the specification, and the referenc
    * - ``friendly_lead_pulled``
      - gather trained with a friendly root, one iteration a tree window, then stride prefetches of the root (reported used) whose fills carry index words. The first three friendly requests are evicted unused on the L1 port. Of the next seventeen, the 16th is reported used on the L1 port and the 17th evicted unused on the L2 port, and an unused eviction of a demand-beat request with the root's index and one of a friendly request with the root's index plus ``CT_ENTRIES`` are sent on the L1 port. The second of the next two friendly requests is evicted unused on the L1 port, and fifteen more follow. Last, the line of the 15th of those is reported used, and an L1 unused eviction of the first of the two is sampled at the edge of one friendly beat, with a second beat at the next edge. A poisoned friendly beat and fifteen more friendly requests follow
      - every friendly request carries ``REQ_CORR_FRIENDLY`` and the root entry index (its set x 4, the first way of the set), the first three at L1, the next fifteen at L2, the 16th at L1 and the 17th at L2, the next two at L1, then fourteen at L2 and the 15th at L1 (the lookups at counter 2 leave the early-turn count at 1), the beat of the eviction's edge at L1 and the next one at L2, no request of the poisoned beat and then fourteen at L2 and the 15th at L1 (a poisoned beat is no early lookup), and the model's prediction of all 54 friendly requests exact. It passes at seeds 1 to 10, and at seed 1 with ``CT_ENTRIES`` 8 and 128
+   * - ``table_dead_set_lockout``
+     - three list producers whose cPCs share one set, each trained one tree a window and raised to confidence 3 by two requests, then four rounds of a gather ``ld a0``, ``addi a3,a0,64``, ``ld a5,0(a3)`` whose load and add fall in the same set, each round one tree followed by a demand beat of the gather's load, and last a beat of each producer
+     - one ``EV_TREE_RECORDED`` and two ``EV_EDGE_WRITTEN`` per round, no request after the first round (the add takes the load's way, the only one below confidence 3, and clears the recent bits of the other three), one request after each later round for the target's line as ``REQ_CORR_DEMAND`` at L1 with load ID set x 4 (the load takes the first producer's way, the oldest of the ways that are not recent), then no request of the first producer and one of each other, and the model's prediction of all 11 correlation requests exact. It passes at seed 1 with ``CT_ENTRIES`` 64 and 8
+   * - ``late_turn_per_entry``
+     - two list producers, each trained one tree a window and given one request, then three late drops of each (the first node demanded before the beat), then fifteen on-time beats of the first producer and one of the second, six times, and ten more beats of the second
+     - every beat against its own entry's late counter and late-turn count: the first fifteen beats of each producer held, the 16th of each issues, and every later beat of the first issues because its verdict took the counter to 2, ``EV_LATE`` 6, ``EV_LATE_HELD`` 30 and ``EV_ISSUED`` 76, each request ``REQ_CORR_DEMAND`` at L1, and the model's prediction of all 78 requests, the 6 late drops and ``EV_LATE_HELD`` exact
+   * - ``late_turn_alternate``
+     - as ``late_turn_per_entry`` up to the late drops, then twenty on-time beats of each producer in turn
+     - the first fifteen beats of each producer held and its 16th to 20th issue, ``EV_LATE_HELD`` 30 and ``EV_ISSUED`` 10, and the model's prediction exact
+   * - ``early_turn_per_entry``
+     - two friendly gathers whose roots differ in cPC bits 3:0 and lie alone in their sets, one iteration a tree window, stride prefetches of each root (reported used) whose fills carry index words, three friendly requests of each root evicted unused on the L1 port, then seventeen friendly lookups of each root in turn
+     - every friendly request carries ``REQ_CORR_FRIENDLY`` and its own root's index (set x 4), the first three of each root at L1, then the 16th early lookup of each root at L1 and its other sixteen at L2, and the model's prediction of all 40 friendly requests exact
 
 Demanded-entry tests
 --------------------

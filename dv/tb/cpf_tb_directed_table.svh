@@ -48,15 +48,18 @@ task automatic lockout_record(input int unsigned round);
 endtask
 
 // a demand beat of the gather root; returns the line that its chain requests
-task automatic lockout_beat(output logic [PLINE_W-1:0] expected, output longint unsigned start_edge);
+task automatic lockout_beat(output logic [PLINE_W-1:0] expected,
+                            output longint unsigned start_edge);
   /*verilator no_inline_task*/
   logic [63:0] pointer;
   logic [63:0] value;
   logic [PLINE_W-1:0] pline;
   trigger_serial++;
   pointer = LOCKOUT_INDEX_REGION + 64'h0010_0000 + 64'(trigger_serial) * 64;
-  value = TARGET_BASE + 64'h0100_0000 + (fresh_index() << 6);
-  while (recently_demanded(value + 64'(LOCKOUT_IMM))) begin
+  value   = TARGET_BASE + 64'h0100_0000 + (fresh_index() << 6);
+  while (recently_demanded(
+      value + 64'(LOCKOUT_IMM)
+  )) begin
     value = TARGET_BASE + 64'h0100_0000 + (fresh_index() << 6);
   end
   pline = u_dtlb.physical_line(pointer);
@@ -85,6 +88,7 @@ task automatic test_table_dead_set_lockout();
   int index;
   setup(CTRL_CORR_ONLY);
   u_l1.auto_fill = 1'b0;
+  late_region = 1000;
   set = table_set(PC_LOCKOUT_ROOT);
   check(table_set(PC_LOCKOUT_ADD) == set, "test setup: the add is not in the set of the root");
   for (int unsigned k = 1; k <= LOCKOUT_PRODUCERS; k++) begin
@@ -110,7 +114,7 @@ task automatic test_table_dead_set_lockout();
   end
   check_training();
   for (int unsigned k = 1; k <= LOCKOUT_PRODUCERS; k++) begin
-    for (int i = 0; i < 2; i++) set_producer_trigger(k, 1'b1, "producer before the gather");
+    for (int i = 0; i < 2; i++) table_producer_beat(k, 1'b1, "producer before the gather");
   end
   stop_if_failed();
 
@@ -127,14 +131,18 @@ task automatic test_table_dead_set_lockout();
     if (round == 0) begin
       check(issued_after(start_edge) == 0, $sformatf(
             "beat after recording 0 gave %0d requests, the add has replaced the root",
-            issued_after(start_edge)));
+            issued_after(
+                start_edge
+            )
+            ));
       check(issued == 0, $sformatf("EV_ISSUED %0d after recording 0, expected 0", issued));
     end else begin
       index = find_transfer(expected, start_edge);
       check(issued == 1, $sformatf("EV_ISSUED %0d after recording %0d, expected 1", issued, round));
-      check(issued_after(start_edge) == 1, $sformatf(
-            "beat after recording %0d gave %0d requests, expected 1", round,
-            issued_after(start_edge)));
+      check(
+          issued_after(start_edge) == 1, $sformatf(
+          "beat after recording %0d gave %0d requests, expected 1", round, issued_after(start_edge)
+          ));
       if (index < 0) begin
         fail($sformatf("beat after recording %0d: no request for line 0x%013h", round, expected));
       end else begin
@@ -144,16 +152,20 @@ task automatic test_table_dead_set_lockout();
               "beat after recording %0d: level %0d", round, u_l1.transfers[index].level));
         check(int'(u_l1.transfers[index].load_id) == int'(set * CT_WAYS), $sformatf(
               "beat after recording %0d: load ID %0d, expected way 0 of set %0d (index %0d)",
-              round, u_l1.transfers[index].load_id, set, set * CT_WAYS));
+              round,
+              u_l1.transfers[index].load_id,
+              set,
+              set * CT_WAYS
+              ));
       end
     end
   end
   stop_if_failed();
 
   // the root took the first producer's way, the other two stay
-  set_producer_trigger(1, 1'b0, "first producer after the gather");
-  set_producer_trigger(2, 1'b1, "second producer after the gather");
-  set_producer_trigger(3, 1'b1, "third producer after the gather");
+  table_producer_beat(1, 1'b0, "first producer after the gather");
+  table_producer_beat(2, 1'b1, "second producer after the gather");
+  table_producer_beat(3, 1'b1, "third producer after the gather");
   print_events();
 
   // six producer requests, three of the root and two producer requests at the end
@@ -179,9 +191,28 @@ task automatic late_list_beat(input int unsigned k, input logic late,
     cycles(4);
   end
   start_edge = edge_count;
-  u_l1.push_fill(u_l1.demand_beat(u_dtlb.physical_line(list_nodes[0]), 6'd8, hash_cpc(
-                 set_producer_pc(k)), run_asid, run_priv), 0);
+  u_l1.push_fill(
+      u_l1.demand_beat(
+      u_dtlb.physical_line(list_nodes[0]), 6'd8, hash_cpc(set_producer_pc(k)), run_asid, run_priv),
+      0);
   cycles(QUIET_CYCLES / 2);
+endtask
+
+// A beat of list producer k at a fresh list whose first node shares no line hash with a recent
+// demand access, with one request for that node or none
+task automatic table_producer_beat(input int unsigned k, input logic expect_issue,
+                                   input string what);
+  /*verilator no_inline_task*/
+  logic [PLINE_W-1:0] expected;
+  longint unsigned start_edge;
+  late_list_beat(k, 1'b0, expected, start_edge);
+  if (expect_issue) begin
+    check(find_transfer(expected, start_edge) >= 0, $sformatf(
+          "%s: producer %0d gave no request", what, k));
+  end else begin
+    check(issued_after(start_edge) == 0, $sformatf(
+          "%s: producer %0d gave %0d requests, expected none", what, k, issued_after(start_edge)));
+  end
 endtask
 
 // Producers 1 and 2 of the set test, each at late counter 3 after three late drops
@@ -200,7 +231,7 @@ task automatic late_turn_setup();
   train_sample(cpcs, outcomes);
   for (int unsigned k = 1; k <= 2; k++) table_producer_train(k, NODE_BASE + 64'(k) * 64'h0100_0000);
   check_training();
-  for (int unsigned k = 1; k <= 2; k++) set_producer_trigger(k, 1'b1, "producer on time");
+  for (int unsigned k = 1; k <= 2; k++) table_producer_beat(k, 1'b1, "producer on time");
   stop_if_failed();
 
   snapshot_events();
@@ -259,8 +290,13 @@ task automatic late_turn_sequence(input int unsigned order[$], input string what
     if (runs_now) begin
       index = find_transfer(expected, start_edge);
       if (index < 0) begin
-        fail($sformatf("%s: beat %0d of producer %0d (its beat %0d) gave no request", what, i,
-                       order[i], count[e]));
+        fail($sformatf(
+             "%s: beat %0d of producer %0d (its beat %0d) gave no request",
+             what,
+             i,
+             order[i],
+             count[e]
+             ));
       end else begin
         check(u_l1.transfers[index].requester == REQ_CORR_DEMAND, $sformatf(
               "%s: beat %0d requester %0d", what, i, u_l1.transfers[index].requester));
@@ -270,7 +306,12 @@ task automatic late_turn_sequence(input int unsigned order[$], input string what
     end else begin
       check(issued_after(start_edge) == 0, $sformatf(
             "%s: beat %0d of producer %0d (its beat %0d, turn count %0d) issued, expected held",
-            what, i, order[i], count[e], turn[e] - 1));
+            what,
+            i,
+            order[i],
+            count[e],
+            turn[e] - 1
+            ));
     end
     if (fail_reason != "") break;
   end
@@ -373,8 +414,8 @@ task automatic early_batch(input int unsigned producer);
           early_lines[p].push_back(u_l1.transfers[early_seen].pline);
         end
       end
-      feedback_queue[0].push_back(
-          u_l1.feedback_event(u_l1.transfers[early_seen].pline, FEEDBACK_USED));
+      feedback_queue[0].push_back(u_l1.feedback_event(
+                                  u_l1.transfers[early_seen].pline, FEEDBACK_USED));
     end
     early_seen++;
   end
@@ -390,8 +431,8 @@ task automatic early_fill(input int unsigned producer, output int index,
   index = -1;
   expected = '0;
   if (early_lines[producer].size() == 0) begin
-    fail($sformatf("test setup: no stride prefetch of producer %0d left to carry its trigger",
-                   producer));
+    fail($sformatf(
+         "test setup: no stride prefetch of producer %0d left to carry its trigger", producer));
     return;
   end
   friendly_fill(early_lines[producer].pop_front(), fresh_gather_value(), expected);
@@ -423,12 +464,11 @@ task automatic test_early_turn_per_entry();
     producer_pcs.push_back(PC_GATHER_SHIFT + early_offset[p]);
     producer_pcs.push_back(PC_GATHER_ADD + early_offset[p]);
   end
-  check(early_load_bits(0) != early_load_bits(1),
-        "test setup: the roots share cPC bits 3:0");
+  check(early_load_bits(0) != early_load_bits(1), "test setup: the roots share cPC bits 3:0");
   foreach (producer_pcs[i]) begin
     for (int unsigned p = 0; p < 2; p++) begin
-      check((producer_pcs[i] == early_root_pc(p)) ||
-            (table_set(producer_pcs[i]) != table_set(early_root_pc(p))), $sformatf(
+      check((producer_pcs[i] == early_root_pc(p)) || (table_set(producer_pcs[i]) != table_set(
+            early_root_pc(p))), $sformatf(
             "test setup: producer pc 0x%0h is in the set of root %0d", producer_pcs[i], p));
     end
   end
@@ -464,8 +504,8 @@ task automatic test_early_turn_per_entry();
   for (int unsigned p = 0; p < 2; p++) begin
     for (int unsigned i = 0; i < EARLY_EVICTIONS; i++) begin
       early_fill(p, index, expected);
-      early_expect($sformatf("producer %0d friendly request %0d before the counter saturates", p,
-                             i), index, expected, LEVEL_L1, root[p]);
+      early_expect($sformatf("producer %0d friendly request %0d before the counter saturates", p, i
+                   ), index, expected, LEVEL_L1, root[p]);
       if (index >= 0) begin
         feedback_queue[0].push_back(u_l1.feedback_event(expected, FEEDBACK_UNUSED_EVICT));
       end
