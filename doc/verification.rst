@@ -753,16 +753,16 @@ Their expected values come from the rules of the specification, and the referenc
      - every friendly request carries ``REQ_CORR_FRIENDLY`` and the root entry index (its set x 4, the first way of the set), the first three at L1, the next fifteen at L2, the 16th at L1 and the 17th at L2, the next two at L1, then fourteen at L2 and the 15th at L1 (the lookups at counter 2 leave the early-turn count at 1), the beat of the eviction's edge at L1 and the next one at L2, no request of the poisoned beat and then fourteen at L2 and the 15th at L1 (a poisoned beat is no early lookup), and the model's prediction of all 54 friendly requests exact. It passes at seeds 1 to 10, and at seed 1 with ``CT_ENTRIES`` 8 and 128
    * - ``table_dead_set_lockout``
      - three list producers whose cPCs share one set, each trained one tree a window and raised to confidence 3 by two requests, then four rounds of a gather ``ld a0``, ``addi a3,a0,64``, ``ld a5,0(a3)`` whose load and add fall in the same set, each round one tree followed by a demand beat of the gather's load, and last a beat of each producer
-     - one ``EV_TREE_RECORDED`` and two ``EV_EDGE_WRITTEN`` per round, no request after the first round (the add takes the load's way, the only one below confidence 3, and clears the recent bits of the other three), one request after each later round for the target's line as ``REQ_CORR_DEMAND`` at L1 with load ID set x 4 (the load takes the first producer's way, the oldest of the ways that are not recent), then no request of the first producer and one of each other, and the model's prediction of all 11 correlation requests exact. It passes at seed 1 with ``CT_ENTRIES`` 64 and 8
+     - one ``EV_TREE_RECORDED`` and two ``EV_EDGE_WRITTEN`` per round, no request after the first round (the add takes the load's way, the only one below confidence 3, and clears the recent bits of the other three), one request after each later round for the target's line as ``REQ_CORR_DEMAND`` at L1 with load ID set x 4 (the load takes the first producer's way, the oldest of the ways that are not recent), then no request of the first producer and one of each other, and the model's prediction of all 11 correlation requests exact. It passes at seeds 1 to 4, and at seed 1 with ``CT_ENTRIES`` 8 and 128
    * - ``late_turn_per_entry``
      - two list producers, each trained one tree a window and given one request, then three late drops of each (the first node demanded before the beat), then fifteen on-time beats of the first producer and one of the second, six times, and ten more beats of the second
-     - every beat against its own entry's late counter and late-turn count: the first fifteen beats of each producer held, the 16th of each issues, and every later beat of the first issues because its verdict took the counter to 2, ``EV_LATE`` 6, ``EV_LATE_HELD`` 30 and ``EV_ISSUED`` 76, each request ``REQ_CORR_DEMAND`` at L1, and the model's prediction of all 78 requests, the 6 late drops and ``EV_LATE_HELD`` exact
+     - every beat against its own entry's late counter and late-turn count: the first fifteen beats of each producer held, the 16th of each issues, and every later beat of the first issues because its verdict took the counter to 2, ``EV_LATE`` 6, ``EV_LATE_HELD`` 30 and ``EV_ISSUED`` 76, each request ``REQ_CORR_DEMAND`` at L1, and the model's prediction of all 78 requests, the 6 late drops and ``EV_LATE_HELD`` exact. It passes at seeds 1 to 4
    * - ``late_turn_alternate``
      - as ``late_turn_per_entry`` up to the late drops, then twenty on-time beats of each producer in turn
-     - the first fifteen beats of each producer held and its 16th to 20th issue, ``EV_LATE_HELD`` 30 and ``EV_ISSUED`` 10, and the model's prediction exact
+     - the first fifteen beats of each producer held and its 16th to 20th issue, ``EV_LATE_HELD`` 30 and ``EV_ISSUED`` 10, and the model's prediction exact. It passes at seeds 1 to 4
    * - ``early_turn_per_entry``
      - two friendly gathers whose roots differ in cPC bits 3:0 and lie alone in their sets, one iteration a tree window, stride prefetches of each root (reported used) whose fills carry index words, three friendly requests of each root evicted unused on the L1 port, then seventeen friendly lookups of each root in turn
-     - every friendly request carries ``REQ_CORR_FRIENDLY`` and its own root's index (set x 4), the first three of each root at L1, then the 16th early lookup of each root at L1 and its other sixteen at L2, and the model's prediction of all 40 friendly requests exact
+     - every friendly request carries ``REQ_CORR_FRIENDLY`` and its own root's index (set x 4), the first three of each root at L1, then the 16th early lookup of each root at L1 and its other sixteen at L2, and the model's prediction of all 40 friendly requests exact. It passes at seeds 1 to 4
 
 Demanded-entry tests
 --------------------

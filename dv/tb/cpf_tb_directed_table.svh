@@ -47,6 +47,18 @@ task automatic lockout_record(input int unsigned round);
   cycles(QUIET_CYCLES);
 endtask
 
+// an index word whose target line shares no line hash with a recent demand access
+function automatic logic [63:0] fresh_lockout_value();
+  logic [63:0] value;
+  logic [63:0] target;
+  for (int attempt = 0; attempt < 64; attempt++) begin
+    value  = TARGET_BASE + 64'h0100_0000 + (fresh_index() << 6);
+    target = value + 64'(LOCKOUT_IMM);
+    if (!recently_demanded(target)) break;
+  end
+  return value;
+endfunction
+
 // a demand beat of the gather root; returns the line that its chain requests
 task automatic lockout_beat(output logic [PLINE_W-1:0] expected,
                             output longint unsigned start_edge);
@@ -56,13 +68,8 @@ task automatic lockout_beat(output logic [PLINE_W-1:0] expected,
   logic [PLINE_W-1:0] pline;
   trigger_serial++;
   pointer = LOCKOUT_INDEX_REGION + 64'h0010_0000 + 64'(trigger_serial) * 64;
-  value   = TARGET_BASE + 64'h0100_0000 + (fresh_index() << 6);
-  while (recently_demanded(
-      value + 64'(LOCKOUT_IMM)
-  )) begin
-    value = TARGET_BASE + 64'h0100_0000 + (fresh_index() << 6);
-  end
-  pline = u_dtlb.physical_line(pointer);
+  value   = fresh_lockout_value();
+  pline   = u_dtlb.physical_line(pointer);
   u_l1.write_word({pline, 6'd0}, value);
   start_edge = edge_count;
   u_l1.push_fill(u_l1.demand_beat(pline, '0, hash_cpc(PC_LOCKOUT_ROOT), run_asid, run_priv), 0);
