@@ -200,7 +200,7 @@ Finding 35 is fixed in this revision by a late-turn and an early-turn count in e
      - target at risk (coverage)
      - Each entry keeps its own 4-bit early-turn count, 0 after reset and at allocation, so every entry at early counter 3 starts one of its own early lookups in 16 at its level, whatever the order of the lookups of other entries (Correlation table in the Chios-PF interface specification). The late-turn count is kept per entry in the same way, so every entry held at late counter 3 runs one of its own late candidates in 16.
      - ``early_turn_per_entry``, with ``late_turn_per_entry`` and ``late_turn_alternate`` for the late-turn count
-     - passed (``make test TEST=early_turn_per_entry``, ``late_turn_per_entry`` and ``late_turn_alternate``, seeds 1 to 4), each entry's 16th early lookup at L1 and its other sixteen at L2. On the design with one count each for the table, the early test failed at the second entry's eighth early lookup, which started at L1, and each late-turn test at the second producer's beat that took the shared turn
+     - passed (``make test TEST=early_turn_per_entry``, ``late_turn_per_entry`` and ``late_turn_alternate``, seeds 1 to 4), each entry's 16th early lookup at L1 and its other sixteen at L2, and each producer's 16th late candidate run and its first fifteen held, in either order of the beats
    * - 36. Entry 21 (set 5, way 1, 64 entries) holds friendly producer P, whose chains have left twelve lines in the L1 with load ID 21. An edge with a new key in set 5 takes way 1, because P has the lowest confidence in the set, and the new owner Q starts at early counter 0. In the following L1 life (about 1,024 fills) P's lines are evicted unused, and the third of these events takes Q to 3 before Q has issued a single friendly request, so Q's friendly chains start at L2 on 15 of 16 early lookups. After a context tag is reallocated the same happens across processes, so the lines of one process set the level of another's prefetches, although the specification says that an entry invalidated with its context tag keeps no state that a later owner can see. The rule takes such an event for the new owner as it takes a verdict, but a verdict reaches the table within the life of a queue entry, tens of cycles, while an unused eviction comes a whole L1 life after its request. The victim is the way of lowest confidence, whose lines are the least likely to be used, so a new owner often inherits evictions.
      - target at risk (coverage)
      - Keep one allocation bit per entry that toggles when the entry is allocated, carry it in the load ID above the index (8 bits at 128 entries, a port change) and ignore an event whose bit differs from the entry's. A line that outlives two allocations of its entry still reaches the owner after next, and it moves the counter by one.
