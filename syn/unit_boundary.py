@@ -87,7 +87,7 @@ foreach instance [dict keys $units] {
   while {[$unit_pins has_next]} {
     set pin [$unit_pins next]
     set port [regsub {\[\d+\]$} [string range [get_full_name $pin] [string length "$instance/"] end] ""]
-    if {$port in {clk rst_n}} { continue }
+    if {$port in {clk rst_n port_rst_n}} { continue }
     set driver none
     set loads {}
     set net [get_nets -quiet -of_objects $pin]
@@ -164,7 +164,9 @@ UNIT = HEADER + r"""
 read_verilog @NETLIST@
 link_design @MODULE@
 create_clock -name clk -period @PERIOD@ [get_ports clk]
-if {[llength [get_ports -quiet rst_n]] > 0} { set_false_path -from [get_ports rst_n] }
+foreach reset {rst_n port_rst_n} {
+  if {[llength [get_ports -quiet $reset]] > 0} { set_false_path -from [get_ports $reset] }
+}
 set_false_path -to [get_pins -hierarchical */SETN]
 set_false_path -to [get_pins -hierarchical */RESETN]
 @DELAYS@
