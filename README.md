@@ -39,13 +39,14 @@ Stride, stream and spatial engines sit beside it under one throttling arbiter, a
 - Commit ingest of up to 8 records a cycle with no ready, instruction classification with RV64 W-form and shift rules, cPC and PC-tag hashing, an 8-entry ASID map with 3-bit context tags, the committed integer register file, and trap, flush, context-switch and privilege-change ordering by lane.
 - Sample table and classifier with per-level demand misses and prefetch hits, epoch decay, target and friendly-producer selection by multiplication, and an 8-entry candidate table with use counts, learned PC tags and alias marks.
 - Correlation detector with a 64-record FIFO banked by commit lane, a node table with ancestor masks, a produce map over the 31 writable registers, overwrite invalidation, four records drained a cycle, and one edge recorded a cycle.
-- Correlation table of CT_ENTRIES entries (4-way), two successor slots with counters, confidence with probation, a late counter per entry that holds back the demand-beat triggers of an entry whose requests come too late, an early counter per entry, moved by the L1 used and unused-eviction feedback of its friendly-producer requests, that sends the friendly chains of an entry whose lines are evicted unused to the L2, alias protection, context tags and privilege.
+- Correlation table of CT_ENTRIES entries (4-way), two successor slots with counters, confidence with probation, replacement that prefers the ways whose recent bit no lookup or edge has set since the set was last found all recent, a late counter per entry that holds back the demand-beat triggers of an entry whose requests come too late except one in 16 of that entry's own, an early counter per entry, moved by the L1 used and unused-eviction feedback of its friendly-producer requests, that sends the friendly chains of an entry whose lines are evicted unused to the L2 except one in 16 of its own, alias protection, context tags and privilege.
 - Source predictor (8 entries) loaded from the committed register file, learning from the two lowest matching commit lanes a cycle.
 - Data extractor for demand beats, hop continuations and friendly-producer prefetch fills, with two line buffers back-pressured by the start queue, the 16-entry offset histogram and its 0.1 threshold, width and sign, and poison.
 - Chain executor with an 8-entry start queue and four contexts, each with a two-stage 64-bit ALU, and a 13-operation budget per trigger split at forks.
 - Stride and stream engine with a usefulness counter per stride load (16 counters indexed by cPC bits, charged 1 at issue and credited 2 by each used line that the L1 or L2 reports for the load ID of the request, so a load whose lines are used less often than one in two falls silent, and one probe in 64 silenced triggers lets it return), spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
 - Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit, a 3-bit requester ID and a 7-bit load ID (the stride load, or the root entry of a correlation request, which the L1 returns with its feedback), and the issued-prefetch tracker.
 - APB3 registers and 37 event counters, one for each drop reason and event. The C header is `sw/include/cpf_regs.h`.
+- A reset of the block alone changes its outputs only after a rising edge of `clk`, so the L1, the DTLB and the APB master can keep running. The fall of `rst_n` is therefore timed like a data input, and a reset source that is not synchronous to `clk` must register its fall first (Clock and reset in the specification).
 
 The specification is `doc/interface.rst`, the design is described in `doc/microarchitecture.rst`, the test plan is `doc/verification.rst` and the trace testbench is described in `doc/testbench.rst`.
 The design review findings and the tests of each are in `doc/design_review.rst`.
@@ -82,7 +83,7 @@ The design review findings and the tests of each are in `doc/design_review.rst`.
 | `make sweep` | repeats the directed tests, a few random seeds and the 18 trace replays (correlation engine on, off and under noise) at the parameter sets of `mk/sweep.mk` (each parameter around the default, and two corners) |
 | `make synth` | synthesizes the design with the OpenROAD flow (ASAP7), counts the cells and flops of each unit and times the netlist at the slow corner, for the whole design and into each unit |
 | `make gates` | runs the top-level test `cpf_tb_gates_demand` (a gather loop trained through the commit port, then one demand beat, with the request's line, requester and fill-to-request latency checked against values computed from the stimulus and the 12-cycle limit) on the RTL in Verilator and on the netlist of the last `make synth` in Icarus with the ASAP7 cell models of the flow, and fails unless both pass with the same request and latency. It then starts the netlist with every flop and input at X in Icarus, drives reset and fails if a control output is unknown |
-| `make boundary` | writes `syn/unit_boundary.tsv` (a generated file), the input and output delays of every unit's port buses, from the whole-design timing of the last `make synth` at the slow and fast corners |
+| `make boundary` | writes `syn/unit_boundary.tsv` (a generated file) from the whole-design timing of the last `make synth`. Every net between two units is timed with a wire of a tenth of the period (188 ps), each pair of buses that a net joins gets one cut point midway in its slack, the driver delivers 94 ps before the cut and the receiver starts 94 ps after it, and every unit is then timed alone against the table. A bus with negative slack in either timing is listed as short (Unit boundaries in the Chios-PF microarchitecture) |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
 
 CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before three later changes (the correlation table's lookup went back from a set read to its parallel key compare, the reference model's offset histogram became whole views, and the documents and scripts were edited), passed in 1,480 s while unit layouts and a whole-design synthesis ran beside it: `make elab` 20 s, `make lint` 57 s beside it, `make test COVERAGE=1` 1,023 s, `make coverage COV_REUSE=1` 2 s, `make mutants` 398 s and `make formal` 411 s beside the others. On the final revision `make lint`, `make elab`, the correlation table's proof, `make test COVERAGE=1` and `make coverage COV_REUSE=1` were run again, and the test and coverage figures of Sign-off are from those runs. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
@@ -124,27 +125,20 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | SymbiYosys proofs (see the Chios-PF verification) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 411 s on three jobs beside the other CI targets |
 | mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, 15 in control logic and 15 in the datapath, all run by this target: 28 killed, row 32 proved equivalent with eqy, and row 23 survived as the one waiver, in 398 s |
 | every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
-| synthesis of the whole design and slow-corner timing before placement | `make synth` | 448,990 cells (43,656 flops), 57,261 um2, no negative setup slack (the smallest slack into a unit is +137.6 ps, into the prefetch queue). The boundary table of the same run (`make boundary`) finds every bus of the thirteen units within the 5% wire margin, the closest being the table's result into the chain executor (+9 ps) |
-| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: six units pass (the arbiter, the stride and stream engine and the tracker with this revision's boundary table, and the regs, sample table and spatial engine with the tables of earlier syntheses of the same RTL), the source predictor fails by 31.3 ps, the commit ingest stops in hold repair, and five units are not laid out on this revision (table below) |
-| gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above, in 254 s. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end |
+| synthesis of the whole design and slow-corner timing before placement | `make synth` | 453,320 cells (44,224 flops), 57,837 um2, no negative setup slack (the smallest slack into a unit is +72.0 ps, inside the data extractor's offset histogram) |
+| unit boundary delays with a 188 ps wire between units | `make boundary` | not met: 235 buses of 13 units written from the synthesis above, and buses of nine units are short. The worst are the loop between the data extractor, the chain executor, the source predictor and the correlation table (-406 ps beyond the wire), the detector's edge into the table (-174 ps), the ingest's control broadcast (-59 ps) and the arbiter's ready to the spatial engine (-3 ps). The sample table, the stride and stream engine, the tracker and the regs have no short bus |
+| layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: against the shared-cut table, the arbiter passes and the tracker and the stride and stream engine fail, and ten units are not laid out (table below) |
+| gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end |
 
-The layouts, by `make pnr` with the delays of `syn/unit_boundary.tsv` on every port and the repair margins (setup and hold are the worst over the WC and BC corners). The last column names the RTL and the boundary table of each, where "this revision" is the RTL of this revision with the table committed with it:
+The layouts, by `make pnr` with the delays of the shared-cut table on every port and the repair margins (setup and hold are the worst over the WC and BC corners). They were made with the table written from the synthesis of the revision before the recent bits, the per-entry turn counts and the port reset, whose RTL of these three units is the same as this revision's:
 
-| unit | cells | setup slack | hold slack | DRC | nets | result | RTL and boundary table |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `cpf_arbiter` | 11,838 | +81.2 ps | +26.1 ps | 0 | 12,850, none unrouted or open | passed (utilization 26.8%, 16 minutes, 4.3 GB peak) | this revision |
-| `cpf_chain_executor` | | | | | | not laid out | |
-| `cpf_commit_ingest` | | | | | | flow stopped in clock-tree synthesis: hold repair reached the flow's buffer limit after 10,688 buffers with -198 ps left at the lane registers that capture the commit port, whose minimum input delay does not count the launching flop's clock latency (first attempt) | this revision |
-| `cpf_corr_detector` | | | | | | not laid out | |
-| `cpf_corr_table` | | | | | | not laid out at 64 entries | |
-| `cpf_data_extractor` | | | | | | not laid out | |
-| `cpf_pf_tracker` | 11,636 | +288.9 ps | +31.8 ps | 0 | 11,550, none unrouted or open | passed (utilization 47.4%, 27 minutes, 4.2 GB peak), with the check compare moved into the queue | this revision |
-| `cpf_prefetch_queue` | | | | | | not laid out on this revision. The layout of the revision before the check compare moved into it failed by 103.1 ps on that check | |
-| `cpf_regs` | 21,977 | +77.9 ps | +34.6 ps | 0 | 22,471, none unrouted or open | passed (utilization 50.2%, 33 minutes, 5.9 GB peak) | this revision's RTL, table of the synthesis before the arbiter's own control copy, in which the configuration output is required 60 ps later than in this revision's |
-| `cpf_sample_table` | 27,732 | +19.0 ps | +38.2 ps | 0 | 27,855, none unrouted or open | passed (utilization 47.3%, 45 minutes, 7.8 GB peak) | this revision's RTL, table of the synthesis before the unit boundaries were re-timed |
-| `cpf_source_predictor` | 39,171 | -31.3 ps | +35.6 ps | 0 | 40,776, none unrouted or open | failed at 8 endpoints, on an internal path of about 30 levels from the entry valid flops through the replacement choice to the confidence flops, in a die sized by its 3,703 pins (utilization 29.2%, 128 minutes, 14.0 GB peak, first attempt) | this revision's RTL, table of the synthesis before the arbiter's own control copy |
-| `cpf_spatial` | 22,357 | +24.5 ps | +40.7 ps | 0 | 21,724, none unrouted or open | passed (utilization 46.3%, 43 minutes, 7.3 GB peak) | this revision's RTL, table of the synthesis before the stride probe offered its last candidate |
-| `cpf_stride_stream` | 28,068 | +81.2 ps | +39.0 ps | 0 | 27,392, none unrouted or open | passed (utilization 46.3%, 48 minutes, 8.3 GB peak) | this revision |
+| unit | cells | setup slack | hold slack | DRC | nets | result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `cpf_arbiter` | 13,128 | +45.8 ps | +23.8 ps | 0 | 14,138, none unrouted or open | passed (utilization 28.8%, 18 minutes, 4.7 GB peak) |
+| `cpf_pf_tracker` | 12,335 | -29.4 ps | +24.8 ps | 0 | 12,255, none unrouted or open | failed at 52 endpoints, on the path from `extractor_tracker_lookup_valid_s1` through the tracker to `tracker_extractor_entry_s1`, which crosses two boundaries and keeps only its synthesis delay inside the tracker (first attempt) |
+| `cpf_stride_stream` | 28,206 | -212.8 ps | +38.7 ps | 0 | 27,531, none unrouted or open | failed at 150 endpoints, on the candidate register into `stream_arbiter_candidate_s8`, whose clock arrives 199.5 ps after the edge in the layout while the table's cut assumes an ideal clock (first attempt) |
+
+The other ten units have not been laid out against this table. The layouts of earlier revisions (the arbiter, tracker, regs, sample table, spatial engine and stride and stream engine passed) were made with delays that gave each side of a boundary the whole slack of its paths, so they do not bound the paths between units and are not counted.
 
 ## Known issues
 
@@ -153,11 +147,11 @@ Every missed target is listed here with its best figure and its cause.
 
 - The coverage target is missed: 16.9% against at least 40% (`make test`). cond_gather reaches 79.4% and csr_spmv 21.5%, and four kernels stay at or near 0% for causes measured with the event counters (testbench description, Kernel results). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain most bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs, so the friendly requests cannot come early. On bfs the friendly requests on `visited` come too early (next item).
 - bfs stays at 0.0% after two measured rounds. The stride engine judges each load by its own used lines, so `queue` is prefetched and friendly chains issue requests for the vertex records, which are right but arrive about one L1 life before their use. Each correlation entry now has an early counter fed by the L1 feedback of its friendly requests, and an entry at 3 starts its friendly chains at L2 except one lookup in 16 (Correlation table in the specification). In the bfs replay (`make test TEST=top_trace KERNEL=bfs`, whole run) 220 of the 259 friendly requests went to L2 and 149 of them were used, against 17 used of 300 correlation requests without the counter. A friendly trigger taken only from the nearest candidate of a baseline trigger was measured and rejected, because that candidate is 12 lines ahead against 13. Every friendly request still issues in the warm-up and none in the measured region, since the friendly requester falls to LOW at the end of its first issue window and its shadow entries expire before their lines are used (design review finding 38). Bringing the chains into the L1 in time needs a trigger nearer than any baseline prefetch of `queue`, and the design has none.
-- The early counter has five open design review findings (35 to 39): the one early-turn count of the block can starve an entry, feedback that returns after its entry was reallocated moves the new owner's counter, the counter follows the order of the last events rather than the share of used lines, the shadow filter judges L2 candidates by the life of an L1 line, and the specification does not bound the collision of an event with an allocation. No test has been written for them.
+- The early counter has four open design review findings (36 to 39): feedback that returns after its entry was reallocated moves the new owner's counter, the counter follows the order of the last events rather than the share of used lines, the shadow filter judges L2 candidates by the life of an L1 line, and the specification does not bound the collision of an event with an allocation. No test has been written for them.
 - Random test: all 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112). Every cause decided on the way lay in the reference model or in a gap of the specification, now closed (a target child's PC tag, and the invalidation of a context tag at every allocation of the ASID map), and none in the design. Of the 16 further seeds (101 to 116, 150,000 instructions, `make test TEST=random SEED=n`, one run each on this revision), 14 pass. Seed 108 fails at cycle 30455 on a decided fault of the reference model: a second slot of an entry that only a tree the model is unsure of added must be allowed to be absent, because the block holds the entry with one slot and its hop chains run the whole budget. A fix of the model let the seed pass but refused five hop requests of the bfs replay, so it was taken back. Seed 109 fails at cycle 40887 on a cause not decided: the block writes a fresh, unmarked entry of cPC 0x248 after an alias mark and starts chains from it, while the model's entry of that key, written only by trees it is unsure of, takes the mark as sure. The model keeps at most 256 offset histogram views around a selection and merges the rest, which can lose a view that the block holds (Where the model is looser).
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
-- Storage of tables and queues is 3,506.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry and the early counters with their turn count. The prefetch queue with its three filters is 127.9 bytes over its share, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
-- The layout sign-off is not done (table in Sign-off). Six units pass, three of them with the boundary table of an earlier synthesis of the same RTL. The source predictor fails by 31.3 ps on an internal path in a die whose size its pins set, and needs that path re-timed. The commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The chain executor, data extractor, correlation detector and prefetch queue have not been laid out on this revision. The tracker check no longer crosses between the queue and the tracker in one cycle, since the tracker presents its entries' lines from flops and the queue makes the compare. The tracker's layout passes with it, and the queue has not been laid out since. The correlation table has not been laid out at its shipped 64 entries (84,519 cells in the synthesis), neither by its submodules nor with its storage in the register-file macro, and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis. The boundary table merges the instances of a module inside a unit, so the table's lookup module (-148 ps) and the queue's window check (-278 ps) show as short there although neither is laid out alone.
+- Storage of tables and queues is 3,577.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry, the early counters, and the recent bit and the two turn counts of every correlation table entry. The correlation table is 80 bytes over its share, the prefetch queue with its three filters 127.9 bytes, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
+- The layout sign-off is not done (table in Sign-off). The unit boundary table now keeps a tenth of the period for the wire of every path between two units, and it is not met: the loop between the data extractor, the chain executor, the source predictor and the correlation table is short by up to 406 ps beyond the wire, the detector's edge into the table by 174 ps, the ingest's control broadcast by 59 ps and the arbiter's ready to the spatial engine by 3 ps (`make boundary`). Those boundaries need re-timing in the RTL before their units can pass. The table also bounds neither the growth in placement of a path that runs through a unit from an input to an output nor the clock insertion delay of a layout, which is why the tracker (-29.4 ps) and the stride and stream engine (-212.8 ps) fail, each on its first attempt. Of the earlier findings, the source predictor failed by 31.3 ps on an internal path in a die whose size its pins set, and the commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The correlation table has not been laid out at its shipped 64 entries (88,700 cells in the synthesis), and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis.
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
 - `make sweep` was not run on this revision. It runs every top-level test at each of the nine sets, which takes about 2 hours on an idle eight-core machine. The six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
 - Mutants: row 23 (the reset value of the extractor's line-buffer order flop) is the one waiver, argued from the code and not proved. Row 32 is proved equivalent with eqy.
@@ -165,5 +159,4 @@ Every missed target is listed here with its best figure and its cause.
 - Review of the repository against the house style, not yet acted on: about a third of the RTL comments are bare labels where the style asks for three quarters; some state and pointer flops load every cycle from a next-state expression rather than under an enable; the successor form, the RV64 decode and the event sources use bare bit positions; every table is a flop array and no RAM sits behind a wrapper; `cpf_pkg.sv` has about 640 lines of logic; the APB slave does not read PENABLE, which the specification states as an integration rule. The reference model does not follow the order in which the baseline engines' lane buffers are served, so it does not compare `EV_ENGINE_FULL` and uses that counter only to bound the predictions that were neither issued nor explained.
 - The arbiter's wait bound holds among requesters of equal priority only, and priority between classes is strict.
 - The specification bounds, rather than fixes, the time in which the detector becomes idle after a tree closes, and the reference model accepts every outcome within that bound. The specification fixes the edge from which a spatial footprint stored at a generation's eviction is seen by a trigger, but the reference model takes a footprint stored in the few cycles before a trigger as possibly seen.
-- The tracker checker's age assertion fires when `tracker_age` is lowered while an entry is live, which the specification allows, so the directed tests do not lower it with entries live.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
