@@ -464,6 +464,9 @@ int cpf_model_apb(cpf_model_t *m, int write, int addr, uint32_t wdata, uint32_t 
     } else if (field != NULL) {
       *field = wdata & mask;
       if (kind == 3) m->window_writes++;
+      /* the entry scanned in this cycle is judged in the next, under the new value */
+      if (field == &m->regs.theta && m->selecting && m->sample_scan_cycle == m->cycle)
+        m->judged_theta[m->sample_scan_index] = m->regs.theta;
     }
   } else if (!write && !error) {
     if (kind == 5) {
@@ -2362,8 +2365,7 @@ static void sample_count(cpf_model_t *m, uint32_t cpc, int which) {
 }
 
 /* the four best entries of one category, higher key first, lower index on a tie */
-static int category_rank(const cpf_model_t *m, int target, int level, uint32_t theta_miss,
-                         uint32_t theta_cov, int *rank) {
+static int category_rank(const cpf_model_t *m, int target, int level, int *rank) {
   int count = 0;
   int i;
   for (i = 0; i < CPF_M_SAMPLE; i++) {
@@ -2371,6 +2373,9 @@ static int category_rank(const cpf_model_t *m, int target, int level, uint32_t t
     uint32_t misses = s->count[level ? SAMPLE_L2_MISS : SAMPLE_L1_MISS];
     uint32_t hits = s->count[level ? SAMPLE_L2_PF_HIT : SAMPLE_L1_PF_HIT];
     uint32_t key = target ? misses : hits;
+    uint32_t theta_miss = level ? CPF_M_FIELD(m->judged_theta[i], CPF_THETA_MISS_L2)
+                                : CPF_M_FIELD(m->judged_theta[i], CPF_THETA_MISS_L1);
+    uint32_t theta_cov = CPF_M_FIELD(m->judged_theta[i], CPF_THETA_COV);
     int k;
     if (!s->valid) continue;
     if (target && (misses == 0 || misses < theta_miss)) continue;
@@ -2402,15 +2407,12 @@ static void selection_finish(cpf_model_t *m) {
   int category;
   int r;
   int i;
-  uint32_t theta_cov = CPF_M_FIELD(m->regs.theta, CPF_THETA_COV);
-  uint32_t theta_l1 = CPF_M_FIELD(m->regs.theta, CPF_THETA_MISS_L1);
-  uint32_t theta_l2 = CPF_M_FIELD(m->regs.theta, CPF_THETA_MISS_L2);
 
   /* categories in visiting order: L1 target, L1 friendly, L2 target, L2 friendly */
-  ranked[0] = category_rank(m, 1, LEVEL_L1, theta_l1, theta_cov, rank[0]);
-  ranked[1] = category_rank(m, 0, LEVEL_L1, theta_l1, theta_cov, rank[1]);
-  ranked[2] = category_rank(m, 1, LEVEL_L2, theta_l2, theta_cov, rank[2]);
-  ranked[3] = category_rank(m, 0, LEVEL_L2, theta_l2, theta_cov, rank[3]);
+  ranked[0] = category_rank(m, 1, LEVEL_L1, rank[0]);
+  ranked[1] = category_rank(m, 0, LEVEL_L1, rank[1]);
+  ranked[2] = category_rank(m, 1, LEVEL_L2, rank[2]);
+  ranked[3] = category_rank(m, 0, LEVEL_L2, rank[3]);
 
   for (r = 0; r < CPF_M_TARGETS_PER_LEVEL; r++) {
     for (category = 0; category < 4; category++) {
@@ -2505,6 +2507,7 @@ void cpf_m_selection_cycle(cpf_model_t *m) {
   if (!m->selecting || m->cycle < m->scan_start) return;
   index = m->cycle - m->scan_start;
   m->judged[index] = m->sample[index];
+  m->judged_theta[index] = m->regs.theta;
   m->sample_scan_index = (int)index;
   m->sample_scan_cycle = m->cycle;
   for (k = 0; k < 4; k++) m->sample[index].count[k] >>= 1;

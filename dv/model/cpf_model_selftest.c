@@ -2668,6 +2668,31 @@ static void test_sample_lanes(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a THETA write applies to the entries judged after it, each in the cycle after its scan */
+static void test_theta_during_selection(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  int i;
+
+  step(m);
+  for (i = 0; i < CPF_M_SAMPLE; i++) {
+    memset(&m->sample[i], 0, sizeof(m->sample[i]));
+    m->sample[i].valid = 1;
+    m->sample[i].cpc = 0x100 + (uint32_t)i;
+    m->sample[i].count[SAMPLE_L1_MISS] = 3;
+  }
+
+  /* theta_miss_l1 drops from 4 to 3 in the scan cycle of entry 8 */
+  m->selecting = 1;
+  m->scan_start = m->cycle + 1;
+  for (i = 0; i <= 8; i++) step(m);
+  cpf_model_apb(m, 1, CPF_REG_THETA, 0x00200403, 0, 0);
+  for (i = 9; i < CPF_M_SAMPLE; i++) step(m);
+  EXPECT(t, "selection done", m->selecting, 0);
+  EXPECT(t, "first entry judged under the new theta", m->cand[0].cpc, 0x108);
+  EXPECT(t, "last entry judged under the new theta", m->cand[7].cpc, 0x10F);
+  cpf_model_destroy(m);
+}
+
 /* a poisoned demand beat on a tracker hit makes no lookup, so two matches mark nothing */
 static void test_poison_no_alias(tally_t *t) {
   cpf_model_t *m = walk_model();
@@ -3359,6 +3384,7 @@ int main(void) {
   test_unsure_replacement(&tally);
   test_translation_ring(&tally);
   test_sample_lanes(&tally);
+  test_theta_during_selection(&tally);
   test_poison_no_alias(&tally);
   test_two_consumers(&tally);
   test_victim_verdict(&tally);

@@ -633,6 +633,8 @@ struct cpf_model {
   int hop_unsure;
   uint64_t scan_start;
   cpf_m_sample_t judged[CPF_M_SAMPLE];
+  /* THETA in force in the cycle after each entry's scan cycle, which judges the entry */
+  uint32_t judged_theta[CPF_M_SAMPLE];
   /* counted events of the current cycle, applied together at the next cycle start */
   int sample_events;
   uint64_t sample_event_cycle;
