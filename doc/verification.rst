@@ -239,7 +239,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. While it follows a requester exactly (item above), a match of an inserted entry is sure when it comes more than 161 free cycles after the trigger (the match window and the 33 cycles in which the fill count must reach 2), within 505 demand misses and before 16 further inserts, and any other match of an inserted entry returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` demand each used line 180 cycles after its trigger, one of them first with a hit that takes the entry, and the model predicts `EV_SHADOW_USE` (10 and 19) exactly.
 * After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. `pinned_friendly_trigger` pins friendly triggers: the offset histogram does not change between the stride candidates and their fills, and the model predicts both friendly requests exactly.
 * A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, takes a use of the trigger's candidate as possibly spent by each, and also follows a later lane of a cycle whose earlier trigger is not sure, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes (one chain for each PC tag when such trees wrote the producer under two, because the block may hold either entry alone), a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
-* It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. `pinned_source_allocation` pins the allocation cycle: the register that the entry predicts changes only after the idle bound of the tree that allocates it, so every allocation cycle gives the same state, and the model predicts the unconfident path and the request after confidence returns exactly.
+* It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. The entry that an allocation evicts is also kept as such a state when a tree that the model is unsure of makes the allocation or made one of the eight before it, because the block may not have made that allocation and may still hold the entry. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. `pinned_source_allocation` pins the allocation cycle: the register that the entry predicts changes only after the idle bound of the tree that allocates it, so every allocation cycle gives the same state, and the model predicts the unconfident path and the request after confidence returns exactly.
 * A chain also runs at the other level when such a tree wrote its entry's key at that level after the last tree that both record, and its candidates are allowed at either level.
 * It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and so is a trigger of an old candidate (of its learned tag, or of any tag when it has learned none) that arrives while the model's own tree is one it is unsure the block opened. The offset histogram is kept as whole views for the same reason, the model's own and one for every later cycle up to the settle at which the block may switch to the new candidates, and each view counts, halves and replaces its entries by the rule of the specification (Chios-PF interface specification, Triggering and extraction). A view that equals another is dropped, and a selection whose old and new candidates hold the same friendly producers makes no view. A friendly trigger records the words that every view qualifies and may take the words of any view, and it is only possible when some view qualifies no word or the views share none. At most 256 views are kept. A view beyond that is merged into the nearest view that matches loads against the same candidates, whose entries of the same keys then allow its words, and the trigger of such an entry is only possible until the entry is taken again. The words of a key that the nearest view does not hold are lost, so the limit can still refuse a trigger that the block may capture. With at most 64 views random seed 109 lost the block's view this way and refused a friendly trigger at cycle 3,610, and with 256 it passes its 50,000 instructions. The model self-test checks a load that only the views on the old candidates count, an entry that the model replaces while a view keeps it, a view that halves on its own and the merge, and no directed test pins this.
 * It applies an alias mark when the aliasing load commits, but the block's table takes the marks one a cycle from four cycles after the load, so a lookup of a marked entry within twelve cycles of the mark may still start chains, which are allowed. A new entry written within the settle window after a mark of its cPC may hold the mark or not, and its chains are allowed. An edge that later hits an entry allocated after the mark leaves it unmarked, and one allocated within the settle window of the mark possibly marked. A mark that comes within the settle window after the model allocated an entry is possible on it only, because the block writes the edge up to its idle bound later. A demand lookup that matches two entries, all but one of which only trees that the model is unsure of wrote, may find that one alone in the block, so its chain is allowed and the lookup's mark is possible only. An edge write into a marked entry that only such trees wrote leaves the mark possible, because the block may not hold the entry and then allocates it at that write. The model self-test checks both, and no directed test pins them.

@@ -898,7 +898,8 @@ void cpf_m_confidence_maybe(cpf_model_t *m, int root) {
   if (e->conf_low > 0) e->conf_low--;
 }
 
-static int sp_allocate(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, int ctx) {
+static int sp_allocate(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, int ctx,
+                       int unsure) {
   int i;
   int victim = -1;
   for (i = 0; i < CPF_M_SP; i++) {
@@ -910,6 +911,20 @@ static int sp_allocate(cpf_model_t *m, uint32_t cpc, uint32_t pctag, int reg, in
   if (victim < 0) {
     victim = m->sp_pointer;
     m->sp_pointer = (m->sp_pointer + 1) % CPF_M_SP;
+  }
+
+  /* An allocation of a tree that the block may not have recorded leaves the block's entries
+     apart from the model's until eight further allocations, so the block may still hold the
+     victim, trained on. */
+  if (m->sp[victim].valid && (unsure || m->sp_unsure > 0)) {
+    m->sp_alt[m->sp_alt_head] = m->sp[victim];
+    m->sp_alt[m->sp_alt_head].alloc_until = 0;
+    m->sp_alt_head = (m->sp_alt_head + 1) % CPF_M_SP_ALT;
+  }
+  if (unsure) {
+    m->sp_unsure = CPF_M_SP;
+  } else if (m->sp_unsure > 0) {
+    m->sp_unsure--;
   }
   m->sp[victim].valid = 1;
   m->sp[victim].cpc = cpc;
@@ -997,7 +1012,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
 
   succ = succ_of_node(child);
   succ.sp_idx = child->operand == OPERAND_PREDICTED
-                    ? sp_allocate(m, child->cpc, child->pctag, child->sp_reg, t->ctx)
+                    ? sp_allocate(m, child->cpc, child->pctag, child->sp_reg, t->ctx, t->uncertain)
                     : 0;
   if (child->operand == OPERAND_PREDICTED && m->sp[succ.sp_idx].changed == m->cycle)
     m->sp[succ.sp_idx].alloc_until = ~0ull;

@@ -676,6 +676,8 @@ struct cpf_model {
   cpf_m_sp_t sp_alt[CPF_M_SP_ALT];
   int sp_alt_head;
   int sp_pointer;
+  /* allocations left until the entries agree with the block's after an unsure tree */
+  int sp_unsure;
   uint64_t sp_consumer_cycle;
   int sp_consumers;
   cpf_m_reeval_t reeval[CPF_M_REEVAL];
