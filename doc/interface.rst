@@ -1135,6 +1135,7 @@ When a counter would pass 15, all eight counters of the entry are halved before 
 One entry is allocated a cycle, for the key of the lower counted load that misses, and the other counted load of that cycle with the same key goes to it.
 A counted load of that cycle with another missing key is not counted.
 The entry taken is an invalid entry, otherwise the entry with the lowest total at the start of the cycle (lower index on a tie), and never the entry allocated in the cycle before.
+A counted load that matches the entry taken in its cycle is lost with the old entry and does not count towards the new key.
 A word qualifies when its count times ``offset_div`` is greater than the sum of the entry's eight counters.
 
 A friendly-producer trigger is captured when a stride, stream or spatial candidate at L1 is queued.

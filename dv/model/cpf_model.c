@@ -1850,6 +1850,9 @@ static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v) {
         }
       }
     }
+    /* a load that hits the entry taken is lost with its old key */
+    for (j = 0; j < n; j++)
+      if (j != i && slot[j] == alloc) slot[j] = -1;
     memset(&v->entry[alloc], 0, sizeof(v->entry[alloc]));
     v->entry[alloc].valid = 1;
     v->entry[alloc].cpc = v->pending_cpc[i];
