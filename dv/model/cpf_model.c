@@ -515,6 +515,8 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
     if (m->track[i].valid && m->track[i].ctx == ctx) m->track[i].valid = 0;
   histogram_view_invalidate(&m->histogram, ctx);
   for (i = 0; i < m->histogram_views; i++) histogram_view_invalidate(&m->histogram_view[i], ctx);
+  for (i = 0; i < CPF_M_HISTOGRAM_GONE; i++)
+    if (m->histogram_gone[i].ctx == ctx) m->histogram_gone[i].valid = 0;
   for (i = 0; i < CPF_M_ALT_EDGES; i++)
     if (m->alt_edge[i].valid && m->alt_edge[i].ctx == ctx) m->alt_edge[i].valid = 0;
 }
@@ -1783,15 +1785,26 @@ static const cpf_m_histogram_t *histogram_find(const cpf_m_histogram_view_t *v, 
 
 /* every qualifying mask of a histogram entry from a cycle on, in every view, because the block
    reads it at a queue insertion that the model does not time */
-uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since) {
+static uint32_t friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since,
+                               int gone_only) {
   uint32_t masks = 0;
   int view;
   int k;
   int n;
-  for (view = 0; view <= m->histogram_views; view++) {
-    const cpf_m_histogram_t *h = histogram_find(histogram_view(m, view), cpc, ctx);
+  for (view = gone_only ? m->histogram_views + 1 : 0;
+       view <= m->histogram_views + CPF_M_HISTOGRAM_GONE; view++) {
+    const cpf_m_histogram_t *h;
     uint64_t before = 0;
     int earlier = -1;
+    if (view <= m->histogram_views) {
+      h = histogram_find(histogram_view(m, view), cpc, ctx);
+    } else {
+      /* an entry of any view replaced since then */
+      h = &m->histogram_gone[view - m->histogram_views - 1];
+      if (!h->valid || h->cpc != cpc || h->ctx != ctx ||
+          m->histogram_gone_cycle[view - m->histogram_views - 1] < since)
+        continue;
+    }
     if (h == NULL) continue;
     masks |= histogram_words(m, h);
     n = h->mask_changes < CPF_M_MASK_LOG ? h->mask_changes : CPF_M_MASK_LOG;
@@ -1806,6 +1819,29 @@ uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint6
     if (earlier >= 0) masks |= h->mask_log[earlier];
   }
   return masks;
+}
+
+uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since) {
+  return friendly_masks(m, cpc, ctx, since, 0);
+}
+
+/* A replaced entry is kept, once for all views that replace it alike, with the cycle of the
+   replacement, because a trigger looked up before then may have read its words. */
+static void histogram_gone(cpf_model_t *m, const cpf_m_histogram_t *h) {
+  int i;
+  for (i = 0; i < CPF_M_HISTOGRAM_GONE; i++) {
+    cpf_m_histogram_t *g = &m->histogram_gone[i];
+    if (g->valid && g->cpc == h->cpc && g->ctx == h->ctx && g->mask_changes == h->mask_changes &&
+        memcmp(g->mask_cycle, h->mask_cycle, sizeof(g->mask_cycle)) == 0 &&
+        memcmp(g->mask_log, h->mask_log, sizeof(g->mask_log)) == 0) {
+      m->histogram_gone_cycle[i] = m->cycle;
+      return;
+    }
+  }
+  i = m->histogram_gone_head;
+  m->histogram_gone_head = (i + 1) % CPF_M_HISTOGRAM_GONE;
+  m->histogram_gone[i] = *h;
+  m->histogram_gone_cycle[i] = m->cycle;
 }
 
 /* A counted load counts in the cycle after its commit cycle. One entry is allocated a cycle,
@@ -1853,6 +1889,7 @@ static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v) {
     /* a load that hits the entry taken is lost with its old key */
     for (j = 0; j < n; j++)
       if (j != i && slot[j] == alloc) slot[j] = -1;
+    if (v->entry[alloc].valid) histogram_gone(m, &v->entry[alloc]);
     memset(&v->entry[alloc], 0, sizeof(v->entry[alloc]));
     v->entry[alloc].valid = 1;
     v->entry[alloc].cpc = v->pending_cpc[i];
@@ -2064,8 +2101,8 @@ static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
 
 /* friendly-producer trigger of a baseline candidate, zero when none is recorded and 2 when it
    rests on a friendly flag that the block may not hold */
-int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
-                           cpf_m_hop_t *trigger) {
+static int friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
+                            uint32_t extra, cpf_m_hop_t *trigger) {
   uint32_t common = 0xFFFFFFFF;
   uint32_t others = 0;
   int empty = 0;
@@ -2127,6 +2164,9 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
     common &= mask;
     others |= mask | (h != NULL ? h->also : 0);
   }
+  /* words of a replaced entry that the lookup may have read */
+  if (extra & ~others) empty = 1;
+  others |= extra;
   if (others == 0) return 0;
   if (empty || common == 0) {
     unsure = 1;
@@ -2150,6 +2190,18 @@ int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv
   trigger->width = m->ct[found].width;
   trigger->sign = m->ct[found].sign;
   return unsure ? 2 : 1;
+}
+
+int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
+                           cpf_m_hop_t *trigger) {
+  return friendly_capture(m, cpc, ctx, priv, 0, trigger);
+}
+
+/* The trigger of a lookup at any cycle from since on, which may also have read an entry that
+   was replaced in between. */
+int cpf_m_friendly_capture_since(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
+                                 uint64_t since, cpf_m_hop_t *trigger) {
+  return friendly_capture(m, cpc, ctx, priv, friendly_masks(m, cpc, ctx, since, 1), trigger);
 }
 
 void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int rd, int rs1,

@@ -1348,7 +1348,7 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     /* The block looks the trigger up a cycle after insertion, between the model's lookup at
        the candidate and this issue, so a trigger that differs between the two is a guess. */
     cpf_m_hop_t now;
-    int now_valid = cpf_m_friendly_capture(m, p->cpc, p->ctx, p->priv, &now);
+    int now_valid = cpf_m_friendly_capture_since(m, p->cpc, p->ctx, p->priv, p->created, &now);
     int same = now_valid == p->friendly_valid &&
                (!now_valid || (now.index == p->friendly.index && now.mask == p->friendly.mask));
     if (p->friendly_valid || now_valid) {

@@ -64,6 +64,7 @@
 #define CPF_M_RECENT_FILTER 32
 #define CPF_M_RECENT_RING 1024
 #define CPF_M_MASK_LOG 16
+#define CPF_M_HISTOGRAM_GONE 32
 #define CPF_M_HISTOGRAM_VIEWS 256
 #define CPF_M_FILTER_HASHES 65536
 #define CPF_M_DEMANDED_SETTLE 3
@@ -650,6 +651,10 @@ struct cpf_model {
   cpf_m_histogram_view_t histogram_view[CPF_M_HISTOGRAM_VIEWS];
   int histogram_views;
   uint64_t histogram_merged;
+  /* histogram entries that a view replaced, with the cycle of the replacement */
+  cpf_m_histogram_t histogram_gone[CPF_M_HISTOGRAM_GONE];
+  uint64_t histogram_gone_cycle[CPF_M_HISTOGRAM_GONE];
+  int histogram_gone_head;
   /* cycle plus one of the last invalidate of each context tag */
   uint64_t ctx_invalidated[CPF_M_ASID_MAP];
 
@@ -880,6 +885,8 @@ void cpf_m_baseline_cycle_end(cpf_model_t *m);
 int cpf_m_friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
                            cpf_m_hop_t *trigger);
 uint32_t cpf_m_friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint64_t since);
+int cpf_m_friendly_capture_since(const cpf_model_t *m, uint32_t cpc, int ctx, int priv,
+                                 uint64_t since, cpf_m_hop_t *trigger);
 void cpf_m_selection_cycle(cpf_model_t *m);
 void cpf_m_asid_cycle(cpf_model_t *m);
 void cpf_m_context_settle(cpf_model_t *m);
