@@ -1255,6 +1255,13 @@ static int cands_settling(const cpf_model_t *m) {
   return m->epoch_seen && !m->selecting && m->cycle < m->epoch_end + CPF_M_CAND_SETTLE;
 }
 
+/* A load of another tag after the settle may teach the block that tag when the model learned
+   its own tag inside the settle interval, and the load that teaches a tag is matched with it. */
+static int alt_tag_teaches(const cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t pctag) {
+  return cand->tag_valid && cand->pctag != pctag && cand->tag_unsure && !cand->alt_tag_valid &&
+         !cands_settling(m) && (!cand->alias || cand->alias_unsure);
+}
+
 static const cpf_m_cand_t *tree_cands(const cpf_model_t *m, const cpf_m_tree_t *t) {
   return t->old_cands ? m->cand_old : m->cand;
 }
@@ -1346,7 +1353,8 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
     n->target = is_load && cand != NULL && cand->target &&
                 (!cand->alias || (t != &m->tree && cand->alias_unsure)) &&
                 (!cand->tag_valid || cand->pctag == pctag ||
-                 (t != &m->tree && cand->alt_tag_valid && cand->alt_pctag == pctag));
+                 (t != &m->tree && cand->alt_tag_valid && cand->alt_pctag == pctag) ||
+                 (t != &m->tree && alt_tag_teaches(m, cand, pctag)));
     n->friendly = is_load && cand != NULL && cand->friendly;
     n->level = is_load && cand != NULL ? cand->level : LEVEL_L1;
     if (d->writes_rd && d->op != CPF_OP_FP_LOAD) t->map[rd] = t->nodes;
@@ -1617,8 +1625,7 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
       cand->tag_valid = 1;
       cand->pctag = pctag;
       cand->tag_unsure = cands_settling(m);
-    } else if (cand->pctag != pctag && cand->tag_unsure && !cand->alt_tag_valid &&
-               !cands_settling(m) && (!cand->alias || cand->alias_unsure)) {
+    } else if (alt_tag_teaches(m, cand, pctag)) {
       /* a block that did not learn the earlier tag learns this one and marks nothing */
       cand->alt_tag_valid = 1;
       cand->alt_pctag = pctag;
