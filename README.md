@@ -90,7 +90,7 @@ CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `g
 
 ## Results
 
-This revision is a candidate for release 1.0 of Chios-PF. Every feature of the statement of work is built. Its sign-off is not complete: the layouts of several units, the correlation table at its shipped size and the parameter sweep are open, and two of the further random seeds outside the list of `make test` fail, one on a decided fault of the reference model and one on a cause not yet decided (see Known issues). The figures below were measured on this revision unless a row says otherwise.
+This revision is a candidate for release 1.0 of Chios-PF. Every feature of the statement of work is built. Its sign-off is not complete: the layouts of most units, the correlation table at its shipped size and the parameter sweep are open, the unit boundaries are short on nine units, and three of the listed random seeds fail on causes not yet decided (see Known issues). The figures below were measured on this revision unless a row says otherwise.
 
 The four targets of the statement of work, measured by the trace replays of `make test` (`make test TEST=top_trace`, seed 1) and the directed latency tests, after a warm-up of at least 200,000 instructions per kernel:
 
@@ -148,7 +148,7 @@ Every missed target is listed here with its best figure and its cause.
 - The coverage target is missed: 16.9% against at least 40% (`make test`). cond_gather reaches 79.4% and csr_spmv 21.5%, and four kernels stay at or near 0% for causes measured with the event counters (testbench description, Kernel results). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain most bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs, so the friendly requests cannot come early. On bfs the friendly requests on `visited` come too early (next item).
 - bfs stays at 0.0% after two measured rounds. The stride engine judges each load by its own used lines, so `queue` is prefetched and friendly chains issue requests for the vertex records, which are right but arrive about one L1 life before their use. Each correlation entry now has an early counter fed by the L1 feedback of its friendly requests, and an entry at 3 starts its friendly chains at L2 except one lookup in 16 (Correlation table in the specification). In the bfs replay (`make test TEST=top_trace KERNEL=bfs`, whole run) 220 of the 259 friendly requests went to L2 and 149 of them were used, against 17 used of 300 correlation requests without the counter. A friendly trigger taken only from the nearest candidate of a baseline trigger was measured and rejected, because that candidate is 12 lines ahead against 13. Every friendly request still issues in the warm-up and none in the measured region, since the friendly requester falls to LOW at the end of its first issue window and its shadow entries expire before their lines are used (design review finding 38). Bringing the chains into the L1 in time needs a trigger nearer than any baseline prefetch of `queue`, and the design has none.
 - The early counter has four open design review findings (36 to 39): feedback that returns after its entry was reallocated moves the new owner's counter, the counter follows the order of the last events rather than the share of used lines, the shadow filter judges L2 candidates by the life of an L1 line, and the specification does not bound the collision of an event with an allocation. No test has been written for them.
-- Random test: all 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112). Every cause decided on the way lay in the reference model or in a gap of the specification, now closed (a target child's PC tag, and the invalidation of a context tag at every allocation of the ASID map), and none in the design. Of the 16 further seeds (101 to 116, 150,000 instructions, `make test TEST=random SEED=n`, one run each on this revision), 14 pass. Seed 108 fails at cycle 30455 on a decided fault of the reference model: a second slot of an entry that only a tree the model is unsure of added must be allowed to be absent, because the block holds the entry with one slot and its hop chains run the whole budget. A fix of the model let the seed pass but refused five hop requests of the bfs replay, so it was taken back. Seed 109 fails at cycle 40887 on a cause not decided: the block writes a fresh, unmarked entry of cPC 0x248 after an alias mark and starts chains from it, while the model's entry of that key, written only by trees it is unsure of, takes the mark as sure. The model keeps at most 256 offset histogram views around a selection and merges the rest, which can lose a view that the block holds (Where the model is looser).
+- Random test: 22 of the 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112), and seeds 16, 17 and 110 fail as listed in `dv/known_issues.txt`, each with what was traced and a cause not yet decided between the reference model and the design. All 25 passed on the revision before the recent bit and the per-entry turn counts of the correlation table. With those, ten seeds first failed, and the causes decided since lay in the reference model: its victim choice and late and early turns (now per entry), a source-predictor entry evicted by a tree that the block need not record, a `THETA` write in the middle of the classifier's scan, a histogram load whose entry is replaced in its own cycle (now also stated in the specification), a histogram entry replaced between a friendly candidate and its issue, and the load that teaches a candidate its PC tag. No design fault was found. The model still judges a `THETA` write that completes in the scan cycle of the last sample entry by the old value, which can refuse a request that the block may make. The 16 further seeds (101 to 116, 150,000 instructions) were not run on this revision.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
 - Storage of tables and queues is 3,577.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry, the early counters, and the recent bit and the two turn counts of every correlation table entry. The correlation table is 80 bytes over its share, the prefetch queue with its three filters 127.9 bytes, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
 - The layout sign-off is not done (table in Sign-off). The unit boundary table now keeps a tenth of the period for the wire of every path between two units, and it is not met: the loop between the data extractor, the chain executor, the source predictor and the correlation table is short by up to 406 ps beyond the wire, the detector's edge into the table by 174 ps, the ingest's control broadcast by 59 ps and the arbiter's ready to the spatial engine by 3 ps (`make boundary`). Those boundaries need re-timing in the RTL before their units can pass. The table also bounds neither the growth in placement of a path that runs through a unit from an input to an output nor the clock insertion delay of a layout, which is why the tracker (-29.4 ps) and the stride and stream engine (-212.8 ps) fail, each on its first attempt. Of the earlier findings, the source predictor failed by 31.3 ps on an internal path in a die whose size its pins set, and the commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The correlation table has not been laid out at its shipped 64 entries (88,700 cells in the synthesis), and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis.
@@ -157,6 +157,7 @@ Every missed target is listed here with its best figure and its cause.
 - Mutants: row 23 (the reset value of the extractor's line-buffer order flop) is the one waiver, argued from the code and not proved. Row 32 is proved equivalent with eqy.
 - Formal: the whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - Review of the repository against the house style, not yet acted on: about a third of the RTL comments are bare labels where the style asks for three quarters; some state and pointer flops load every cycle from a next-state expression rather than under an enable; the successor form, the RV64 decode and the event sources use bare bit positions; every table is a flop array and no RAM sits behind a wrapper; `cpf_pkg.sv` has about 640 lines of logic; the APB slave does not read PENABLE, which the specification states as an integration rule. The reference model does not follow the order in which the baseline engines' lane buffers are served, so it does not compare `EV_ENGINE_FULL` and uses that counter only to bound the predictions that were neither issued nor explained.
+- The offset histogram allocates over two cycles (victim chosen, then entry written), so a load of the evicted key in the second cycle still counts into the old entry and is lost. The specification does not name the allocation cycle, and no test or seed has been traced to show the difference.
 - The arbiter's wait bound holds among requesters of equal priority only, and priority between classes is strict.
 - The specification bounds, rather than fixes, the time in which the detector becomes idle after a tree closes, and the reference model accepts every outcome within that bound. The specification fixes the edge from which a spatial footprint stored at a generation's eviction is seen by a trigger, but the reference model takes a footprint stored in the few cycles before a trigger as possibly seen.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
