@@ -729,6 +729,20 @@ static void ct_victim_swap(cpf_model_t *m, int set, int kept, int fresh, uint64_
   alt_edge_keep(m, old);
 }
 
+/* every further victim of a recorded allocation, each taken once */
+static void ct_alloc_swaps(cpf_model_t *m, int r, int victims) {
+  int set = m->alloc[r].set;
+  int victim;
+  for (victim = 0; victim < CPF_M_CT_WAYS; victim++) {
+    if (!((victims >> victim) & 1) || victim == m->alloc[r].victim ||
+        ((m->alloc[r].flagged >> victim) & 1))
+      continue;
+    m->alloc[r].flagged |= 1 << victim;
+    ct_victim_swap(m, set, victim, set * CPF_M_CT_WAYS + m->alloc[r].victim, m->alloc[r].cycle,
+                   &m->alloc[r].old);
+  }
+}
+
 /* A verdict that the model applies after an allocation in its set may have reached the
    block's table before the block's edge write, which ranks the victim with it. */
 static void ct_verdict_after_write(cpf_model_t *m, int root, int change) {
@@ -736,22 +750,14 @@ static void ct_verdict_after_write(cpf_model_t *m, int root, int change) {
   int way = root % CPF_M_CT_WAYS;
   int r;
   for (r = 0; r < CPF_M_ALLOCS; r++) {
-    int victim;
-    if (!m->alloc[r].valid || m->alloc[r].set != set) continue;
     int victims;
     int clears;
+    if (!m->alloc[r].valid || m->alloc[r].set != set) continue;
     if (m->alloc[r].until != 0 && m->cycle + CPF_M_VERDICT_FIRST >= m->alloc[r].until) continue;
     m->alloc[r].conf[way] = conf_after(m->alloc[r].conf[way], change);
     victims = ct_rank_victims(m->alloc[r].conf, m->alloc[r].allocated, m->alloc[r].recent_one,
                               m->alloc[r].recent_zero, &clears);
-    for (victim = 0; victim < CPF_M_CT_WAYS; victim++) {
-      if (!((victims >> victim) & 1) || victim == m->alloc[r].victim ||
-          ((m->alloc[r].flagged >> victim) & 1))
-        continue;
-      m->alloc[r].flagged |= 1 << victim;
-      ct_victim_swap(m, set, victim, set * CPF_M_CT_WAYS + m->alloc[r].victim,
-                     m->alloc[r].cycle, &m->alloc[r].old);
-    }
+    ct_alloc_swaps(m, r, victims);
   }
 }
 
@@ -765,7 +771,6 @@ static void ct_recent_after_write(cpf_model_t *m, int index) {
   for (r = 0; r < CPF_M_ALLOCS; r++) {
     int victims;
     int clears;
-    int victim;
     int other;
     if (!m->alloc[r].valid || m->alloc[r].set != set || way == m->alloc[r].victim) continue;
     if (m->alloc[r].until != 0 && m->cycle > m->alloc[r].until) continue;
@@ -780,14 +785,7 @@ static void ct_recent_after_write(cpf_model_t *m, int index) {
         if (other != m->alloc[r].victim)
           ct_recent_unsure(&m->ct[set * CPF_M_CT_WAYS + other], m->alloc[r].until);
     m->alloc[r].clears |= clears;
-    for (victim = 0; victim < CPF_M_CT_WAYS; victim++) {
-      if (!((victims >> victim) & 1) || victim == m->alloc[r].victim ||
-          ((m->alloc[r].flagged >> victim) & 1))
-        continue;
-      m->alloc[r].flagged |= 1 << victim;
-      ct_victim_swap(m, set, victim, set * CPF_M_CT_WAYS + m->alloc[r].victim,
-                     m->alloc[r].cycle, &m->alloc[r].old);
-    }
+    ct_alloc_swaps(m, r, victims);
   }
 }
 
