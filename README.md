@@ -86,7 +86,7 @@ The design review findings and the tests of each are in `doc/design_review.rst`.
 | `make boundary` | writes `syn/unit_boundary.tsv` (a generated file) from the whole-design timing of the last `make synth`. Every net between two units is timed with a wire of a tenth of the period (188 ps), each pair of buses that a net joins gets one cut point midway in its slack, the driver delivers 94 ps before the cut and the receiver starts 94 ps after it, and every unit is then timed alone against the table. A bus with negative slack in either timing is listed as short (Unit boundaries in the Chios-PF microarchitecture) |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before three later changes (the correlation table's lookup went back from a set read to its parallel key compare, the reference model's offset histogram became whole views, and the documents and scripts were edited), passed in 1,480 s while unit layouts and a whole-design synthesis ran beside it: `make elab` 20 s, `make lint` 57 s beside it, `make test COVERAGE=1` 1,023 s, `make coverage COV_REUSE=1` 2 s, `make mutants` 398 s and `make formal` 411 s beside the others. On the final revision `make lint`, `make elab`, the correlation table's proof, `make test COVERAGE=1` and `make coverage COV_REUSE=1` were run again, and the test and coverage figures of Sign-off are from those runs. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before the model's loop over further victims was shared (a change of form, after which the model self-test, three random seeds and three directed tests were run again) and before the documents were last edited, passed in 1,034 s: `make elab` 11 s, `make lint` 47 s beside it, `make test COVERAGE=1` 581 s, `make coverage COV_REUSE=1` 4 s, `make mutants` 402 s and `make formal` 186 s beside the others. The test, coverage, formal and mutant figures of Sign-off are from that run. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
 
 ## Results
 
@@ -96,8 +96,8 @@ The four targets of the statement of work, measured by the trace replays of `mak
 
 | target | figure | measured | result |
 | --- | --- | --- | --- |
-| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 16.9% | missed |
-| accuracy: correlation prefetches used before eviction | at least 60% | 97.6% of 16,650 requests | met |
+| coverage: target-load demand misses removed by the correlation path, mean over the six kernels | at least 40% | 17.0% | missed |
+| accuracy: correlation prefetches used before eviction | at least 60% | 95.0% of 17,256 requests | met |
 | noise: correlation requests per 1,000 committed instructions after 50,000, with `NOISE=random_values` | fewer than 1 | 0.245 (cond_gather, the worst kernel) | met |
 | latency: fill to request of a three-operation chain with a DTLB hit | at most 12 cycles | demand beat 12, friendly-producer fill 12, hop 12 | met |
 
@@ -108,7 +108,7 @@ Per kernel, from the same runs (seed 1, measured region only):
 | bfs | 17,196 / 17,196 | 0.0% | 0 / 0 | none issued | none issued | 0.003 |
 | cond_gather | 14,228 / 2,932 | 79.4% | 11,791 / 11,474 | 97.3% | 99.8% | 0.245 |
 | csr_spmv | 19,131 / 15,015 | 21.5% | 4,217 / 4,144 | 98.3% | 84.5% | 0.020 |
-| hash_chain | 18,177 / 18,177 | 0.0% | 3 / 2 | 66.7% | 100.0% | 0.237 |
+| hash_chain | 18,177 / 18,035 | 0.8% | 609 / 155 | 25.5% | 100.0% | 0.237 |
 | linked_list | 13,000 / 13,000 | 0.0% | 0 / 0 | none issued | none issued | 0.000 |
 | ptr_array | 49,990 / 49,802 | 0.4% | 639 / 626 | 98.0% | 100.0% | 0.000 |
 
@@ -120,10 +120,10 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed, random and trace tests | `make test` | 137 tests, all passed (the model self-test, two unit testbenches, 91 directed tests, 25 random seeds and 18 trace replays), with none failing as a listed known issue, in 387 s of test time on five jobs on the final revision |
-| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 98.9% of lines (1,077 of 1,089) and 99.5% of branches (1,089 of 1,094), from the runs of `make test COVERAGE=1`. 57 of 60 cover points hit: the 13 of the test plan and 44 of the 47 crosses of the random test, whose other 3 no seed reaches (named in Random test of the Chios-PF verification) |
-| SymbiYosys proofs (see the Chios-PF verification) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 411 s on three jobs beside the other CI targets |
-| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, 15 in control logic and 15 in the datapath, all run by this target: 28 killed, row 32 proved equivalent with eqy, and row 23 survived as the one waiver, in 398 s |
+| unit, directed, random and trace tests | `make test` | 144 tests (the model self-test, two unit testbenches, 98 directed tests, 25 random seeds and 18 trace replays): 141 passed and random seeds 16, 17 and 110 failed as listed known issues, in 412 s of test time on eight jobs |
+| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 98.9% of lines (1,082 of 1,094) and 99.5% of branches (1,093 of 1,098), from the runs of `make test COVERAGE=1` without the three failing seeds. 56 of 60 cover points hit: the 13 of the test plan and 43 of the 47 crosses of the random test, whose other 4 no passing seed reaches (named in Random test of the Chios-PF verification) |
+| SymbiYosys proofs (see the Chios-PF verification) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 186 s on three jobs beside the other CI targets |
+| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, 15 in control logic and 15 in the datapath, all run by this target: 28 killed, row 32 proved equivalent with eqy, and row 23 survived as the one waiver, in 402 s |
 | every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
 | synthesis of the whole design and slow-corner timing before placement | `make synth` | 453,320 cells (44,224 flops), 57,837 um2, no negative setup slack (the smallest slack into a unit is +72.0 ps, inside the data extractor's offset histogram) |
 | unit boundary delays with a 188 ps wire between units | `make boundary` | not met: 235 buses of 13 units written from the synthesis above, and buses of nine units are short. The worst are the loop between the data extractor, the chain executor, the source predictor and the correlation table (-406 ps beyond the wire), the detector's edge into the table (-174 ps), the ingest's control broadcast (-59 ps) and the arbiter's ready to the spatial engine (-3 ps). The sample table, the stride and stream engine, the tracker and the regs have no short bus |
@@ -145,7 +145,7 @@ The other ten units have not been laid out against this table. The layouts of ea
 Failing tests are listed in `dv/known_issues.txt`, each with the failure that its log must show and its decided cause, and `make test` fails a listed test that fails otherwise.
 Every missed target is listed here with its best figure and its cause.
 
-- The coverage target is missed: 16.9% against at least 40% (`make test`). cond_gather reaches 79.4% and csr_spmv 21.5%, and four kernels stay at or near 0% for causes measured with the event counters (testbench description, Kernel results). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain most bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. On ptr_array the loop is bound by the 16 L1 MSHRs, so the friendly requests cannot come early. On bfs the friendly requests on `visited` come too early (next item).
+- The coverage target is missed: 17.0% against at least 40% (`make test`). cond_gather reaches 79.4% and csr_spmv 21.5%, and four kernels stay at or near 0% for causes measured with the event counters (testbench description, Kernel results). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain most bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. Since each late entry runs one in 16 of its own demand beats, hash_chain issues 609 correlation requests of which 155 are used (3 and 2 before), and reaches 0.8%. That change was not traced further. On ptr_array the loop is bound by the 16 L1 MSHRs, so the friendly requests cannot come early. On bfs the friendly requests on `visited` come too early (next item).
 - bfs stays at 0.0% after two measured rounds. The stride engine judges each load by its own used lines, so `queue` is prefetched and friendly chains issue requests for the vertex records, which are right but arrive about one L1 life before their use. Each correlation entry now has an early counter fed by the L1 feedback of its friendly requests, and an entry at 3 starts its friendly chains at L2 except one lookup in 16 (Correlation table in the specification). In the bfs replay (`make test TEST=top_trace KERNEL=bfs`, whole run) 220 of the 259 friendly requests went to L2 and 149 of them were used, against 17 used of 300 correlation requests without the counter. A friendly trigger taken only from the nearest candidate of a baseline trigger was measured and rejected, because that candidate is 12 lines ahead against 13. Every friendly request still issues in the warm-up and none in the measured region, since the friendly requester falls to LOW at the end of its first issue window and its shadow entries expire before their lines are used (design review finding 38). Bringing the chains into the L1 in time needs a trigger nearer than any baseline prefetch of `queue`, and the design has none.
 - The early counter has four open design review findings (36 to 39): feedback that returns after its entry was reallocated moves the new owner's counter, the counter follows the order of the last events rather than the share of used lines, the shadow filter judges L2 candidates by the life of an L1 line, and the specification does not bound the collision of an event with an allocation. No test has been written for them.
 - Random test: 22 of the 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112), and seeds 16, 17 and 110 fail as listed in `dv/known_issues.txt`, each with what was traced and a cause not yet decided between the reference model and the design. All 25 passed on the revision before the recent bit and the per-entry turn counts of the correlation table. With those, ten seeds first failed, and the causes decided since lay in the reference model: its victim choice and late and early turns (now per entry), a source-predictor entry evicted by a tree that the block need not record, a `THETA` write in the middle of the classifier's scan, a histogram load whose entry is replaced in its own cycle (now also stated in the specification), a histogram entry replaced between a friendly candidate and its issue, and the load that teaches a candidate its PC tag. No design fault was found. The model still judges a `THETA` write that completes in the scan cycle of the last sample entry by the old value, which can refuse a request that the block may make. The 16 further seeds (101 to 116, 150,000 instructions) were not run on this revision.
