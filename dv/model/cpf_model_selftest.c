@@ -614,8 +614,8 @@ static void test_discard_and_probation(tally_t *t) {
   cpf_model_destroy(m);
 }
 
-/* one friendly-producer chain from word 1 of a prefetched line, for the walk entry */
-static void friendly_start(cpf_model_t *m, int entry, uint64_t value) {
+/* one friendly-producer chain from word 1 of a prefetched line, for an entry of the walk's PC tag */
+static void friendly_start_key(cpf_model_t *m, int entry, uint32_t cpc, uint64_t value) {
   uint32_t line[16];
   cpf_m_track_t track;
   memset(&track, 0, sizeof(track));
@@ -623,13 +623,17 @@ static void friendly_start(cpf_model_t *m, int entry, uint64_t value) {
   track.ctx = 0;
   track.priv = 3;
   track.hop.index = entry;
-  track.hop.cpc = WALK_CPC;
+  track.hop.cpc = cpc;
   track.hop.pctag = cpf_model_pctag(WALK_PC);
   track.hop.width = 3;
   track.hop.friendly = 1;
   track.hop.mask = 1u << 1;
   fill_line(line, 8, value);
   cpf_m_continue(m, line, &track, 1);
+}
+
+static void friendly_start(cpf_model_t *m, int entry, uint64_t value) {
+  friendly_start_key(m, entry, WALK_CPC, value);
 }
 
 static void confidence_set(cpf_model_t *m, int entry, int value) {
@@ -2953,23 +2957,6 @@ static int second_entry(cpf_model_t *m, uint32_t cpc) {
   m->ct[index] = m->ct[walk];
   m->ct[index].cpc = cpc;
   return index;
-}
-
-static void friendly_start_key(cpf_model_t *m, int entry, uint32_t cpc, uint64_t value) {
-  uint32_t line[16];
-  cpf_m_track_t track;
-  memset(&track, 0, sizeof(track));
-  track.valid = 1;
-  track.ctx = 0;
-  track.priv = 3;
-  track.hop.index = entry;
-  track.hop.cpc = cpc;
-  track.hop.pctag = cpf_model_pctag(WALK_PC);
-  track.hop.width = 3;
-  track.hop.friendly = 1;
-  track.hop.mask = 1u << 1;
-  fill_line(line, 8, value);
-  cpf_m_continue(m, line, &track, 1);
 }
 
 /* every entry counts its own late and early turns */
