@@ -1254,9 +1254,9 @@ The first stride candidate is visible 6 cycles after its access is sampled, and 
 Load usefulness
 ^^^^^^^^^^^^^^^
 
-The stride engine keeps a usefulness counter for each load ID, in a table of 16 6-bit counters indexed by bits 3:0 of the load ID (bits 3:0 of the cPC).
+The stride engine keeps a usefulness counter and a probe count for each load ID, in a table of 16 entries indexed by bits 3:0 of the load ID (bits 3:0 of the cPC), each with a 6-bit counter and a 6-bit probe count.
 The table is kept apart from the stride entries, so a load keeps its record when its stride entry is replaced.
-Every counter is 8 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
+Every counter is 8 and every probe count 0 after reset, and flushes, traps, context and privilege changes and APB writes leave the table unchanged.
 
 A load pays for each request it issues and earns for each line that a demand access uses:
 
@@ -1270,10 +1270,11 @@ A request accepted at edge a and a feedback event sampled at edge a both change 
 
 A stride access sampled at edge t that triggers is judged in cycle t+2, when it reads its load's counter together with the enables, and only when the engine is enabled with a nonzero ``stride_degree``.
 A trigger whose counter is nonzero makes its candidates as described above.
-A trigger whose counter is 0 is judged by the 6-bit probe count, which is 0 after reset.
-When the probe count is 63, the trigger is a probe: it makes only its last candidate (k = stride_degree - 1), the one furthest ahead, and the probe count becomes 0.
+A trigger whose counter is 0 is judged by the probe count of the same entry.
+When that probe count is 63, the trigger is a probe: it makes only its last candidate (k = stride_degree - 1), the one furthest ahead, and the probe count becomes 0.
 Otherwise the trigger makes no candidates, is counted ``EV_LOAD_SILENCED``, and the probe count increments.
-When both lanes trigger in one cycle, lane 0 is judged first and lane 1 sees the probe count that lane 0 leaves.
+When both lanes trigger in one cycle, lane 0 is judged first, and a lane 1 trigger of the same entry sees the probe count that lane 0 leaves.
+The triggers of other entries never move an entry's probe count, so a silenced load probes once in 64 of the silenced triggers of its entry, whatever the order in which the loads trigger.
 A trigger is judged before it enters its lane buffer, so a trigger with candidates that then finds the buffer full is counted ``EV_ENGINE_FULL`` after its judgement.
 A flush or a change of context tag or privilege sampled at edge t+1 drops the trigger unjudged (``EV_FLUSHED``) and leaves the probe count unchanged, and one sampled at edge t+2 or later comes after the judgement, so a silenced trigger is then counted ``EV_LOAD_SILENCED`` only and a trigger with candidates is dropped as ``EV_FLUSHED`` by the discard rule.
 
@@ -1281,7 +1282,7 @@ A used line earns twice what an issue costs, so a load whose lines are used less
 That is stricter than the reset value of ``accuracy_low`` (one in four), so a load near the boundary is silenced before its requests can take the whole stride requester to LOW.
 The cost is taken at issue rather than at an unused eviction, because an unused line leaves the L1 only after about as many fills as the L1 has lines, long after the arbiter has judged a window of 256 issues.
 The reset value allows eight requests before the first line is used, so a load that never uses its lines is silent after its eighth request, and a new stream may pause until its first used lines come back.
-A probe makes one request in 64 silenced triggers, so a silenced load costs little, and its used line lets the load rise again when its pattern changes or ``stride_distance`` is rewritten.
+A probe makes one request in 64 silenced triggers of its load, so a silenced load costs little, and its used line lets the load rise again when its pattern changes or ``stride_distance`` is rewritten.
 An access that breaks a stride makes no request, so it never lowers the counter.
 
 Arbitration
