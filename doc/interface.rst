@@ -1552,7 +1552,7 @@ Three rules keep a continuation whose line is already queued or issued.
 A continuation attaches to a queued entry only on a match of the full virtual line and context tag, never on a hash match.
 
 * A hop candidate counted ``EV_DUP_QUEUE`` that has the virtual line of an untranslated entry hands its continuation to that entry when the entry holds none, replacing a friendly-producer trigger the entry holds, and the entry's level is raised to L1. When that entry already holds a continuation, the candidate's continuation is lost.
-* A hop candidate at L1 counted ``EV_DUP_QUEUE`` that matches no untranslated entry, only translated entries by hash, is inserted as a track-only entry when an entry is free.
+* A hop candidate at L1 counted ``EV_DUP_QUEUE`` that matches no untranslated entry, only translated entries by hash, is inserted as a track-only entry when an entry is free. A translated entry of the candidate's own virtual line is matched by its hash like any other, so the candidate becomes track-only beside it and does not hand its continuation to that entry.
 * An L1 entry that carries a hop continuation and hits the recent-line filter in its probe cycle is counted ``EV_DUP_FILTER`` and becomes a track-only entry instead of being dropped.
 
 A track-only entry is translated and checked like any other but never presented, and once it passes the DTLB, enable and window checks it hands its continuation to the tracker in a cycle in which no issued request allocates.

@@ -825,9 +825,9 @@ void cpf_model_probe(cpf_model_t *m, uint64_t vpn, int asid, int priv) {
   late_probe(m, slot);
 }
 
-/* A hop candidate whose filter hash matches a translated entry of another line, or any issued
-   line in the recent-line filter, becomes a track-only entry. Whether it met them depends on
-   queue timing, so its tracker entry is only possible. */
+/* A hop candidate whose filter hash matches a translated entry, or any issued line in the
+   recent-line filter, becomes a track-only entry. Whether it met them depends on queue timing,
+   so its tracker entry is only possible. */
 static int track_only_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
   uint32_t hash = cpf_model_filter_hash(p->vline, (uint32_t)p->ctx);
   uint64_t depth = CPF_M_RECENT_FILTER + CPF_M_PROBE_FIFO;
@@ -837,6 +837,16 @@ static int track_only_possible(const cpf_model_t *m, const cpf_m_pred_t *p) {
   for (; seq < m->recent_count; seq++) {
     int slot = (int)(seq % CPF_M_RECENT_RING);
     if (cpf_model_filter_hash(m->recent_vline[slot], (uint32_t)m->recent_ctx[slot]) == hash)
+      return 1;
+  }
+
+  /* A translated entry of the hop's own line also matches it by hash, because only an
+     untranslated one takes the continuation. The hop then has a response of its own after
+     that entry's, so an entry translated by this response does not count. */
+  for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+    const cpf_m_pred_t *q = &m->pred[i];
+    if (q != p && q->state == PRED_LIVE && q->vline == p->vline && q->ctx == p->ctx &&
+        !q->probation && q->hit_cycle != 0 && q->hit_cycle < m->cycle && !q->window_bad)
       return 1;
   }
 
@@ -1004,6 +1014,7 @@ static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
   uint64_t pline = (p->ppn << 6) | (p->vline & 63);
   int slot;
   int i;
+  p->track_only = 1;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
     if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) return;
   slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
@@ -1097,6 +1108,7 @@ void cpf_model_response(cpf_model_t *m, int status, uint64_t ppn) {
         continue;
       p->tlb_seen = 1;
       p->tlb_cycle = m->cycle;
+      if (status == TLB_HIT && p->hit_cycle == 0) p->hit_cycle = m->cycle;
       p->tlb_status = status;
       p->ppn = ppn;
       p->window_bad = status == TLB_HIT && !cpf_m_window_ok(&m->regs, ppn);
@@ -1272,6 +1284,7 @@ static int hop_same(const cpf_m_hop_t *a, const cpf_m_hop_t *b) {
 static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {
   cpf_m_pred_t *p = &m->pred[index];
   int attached = 0;
+  int attached_track_only = 0;
   int hop = -1;
   int i;
 
@@ -1297,11 +1310,13 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
         p->hop_valid = 1;
         p->hop = other->hop;
         attached = 1;
+        attached_track_only = other->track_only;
         break;
       }
     }
   }
   if (p->hop_valid && level == LEVEL_L1) {
+    int held = cpf_model_tracker_live(m, pline);
     int slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
     cpf_m_event(m, CPF_EV_HOP_ISSUED, 1);
 
@@ -1310,6 +1325,10 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     if (p->hop.index == CPF_M_ALT_INDEX ||
         (p->hop.index >= 0 && p->hop.index < m->ct_entries && m->ct[p->hop.index].uncertain))
       m->track[slot].possible = 1;
+
+    /* A hop that became a track-only entry left this request without its continuation, and
+       a fill may have consumed the entry that it gave the tracker. */
+    if (attached_track_only && !held) m->track[slot].possible = 1;
 
     /* The hop may have reached the line only after the entry was translated, and then the
        entry kept its friendly trigger, with any word that qualified from the candidate on. */

@@ -1847,6 +1847,56 @@ static void test_track_only_sure(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a hop of a line whose stride entry is already translated matches it by hash */
+static void test_track_only_same_line(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  cpf_m_origin_t origin;
+  uint32_t line[16];
+  uint64_t node = 0x80012008ull;
+  uint64_t pline = (0x90012ull << 6) | ((node >> 6) & 63);
+  int hop = -1;
+  int i;
+
+  /* the walk's entries stand for ones that a tree the model is sure of wrote */
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  memset(&origin, 0, sizeof(origin));
+  origin.created = cycle_of(m);
+  origin.priv = 3;
+  origin.engine = ENGINE_STRIDE;
+  origin.requester = CPF_REQ_STRIDE;
+  origin.root = -1;
+  origin.page = node >> 12;
+  cpf_m_predict(m, &origin, node & ~63ull, 0, NULL);
+  step(m);
+  cpf_model_probe(m, node >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90012);
+  EXPECT(t, "translated stride entry gets no tracker entry", track_possible(m, pline), -1);
+
+  /* the hop needs a response of its own after the stride entry's */
+  fill_line(line, 8, node - 8);
+  cpf_model_fill(m, line, 0x600000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  for (i = 0; i < CPF_M_PRED_POOL; i++)
+    if (m->pred[i].state == PRED_LIVE && m->pred[i].vline == (node >> 6) && m->pred[i].hop_valid)
+      hop = i;
+  check(t, hop >= 0, "hop candidate of the stride line", (unsigned long long)hop, 0);
+  step(m);
+  cpf_model_probe(m, node >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90012);
+  EXPECT(t, "hop beside a translated entry of its line may be track-only",
+         track_possible(m, pline), 1);
+
+  /* the beat consumes the possible entry, and the stride request then carries no continuation */
+  fill_line(line, 8, 0x80700000ull);
+  cpf_model_fill(m, line, pline, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  EXPECT(t, "beat consumes the possible entry", track_possible(m, pline), -1);
+  EXPECT(t, "request of the stride entry",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_STRIDE, 0, 0, 0), CPF_CHECK_PREDICTED);
+  EXPECT(t, "its allocation after the beat is possible only", track_possible(m, pline), 1);
+  cpf_model_destroy(m);
+}
+
 static void walk_tree(cpf_model_t *m, uint64_t node) {
   int i;
   for (i = 0; i < 16; i++) {
@@ -3361,6 +3411,7 @@ int main(void) {
   test_probation_two_matches(&tally);
   test_track_only(&tally);
   test_track_only_sure(&tally);
+  test_track_only_same_line(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);

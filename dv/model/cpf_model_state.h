@@ -463,6 +463,10 @@ typedef struct {
   uint64_t held_writes;
   /* the recent-line filter may have held its hash when its probe was presented */
   int recent_filtered;
+  /* cycle of the first response that translated it, 0 before */
+  uint64_t hit_cycle;
+  /* may have become a track-only entry */
+  int track_only;
 } cpf_m_pred_t;
 
 typedef struct {
