@@ -94,7 +94,7 @@ A context completes one operation every two cycles because the lookup of the nex
 
 The stride and stream engine (``cpf_stride_stream``) and the spatial-region engine (``cpf_spatial``) train on both demand lanes.
 Each buffers one trigger per lane and offers one candidate a cycle to the arbiter, dropping triggers that find their buffer full.
-The stride engine also keeps a usefulness counter for each of 16 load IDs, charged by the queue's issue reports and credited by used-line feedback, and drops the triggers of a load whose counter is zero, except every 64th such trigger, which makes its first candidate only.
+The stride engine also keeps a usefulness counter and a probe count for each of 16 load IDs, charged by the queue's issue reports and credited by used-line feedback, and drops the triggers of a load whose counter is zero, except every 64th such trigger of that load, which makes its last candidate only.
 
 The arbiter (``cpf_arbiter``) grants one of seven candidate lanes a cycle by strict priority and round-robin within a priority.
 It keeps an accuracy class for each of the six requester IDs from the feedback ports and applies the DRAM-pressure action, which can demote a candidate to L2 or drop it.
@@ -353,11 +353,11 @@ Tables and queues
      - 1,232
      - 154
      - 204 (stride and stream)
-     - +9.6
+     - +20.9
    * - load usefulness table
-     - 16 x 6, plus a 6-bit probe count
-     - 102
-     - 12.75
+     - 16 x 12 (a counter and a probe count)
+     - 192
+     - 24
      - 
      - 
    * - stream trackers
@@ -416,12 +416,12 @@ Tables and queues
      - +8
    * - total
      -
-     - 28,622
-     - 3,577.75
+     - 28,712
+     - 3,589
      - 3,190
-     - +387.75
+     - +399
 
-The tables and queues come to 3,577.75 bytes, 387.75 bytes (12%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,589 bytes, 399 bytes (13%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 Without the early counters (16 bytes), the late-turn and early-turn counts of every entry (64 bytes) and the recent bits (8 bytes), the correlation table would be 8 bytes under its share, and with them it is 80 bytes over.
 A turn count per entry keeps the lookups of one entry from taking the turns of another, and the recent bit keeps entries whose code has stopped from holding their ways at confidence 3.
 The rest of the correlation table fits its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.

@@ -15,12 +15,16 @@ module cpf_formal_stride_generator
     input logic [LANES-1:0][CPC_W-1:0] trigger_generator_cpc_s4,
     input logic [LANES-1:0] trigger_generator_crossed_s4,
     input logic [LANES-1:0] trigger_generator_zero_s4,
+    input logic [LANES-1:0][LOAD_PROBE_W-1:0] trigger_generator_probe_count_s4,
     input logic arbiter_generator_ready_s8
 );
 
   logic generator_arbiter_valid_s8;
   cpf_candidate_t generator_arbiter_candidate_s8;
   cpf_events_t generator_parent_events;
+  logic [LANES-1:0] generator_usefulness_probe_write_s4;
+  logic [LANES-1:0][LOAD_ID_W-1:0] generator_usefulness_load_id_s4;
+  logic [LANES-1:0][LOAD_PROBE_W-1:0] generator_usefulness_probe_count_s4;
   logic [LANES-1:0][DEGREE_W-1:0] trigger_generator_count_s4;
 
   // one candidate a trigger, so the ledger counts triggers and candidates alike
@@ -44,6 +48,10 @@ module cpf_formal_stride_generator
       .trigger_generator_cpc_s4(trigger_generator_cpc_s4),
       .trigger_generator_crossed_s4(trigger_generator_crossed_s4),
       .trigger_generator_zero_s4(trigger_generator_zero_s4),
+      .trigger_generator_probe_count_s4(trigger_generator_probe_count_s4),
+      .generator_usefulness_probe_write_s4(generator_usefulness_probe_write_s4),
+      .generator_usefulness_load_id_s4(generator_usefulness_load_id_s4),
+      .generator_usefulness_probe_count_s4(generator_usefulness_probe_count_s4),
       .generator_arbiter_valid_s8(generator_arbiter_valid_s8),
       .generator_arbiter_candidate_s8(generator_arbiter_candidate_s8),
       .arbiter_generator_ready_s8(arbiter_generator_ready_s8),

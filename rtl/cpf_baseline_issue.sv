@@ -18,6 +18,8 @@ module cpf_baseline_issue
     // read only by an engine that judges its loads
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [LANES-1:0] trigger_issue_zero,
+    input logic [LANES-1:0][LOAD_ID_W-1:0] trigger_issue_load_id,
+    input logic [LANES-1:0][LOAD_PROBE_W-1:0] trigger_issue_probe_count,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [WORK_W-1:0] issue_parent_work,
@@ -33,6 +35,8 @@ module cpf_baseline_issue
     input logic arbiter_issue_ready_s8,
 
     output logic [LANES-1:0] issue_parent_probe,
+    output logic [LANES-1:0] issue_parent_probe_write,
+    output logic [LANES-1:0][LOAD_PROBE_W-1:0] issue_parent_probe_count,
 
     output cpf_events_t issue_parent_events
 );
@@ -105,44 +109,42 @@ module cpf_baseline_issue
   end
 
   // load judgement
-  // The judgement belongs to cycle t+2 of the access, where the counter was read, so only the
-  // stale drop keeps a trigger unjudged. A context event of this cycle came later and drops a
-  // judged trigger, unless the judgement silenced it. The judgement comes before the lane
-  // buffer, so a probe that then finds its buffer full is counted full. Lane 0 is judged first.
+  // The judgement belongs to cycle t+2 of the access, where the counter and the probe count of
+  // its load were read, so only the stale drop keeps a trigger unjudged. A context event of this
+  // cycle came later and drops a judged trigger, unless the judgement silenced it. The judgement
+  // comes before the lane buffer, so a probe that then finds its buffer full is counted full.
+  // Lane 0 is judged first.
   if (LOAD_PROBE) begin : g_probe
-    logic [LOAD_PROBE_W-1:0] probe_q;
-    logic [LOAD_PROBE_W-1:0] probe_next;
     logic [LANES-1:0] judged;
 
     assign judged = trigger_issue_valid & ~{LANES{trigger_stale}} & trigger_issue_zero;
 
+    // a judged lane hands the count it leaves to the later lanes of the same load
     always_comb begin
-      probe_next = probe_q;
+      logic [LANES-1:0][LOAD_PROBE_W-1:0] seen;
+      seen = trigger_issue_probe_count;
       trigger_silenced = '0;
       issue_parent_probe = '0;
       for (int lane = 0; lane < LANES; lane++) begin
+        issue_parent_probe_count[lane] = (&seen[lane]) ? '0 : seen[lane] + 1'b1;
         if (judged[lane]) begin
-          if (&probe_next) begin
-            probe_next = '0;
-            issue_parent_probe[lane] = 1'b1;
-          end else begin
-            probe_next = probe_next + 1'b1;
-            trigger_silenced[lane] = 1'b1;
+          issue_parent_probe[lane] = &seen[lane];
+          trigger_silenced[lane]   = !(&seen[lane]);
+          for (int later = lane + 1; later < LANES; later++) begin
+            if (trigger_issue_load_id[later] == trigger_issue_load_id[lane]) begin
+              seen[later] = issue_parent_probe_count[lane];
+            end
           end
         end
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        probe_q <= '0;
-      end else if (|judged) begin
-        probe_q <= probe_next;
-      end
-    end
+    assign issue_parent_probe_write = judged;
   end else begin : g_no_probe
-    assign trigger_silenced   = '0;
+    assign trigger_silenced = '0;
     assign issue_parent_probe = '0;
+    assign issue_parent_probe_write = '0;
+    assign issue_parent_probe_count = '0;
   end
 
   // trigger buffers

@@ -38,6 +38,8 @@ module cpf_spatial_replay
   // the spatial engine judges no loads, so it never probes
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LANES-1:0] replay_probe;
+  logic [LANES-1:0] replay_probe_write;
+  logic [LANES-1:0][LOAD_PROBE_W-1:0] replay_probe_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [REGION_OFF_W-1:0] next_line;
   logic [SPATIAL_REGION_LINES-1:0] next_bit;
@@ -77,6 +79,8 @@ module cpf_spatial_replay
       .trigger_issue_valid(table_replay_valid_s3),
       .trigger_issue_work(push_entry),
       .trigger_issue_zero('0),
+      .trigger_issue_load_id('0),
+      .trigger_issue_probe_count('0),
       .issue_parent_work(work_q),
       .parent_issue_work_next(work_next),
       .parent_issue_work_last(work_last),
@@ -85,6 +89,8 @@ module cpf_spatial_replay
       .parent_issue_cpc(work_q.cpc),
       .parent_issue_page_cross(1'b0),
       .issue_parent_probe(replay_probe),
+      .issue_parent_probe_write(replay_probe_write),
+      .issue_parent_probe_count(replay_probe_count),
       .issue_arbiter_valid_s8(replay_arbiter_valid_s8),
       .issue_arbiter_candidate_s8(replay_arbiter_candidate_s8),
       .arbiter_issue_ready_s8(arbiter_replay_ready_s8),

@@ -20,6 +20,11 @@ module cpf_stride_generator
     input logic [LANES-1:0][CPC_W-1:0] trigger_generator_cpc_s4,
     input logic [LANES-1:0] trigger_generator_crossed_s4,
     input logic [LANES-1:0] trigger_generator_zero_s4,
+    input logic [LANES-1:0][LOAD_PROBE_W-1:0] trigger_generator_probe_count_s4,
+
+    output logic [LANES-1:0] generator_usefulness_probe_write_s4,
+    output logic [LANES-1:0][LOAD_ID_W-1:0] generator_usefulness_load_id_s4,
+    output logic [LANES-1:0][LOAD_PROBE_W-1:0] generator_usefulness_probe_count_s4,
 
     output logic generator_arbiter_valid_s8,
     output cpf_candidate_t generator_arbiter_candidate_s8,
@@ -53,6 +58,7 @@ module cpf_stride_generator
   logic [LANES-1:0] issue_probe;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign generator_usefulness_load_id_s4[lane] = trigger_generator_cpc_s4[lane][LOAD_ID_W-1:0];
     assign push_entry[lane] = '{
             addr: trigger_generator_addr_s4[lane],
             step: trigger_generator_step_s4[lane],
@@ -90,6 +96,8 @@ module cpf_stride_generator
       .trigger_issue_valid(trigger_generator_valid_s4),
       .trigger_issue_work(push_entry),
       .trigger_issue_zero(trigger_generator_zero_s4),
+      .trigger_issue_load_id(generator_usefulness_load_id_s4),
+      .trigger_issue_probe_count(trigger_generator_probe_count_s4),
       .issue_parent_work(work_q),
       .parent_issue_work_next(work_next),
       .parent_issue_work_last(work_last),
@@ -98,6 +106,8 @@ module cpf_stride_generator
       .parent_issue_cpc(work_q.cpc),
       .parent_issue_page_cross(work_q.crossed),
       .issue_parent_probe(issue_probe),
+      .issue_parent_probe_write(generator_usefulness_probe_write_s4),
+      .issue_parent_probe_count(generator_usefulness_probe_count_s4),
       .issue_arbiter_valid_s8(generator_arbiter_valid_s8),
       .issue_arbiter_candidate_s8(generator_arbiter_candidate_s8),
       .arbiter_issue_ready_s8(arbiter_generator_ready_s8),

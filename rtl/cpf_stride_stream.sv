@@ -46,6 +46,11 @@ module cpf_stride_stream
   logic [LANES-1:0] stride_generator_zero_s4;
   logic [LANES-1:0][LOAD_ID_W-1:0] table_usefulness_load_id_s3;
   logic [LANES-1:0] usefulness_table_zero_s3;
+  logic [LANES-1:0][LOAD_PROBE_W-1:0] usefulness_table_probe_count_s3;
+  logic [LANES-1:0][LOAD_PROBE_W-1:0] stride_generator_probe_count_s4;
+  logic [LANES-1:0] generator_usefulness_probe_write_s4;
+  logic [LANES-1:0][LOAD_ID_W-1:0] generator_usefulness_load_id_s4;
+  logic [LANES-1:0][LOAD_PROBE_W-1:0] generator_usefulness_probe_count_s4;
   cpf_events_t [EVENT_PARTS-1:0] part_events;
 
   cpf_stride_usefulness #(
@@ -61,7 +66,11 @@ module cpf_stride_stream
       .queue_usefulness_issued_requester_s12(queue_stride_issued_requester_s12),
       .queue_usefulness_issued_load_id_s12(queue_stride_issued_load_id_s12),
       .table_usefulness_load_id_s3(table_usefulness_load_id_s3),
-      .usefulness_table_zero_s3(usefulness_table_zero_s3)
+      .usefulness_table_zero_s3(usefulness_table_zero_s3),
+      .usefulness_table_probe_count_s3(usefulness_table_probe_count_s3),
+      .generator_usefulness_probe_write_s4(generator_usefulness_probe_write_s4),
+      .generator_usefulness_load_id_s4(generator_usefulness_load_id_s4),
+      .generator_usefulness_probe_count_s4(generator_usefulness_probe_count_s4)
   );
 
   cpf_stride_table #(
@@ -82,8 +91,10 @@ module cpf_stride_stream
       .table_generator_cpc_s4(stride_generator_cpc_s4),
       .table_generator_crossed_s4(stride_generator_crossed_s4),
       .table_generator_zero_s4(stride_generator_zero_s4),
+      .table_generator_probe_count_s4(stride_generator_probe_count_s4),
       .table_usefulness_load_id_s3(table_usefulness_load_id_s3),
-      .usefulness_table_zero_s3(usefulness_table_zero_s3)
+      .usefulness_table_zero_s3(usefulness_table_zero_s3),
+      .usefulness_table_probe_count_s3(usefulness_table_probe_count_s3)
   );
 
   cpf_stride_generator #(
@@ -105,6 +116,10 @@ module cpf_stride_stream
       .trigger_generator_cpc_s4(stride_generator_cpc_s4),
       .trigger_generator_crossed_s4(stride_generator_crossed_s4),
       .trigger_generator_zero_s4(stride_generator_zero_s4),
+      .trigger_generator_probe_count_s4(stride_generator_probe_count_s4),
+      .generator_usefulness_probe_write_s4(generator_usefulness_probe_write_s4),
+      .generator_usefulness_load_id_s4(generator_usefulness_load_id_s4),
+      .generator_usefulness_probe_count_s4(generator_usefulness_probe_count_s4),
       .generator_arbiter_valid_s8(stride_arbiter_valid_s8),
       .generator_arbiter_candidate_s8(stride_arbiter_candidate_s8),
       .arbiter_generator_ready_s8(arbiter_stride_ready_s8),
@@ -117,6 +132,12 @@ module cpf_stride_stream
   logic [LANES-1:0][STEP_W-1:0] stream_generator_step_s3;
   logic [LANES-1:0][DEGREE_W-1:0] stream_generator_count_s3;
   logic [LANES-1:0][CPC_W-1:0] stream_generator_cpc_s3;
+  // the stream engine judges no loads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] stream_probe_write_s3;
+  logic [LANES-1:0][LOAD_ID_W-1:0] stream_load_id_s3;
+  logic [LANES-1:0][LOAD_PROBE_W-1:0] stream_probe_count_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cpf_stride_stream_table #(
       .STEP_W(STEP_W),
@@ -154,6 +175,10 @@ module cpf_stride_stream
       .trigger_generator_cpc_s4(stream_generator_cpc_s3),
       .trigger_generator_crossed_s4('0),
       .trigger_generator_zero_s4('0),
+      .trigger_generator_probe_count_s4('0),
+      .generator_usefulness_probe_write_s4(stream_probe_write_s3),
+      .generator_usefulness_load_id_s4(stream_load_id_s3),
+      .generator_usefulness_probe_count_s4(stream_probe_count_s3),
       .generator_arbiter_valid_s8(stream_arbiter_valid_s8),
       .generator_arbiter_candidate_s8(stream_arbiter_candidate_s8),
       .arbiter_generator_ready_s8(arbiter_stream_ready_s8),

@@ -19,9 +19,11 @@ module cpf_stride_table
     output logic [LANES-1:0][CPC_W-1:0] table_generator_cpc_s4,
     output logic [LANES-1:0] table_generator_crossed_s4,
     output logic [LANES-1:0] table_generator_zero_s4,
+    output logic [LANES-1:0][LOAD_PROBE_W-1:0] table_generator_probe_count_s4,
 
     output logic [LANES-1:0][LOAD_ID_W-1:0] table_usefulness_load_id_s3,
-    input logic [LANES-1:0] usefulness_table_zero_s3
+    input logic [LANES-1:0] usefulness_table_zero_s3,
+    input logic [LANES-1:0][LOAD_PROBE_W-1:0] usefulness_table_probe_count_s3
 );
 
   localparam int unsigned IDX_W = $clog2(STRIDE_ENTRIES);
@@ -370,6 +372,7 @@ module cpf_stride_table
   logic [LANES-1:0][CPC_W-1:0] cpc_s4;
   logic [LANES-1:0][DEGREE_W-1:0] degree_s4;
   logic [LANES-1:0] zero_s4;
+  logic [LANES-1:0][LOAD_PROBE_W-1:0] probe_count_s4;
   logic [LANES-1:0] crossed_s4;
   // only the carry into the page number is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -393,6 +396,7 @@ module cpf_stride_table
         cpc_s4[lane] <= cpc_s3[lane];
         degree_s4[lane] <= cfg_table_degree;
         zero_s4[lane] <= usefulness_table_zero_s3[lane];
+        probe_count_s4[lane] <= usefulness_table_probe_count_s3[lane];
       end
     end
   end
@@ -410,6 +414,7 @@ module cpf_stride_table
       table_generator_cpc_s4[lane] = cpc_s4[lane];
       table_generator_crossed_s4[lane] = crossed_s4[lane];
       table_generator_zero_s4[lane] = zero_s4[lane];
+      table_generator_probe_count_s4[lane] = probe_count_s4[lane];
     end
   end
 

@@ -13,7 +13,11 @@ module cpf_stride_usefulness
     input cpf_requester_e queue_usefulness_issued_requester_s12,
     input logic [LOAD_ID_W-1:0] queue_usefulness_issued_load_id_s12,
     input logic [LANES-1:0][LOAD_ID_W-1:0] table_usefulness_load_id_s3,
-    output logic [LANES-1:0] usefulness_table_zero_s3
+    output logic [LANES-1:0] usefulness_table_zero_s3,
+    output logic [LANES-1:0][LOAD_PROBE_W-1:0] usefulness_table_probe_count_s3,
+    input logic [LANES-1:0] generator_usefulness_probe_write_s4,
+    input logic [LANES-1:0][LOAD_ID_W-1:0] generator_usefulness_load_id_s4,
+    input logic [LANES-1:0][LOAD_PROBE_W-1:0] generator_usefulness_probe_count_s4
 );
 
   localparam int unsigned FEEDBACK_PORTS = 2;
@@ -128,10 +132,45 @@ module cpf_stride_usefulness
     end
   end
 
+  // probe counts, written by the judgement in stage 4
+  logic [LOAD_ENTRIES-1:0][LOAD_PROBE_W-1:0] probe_q;
+  logic [LOAD_ENTRIES-1:0] probe_write;
+  logic [LOAD_ENTRIES-1:0][LOAD_PROBE_W-1:0] probe_next;
+
+  // a lane 1 write of the same entry already holds the lane 0 judgement, so it is taken last
+  always_comb begin
+    for (int entry = 0; entry < LOAD_ENTRIES; entry++) begin
+      probe_write[entry] = 1'b0;
+      probe_next[entry]  = probe_q[entry];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (generator_usefulness_probe_write_s4[lane] &&
+            (generator_usefulness_load_id_s4[lane] == LOAD_ID_W'(entry))) begin
+          probe_write[entry] = 1'b1;
+          probe_next[entry]  = generator_usefulness_probe_count_s4[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_q <= '0;
+    end else begin
+      for (int entry = 0; entry < LOAD_ENTRIES; entry++) begin
+        if (probe_write[entry]) begin
+          probe_q[entry] <= probe_next[entry];
+        end
+      end
+    end
+  end
+
   // s3 read of each lane's load
+  // The probe count is read after this cycle's writes, because the trigger one stage ahead is
+  // judged now and a trigger of the same load must see the count that it leaves.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       usefulness_table_zero_s3[lane] = (count_q[table_usefulness_load_id_s3[lane]] == '0);
+      usefulness_table_probe_count_s3[lane] = probe_next[table_usefulness_load_id_s3[lane]];
     end
   end
 

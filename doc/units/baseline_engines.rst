@@ -33,9 +33,9 @@ around the same parts, and so are the output stages of the three engines.
        spatial engine)
    * - ``cpf_baseline_issue``
      - lane buffers, working and presented registers, context drop and drop counts, one
-       per engine, and in the stride engine the probe count of silenced loads
+       per engine, and in the stride engine the judgement of silenced loads
    * - ``cpf_stride_usefulness``
-     - usefulness counters of the stride loads, with their update pipeline
+     - usefulness counters and probe counts of the stride loads, with their update pipeline
    * - ``cpf_stride_generator``
      - next address, count and page crossing of a stride or stream trigger
    * - ``cpf_spatial_replay``
@@ -102,10 +102,10 @@ Load usefulness
 ---------------
 
 A stride trigger makes its candidates only while its load has proved useful. The load ID is
-bits [3:0] of the cPC, and ``cpf_stride_usefulness`` holds one 6-bit counter per load ID,
-apart from the stride entries, so a load keeps its record when its entry is replaced. Loads
-whose cPCs share the low four bits share a counter. Every counter is 8 after reset, and
-nothing else clears the table.
+bits [3:0] of the cPC, and ``cpf_stride_usefulness`` holds a 6-bit counter and a 6-bit probe
+count per load ID, apart from the stride entries, so a load keeps its record when its entry is
+replaced. Loads whose cPCs share the low four bits share both. Every counter is 8 and every
+probe count 0 after reset, and nothing else clears the table.
 
 A load pays 1 for each stride request issued under its load ID and earns 2 for each
 ``FEEDBACK_USED`` event of requester REQ_STRIDE that carries its load ID, from either level.
@@ -129,20 +129,26 @@ their root entry in it, and the table reads bits [3:0]. Unused evictions change 
    * - a+2
      - the new value is visible to the trigger read
 
-The counter is read in cycle 3 of the stride pipeline, beside the trigger decision and the
-enables, at the load ID of the triggering access, and only a flag that the counter is zero
-travels with the trigger to stage 4. The judgement is made in ``cpf_baseline_issue`` (with
-``LOAD_PROBE`` set) before the trigger enters its lane buffer, and stands for cycle 3. The
-state of the buffer therefore has no part in it, and a trigger with candidates that then finds
-its buffer full is counted EV_ENGINE_FULL after its judgement. A trigger is not judged when a
-flush or a change of context tag or privilege comes into force in cycle 3, which the stage-4
-stale drop removes. A change that comes into force in cycle 4 is later than the judgement, so
-it drops a judged trigger (EV_FLUSHED) but leaves a silenced trigger counted
-EV_LOAD_SILENCED. A trigger whose flag is clear goes on to its buffer as before. A trigger
-whose flag is set is judged by the 6-bit probe count. When the count is 63 the trigger is a
-probe, goes on with its last candidate only (k = stride_degree - 1), and the count returns to 0. Otherwise
-the trigger is discarded and counted EV_LOAD_SILENCED, and the count increments. Lane 0 is
-judged first, and lane 1 sees the count that lane 0 leaves.
+The counter and the probe count are read in cycle 3 of the stride pipeline, beside the trigger
+decision and the enables, at the load ID of the triggering access. A flag that the counter is
+zero and the probe count travel with the trigger to stage 4. The judgement is made in
+``cpf_baseline_issue`` (with ``LOAD_PROBE`` set) before the trigger enters its lane buffer, and
+stands for cycle 3. The state of the buffer therefore has no part in it, and a trigger with
+candidates that then finds its buffer full is counted EV_ENGINE_FULL after its judgement. A
+trigger is not judged when a flush or a change of context tag or privilege comes into force in
+cycle 3, which the stage-4 stale drop removes. A change that comes into force in cycle 4 is
+later than the judgement, so it drops a judged trigger (EV_FLUSHED) but leaves a silenced
+trigger counted EV_LOAD_SILENCED. A trigger whose flag is clear goes on to its buffer as
+before. A trigger whose flag is set is judged by the probe count of its load. When the count is
+63 the trigger is a probe, goes on with its last candidate only (k = stride_degree - 1), and
+the count returns to 0. Otherwise the trigger is discarded and counted EV_LOAD_SILENCED, and
+the count increments. Lane 0 is judged first, and a lane 1 trigger of the same load sees the
+count that lane 0 leaves.
+
+The judgement writes the new probe count back to ``cpf_stride_usefulness`` at the end of
+stage 4. A trigger in cycle 3 reads the table after those writes, so a trigger one cycle behind
+another of the same load sees the count that the first one left, and the stage-4 judgement
+works only on registered values.
 
 .. list-table::
    :header-rows: 1
@@ -154,16 +160,17 @@ judged first, and lane 1 sees the count that lane 0 leaves.
      - 16 x 6
      - usefulness of each load ID
    * - probe
-     - 6
-     - silenced triggers since the last probe
+     - 16 x 6
+     - silenced triggers of each load ID since its last probe
 
 A used line pays for two issues, so a load holds its counter only while at least one line in
 two of its requests is used, and a load below that drifts to zero. That is stricter than the
 reset value of ``accuracy_low`` (one in four), so a load near that boundary is silenced
 before its requests can take the whole stride requester to LOW, while the other loads of the
-stride engine keep issuing. The silenced triggers of all loads share the probe count, and
-every 64th of them probes with one request, which lets a silenced load earn its way back when
-its pattern or ``stride_distance`` changes.
+stride engine keep issuing. Every 64th silenced trigger of a load probes with one request,
+which lets a silenced load earn its way back when its pattern or ``stride_distance`` changes.
+The triggers of other loads never move its probe count, so loads that trigger in a fixed order
+cannot keep one of them from probing.
 The charge is taken at issue, because an unused line is evicted only after about as many
 fills as the L1 has lines, later than the arbiter closes its window of 256 issues.
 
@@ -401,11 +408,11 @@ Storage
      -
      - 7
      - 0.9
-   * - load usefulness counters and probe count
+   * - load usefulness counters and probe counts
      - 16
-     - 6
-     - 102
-     - 12.8
+     - 12
+     - 192
+     - 24
    * - stride and stream trigger buffers
      - 4
      - 94
@@ -432,6 +439,6 @@ Storage
      - 190
      - 23.8
 
-The stride and stream tables come to 1,709 bits (about 214 bytes) and the spatial tables
+The stride and stream tables come to 1,799 bits (about 225 bytes) and the spatial tables
 to 2,713 bits (about 339 bytes). The trigger buffers, the working and presented
 registers and the pipeline registers are counted separately.

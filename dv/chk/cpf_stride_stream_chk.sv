@@ -17,9 +17,11 @@ module cpf_stride_stream_chk
     input logic [LANES-1:0] usefulness_table_zero_s3,
     input logic [LANES-1:0] trigger_issue_valid,
     input logic [LANES-1:0] trigger_issue_zero,
+    input logic [LANES-1:0][CPC_W-1:0] trigger_issue_cpc,
+    input logic [LANES-1:0][LOAD_PROBE_W-1:0] trigger_issue_probe_count,
     input logic [LANES-1:0] trigger_issue_push_valid,
     input logic trigger_issue_stale,
-    input logic [LOAD_PROBE_W-1:0] probe_count,
+    input logic [LOAD_ENTRIES-1:0][LOAD_PROBE_W-1:0] probe_count,
     input logic [EVENT_INC_W-1:0] silenced_events
 );
 
@@ -104,9 +106,9 @@ module cpf_stride_stream_chk
     else $error("lane %0d read the wrong usefulness of its load", lane);
   end
 
-  // probe count
-  int unsigned probe_expected_q;
-  int unsigned probe_next;
+  // probe counts, one per load, judged lane 0 first
+  int unsigned probe_expected_q[LOAD_ENTRIES];
+  int unsigned probe_next[LOAD_ENTRIES];
   int unsigned silenced_expected;
   logic [LANES-1:0] probe_pushed;
 
@@ -115,12 +117,14 @@ module cpf_stride_stream_chk
     silenced_expected = 0;
     probe_pushed = '0;
     for (int lane = 0; lane < LANES; lane++) begin
+      int unsigned load;
+      load = int'(trigger_issue_cpc[lane][LOAD_ID_W-1:0]);
       if (trigger_issue_valid[lane] && trigger_issue_zero[lane] && !trigger_issue_stale) begin
-        if (probe_next == PROBE_LAST) begin
-          probe_next = 0;
+        if (probe_next[load] == PROBE_LAST) begin
+          probe_next[load]   = 0;
           probe_pushed[lane] = 1'b1;
         end else begin
-          probe_next++;
+          probe_next[load]++;
           silenced_expected++;
         end
       end
@@ -129,15 +133,43 @@ module cpf_stride_stream_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      probe_expected_q <= 0;
+      for (int entry = 0; entry < LOAD_ENTRIES; entry++) begin
+        probe_expected_q[entry] <= 0;
+      end
     end else begin
       probe_expected_q <= probe_next;
     end
   end
 
-  probe_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(probe_count) == probe_expected_q)
-  else $error("probe count %0d, expected %0d", probe_count, probe_expected_q);
+  for (genvar entry = 0; entry < LOAD_ENTRIES; entry++) begin : g_probe
+    probe_count_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     int'(probe_count[entry]) == probe_expected_q[entry])
+    else
+      $error(
+          "load %0d probe count %0d, expected %0d",
+          entry,
+          probe_count[entry],
+          probe_expected_q[entry]
+      );
+  end
+
+  // a trigger carries its load's count as the judgements before its own left it
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_probe_read
+    probe_read_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     trigger_issue_valid[lane] |->
+                     (int'(trigger_issue_probe_count[lane]) ==
+                      probe_expected_q[trigger_issue_cpc[lane][LOAD_ID_W-1:0]]))
+    else
+      $error(
+          "lane %0d carries probe count %0d of load %0d, expected %0d",
+          lane,
+          trigger_issue_probe_count[lane],
+          trigger_issue_cpc[lane][LOAD_ID_W-1:0],
+          probe_expected_q[trigger_issue_cpc[lane][LOAD_ID_W-1:0]]
+      );
+  end
 
   silenced_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) int'(silenced_events) == silenced_expected)
@@ -222,9 +254,11 @@ bind cpf_stride_stream cpf_stride_stream_chk #(
     .usefulness_table_zero_s3(usefulness_table_zero_s3),
     .trigger_issue_valid(stride_generator_valid_s4),
     .trigger_issue_zero(stride_generator_zero_s4),
+    .trigger_issue_cpc(stride_generator_cpc_s4),
+    .trigger_issue_probe_count(stride_generator_probe_count_s4),
     .trigger_issue_push_valid(u_stride_generator.u_issue.push_valid),
     .trigger_issue_stale(u_stride_generator.u_issue.trigger_stale),
-    .probe_count(u_stride_generator.u_issue.g_probe.probe_q),
+    .probe_count(u_usefulness.probe_q),
     .silenced_events(part_events[0][EV_LOAD_SILENCED])
 );
 

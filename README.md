@@ -43,7 +43,7 @@ Stride, stream and spatial engines sit beside it under one throttling arbiter, a
 - Source predictor (8 entries) loaded from the committed register file, learning from the two lowest matching commit lanes a cycle.
 - Data extractor for demand beats, hop continuations and friendly-producer prefetch fills, with two line buffers back-pressured by the start queue, the 16-entry offset histogram and its 0.1 threshold, width and sign, and poison.
 - Chain executor with an 8-entry start queue and four contexts, each with a two-stage 64-bit ALU, and a 13-operation budget per trigger split at forks.
-- Stride and stream engine with a usefulness counter per stride load (16 counters indexed by cPC bits, charged 1 at issue and credited 2 by each used line that the L1 or L2 reports for the load ID of the request, so a load whose lines are used less often than one in two falls silent, and one probe in 64 silenced triggers lets it return), spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
+- Stride and stream engine with a usefulness counter per stride load (16 counters indexed by cPC bits, charged 1 at issue and credited 2 by each used line that the L1 or L2 reports for the load ID of the request, so a load whose lines are used less often than one in two falls silent, and one probe in 64 of its own silenced triggers lets it return), spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
 - Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit, a 3-bit requester ID and a 7-bit load ID (the stride load, or the root entry of a correlation request, which the L1 returns with its feedback), and the issued-prefetch tracker.
 - APB3 registers and 37 event counters, one for each drop reason and event. The C header is `sw/include/cpf_regs.h`.
 - A reset of the block alone changes its outputs only after a rising edge of `clk`, so the L1, the DTLB and the APB master can keep running. The fall of `rst_n` is therefore timed like a data input, and a reset source that is not synchronous to `clk` must register its fall first (Clock and reset in the specification).
@@ -150,7 +150,7 @@ Every missed target is listed here with its best figure and its cause.
 - The early counter has four open design review findings (36 to 39): feedback that returns after its entry was reallocated moves the new owner's counter, the counter follows the order of the last events rather than the share of used lines, the shadow filter judges L2 candidates by the life of an L1 line, and the specification does not bound the collision of an event with an allocation. No test has been written for them.
 - Random test: 23 of the 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112), and seeds 16 and 110 fail as listed in `dv/known_issues.txt`, each with what was traced and a cause not yet decided between the reference model and the design. All 25 passed on the revision before the recent bit and the per-entry turn counts of the correlation table. With those, ten seeds first failed, and the causes decided since lay in the reference model: its victim choice and late and early turns (now per entry), a source-predictor entry evicted by a tree that the block need not record, a `THETA` write in the middle of the classifier's scan, a histogram load whose entry is replaced in its own cycle (now also stated in the specification), a histogram entry replaced between a friendly candidate and its issue, the load that teaches a candidate its PC tag, and a hop candidate that becomes a track-only entry beside a translated entry of its own line (seed 17, now also stated in the specification). No design fault was found. The model still judges a `THETA` write that completes in the scan cycle of the last sample entry by the old value, which can refuse a request that the block may make. The 16 further seeds (101 to 116, 150,000 instructions) were not run on this revision.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
-- Storage of tables and queues is 3,577.75 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry, the early counters, and the recent bit and the two turn counts of every correlation table entry. The correlation table is 80 bytes over its share, the prefetch queue with its three filters 127.9 bytes, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
+- Storage of tables and queues is 3,589 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry, the early counters, and the recent bit and the two turn counts of every correlation table entry. The correlation table is 80 bytes over its share, the prefetch queue with its three filters 127.9 bytes, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
 - The layout sign-off is not done (table in Sign-off). The unit boundary table now keeps a tenth of the period for the wire of every path between two units, and it is not met: the loop between the data extractor, the chain executor, the source predictor and the correlation table is short by up to 406 ps beyond the wire, the detector's edge into the table by 174 ps, the ingest's control broadcast by 59 ps and the arbiter's ready to the spatial engine by 3 ps (`make boundary`). Those boundaries need re-timing in the RTL before their units can pass. The table also bounds neither the growth in placement of a path that runs through a unit from an input to an output nor the clock insertion delay of a layout, which is why the tracker (-29.4 ps) and the stride and stream engine (-212.8 ps) fail, each on its first attempt. Of the earlier findings, the source predictor failed by 31.3 ps on an internal path in a die whose size its pins set, and the commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The correlation table has not been laid out at its shipped 64 entries (88,700 cells in the synthesis), and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis.
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
 - `make sweep` was not run on this revision. It runs every top-level test at each of the nine sets, which takes about 2 hours on an idle eight-core machine. The six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
