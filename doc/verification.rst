@@ -112,11 +112,11 @@ Each request accepted with cancel low must match a live prediction through a DTL
 A cancelled request must follow a flush, context or privilege event sampled at least two edges before its acceptance, or, for a correlation request, a demand access of its filter hash that the model compared with a live prediction of its line at least three cycles before the acceptance (for a line that the model did not predict, any such access in the 4,096 cycles before).
 A reset of the block resets the model and keeps its error counts.
 
-The model keeps the stride engine's table of load usefulness counters and its probe count as the specification gives them.
+The model keeps the stride engine's load usefulness table, a counter and a probe count for each of its 16 entries, as the specification gives it.
 An issued stride request is charged to the counter of the load ID it carries at the port, and a used event is credited to the load ID of the event.
 A stride trigger is judged in the model three edges after its access, when the events and APB writes that reach cycle t+2 are known, and its candidates keep the access cycle for the match window and the discard rule.
 A flush or context event sampled at edge t+1 drops the trigger unjudged, and one sampled at edge t+2 or later leaves the judgement standing, because the event is in force only from the next cycle (Chios-PF interface specification, Settle delays).
-A trigger is judged before it enters its lane buffer, so a full buffer has no part in the judgement, and the model keeps the probe count as a single value and compares ``EV_LOAD_SILENCED`` exactly.
+A trigger is judged before it enters its lane buffer, so a full buffer has no part in the judgement, and the model keeps each entry's probe count as a single value, moved only by the triggers of that entry, and compares ``EV_LOAD_SILENCED`` exactly.
 
 The model keeps the early counter of each correlation table entry as a lower and an upper bound, as it does for the late counter, and the entry's own late-turn and early-turn counts as the sets of values they can have.
 An allocation sets both counts to 0.
@@ -841,13 +841,14 @@ A late verdict cannot be seen at the ports, so the tests that need one give the 
 Stride usefulness tests
 -----------------------
 
-The first five tests come from the design review of the stride step rule and usefulness test (findings 30 to 34), and the last two from the load usefulness table of the stride engine (Chios-PF interface specification, Load usefulness).
+The first five tests come from the design review of the stride step rule and usefulness test (findings 30 to 34), and the last three from the load usefulness table of the stride engine (Chios-PF interface specification, Load usefulness).
 Each drives demand accesses of one or more load PCs with the stride engine alone enabled.
 An access has the outcome ``DEMAND_MISS``, except in ``stride_distance_zero``, ``stride_alias_outlier``, ``stride_two_loads`` and ``stride_probe_return``, where an access of a line that a stride request of its load brought is a prefetch hit and the L1 reports the line used in the same cycle.
 The expected values of the first five are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
-Those of the last two follow from the counter rule: a load starts at 8, pays 1 for each issued request and earns 2 for each used line, and a trigger of a load at 0 issues only as the probe, one in 64 silenced triggers, with its last candidate only.
+Those of the last three follow from the counter rule: a load starts at 8, pays 1 for each issued request and earns 2 for each used line, and a trigger of a load at 0 issues only as the probe, one in 64 silenced triggers of its own entry, with its last candidate only.
 The probe makes the candidate furthest ahead because at stride_distance 0 the first candidate of a trigger is the line that its own access has just demanded, so a probe of that line could never bring the load a used line.
-All eight pass at seed 1.
+At seed 1 all pass except ``stride_two_loads`` and ``stride_probe_two_loads``, in the default configuration and at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8.
+In both the block probes as if one probe count were moved by the silenced triggers of every load, and both are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -876,6 +877,9 @@ All eight pass at seed 1.
    * - ``stride_probe_return``
      - seven runs of ten accesses 128 bytes apart on new pages with their lines evicted unused (8 requests in run 0, each of its seven triggers reading at least 1, so the counter is 0 after it and the 54 triggers of runs 1 to 6 are silenced), then a stream of 120 lines at stride 64 whose lines are used
      - no request in runs 1 to 6, of stream lines 17 to 37 only line 26 (the probe, the stream's 15th access), and a request for every stream line from line 86 on, the first line from which every line is requested for any issue latency and for used events up to three accesses late
+   * - ``stride_probe_two_loads``
+     - ``stride_degree`` 4, ``stride_distance`` 1 and accuracy thresholds 0, two loads whose load IDs differ in bits 1 and 2 (strides 64 and 192 bytes) alternating on lane 0, 24 cycles apart, with no line used until both counters are 0 (8 accesses each), then 200 more accesses of each with every request of the first reported used 20 cycles after its acceptance and none of the second
+     - each trigger judged from the ports (its load's counter from the requests and used events before it, and the entry's probe count from its own silenced triggers), requests at the first load's silenced triggers of the loop only at its 64th, then its furthest line at each of its 136 later triggers, requests of the second only at its 64th, 128th and 192nd, ``EV_LOAD_SILENCED`` 260 and the model's range 260 to 260
 
 Mutants
 -------

@@ -56,7 +56,7 @@ DIRECTED_TEST_NAMES := \
   pinned_shadow_rise pinned_shadow_window pinned_friendly_trigger pinned_slot_replaced \
   pinned_source_allocation \
   stride_buffer_runs stride_useless_reallocated stride_two_breaks stride_distance_zero \
-  stride_alias_outlier stride_two_loads stride_probe_return pinned_stride_probe \
+  stride_alias_outlier stride_two_loads stride_probe_return pinned_stride_probe stride_probe_two_loads \
   baseline_degree_zero hop_two_continuations hop_attach_response_cycle \
   friendly_lead_pulled \
   table_dead_set_lockout late_turn_per_entry late_turn_alternate early_turn_per_entry

@@ -343,8 +343,10 @@ void cpf_model_reset(cpf_model_t *m) {
   m->corr_drop_allowed = keep_tally[3];
 
   regs_reset(&m->regs);
-  for (i = 0; i < CPF_M_LOADS; i++) m->load_use[i] = CPF_M_LOAD_USE_RESET;
-  m->load_probe_count = 0;
+  for (i = 0; i < CPF_M_LOADS; i++) {
+    m->load_use[i] = CPF_M_LOAD_USE_RESET;
+    m->load_probe_count[i] = 0;
+  }
   m->priv = 3;
   m->asid_valid[0] = 1;
   m->asid_allocated = -1;
@@ -2686,12 +2688,13 @@ static void stride_judge(cpf_model_t *m, cpf_m_stride_trigger_t *x) {
 
   /* silenced load, and its probe of one candidate */
   if (x->use == 0) {
-    if (m->load_probe_count != CPF_M_LOAD_PROBE_TURN) {
-      m->load_probe_count++;
+    int *probe_count = &m->load_probe_count[x->origin.cpc % CPF_M_LOADS];
+    if (*probe_count != CPF_M_LOAD_PROBE_TURN) {
+      (*probe_count)++;
       cpf_m_event(m, CPF_EV_LOAD_SILENCED, 1);
       return;
     }
-    m->load_probe_count = 0;
+    *probe_count = 0;
     first = degree - 1;
   }
 

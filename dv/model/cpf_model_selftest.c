@@ -2404,10 +2404,13 @@ static int stride_first_candidate(cpf_model_t *m, uint64_t addr) {
 
 static void test_load_usefulness_counter(tally_t *t) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
+  int zero = 0;
   int i;
   step(m);
   EXPECT(t, "load counter after reset", m->load_use[5], CPF_M_LOAD_USE_RESET);
-  EXPECT(t, "probe count after reset", m->load_probe_count, 0);
+  for (i = 0; i < CPF_M_LOADS; i++)
+    if (m->load_probe_count[i] == 0) zero++;
+  EXPECT(t, "every probe count 0 after reset", zero, CPF_M_LOADS);
 
   /* an issue at edge a is in the counter from the start of edge a+1 */
   cpf_model_request(m, 0x1000, LEVEL_L1, CPF_REQ_STRIDE, 5, 0, 0);
@@ -2473,7 +2476,8 @@ static void test_load_usefulness_probe(tally_t *t) {
   steps(m, 3);
   EXPECT(t, "trigger at 0 is silenced", stride_candidate(m, addr), 0);
   EXPECT(t, "silenced trigger counted", m->model_event[CPF_EV_LOAD_SILENCED], 1);
-  EXPECT(t, "probe count after one silenced trigger", m->load_probe_count, 1);
+  EXPECT(t, "probe count after one silenced trigger", m->load_probe_count[7], 1);
+  EXPECT(t, "other entries keep their probe counts", m->load_probe_count[8], 0);
 
   /* 62 more are silenced, then the 64th trigger is a probe */
   for (i = 0; i < 63; i++) {
@@ -2487,7 +2491,7 @@ static void test_load_usefulness_probe(tally_t *t) {
   EXPECT(t, "one probe among them", made, 1);
   EXPECT(t, "probe makes its last candidate", stride_candidate(m, addr), 1);
   EXPECT(t, "probe makes no first candidate", stride_first_candidate(m, addr), 0);
-  EXPECT(t, "probe clears the probe count", m->load_probe_count, 0);
+  EXPECT(t, "probe clears the probe count", m->load_probe_count[7], 0);
   EXPECT(t, "silenced count before the probe", m->model_event[CPF_EV_LOAD_SILENCED], 63);
 
   /* a used event at the edge of the access lifts the counter in time */
@@ -2506,21 +2510,72 @@ static void test_load_usefulness_probe(tally_t *t) {
   cpf_model_request(m, 0x2001, LEVEL_L1, CPF_REQ_STRIDE, 7, 0, 0);
   steps(m, 2);
   EXPECT(t, "issue one edge later is not seen", stride_candidate(m, addr), 1);
-  EXPECT(t, "probe count unchanged by a trigger above 0", m->load_probe_count, 0);
+  EXPECT(t, "probe count unchanged by a trigger above 0", m->load_probe_count[7], 0);
 
-  /* both lanes in one cycle: lane 0 takes the probe count to 63, lane 1 probes */
-  other = stride_train(m, 0x58, 0x80420000ull);
+  /* both lanes of one entry in one cycle: lane 0 takes its probe count to 63, lane 1 probes */
+  other = stride_train(m, 0x67, 0x80420000ull);
   m->load_use[7] = 0;
+  m->load_probe_count[7] = 62;
+  addr += 64;
+  cpf_model_demand_peer(m, 0x67, other, 1);
+  cpf_model_demand(m, 0x57, addr, 1);
+  cpf_model_demand(m, 0x67, other, 1);
+  steps(m, 3);
+  EXPECT(t, "lane 0 silenced", stride_candidate(m, addr), 0);
+  EXPECT(t, "lane 1 sees lane 0's probe count and probes", stride_candidate(m, other), 1);
+  EXPECT(t, "probe count after the lane 1 probe", m->load_probe_count[7], 0);
+
+  /* lanes of two entries in one cycle: lane 1 sees its own probe count */
+  other = stride_train(m, 0x58, 0x80424000ull);
   m->load_use[8] = 0;
-  m->load_probe_count = 62;
+  m->load_probe_count[7] = 62;
+  m->load_probe_count[8] = 62;
   addr += 64;
   cpf_model_demand_peer(m, 0x58, other, 1);
   cpf_model_demand(m, 0x57, addr, 1);
   cpf_model_demand(m, 0x58, other, 1);
   steps(m, 3);
-  EXPECT(t, "lane 0 silenced", stride_candidate(m, addr), 0);
-  EXPECT(t, "lane 1 sees lane 0's probe count and probes", stride_candidate(m, other), 1);
-  EXPECT(t, "probe count after the lane 1 probe", m->load_probe_count, 0);
+  EXPECT(t, "lane 0 of one entry silenced", stride_candidate(m, addr), 0);
+  EXPECT(t, "lane 1 of another entry silenced", stride_candidate(m, other), 0);
+  EXPECT(t, "lane 0's probe count", m->load_probe_count[7], 63);
+  EXPECT(t, "lane 1's probe count", m->load_probe_count[8], 63);
+  cpf_model_destroy(m);
+}
+
+/* Two silenced loads trigger in turn. Each probes at the 64th silenced trigger of its own,
+   where a count shared by both would give every probe to the second. */
+static void test_load_usefulness_alternate(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t addr[2];
+  int cpc[2] = {0x53, 0x55};
+  int probes[2] = {0, 0};
+  int first[2] = {0, 0};
+  int round;
+  int k;
+  step(m);
+  addr[0] = stride_train(m, (uint32_t)cpc[0], 0x80470000ull);
+  addr[1] = stride_train(m, (uint32_t)cpc[1], 0x80480000ull);
+  m->load_use[3] = 0;
+  m->load_use[5] = 0;
+
+  for (round = 0; round < 2 * CPF_M_LOAD_PROBE_TURN + 2; round++) {
+    for (k = 0; k < 2; k++) {
+      cpf_model_demand(m, cpc[k], addr[k], 1);
+      steps(m, 3);
+      if (stride_candidate(m, addr[k]) != 0) {
+        if (probes[k] == 0) first[k] = round + 1;
+        probes[k]++;
+      }
+      addr[k] += 64;
+    }
+  }
+  EXPECT(t, "first load probes at its 64th silenced trigger", first[0], 64);
+  EXPECT(t, "second load probes at its 64th silenced trigger", first[1], 64);
+  EXPECT(t, "first load probes twice in 128 triggers", probes[0], 2);
+  EXPECT(t, "second load probes twice in 128 triggers", probes[1], 2);
+  EXPECT(t, "first load's probe count", m->load_probe_count[3], 0);
+  EXPECT(t, "second load's probe count", m->load_probe_count[5], 0);
+  EXPECT(t, "silenced triggers of both", m->model_event[CPF_EV_LOAD_SILENCED], 2 * 126);
   cpf_model_destroy(m);
 }
 
@@ -2531,7 +2586,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   step(m);
   addr = stride_train(m, 0x59, 0x80430000ull);
   m->load_use[9] = 0;
-  m->load_probe_count = 3;
+  m->load_probe_count[9] = 3;
 
   /* a flush one edge after the access drops the trigger unjudged */
   silenced = m->model_event[CPF_EV_LOAD_SILENCED];
@@ -2540,7 +2595,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   cpf_model_commit(m, REC_FLUSH, 0, 0, 0, 0, 0, 0, 0, 3, 0);
   steps(m, 2);
   EXPECT(t, "flushed trigger is not counted", m->model_event[CPF_EV_LOAD_SILENCED], silenced);
-  EXPECT(t, "flushed trigger leaves the probe count", m->load_probe_count, 3);
+  EXPECT(t, "flushed trigger leaves the probe count", m->load_probe_count[9], 3);
 
   /* a flush two edges after it comes after the judgement */
   addr += 64;
@@ -2550,7 +2605,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   step(m);
   EXPECT(t, "trigger judged before a later flush", m->model_event[CPF_EV_LOAD_SILENCED],
          silenced + 1);
-  EXPECT(t, "probe count after it", m->load_probe_count, 4);
+  EXPECT(t, "probe count after it", m->load_probe_count[9], 4);
 
   /* stride_degree 0 written at the judgement edge leaves the trigger unjudged */
   addr += 64;
@@ -2559,7 +2614,7 @@ static void test_load_usefulness_drops(tally_t *t) {
   cpf_model_apb(m, 1, CPF_REG_BASELINE, CPF_BASELINE_RESET & ~CPF_BASELINE_STRIDE_DEGREE_MASK, 0,
                 0);
   step(m);
-  EXPECT(t, "degree 0 in cycle t+2 leaves the trigger unjudged", m->load_probe_count, 4);
+  EXPECT(t, "degree 0 in cycle t+2 leaves the trigger unjudged", m->load_probe_count[9], 4);
 
   /* written back one edge too late for the trigger at t, so it is not judged either */
   addr += 64;
@@ -2567,11 +2622,11 @@ static void test_load_usefulness_drops(tally_t *t) {
   steps(m, 3);
   cpf_model_apb(m, 1, CPF_REG_BASELINE, CPF_BASELINE_RESET, 0, 0);
   step(m);
-  EXPECT(t, "degree written back after cycle t+2", m->load_probe_count, 4);
+  EXPECT(t, "degree written back after cycle t+2", m->load_probe_count[9], 4);
   addr += 64;
   cpf_model_demand(m, 0x59, addr, 1);
   steps(m, 3);
-  EXPECT(t, "next trigger judged again", m->load_probe_count, 5);
+  EXPECT(t, "next trigger judged again", m->load_probe_count[9], 5);
   cpf_model_destroy(m);
 }
 
@@ -2586,7 +2641,7 @@ static void test_load_usefulness_busy(tally_t *t) {
   issuing = stride_train(m, 0x5B, 0x80450000ull);
   silent = stride_train(m, 0x5C, 0x80460000ull);
   m->load_use[0xC] = 0;
-  m->load_probe_count = 3;
+  m->load_probe_count[0xC] = 3;
 
   /* a trigger at 0 one edge behind one with candidates is judged before the lane buffer */
   cpf_model_demand(m, 0x5B, issuing, 1);
@@ -2594,13 +2649,13 @@ static void test_load_usefulness_busy(tally_t *t) {
   cpf_model_demand(m, 0x5C, silent, 1);
   steps(m, 3);
   EXPECT(t, "busy trigger makes its candidates", stride_candidate(m, issuing), 1);
-  EXPECT(t, "trigger behind it is judged", m->load_probe_count, 4);
+  EXPECT(t, "trigger behind it is judged", m->load_probe_count[0xC], 4);
   EXPECT(t, "and counted silenced", m->model_event[CPF_EV_LOAD_SILENCED], 1);
   cpf_model_event_bounds(m, CPF_EV_LOAD_SILENCED, &low, &high);
   EXPECT(t, "silenced count is exact", low == 1 && high == 1, 1);
 
   /* a probe right behind a busy trigger makes its one candidate, required */
-  m->load_probe_count = CPF_M_LOAD_PROBE_TURN;
+  m->load_probe_count[0xC] = CPF_M_LOAD_PROBE_TURN;
   issuing += 64;
   silent += 64;
   cpf_model_demand(m, 0x5B, issuing, 1);
@@ -2610,7 +2665,7 @@ static void test_load_usefulness_busy(tally_t *t) {
   p = find_pred(m, silent + 13 * 64);
   EXPECT(t, "probe behind a busy trigger is required", p >= 0 && !m->pred[p].ambiguous, 1);
   EXPECT(t, "and makes one candidate", stride_first_candidate(m, silent), 0);
-  EXPECT(t, "probe count after it", m->load_probe_count, 0);
+  EXPECT(t, "probe count after it", m->load_probe_count[0xC], 0);
   cpf_model_destroy(m);
 }
 
@@ -3394,6 +3449,7 @@ int main(void) {
   test_attach_raise(&tally);
   test_load_usefulness_counter(&tally);
   test_load_usefulness_probe(&tally);
+  test_load_usefulness_alternate(&tally);
   test_load_usefulness_drops(&tally);
   test_load_usefulness_busy(&tally);
   test_load_id_check(&tally);

@@ -700,7 +700,7 @@ struct cpf_model {
   int stride_pointer;
   int load_use[CPF_M_LOADS];
   int load_change[CPF_M_LOADS];
-  int load_probe_count;
+  int load_probe_count[CPF_M_LOADS];
   cpf_m_stride_trigger_t stride_trigger[CPF_M_STRIDE_PENDING];
   int stride_triggers;
   cpf_m_stream_t stream[CPF_M_STREAM];

@@ -11,6 +11,8 @@ localparam logic [63:0] PC_USELESS_LOAD = CODE_BASE + 64'h918;
 localparam logic [63:0] PC_KEPT_STREAM_LOAD = CODE_BASE + 64'h91C;
 localparam logic [63:0] PC_RETURN_LOAD = CODE_BASE + 64'h920;
 localparam logic [63:0] PC_PINNED_PROBE_LOAD = CODE_BASE + 64'h924;
+localparam logic [63:0] PC_ALTERNATE_USED_LOAD = CODE_BASE + 64'h928;
+localparam logic [63:0] PC_ALTERNATE_UNUSED_LOAD = CODE_BASE + 64'h944;
 localparam logic [63:0] PC_CHURN_OTHER = CODE_BASE + 64'hA00;
 localparam logic [63:0] BUFFER_BASE = 64'h0000_0000_7800_0000;
 localparam logic [63:0] LONG_STREAM_BASE = 64'h0000_0000_7900_0000;
@@ -24,6 +26,8 @@ localparam logic [63:0] USELESS_BASE = 64'h0000_0000_7880_0000;
 localparam logic [63:0] KEPT_STREAM_BASE = 64'h0000_0000_7884_0000;
 localparam logic [63:0] RETURN_BASE = 64'h0000_0000_7A80_0000;
 localparam logic [63:0] PINNED_PROBE_BASE = 64'h0000_0000_7B80_0000;
+localparam logic [63:0] ALTERNATE_USED_BASE = 64'h0000_0000_7C80_0000;
+localparam logic [63:0] ALTERNATE_UNUSED_BASE = 64'h0000_0000_7C90_0000;
 localparam logic [63:0] RUN_PAGE_STEP = 64'h1_0000;
 localparam int unsigned BUFFER_LINES = 16;
 localparam int unsigned BUFFERS = 20;
@@ -53,7 +57,25 @@ localparam int unsigned PINNED_PROBE_SPACING = 24;
 localparam int unsigned PINNED_PROBE_LAST_ISSUE = 9;
 localparam int unsigned PINNED_PROBE_FIRST = 73;
 localparam int unsigned PINNED_PROBE_SILENCED = 126;
+localparam int unsigned ALTERNATE_USED_STRIDE = 64;
+localparam int unsigned ALTERNATE_UNUSED_STRIDE = 192;
+localparam int unsigned ALTERNATE_DEGREE = 4;
+localparam int unsigned ALTERNATE_DISTANCE = 1;
+localparam int unsigned ALTERNATE_SPACING = 24;
+localparam int unsigned ALTERNATE_SETTLE = 16;
+localparam int unsigned ALTERNATE_USE_DELAY = 20;
+localparam int unsigned ALTERNATE_FIRST_TRIGGER = 3;
+localparam int unsigned ALTERNATE_ISSUE_ROUNDS = 16;
+localparam int unsigned ALTERNATE_ROUNDS = 200;
+localparam int unsigned ALTERNATE_SILENCED = 260;
+localparam string ALTERNATE_USED_PROBES = "64";
+localparam string ALTERNATE_UNUSED_PROBES = "64 128 192";
+localparam int unsigned ALTERNATE_DETAIL_LINES = 8;
+localparam int unsigned LOAD_USE_MAX = 63;
+localparam int unsigned LOAD_PROBE_TURN = 63;
 localparam logic [31:0] BASELINE_STRIDE_DISTANCE_ZERO = 32'h0000_4202;
+localparam logic [31:0] BASELINE_ALTERNATE = 32'h0000_0014;
+localparam logic [31:0] ARBITER_ALL_HIGH = 32'h0000_0057;
 localparam logic [31:0] CTRL_STRIDE_PAGE_CROSS = 32'h0000_0105;
 
 function automatic int stride_requests_in_page(input logic [63:0] page_address,
@@ -638,6 +660,270 @@ task automatic test_pinned_stride_probe();
       ));
 endtask
 
+// used feedback of the alternating loads
+logic alternate_feedback;
+logic [LOAD_ID_W-1:0] alternate_used_id;
+int alternate_seen;
+longint unsigned alternate_due[$];
+logic [PLINE_W-1:0] alternate_due_line[$];
+
+// While the feedback is on, every request of the used load is reported used
+// ALTERNATE_USE_DELAY edges after its acceptance.
+task automatic alternate_idle(input int unsigned count);
+  /*verilator no_inline_task*/
+  repeat (count) begin
+    @(posedge clk);
+    while (alternate_seen < u_l1.transfers.size()) begin
+      if (alternate_feedback && !u_l1.transfers[alternate_seen].cancel &&
+          (u_l1.transfers[alternate_seen].requester == REQ_STRIDE) &&
+          (u_l1.transfers[alternate_seen].load_id == alternate_used_id)) begin
+        // an event pushed after edge e is sampled at edge e+2
+        alternate_due.push_back(
+            u_l1.transfers[alternate_seen].accept_edge + ALTERNATE_USE_DELAY - 2);
+        alternate_due_line.push_back(u_l1.transfers[alternate_seen].pline);
+      end
+      alternate_seen++;
+    end
+    while ((alternate_due.size() != 0) && (alternate_due[0] <= edge_count)) begin
+      void'(alternate_due.pop_front());
+      feedback_queue[0].push_back(u_l1.feedback_event(alternate_due_line.pop_front(), FEEDBACK_USED
+                                  ));
+    end
+  end
+endtask
+
+// requests of one load accepted after one edge and up to another, of one line when given
+function automatic int alternate_load_requests(
+    input logic [LOAD_ID_W-1:0] load_id, input longint unsigned after_edge,
+    input longint unsigned last_edge, input logic [PLINE_W-1:0] pline = '0,
+    input logic one_line = 1'b0);
+  int count;
+  count = 0;
+  foreach (u_l1.transfers[i]) begin
+    if (!u_l1.transfers[i].cancel && (u_l1.transfers[i].requester == REQ_STRIDE) &&
+        (u_l1.transfers[i].load_id == load_id) && (u_l1.transfers[i].accept_edge > after_edge) &&
+        (u_l1.transfers[i].accept_edge <= last_edge) &&
+        (!one_line || (u_l1.transfers[i].pline == pline))) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+function automatic string ordinal_list(input int unsigned ordinals[$]);
+  string text;
+  if (ordinals.size() == 0) return "none";
+  text = "";
+  foreach (ordinals[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", ordinals[i])};
+  return text;
+endfunction
+
+// Two stride loads with their own load IDs alternate, each access on lane 0
+// after the requests of the one before have left. Neither line is used until
+// both counters are 0, then every request of the used load is reported used
+// and none of the unused load. Each load's probe count moves only with its
+// own silenced triggers, so each probes at the 64th silenced trigger of its
+// own: the used load then issues on every later trigger, and the unused load
+// probes again at its 128th and 192nd. A count shared by both loads would
+// give all 64th triggers of the pair to the unused load. Every trigger is
+// also judged from the ports: a trigger sampled at edge t reads 8 less the
+// requests of its load accepted at edge t or before plus 2 for each used
+// event sampled by then, held between 0 and 63.
+task automatic test_stride_probe_two_loads();
+  /*verilator no_inline_task*/
+  logic [63:0] pc[2];
+  logic [63:0] base[2];
+  int unsigned stride[2];
+  logic [LOAD_ID_W-1:0] load_id[2];
+  string name[2];
+  longint unsigned sample_edges[2][$];
+  longint unsigned sample_edge;
+  longint unsigned window_end;
+  int unsigned loop_first;
+  int unsigned accesses;
+  int unsigned requests;
+  int unsigned issued[2];
+  int unsigned zero_ordinal;
+  int unsigned seen_probes[2][$];
+  int unsigned returned;
+  int unsigned silenced_before;
+  int unsigned silenced;
+  string details[$];
+  int counter;
+  int probe_count;
+  logic furthest;
+  logic late;
+  int unsigned late_triggers;
+  logic [PLINE_W-1:0] furthest_line;
+  longint low;
+  longint high;
+  int compared;
+  logic exact;
+  string used_probes;
+  string unused_probes;
+  setup(CTRL_STRIDE_PAGE_CROSS);
+  reg_write(REG_ARBITER, ARBITER_ALL_HIGH);
+  reg_write(REG_BASELINE, BASELINE_ALTERNATE);
+  u_l1.auto_fill = 1'b0;
+  pc = '{PC_ALTERNATE_USED_LOAD, PC_ALTERNATE_UNUSED_LOAD};
+  base = '{ALTERNATE_USED_BASE, ALTERNATE_UNUSED_BASE};
+  stride = '{ALTERNATE_USED_STRIDE, ALTERNATE_UNUSED_STRIDE};
+  name = '{"used load", "unused load"};
+  for (int k = 0; k < 2; k++) load_id[k] = load_id_of(pc[k]);
+  check(load_id[0] != load_id[1], "test setup: the two loads share a load ID");
+  alternate_feedback = 1'b0;
+  alternate_used_id = load_id[0];
+  alternate_seen = 0;
+  alternate_due.delete();
+  alternate_due_line.delete();
+
+  // training, then triggers without used lines until both counters are 0
+  accesses = 0;
+  do begin
+    for (int k = 0; k < 2; k++) begin
+      sample_edge = sample_edge_of_push();
+      sample_edges[k].push_back(sample_edge);
+      u_core.demand(hash_cpc(pc[k]), base[k] + 64'(accesses * stride[k]), DEMAND_MISS);
+      alternate_idle(ALTERNATE_SPACING);
+      issued[k] = alternate_load_requests(load_id[k], 0, edge_count);
+    end
+    accesses++;
+  end while ((accesses < ALTERNATE_ISSUE_ROUNDS) &&
+             ((accesses <= ALTERNATE_FIRST_TRIGGER) || (issued[0] < LOAD_USE_RESET) ||
+              (issued[1] < LOAD_USE_RESET)));
+  check((issued[0] >= LOAD_USE_RESET) && (issued[1] >= LOAD_USE_RESET), $sformatf(
+        "test setup: %0d and %0d requests of the loads in %0d accesses each, too few to take their counters to 0",
+        issued[0],
+        issued[1],
+        accesses
+        ));
+  stop_if_failed();
+
+  // the loop, every request of the used load reported used
+  loop_first = accesses;
+  alternate_feedback = 1'b1;
+  for (int unsigned round = 0; round < ALTERNATE_ROUNDS; round++) begin
+    for (int k = 0; k < 2; k++) begin
+      sample_edge = sample_edge_of_push();
+      sample_edges[k].push_back(sample_edge);
+      u_core.demand(hash_cpc(pc[k]), base[k] + 64'(accesses * stride[k]), DEMAND_MISS);
+      alternate_idle(ALTERNATE_SPACING);
+    end
+    accesses++;
+  end
+  u_core.drain();
+  alternate_idle(QUIET_CYCLES);
+
+  // each trigger judged from the requests and used events seen before it
+  silenced_before = 0;
+  silenced = 0;
+  returned = 0;
+  late_triggers = 0;
+  for (int k = 0; k < 2; k++) begin
+    counter = int'(LOAD_USE_RESET);
+    probe_count = 0;
+    zero_ordinal = 0;
+    for (int unsigned access = ALTERNATE_FIRST_TRIGGER; access < accesses; access ++) begin
+      window_end = (access + 1 < accesses) ? sample_edges[k][access+1] : edge_count;
+      requests = alternate_load_requests(load_id[k], sample_edges[k][access], window_end);
+      late = alternate_load_requests(load_id[k], sample_edges[k][access] + ALTERNATE_SETTLE,
+                                     window_end) != 0;
+      furthest_line = u_dtlb.physical_line(
+          base[k] + 64'(access + ALTERNATE_DISTANCE + ALTERNATE_DEGREE - 1) * 64'(stride[k]));
+      furthest = alternate_load_requests(load_id[k], sample_edges[k][access], window_end,
+                                         furthest_line, 1'b1) != 0;
+      if (late) late_triggers++;
+      if (counter > 0) begin
+        if ((k == 0) && (access >= loop_first) && furthest && (seen_probes[0].size() != 0)) begin
+          returned++;
+        end
+        if (!furthest) begin
+          details.push_back($sformatf(
+                            "%s access %0d: counter %0d from the ports and no request of its furthest line",
+                            name[k],
+                            access,
+                            counter
+                            ));
+        end
+      end else begin
+        if (access >= loop_first) zero_ordinal++;
+        if ((access >= loop_first) && (requests != 0)) seen_probes[k].push_back(zero_ordinal);
+        if (probe_count == LOAD_PROBE_TURN) begin
+          probe_count = 0;
+          if (!((requests == 1) && furthest)) begin
+            details.push_back($sformatf(
+                              "%s access %0d: a probe must request its furthest line only, %0d requests seen",
+                              name[k],
+                              access,
+                              requests
+                              ));
+          end
+        end else begin
+          probe_count++;
+          if (access < loop_first) silenced_before++;
+          if (requests != 0) begin
+            details.push_back($sformatf(
+                              "%s access %0d: %0d requests from a silenced trigger (probe count %0d)",
+                              name[k],
+                              access,
+                              requests,
+                              probe_count - 1
+                              ));
+          end
+        end
+      end
+
+      // the requests before the next trigger, then their used events
+      counter = counter - int'(requests);
+      if (counter < 0) counter = 0;
+      if ((k == 0) && (access >= loop_first)) counter = counter + 2 * int'(requests);
+      if (counter > int'(LOAD_USE_MAX)) counter = int'(LOAD_USE_MAX);
+    end
+  end
+  used_probes   = ordinal_list(seen_probes[0]);
+  unused_probes = ordinal_list(seen_probes[1]);
+  read_event(EV_LOAD_SILENCED, silenced);
+  compared = u_refmodel.event_bounds(int'(EV_LOAD_SILENCED), low, high);
+  $display(
+      "%s measured %0d accesses before the loop, silenced triggers with requests: used load %s, unused load %s, %0d triggers of the used load issuing after its probe, EV_LOAD_SILENCED %0d, model range %0d to %0d",
+      test_name, loop_first, used_probes, unused_probes, returned, silenced, low, high);
+  check(used_probes == ALTERNATE_USED_PROBES, $sformatf(
+        "requests at the used load's silenced triggers of the loop: %s, not %s (the unused load's: %s)",
+        used_probes,
+        ALTERNATE_USED_PROBES,
+        unused_probes
+        ));
+  check(returned == ALTERNATE_ROUNDS - PROBE_PERIOD, $sformatf(
+        "the used load issued on %0d of its triggers after its probe, not %0d",
+        returned,
+        ALTERNATE_ROUNDS - PROBE_PERIOD
+        ));
+  check(unused_probes == ALTERNATE_UNUSED_PROBES, $sformatf(
+        "requests at the unused load's silenced triggers of the loop: %s, not %s",
+        unused_probes,
+        ALTERNATE_UNUSED_PROBES
+        ));
+  check(late_triggers == 0, $sformatf(
+        "test setup: %0d triggers with a request accepted more than %0d edges after the access",
+        late_triggers,
+        ALTERNATE_SETTLE
+        ));
+  check(silenced_before == 0, $sformatf(
+        "test setup: %0d silenced triggers before the loop", silenced_before));
+  check(silenced == ALTERNATE_SILENCED, $sformatf(
+        "EV_LOAD_SILENCED %0d, not %0d", silenced, ALTERNATE_SILENCED));
+  exact = (compared != 0) && (low == longint'(ALTERNATE_SILENCED)) &&
+      (high == longint'(ALTERNATE_SILENCED));
+  check(exact, $sformatf(
+        "the model allows %0d to %0d silenced triggers, not only %0d", low, high, ALTERNATE_SILENCED
+        ));
+
+  // the first triggers that the ports show judged otherwise
+  foreach (details[i]) if (i < ALTERNATE_DETAIL_LINES) check(1'b0, details[i]);
+  check(details.size() <= ALTERNATE_DETAIL_LINES, $sformatf(
+        "%0d more triggers judged otherwise", details.size() - ALTERNATE_DETAIL_LINES));
+endtask
+
 task automatic run_usefulness_test(input string name, output logic found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -650,6 +936,7 @@ task automatic run_usefulness_test(input string name, output logic found);
     "stride_two_loads": test_stride_two_loads();
     "stride_probe_return": test_stride_probe_return();
     "pinned_stride_probe": test_pinned_stride_probe();
+    "stride_probe_two_loads": test_stride_probe_two_loads();
     default: found = 1'b0;
   endcase
 endtask
