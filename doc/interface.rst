@@ -1366,12 +1366,18 @@ A LOW requester issues nothing at any pressure level, so a useless trigger kind 
 Shadow sampling
 ^^^^^^^^^^^^^^^
 
-Each requester has a 4-bit sample count, which is zero whenever the requester is not LOW.
-In a cycle, every shadow candidate whose requester's sample count is zero is eligible for the shadow filter.
-The eligible candidate of the lowest-numbered input enters the filter and is counted ``EV_SHADOW``.
+Each requester has a 7-bit sample state, which is all ones (``7'h7f``) whenever the requester is not LOW.
+One step of the state is the linear feedback shift of the polynomial x^7 + x^6 + 1, ``{state[5:0], state[6] ^ state[5]}``, which runs through all 127 nonzero values.
+In a cycle, every shadow candidate whose requester's state has bits 6:3 all ones is eligible for the shadow filter, which holds for 8 of the 127 values.
+A 3-bit shadow pointer (0 to 6, 0 after reset) picks the first eligible candidate at or after it in input order, and that candidate enters the filter and is counted ``EV_SHADOW``.
+The pointer then moves past the input that entered, wrapping from 6 to 0, and it is unchanged in a cycle in which no candidate enters.
 Every other shadow candidate of the cycle, eligible or not, is dropped and counted ``EV_THROTTLED``.
-Each requester's sample count then advances by the number of its shadow candidates in that cycle, wrapping at 16.
-Two chain contexts with the same requester in one cycle therefore advance its count by two, and a requester whose eligible candidate lost to a lower input loses its turn.
+A requester that has an eligible candidate which does not enter keeps its state, so its next shadow candidate is eligible again.
+The state of every other requester advances by one step for each of its shadow candidates in the cycle, so two chain contexts with the same requester in one cycle advance it by two steps.
+
+A requester therefore samples about one candidate in 16.
+Because the state does not repeat within 127 candidates, the candidates of several loads, entries or chains of one requester that come in a fixed order are each sampled in turn, unless the period of that order is a multiple of 127.
+An input that keeps an eligible candidate enters the filter within seven cycles, and a requester whose eligible candidate loses keeps its turn, so two LOW requesters whose turns meet are sampled in turn.
 
 The shadow filter has 16 entries, each with a valid bit, the 12-bit line hash of a virtual line (defined under Queue, translation and issue), a requester ID, a 6-bit age and a 2-bit fill count.
 Every entry is invalid after reset, and flushes and context changes do not clear it.

@@ -159,7 +159,5 @@ Every missed target is listed here with its best figure and its cause.
 - Review of the repository against the house style, not yet acted on: about a third of the RTL comments are bare labels where the style asks for three quarters; some state and pointer flops load every cycle from a next-state expression rather than under an enable; the successor form, the RV64 decode and the event sources use bare bit positions; every table is a flop array and no RAM sits behind a wrapper; `cpf_pkg.sv` has about 640 lines of logic; the APB slave does not read PENABLE, which the specification states as an integration rule. The reference model does not follow the order in which the baseline engines' lane buffers are served, so it does not compare `EV_ENGINE_FULL` and uses that counter only to bound the predictions that were neither issued nor explained.
 - The offset histogram allocates over two cycles (victim chosen, then entry written), so a load of the evicted key in the second cycle still counts into the old entry and is lost. The specification does not name the allocation cycle, and no test or seed has been traced to show the difference.
 - The arbiter's wait bound holds among requesters of equal priority only, and priority between classes is strict.
-- The shadow sample count of a LOW requester is shared by every load, correlation entry or chain whose candidates carry that requester, so when their candidates come in a fixed order whose period divides 16, every insert falls on the same place in that order. Two stride loads that trigger in turn at `stride_degree` 4 give a period of 8, so every insert is the same candidate of the same load, and when that load's lines are never used the stride requester stays LOW although the other load's lines would be used. It follows from the sampling rule, which is unchanged, and no test has been written for it.
-- The shadow pick takes the eligible candidate of the lowest-numbered input, and a requester whose eligible candidate loses the pick loses its turn. Two LOW requesters whose sample counts reach zero in one cycle and whose candidates then keep a fixed order meet again at every turn, so the higher input never enters the filter and never leaves LOW. The stride and stream requesters, fed at equal degrees by one regular miss stream, can fall into this. Keeping the loser's turn mends the case of two requesters with a candidate in every cycle, but not that of a requester whose sparse candidates each meet the turn of another, so the rule is unchanged until a pick that bounds the wait is chosen. No test has been written for it.
 - The specification bounds, rather than fixes, the time in which the detector becomes idle after a tree closes, and the reference model accepts every outcome within that bound. The specification fixes the edge from which a spatial footprint stored at a generation's eviction is seen by a trigger, but the reference model takes a footprint stored in the few cycles before a trigger as possibly seen.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
