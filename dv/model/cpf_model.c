@@ -1317,6 +1317,15 @@ static void tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, ui
   m->fifo_level = 0;
 }
 
+/* A load is a target of the model's own tree by the tag and mark the model holds, and of an
+   alternative tree also by the tag or unmarked candidate that the block may hold instead. */
+static int cand_target(const cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t pctag, int alt) {
+  return cand != NULL && cand->target && (!cand->alias || (alt && cand->alias_unsure)) &&
+         (!cand->tag_valid || cand->pctag == pctag ||
+          (alt && cand->alt_tag_valid && cand->alt_pctag == pctag) ||
+          (alt && alt_tag_teaches(m, cand, pctag)));
+}
+
 /* decides one record for a tree, and tells whether the tree closes at it */
 static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *d, uint32_t cpc,
                      uint32_t pctag, int rd, int rs1, int rs2) {
@@ -1370,11 +1379,7 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
     n->is_load = d->op == CPF_OP_LOAD;
     n->fp = d->op == CPF_OP_FP_LOAD;
     n->parent = parent;
-    n->target = is_load && cand != NULL && cand->target &&
-                (!cand->alias || (t != &m->tree && cand->alias_unsure)) &&
-                (!cand->tag_valid || cand->pctag == pctag ||
-                 (t != &m->tree && cand->alt_tag_valid && cand->alt_pctag == pctag) ||
-                 (t != &m->tree && alt_tag_teaches(m, cand, pctag)));
+    n->target = is_load && cand_target(m, cand, pctag, t != &m->tree);
     n->friendly = is_load && cand != NULL && cand->friendly;
     n->level = is_load && cand != NULL ? cand->level : LEVEL_L1;
     if (d->writes_rd && d->op != CPF_OP_FP_LOAD) t->map[rd] = t->nodes;
@@ -1389,6 +1394,24 @@ static int tree_node(cpf_model_t *m, cpf_m_tree_t *t, const cpf_model_decode_t *
 static void tree_step(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
                       int rd, int rs1, int rs2) {
   int is_load = d->op == CPF_OP_LOAD || d->op == CPF_OP_FP_LOAD;
+
+  /* A child load that only the block's possible tag or mark makes a target gives the block's
+     tree more paths than the model's. The tree is then also followed as an alternative tree
+     from this record on, once, because that copy takes every later such load as well. */
+  if (is_load && !m->tree.forked && rs1 != 0 && m->tree.map[rs1] >= 0) {
+    const cpf_m_cand_t *cand = cand_lookup(tree_cands(m, &m->tree), cpc);
+    if (!cand_target(m, cand, pctag, 0) && cand_target(m, cand, pctag, 1)) {
+      int i;
+      m->tree.forked = 1;
+      for (i = 0; i < CPF_M_ALT_TREES; i++) {
+        if (!m->alt_tree[i].open) {
+          m->alt_tree[i] = m->tree;
+          m->alt_tree[i].uncertain = 1;
+          break;
+        }
+      }
+    }
+  }
   if (d->writes_rd || is_load) m->fifo_written++;
   if (tree_node(m, &m->tree, d, cpc, pctag, rd, rs1, rs2)) tree_close(m, d->writes_rd || is_load);
 }
@@ -1511,7 +1534,9 @@ static void alt_tree_close(cpf_model_t *m, cpf_m_tree_t *t) {
   for (i = 1; i < t->nodes; i++)
     if (t->node[i].on_path) alt_edge_add(m, t, &t->node[t->node[i].parent], &t->node[i]);
   t->open = 0;
-  m->trees_alt++;
+
+  /* a copy of the model's tree is the same tree of the block */
+  if (!t->forked) m->trees_alt++;
 }
 
 static void alt_tree_open(cpf_model_t *m, const cpf_m_cand_t *cand, uint32_t cpc, uint32_t pctag,
@@ -1629,13 +1654,10 @@ static void trigger_note(cpf_model_t *m, int sure) {
   m->trigger_sure |= sure;
 }
 
-static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
-                        int rd) {
+/* tag learning and alias marks, from integer and floating-point loads alike */
+static void load_learn(cpf_model_t *m, uint32_t cpc, uint32_t pctag) {
   cpf_m_cand_t *cand = (cpf_m_cand_t *)cand_lookup(m->cand, cpc);
   const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
-  int settling = m->epoch_seen && m->cycle < m->epoch_end + CPF_M_EPOCH_SETTLE;
-  int use_seen = 0;
-  int low_seen = 0;
 
   /* A record between the scan end and the settle may be matched against the old candidates,
      which would not mark it, so its mark is only possible until a load after the settle. */
@@ -1679,6 +1701,17 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
         ((cand->alias && !cand->alias_unsure) || (cand->pctag == pctag && !cand->alt_tag_valid)))
       cand->tag_unsure = 0;
   }
+}
+
+static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cpc, uint32_t pctag,
+                        int rd) {
+  cpf_m_cand_t *cand = (cpf_m_cand_t *)cand_lookup(m->cand, cpc);
+  const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
+  int settling = m->epoch_seen && m->cycle < m->epoch_end + CPF_M_EPOCH_SETTLE;
+  int use_seen = 0;
+  int low_seen = 0;
+
+  load_learn(m, cpc, pctag);
 
   /* a trigger of a disabled engine is neither opened nor counted */
   if (!cpf_m_engine_enabled(m, ENGINE_CORR)) return;
@@ -2330,6 +2363,8 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
     /* a load of a tag invalidated in its commit cycle is not counted and takes no lane */
     if (m->ctx_invalidated[m->ctx] != m->cycle + 1) histogram_count(m, cpc, addr);
     load_lookup(m, &d, cpc, pctag, rd);
+  } else if (d.op == CPF_OP_FP_LOAD) {
+    load_learn(m, cpc, pctag);
   }
 
   /* committed register file and source-predictor invalidation */

@@ -3144,19 +3144,26 @@ static void test_turns_per_entry(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* a PC of the walk's cPC with another PC tag, 0 when there is none */
+static uint64_t walk_other_pc(void) {
+  uint64_t k;
+  for (k = 1; k < 4096; k++) {
+    uint64_t pc = WALK_PC ^ (k << 12);
+    if (cpf_model_cpc(pc) == WALK_CPC && cpf_model_pctag(pc) != cpf_model_pctag(WALK_PC))
+      return pc;
+  }
+  return 0;
+}
+
 /* a load that aliases a new candidate before the settle may have met the old table */
 static void test_alias_settle(tally_t *t) {
   cpf_model_t *m = walk_model();
   int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
-  uint64_t other = 0;
+  uint64_t other = walk_other_pc();
   uint32_t line[16];
   uint64_t k;
   int pass;
 
-  for (k = 1; k < 4096 && other == 0; k++) {
-    uint64_t pc = WALK_PC ^ (k << 12);
-    if (cpf_model_cpc(pc) == WALK_CPC && cpf_model_pctag(pc) != cpf_model_pctag(WALK_PC)) other = pc;
-  }
   check(t, other != 0, "a PC of the walk's cPC with another tag", other, 1);
 
   for (pass = 0; pass < 2; pass++) {
@@ -3209,6 +3216,104 @@ static void test_alias_settle(tally_t *t) {
   fill_line(line, 8, 0x807C0000ull);
   cpf_model_fill(m, line, 0x7C0000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
   EXPECT(t, "sure mark starts nothing", find_pred(m, 0x807C0008ull), -1);
+  cpf_model_destroy(m);
+}
+
+/* a floating-point load teaches and aliases a candidate as an integer load does */
+#define WALK_FLD 0x0085B507u /* fld f10, 8(x11) */
+
+static void test_fp_load_alias(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = walk_root(m);
+  cpf_m_cand_t *cand = NULL;
+  uint64_t other = walk_other_pc();
+  uint64_t busy;
+  uint64_t k;
+  int slot;
+
+  check(t, other != 0, "a PC of the walk's cPC with another tag", other, 1);
+  for (slot = 0; slot < CPF_M_CAND; slot++)
+    if (m->cand[slot].valid && m->cand[slot].cpc == WALK_CPC) cand = &m->cand[slot];
+  check(t, cand != NULL, "the walk's candidate", 0, 1);
+  if (cand == NULL || other == 0) {
+    cpf_model_destroy(m);
+    return;
+  }
+
+  /* the first load of a candidate without a tag teaches it */
+  cand->tag_valid = 0;
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_FLD, 10, 11, 0, 0, 0x80010008ull, 3, 0);
+  EXPECT(t, "floating-point load teaches the tag",
+         cand->tag_valid && cand->pctag == cpf_model_pctag(WALK_PC), 1);
+  step(m);
+
+  /* one of another tag marks the candidate and its entries */
+  busy = m->model_event[CPF_EV_TRIGGER_BUSY];
+  cpf_model_commit(m, REC_INSN, other, WALK_FLD, 10, 11, 0, 0, 0x80010008ull, 3, 0);
+  EXPECT(t, "floating-point load of another tag aliases the candidate",
+         cand->alias && !cand->alias_unsure, 1);
+  EXPECT(t, "and marks its entry", m->ct[entry].alias && !m->ct[entry].alias_unsure, 1);
+  step(m);
+
+  /* the aliased candidate is no trigger, inside the walk's open tree or after it */
+  check(t, m->tree.open, "the walk's tree is still open", 0, 1);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0x80020100ull, 0x80020008ull, 3, 0);
+  EXPECT(t, "load of the learned tag counts no busy trigger",
+         m->model_event[CPF_EV_TRIGGER_BUSY], busy);
+  nops(m, 130);
+  for (k = 0; k < 2 * CPF_M_SETTLE; k++) step(m);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0x80020200ull, 0x80020108ull, 3, 0);
+  EXPECT(t, "and opens no tree once the detector is idle", m->tree.open, 0);
+  cpf_model_destroy(m);
+}
+
+/* a child that only the block's possible tag makes a target forks the model's tree once */
+static void test_possible_target_fork(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  cpf_m_cand_t *cand = NULL;
+  uint64_t alt_before;
+  int forks = 0;
+  int fork = -1;
+  int slot;
+  int i;
+
+  for (slot = 0; slot < CPF_M_CAND; slot++)
+    if (m->cand[slot].valid && m->cand[slot].cpc == WALK_CPC) cand = &m->cand[slot];
+  check(t, cand != NULL && m->tree.open && m->tree.map[10] >= 0, "the walk's open tree", 0, 1);
+  if (cand == NULL || !m->tree.open || m->tree.map[10] < 0) {
+    cpf_model_destroy(m);
+    return;
+  }
+
+  /* the model learned another tag inside the settle, and the block may have learned this one */
+  m->tree.uncertain = 0;
+  cand->pctag = cpf_model_pctag(WALK_PC) ^ 1;
+  cand->tag_unsure = 1;
+  cand->alt_tag_valid = 0;
+  cand->alias = 0;
+  for (i = 0; i < CPF_M_ALT_TREES; i++) m->alt_tree[i].open = 0;
+  alt_before = m->trees_alt;
+  for (i = 0; i < 2; i++) {
+    cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0x80030100ull + 0x100 * (uint64_t)i,
+                     0x80030008ull + 0x100 * (uint64_t)i, 3, 0);
+    step(m);
+  }
+  for (i = 0; i < CPF_M_ALT_TREES; i++) {
+    if (m->alt_tree[i].open) {
+      forks++;
+      fork = i;
+    }
+  }
+  EXPECT(t, "possible target forks the model's tree once", forks, 1);
+  if (fork >= 0) {
+    const cpf_m_tree_t *copy = &m->alt_tree[fork];
+    EXPECT(t, "the copy takes the load as a target", copy->node[copy->nodes - 2].target, 1);
+    EXPECT(t, "and the later one", copy->node[copy->nodes - 1].target, 1);
+    EXPECT(t, "the model's own tree does not", m->tree.node[m->tree.nodes - 2].target, 0);
+  }
+  nops(m, 130);
+  EXPECT(t, "the copy closes with the model's tree", m->alt_tree[fork < 0 ? 0 : fork].open, 0);
+  EXPECT(t, "and is no further tree of the block", m->trees_alt, alt_before);
   cpf_model_destroy(m);
 }
 
@@ -3485,6 +3590,8 @@ int main(void) {
   test_victim_recent(&tally);
   test_turns_per_entry(&tally);
   test_alias_settle(&tally);
+  test_fp_load_alias(&tally);
+  test_possible_target_fork(&tally);
   test_early_counter(&tally);
   test_enable_at_arbiter(&tally);
   test_target_tag(&tally);

@@ -308,6 +308,8 @@ typedef struct {
   int level;
   int uncertain;
   int old_cands;
+  /* the model's tree has been copied into an alternative one, or this is that copy */
+  int forked;
   cpf_m_node_t node[CPF_M_NODE_MAX];
 } cpf_m_tree_t;
 
