@@ -1372,8 +1372,8 @@ In a cycle, every shadow candidate whose requester's state has bits 6:3 all ones
 A 3-bit shadow pointer (0 to 6, 0 after reset) picks the first eligible candidate at or after it in input order, and that candidate enters the filter and is counted ``EV_SHADOW``.
 The pointer then moves past the input that entered, wrapping from 6 to 0, and it is unchanged in a cycle in which no candidate enters.
 Every other shadow candidate of the cycle, eligible or not, is dropped and counted ``EV_THROTTLED``.
-A requester that has an eligible candidate which does not enter keeps its state, so its next shadow candidate is eligible again.
-The state of every other requester advances by one step for each of its shadow candidates in the cycle, so two chain contexts with the same requester in one cycle advance it by two steps.
+A requester that has eligible candidates in a cycle of which none enters keeps its state, so its next shadow candidate is eligible again.
+The state of every other requester, including the one whose candidate enters, advances by one step for each of its shadow candidates in the cycle, so two chain contexts with the same requester in one cycle advance it by two steps.
 
 A requester therefore samples about one candidate in 16.
 Because the state does not repeat within 127 candidates, the candidates of several loads, entries or chains of one requester that come in a fixed order are each sampled in turn, unless the period of that order is a multiple of 127.
