@@ -235,7 +235,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 
 * It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps each entry's late-turn count as the set of values that it can have. A lookup that the block may make before it writes a new entry, which then misses in the block, keeps 0 among the values. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model allowed 0 to 16 holds in the directed test `late_held` (15 counted), because it is not sure of the three late drops that saturate the counter there, and it allowed 0 to 654 on cond_gather (576 counted) and 0 to 6,119 on csr_spmv (5,710 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
 * It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
-* It allows a LOW requester to rise once it has made 241 candidates (one insert in 16 makes the 16th insert at the 241st) and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. The model follows the sampling exactly instead while the requester entered LOW with no candidate of it live in the model and every LOW candidate of any requester, made by a chain that the model is sure of under the current context, comes more than 128 free cycles after the one before, so that each reaches the arbiter alone. It takes every such candidate as made by the block, because no capacity drop is likely while the block is idle between them. It then counts the sample count, the inserts and the sure uses of each shadow window, and at the 16th insert it either raises the requester to MID or restarts the window, and the used events until that candidate's match window ends count only towards the upper end. Any other candidate, or a match that is not surely a use or surely none, returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` pin the rise at the 241st and at the 497th candidate, and the model predicts it and the request after it exactly.
+* It allows a LOW requester to rise once it has made 218 candidates and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. The 218 candidates are the fewest that reach the 16th insert: the sample state starts at all ones and takes its 16th value with bits 6:3 set at the 218th step, and a kept turn or a second candidate of the requester in one cycle only adds candidates. The model follows the sampling exactly instead while the requester entered LOW with no candidate of it live in the model and every LOW candidate of any requester, made by a chain that the model is sure of under the current context, comes more than 128 free cycles after the one before, so that each reaches the arbiter alone. It takes every such candidate as made by the block, because no capacity drop is likely while the block is idle between them. It then steps the sample state, counts the inserts and the sure uses of each shadow window, and at the 16th insert it either raises the requester to MID or restarts the window, and the used events until that candidate's match window ends count only towards the upper end. Any other candidate, or a match that is not surely a use or surely none, returns the requester to the looser rule. A lone candidate enters whenever its state is eligible, so the pointer does not change the outcome there. `pinned_shadow_rise` and `pinned_shadow_window` pin the rise at the 218th and at the 472nd candidate (the state runs on from the first window), and the model predicts it and the request after it exactly.
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. While it follows a requester exactly (item above), a match of an inserted entry is sure when it comes more than 161 free cycles after the trigger (the match window and the 33 cycles in which the fill count must reach 2), within 505 demand misses and before 16 further inserts, and any other match of an inserted entry returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` demand each used line 180 cycles after its trigger, one of them first with a hit that takes the entry, and the model predicts `EV_SHADOW_USE` (10 and 19) exactly.
 * After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. `pinned_friendly_trigger` pins friendly triggers: the offset histogram does not change between the stride candidates and their fills, and the model predicts both friendly requests exactly.
 * A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, takes a use of the trigger's candidate as possibly spent by each, and also follows a later lane of a cycle whose earlier trigger is not sure, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes (one chain for each PC tag when such trees wrote the producer under two, because the block may hold either entry alone), a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
@@ -740,7 +740,13 @@ Their expected values come from the rules of the specification, and the referenc
      - every trigger that gave no request is counted ``EV_LATE``, the demand candidate issues nothing and is counted ``EV_SHADOW`` or ``EV_THROTTLED``, the hop issues with ``REQ_CORR_HOP``
    * - ``shadow_recover``
      - the demand-beat requester taken to LOW, then batches of sixteen candidates whose lines the core then misses more than 100 cycles later
-     - nothing issues before the sixteenth ``EV_SHADOW``, one ``EV_SHADOW`` per batch, the requester issues again after the sixteenth
+     - nothing issues before the sixteenth ``EV_SHADOW``, after each batch the ``EV_SHADOW`` count that the sample state gives for lone candidates from all ones (4 after the first batch), the requester issues again after the sixteenth
+   * - ``shadow_two_loads``
+     - two stride loads whose load IDs differ take the stride requester to LOW at degree 1 (every other request of each load reported used, ``accuracy_low`` 255), then trigger in turn at degree 4 and distance 10 in runs of fresh pages, each candidate alone at the arbiter, ``accuracy_high`` 16 times the inserts of the second load in the first window, and every line of the second load demanded once by a miss after the last trigger that makes it, none of the first load's
+     - the 16th insert at the 218th candidate with 12 inserts of the first load and 4 of the second (the candidate order has a period of 8), ``EV_SHADOW_USE`` 4, ``EV_SHADOW`` 16, ``EV_THROTTLED`` 202, and the first stride request for the candidate after the 16th insert
+   * - ``shadow_turns_meet``
+     - one load takes the stride and then the stream requester to LOW, each engine alone at degree 1, then two stride candidates and one stream candidate alone, then both engines at degree 4 in runs of fresh pages (stream lines 1 to 4 ahead, which the load reads, stride lines 10 to 13 ahead, which it never reads), ``accuracy_high`` 16
+     - ``EV_SHADOW``, ``EV_THROTTLED`` and ``EV_SHADOW_USE`` as the pick of the specification gives them for stream candidates in the 4 cycles from the 5th after each access and stride candidates from the 6th, in which the turns of both requesters meet once in every four triggers, the stream requester's first request for its candidate after its 16th insert, and no stride request
    * - ``extractor_backpressure``
      - 32 demand beats on consecutive cycles
      - no ``EV_START_FULL``, every beat issued, counted ``EV_TRIGGER_BUSY`` or ``EV_QUEUE_FULL``, no line twice, requests in beat order
@@ -993,11 +999,11 @@ The gather, hop and shadow tests also require the model to have predicted every 
      - two list rounds, then twice a list head beat whose node is issued (the second time held at the port with ready low) and the head beat of a second list whose node has the same filter hash (VA bits 6 and 22 flipped), then a demand beat of the second node's line
      - ``EV_DUP_FILTER`` 1 for the node behind the issued one and ``EV_DUP_QUEUE`` 1 for the node beside the held one, neither node requested, the hop request (``REQ_CORR_HOP``) from each node's own line, ``EV_HOP_ISSUED`` 4, four exact requests and two exact drops
    * - ``pinned_shadow_rise``
-     - two list rounds, 256 demand-beat requests without used feedback (the requester falls to LOW), then 241 list head beats 200 cycles apart, the lines of the first ten inserted candidates demanded 180 cycles after their beats, then one more head beat
-     - no request from the 241 beats, ``EV_SHADOW`` 16, ``EV_THROTTLED`` 225 and ``EV_SHADOW_USE`` 10, a ``REQ_CORR_DEMAND`` request for the last beat (the rise at the 16th insert, 10 x 16 >= 154), the model's ``EV_SHADOW`` and ``EV_SHADOW_USE`` ranges single values, and every drop and request since LOW exact
+     - two list rounds, 256 demand-beat requests without used feedback (the requester falls to LOW), then 218 list head beats 200 cycles apart, the lines of the first ten inserted candidates demanded 180 cycles after their beats, then one more head beat
+     - no request from the 218 beats, ``EV_SHADOW`` 16, ``EV_THROTTLED`` 202 and ``EV_SHADOW_USE`` 10, a ``REQ_CORR_DEMAND`` request for the last beat (the rise at the 16th insert, 10 x 16 >= 154), the model's ``EV_SHADOW`` and ``EV_SHADOW_USE`` ranges single values, and every drop and request since LOW exact
    * - ``pinned_shadow_window``
-     - as ``pinned_shadow_rise`` with 497 head beats, nine inserted lines of the first window demanded and a tenth hit before its miss, and ten of the second window demanded
-     - no request from the 497 beats, ``EV_SHADOW`` 32, ``EV_THROTTLED`` 465 and ``EV_SHADOW_USE`` 19 (no rise at the 16th insert, a rise at the 32nd), the request for the last beat, and the same exact ranges and tally
+     - as ``pinned_shadow_rise`` with 472 head beats, nine inserted lines of the first window demanded and a tenth hit before its miss, and ten of the second window demanded
+     - no request from the 472 beats, ``EV_SHADOW`` 32, ``EV_THROTTLED`` 440 and ``EV_SHADOW_USE`` 19 (no rise at the 16th insert, a rise at the 32nd), the request for the last beat, and the same exact ranges and tally
    * - ``pinned_friendly_trigger``
      - a gather whose root is selected as a friendly producer, eight demand misses of the root 64 bytes apart with the stride engine on, then two of the stride lines filled 200 cycles apart, each with its index word at offset 0
      - one ``REQ_CORR_FRIENDLY`` request for the target of each fill, ``EV_CHAIN_START`` 2, two exact requests

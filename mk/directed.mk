@@ -25,6 +25,7 @@ DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(RE
   dv/tb/cpf_tb_directed_revision.svh dv/tb/cpf_tb_directed_baseline.svh \
   dv/tb/cpf_tb_directed_mutants.svh dv/tb/cpf_tb_directed_demanded.svh \
   dv/tb/cpf_tb_directed_random.svh dv/tb/cpf_tb_directed_model.svh dv/tb/cpf_tb_rng.svh \
+  dv/tb/cpf_tb_directed_shadow.svh \
   dv/tb/cpf_tb_directed_usefulness.svh dv/tb/cpf_tb_directed_hop.svh \
   dv/tb/cpf_tb_directed_lead.svh dv/tb/cpf_tb_directed_table.svh \
   sw/include/cpf_regs.h \
@@ -53,7 +54,7 @@ DIRECTED_TEST_NAMES := \
   demanded_cancel_flush demanded_cancel_entry_held demanded_recheck_skipped \
   friendly_fault_kept trigger_busy tree_close_edges trigger_spent \
   pinned_late_drop pinned_demanded_cancel pinned_tlb_fault pinned_probation_restore pinned_hop_hash_match \
-  pinned_shadow_rise pinned_shadow_window pinned_friendly_trigger pinned_slot_replaced \
+  pinned_shadow_rise pinned_shadow_window shadow_two_loads shadow_turns_meet pinned_friendly_trigger pinned_slot_replaced \
   pinned_source_allocation \
   stride_buffer_runs stride_useless_reallocated stride_two_breaks stride_distance_zero \
   stride_alias_outlier stride_two_loads stride_probe_return pinned_stride_probe stride_probe_two_loads \

@@ -50,7 +50,10 @@ void cpf_m_scoreboard_reset(cpf_model_t *m) {
   m->order_tail = 0;
   m->order_count = 0;
   for (i = 0; i < CPF_M_XLATE_HASH; i++) m->xlate_by_ppn[i] = -1;
-  for (i = 0; i < CPF_M_REQUESTERS; i++) m->accuracy_class[i] = CLASS_HIGH;
+  for (i = 0; i < CPF_M_REQUESTERS; i++) {
+    m->accuracy_class[i] = CLASS_HIGH;
+    m->shadow_sample[i] = CPF_M_SHADOW_STATE_IDLE;
+  }
 }
 
 static int is_corr(int requester) {
@@ -135,10 +138,56 @@ static void shadow_record(cpf_model_t *m, int requester, uint64_t created, uint6
   }
 }
 
-/* The block samples one shadow candidate in 16 of each requester. When every candidate of a
-   LOW requester reaches the arbiter alone, which the model takes as made a whole match window
-   after the last LOW candidate of any requester, the model follows its sample count, inserts
-   and window exactly, and the 16th insert of a window decides the rise. */
+/* one step of a sample state, the shift of x^7 + x^6 + 1 */
+int cpf_m_shadow_step(int state) {
+  return ((state << 1) & CPF_M_SHADOW_STATE_IDLE) | (((state >> 6) ^ (state >> 5)) & 1);
+}
+
+int cpf_m_shadow_eligible(int state) { return (state >> 3) == 0xF; }
+
+/* One cycle of the shadow pick. Each input holds the requester of its shadow candidate, or -1.
+   Eligibility is judged on the states of the cycle before any of them moves. Returns the input
+   whose candidate enters the filter, or -1. */
+int cpf_m_shadow_pick(int state[CPF_M_REQUESTERS], int *pointer,
+                      const int requester[CPF_M_SHADOW_INPUTS]) {
+  int kept[CPF_M_REQUESTERS] = {0};
+  int steps[CPF_M_REQUESTERS] = {0};
+  int entered = -1;
+  int i;
+  int r;
+
+  for (i = 0; i < CPF_M_SHADOW_INPUTS && entered < 0; i++) {
+    int input = (*pointer + i) % CPF_M_SHADOW_INPUTS;
+    if (requester[input] >= 0 && cpf_m_shadow_eligible(state[requester[input]])) entered = input;
+  }
+  for (i = 0; i < CPF_M_SHADOW_INPUTS; i++) {
+    r = requester[i];
+    if (r < 0) continue;
+    kept[r] = cpf_m_shadow_eligible(state[r]) && (entered < 0 || requester[entered] != r);
+    steps[r]++;
+  }
+
+  /* a requester whose eligible candidates all lost keeps its turn */
+  for (r = 0; r < CPF_M_REQUESTERS; r++)
+    for (i = 0; !kept[r] && i < steps[r]; i++) state[r] = cpf_m_shadow_step(state[r]);
+  if (entered >= 0) *pointer = (entered + 1) % CPF_M_SHADOW_INPUTS;
+  return entered;
+}
+
+/* a candidate alone in its cycle enters whenever its state is eligible, wherever the pointer is */
+static int shadow_alone(cpf_model_t *m, int requester) {
+  int inputs[CPF_M_SHADOW_INPUTS];
+  int pointer = 0;
+  int i;
+  for (i = 0; i < CPF_M_SHADOW_INPUTS; i++) inputs[i] = -1;
+  inputs[0] = requester;
+  return cpf_m_shadow_pick(m->shadow_sample, &pointer, inputs) >= 0;
+}
+
+/* The block samples about one shadow candidate in 16 of each requester. When every candidate
+   of a LOW requester reaches the arbiter alone, which the model takes as made a whole match
+   window after the last LOW candidate of any requester, the model follows its sample state,
+   inserts and window exactly, and the 16th insert of a window decides the rise. */
 static int shadow_candidate(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t vline) {
   uint32_t high = CPF_M_FIELD(m->regs.arbiter, CPF_ARBITER_ACCURACY_HIGH);
   uint64_t discard = last_discard(m);
@@ -164,8 +213,7 @@ static int shadow_candidate(cpf_model_t *m, const cpf_m_origin_t *origin, uint64
     return 0;
   }
 
-  inserted = m->shadow_sample[r] == 0;
-  m->shadow_sample[r] = (m->shadow_sample[r] + 1) % CPF_M_SHADOW_SAMPLE;
+  inserted = shadow_alone(m, r);
   if (!inserted) return 1;
   m->shadow_writes++;
   shadow_record(m, r, origin->created, vline, 1);
@@ -175,6 +223,7 @@ static int shadow_candidate(cpf_model_t *m, const cpf_m_origin_t *origin, uint64
   m->shadow_last_ends = 1;
   if ((uint32_t)m->shadow_window_uses[r] * CPF_M_SHADOW_INSERTS >= high) {
     m->accuracy_class[r] = CLASS_MID;
+    m->shadow_sample[r] = CPF_M_SHADOW_STATE_IDLE;
     m->accuracy_issued[r] = 0;
     m->accuracy_used[r] = 0;
     m->accuracy_used_high[r] = 0;
@@ -640,7 +689,7 @@ void cpf_m_predict(cpf_model_t *m, const cpf_m_origin_t *origin, uint64_t addr, 
     o->ambiguous = 1;
   }
 
-  /* a LOW requester's candidate can enter the shadow filter, one in 16 at most */
+  /* a LOW requester's candidate can enter the shadow filter */
   if (m->accuracy_class[origin->requester] == CLASS_LOW)
     shadow_sure = shadow_candidate(m, origin, (addr >> 6) & VLINE_MASK);
   if (origin->ctx != m->ctx || origin->priv != m->priv) {
@@ -774,8 +823,9 @@ void cpf_model_port_state(cpf_model_t *m, int request_valid, int probe_valid,
   cpf_m_epoch_cycle_end(m);
   cpf_m_baseline_cycle_end(m);
 
-  /* A shadow rise needs the 16th insert, which one insert in 16 candidates gives at the 241st,
-     and enough uses. The uses are summed over every window of the LOW stay. */
+  /* A shadow rise needs the 16th insert, which comes at the 218th candidate at the earliest
+     (every candidate alone, from the idle state), and enough uses. A kept turn only delays it.
+     The uses are summed over every window of the LOW stay. */
   for (r = 0; r < CPF_M_REQUESTERS; r++)
     m->shadow_rise[r] = m->accuracy_class[r] == CLASS_LOW && !m->shadow_exact[r] &&
                         (m->rise_forced[r] ||
@@ -1199,7 +1249,7 @@ static int accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
     m->shadow_candidates[requester] = 0;
     m->shadow_uses[requester] = 0;
     m->shadow_rise[requester] = 0;
-    m->shadow_sample[requester] = 0;
+    m->shadow_sample[requester] = CPF_M_SHADOW_STATE_IDLE;
     m->shadow_window_inserts[requester] = 0;
     m->shadow_window_uses[requester] = 0;
     m->rise_pending[requester] = 0;
@@ -1215,6 +1265,7 @@ static int accuracy_set(cpf_model_t *m, int requester, int accuracy_class) {
       }
     }
   }
+  if (accuracy_class != CLASS_LOW) m->shadow_sample[requester] = CPF_M_SHADOW_STATE_IDLE;
   m->accuracy_class[requester] = accuracy_class;
   return quiet;
 }

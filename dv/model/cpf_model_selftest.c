@@ -1058,12 +1058,12 @@ static void test_accuracy_and_shadow(tally_t *t) {
   step(m);
   EXPECT(t, "shadow uses", m->shadow_uses[CPF_REQ_CORR_DEMAND], 10);
 
-  /* the 16th insert, one in 16 candidates, needs 241 of them */
+  /* the 16th insert needs 218 candidates at the least */
   EXPECT(t, "no rise before the 16th insert", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
   for (i = 16; m->shadow_candidates[CPF_REQ_CORR_DEMAND] < CPF_M_SHADOW_FIRST_RISE; i++) {
     if (m->shadow_candidates[CPF_REQ_CORR_DEMAND] + 1 == CPF_M_SHADOW_FIRST_RISE) {
       step(m);
-      EXPECT(t, "no rise at 240 candidates", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
+      EXPECT(t, "no rise at 217 candidates", m->shadow_rise[CPF_REQ_CORR_DEMAND], 0);
     }
     fill_line(line, 8, 0x80100000ull + 0x1000 * (uint64_t)i);
     cpf_model_fill(m, line, 0x200000 + (uint64_t)i, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
@@ -1212,12 +1212,19 @@ static void test_shadow_life(tally_t *t) {
 
 static void steps(cpf_model_t *m, int count);
 
-/* LOW candidates of one requester a match window apart, the first insert of every window
-   used until the given count, then the 16th insert of the window */
+/* the sample state of the specification, stepped here apart from the model */
+static int spec_shadow_next(int state) {
+  return ((state << 1) & 0x7F) | (((state >> 6) ^ (state >> 5)) & 1);
+}
+
+/* LOW candidates of one requester a match window apart, the inserts used in order until the
+   given count, up to the 16th insert of the window */
 static cpf_model_t *shadow_exact_run(int uses, int together) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
   cpf_m_origin_t origin;
   uint64_t line;
+  int state = 0x7F;
+  int inserts = 0;
   int k;
 
   step(m);
@@ -1235,8 +1242,8 @@ static cpf_model_t *shadow_exact_run(int uses, int together) {
     cpf_m_predict(m, &origin, line, 0, NULL);
     if (together && k == 1) cpf_m_predict(m, &origin, line + 0x40, 0, NULL);
     steps(m, CPF_M_MATCH_WINDOW + CPF_M_SHADOW_FILLED + 20);
-    if (k % CPF_M_SHADOW_SAMPLE == 0 && k / CPF_M_SHADOW_SAMPLE < uses)
-      cpf_model_demand(m, 0x3FF, line + 8, DEMAND_MISS);
+    if ((state >> 3) == 0xF && inserts++ < uses) cpf_model_demand(m, 0x3FF, line + 8, DEMAND_MISS);
+    state = spec_shadow_next(state);
     steps(m, 20);
   }
   return m;
@@ -1262,12 +1269,95 @@ static void test_shadow_exact(tally_t *t) {
   EXPECT(t, "next window starts empty", m->shadow_window_inserts[CPF_REQ_CORR_HOP], 0);
   cpf_model_destroy(m);
 
-  /* two candidates of one cycle leave the sample count unknown */
+  /* two candidates of one cycle leave the sample state unknown */
   m = shadow_exact_run(10, 1);
   EXPECT(t, "no sure rise after two candidates of one cycle", m->accuracy_class[CPF_REQ_CORR_HOP],
          CLASS_LOW);
   EXPECT(t, "rise possible after two candidates of one cycle", m->shadow_rise[CPF_REQ_CORR_HOP], 1);
   cpf_model_destroy(m);
+}
+
+/* the sample state from the idle value, a kept turn and the shadow pointer */
+static void test_shadow_sampling(tally_t *t) {
+  static const int first_window[CPF_M_SHADOW_INSERTS] = {1,   2,   3,   4,   32,  57,  58,  91,
+                                                          128, 129, 130, 131, 159, 184, 185, 218};
+  int state[CPF_M_REQUESTERS];
+  int inputs[CPF_M_SHADOW_INPUTS];
+  int pointer;
+  int spec;
+  int inserts;
+  int eligible;
+  int k;
+  int i;
+
+  /* lone candidates of one requester enter at these counts */
+  for (i = 0; i < CPF_M_REQUESTERS; i++) state[i] = CPF_M_SHADOW_STATE_IDLE;
+  for (i = 0; i < CPF_M_SHADOW_INPUTS; i++) inputs[i] = -1;
+  inputs[4] = CPF_REQ_STRIDE;
+  pointer = 0;
+  spec = 0x7F;
+  inserts = 0;
+  eligible = 0;
+  for (k = 1; inserts < CPF_M_SHADOW_INSERTS; k++) {
+    int entered = cpf_m_shadow_pick(state, &pointer, inputs);
+    if (entered >= 0) {
+      check(t, k == first_window[inserts], "candidate of a shadow insert from the idle state",
+            (unsigned long long)k, (unsigned long long)first_window[inserts]);
+      inserts++;
+    }
+    spec = spec_shadow_next(spec);
+    if (state[CPF_REQ_STRIDE] != spec) {
+      EXPECT(t, "sample state follows the shift", state[CPF_REQ_STRIDE], spec);
+      break;
+    }
+  }
+  EXPECT(t, "16th insert at the first possible rise", k - 1, CPF_M_SHADOW_FIRST_RISE);
+  EXPECT(t, "pointer past the last input that entered", pointer, 5);
+
+  /* 127 steps return to the idle state, 8 of them eligible */
+  spec = 0x7F;
+  for (k = 0; k < 127; k++) {
+    eligible += cpf_m_shadow_eligible(spec);
+    spec = cpf_m_shadow_step(spec);
+    if (k < 126 && spec == 0x7F) break;
+  }
+  EXPECT(t, "sample state period", k, 127);
+  EXPECT(t, "eligible values in a period", eligible, 8);
+
+  /* two eligible candidates meet: the lower input at the pointer enters, the other keeps */
+  for (i = 0; i < CPF_M_REQUESTERS; i++) state[i] = CPF_M_SHADOW_STATE_IDLE;
+  inputs[5] = CPF_REQ_STREAM;
+  pointer = 0;
+  EXPECT(t, "first of two eligible inputs enters", cpf_m_shadow_pick(state, &pointer, inputs), 4);
+  EXPECT(t, "pointer moves past the input that entered", pointer, 5);
+  EXPECT(t, "entered requester steps", state[CPF_REQ_STRIDE], 0x7E);
+  EXPECT(t, "losing requester keeps its state", state[CPF_REQ_STREAM], 0x7F);
+  EXPECT(t, "kept turn enters next", cpf_m_shadow_pick(state, &pointer, inputs), 5);
+  EXPECT(t, "pointer past input 5", pointer, 6);
+  EXPECT(t, "stream steps once it entered", state[CPF_REQ_STREAM], 0x7E);
+  EXPECT(t, "stride kept its turn", state[CPF_REQ_STRIDE], 0x7E);
+
+  /* the pointer wraps from 6 to input 4, and stays when nothing enters */
+  EXPECT(t, "pointer wraps to the first input", cpf_m_shadow_pick(state, &pointer, inputs), 4);
+  EXPECT(t, "pointer past input 4 after the wrap", pointer, 5);
+  state[CPF_REQ_STRIDE] = 0x70;
+  state[CPF_REQ_STREAM] = 0x70;
+  EXPECT(t, "no eligible candidate enters", cpf_m_shadow_pick(state, &pointer, inputs), -1);
+  EXPECT(t, "pointer unchanged without an insert", pointer, 5);
+  EXPECT(t, "ineligible requesters step", state[CPF_REQ_STRIDE] == 0x60 && state[CPF_REQ_STREAM] == 0x60,
+         1);
+
+  /* two chain contexts of one requester step it twice, also when one of them enters */
+  for (i = 0; i < CPF_M_SHADOW_INPUTS; i++) inputs[i] = -1;
+  inputs[1] = CPF_REQ_CORR_HOP;
+  inputs[2] = CPF_REQ_CORR_HOP;
+  state[CPF_REQ_CORR_HOP] = 0x70;
+  (void)cpf_m_shadow_pick(state, &pointer, inputs);
+  EXPECT(t, "two candidates step twice", state[CPF_REQ_CORR_HOP], 0x40);
+  state[CPF_REQ_CORR_HOP] = 0x78;
+  pointer = 0;
+  EXPECT(t, "one of two contexts enters", cpf_m_shadow_pick(state, &pointer, inputs), 1);
+  EXPECT(t, "both contexts step after one enters", state[CPF_REQ_CORR_HOP], 0x60);
 }
 
 static void test_demand_filter_and_late(tally_t *t) {
@@ -3563,6 +3653,7 @@ int main(void) {
   test_requester_ids(&tally);
   test_accuracy_and_shadow(&tally);
   test_shadow_life(&tally);
+  test_shadow_sampling(&tally);
   test_shadow_exact(&tally);
   test_shadow_at_low_entry(&tally);
   test_rise_window(&tally);

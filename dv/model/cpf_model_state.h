@@ -44,8 +44,10 @@
 #define CPF_M_CONTEXT_SETTLE 4
 #define CPF_M_HISTOGRAM 16
 #define CPF_M_SHADOW_INSERTS 16
-#define CPF_M_SHADOW_SAMPLE 16
-#define CPF_M_SHADOW_FIRST_RISE ((CPF_M_SHADOW_INSERTS - 1) * CPF_M_SHADOW_SAMPLE + 1)
+#define CPF_M_SHADOW_STATE_IDLE 0x7F
+#define CPF_M_SHADOW_INPUTS 7
+/* candidates from the idle state to its 16th eligible value, counted by the self-test */
+#define CPF_M_SHADOW_FIRST_RISE 218
 #define CPF_M_SHADOW_FILL 18
 #define CPF_M_SHADOW_LIFE 513
 #define CPF_M_SHADOW_FILLED 33
@@ -919,6 +921,10 @@ void cpf_m_corr_drop(cpf_model_t *m, int exact);
 void cpf_m_demand_filter(cpf_model_t *m, uint64_t addr);
 void cpf_m_demanded_cycle(cpf_model_t *m);
 void cpf_m_shadow_demand(cpf_model_t *m, uint64_t addr, int outcome);
+int cpf_m_shadow_step(int state);
+int cpf_m_shadow_eligible(int state);
+int cpf_m_shadow_pick(int state[CPF_M_REQUESTERS], int *pointer,
+                      const int requester[CPF_M_SHADOW_INPUTS]);
 int cpf_m_rise_pending(const cpf_model_t *m, int requester);
 int cpf_m_requester_engine(int requester);
 int cpf_m_ct_key_ok(const cpf_model_t *m, int index, uint32_t cpc, uint32_t pctag);

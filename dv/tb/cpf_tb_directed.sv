@@ -716,6 +716,7 @@ module cpf_tb_directed
   `include "cpf_tb_directed_demanded.svh"
   `include "cpf_tb_directed_random.svh"
   `include "cpf_tb_directed_model.svh"
+  `include "cpf_tb_directed_shadow.svh"
   `include "cpf_tb_directed_usefulness.svh"
   `include "cpf_tb_directed_hop.svh"
   `include "cpf_tb_directed_lead.svh"
@@ -737,6 +738,7 @@ module cpf_tb_directed
     if (!found) run_mutant_test(test_name, found);
     if (!found) run_demanded_test(test_name, found);
     if (!found) run_model_test(test_name, found);
+    if (!found) run_shadow_test(test_name, found);
     if (!found) run_usefulness_test(test_name, found);
     if (!found) run_hop_test(test_name, found);
     if (!found) run_lead_test(test_name, found);

@@ -17,8 +17,8 @@ localparam int unsigned FRIENDLY_STRIDE_MISSES = 8;
 localparam int unsigned FRIENDLY_FILLS = 2;
 localparam int unsigned SHADOW_SPACING = 200;
 localparam int unsigned SHADOW_USE_WAIT = 180;
-localparam int unsigned SHADOW_SAMPLE = 16;
 localparam int unsigned SHADOW_WINDOW = 16;
+localparam logic [6:0] SHADOW_STATE_IDLE = 7'h7F;
 
 // the model's range for a counter must be the single value the block counted
 task automatic check_model_exact(input cpf_event_e code);
@@ -455,23 +455,63 @@ task automatic check_model_tally_since(input longint start[4], input longint req
         ));
 endtask
 
+// one step of a shadow sample state
+function automatic logic [6:0] shadow_state_next(input logic [6:0] state);
+  return {state[5:0], state[6] ^ state[5]};
+endfunction
+
+function automatic logic shadow_state_eligible(input logic [6:0] state);
+  return &state[6:3];
+endfunction
+
+// candidates that reach the arbiter alone, in order, until the given insert from the idle state
+function automatic int unsigned shadow_lone_candidates(input int unsigned inserts);
+  logic [6:0] state;
+  int unsigned count;
+  int unsigned seen;
+  state = SHADOW_STATE_IDLE;
+  count = 0;
+  seen  = 0;
+  while (seen < inserts) begin
+    if (shadow_state_eligible(state)) seen++;
+    state = shadow_state_next(state);
+    count++;
+  end
+  return count;
+endfunction
+
+// inserts among the given number of lone candidates from the idle state
+function automatic int unsigned shadow_lone_inserts(input int unsigned candidates);
+  logic [6:0] state;
+  int unsigned inserts;
+  state   = SHADOW_STATE_IDLE;
+  inserts = 0;
+  for (int unsigned k = 0; k < candidates; k++) begin
+    if (shadow_state_eligible(state)) inserts++;
+    state = shadow_state_next(state);
+  end
+  return inserts;
+endfunction
+
 // Candidates of the LOW demand requester, one every SHADOW_SPACING cycles so that each reaches
-// the arbiter alone and past the match window of the one before. The sample count starts at
-// zero, so candidates 0, 16, 32 and so on enter the filter. The line of an inserted candidate
-// is demanded SHADOW_USE_WAIT cycles after its trigger, past its match window plus the 33
-// cycles in which its fill count must reach 2.
+// the arbiter alone and past the match window of the one before. Each enters the filter when
+// the sample state, all ones at the fall to LOW and stepped once per candidate, has bits 6:3
+// set. The line of an inserted candidate is demanded SHADOW_USE_WAIT cycles after its trigger,
+// past its match window plus the 33 cycles in which its fill count must reach 2.
 task automatic shadow_candidates(inout int unsigned serial, input int unsigned count,
                                  input shadow_access_e accesses[$]);
   /*verilator no_inline_task*/
   logic [63:0] node;
+  logic [6:0] state;
   int unsigned insert;
+  state  = SHADOW_STATE_IDLE;
+  insert = 0;
   for (int unsigned k = 0; k < count; k++) begin
     trigger_list(2, list_region(serial));
     serial++;
     node = list_nodes[1];
     cycles(SHADOW_USE_WAIT);
-    insert = k / SHADOW_SAMPLE;
-    if ((k % SHADOW_SAMPLE == 0) && (insert < accesses.size())) begin
+    if (shadow_state_eligible(state) && (insert < accesses.size())) begin
       if (accesses[insert] == SHADOW_HIT_THEN_MISS) begin
         u_core.demand(hash_cpc(PC_FILLER), node + 8, DEMAND_HIT);
         u_core.drain();
@@ -480,6 +520,8 @@ task automatic shadow_candidates(inout int unsigned serial, input int unsigned c
         u_core.demand(hash_cpc(PC_FILLER), node + 8, DEMAND_MISS);
       u_core.drain();
     end
+    if (shadow_state_eligible(state)) insert++;
+    state = shadow_state_next(state);
     cycles(SHADOW_SPACING - SHADOW_USE_WAIT);
   end
 endtask
@@ -507,7 +549,7 @@ task automatic shadow_rise_check(input int unsigned serial, input longint tally[
   /*verilator no_inline_task*/
   int unsigned inserts;
   int unsigned count;
-  inserts = (candidates + SHADOW_SAMPLE - 1) / SHADOW_SAMPLE;
+  inserts = shadow_lone_inserts(candidates);
   check(u_l1.issued_count() == 256, $sformatf(
         "%0d requests before the rise, only the 256 that took the requester to LOW",
         u_l1.issued_count()));
@@ -535,22 +577,24 @@ task automatic shadow_rise_check(input int unsigned serial, input longint tally[
 endtask
 
 // Ten of the first 15 inserts are used, and 10 x 16 >= accuracy_high (154), so the 16th insert,
-// the 241st candidate, ends the window with a rise to MID.
+// the 218th candidate, ends the window with a rise to MID.
 task automatic test_pinned_shadow_rise();
   /*verilator no_inline_task*/
   int unsigned serial;
   longint tally[4];
+  int unsigned candidates;
   shadow_access_e accesses[$];
   shadow_start(serial, tally);
   for (int i = 0; i < SHADOW_WINDOW; i++)
     accesses.push_back((i < 10) ? SHADOW_MISS : SHADOW_UNTOUCHED);
-  shadow_candidates(serial, (SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, accesses);
-  shadow_rise_check(serial, tally, (SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, 10);
+  candidates = shadow_lone_candidates(SHADOW_WINDOW);
+  shadow_candidates(serial, candidates, accesses);
+  shadow_rise_check(serial, tally, candidates, 10);
 endtask
 
 // The first window has nine uses and an entry taken by a hit before its miss, so it ends
-// without a rise. The second window has ten uses and rises at its own 16th insert, the 497th
-// candidate.
+// without a rise. The second window has ten uses and rises at its own 16th insert, the 472nd
+// candidate, because the sample state runs on from the first window.
 task automatic test_pinned_shadow_window();
   /*verilator no_inline_task*/
   int unsigned serial;
@@ -565,8 +609,8 @@ task automatic test_pinned_shadow_window();
   for (int i = 0; i < SHADOW_WINDOW; i++) begin
     accesses.push_back(((i >= 1) && (i <= 10)) ? SHADOW_MISS : SHADOW_UNTOUCHED);
   end
-  shadow_candidates(serial, (2 * SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, accesses);
-  shadow_rise_check(serial, tally, (2 * SHADOW_WINDOW - 1) * SHADOW_SAMPLE + 1, 19);
+  shadow_candidates(serial, shadow_lone_candidates(2 * SHADOW_WINDOW), accesses);
+  shadow_rise_check(serial, tally, shadow_lone_candidates(2 * SHADOW_WINDOW), 19);
 endtask
 
 // A friendly gather root, then stride misses of the root whose prefetches carry its trigger.

@@ -248,8 +248,12 @@ task automatic test_shadow_recover();
     recovered = issued_after(start_edge) != 0;
     event_delta(EV_SHADOW, shadow);
     if (!recovered) begin
-      check(shadow == b + 1, $sformatf(
-            "EV_SHADOW %0d after %0d LOW candidates", shadow, 16 * (b + 1)));
+      check(shadow == shadow_lone_inserts(16 * (b + 1)), $sformatf(
+            "EV_SHADOW %0d after %0d LOW candidates, expected %0d",
+            shadow,
+            16 * (b + 1),
+            shadow_lone_inserts(16 * (b + 1))
+            ));
     end
     foreach (batch[i]) u_core.demand(hash_cpc(PC_FILLER), batch[i] + 8, DEMAND_MISS);
     u_core.drain();
