@@ -98,7 +98,7 @@ The stride engine also keeps a usefulness counter and a probe count for each of 
 
 The arbiter (``cpf_arbiter``) grants one of seven candidate lanes a cycle by strict priority and round-robin within a priority.
 It keeps an accuracy class for each of the six requester IDs from the feedback ports and applies the DRAM-pressure action, which can demote a candidate to L2 or drop it.
-A requester at the lowest class issues nothing, and one in 16 of its candidates enters a 16-entry shadow filter, where later demand misses that come after the line could have been filled, and before the entry expires, decide whether it may issue again.
+A requester at the lowest class issues nothing, and about one in 16 of its candidates enters a 16-entry shadow filter, where later demand misses that come after the line could have been filled, and before the entry expires, decide whether it may issue again.
 
 The prefetch queue (``cpf_prefetch_queue``) checks each granted candidate, keeps up to 16 entries in age order, probes the DTLB with up to four probes outstanding, checks the physical line and the windows, and presents one request at a time.
 It owns the 32-entry recent-line filter, the 32-entry demand-line filter that drops correlation requests the core has already made, and the FIFO of confidence and late verdicts, and it holds control and window writes until no request checked under the old setting is presented.
@@ -471,9 +471,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 1,572
      - 196.5
    * - arbiter
-     - accuracy, shadow and sample counters and classes of six requesters, pointer and pressure 205, control word copy 10, output register 166
-     - 381
-     - 47.6
+     - accuracy and shadow counters, sample states and classes of six requesters, round-robin and shadow pointers and pressure 226, control word copy 10, output register 166
+     - 402
+     - 50.25
    * - queue pipeline
      - probe register and outstanding probes 94, request register 85, tracker allocation 93, verdict FIFO pointers and output 26
      - 298
@@ -492,8 +492,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 6
    * - pipeline registers total
      -
-     - 7,483
-     - 935.4
+     - 7,504
+     - 938
    * - line buffers
      - 2 x 780 (line 512, offsets 64, width 2, sign 1, start record 201)
      - 1,560

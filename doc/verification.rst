@@ -1108,7 +1108,7 @@ The harnesses assume the following of the neighbouring units:
      - proved
    * - arbiter
      - ``cpf_arbiter``
-     - at most one grant a cycle, only to an eligible requester, a grant whenever one is eligible, no ready without valid, queue valid one cycle after a grant, no requester stays eligible without a grant for 7 cycles (the number of requesters)
+     - at most one grant a cycle, only to an eligible requester, a grant whenever one is eligible, no ready without valid, queue valid one cycle after a grant, no requester stays eligible without a grant for 7 cycles (the number of requesters), the shadow insert is the first eligible candidate from the shadow pointer and no input keeps an eligible candidate for 7 cycles without entering, and every sample state is all ones outside LOW, held for a requester whose eligible candidate did not enter and otherwise stepped once per shadow candidate
      - full (4 contexts and 3 engines)
      - smtbmc bitwuzla
      - proved

@@ -26,6 +26,9 @@ module cpf_formal_arbiter
 
   localparam int unsigned REQUESTERS = CHAIN_CONTEXTS + 3;
   localparam int unsigned WAIT_W = $clog2(REQUESTERS + 1);
+  localparam int unsigned POINTER_W = $clog2(REQUESTERS);
+  localparam int unsigned STEP_W = $clog2(CHAIN_CONTEXTS + 1);
+  localparam logic [SHADOW_SAMPLE_W-1:0] SAMPLE_IDLE = '1;
 
   logic [CHAIN_CONTEXTS-1:0] arbiter_executor_ready_s8;
   logic arbiter_stride_ready_s8;
@@ -80,6 +83,18 @@ module cpf_formal_arbiter
   logic [NUM_REQUESTERS-1:0] low_q;
   logic [NUM_REQUESTERS-1:0] high_q;
   logic [NUM_REQUESTERS-1:0] window_end_q;
+  logic [REQUESTERS-1:0] shadow_low;
+  logic [REQUESTERS-1:0] shadow_eligible;
+  logic [POINTER_W-1:0] shadow_pointer;
+  logic [REQUESTERS-1:0] shadow_first;
+  logic [REQUESTERS-1:0][WAIT_W-1:0] shadow_wait_q;
+  logic [NUM_REQUESTERS-1:0][SHADOW_SAMPLE_W-1:0] sample_state;
+  logic [NUM_REQUESTERS-1:0][SHADOW_SAMPLE_W-1:0] sample_state_q;
+  logic [NUM_REQUESTERS-1:0][STEP_W-1:0] sample_candidates;
+  logic [NUM_REQUESTERS-1:0][STEP_W-1:0] sample_candidates_q;
+  logic [NUM_REQUESTERS-1:0] sample_turn;
+  logic [NUM_REQUESTERS-1:0] sample_loser;
+  logic [NUM_REQUESTERS-1:0] sample_loser_q;
 
   assign valid = {
     spatial_arbiter_valid_s8,
@@ -100,6 +115,50 @@ module cpf_formal_arbiter
   assign low = u_arbiter.requester_low;
   assign high = u_arbiter.requester_high;
   assign window_end = u_arbiter.requester_issue_end | u_arbiter.requester_shadow_end;
+  assign shadow_low = u_arbiter.request_low;
+  assign shadow_pointer = u_arbiter.shadow_pointer_q;
+  assign sample_state = u_arbiter.requester_sample_state;
+
+  function automatic logic [SHADOW_SAMPLE_W-1:0] sample_shift(
+      input logic [SHADOW_SAMPLE_W-1:0] state, input logic [STEP_W-1:0] steps);
+    logic [SHADOW_SAMPLE_W-1:0] shifted;
+    shifted = state;
+    for (int step = 0; step < CHAIN_CONTEXTS; step++) begin
+      if (STEP_W'(step) < steps) begin
+        shifted = {shifted[5:0], shifted[6] ^ shifted[5]};
+      end
+    end
+    return shifted;
+  endfunction
+
+  // eligible shadow candidates, the first of them from the pointer, and each requester's losers
+  always_comb begin
+    for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      sample_turn[r] = sample_state[r][6:3] == 4'hf;
+    end
+    for (int index = 0; index < REQUESTERS; index++) begin
+      shadow_eligible[index] = shadow_low[index] && sample_turn[requester[index]];
+    end
+    shadow_first = '0;
+    for (int offset = REQUESTERS - 1; offset >= 0; offset--) begin
+      if (shadow_eligible[(32'(shadow_pointer)+offset)%REQUESTERS]) begin
+        shadow_first = '0;
+        shadow_first[(32'(shadow_pointer)+offset)%REQUESTERS] = 1'b1;
+      end
+    end
+    for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      sample_candidates[r] = '0;
+      sample_loser[r] = 1'b0;
+      for (int index = 0; index < REQUESTERS; index++) begin
+        if (shadow_low[index] && (requester[index] == cpf_requester_e'(r))) begin
+          sample_candidates[r] = sample_candidates[r] + 1'b1;
+          if (shadow_eligible[index] && !shadow_first[index]) begin
+            sample_loser[r] = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // cycles each requester has stayed in the top class without a grant
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,7 +168,22 @@ module cpf_formal_arbiter
       low_q <= '0;
       high_q <= '1;
       window_end_q <= '0;
+      shadow_wait_q <= '0;
+      sample_state_q <= '0;
+      sample_candidates_q <= '0;
+      sample_loser_q <= '0;
     end else begin
+      sample_state_q <= sample_state;
+      sample_candidates_q <= sample_candidates;
+      sample_loser_q <= sample_loser;
+      for (int index = 0; index < REQUESTERS; index++) begin
+        if (shadow_eligible[index] && !shadow_pick[index]) begin
+          shadow_wait_q[index] <= (shadow_wait_q[index] == '1) ? shadow_wait_q[index] :
+              shadow_wait_q[index] + 1'b1;
+        end else begin
+          shadow_wait_q[index] <= '0;
+        end
+      end
       grant_any_q <= grant != '0;
       low_q <= low;
       high_q <= high;
@@ -147,6 +221,8 @@ module cpf_formal_arbiter
       shadow_single_a : assert ($countones(shadow_pick) <= 1);
       shadow_ready_a : assert ((shadow_pick & ~ready) == '0);
       shadow_grant_a : assert ((shadow_pick & grant) == '0);
+      shadow_pointer_a : assert (shadow_pointer < POINTER_W'(REQUESTERS));
+      shadow_first_a : assert (shadow_pick == shadow_first);
     end
   end
 
@@ -175,6 +251,26 @@ module cpf_formal_arbiter
     always_comb begin
       if (rst_n) begin
         wait_bound_a : assert (wait_q[index] < WAIT_W'(REQUESTERS));
+        shadow_wait_a : assert (shadow_wait_q[index] < WAIT_W'(REQUESTERS));
+      end
+    end
+  end
+
+  // sample states: all ones outside LOW, held for an eligible loser, else one step a candidate
+  for (genvar r = 0; r < NUM_REQUESTERS; r++) begin : g_sample
+    always_comb begin
+      if (rst_n) begin
+        sample_idle_a : assert (low[r] || (sample_state[r] == SAMPLE_IDLE));
+        if (low[r] && !low_q[r]) begin
+          sample_enter_a : assert (sample_state[r] == SAMPLE_IDLE);
+        end
+        if (low[r] && low_q[r] && sample_loser_q[r]) begin
+          sample_hold_a : assert (sample_state[r] == sample_state_q[r]);
+        end
+        if (low[r] && low_q[r] && !sample_loser_q[r]) begin
+          sample_step_a :
+          assert (sample_state[r] == sample_shift(sample_state_q[r], sample_candidates_q[r]));
+        end
       end
     end
   end

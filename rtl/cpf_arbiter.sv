@@ -129,6 +129,7 @@ module cpf_arbiter
   logic [NUM_REQUESTERS-1:0][USED_STEP_W-1:0] requester_used;
   logic [NUM_REQUESTERS-1:0] requester_insert;
   logic [NUM_REQUESTERS-1:0][SAMPLE_STEP_W-1:0] requester_sample_step;
+  logic [NUM_REQUESTERS-1:0] requester_sample_hold;
   logic [NUM_REQUESTERS-1:0][USE_STEP_W-1:0] requester_uses_s3;
   logic [NUM_REQUESTERS-1:0] requester_low;
   logic [NUM_REQUESTERS-1:0] requester_high;
@@ -137,6 +138,7 @@ module cpf_arbiter
   // read by the bound checker only
   logic [NUM_REQUESTERS-1:0] requester_issue_end;
   logic [NUM_REQUESTERS-1:0] requester_shadow_end;
+  logic [NUM_REQUESTERS-1:0][SHADOW_SAMPLE_W-1:0] requester_sample_state;
   /* verilator lint_on UNUSEDSIGNAL */
   logic shadow_valid;
   cpf_requester_e shadow_requester;
@@ -166,10 +168,12 @@ module cpf_arbiter
         .feedback_accuracy_used_s1(requester_used[r]),
         .arbiter_accuracy_shadow_insert_s8(requester_insert[r]),
         .arbiter_accuracy_sample_step_s8(requester_sample_step[r]),
+        .arbiter_accuracy_sample_hold_s8(requester_sample_hold[r]),
         .shadow_accuracy_uses_s3(requester_uses_s3[r]),
         .accuracy_arbiter_low(requester_low[r]),
         .accuracy_arbiter_high(requester_high[r]),
         .accuracy_arbiter_sample_turn(requester_sample_turn[r]),
+        .accuracy_arbiter_sample_state(requester_sample_state[r]),
         .accuracy_arbiter_issue_end(requester_issue_end[r]),
         .accuracy_arbiter_shadow_end(requester_shadow_end[r])
     );
@@ -220,41 +224,75 @@ module cpf_arbiter
     end
   end
 
-  // shadow sampling of low candidates, lowest input first
+  // shadow pick, round robin from the shadow pointer
+  logic [INPUT_W-1:0] shadow_pointer_q;
+  logic [INPUTS-1:0][INPUTS-1:0] shadow_ahead;
   logic [INPUTS-1:0] shadow_pick;
-  logic [INPUTS-1:0] request_throttled;
-  logic [INPUTS-1:0][LINE_HASH_W-1:0] request_hash;
-  logic [LINE_HASH_W-1:0] shadow_hash;
+  logic [INPUT_W-1:0] shadow_index;
 
+  // The inputs ahead of each input in the order from the pointer are decoded from the pointer
+  // flop alone, so the pick is one priority level deep, as a fixed order would be.
   always_comb begin
     for (int i = 0; i < INPUTS; i++) begin
-      request_hash[i] = cpf_line_hash(request_candidate[i].addr[VA_W-1:LINE_OFF_W]);
-    end
-    shadow_pick = '0;
-    shadow_hash = '0;
-    shadow_requester = REQ_CORR_DEMAND;
-    for (int i = INPUTS - 1; i >= 0; i--) begin
-      if (request_sample[i]) begin
-        shadow_pick = '0;
-        shadow_pick[i] = 1'b1;
-        shadow_hash = request_hash[i];
-        shadow_requester = request_requester[i];
+      for (int j = 0; j < INPUTS; j++) begin
+        if (INPUT_W'(i) >= shadow_pointer_q) begin
+          shadow_ahead[i][j] = (INPUT_W'(j) >= shadow_pointer_q) && (j < i);
+        end else begin
+          shadow_ahead[i][j] = (INPUT_W'(j) >= shadow_pointer_q) || (j < i);
+        end
       end
-    end
-    shadow_valid = |request_sample;
-    for (int i = 0; i < INPUTS; i++) begin
-      request_throttled[i] = (request_live[i] && (request_action[i] == ACTION_DROP)) ||
-          (request_low[i] && !shadow_pick[i]);
     end
   end
 
-  // every low candidate of a requester moves its sample count
+  always_comb begin
+    shadow_index = '0;
+    for (int i = 0; i < INPUTS; i++) begin
+      shadow_pick[i] = request_sample[i] && !(|(request_sample & shadow_ahead[i]));
+      shadow_index   = shadow_index | (INPUT_W'(i) & {INPUT_W{shadow_pick[i]}});
+    end
+    shadow_valid = |request_sample;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_pointer_q <= '0;
+    end else if (shadow_valid) begin
+      shadow_pointer_q <= (shadow_index == INPUT_W'(INPUTS - 1)) ? '0 : shadow_index + 1'b1;
+    end
+  end
+
+  // shadow insert and throttled candidates
+  logic [INPUTS-1:0] request_throttled;
+  logic [INPUTS-1:0][LINE_HASH_W-1:0] request_hash;
+  logic [LINE_HASH_W-1:0] shadow_hash;
+  logic [REQUESTER_W-1:0] shadow_requester_bits;
+
+  always_comb begin
+    shadow_hash = '0;
+    shadow_requester_bits = '0;
+    for (int i = 0; i < INPUTS; i++) begin
+      request_hash[i] = cpf_line_hash(request_candidate[i].addr[VA_W-1:LINE_OFF_W]);
+      shadow_hash = shadow_hash | (request_hash[i] & {LINE_HASH_W{shadow_pick[i]}});
+      shadow_requester_bits = shadow_requester_bits |
+          (REQUESTER_W'(request_requester[i]) & {REQUESTER_W{shadow_pick[i]}});
+      request_throttled[i] = (request_live[i] && (request_action[i] == ACTION_DROP)) ||
+          (request_low[i] && !shadow_pick[i]);
+    end
+    shadow_requester = cpf_requester_e'(shadow_requester_bits);
+  end
+
+  // sample state steps, with the state held for an eligible candidate that did not enter
   always_comb begin
     for (int r = 0; r < NUM_REQUESTERS; r++) begin
       requester_sample_step[r] = '0;
+      requester_sample_hold[r] = 1'b0;
       for (int i = 0; i < INPUTS; i++) begin
         if (request_low[i] && (request_requester[i] == cpf_requester_e'(r))) begin
           requester_sample_step[r] = requester_sample_step[r] + SAMPLE_STEP_W'(1);
+        end
+        if (request_sample[i] && !shadow_pick[i] &&
+            (request_requester[i] == cpf_requester_e'(r))) begin
+          requester_sample_hold[r] = 1'b1;
         end
       end
     end

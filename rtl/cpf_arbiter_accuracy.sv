@@ -13,10 +13,12 @@ module cpf_arbiter_accuracy
     input logic [USED_STEP_W-1:0] feedback_accuracy_used_s1,
     input logic arbiter_accuracy_shadow_insert_s8,
     input logic [SAMPLE_STEP_W-1:0] arbiter_accuracy_sample_step_s8,
+    input logic arbiter_accuracy_sample_hold_s8,
     input logic [USE_STEP_W-1:0] shadow_accuracy_uses_s3,
     output logic accuracy_arbiter_low,
     output logic accuracy_arbiter_high,
     output logic accuracy_arbiter_sample_turn,
+    output logic [SHADOW_SAMPLE_W-1:0] accuracy_arbiter_sample_state,
     output logic accuracy_arbiter_issue_end,
     output logic accuracy_arbiter_shadow_end
 );
@@ -25,6 +27,9 @@ module cpf_arbiter_accuracy
   localparam int unsigned USED_W = WINDOW_W + 1;
   localparam int unsigned SHADOW_WINDOW_W = 4;
   localparam int unsigned USES_W = USE_STEP_W;
+  localparam int unsigned SAMPLE_STEPS = CHAIN_CONTEXTS;
+  localparam int unsigned SAMPLE_TURN_W = 4;
+  localparam logic [SHADOW_SAMPLE_W-1:0] SAMPLE_IDLE = '1;
 
   typedef enum logic [1:0] {
     CLASS_LOW  = 2'd0,
@@ -107,18 +112,62 @@ module cpf_arbiter_accuracy
     end
   end
 
-  // sample, insert and use counts, held at zero unless low
+  // sample state, one shift of x^7 + x^6 + 1 per shadow candidate
+  function automatic logic [SHADOW_SAMPLE_W-1:0] sample_advance(
+      input logic [SHADOW_SAMPLE_W-1:0] state, input int unsigned steps);
+    logic [SHADOW_SAMPLE_W-1:0] shifted;
+    shifted = state;
+    for (int unsigned k = 0; k < steps; k++) begin
+      shifted = {
+        shifted[SHADOW_SAMPLE_W-2:0], shifted[SHADOW_SAMPLE_W-1] ^ shifted[SHADOW_SAMPLE_W-2]
+      };
+    end
+    return shifted;
+  endfunction
+
+  logic [SAMPLE_STEPS:1][SHADOW_SAMPLE_W-1:0] sample_shift;
+  logic sample_load;
+  logic [SHADOW_SAMPLE_W-1:0] sample_next;
+
+  always_comb begin
+    for (int unsigned k = 1; k <= SAMPLE_STEPS; k++) begin
+      sample_shift[k] = sample_advance(sample_q, k);
+    end
+  end
+
+  // the state is all ones from the cycle after a rise, as in every other cycle outside LOW
+  always_comb begin
+    if (!class_low || (shadow_end && shadow_rise)) begin
+      sample_load = 1'b1;
+      sample_next = SAMPLE_IDLE;
+    end else begin
+      sample_load = !arbiter_accuracy_sample_hold_s8 && (arbiter_accuracy_sample_step_s8 != '0);
+      sample_next = sample_q;
+      for (int k = 1; k <= SAMPLE_STEPS; k++) begin
+        if (arbiter_accuracy_sample_step_s8 == SAMPLE_STEP_W'(k)) begin
+          sample_next = sample_shift[k];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sample_q <= '0;
+      sample_q <= SAMPLE_IDLE;
+    end else if (sample_load) begin
+      sample_q <= sample_next;
+    end
+  end
+
+  // insert and use counts, held at zero unless low
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       insert_q <= '0;
       uses_q   <= '0;
     end else if (!class_low) begin
-      sample_q <= '0;
       insert_q <= '0;
       uses_q   <= '0;
     end else begin
-      sample_q <= sample_q + SHADOW_SAMPLE_W'(arbiter_accuracy_sample_step_s8);
       if (arbiter_accuracy_shadow_insert_s8) begin
         insert_q <= insert_q + SHADOW_WINDOW_W'(1);
       end
@@ -128,7 +177,8 @@ module cpf_arbiter_accuracy
 
   assign accuracy_arbiter_low = class_low;
   assign accuracy_arbiter_high = class_q == CLASS_HIGH;
-  assign accuracy_arbiter_sample_turn = sample_q == '0;
+  assign accuracy_arbiter_sample_turn = &sample_q[SHADOW_SAMPLE_W-1-:SAMPLE_TURN_W];
+  assign accuracy_arbiter_sample_state = sample_q;
   assign accuracy_arbiter_issue_end = issue_end;
   assign accuracy_arbiter_shadow_end = shadow_end;
 

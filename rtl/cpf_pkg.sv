@@ -92,7 +92,7 @@ package cpf_pkg;
   localparam int unsigned REQUESTER_W = 3;
   localparam int unsigned NUM_REQUESTERS = 6;
   localparam int unsigned SHADOW_ENTRIES = 16;
-  localparam int unsigned SHADOW_SAMPLE_W = 4;
+  localparam int unsigned SHADOW_SAMPLE_W = 7;
 
   // queue, filter and tracker
   localparam int unsigned QUEUE_ENTRIES = 16;
