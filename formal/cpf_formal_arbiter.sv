@@ -147,16 +147,19 @@ module cpf_formal_arbiter
       end
     end
     for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      logic sampled;
+      logic entered;
       sample_candidates[r] = '0;
-      sample_loser[r] = 1'b0;
+      sampled = 1'b0;
+      entered = 1'b0;
       for (int index = 0; index < REQUESTERS; index++) begin
         if (shadow_low[index] && (requester[index] == cpf_requester_e'(r))) begin
           sample_candidates[r] = sample_candidates[r] + 1'b1;
-          if (shadow_eligible[index] && !shadow_first[index]) begin
-            sample_loser[r] = 1'b1;
-          end
+          sampled = sampled | shadow_eligible[index];
+          entered = entered | shadow_first[index];
         end
       end
+      sample_loser[r] = sampled && !entered;
     end
   end
 

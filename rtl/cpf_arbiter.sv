@@ -281,20 +281,22 @@ module cpf_arbiter
     shadow_requester = cpf_requester_e'(shadow_requester_bits);
   end
 
-  // sample state steps, with the state held for an eligible candidate that did not enter
+  // sample state steps, held while every eligible candidate of the requester lost
   always_comb begin
     for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      logic sampled;
+      logic entered;
       requester_sample_step[r] = '0;
-      requester_sample_hold[r] = 1'b0;
+      sampled = 1'b0;
+      entered = 1'b0;
       for (int i = 0; i < INPUTS; i++) begin
-        if (request_low[i] && (request_requester[i] == cpf_requester_e'(r))) begin
-          requester_sample_step[r] = requester_sample_step[r] + SAMPLE_STEP_W'(1);
-        end
-        if (request_sample[i] && !shadow_pick[i] &&
-            (request_requester[i] == cpf_requester_e'(r))) begin
-          requester_sample_hold[r] = 1'b1;
+        if (request_requester[i] == cpf_requester_e'(r)) begin
+          requester_sample_step[r] = requester_sample_step[r] + SAMPLE_STEP_W'(request_low[i]);
+          sampled = sampled | request_sample[i];
+          entered = entered | shadow_pick[i];
         end
       end
+      requester_sample_hold[r] = sampled && !entered;
     end
   end
 

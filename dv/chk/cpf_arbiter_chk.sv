@@ -133,7 +133,7 @@ module cpf_arbiter_chk
         end
       end
       model_state_next[r] = model_state_q[r];
-      if (!(model_turn[r] && (candidates > entered))) begin
+      if (!(model_turn[r] && (candidates != 0) && (entered == 0))) begin
         for (int unsigned c = 0; c < candidates; c++) begin
           model_state_next[r] = sample_shift(model_state_next[r]);
         end
@@ -173,7 +173,7 @@ module cpf_arbiter_chk
       end
     end
 
-    assign eligible_loser = |(request_sample & ~shadow_pick & requester_input);
+    assign eligible_loser = |(request_sample & requester_input) && !(|(shadow_pick & requester_input));
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      requester_low[r] |-> (requester_sample_state[r] == model_state_q[r]));
@@ -184,7 +184,7 @@ module cpf_arbiter_chk
     assert property (@(posedge clk) disable iff (!rst_n)
                      requester_sample_turn[r] == (requester_sample_state[r][6:3] == 4'hf));
 
-    // An eligible candidate that does not enter keeps its requester's turn. The previous values
+    // A requester whose eligible candidates all lose keeps its turn. The previous values
     // are registered here because Verilator takes $past of a signal declared in a generate
     // block from the block's first iteration.
     logic eligible_loser_q;
