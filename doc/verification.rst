@@ -241,7 +241,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, takes a use of the trigger's candidate as possibly spent by each, and also follows a later lane of a cycle whose earlier trigger is not sure, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes (one chain for each PC tag when such trees wrote the producer under two, because the block may hold either entry alone), a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
 * It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. The entry that an allocation evicts is also kept as such a state when a tree that the model is unsure of makes the allocation or made one of the eight before it, because the block may not have made that allocation and may still hold the entry. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. `pinned_source_allocation` pins the allocation cycle: the register that the entry predicts changes only after the idle bound of the tree that allocates it, so every allocation cycle gives the same state, and the model predicts the unconfident path and the request after confidence returns exactly.
 * A chain also runs at the other level when such a tree wrote its entry's key at that level after the last tree that both record, and its candidates are allowed at either level.
-* It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and so is a trigger of an old candidate (of its learned tag, or of any tag when it has learned none) that arrives while the model's own tree is one it is unsure the block opened. The offset histogram is kept as whole views for the same reason, the model's own and one for every later cycle up to the settle at which the block may switch to the new candidates, and each view counts, halves and replaces its entries by the rule of the specification (Chios-PF interface specification, Triggering and extraction). A view that equals another is dropped, and a selection whose old and new candidates hold the same friendly producers makes no view. A friendly trigger records the words that every view qualifies and may take the words of any view, and it is only possible when some view qualifies no word or the views share none. At most 256 views are kept. A view beyond that is merged into the nearest view that matches loads against the same candidates, whose entries of the same keys then allow its words, and the trigger of such an entry is only possible until the entry is taken again. The words of a key that the nearest view does not hold are lost, so the limit can still refuse a trigger that the block may capture. With at most 64 views random seed 109 lost the block's view this way and refused a friendly trigger at cycle 3,610, and with 256 it passes its 50,000 instructions. The model self-test checks a load that only the views on the old candidates count, an entry that the model replaces while a view keeps it, a view that halves on its own and the merge, and no directed test pins this.
+* It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and so is a trigger of an old candidate (of its learned tag, or of any tag when it has learned none) that arrives while the model's own tree is one it is unsure the block opened. The offset histogram is kept as views for the same reason, the model's own and one for every later cycle up to the settle at which the block may switch to the new candidates, and each view counts, halves and replaces its entries by the rule of the specification (Chios-PF interface specification, Triggering and extraction). A selection whose old and new candidates hold the same friendly producers makes no view. Views that hold the same keys and wait on the same loads are kept as one, whose counters are ranges that hold the counts of both, because the block's entry indices are not visible at the ports. A range halves for sure when its lowest count would pass 15 and possibly when its highest would. A word qualifies for sure when it does at the lowest count of its counter and the highest of the others, and possibly when it does at its highest and their lowest. A load that misses takes, each in a view of its own, every entry whose lowest total is not above the highest total of any other, so a tie may go either way, and a view that does not know which entry the block allocated in the cycle before also lets that entry be taken. A friendly trigger records the words that every view qualifies for sure and may take any word that a view possibly qualifies, and it is only possible when some view qualifies no word for sure or the views share none. At most 256 views are kept. A view beyond that is merged into the nearest view that matches loads against the same candidates, whose ranges of the keys that both hold then widen to hold its counts, and the triggers of the merged view are only possible from then on. A key that the nearest view does not hold becomes a ghost, which takes every later load of its key as possibly counted and gives triggers that are allowed and not required until its context tag is invalidated. When no view matches loads against the same candidates, as at a scan end with 256 views, the two nearest views of the other kind are merged to make room. At most 64 ghosts are kept and a new one replaces the oldest, so only that limit can still refuse a trigger that the block may capture. Random seed 16 first merges a view past the limit at cycle 4,878 of its 50,000 instructions. The model self-test checks a load that only the views on the old candidates count, an entry that the model replaces while a view keeps it, a view that halves on its own, the merge and its ghost, a victim whose range reaches below the lowest total and two views of the same keys kept as one, and no directed test pins this.
 * It applies an alias mark when the aliasing load commits, but the block's table takes the marks one a cycle from four cycles after the load, so a lookup of a marked entry within twelve cycles of the mark may still start chains, which are allowed. A new entry written within the settle window after a mark of its cPC may hold the mark or not, and its chains are allowed. An edge that later hits an entry allocated after the mark leaves it unmarked, and one allocated within the settle window of the mark possibly marked. A mark that comes within the settle window after the model allocated an entry is possible on it only, because the block writes the edge up to its idle bound later. A demand lookup that matches two entries, all but one of which only trees that the model is unsure of wrote, may find that one alone in the block, so its chain is allowed and the lookup's mark is possible only. An edge write into a marked entry that only such trees wrote leaves the mark possible, because the block may not hold the entry and then allocates it at that write. The model self-test checks both, and no directed test pins them.
 * A load that aliases a new candidate after the selection scan ends and before the new candidates settle may be matched by the block against the old candidates, which do not mark it when the old table does not hold the cPC with another learned tag or holds it aliased already. The model then takes the alias mark as possible only, so the lookups of a marked entry may start chains (allowed, not required) and a friendly trigger of the entry is allowed, until a load with the other tag after the settle makes the mark sure. The candidate itself is only possibly aliased in that case whatever the old candidates hold, because every candidate starts the epoch unaliased in the block when it matched the load against the old table. A tag that a new candidate learns from a load in that interval is only possibly learned for the same reason, and the two possible tags stay with the candidate through later selections, so a load of the other one after a settle is a possible trigger, so the first load after the settle with another tag may have taught the block that tag instead, and the candidate stays only possibly aliased until a load of the earlier tag follows. A load of either possible tag after the settle may then root a tree in the block, which the model follows beside its own with the possibly aliased candidates taken as targets, and a demand lookup that finds the model's marked entry of the key, written by a tree it is unsure of, also runs the chains of the edges that such trees wrote near or after the last sure mark, and so do a tracker continuation or friendly trigger that names that entry and the demand lookup beside a tracker hit that the model is unsure of. A demand lookup that finds an unmarked entry that such a tree wrote also runs the chains of the alternative edges of its cPC, because the block may hold an entry of another PC tag in its place. A child load of the model's own tree that only a possible tag or a possibly unmarked candidate makes a target gives the block's tree more paths than the model's, so the model follows its tree a second time from that load as such a tree, which takes every later such load as a target as well and is the same tree of the block, so it does not raise the upper bound of `EV_TREE_RECORDED`. The model self-test checks both cases and that second tree, and no directed test pins this.
 * A friendly trigger may take any word that qualified from the oldest live duplicate candidate of its line to its issue, because the queue keeps the first of the duplicates, and when that older candidate found no trigger the tracker entry is only possible, so its beat also runs the demand chain as an allowed one. Beside a marked entry that a tree the model is unsure of wrote, a friendly producer that only alternative trees wrote near or after the last sure mark of its cPC gives an allowed trigger, from the newest of them when they hold both PC tags. A baseline request whose line a hop candidate also reached keeps its friendly trigger possible beside the continuation, because the hop attaches only while the entry is untranslated. A beat that hits a tracker entry that the block may not hold also runs its demand chain, as an allowed one. The block may hold no tracker entry for a request whose continuation only such a tree gives or names an entry that only trees the model is unsure of wrote, and a friendly trigger kept beside a continuation that the block may not have merged survives a flush and later merges. A beat whose tracker entry holds a friendly trigger that the model is unsure the block captured also runs its demand chain as an allowed one, and a trigger captured from an entry that only trees the model is unsure of wrote is such a trigger, because the block may not hold that entry. A key that such a tree, or a tree recorded while the detector may be busy, evicted gives the key's next entry a confidence from the lowest of the evicted entry's range up to 3, because the block may still hold the older entry, and the verdicts of its chains, which the model followed only through alternative edges, may have raised it. For the same reason a lookup of an entry that such a tree wrote, whose key alternative edges also hold, starts a chain that is not a probation chain at zero confidence, as an allowed one.

@@ -522,6 +522,8 @@ static void invalidate_ctx(cpf_model_t *m, int ctx) {
   for (i = 0; i < m->histogram_views; i++) histogram_view_invalidate(&m->histogram_view[i], ctx);
   for (i = 0; i < CPF_M_HISTOGRAM_GONE; i++)
     if (m->histogram_gone[i].ctx == ctx) m->histogram_gone[i].valid = 0;
+  for (i = 0; i < CPF_M_HISTOGRAM_GHOSTS; i++)
+    if (m->histogram_ghost[i].ctx == ctx) m->histogram_ghost[i].valid = 0;
   for (i = 0; i < CPF_M_ALT_EDGES; i++)
     if (m->alt_edge[i].valid && m->alt_edge[i].ctx == ctx) m->alt_edge[i].valid = 0;
 }
@@ -1813,20 +1815,37 @@ static void load_lookup(cpf_model_t *m, const cpf_model_decode_t *d, uint32_t cp
 }
 
 /* offset histogram of friendly producer loads */
-static uint32_t histogram_mask(const cpf_model_t *m, const cpf_m_histogram_t *h) {
+
+/* A word qualifies for sure when it does at its lowest count with the other counters at their
+   highest, and possibly when it does at its highest count with the others at their lowest. */
+static uint32_t histogram_mask_range(const cpf_model_t *m, const cpf_m_histogram_t *h,
+                                     int possible) {
   uint32_t divisor = CPF_M_FIELD(m->regs.extract, CPF_EXTRACT_OFFSET_DIV);
-  uint32_t total = 0;
+  uint32_t low = 0;
+  uint32_t high = 0;
   uint32_t mask = 0;
   int k;
-  for (k = 0; k < 8; k++) total += h->count[k];
-  for (k = 0; k < 8; k++)
-    if (h->count[k] * divisor > total) mask |= 1u << k;
+  for (k = 0; k < 8; k++) {
+    low += h->count[k];
+    high += h->count[k] + h->spread[k];
+  }
+  for (k = 0; k < 8; k++) {
+    uint32_t top = h->count[k] + h->spread[k];
+    uint32_t word = possible ? top : h->count[k];
+    uint32_t others = possible ? low - h->count[k] : high - top;
+    if (word * divisor > word + others) mask |= 1u << k;
+  }
   return mask;
 }
 
-/* words that an entry of a view qualifies or was given by a merged view */
+/* words that qualify whatever value each counter holds in its range */
+static uint32_t histogram_mask(const cpf_model_t *m, const cpf_m_histogram_t *h) {
+  return histogram_mask_range(m, h, 0);
+}
+
+/* words that qualify for some value of each counter in its range */
 static uint32_t histogram_words(const cpf_model_t *m, const cpf_m_histogram_t *h) {
-  return histogram_mask(m, h) | h->also;
+  return histogram_mask_range(m, h, 1);
 }
 
 static const cpf_m_histogram_view_t *histogram_view(const cpf_model_t *m, int view) {
@@ -1876,6 +1895,10 @@ static uint32_t friendly_masks(const cpf_model_t *m, uint32_t cpc, int ctx, uint
     }
     if (earlier >= 0) masks |= h->mask_log[earlier];
   }
+  for (k = 0; k < CPF_M_HISTOGRAM_GHOSTS; k++) {
+    const cpf_m_histogram_t *h = &m->histogram_ghost[k];
+    if (h->valid && h->cpc == cpc && h->ctx == ctx) masks |= histogram_words(m, h);
+  }
   return masks;
 }
 
@@ -1902,27 +1925,152 @@ static void histogram_gone(cpf_model_t *m, const cpf_m_histogram_t *h) {
   m->histogram_gone_cycle[i] = m->cycle;
 }
 
+/* the ranges of an entry widen to hold the counts of another of the same key */
+static void histogram_entry_widen(cpf_m_histogram_t *into, const cpf_m_histogram_t *from) {
+  int k;
+  for (k = 0; k < 8; k++) {
+    uint32_t low = from->count[k] < into->count[k] ? from->count[k] : into->count[k];
+    uint32_t high = into->count[k] + into->spread[k];
+    if (from->count[k] + from->spread[k] > high) high = from->count[k] + from->spread[k];
+    into->count[k] = low;
+    into->spread[k] = high - low;
+  }
+}
+
+/* An entry that a view past the limit drops is kept as a ghost, once a key. Past the ghost
+   limit the oldest ghost is lost. */
+static void histogram_ghost_add(cpf_model_t *m, const cpf_m_histogram_t *h) {
+  int i;
+  for (i = 0; i < CPF_M_HISTOGRAM_GHOSTS; i++) {
+    cpf_m_histogram_t *g = &m->histogram_ghost[i];
+    if (g->valid && g->cpc == h->cpc && g->ctx == h->ctx) {
+      histogram_entry_widen(g, h);
+      return;
+    }
+  }
+  for (i = 0; i < CPF_M_HISTOGRAM_GHOSTS && m->histogram_ghost[i].valid; i++) {
+  }
+  if (i == CPF_M_HISTOGRAM_GHOSTS) {
+    i = m->histogram_ghost_head;
+    m->histogram_ghost_head = (i + 1) % CPF_M_HISTOGRAM_GHOSTS;
+  }
+  m->histogram_ghost[i] = *h;
+  m->histogram_ghost[i].mask_changes = 0;
+}
+
+/* A ghost may count a load of its key, or have lost it, or be taken again by it, so each
+   counter may fall to the load's count and rise by it. */
+static void histogram_ghost_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+  int word = (int)((addr >> 3) & 7);
+  int i;
+  int k;
+  for (i = 0; i < CPF_M_HISTOGRAM_GHOSTS; i++) {
+    cpf_m_histogram_t *g = &m->histogram_ghost[i];
+    int halve = 0;
+    if (!g->valid || g->cpc != cpc || g->ctx != m->ctx) continue;
+    if (g->count[word] + g->spread[word] + 1 > 15) halve = 1;
+    for (k = 0; k < 8; k++) {
+      uint32_t add = k == word ? 1u : 0u;
+      uint32_t high = g->count[k] + g->spread[k] + add;
+      uint32_t low = g->count[k] < add ? g->count[k] : add;
+      if (halve) low = (g->count[k] >> 1) < add ? (g->count[k] >> 1) : add;
+      if (high > 15) high = 15;
+      g->count[k] = low;
+      g->spread[k] = high - low;
+    }
+  }
+}
+
+/* The entries that a load can take, an invalid entry or the lowest total at the start of the
+   cycle, never the entry allocated in the cycle before. Each entry can hold any total from its
+   lowest to its highest, and a merged view may not know which entry the block allocated in the
+   cycle before, so more than one entry may qualify. A view does not keep the entry indices of
+   the block, so a tie may go either way. */
+static uint32_t histogram_victims(const cpf_model_t *m, const cpf_m_histogram_view_t *v) {
+  uint32_t low[CPF_M_HISTOGRAM];
+  uint32_t high[CPF_M_HISTOGRAM];
+  uint32_t recent = 0;
+  uint32_t victims = 0;
+  int none = 1;
+  int skip;
+  int i;
+  int j;
+  int k;
+  for (j = 0; j < CPF_M_HISTOGRAM; j++)
+    if (!v->entry[j].valid) return 1u << j;
+  for (j = 0; j < CPF_M_HISTOGRAM; j++) {
+    low[j] = 0;
+    high[j] = 0;
+    for (k = 0; k < 8; k++) {
+      low[j] += v->entry[j].count[k];
+      high[j] += v->entry[j].count[k] + v->entry[j].spread[k];
+    }
+  }
+  if (v->alloc_cycle + 1 == m->cycle) {
+    recent = v->alloc_also;
+    if (v->alloc >= 0) recent |= 1u << v->alloc;
+    none = v->alloc_none || recent == 0;
+  }
+  for (skip = none ? -1 : 0; skip < CPF_M_HISTOGRAM; skip++) {
+    if (skip >= 0 && !((recent >> skip) & 1)) continue;
+    for (j = 0; j < CPF_M_HISTOGRAM; j++) {
+      int lowest = j != skip;
+      for (i = 0; i < CPF_M_HISTOGRAM && lowest; i++)
+        if (i != j && i != skip && low[j] > high[i]) lowest = 0;
+      if (lowest) victims |= 1u << j;
+    }
+  }
+  return victims;
+}
+
+static void histogram_view_add(cpf_model_t *m, const cpf_m_histogram_view_t *v);
+
 /* A counted load counts in the cycle after its commit cycle. One entry is allocated a cycle,
-   for the lower load that misses, over an invalid entry or the lowest total at the start of the
-   cycle, never the entry allocated in the cycle before. A load with another missing key is not
-   counted, and a counter that would pass 15 halves the entry before the counts are added. */
-static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v) {
+   for the lower load that misses. A load with another missing key is not counted, and a counter
+   that would pass 15 halves the entry before the counts are added. When more than one entry
+   can be taken, the view takes the one of the lowest totals and a new view takes each other,
+   and victim names the entry that such a view takes. */
+static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v, int victim) {
   int slot[2];
   int alloc = -1;
   int n = v->pending;
+  int miss = 0;
   int i;
   int j;
   int k;
 
-  v->pending = 0;
   for (i = 0; i < n; i++) {
     slot[i] = -1;
     for (j = 0; j < CPF_M_HISTOGRAM && slot[i] < 0; j++)
       if (v->entry[j].valid && v->entry[j].cpc == v->pending_cpc[i] &&
           v->entry[j].ctx == v->pending_ctx[i])
         slot[i] = j;
+    if (slot[i] < 0) miss = 1;
   }
 
+  /* every other entry that the load may take */
+  if (miss && victim < 0) {
+    uint32_t victims = histogram_victims(m, v);
+    uint32_t lowest = 0xFFFFFFFF;
+    for (j = 0; j < CPF_M_HISTOGRAM; j++) {
+      uint32_t total = 0;
+      if (!((victims >> j) & 1)) continue;
+      for (k = 0; k < 8; k++) total += v->entry[j].count[k];
+      if (total < lowest) {
+        lowest = total;
+        victim = j;
+      }
+    }
+    for (j = 0; j < CPF_M_HISTOGRAM; j++) {
+      cpf_m_histogram_view_t other;
+      if (j == victim || !((victims >> j) & 1)) continue;
+      other = *v;
+      histogram_view_cycle(m, &other, j);
+      histogram_view_add(m, &other);
+    }
+  }
+
+  v->pending = 0;
   for (i = 0; i < n; i++) {
     if (slot[i] >= 0) continue;
     if (alloc >= 0) {
@@ -1930,20 +2078,7 @@ static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v) {
         slot[i] = alloc;
       continue;
     }
-    for (j = 0; j < CPF_M_HISTOGRAM && alloc < 0; j++)
-      if (!v->entry[j].valid) alloc = j;
-    if (alloc < 0) {
-      uint32_t lowest = 0xFFFFFFFF;
-      for (j = 0; j < CPF_M_HISTOGRAM; j++) {
-        uint32_t total = 0;
-        if (j == v->alloc && v->alloc_cycle + 1 == m->cycle) continue;
-        for (k = 0; k < 8; k++) total += v->entry[j].count[k];
-        if (total < lowest) {
-          lowest = total;
-          alloc = j;
-        }
-      }
-    }
+    alloc = victim;
     /* a load that hits the entry taken is lost with its old key */
     for (j = 0; j < n; j++)
       if (j != i && slot[j] == alloc) slot[j] = -1;
@@ -1954,24 +2089,45 @@ static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v) {
     v->entry[alloc].ctx = v->pending_ctx[i];
     v->alloc = alloc;
     v->alloc_cycle = m->cycle;
+    v->alloc_also = 0;
+    v->alloc_none = 0;
     slot[i] = alloc;
   }
 
+  /* A range halves for sure when its lowest count would pass 15 and possibly when its highest
+     would, and then spans both outcomes. */
   for (i = 0; i < n; i++) {
     cpf_m_histogram_t *h;
     uint32_t add[8] = {0, 0, 0, 0, 0, 0, 0, 0};
     uint32_t before;
     uint32_t after;
     int halve = 0;
+    int may_halve = 0;
     if (slot[i] < 0 || (i == 1 && slot[1] == slot[0])) continue;
     h = &v->entry[slot[i]];
     for (j = i; j < n; j++)
       if (slot[j] == slot[i]) add[v->pending_word[j]]++;
-    before = histogram_mask(m, h);
-    for (k = 0; k < 8; k++)
+    before = histogram_words(m, h);
+    for (k = 0; k < 8; k++) {
       if (h->count[k] + add[k] > 15) halve = 1;
-    for (k = 0; k < 8; k++) h->count[k] = (halve ? h->count[k] >> 1 : h->count[k]) + add[k];
-    after = histogram_mask(m, h);
+      if (h->count[k] + h->spread[k] + add[k] > 15) may_halve = 1;
+    }
+    for (k = 0; k < 8; k++) {
+      uint32_t high = h->count[k] + h->spread[k];
+      uint32_t low;
+      if (halve) {
+        low = h->count[k] >> 1;
+        high >>= 1;
+      } else if (may_halve) {
+        low = h->count[k] >> 1;
+        if (high > 15 - add[k]) high = 15 - add[k];
+      } else {
+        low = h->count[k];
+      }
+      h->count[k] = low + add[k];
+      h->spread[k] = high - low;
+    }
+    after = histogram_words(m, h);
     if (after != before || h->mask_changes == 0) {
       h->mask_log[h->mask_changes % CPF_M_MASK_LOG] = after;
       h->mask_cycle[h->mask_changes % CPF_M_MASK_LOG] = m->cycle;
@@ -1980,36 +2136,106 @@ static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v) {
   }
 }
 
-/* Two views that hold the same entries and counts, wait on the same loads and match them
-   against the same candidates go on alike, so one of them is enough. The mask logs are not
-   compared. */
-static int histogram_view_same(const cpf_m_histogram_view_t *a, const cpf_m_histogram_view_t *b,
-                               uint64_t cycle) {
+/* the entry of a view that holds a key, or -1 */
+static int histogram_view_key(const cpf_m_histogram_view_t *v, uint32_t cpc, int ctx) {
   int i;
-  int k;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++)
+    if (v->entry[i].valid && v->entry[i].cpc == cpc && v->entry[i].ctx == ctx) return i;
+  return -1;
+}
+
+/* the entry of a view that holds a key, looked up first where another view holds it */
+static int histogram_view_key_near(const cpf_m_histogram_view_t *v, uint32_t cpc, int ctx,
+                                   int hint) {
+  const cpf_m_histogram_t *h = &v->entry[hint];
+  if (h->valid && h->cpc == cpc && h->ctx == ctx) return hint;
+  return histogram_view_key(v, cpc, ctx);
+}
+
+/* Two views that hold the same keys, wait on the same loads and match them against the same
+   candidates go on alike but for their counts and the entry that each allocated last, so they
+   are kept as one whose ranges hold the counts of both. Where each view holds a key is not
+   compared, because the block's entry indices are not visible at the ports, and neither are the
+   mask logs. */
+static int histogram_view_same(const cpf_m_histogram_view_t *a, const cpf_m_histogram_view_t *b) {
+  int keys = 0;
+  int i;
   if (a->old_cands != b->old_cands || a->pending != b->pending || a->lanes != b->lanes ||
       a->lane_cycle != b->lane_cycle)
-    return 0;
-  if ((a->alloc_cycle + 1 >= cycle || b->alloc_cycle + 1 >= cycle) &&
-      (a->alloc != b->alloc || a->alloc_cycle != b->alloc_cycle))
     return 0;
   for (i = 0; i < a->pending; i++)
     if (a->pending_cpc[i] != b->pending_cpc[i] || a->pending_ctx[i] != b->pending_ctx[i] ||
         a->pending_word[i] != b->pending_word[i])
       return 0;
   for (i = 0; i < CPF_M_HISTOGRAM; i++) {
-    const cpf_m_histogram_t *x = &a->entry[i];
-    const cpf_m_histogram_t *y = &b->entry[i];
-    if (x->valid != y->valid) return 0;
-    if (!x->valid) continue;
-    if (x->cpc != y->cpc || x->ctx != y->ctx) return 0;
-    for (k = 0; k < 8; k++)
-      if (x->count[k] != y->count[k]) return 0;
+    if (b->entry[i].valid) keys--;
+    if (!a->entry[i].valid) continue;
+    keys++;
+    if (histogram_view_key_near(b, a->entry[i].cpc, a->entry[i].ctx, i) < 0) return 0;
   }
-  return 1;
+  return keys == 0;
 }
 
-/* the words of each key of one view become allowed words of the same key in another */
+/* A signature that two views which histogram_view_same takes alike share, to compare the
+   others quickly. */
+static uint64_t histogram_view_signature(const cpf_m_histogram_view_t *v) {
+  uint64_t signature = (uint64_t)v->old_cands * 0x9E3779B97F4A7C15ull + (uint64_t)v->pending * 31u +
+                       (uint64_t)v->lanes * 7u + v->lane_cycle * 0xC2B2AE3D27D4EB4Full;
+  int i;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    uint64_t key = ((uint64_t)v->entry[i].cpc << 8 | (uint64_t)v->entry[i].ctx) + 1;
+    if (v->entry[i].valid) signature += key * key * 0x165667B19E3779F9ull;
+  }
+  return signature;
+}
+
+/* the entry of a view that holds the key of an entry of another view, or -1 */
+static int histogram_view_entry(const cpf_m_histogram_view_t *v,
+                                const cpf_m_histogram_view_t *other, int entry) {
+  if (entry < 0 || entry >= CPF_M_HISTOGRAM || !other->entry[entry].valid) return -1;
+  return histogram_view_key(v, other->entry[entry].cpc, other->entry[entry].ctx);
+}
+
+/* the ranges of a view widen to hold the counts of another that holds the same keys */
+static void histogram_view_widen(cpf_m_histogram_view_t *into,
+                                 const cpf_m_histogram_view_t *from) {
+  int i;
+  int j;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    const cpf_m_histogram_t *x = &from->entry[i];
+    cpf_m_histogram_t *y;
+    if (!x->valid) continue;
+    j = histogram_view_key(into, x->cpc, x->ctx);
+    if (j < 0) continue;
+    y = &into->entry[j];
+    histogram_entry_widen(y, x);
+  }
+  into->lossy |= from->lossy;
+
+  /* the entries that either view allocated last */
+  if (from->alloc_cycle > into->alloc_cycle) {
+    into->alloc = histogram_view_entry(into, from, from->alloc);
+    into->alloc_cycle = from->alloc_cycle;
+    into->alloc_also = 0;
+    into->alloc_none = 1;
+  } else if (from->alloc_cycle < into->alloc_cycle) {
+    into->alloc_none = 1;
+  } else {
+    int entry = histogram_view_entry(into, from, from->alloc);
+    if (entry != into->alloc) {
+      if (entry >= 0) into->alloc_also |= 1u << entry;
+      into->alloc_none |= entry < 0;
+    }
+    into->alloc_none |= from->alloc_none;
+  }
+  for (i = 0; i < CPF_M_HISTOGRAM && from->alloc_cycle >= into->alloc_cycle; i++) {
+    int entry = (from->alloc_also >> i) & 1 ? histogram_view_entry(into, from, i) : -1;
+    if (entry >= 0 && entry != into->alloc) into->alloc_also |= 1u << entry;
+  }
+}
+
+/* A view past the limit is taken into another. The ranges of the keys that both hold widen,
+   the other keys of the view become ghosts, and the view that takes it becomes lossy. */
 static void histogram_view_absorb(cpf_model_t *m, cpf_m_histogram_view_t *into,
                                   const cpf_m_histogram_view_t *from) {
   int i;
@@ -2017,58 +2243,113 @@ static void histogram_view_absorb(cpf_model_t *m, cpf_m_histogram_view_t *into,
   for (i = 0; i < CPF_M_HISTOGRAM; i++) {
     const cpf_m_histogram_t *x = &from->entry[i];
     if (!x->valid) continue;
-    for (j = 0; j < CPF_M_HISTOGRAM; j++) {
-      cpf_m_histogram_t *y = &into->entry[j];
-      if (y->valid && y->cpc == x->cpc && y->ctx == x->ctx) y->also |= histogram_words(m, x);
+    j = histogram_view_key(into, x->cpc, x->ctx);
+    if (j >= 0) {
+      histogram_entry_widen(&into->entry[j], x);
+    } else {
+      histogram_ghost_add(m, x);
     }
   }
+  into->lossy = 1;
 }
 
-/* how far apart two views are, the number of keys that they place apart plus the count
-   differences of the keys that they place alike */
+/* how far apart two views are, the number of keys that only one of them holds plus the count
+   differences of the keys that both hold, counted only up to the limit */
 static uint32_t histogram_view_distance(const cpf_m_histogram_view_t *a,
-                                        const cpf_m_histogram_view_t *b) {
+                                        const cpf_m_histogram_view_t *b, uint32_t limit) {
   uint32_t distance = 0;
   int i;
+  int j;
   int k;
   for (i = 0; i < CPF_M_HISTOGRAM; i++) {
     const cpf_m_histogram_t *x = &a->entry[i];
-    const cpf_m_histogram_t *y = &b->entry[i];
-    if (x->valid != y->valid || (x->valid && (x->cpc != y->cpc || x->ctx != y->ctx))) {
+    if (!x->valid) continue;
+    if (distance > limit) return distance;
+    j = histogram_view_key_near(b, x->cpc, x->ctx, i);
+    if (j < 0) {
       distance += 256;
       continue;
     }
-    for (k = 0; k < 8 && x->valid; k++)
-      distance += x->count[k] > y->count[k] ? x->count[k] - y->count[k] : y->count[k] - x->count[k];
+    for (k = 0; k < 8; k++) {
+      uint32_t y = b->entry[j].count[k];
+      distance += x->count[k] > y ? x->count[k] - y : y - x->count[k];
+    }
   }
+  for (i = 0; i < CPF_M_HISTOGRAM; i++)
+    if (b->entry[i].valid && histogram_view_key_near(a, b->entry[i].cpc, b->entry[i].ctx, i) < 0)
+      distance += 256;
   return distance;
 }
 
-/* A view beyond the limit is merged into the nearest view that matches loads against the
-   same candidates, whose entries then also allow its words. */
-static void histogram_view_add(cpf_model_t *m, const cpf_m_histogram_view_t *v) {
+/* the view nearest to another that matches loads against the same candidates */
+static cpf_m_histogram_view_t *histogram_view_nearest(cpf_model_t *m,
+                                                      const cpf_m_histogram_view_t *v,
+                                                      const cpf_m_histogram_view_t *skip,
+                                                      uint32_t *distance) {
   cpf_m_histogram_view_t *nearest = NULL;
   uint32_t best = 0xFFFFFFFF;
   int i;
+  if (!v->old_cands && &m->histogram != skip) {
+    nearest = &m->histogram;
+    best = histogram_view_distance(v, &m->histogram, 0xFFFFFFFF);
+  }
+  for (i = 0; i < m->histogram_views; i++) {
+    uint32_t apart;
+    if (m->histogram_view[i].old_cands != v->old_cands || &m->histogram_view[i] == skip) continue;
+    apart = histogram_view_distance(v, &m->histogram_view[i], best);
+    if (apart < best) {
+      best = apart;
+      nearest = &m->histogram_view[i];
+    }
+  }
+  *distance = best;
+  return nearest;
+}
+
+/* A view that holds the same keys as another widens it. A view beyond the limit is merged
+   into the nearest view that matches loads against the same candidates. When no view matches
+   loads as it does, the two nearest views of the other kind are merged to make room, because
+   the block may hold a view of either kind. */
+static void histogram_view_add(cpf_model_t *m, const cpf_m_histogram_view_t *v) {
+  cpf_m_histogram_view_t *nearest;
+  cpf_m_histogram_view_t *taken = NULL;
+  cpf_m_histogram_view_t *partner = NULL;
+  uint32_t best = 0xFFFFFFFF;
+  uint32_t distance;
+  uint64_t signature = histogram_view_signature(v);
+  int i;
+  if (histogram_view_same(v, &m->histogram)) {
+    histogram_view_widen(&m->histogram, v);
+    return;
+  }
+  for (i = 0; i < m->histogram_views; i++)
+    if (histogram_view_signature(&m->histogram_view[i]) == signature &&
+        histogram_view_same(v, &m->histogram_view[i])) {
+      histogram_view_widen(&m->histogram_view[i], v);
+      return;
+    }
   if (m->histogram_views < CPF_M_HISTOGRAM_VIEWS) {
     m->histogram_view[m->histogram_views++] = *v;
     return;
   }
   m->histogram_merged++;
-  if (!v->old_cands) {
-    nearest = &m->histogram;
-    best = histogram_view_distance(v, &m->histogram);
+  nearest = histogram_view_nearest(m, v, NULL, &distance);
+  if (nearest != NULL) {
+    histogram_view_absorb(m, nearest, v);
+    return;
   }
   for (i = 0; i < m->histogram_views; i++) {
-    uint32_t distance;
-    if (m->histogram_view[i].old_cands != v->old_cands) continue;
-    distance = histogram_view_distance(v, &m->histogram_view[i]);
-    if (distance < best) {
+    cpf_m_histogram_view_t *other =
+        histogram_view_nearest(m, &m->histogram_view[i], &m->histogram_view[i], &distance);
+    if (other != NULL && distance < best) {
       best = distance;
-      nearest = &m->histogram_view[i];
+      taken = &m->histogram_view[i];
+      partner = other;
     }
   }
-  if (nearest != NULL) histogram_view_absorb(m, nearest, v);
+  if (taken == NULL) return;
+  histogram_view_absorb(m, partner, taken);
+  *taken = *v;
 }
 
 /* At the end of a selection scan every view gains a twin that keeps matching loads against
@@ -2101,6 +2382,7 @@ void cpf_m_histogram_fork(cpf_model_t *m) {
 
 void cpf_m_histogram_cycle(cpf_model_t *m) {
   int settling = m->epoch_seen && !m->selecting && m->cycle < m->epoch_end + CPF_M_CAND_SETTLE;
+  uint64_t signature[CPF_M_HISTOGRAM_VIEWS];
   int n = m->histogram_views;
   int i;
   int j;
@@ -2119,17 +2401,23 @@ void cpf_m_histogram_cycle(cpf_model_t *m) {
     }
   }
 
-  histogram_view_cycle(m, &m->histogram);
-  for (i = 0; i < m->histogram_views; i++) histogram_view_cycle(m, &m->histogram_view[i]);
+  /* views that a choice of victim adds in this cycle have counted already */
+  n = m->histogram_views;
+  histogram_view_cycle(m, &m->histogram, -1);
+  for (i = 0; i < n; i++) histogram_view_cycle(m, &m->histogram_view[i], -1);
 
+  for (i = 0; i < m->histogram_views; i++)
+    signature[i] = histogram_view_signature(&m->histogram_view[i]);
   for (i = m->histogram_views - 1; i >= 0; i--) {
-    int same = histogram_view_same(&m->histogram_view[i], &m->histogram, m->cycle);
+    int same = histogram_view_same(&m->histogram_view[i], &m->histogram);
     for (j = 0; j < i && !same; j++)
-      same = histogram_view_same(&m->histogram_view[i], &m->histogram_view[j], m->cycle);
+      same = signature[j] == signature[i] &&
+             histogram_view_same(&m->histogram_view[i], &m->histogram_view[j]);
     if (!same) continue;
-    histogram_view_absorb(m, j > 0 ? &m->histogram_view[j - 1] : &m->histogram,
-                          &m->histogram_view[i]);
+    histogram_view_widen(j > 0 ? &m->histogram_view[j - 1] : &m->histogram,
+                         &m->histogram_view[i]);
     m->histogram_view[i] = m->histogram_view[m->histogram_views - 1];
+    signature[i] = signature[m->histogram_views - 1];
     m->histogram_views--;
   }
 }
@@ -2151,7 +2439,11 @@ static void histogram_view_count(cpf_model_t *m, cpf_m_histogram_view_t *v, uint
 }
 
 static void histogram_count(cpf_model_t *m, uint32_t cpc, uint64_t addr) {
+  const cpf_m_cand_t *cand = cand_lookup(m->cand, cpc);
+  const cpf_m_cand_t *old = cand_lookup(m->cand_old, cpc);
   int i;
+  if ((cand != NULL && cand->friendly) || (old != NULL && old->friendly))
+    histogram_ghost_count(m, cpc, addr);
   histogram_view_count(m, &m->histogram, cpc, addr);
   for (i = 0; i < m->histogram_views; i++) histogram_view_count(m, &m->histogram_view[i], cpc, addr);
 }
@@ -2209,18 +2501,25 @@ static int friendly_capture(const cpf_model_t *m, uint32_t cpc, int ctx, int pri
 
   /* the block may not hold an entry that only trees the model is unsure of wrote */
   if (matches == 1 && m->ct[found].uncertain && m->ct[found].sure_written == 0) unsure = 1;
-  /* The block may hold the histogram of any view. The words that every view qualifies are
-     recorded, and the others are allowed from the masks at the issue. When some view
-     qualifies no word, the views share none, or an entry holds the words of a merged view,
-     the trigger may be missing. */
+  /* The block may hold the histogram of any view. The words that every view qualifies for
+     sure are recorded, and the others are allowed from the masks at the issue. When some view
+     qualifies no word for sure, the views share none, a view took in another past the limit or
+     a ghost holds the key, the trigger may be missing. */
   memset(trigger, 0, sizeof(*trigger));
   for (view = 0; view <= m->histogram_views; view++) {
     const cpf_m_histogram_t *h = histogram_find(histogram_view(m, view), cpc, ctx);
     uint32_t mask = h != NULL ? histogram_mask(m, h) : 0;
     if (view == 0) trigger->mask = mask;
-    if (mask == 0 || (h != NULL && h->also != 0)) empty = 1;
+    if (mask == 0 || histogram_view(m, view)->lossy) empty = 1;
     common &= mask;
-    others |= mask | (h != NULL ? h->also : 0);
+    others |= h != NULL ? histogram_words(m, h) : 0;
+  }
+  /* the block may hold a ghost's entry, or not */
+  for (i = 0; i < CPF_M_HISTOGRAM_GHOSTS; i++) {
+    const cpf_m_histogram_t *g = &m->histogram_ghost[i];
+    if (!g->valid || g->cpc != cpc || g->ctx != ctx) continue;
+    others |= histogram_words(m, g);
+    empty = 1;
   }
   /* words of a replaced entry that the lookup may have read */
   if (extra & ~others) empty = 1;

@@ -2222,7 +2222,8 @@ static void test_histogram_views(tally_t *t) {
   EXPECT(t, "its trigger is possible", cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 2);
   EXPECT(t, "with the kept word", trigger.mask, 1u << 3);
 
-  /* views past the limit are merged, and the merged words make the trigger unsure */
+  /* Views past the limit are merged. The merged counts make the trigger unsure, and a key
+     that the view it is merged into does not hold becomes a ghost. */
   memset(&m->histogram, 0, sizeof(m->histogram));
   m->histogram.entry[0].valid = 1;
   m->histogram.entry[0].cpc = WALK_CPC;
@@ -2234,15 +2235,54 @@ static void test_histogram_views(tally_t *t) {
     m->histogram_view[i].old_cands = 1;
     m->histogram_view[i].entry[0].count[4] = 1 + (uint32_t)i / 8;
     m->histogram_view[i].entry[0].count[5] = 1 + (uint32_t)i % 8;
+    m->histogram_view[i].entry[1].valid = 1;
+    m->histogram_view[i].entry[1].cpc = 0x300 + (uint32_t)i;
+    m->histogram_view[i].entry[1].count[6] = 3;
   }
   m->histogram_views = CPF_M_HISTOGRAM_VIEWS;
   m->histogram_merged = 0;
   step(m);
   EXPECT(t, "switched views past the limit merge", m->histogram_merged, CPF_M_HISTOGRAM_VIEWS);
-  EXPECT(t, "into the model's view", m->histogram.entry[0].also != 0, 1);
+  EXPECT(t, "into the model's view", m->histogram.lossy, 1);
   EXPECT(t, "which makes its trigger unsure", cpf_m_friendly_capture(m, WALK_CPC, 0, 3, &trigger), 2);
   check(t, (cpf_m_friendly_masks(m, WALK_CPC, 0, m->cycle) & 0x30u) == 0x30u, "merged words allowed",
         cpf_m_friendly_masks(m, WALK_CPC, 0, m->cycle), 0x31);
+  EXPECT(t, "a key that the model's view lacks is a ghost",
+         cpf_m_friendly_masks(m, 0x300 + CPF_M_HISTOGRAM_VIEWS - 1, 0, m->cycle), 1u << 6);
+  cpf_model_destroy(m);
+
+  /* an entry whose range reaches below the lowest total of another may be taken instead */
+  m = walk_model();
+  memset(&m->histogram, 0, sizeof(m->histogram));
+  m->histogram_views = 0;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    m->histogram.entry[i].valid = 1;
+    m->histogram.entry[i].cpc = 0x200 + (uint32_t)i;
+    m->histogram.entry[i].count[3] = i == 3 ? 2 : 6;
+  }
+  m->histogram.entry[7].count[3] = 1;
+  m->histogram.entry[7].spread[3] = 4;
+  hist_select(m, HIST_NEW_CPC, HIST_NEW_CPC);
+  hist_load(m, HIST_NEW_CPC, 0x80030000ull);
+  step(m);
+  EXPECT(t, "the model's view takes the lowest total", hist_entry(&m->histogram, 0x207) == NULL, 1);
+  EXPECT(t, "and a new view the entry whose range reaches it", m->histogram_views, 1);
+  EXPECT(t, "which keeps the other",
+         hist_entry(&m->histogram_view[0], 0x203) == NULL && hist_entry(&m->histogram_view[0], 0x207) != NULL, 1);
+  cpf_model_destroy(m);
+
+  /* views that hold the same keys are kept as one, whose counts span both */
+  m = walk_model();
+  memset(&m->histogram, 0, sizeof(m->histogram));
+  m->histogram.entry[0].valid = 1;
+  m->histogram.entry[0].cpc = WALK_CPC;
+  m->histogram.entry[0].count[2] = 4;
+  m->histogram_view[0] = m->histogram;
+  m->histogram_view[0].entry[0].count[2] = 9;
+  m->histogram_views = 1;
+  step(m);
+  EXPECT(t, "views of the same keys are kept as one", m->histogram_views, 0);
+  EXPECT(t, "whose count spans both", m->histogram.entry[0].count[2] * 16 + m->histogram.entry[0].spread[2], 4 * 16 + 5);
   cpf_model_destroy(m);
 }
 

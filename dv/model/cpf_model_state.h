@@ -68,6 +68,7 @@
 #define CPF_M_MASK_LOG 16
 #define CPF_M_HISTOGRAM_GONE 32
 #define CPF_M_HISTOGRAM_VIEWS 256
+#define CPF_M_HISTOGRAM_GHOSTS 64
 #define CPF_M_FILTER_HASHES 65536
 #define CPF_M_DEMANDED_SETTLE 3
 #define CPF_M_ABORT_SETTLE 4
@@ -374,8 +375,9 @@ typedef struct {
   uint32_t cpc;
   int ctx;
   uint32_t count[8];
-  /* words of a view merged into this one, allowed until the entry is taken again */
-  uint32_t also;
+  /* Views that hold the same keys are kept as one, so each counter is a range from count to
+     count plus spread. */
+  uint32_t spread[8];
   uint32_t mask_log[CPF_M_MASK_LOG];
   uint64_t mask_cycle[CPF_M_MASK_LOG];
   int mask_changes;
@@ -393,8 +395,13 @@ typedef struct {
   int pending_word[2];
   int alloc;
   uint64_t alloc_cycle;
+  /* other entries that the block may have allocated in that cycle, or none at all */
+  uint32_t alloc_also;
+  int alloc_none;
   /* still matches loads against the candidates of the last selection */
   int old_cands;
+  /* took in a view past the limit, so the block may hold other keys and counts */
+  int lossy;
 } cpf_m_histogram_view_t;
 
 /* what every candidate of one trigger shares */
@@ -661,6 +668,10 @@ struct cpf_model {
   cpf_m_histogram_view_t histogram_view[CPF_M_HISTOGRAM_VIEWS];
   int histogram_views;
   uint64_t histogram_merged;
+  /* entries that the block may hold while no view does, each counting every load of its key
+     as possibly counted */
+  cpf_m_histogram_t histogram_ghost[CPF_M_HISTOGRAM_GHOSTS];
+  int histogram_ghost_head;
   /* histogram entries that a view replaced, with the cycle of the replacement */
   cpf_m_histogram_t histogram_gone[CPF_M_HISTOGRAM_GONE];
   uint64_t histogram_gone_cycle[CPF_M_HISTOGRAM_GONE];
