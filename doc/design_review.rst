@@ -15,7 +15,10 @@ The last column gives the result of those tests and runs on the revision of this
 These results come from one ``make test COVERAGE=1`` run on this revision, at seed 1 at the default parameters, in which every test named in the fourth column passed.
 Findings 30 to 34 were reviewed on the specification of the earlier stride rule, and their tests are those of that review, run on the load usefulness counter of this revision (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its last candidate only).
 Findings 35 onward came from a review of the revision that added the early counter of friendly-producer chains, made on its specification after it was merged.
-Finding 35 is fixed in this revision by a late-turn and an early-turn count in each entry, and its tests were run one at a time, as its row says, not in that run. No test has been written for findings 36 onward.
+Finding 35 is fixed in this revision by a late-turn and an early-turn count in each entry, and its tests were run one at a time, as its row says, not in that run.
+Findings 36 to 38 are open. Each has a test that builds its case at the ports, measures its cost and asserts the outcome of its fix, so the test fails on this revision and is listed as a known issue until the fix is applied.
+Finding 39 is answered by a sentence of the specification, and its test passes.
+The tests of findings 36 to 39 were run one at a time, as their rows say, not in that run.
 
 .. list-table::
    :header-rows: 1
@@ -204,20 +207,20 @@ Finding 35 is fixed in this revision by a late-turn and an early-turn count in e
    * - 36. Entry 21 (set 5, way 1, 64 entries) holds friendly producer P, whose chains have left twelve lines in the L1 with load ID 21. An edge with a new key in set 5 takes way 1, because P has the lowest confidence in the set, and the new owner Q starts at early counter 0. In the following L1 life (about 1,024 fills) P's lines are evicted unused, and the third of these events takes Q to 3 before Q has issued a single friendly request, so Q's friendly chains start at L2 on 15 of 16 early lookups. After a context tag is reallocated the same happens across processes, so the lines of one process set the level of another's prefetches, although the specification says that an entry invalidated with its context tag keeps no state that a later owner can see. The rule takes such an event for the new owner as it takes a verdict, but a verdict reaches the table within the life of a queue entry, tens of cycles, while an unused eviction comes a whole L1 life after its request. The victim is the way of lowest confidence, whose lines are the least likely to be used, so a new owner often inherits evictions.
      - target at risk (coverage)
      - Keep one allocation bit per entry that toggles when the entry is allocated, carry it in the load ID above the index (8 bits at 128 entries, a port change) and ignore an event whose bit differs from the entry's. A line that outlives two allocations of its entry still reaches the owner after next, and it moves the counter by one.
-     - none written
-     - open
+     - ``early_owner_inherited``, for the case across a reallocated context tag. The case of a replacement in a full set has no test
+     - fails as listed in the known issues (``make test TEST=early_owner_inherited``, seeds 1 and 2, and seed 1 at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8). The new owner's first 16 friendly lookups start at L2 except the 16th, before it has made a friendly request of its own, and the model's prediction of all 19 friendly requests is exact
    * - 37. An entry's friendly lookups come in phases. In a phase of 100 lookups that each make one L1 request, shorter than one L1 life, 90 lines are used within the phase and their used events hold the counter at 0. The other 10 lines are evicted unused after the phase has ended, during the first L1 life of the code that follows, and the third of those events takes the counter to 3. When the phase runs again its early lookups start at L2 until the line of a turn is used, which is up to 15 lookups plus those made in that line's lead, 15% or more of the phase. The entry loses that part of its L1 coverage although 90% of its L1 lines are used, well above the accuracy target of 60%. An unused eviction always comes a line's life after the used events of its neighbours, so the counter follows the order of the last three events and not the share of used lines.
      - target at risk (coverage)
      - Charge and credit the entry as the stride engine charges a load. Each issued L1 request of requester ``REQ_CORR_FRIENDLY`` takes 1 from a 4-bit counter of its root entry (the queue already sends that index at issue for the increment verdict), each L1 used event adds 2 up to 15, and the entry is early at 0. An entry whose L1 lines are used less often than one in two then goes to L2, and a late run of evictions costs nothing because its lines were paid for at issue. The counters take 16 bytes more at 64 entries.
-     - none written
-     - open
+     - ``early_phase_evictions``
+     - fails as listed in the known issues (``make test TEST=early_phase_evictions``, seeds 1 and 2, and seed 1 at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8). After a phase of 30 L1 lookups with 27 lines used, 15 of the 20 lookups of the next phase start at L2, and the first L1 start is its 16th lookup, with the model's prediction of all 50 requests exact
    * - 38. A friendly chain's lines are right but are used after about 1,000 other distinct lines, against the L1's 1,024, as on bfs. In the first issue window of ``REQ_CORR_FRIENDLY`` its L1 lines are evicted unused, so the entries reach early counter 3 and the requester, with fewer than ``accuracy_low`` used lines in its 256 issues, falls to LOW. From then on every friendly candidate is a shadow candidate, the L2 starts of the early entries included, and a sampled one expires from the shadow filter after 505 to 513 demand misses, before the core reaches its line. No shadow window passes, so the requester stays LOW and the L2 placement that the early counter chose never issues, while the early counters get no L1 feedback at all. The filter's life stands for the life of an L1 line, which is exactly what an early entry's lines outlive. The bfs replay of ``make test`` (seed 1), whose friendly requests stop after 259 issues in the warm-up, fits this case, but its class was not read.
      - target at risk (coverage)
      - Keep the level of the start in each shadow entry (16 bits) and age an entry of an L2 candidate at one tick in 8 of the age timer, so that it lives for about 4,000 demand misses, closer to the life of an L2 line than of an L1 line.
-     - none written
-     - open
+     - ``early_shadow_expiry``. The bfs replay was not run for this finding
+     - fails as listed in the known issues (``make test TEST=early_shadow_expiry``, seeds 1 and 2, and seed 1 at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8). ``REQ_CORR_FRIENDLY`` falls to LOW at its 256th issue, 238 of them at L2, 2 of the next 32 friendly candidates enter the shadow filter, and ``EV_SHADOW_USE`` is 0 when the core misses on their lines after 1,000 other demand misses
    * - 39. A tree's closing record is sampled at edge t0, and its edge write allocates entry 21 over an old owner in a cycle before the idle bound that the ports do not show. An L1 unused eviction with requester ``REQ_CORR_FRIENDLY`` and load ID 21 is sampled at edge t0 + 5, inside that bound. It can reach the old owner and be cleared by the allocation, meet the allocation and lose, or reach the new owner and leave it at 1, after which the new owner's friendly lookups become early one event sooner, and the request level shows the difference. The specification gives the event's timing as one cycle and the collision outcome as fixed, but it says neither that the allocation cycle is hidden nor which counter values are allowed, as it does for a victim ranked beside a verdict. The reference model accepts such events within 64 cycles of its own allocation, a window that the specification does not give.
      - specification gap
      - Add to the collision row of an allocation and an early-counter event that the allocation cycle is not visible at the ports and is bounded by the detector's idle bound, so that an event for the entry's index sampled between the closing record and that bound may be cleared by the allocation or counted for the new owner, and every counter value between those outcomes is allowed.
-     - none written
-     - open
+     - ``early_event_allocation``, and the collision row of an allocation and an early-counter event (Same-cycle collisions in the Chios-PF interface specification), which now gives that choice
+     - passed (``make test TEST=early_event_allocation``, seeds 1 and 2, and seed 1 at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8). The event was sampled five edges after the closing record, the model allowed an early counter from 0 to 1 after it and from 2 to 3 after two later events, and the block started the friendly chain at L2, so it counted the event for the new owner

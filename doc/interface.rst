@@ -1687,7 +1687,7 @@ Same-cycle collisions
    * - an edge write that hits an entry, and a verdict, late verdict, early-counter event, alias mark or probation count for it
      - all apply
    * - an edge write that allocates over an entry, and a verdict, late verdict, early-counter event, alias mark or probation count for the old owner
-     - the allocation wins
+     - the allocation wins. The cycle of the allocation is not visible at the ports and is bounded only by the detector's idle bound (see Detection), so an early-counter event for the entry's index sampled between the closing record and that bound may be cleared by the allocation or counted for the new owner, and every counter value between those outcomes is correct. An allocation into an invalid way leaves the same choice, because the event is then ignored or counted for the new owner
    * - an edge write that allocates in a set and a confidence verdict for a way of that set
      - the victim is ranked by the confidences from before the verdict. The ports show neither cycle, only the bounds given in Detection and Late verdicts
    * - a confidence verdict, a late verdict, an early-counter event and an alias mark for one entry

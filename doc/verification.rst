@@ -125,7 +125,7 @@ A friendly-producer lookup of an entry whose upper bound is 3 is early.
 When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the entry's early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
 Further lookups of the same entry that the model follows for one beat are alternatives of the block's one lookup, so they only add values to the count.
 A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
-The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by ``friendly_lead_pulled``.
+The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by the directed tests of the early counter.
 In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,621 and 13,242 early-counter events and was sure of no early lookup, allowing 388, 1,510 and 3,096 lookups at either level, because the entries there are written by trees that it is unsure of, so the replays check the early rule only within those bounds.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
@@ -250,7 +250,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
 * It does not see the cycles in which the block sets the recent bits. The block makes the demand, hop and friendly lookups of a beat up to four edges after the model, an executor lookup up to 64 edges after it and an edge write between the closing record and the idle bound. The model therefore keeps for each entry its own bit, the cycle by which a lookup has surely set the bit in the block, and whether the block's bit may differ after a clear near a lookup. An edge write sets the bit before every later edge write, so that bit is sure. An allocation over a full set ranks its victim over every set of recent bits that the block may hold at its write. A bit set by a lookup that may fall after the write may be clear, and one of an entry that a tree the model is unsure of wrote may take either value. A lookup that the model makes after its write and before the idle bound adds its way's bit as possibly set. Every other victim of these is taken as for a verdict, the other way and the new entry becoming uncertain. Where the block may clear the other three bits and the model does not, or the model clears them and a lookup may have set one after the block's clear, those bits are unsure until a lookup after the idle bound. A lookup of a chain that the model only allows makes a clear bit possible. The model self-test checks the victim among the ways that are not recent, the clear of a set whose ways are all recent, a lookup on either side of the write, and the second allocation in a set that nothing looks up. ``table_dead_set_lockout`` pins the victims of a set whose other ways nothing looks up any more, and the model predicts every request of that test exactly.
-* An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry (the block writes the edge up to the idle bound later and its allocation clears the counter) only widens the counter's bounds. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the entry's early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set, so every way with an upper bound of 3 keeps its count either unchanged or advanced. A key that the model allocates in a set holding an entry of such a tree may sit in a lower way in the block, which need not hold that entry, so the requests rooted at it may carry any index of the set and its early counter is kept as bounds. Random seed 16 refused eleven of its first twenty correlation requests for their load ID before the model allowed this. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
+* An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry only widens the counter's bounds. The block writes the edge up to the idle bound later, which is 56 cycles at most (``NODE_ENTRIES`` 32 and a full detector FIFO), and the event may then be cleared by its allocation or counted for the new owner (Chios-PF interface specification, Same-cycle collisions), so the model allows every value between the two. ``early_event_allocation`` samples such an event five edges after the closing record and prints the model's bounds, 0 to 1 after it and 2 to 3 after two later events. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the entry's early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set, so every way with an upper bound of 3 keeps its count either unchanged or advanced. A key that the model allocates in a set holding an entry of such a tree may sit in a lower way in the block, which need not hold that entry, so the requests rooted at it may carry any index of the set and its early counter is kept as bounds. Random seed 16 refused eleven of its first twenty correlation requests for their load ID before the model allowed this. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
 * A candidate that never issues is counted as a duplicate, and not against the capacity counters, when one of the 32 issues before its probe was first presented had its filter hash, because the recent-line filter drops it ``EV_DUP_FILTER`` on a hash match with another line as well. ``friendly_lead_pulled`` at seed 2 drops a stride line this way, on the hash of a friendly request issued 263 cycles before its probe.
 * It allows, and does not require, the candidates of a chain that starts while ``CTRL.enable`` or the correlation engine enable is clear, because chains run whatever the enables are and the arbiter reads the enable only in the cycle it groups the candidate, which the ports do not show. A write that sets the enable before then lets the candidate through. The request check still refuses a correlation request accepted while the enable is clear. The model self-test checks this, and no directed test pins it.
 * A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. The entry is required, and the candidate's drop exact, when the candidate is the only one of its page and surely reached the queue at L1, and the matching line was issued before the candidate was made with fewer than 32 issues since, or was translated before the candidate was made by an entry that is still live with no demand access of its hash, flush, context event or ``CTRL`` or window write since. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. `pinned_hop_hash_match` pins a hop behind an issued twin and one beside a translated twin, and the model predicts both drops, the hops from their own lines and `EV_HOP_ISSUED` exactly. A translated entry of the candidate's own line also counts when a response before the candidate's own translated it. The request of that entry, to which the model hands the candidate's continuation, then allocates a tracker entry that is only allowed when a fill has consumed the candidate's entry before it. The model self-test checks this case, and no directed test pins it.
@@ -679,6 +679,14 @@ Design review findings
      - ``stride_alias_outlier``
    * - 35, early lookups in a period that divides 16 keep one entry from its turn
      - ``early_turn_per_entry``, and ``late_turn_per_entry`` and ``late_turn_alternate`` for the late-turn count
+   * - 36, a new owner inherits the unused evictions of the old owner's lines
+     - ``early_owner_inherited``, listed as a known issue
+   * - 37, unused evictions after a phase make a useful entry early
+     - ``early_phase_evictions``, listed as a known issue
+   * - 38, shadow entries of L2 starts expire before their lines are used
+     - ``early_shadow_expiry``, listed as a known issue
+   * - 39, an early-counter event beside a hidden allocation of its entry
+     - ``early_event_allocation``
 
 Coverage-hole tests
 -------------------
@@ -783,6 +791,18 @@ Their expected values come from the rules of the specification, and the referenc
    * - ``early_turn_per_entry``
      - two friendly gathers whose roots differ in cPC bits 3:0 and lie alone in their sets, one iteration a tree window, stride prefetches of each root (reported used) whose fills carry index words, three friendly requests of each root evicted unused on the L1 port, then seventeen friendly lookups of each root in turn
      - every friendly request carries ``REQ_CORR_FRIENDLY`` and its own root's index (set x 4), the first three of each root at L1, then the 16th early lookup of each root at L1 and its other sixteen at L2, and the model's prediction of all 40 friendly requests exact. It passes at seeds 1 to 4
+   * - ``early_owner_inherited``
+     - the friendly gather of ``friendly_lead_pulled`` in process A, three friendly requests at L1 that are not reported, then eight context switches, one a commit cycle, which give A's context tag to process B, the same gather trained in B, and the three lines of A evicted unused on the L1 port before B's first friendly request, then sixteen friendly lookups of B
+     - every request carries ``REQ_CORR_FRIENDLY`` and the root index (set x 4), so B's root has A's way, A's three at L1, and the model's prediction of all 19 exact. It measures B's lookups at L2 (15 of 16, the 16th at L1) and then asserts that none is at L2, the outcome of the allocation bit of design review finding 36, so it fails on this revision and is listed as a known issue
+   * - ``early_phase_evictions``
+     - the same gather, a phase of 30 friendly lookups whose L1 lines are reported used during the phase except every tenth, those three evicted unused 100 cycles after the phase, then a phase of 20 lookups whose L1 lines are reported used as they arrive
+     - every request carries ``REQ_CORR_FRIENDLY`` and the root index, the first phase at L1, and the model's prediction of all 50 exact. It measures the second phase's lookups at L2 (15 of 20, the first L1 start at its 16th lookup) and then asserts that none is at L2, the outcome of the issue charge and used credit of design review finding 37, so it fails on this revision and is listed as a known issue
+   * - ``early_shadow_expiry``
+     - the same gather, three friendly requests evicted unused, then friendly lookups with no line used until ``REQ_CORR_FRIENDLY`` has issued 256, then 32 friendly fills, then 1,000 demand misses of lines whose line hash no candidate shares, and last a demand miss of every candidate's line
+     - 256 friendly requests (238 of them at L2), no request after the 256th, a chain start for each of the 32 fills, each counted ``EV_SHADOW`` or ``EV_THROTTLED``, at least one ``EV_SHADOW``, and every request and drop predicted by the model. It measures ``EV_SHADOW_USE`` (0, with 2 inserts) and then asserts that it is not 0, the outcome of the longer life of an L2 start's shadow entry of design review finding 38, so it fails on this revision and is listed as a known issue
+   * - ``early_event_allocation``
+     - the set of ``table_dead_set_lockout`` with the gather's load a friendly producer, the first recording, then the second, whose key takes way 0 over the first producer, with an L1 unused eviction of ``REQ_CORR_FRIENDLY`` naming way 0 sampled five edges after the closing record, two more such events after 100 cycles, then a friendly fill of a stride prefetch of the load and a beat of each producer
+     - the event five edges after the closing record, the model's early counter of way 0 from 0 to 1 after it and from 2 to 3 after the two later events, the friendly request with ``REQ_CORR_FRIENDLY`` and load ID set x 4 at either level and allowed by the model, no request of the first producer and one of each other, and the model's prediction of the 8 producer requests exact. At seed 1 the block starts the friendly chain at L2, so it counted the first event for the new owner
 
 Demanded-entry tests
 --------------------

@@ -27,7 +27,7 @@ DIRECTED_DEPS = $(DIRECTED_TB) dv/tb/cpf_tb_directed_regs.c $(REFMODEL_SRC) $(RE
   dv/tb/cpf_tb_directed_random.svh dv/tb/cpf_tb_directed_model.svh dv/tb/cpf_tb_rng.svh \
   dv/tb/cpf_tb_directed_shadow.svh \
   dv/tb/cpf_tb_directed_usefulness.svh dv/tb/cpf_tb_directed_hop.svh \
-  dv/tb/cpf_tb_directed_lead.svh dv/tb/cpf_tb_directed_table.svh \
+  dv/tb/cpf_tb_directed_lead.svh dv/tb/cpf_tb_directed_table.svh dv/tb/cpf_tb_directed_early.svh \
   sw/include/cpf_regs.h \
   $(RTL_F) $(shell cat $(RTL_F) 2>/dev/null) $(DIRECTED_CHK_F) \
   $(if $(DIRECTED_CHK_F),$(shell cat $(DIRECTED_CHK_F) 2>/dev/null))
@@ -60,7 +60,8 @@ DIRECTED_TEST_NAMES := \
   stride_alias_outlier stride_two_loads stride_probe_return pinned_stride_probe stride_probe_two_loads \
   baseline_degree_zero hop_two_continuations hop_attach_response_cycle \
   friendly_lead_pulled \
-  table_dead_set_lockout late_turn_per_entry late_turn_alternate early_turn_per_entry
+  table_dead_set_lockout late_turn_per_entry late_turn_alternate early_turn_per_entry \
+  early_owner_inherited early_phase_evictions early_shadow_expiry early_event_allocation
 
 DIRECTED_TESTS += $(addprefix test-,$(DIRECTED_TEST_NAMES))
 TEST_BUILDS += $(DIRECTED_BIN)

@@ -103,6 +103,10 @@ int cpf_model_event_bounds(const cpf_model_t *model, int code, uint64_t *low, ui
 /* correlation requests and drops so far, predicted exactly or only allowed */
 void cpf_model_corr_tally(const cpf_model_t *model, uint64_t tally[4]);
 
+/* the bounds the model keeps for the early counter of one correlation table entry, 0 for an
+   index outside the table */
+int cpf_model_early_bounds(const cpf_model_t *model, int index, int *low, int *high);
+
 /* arithmetic and rules, also used by the self-test */
 uint32_t cpf_model_cpc(uint64_t pc);
 uint32_t cpf_model_pctag(uint64_t pc);

@@ -106,6 +106,10 @@ void cpf_refmodel_corr_tally(void *handle, long long *request_exact, long long *
   *drop_allowed = (long long)tally[3];
 }
 
+int cpf_refmodel_early_bounds(void *handle, int index, int *low, int *high) {
+  return cpf_model_early_bounds((const cpf_model_t *)handle, index, low, high);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -1782,6 +1782,13 @@ void cpf_model_corr_tally(const cpf_model_t *m, uint64_t tally[4]) {
   tally[3] = m->corr_drop_allowed;
 }
 
+int cpf_model_early_bounds(const cpf_model_t *m, int index, int *low, int *high) {
+  if (index < 0 || index >= m->ct_entries) return 0;
+  *low = m->ct[index].early_low;
+  *high = m->ct[index].early_high;
+  return 1;
+}
+
 void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   uint64_t mismatches = 0;
   int any_read = 0;

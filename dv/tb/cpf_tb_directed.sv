@@ -721,6 +721,7 @@ module cpf_tb_directed
   `include "cpf_tb_directed_hop.svh"
   `include "cpf_tb_directed_lead.svh"
   `include "cpf_tb_directed_table.svh"
+  `include "cpf_tb_directed_early.svh"
 
   // a falling edge before the first clock edge resets every flop, whatever its random start
   initial begin
@@ -743,6 +744,7 @@ module cpf_tb_directed
     if (!found) run_hop_test(test_name, found);
     if (!found) run_lead_test(test_name, found);
     if (!found) run_table_test(test_name, found);
+    if (!found) run_early_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end

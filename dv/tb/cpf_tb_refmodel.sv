@@ -162,6 +162,12 @@ module cpf_tb_refmodel
     output longint low,
     output longint high
   );
+  import "DPI-C" function int cpf_refmodel_early_bounds(
+    input  chandle handle,
+    input  int     index,
+    output int     low,
+    output int     high
+  );
   import "DPI-C" function void cpf_refmodel_corr_tally(
     input  chandle handle,
     output longint request_exact,
@@ -368,6 +374,11 @@ module cpf_tb_refmodel
   // the range the model allows for a counter, 0 when it gives none
   function automatic int event_bounds(input int code, output longint low, output longint high);
     return cpf_refmodel_event_bounds(model, code, low, high);
+  endfunction
+
+  // the bounds of one entry's early counter, 0 for an index outside the table
+  function automatic int early_bounds(input int index, output int low, output int high);
+    return cpf_refmodel_early_bounds(model, index, low, high);
   endfunction
 
   // correlation requests and drops so far, predicted exactly or only allowed
