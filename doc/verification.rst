@@ -753,8 +753,8 @@ Their expected values come from the rules of the specification, and the referenc
      - two stride loads whose load IDs differ take the stride requester to LOW at degree 1 (every other request of each load reported used, ``accuracy_low`` 255), then trigger in turn at degree 4 and distance 10 in runs of fresh pages, each candidate alone at the arbiter, ``accuracy_high`` 16 times the inserts of the second load in the first window, and every line of the second load demanded once by a miss after the last trigger that makes it, none of the first load's
      - the 16th insert at the 218th candidate with 12 inserts of the first load and 4 of the second (the candidate order has a period of 8), ``EV_SHADOW_USE`` 4, ``EV_SHADOW`` 16, ``EV_THROTTLED`` 202, and the first stride request for the candidate after the 16th insert
    * - ``shadow_turns_meet``
-     - one load takes the stride and then the stream requester to LOW, each engine alone at degree 1, then two stride candidates and one stream candidate alone, then both engines at degree 4 in runs of fresh pages (stream lines 1 to 4 ahead, which the load reads, stride lines 10 to 13 ahead, which it never reads), ``accuracy_high`` 16
-     - ``EV_SHADOW``, ``EV_THROTTLED`` and ``EV_SHADOW_USE`` as the pick of the specification gives them for stream candidates in the 4 cycles from the 5th after each access and stride candidates from the 6th, in which the turns of both requesters meet once in every four triggers, the stream requester's first request for its candidate after its 16th insert, and no stride request
+     - one load takes the stride and then the stream requester to LOW, each engine alone at degree 1, then two stride candidates and one stream candidate alone, then both engines at degree 4 in eight runs, every run after the falls on a fresh page within one block of 4,096 lines so that no two of its lines share a line hash (stream lines 1 to 4 ahead, which the load reads, stride lines 10 to 13 ahead, which it never reads), ``accuracy_high`` 16
+     - ``EV_SHADOW`` 3 and no ``EV_THROTTLED`` for the lone candidates, the stream one being the first insert of its shadow window. The specification gives only the cycle of each engine's first candidate, so the runs at degree 4 are checked against bounds of the rule: 217 to 232 stream shadow candidates (``EV_SHADOW`` and ``EV_THROTTLED`` less the 320 of stride) up to the 16th insert, because each of the 15 eligible states of the stream requester loses at most once, ``EV_SHADOW`` 34 to 36 (15 of stream and 19 to 21 of stride, which holds at most once for each stream insert), ``EV_SHADOW_USE`` 1 to 15, the first stream request for the stream candidate after the 16th insert, and no stride request. A pick in fixed input order that keeps the loser's state can also meet these bounds, so the test does not check the order of the shadow pointer
    * - ``extractor_backpressure``
      - 32 demand beats on consecutive cycles
      - no ``EV_START_FULL``, every beat issued, counted ``EV_TRIGGER_BUSY`` or ``EV_QUEUE_FULL``, no line twice, requests in beat order

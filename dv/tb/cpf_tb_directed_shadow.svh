@@ -7,7 +7,9 @@ localparam logic [63:0] PC_SHADOW_USE = CODE_BASE + 64'hC00;
 localparam logic [63:0] SHADOW_A_BASE = 64'h0000_0000_6100_0000;
 localparam logic [63:0] SHADOW_B_BASE = 64'h0000_0000_6200_0000;
 localparam logic [63:0] SHADOW_STREAM_BASE = 64'h0000_0000_6300_0000;
+localparam logic [63:0] SHADOW_MEET_BASE = 64'h0000_0000_6380_0000;
 localparam logic [63:0] SHADOW_PAGE_STEP = 64'h1_0000;
+localparam logic [63:0] SHADOW_MEET_PAGE_STEP = 64'h1000;
 localparam int unsigned SHADOW_ACCESS_SPACING = 48;
 localparam int unsigned SHADOW_FIRST_TRIGGER = 3;
 localparam int unsigned SHADOW_TRAIN_TRIGGER = 5;
@@ -18,9 +20,8 @@ localparam int unsigned SHADOW_DEGREE = 4;
 localparam int unsigned SHADOW_TRIGGERS = SHADOW_LAST_LINE - SHADOW_FIRST_TRIGGER + 1;
 localparam int unsigned SHADOW_LOAD_RUNS = 4;
 localparam int unsigned SHADOW_MEET_RUNS = 8;
-localparam int unsigned SHADOW_STRIDE_INPUT = 4;
-localparam int unsigned SHADOW_STREAM_INPUT = 5;
-localparam int unsigned SHADOW_ENTRIES = 16;
+localparam int unsigned SHADOW_MEET_STRIDE_LONE = 2;
+localparam int unsigned SHADOW_MEET_STREAM_LONE = 1;
 localparam int unsigned SHADOW_ISSUE_WINDOW = 256;
 localparam logic [31:0] CTRL_SHADOW_STRIDE = 32'h0000_0005;
 localparam logic [31:0] CTRL_SHADOW_STREAM = 32'h0000_0009;
@@ -123,30 +124,6 @@ task automatic shadow_fall(input logic [63:0] pcs[$], input logic [63:0] bases[$
         requester
         ));
 endtask
-
-// one cycle of the shadow pick over the stride and stream inputs, as the specification states
-function automatic int shadow_spec_pick(inout logic [6:0] stride_state, inout logic [6:0] stream_state,
-                                        inout int unsigned pointer, input logic stride_valid,
-                                        input logic stream_valid);
-  logic stride_eligible;
-  logic stream_eligible;
-  int entered;
-  stride_eligible = stride_valid && shadow_state_eligible(stride_state);
-  stream_eligible = stream_valid && shadow_state_eligible(stream_state);
-  entered = -1;
-  for (int unsigned i = 0; (i < 7) && (entered < 0); i++) begin
-    if (((pointer + i) % 7 == SHADOW_STRIDE_INPUT) && stride_eligible) entered = SHADOW_STRIDE_INPUT;
-    if (((pointer + i) % 7 == SHADOW_STREAM_INPUT) && stream_eligible) entered = SHADOW_STREAM_INPUT;
-  end
-  if (entered >= 0) pointer = (entered + 1) % 7;
-  if (stride_valid && !(stride_eligible && (entered != SHADOW_STRIDE_INPUT))) begin
-    stride_state = shadow_state_next(stride_state);
-  end
-  if (stream_valid && !(stream_eligible && (entered != SHADOW_STREAM_INPUT))) begin
-    stream_state = shadow_state_next(stream_state);
-  end
-  return entered;
-endfunction
 
 // two stride loads in turn
 
@@ -304,40 +281,43 @@ endtask
 
 // two LOW requesters whose turns meet
 
+// line of a run page after the falls, all in one aligned block of 4096 lines, so no two share a
+// line hash
+function automatic logic [63:0] shadow_meet_line(input int unsigned run, input int unsigned line);
+  return SHADOW_MEET_BASE + 64'(run) * SHADOW_MEET_PAGE_STEP + 64'(line) * 64;
+endfunction
+
+// stream candidate of the meet runs by its index, four to a trigger in ascending order
+function automatic int unsigned shadow_meet_stream_line(input int unsigned candidate);
+  return SHADOW_FIRST_TRIGGER + (candidate / SHADOW_DEGREE) % SHADOW_TRIGGERS +
+      SHADOW_STREAM_DISTANCE + candidate % SHADOW_DEGREE;
+endfunction
+
 // Stride and stream fall to LOW in turn, each with its own engine alone, so both sample states
-// are all ones. Two stride candidates, then one stream candidate, come alone. One load then
-// runs at degree 4 for both engines, the stream candidates of an access in the 4 cycles from
-// the 5th after it and the stride candidates from the 6th. The offsets of 2 and 1 candidates
-// make the eligible stride candidate k = 2 of every fourth trigger meet the eligible stream
-// candidate k = 3 when each requester samples every 16th of its own candidates, so the pick
-// must keep the loser's turn for the stream requester to enter. The load reads the stream lines
-// (1 to 4 ahead) and never the stride lines (10 to 13 ahead), so only stream entries are used,
-// and with accuracy_high 16 the stream requester rises at its 16th insert.
+// are all ones. Two stride candidates, then one stream candidate, come alone and enter, so the
+// stream's shadow window holds one insert before one load runs at degree 4 for both engines.
+// The specification gives only the cycle of the first candidate of each engine, so the meet
+// runs are checked for what the rule fixes whatever the cycles of the later ones. Two inputs
+// share the shadow pointer, so a requester whose eligible candidate loses enters with its next
+// candidate, and each eligible state is held at most once. The stream requester therefore makes
+// its 16th insert at most 15 candidates after the lone order would, the stride requester holds
+// at most once for each stream insert, and the stream candidate after the 16th insert is the
+// first stream request. The load reads the stream lines (1 to 4 ahead) and never the stride
+// lines (10 to 13 ahead), so only stream entries are used, and with accuracy_high 16 the stream
+// requester rises at the 16th insert of its first window.
 task automatic test_shadow_turns_meet();
   /*verilator no_inline_task*/
   logic [63:0] pcs[$];
   logic [63:0] bases[$];
-  logic [6:0] stride_state;
-  logic [6:0] stream_state;
-  int unsigned pointer;
   int unsigned run;
   int unsigned phase_run;
-  int unsigned expected_shadow;
-  int unsigned expected_throttled;
-  int unsigned expected_uses;
+  int unsigned lone_inserts;
+  int unsigned stride_candidates;
+  int unsigned stream_lone;
   int unsigned stream_inserts;
-  int unsigned stride_inserts;
-  int unsigned insert_serial;
-  int unsigned entry_serial[$];
-  int unsigned entry_run[$];
-  int unsigned entry_line[$];
-  logic entry_used[$];
-  logic risen;
-  logic first_found;
-  int unsigned first_run;
-  int unsigned first_line;
-  int unsigned line;
-  int entered;
+  int unsigned stride_least;
+  int unsigned stride_most;
+  int unsigned stream_candidates;
   int unsigned shadow;
   int unsigned throttled;
   int unsigned uses;
@@ -358,10 +338,12 @@ task automatic test_shadow_turns_meet();
   stop_if_failed();
 
   // two stride candidates at lines 3 and 4, then one stream candidate at line 3
+  snapshot_events();
+  run = 0;
   reg_write(REG_CTRL, CTRL_SHADOW_STRIDE);
   for (int unsigned access = 0; access < 4; access++) begin
-    u_core.demand(hash_cpc(PC_SHADOW_STREAM), shadow_line(SHADOW_STREAM_BASE, run,
-                                                          shadow_run_line(access)), DEMAND_MISS);
+    u_core.demand(hash_cpc(PC_SHADOW_STREAM), shadow_meet_line(run, shadow_run_line(access)),
+                  DEMAND_MISS);
     cycles(SHADOW_ACCESS_SPACING);
   end
   run++;
@@ -370,92 +352,61 @@ task automatic test_shadow_turns_meet();
   reg_write(REG_CTRL, CTRL_SHADOW_STREAM);
   for (int unsigned access = 0; access < 4; access++) begin
     if (access == 3) reg_write(REG_CTRL, CTRL_SHADOW_NONE);
-    u_core.demand(hash_cpc(PC_SHADOW_STREAM), shadow_line(SHADOW_STREAM_BASE, run,
-                                                          shadow_run_line(access)),
+    u_core.demand(hash_cpc(PC_SHADOW_STREAM), shadow_meet_line(run, shadow_run_line(access)),
                   (access == 3) ? DEMAND_HIT : DEMAND_MISS);
     cycles(SHADOW_ACCESS_SPACING);
   end
   run++;
   cycles(QUIET_CYCLES);
+  event_delta(EV_SHADOW, shadow);
+  event_delta(EV_THROTTLED, throttled);
+  lone_inserts = shadow_lone_inserts(SHADOW_MEET_STRIDE_LONE) +
+      shadow_lone_inserts(SHADOW_MEET_STREAM_LONE);
+  check((shadow == lone_inserts) && (throttled == 0), $sformatf(
+        "EV_SHADOW %0d and EV_THROTTLED %0d for the three lone candidates, expected %0d and 0",
+        shadow,
+        throttled,
+        lone_inserts
+        ));
+  stop_if_failed();
 
-  // the expected picks, from the specification
-  stride_state = SHADOW_STATE_IDLE;
-  stream_state = SHADOW_STATE_IDLE;
-  pointer = 0;
-  expected_shadow = 0;
-  expected_throttled = 0;
-  insert_serial = 0;
-  for (int unsigned k = 0; k < 3; k++) begin
-    entered = shadow_spec_pick(stride_state, stream_state, pointer, k < 2, k == 2);
-    if (entered >= 0) expected_shadow++;
-    else expected_throttled++;
-  end
-  insert_serial = expected_shadow;
-  stream_inserts = 0;
-  stride_inserts = 0;
-  expected_uses = 0;
-  risen = 1'b0;
-  first_found = 1'b0;
-  first_run = 0;
-  first_line = 0;
-  for (int unsigned r = 0; r < SHADOW_MEET_RUNS; r++) begin
-    for (int unsigned access = 0; shadow_run_line(access) <= SHADOW_LAST_LINE; access++) begin
-      line = shadow_run_line(access);
-
-      // the access uses the live stream entries of its line
-      foreach (entry_line[e]) begin
-        if ((entry_run[e] == r) && (entry_line[e] == line) && !entry_used[e] && !risen &&
-            (insert_serial - entry_serial[e] < SHADOW_ENTRIES)) begin
-          entry_used[e] = 1'b1;
-          expected_uses++;
-        end
-      end
-      if (line < SHADOW_FIRST_TRIGGER) continue;
-
-      // stream k in the slot k, stride k in the slot k + 1
-      for (int unsigned slot = 0; slot <= SHADOW_DEGREE; slot++) begin
-        logic stride_valid;
-        logic stream_valid;
-        stride_valid = slot >= 1;
-        stream_valid = (slot < SHADOW_DEGREE) && !risen;
-        if ((slot < SHADOW_DEGREE) && risen && !first_found) begin
-          first_found = 1'b1;
-          first_run = r;
-          first_line = line + SHADOW_STREAM_DISTANCE + slot;
-        end
-        entered = shadow_spec_pick(stride_state, stream_state, pointer, stride_valid, stream_valid);
-        expected_throttled += int'(stride_valid) + int'(stream_valid) - int'(entered >= 0);
-        if (entered >= 0) begin
-          expected_shadow++;
-          insert_serial++;
-        end
-        if (entered == SHADOW_STRIDE_INPUT) stride_inserts++;
-        if (entered == SHADOW_STREAM_INPUT) begin
-          stream_inserts++;
-          entry_serial.push_back(insert_serial);
-          entry_run.push_back(r);
-          entry_line.push_back(line + SHADOW_STREAM_DISTANCE + slot);
-          entry_used.push_back(1'b0);
-          if ((stream_inserts == SHADOW_WINDOW) && (expected_uses != 0)) risen = 1'b1;
+  // no stride line of the lone or meet runs shares a line hash with a later demand
+  phase_run = run;
+  for (int unsigned r = 0; r < phase_run + SHADOW_MEET_RUNS; r++) begin
+    for (int unsigned line = SHADOW_FIRST_TRIGGER + SHADOW_STRIDE_DISTANCE;
+         line <= SHADOW_LAST_LINE + SHADOW_STRIDE_DISTANCE + SHADOW_DEGREE - 1; line++) begin
+      for (int unsigned later = r; later < phase_run + SHADOW_MEET_RUNS; later++) begin
+        for (int unsigned access = 0; shadow_run_line(access) <= SHADOW_LAST_LINE; access++) begin
+          check(demand_line_hash(shadow_meet_line(r, line)) != demand_line_hash(
+                shadow_meet_line(later, shadow_run_line(access))), $sformatf(
+                "test setup: stride line %0d of run %0d shares a line hash with line %0d of run %0d",
+                line, r, shadow_run_line(access), later));
         end
       end
     end
   end
-  $display(
-      "%s measured the expected picks: %0d stride and %0d stream inserts, %0d uses, first stream request at line %0d of run %0d",
-      test_name, stride_inserts, stream_inserts, expected_uses, first_line, first_run);
-  check(risen && first_found, "test setup: the stream requester cannot rise within the runs");
+
+  // bounds from the rule
+  stride_candidates = SHADOW_MEET_RUNS * SHADOW_TRIGGERS * SHADOW_DEGREE;
+  stream_lone = shadow_lone_candidates(SHADOW_WINDOW) - SHADOW_MEET_STREAM_LONE;
+  stream_inserts = SHADOW_WINDOW - shadow_lone_inserts(SHADOW_MEET_STREAM_LONE);
+  stride_most = shadow_lone_inserts(SHADOW_MEET_STRIDE_LONE + stride_candidates) -
+      shadow_lone_inserts(SHADOW_MEET_STRIDE_LONE);
+  stride_least = shadow_lone_inserts(SHADOW_MEET_STRIDE_LONE + stride_candidates - stream_inserts) -
+      shadow_lone_inserts(SHADOW_MEET_STRIDE_LONE);
+  check(stream_lone + stream_inserts < stride_candidates,
+        "test setup: the stream requester cannot rise within the runs");
   stop_if_failed();
 
+  snapshot_events();
   reg_write(REG_ARBITER, 32'h0040_1057);
   reg_write(REG_BASELINE, BASELINE_SHADOW_FOUR);
   reg_write(REG_CTRL, CTRL_SHADOW_BOTH);
   start_edge = edge_count;
-  phase_run = run;
   for (int unsigned r = 0; r < SHADOW_MEET_RUNS; r++) begin
     for (int unsigned access = 0; shadow_run_line(access) <= SHADOW_LAST_LINE; access++) begin
-      u_core.demand(hash_cpc(PC_SHADOW_STREAM), shadow_line(SHADOW_STREAM_BASE, run,
-                                                            shadow_run_line(access)), DEMAND_MISS);
+      u_core.demand(hash_cpc(PC_SHADOW_STREAM), shadow_meet_line(run, shadow_run_line(access)),
+                    DEMAND_MISS);
       cycles(SHADOW_ACCESS_SPACING);
     end
     run++;
@@ -463,34 +414,54 @@ task automatic test_shadow_turns_meet();
   u_core.drain();
   cycles(QUIET_CYCLES);
 
+  // Every stride candidate is a shadow candidate, so the stream ones up to the rise are the
+  // rest of EV_SHADOW and EV_THROTTLED.
   event_delta(EV_SHADOW, shadow);
   event_delta(EV_THROTTLED, throttled);
   event_delta(EV_SHADOW_USE, uses);
+  stream_candidates = (shadow + throttled > stride_candidates) ?
+      shadow + throttled - stride_candidates : 0;
   $display(
-      "%s measured EV_SHADOW %0d, EV_THROTTLED %0d, EV_SHADOW_USE %0d, %0d stream and %0d stride requests",
-      test_name, shadow, throttled, uses, requests_of(REQ_STREAM) - SHADOW_ISSUE_WINDOW,
-      requests_of(REQ_STRIDE) - SHADOW_ISSUE_WINDOW);
-  check(shadow == expected_shadow, $sformatf(
-        "EV_SHADOW %0d, expected %0d (%0d of stride and %0d of stream)",
+      "%s measured EV_SHADOW %0d, EV_THROTTLED %0d, EV_SHADOW_USE %0d, %0d stream shadow candidates, %0d stream and %0d stride requests",
+      test_name, shadow, throttled, uses, stream_candidates,
+      requests_of(REQ_STREAM) - SHADOW_ISSUE_WINDOW, requests_of(REQ_STRIDE) - SHADOW_ISSUE_WINDOW);
+  check((stream_candidates >= stream_lone) && (stream_candidates <= stream_lone + stream_inserts),
+        $sformatf(
+        "%0d stream shadow candidates (EV_SHADOW and EV_THROTTLED less %0d of stride), expected %0d to %0d up to the 16th insert",
+        stream_candidates,
+        stride_candidates,
+        stream_lone,
+        stream_lone + stream_inserts
+        ));
+  check((shadow >= stream_inserts + stride_least) && (shadow <= stream_inserts + stride_most),
+        $sformatf(
+        "EV_SHADOW %0d, expected %0d of stream and %0d to %0d of stride",
         shadow,
-        expected_shadow,
-        stride_inserts,
-        stream_inserts
+        stream_inserts,
+        stride_least,
+        stride_most
         ));
-  check(throttled == expected_throttled, $sformatf(
-        "EV_THROTTLED %0d, expected %0d", throttled, expected_throttled));
-  check(uses == expected_uses, $sformatf(
-        "EV_SHADOW_USE %0d, expected %0d for the used lines of stream inserts", uses, expected_uses));
-  index = find_transfer(u_dtlb.physical_line(shadow_line(
-                        SHADOW_STREAM_BASE, phase_run + first_run, first_line)), start_edge);
-  check(index >= 0, $sformatf(
-        "no request for line %0d of run %0d, the first stream candidate after its 16th insert",
-        first_line,
-        first_run
-        ));
-  if (index >= 0) begin
-    check(u_l1.transfers[index].requester == REQ_STREAM, $sformatf(
-          "first request after the rise carries requester %0d", u_l1.transfers[index].requester));
+  check((uses >= 1) && (uses <= stream_inserts), $sformatf(
+        "EV_SHADOW_USE %0d, expected 1 to %0d for the stream inserts of the window", uses, stream_inserts));
+
+  // first stream request
+  index = -1;
+  foreach (u_l1.transfers[i]) begin
+    if ((index < 0) && (u_l1.transfers[i].accept_edge > start_edge) && !u_l1.transfers[i].cancel &&
+        (u_l1.transfers[i].requester == REQ_STREAM)) begin
+      index = i;
+    end
+  end
+  check(index >= 0, "no stream request, so the stream requester never rose");
+  if ((index >= 0) && (stream_candidates < stride_candidates)) begin
+    check(u_l1.transfers[index].pline == u_dtlb.physical_line(shadow_meet_line(
+          phase_run + stream_candidates / (SHADOW_DEGREE * SHADOW_TRIGGERS),
+          shadow_meet_stream_line(stream_candidates))), $sformatf(
+          "first stream request for line 0x%013h, expected line %0d of run %0d, the stream candidate after the 16th insert",
+          u_l1.transfers[index].pline,
+          shadow_meet_stream_line(stream_candidates),
+          stream_candidates / (SHADOW_DEGREE * SHADOW_TRIGGERS)
+          ));
   end
   check(requests_of(REQ_STRIDE) == SHADOW_ISSUE_WINDOW, $sformatf(
         "%0d stride requests while its lines were never used", requests_of(REQ_STRIDE) - SHADOW_ISSUE_WINDOW));
