@@ -471,9 +471,14 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   int slot = -1;
   int live = 0;
   uint64_t oldest = NEVER;
+
+  /* The block discards an allocation of another context tag or privilege than the current one,
+     such as that of a request accepted just after a switch, so the entry is freed at once and
+     never takes a later allocation of its line. */
+  int stale = ctx != m->ctx || priv != m->priv;
   for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
     if (m->track[i].valid && m->track[i].dropped == 0) live++;
-  for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0; i++)
+  for (i = 0; i < CPF_M_MODEL_TRACKER && slot < 0 && !stale; i++)
     if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) slot = i;
 
   /* A merge keeps a continuation and takes one over a friendly trigger. Which allocation
@@ -514,7 +519,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].ambiguous = 0;
   m->track[slot].possible = 0;
   m->track[slot].allocated = m->cycle;
-  m->track[slot].dropped = 0;
+  m->track[slot].dropped = stale ? m->cycle : 0;
   m->track[slot].unsure = live >= CPF_M_TRACKER;
   return slot;
 }

@@ -877,6 +877,62 @@ static void test_tracker_context(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* A request of the old context accepted at the edge after a switch allocates nothing in the
+   block, so a request of its line in the new context takes an entry of its own and its
+   continuation runs. */
+static void test_tracker_stale_allocation(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint64_t root = 0x80600000ull;
+  uint64_t next = 0x80680000ull;
+  uint64_t pline = (0x90600ull << 6) | (((root + 8) >> 6) & 63);
+  uint64_t node = 0x80020000ull;
+  int i;
+
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  fill_line(line, 8, root);
+  cpf_model_fill(m, line, 0xC00, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  step(m);
+  cpf_model_probe(m, (root + 8) >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90600);
+  cpf_model_commit(m, REC_CONTEXT_SWITCH, WALK_PC + 4, 0, 0, 0, 0, 0, 0, 3, 5);
+  step(m);
+  EXPECT(t, "old-context request at the edge after the switch",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND, walk_root(m), 0, 0),
+         CPF_CHECK_PREDICTED);
+  for (i = 0; i < CPF_M_SETTLE; i++) step(m);
+
+  /* the walk trained again under the new ASID */
+  for (i = 0; i < 16; i++) {
+    cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, node + 0x100, node + 8, 3, 5);
+    node += 0x100;
+    step(m);
+  }
+  for (i = 0; i < 2 * CPF_M_SETTLE; i++) step(m);
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  check(t, cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), m->ctx, 3) >= 0,
+        "walk entry of the new context", (unsigned long long)m->ctx, 0);
+
+  fill_line(line, 8, root);
+  cpf_model_fill(m, line, 0xC01, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 5, 3);
+  step(m);
+  cpf_model_probe(m, (root + 8) >> 12, 5, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90600);
+  EXPECT(t, "new-context request of the same line",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_DEMAND,
+                           cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), m->ctx, 3), 5,
+                           0),
+         CPF_CHECK_PREDICTED);
+  step(m);
+  fill_line(line, 8, next);
+  cpf_model_fill(m, line, pline, 0, 1, CPF_REQ_CORR_DEMAND, 0, FILL_FROM_MEMORY, 0, 0, 0, 0);
+  check(t, find_pred(m, next + 8) >= 0, "continuation of the new-context request",
+        (unsigned long long)find_pred(m, next + 8), 0);
+  cpf_model_destroy(m);
+}
+
 /* an edge with the successor's cPC and PC tag but another operation takes the other slot */
 static void test_successor_operation(tally_t *t) {
   cpf_model_t *m = walk_model();
@@ -3679,6 +3735,7 @@ int main(void) {
   test_tracker_expiry(&tally);
   test_successor_operation(&tally);
   test_tracker_context(&tally);
+  test_tracker_stale_allocation(&tally);
   test_stride(&tally);
   test_undone_priv(&tally);
   test_attach_raise(&tally);
