@@ -15,8 +15,22 @@ for unit in "$@"; do
   cat > "$dir/config.mk" <<CONFIG
 export CPF_ROOT = $root
 export DESIGN_NAME = $unit
+export POST_FINAL_REPORT_TCL = $dir/clock_latency.tcl
 include $root/syn/config.mk
 CONFIG
+
+  # clock arrival at the pin that the port delays are timed from, for pnr_check.py
+  cat > "$dir/clock_latency.tcl" <<'HOOK'
+set file [open $::env(RESULTS_DIR)/6_1_fill.sdc]
+regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} [read $file] -> reference
+close $file
+foreach corner $::env(CORNERS) {
+  puts "cpf_clock_latency $corner"
+  report_clock_latency -scenes $corner
+  report_arrival -scene $corner [get_pins $reference]
+  puts "cpf_clock_latency end"
+}
+HOOK
   flow=(make -f "$FLOW_HOME/Makefile" -C "$dir" DESIGN_CONFIG="$dir/config.mk")
 
   if ! "${flow[@]}" synth > "$dir/synth.log" 2>&1; then

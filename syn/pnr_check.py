@@ -2,8 +2,9 @@
 """usage: pnr_check.py FLOW_DIR UNIT
 
 Reads one unit's OpenROAD flow reports and fails on negative setup or hold slack,
-a detailed-route DRC violation, a net that the router left unrouted or open, or a
-missing report section. The flow's slacks are the worst over its corners (WC and BC).
+a detailed-route DRC violation, a net that the router left unrouted or open, a port
+delay that some step's constraints no longer time from the unit's reference clock pin,
+or a missing report section. The flow's slacks are the worst over its corners (WC and BC).
 """
 import json
 import pathlib
@@ -93,6 +94,44 @@ def unrouted_nets(flow, unit, logs):
     return len(open_nets | unrouted)
 
 
+def reference_pin(results):
+    """The clock pin that every port delay is timed from, the same in each step's constraints."""
+    pins, counts = set(), set()
+    for name in ("1_synth.sdc", "2_1_floorplan.sdc", "4_cts.sdc", "5_1_grt.sdc", "6_final.sdc"):
+        path = results / name
+        if not path.is_file():
+            sys.exit(f"pnr_check: missing constraints {name}")
+        delays = re.findall(r"^set_(?:input|output)_delay .*$", path.read_text(), re.M)
+        for line in delays:
+            match = re.search(r" -reference_pin \[get_pins \{([^}]+)\}\] ", line)
+            pins.add(match.group(1) if match else None)
+        counts.add(len(delays))
+    if len(pins) != 1 or None in pins or len(counts) != 1 or 0 in counts:
+        return None
+    return pins.pop()
+
+
+# the hook of the final report prints the clock arrival at the reference pin and the
+# range of the tree's latency at each corner
+def clock_latency(logs, pin):
+    report = logs / "6_report.log"
+    if not report.is_file():
+        sys.exit(f"pnr_check: missing log {report.name}")
+    sections = re.findall(r"^cpf_clock_latency (\w+)$(.*?)^cpf_clock_latency end$",
+                          report.read_text(errors="replace"), re.M | re.S)
+    if not sections:
+        sys.exit(f"pnr_check: {report.name} has no clock latency section")
+    figures = []
+    for corner, text in sections:
+        tree = re.search(r"^rise -> rise$.*?^\s*(-?[\d.]+)\s+(-?[\d.]+) latency$", text, re.M | re.S)
+        here = re.search(r"^\(clk \^\) r (-?[\d.]+):(-?[\d.]+) ", text, re.M)
+        if not tree or not here:
+            sys.exit(f"pnr_check: {report.name} has an unparsed clock latency section at {corner}")
+        figures.append(f"{corner} {float(here.group(1)):.1f} to {float(here.group(2)):.1f} ps "
+                       f"(flops {float(tree.group(1)):.1f} to {float(tree.group(2)):.1f} ps)")
+    return f"port clock at {pin}: " + ", ".join(figures)
+
+
 def main():
     flow, unit = pathlib.Path(sys.argv[1]), sys.argv[2]
     logs = flow / "logs" / "asap7" / unit / "base"
@@ -103,6 +142,9 @@ def main():
     drc = number(route, "detailedroute__route__drc_errors", "5_2_route.json")
     if drc != 0:
         failures.append(f"{drc:.0f} DRC violations after detailed route")
+    pin = reference_pin(flow / "results" / "asap7" / unit / "base")
+    if pin is None:
+        failures.append("the port delays of some step are not all timed from one reference clock pin")
     unrouted = unrouted_nets(flow, unit, logs)
     if unrouted:
         failures.append(f"{unrouted} nets unrouted or open after detailed route")
@@ -129,6 +171,8 @@ def main():
     print(f"pnr: {unit}: {cells:.0f} cells, {area:.1f} um2, utilization {utilization:.1%}, "
           f"{nets:.0f} nets, {unrouted} unrouted or open, {corners}, {drc:.0f} DRC violations, "
           f"{elapsed / 60:.0f} min, peak memory {peak / 1048576:.1f} GB")
+    if pin is not None:
+        print(f"pnr: {unit}: {clock_latency(logs, pin)}")
     for failure in failures:
         print(f"pnr: {unit}: FAIL {failure}")
     return 1 if failures else 0

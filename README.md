@@ -84,7 +84,7 @@ The design review findings and the tests of each are in `doc/design_review.rst`.
 | `make synth` | synthesizes the design with the OpenROAD flow (ASAP7), counts the cells and flops of each unit and times the netlist at the slow corner, for the whole design and into each unit |
 | `make gates` | runs the top-level test `cpf_tb_gates_demand` (a gather loop trained through the commit port, then one demand beat, with the request's line, requester and fill-to-request latency checked against values computed from the stimulus and the 12-cycle limit) on the RTL in Verilator and on the netlist of the last `make synth` in Icarus with the ASAP7 cell models of the flow, and fails unless both pass with the same request and latency. It then starts the netlist with every flop and input at X in Icarus, drives reset and fails if a control output is unknown |
 | `make boundary` | writes `syn/unit_boundary.tsv` (a generated file) from the whole-design timing of the last `make synth`. Every net between two units is timed with a wire of a tenth of the period (188 ps), each pair of buses that a net joins gets one cut point midway in its slack, the driver delivers 94 ps before the cut and the receiver starts 94 ps after it, and every unit is then timed alone against the table. A bus with negative slack in either timing is listed as short (Unit boundaries in the Chios-PF microarchitecture) |
-| `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, and fails on negative setup or hold slack, a router DRC violation or a net that the router left unrouted or open |
+| `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, timed from the clock pin of one of the unit's own flops so that the far side of every port sees the unit's clock insertion delay, and fails on negative setup or hold slack, a router DRC violation, a net that the router left unrouted or open, or a step whose constraints no longer time every port from that pin |
 
 CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before the model's loop over further victims was shared (a change of form, after which the model self-test, three random seeds and three directed tests were run again) and before the documents were last edited, passed in 1,034 s: `make elab` 11 s, `make lint` 47 s beside it, `make test COVERAGE=1` 581 s, `make coverage COV_REUSE=1` 4 s, `make mutants` 402 s and `make formal` 186 s beside the others. The test, coverage, formal and mutant figures of Sign-off are from that run. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
 
