@@ -126,7 +126,7 @@ When the model is sure that the lookup starts chains and that the counter is 3, 
 Further lookups of the same entry that the model follows for one beat are alternatives of the block's one lookup, so they only add values to the count.
 A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
 The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by the directed tests of the early counter.
-In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,621 and 13,242 early-counter events and was sure of no early lookup, allowing 388, 1,510 and 3,096 lookups at either level, because the entries there are written by trees that it is unsure of, so the replays check the early rule only within those bounds.
+In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,544 and 12,888 early-counter events and was sure of no early lookup, allowing 387, 1,442 and 3,086 lookups at either level, because the entries there are written by trees that it is unsure of, so the replays check the early rule only within those bounds.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
@@ -192,37 +192,36 @@ Capacity, duplicate and throttling drops are explained only by their counters, s
      - correlation drops allowed
    * - bfs
      - 0
-     - 300
+     - 264
      - 0
-     - 103,810
+     - 171,604
    * - cond_gather
      - 0
-     - 20,898
+     - 20,026
      - 0
-     - 30,482
+     - 80,893
    * - csr_spmv
      - 0
-     - 8,727
+     - 8,644
      - 0
-     - 24,353
+     - 52,852
    * - hash_chain
      - 0
-     - 313
+     - 930
      - 0
-     - 161,800
+     - 293,839
    * - linked_list
      - 0
      - 0
      - 0
-     - 234,446
+     - 450,701
    * - ptr_array
      - 0
      - 1,072
      - 0
-     - 125,627
+     - 174,462
 
 The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) and count the whole replay, warm-up included.
-The reference model gave the same figures before and after the changes made for the pinned-timing tests.
 Every kernel roots a tree in each iteration of its loop, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree.
 The model is therefore sure of at most one tree in each replay (the first), and every entry that an uncertain tree writes is uncertain too.
 The pinned-timing tests below give the model single values by rooting each tree past the idle bound of the one before.
@@ -233,7 +232,7 @@ Where the model is looser
 The model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there.
 Where a directed test pins the timing so that the model predicts the exact value, it is named with the item.
 
-* It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps each entry's late-turn count as the set of values that it can have. A lookup that the block may make before it writes a new entry, which then misses in the block, keeps 0 among the values. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model allowed 0 to 16 holds in the directed test `late_held` (15 counted), because it is not sure of the three late drops that saturate the counter there, and it allowed 0 to 654 on cond_gather (576 counted) and 0 to 6,119 on csr_spmv (5,710 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
+* It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps each entry's late-turn count as the set of values that it can have. A lookup that the block may make before it writes a new entry, which then misses in the block, keeps 0 among the values. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model allowed 0 to 16 holds in the directed test `late_held` (15 counted), because it is not sure of the three late drops that saturate the counter there, and it allowed 0 to 604 on cond_gather (531 counted) and 0 to 6,272 on csr_spmv (5,850 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
 * It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
 * It allows a LOW requester to rise once it has made 218 candidates and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. The 218 candidates are the fewest that reach the 16th insert: the sample state starts at all ones and takes its 16th value with bits 6:3 set at the 218th step, and a kept turn or a second candidate of the requester in one cycle only adds candidates. The model follows the sampling exactly instead while the requester entered LOW with no candidate of it live in the model and every LOW candidate of any requester, made by a chain that the model is sure of under the current context, comes more than 128 free cycles after the one before, so that each reaches the arbiter alone. It takes every such candidate as made by the block, because no capacity drop is likely while the block is idle between them. It then steps the sample state, counts the inserts and the sure uses of each shadow window, and at the 16th insert it either raises the requester to MID or restarts the window, and the used events until that candidate's match window ends count only towards the upper end. Any other candidate, or a match that is not surely a use or surely none, returns the requester to the looser rule. A lone candidate enters whenever its state is eligible, so the pointer does not change the outcome there. `pinned_shadow_rise` and `pinned_shadow_window` pin the rise at the 218th and at the 472nd candidate (the state runs on from the first window), and the model predicts it and the request after it exactly.
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. While it follows a requester exactly (item above), a match of an inserted entry is sure when it comes more than 161 free cycles after the trigger (the match window and the 33 cycles in which the fill count must reach 2), within 505 demand misses and before 16 further inserts, and any other match of an inserted entry returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` demand each used line 180 cycles after its trigger, one of them first with a hit that takes the entry, and the model predicts `EV_SHADOW_USE` (10 and 19) exactly.
@@ -253,7 +252,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * An early-counter event for an entry that a tree the model is unsure of wrote, in a set where such a tree evicted an entry, for an invalid entry, or within 64 cycles of the model's allocation of the entry only widens the counter's bounds. The block writes the edge up to the idle bound later, which is 56 cycles at most (``NODE_ENTRIES`` 32 and a full detector FIFO), and the event may then be cleared by its allocation or counted for the new owner (Chios-PF interface specification, Same-cycle collisions), so the model allows every value between the two. ``early_event_allocation`` samples such an event five edges after the closing record and prints the model's bounds, 0 to 1 after it and 2 to 3 after two later events. An allocation over an entry of such a set keeps the old upper bound. An early lookup that the model is not sure starts chains, of an entry whose counter is not surely 3, of a beat that can be discarded by a flush or context event sampled at its edge or the edge before, or of a beat whose tracker entry it is unsure of, starts its chains at either level, allowed and not required, and leaves the entry's early-turn count either unchanged or advanced. A friendly start from an entry that only such a tree writes does the same when any way of its set has an upper bound of 3, and its requests may carry any index of that set, so every way with an upper bound of 3 keeps its count either unchanged or advanced. A key that the model allocates in a set holding an entry of such a tree may sit in a lower way in the block, which need not hold that entry, so the requests rooted at it may carry any index of the set and its early counter is kept as bounds. Random seed 16 refused eleven of its first twenty correlation requests for their load ID before the model allowed this. ``friendly_lead_pulled`` roots every tree past the idle bound and the model predicts the level of each of its friendly requests as a single value.
 * A candidate that never issues is counted as a duplicate, and not against the capacity counters, when one of the 32 issues before its probe was first presented had its filter hash, because the recent-line filter drops it ``EV_DUP_FILTER`` on a hash match with another line as well. ``friendly_lead_pulled`` at seed 2 drops a stride line this way, on the hash of a friendly request issued 263 cycles before its probe.
 * It allows, and does not require, the candidates of a chain that starts while ``CTRL.enable`` or the correlation engine enable is clear, because chains run whatever the enables are and the arbiter reads the enable only in the cycle it groups the candidate, which the ports do not show. A write that sets the enable before then lets the candidate through. The request check still refuses a correlation request accepted while the enable is clear. The model self-test checks this, and no directed test pins it.
-* A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. The entry is required, and the candidate's drop exact, when the candidate is the only one of its page and surely reached the queue at L1, and the matching line was issued before the candidate was made with fewer than 32 issues since, or was translated before the candidate was made by an entry that is still live with no demand access of its hash, flush, context event or ``CTRL`` or window write since. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. `pinned_hop_hash_match` pins a hop behind an issued twin and one beside a translated twin, and the model predicts both drops, the hops from their own lines and `EV_HOP_ISSUED` exactly. A translated entry of the candidate's own line also counts when a response before the candidate's own translated it. The request of that entry, to which the model hands the candidate's continuation, then allocates a tracker entry that is only allowed when a fill has consumed the candidate's entry before it. The model self-test checks this case, and no directed test pins it.
+* A hop candidate whose filter hash matches a translated entry or a recent issue gets a tracker entry that is allowed but not required. The entry is required, and the candidate's drop exact, when the candidate is the only one of its page and surely reached the queue at L1, and the matching line was issued before the candidate was made with fewer than 32 issues since, or was translated before the candidate was made by an entry that is still live with no demand access of its hash, flush, context event or ``CTRL`` or window write since. `tree_close_edges` issues three hops that match no such entry, and the model predicts them and `EV_HOP_ISSUED` exactly. `pinned_hop_hash_match` pins a hop behind an issued twin and one beside a translated twin, and the model predicts both drops, the hops from their own lines and `EV_HOP_ISSUED` exactly. A translated entry of the candidate's own line also counts when a response before the candidate's own translated it. The request of that entry, to which the model hands the candidate's continuation, then allocates a tracker entry that is only allowed when a fill has consumed the candidate's entry before it. The model self-test checks this case, and no directed test pins it. Two hop candidates of one line that carry other continuations can both become track-only, or one can issue while the other hands its continuation over, and the tracker keeps the continuation of whichever allocates first. The model therefore keeps each such continuation in the line's tracker entry beside the first, and a request that brings a continuation the entry already holds keeps the others. It keeps at most three continuations for a line, and a fourth is lost. The bfs replay reaches this case (a friendly chain and its fork reach one adjacency line at two neighbour offsets), and the model self-test checks it with two hops of one line.
 
 Parameter sweep
 ---------------

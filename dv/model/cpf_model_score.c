@@ -465,6 +465,17 @@ static const cpf_m_issue_t *issue_find(const cpf_m_issue_t *table, uint64_t key)
 
 /* tracker of the model, a superset of the hardware's */
 
+static int trigger_same(const cpf_m_hop_t *a, const cpf_m_hop_t *b) {
+  return a->index == b->index && a->cpc == b->cpc && a->pctag == b->pctag &&
+         a->offset == b->offset && a->width == b->width && a->sign == b->sign &&
+         a->budget == b->budget && a->friendly == b->friendly && a->mask == b->mask;
+}
+
+static int tracker_holds(const cpf_m_track_t *t, const cpf_m_hop_t *hop) {
+  return trigger_same(&t->hop, hop) || (t->alt_valid && trigger_same(&t->alt, hop)) ||
+         (t->alt2_valid && trigger_same(&t->alt2, hop));
+}
+
 static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *hop, int ctx,
                             int priv) {
   int i;
@@ -482,20 +493,23 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) slot = i;
 
   /* A merge keeps a continuation and takes one over a friendly trigger. Which allocation
-     comes first depends on queue timing, so the other one is kept as a guess. */
+     comes first depends on queue timing, so the other one is kept as a guess. A merge of a
+     continuation that the entry holds already keeps the entry's other guesses. */
   if (slot >= 0) {
     cpf_m_track_t *t = &m->track[slot];
-    if (t->hop.friendly && !hop->friendly) {
-      t->alt = t->hop;
-      t->hop = *hop;
-    } else if (t->alt_valid && t->alt.friendly && !hop->friendly) {
-      /* a friendly trigger kept beside a continuation stays possible */
-      t->alt2 = *hop;
-      t->alt2_valid = 1;
-    } else {
-      t->alt = *hop;
+    if (!tracker_holds(t, hop)) {
+      if (t->hop.friendly && !hop->friendly) {
+        t->alt = t->hop;
+        t->hop = *hop;
+      } else if (t->alt_valid && t->alt.friendly && !hop->friendly) {
+        /* a friendly trigger kept beside a continuation stays possible */
+        t->alt2 = *hop;
+        t->alt2_valid = 1;
+      } else {
+        t->alt = *hop;
+      }
+      t->alt_valid = 1;
     }
-    t->alt_valid = 1;
     t->ambiguous = 1;
     t->possible = 0;
     t->allocated = m->cycle;
@@ -1070,8 +1084,24 @@ static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
   int slot;
   int i;
   p->track_only = 1;
-  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-    if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) return;
+
+  /* Two hop candidates of the line with other continuations may both become track-only, and
+     the block keeps the one that hands over first, so a live entry keeps this one as a guess. */
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++) {
+    cpf_m_track_t *t = &m->track[i];
+    if (!t->valid || t->dropped != 0 || t->pline != pline) continue;
+    if (tracker_holds(t, &p->hop)) return;
+    if (!t->alt_valid) {
+      t->alt = p->hop;
+      t->alt_valid = 1;
+    } else if (!t->alt2_valid) {
+      t->alt2 = p->hop;
+      t->alt2_valid = 1;
+    }
+    t->ambiguous = 1;
+    p->ambiguous = 1;
+    return;
+  }
   slot = tracker_allocate(m, pline, &p->hop, p->ctx, p->priv);
   m->track[slot].possible = 1;
   p->ambiguous = 1;

@@ -2043,6 +2043,77 @@ static void test_track_only_same_line(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* two hops of a line that carry other continuations may both be track-only beside its entry */
+static void test_track_only_two_hops(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  cpf_m_origin_t origin;
+  cpf_m_hop_t other;
+  uint32_t line[16];
+  uint64_t node = 0x80012008ull;
+  uint64_t pline = (0x90012ull << 6) | ((node >> 6) & 63);
+  uint64_t near = 0x80700000ull;
+  uint64_t far = 0x80740000ull;
+  int hop = -1;
+  int i;
+
+  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
+  memset(&origin, 0, sizeof(origin));
+  origin.created = cycle_of(m);
+  origin.priv = 3;
+  origin.engine = ENGINE_STRIDE;
+  origin.requester = CPF_REQ_STRIDE;
+  origin.root = -1;
+  origin.page = node >> 12;
+  cpf_m_predict(m, &origin, node & ~63ull, 0, NULL);
+  step(m);
+  cpf_model_probe(m, node >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90012);
+
+  /* a second path reaches the line with the element two words further on */
+  fill_line(line, 8, node - 8);
+  cpf_model_fill(m, line, 0x600000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  for (i = 0; i < CPF_M_PRED_POOL; i++)
+    if (m->pred[i].state == PRED_LIVE && m->pred[i].vline == (node >> 6) && m->pred[i].hop_valid)
+      hop = i;
+  check(t, hop >= 0, "first hop candidate of the line", (unsigned long long)hop, 0);
+  if (hop < 0) {
+    cpf_model_destroy(m);
+    return;
+  }
+  other = m->pred[hop].hop;
+  other.offset += 16;
+  memset(&origin, 0, sizeof(origin));
+  origin.created = cycle_of(m);
+  origin.priv = 3;
+  origin.engine = ENGINE_CORR;
+  origin.requester = m->pred[hop].requester;
+  origin.late_report = m->pred[hop].late_report;
+  origin.root = m->pred[hop].root;
+  origin.root_set = -1;
+  cpf_m_predict(m, &origin, node, 1, &other);
+  step(m);
+  cpf_model_probe(m, node >> 12, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90012);
+
+  /* one of them issues, and the beat may continue either */
+  EXPECT(t, "request of a hop of the line",
+         cpf_model_request(m, pline, LEVEL_L1, origin.requester, walk_root(m), 0, 0),
+         CPF_CHECK_PREDICTED);
+  memset(line, 0, sizeof(line));
+  line[2] = (uint32_t)(near - 8);
+  line[3] = (uint32_t)((near - 8) >> 32);
+  line[6] = (uint32_t)(far - 8);
+  line[7] = (uint32_t)((far - 8) >> 32);
+  cpf_model_fill(m, line, pline, 0, 1, origin.requester, 0, FILL_FROM_MEMORY, 0, 0, 0, 3);
+  check(t, cpf_model_predictions(m, near >> 6, CPF_REQ_CORR_HOP) > 0,
+        "the first hop's continuation is kept", 0, 1);
+  check(t, cpf_model_predictions(m, far >> 6, CPF_REQ_CORR_HOP) > 0,
+        "the second hop's continuation is kept", 0, 1);
+  cpf_model_destroy(m);
+}
+
 static void walk_tree(cpf_model_t *m, uint64_t node) {
   int i;
   for (i = 0; i < 16; i++) {
@@ -3761,6 +3832,7 @@ int main(void) {
   test_track_only(&tally);
   test_track_only_sure(&tally);
   test_track_only_same_line(&tally);
+  test_track_only_two_hops(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
