@@ -8,8 +8,9 @@ module cpf_formal_chain_executor
     input logic extractor_executor_start_valid_s2,
     input cpf_start_t extractor_executor_start_s2,
     input cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3,
-    input logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3,
-    input logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3,
+    input logic [SP_ENTRIES-1:0] sp_executor_confident_s3,
+    input cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_executor_owner_s3,
+    input logic [SP_ENTRIES-1:0][XLEN-1:0] sp_executor_prediction_s3,
     input logic [CHAIN_CONTEXTS-1:0] arbiter_executor_ready_s8
 );
 
@@ -23,8 +24,6 @@ module cpf_formal_chain_executor
   logic executor_extractor_start_ready_s2;
   logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3;
   cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3;
-  logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3;
-  cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3;
   logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8;
   cpf_candidate_t [CHAIN_CONTEXTS-1:0] executor_arbiter_candidate_s8;
   cpf_events_t executor_regs_events;
@@ -40,10 +39,9 @@ module cpf_formal_chain_executor
       .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
       .executor_table_lookup_s3(executor_table_lookup_s3),
       .table_executor_result_s3(table_executor_result_s3),
-      .executor_sp_index_s3(executor_sp_index_s3),
-      .executor_sp_consumer_s3(executor_sp_consumer_s3),
-      .sp_executor_value_s3(sp_executor_value_s3),
       .sp_executor_confident_s3(sp_executor_confident_s3),
+      .sp_executor_owner_s3(sp_executor_owner_s3),
+      .sp_executor_prediction_s3(sp_executor_prediction_s3),
       .executor_arbiter_valid_s8(executor_arbiter_valid_s8),
       .executor_arbiter_candidate_s8(executor_arbiter_candidate_s8),
       .arbiter_executor_ready_s8(arbiter_executor_ready_s8),

@@ -12,8 +12,9 @@ module cpf_formal_executor_context
     input logic executor_context_direct_s3,
     input logic executor_context_grant_s3,
     input cpf_ct_result_t executor_context_result_s3,
-    input logic [XLEN-1:0] sp_context_value_s3,
-    input logic sp_context_confident_s3,
+    input logic [SP_ENTRIES-1:0] sp_context_confident_s3,
+    input cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_context_owner_s3,
+    input logic [SP_ENTRIES-1:0][XLEN-1:0] sp_context_prediction_s3,
     input logic arbiter_context_ready_s8,
     input logic executor_context_fork_taken_s3
 );
@@ -25,8 +26,6 @@ module cpf_formal_executor_context
 
   logic context_executor_lookup_request_s3;
   cpf_ct_lookup_t context_executor_lookup_s3;
-  logic [SP_IDX_W-1:0] context_sp_index_s3;
-  cpf_sp_consumer_t context_sp_consumer_s3;
   logic context_executor_fork_pending_s3;
   logic context_executor_fork_valid_s3;
   cpf_start_t context_executor_fork_s3;
@@ -60,10 +59,9 @@ module cpf_formal_executor_context
       .context_executor_lookup_s3(context_executor_lookup_s3),
       .executor_context_grant_s3(executor_context_grant_s3),
       .executor_context_result_s3(executor_context_result_s3),
-      .context_sp_index_s3(context_sp_index_s3),
-      .context_sp_consumer_s3(context_sp_consumer_s3),
-      .sp_context_value_s3(sp_context_value_s3),
       .sp_context_confident_s3(sp_context_confident_s3),
+      .sp_context_owner_s3(sp_context_owner_s3),
+      .sp_context_prediction_s3(sp_context_prediction_s3),
       .context_executor_fork_pending_s3(context_executor_fork_pending_s3),
       .context_executor_fork_valid_s3(context_executor_fork_valid_s3),
       .context_executor_fork_s3(context_executor_fork_s3),

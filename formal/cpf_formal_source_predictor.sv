@@ -11,9 +11,7 @@ module cpf_formal_source_predictor
     input cpf_control_t ingest_all_control_s2,
     input logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2,
     input cpf_sp_key_t detector_sp_lookup_key_s3,
-    input logic detector_sp_alloc_valid_s4,
-    input logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3,
-    input cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3
+    input logic detector_sp_alloc_valid_s4
 );
 
   logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4;
@@ -23,8 +21,9 @@ module cpf_formal_source_predictor
   always_ff @(posedge clk) begin
     detector_sp_alloc_key_s4 <= detector_sp_lookup_key_s3;
   end
-  logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3;
-  logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3;
+  logic [SP_ENTRIES-1:0] sp_executor_confident_s3;
+  cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_executor_owner_s3;
+  logic [SP_ENTRIES-1:0][XLEN-1:0] sp_executor_prediction_s3;
 
   cpf_source_predictor #(
       .COMMIT_WIDTH(COMMIT_WIDTH)
@@ -40,10 +39,9 @@ module cpf_formal_source_predictor
       .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
       .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),
-      .executor_sp_index_s3(executor_sp_index_s3),
-      .executor_sp_consumer_s3(executor_sp_consumer_s3),
-      .sp_executor_value_s3(sp_executor_value_s3),
-      .sp_executor_confident_s3(sp_executor_confident_s3)
+      .sp_executor_confident_s3(sp_executor_confident_s3),
+      .sp_executor_owner_s3(sp_executor_owner_s3),
+      .sp_executor_prediction_s3(sp_executor_prediction_s3)
   );
 
   logic [SP_ENTRIES-1:0] valid;
@@ -120,17 +118,17 @@ module cpf_formal_source_predictor
     end
   end
 
-  // read ports
-  for (genvar port = 0; port < CHAIN_CONTEXTS; port++) begin : g_port
+  // entries as the executor reads them
+  for (genvar entry = 0; entry < SP_ENTRIES; entry++) begin : g_read
     always_comb begin
       if (rst_n) begin
         confident_valid_a :
-        assert (!sp_executor_confident_s3[port] || valid[executor_sp_index_s3[port]]);
+        assert (!sp_executor_confident_s3[entry] || valid[entry]);
         confident_owner_a :
-        assert (!sp_executor_confident_s3[port] ||
-                (key[executor_sp_index_s3[port]].cpc == executor_sp_consumer_s3[port].cpc &&
-                 key[executor_sp_index_s3[port]].pctag == executor_sp_consumer_s3[port].pctag &&
-                 key[executor_sp_index_s3[port]].ctx == executor_sp_consumer_s3[port].ctx));
+        assert (!sp_executor_confident_s3[entry] ||
+                (key[entry].cpc == sp_executor_owner_s3[entry].cpc &&
+                 key[entry].pctag == sp_executor_owner_s3[entry].pctag &&
+                 key[entry].ctx == sp_executor_owner_s3[entry].ctx));
       end
     end
   end

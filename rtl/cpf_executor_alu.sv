@@ -19,6 +19,12 @@ module cpf_executor_alu
   } result_kind_e;
 
   typedef enum logic [1:0] {
+    LOGIC_AND = 2'd0,
+    LOGIC_OR  = 2'd1,
+    LOGIC_XOR = 2'd2
+  } logic_kind_e;
+
+  typedef enum logic [1:0] {
     SHIFT_LEFT = 2'd0,
     SHIFT_RIGHT_LOGICAL = 2'd1,
     SHIFT_RIGHT_ARITH = 2'd2
@@ -26,49 +32,44 @@ module cpf_executor_alu
 
   typedef struct packed {
     result_kind_e kind;
+    logic_kind_e logic_op;
     logic word;
-    logic [HALF_W-1:0] first_high;
-    logic [HALF_W-1:0] second_high;
+    logic [XLEN-1:0] first;
+    logic [XLEN-1:0] second;
     logic carry;
-    logic [HALF_W-1:0] sum_low;
-    logic [XLEN-1:0] logic_result;
     shift_kind_e shift;
     logic [SHAMT_W-1:0] amount;
   } stage_t;
 
-  logic subtract_s1;
-  logic [XLEN-1:0] second_adjusted_s1;
-  logic [HALF_W:0] sum_low_s1;
+  logic   subtract_s1;
   stage_t stage_d;
   stage_t stage_q;
 
-  // stage 1: low half of the add, logic ops, shift decode
+  // stage 1: operand registers and decode
+  // the whole add waits for stage 2, because the stage 1 operands can come from the source
+  // predictor entry selected by a start that arrives in the same cycle
   assign subtract_s1 = (context_alu_op_s1 == OP_SUB);
-  assign second_adjusted_s1 = subtract_s1 ? ~context_alu_second_s1 : context_alu_second_s1;
-  assign sum_low_s1 = {1'b0, context_alu_first_s1[HALF_W-1:0]} +
-      {1'b0, second_adjusted_s1[HALF_W-1:0]} + {{HALF_W{1'b0}}, subtract_s1};
 
   always_comb begin
     stage_d = '0;
     stage_d.word = context_alu_word_s1;
-    stage_d.first_high = context_alu_first_s1[XLEN-1:HALF_W];
-    stage_d.second_high = second_adjusted_s1[XLEN-1:HALF_W];
-    stage_d.carry = sum_low_s1[HALF_W];
-    stage_d.sum_low = sum_low_s1[HALF_W-1:0];
+    stage_d.first = context_alu_first_s1;
+    stage_d.second = subtract_s1 ? ~context_alu_second_s1 : context_alu_second_s1;
+    stage_d.carry = subtract_s1;
     stage_d.amount = context_alu_word_s1 ? {1'b0, context_alu_second_s1[SHAMT_W-2:0]} :
         context_alu_second_s1[SHAMT_W-1:0];
     case (context_alu_op_s1)
       OP_AND: begin
         stage_d.kind = RESULT_LOGIC;
-        stage_d.logic_result = context_alu_first_s1 & context_alu_second_s1;
+        stage_d.logic_op = LOGIC_AND;
       end
       OP_OR: begin
         stage_d.kind = RESULT_LOGIC;
-        stage_d.logic_result = context_alu_first_s1 | context_alu_second_s1;
+        stage_d.logic_op = LOGIC_OR;
       end
       OP_XOR: begin
         stage_d.kind = RESULT_LOGIC;
-        stage_d.logic_result = context_alu_first_s1 ^ context_alu_second_s1;
+        stage_d.logic_op = LOGIC_XOR;
       end
       OP_SLL: begin
         stage_d.kind  = RESULT_SHIFT;
@@ -86,31 +87,34 @@ module cpf_executor_alu
     endcase
   end
 
-  // shift operand rides in the logic field to save flops
   always_ff @(posedge clk) begin
     if (context_alu_enable_s1) begin
       stage_q <= stage_d;
-      if (stage_d.kind == RESULT_SHIFT) begin
-        stage_q.logic_result <= context_alu_first_s1;
-      end
     end
   end
 
-  // stage 2: high half, shifts, word sign extension
-  logic [HALF_W-1:0] sum_high_s2;
-  logic [  XLEN-1:0] shift_source_s2;
-  logic [  XLEN-1:0] shift_result_s2;
-  logic [  XLEN-1:0] raw_result_s2;
+  // stage 2: add, logic ops, shifts, word sign extension
+  logic [XLEN-1:0] sum_s2;
+  logic [XLEN-1:0] logic_result_s2;
+  logic [XLEN-1:0] shift_source_s2;
+  logic [XLEN-1:0] shift_result_s2;
+  logic [XLEN-1:0] raw_result_s2;
 
-  assign sum_high_s2 = stage_q.first_high + stage_q.second_high +
-      {{(HALF_W - 1) {1'b0}}, stage_q.carry};
+  assign sum_s2 = stage_q.first + stage_q.second + XLEN'(stage_q.carry);
 
   always_comb begin
-    shift_source_s2 = stage_q.logic_result;
+    case (stage_q.logic_op)
+      LOGIC_AND: logic_result_s2 = stage_q.first & stage_q.second;
+      LOGIC_OR:  logic_result_s2 = stage_q.first | stage_q.second;
+      default:   logic_result_s2 = stage_q.first ^ stage_q.second;
+    endcase
+  end
+
+  always_comb begin
+    shift_source_s2 = stage_q.first;
     if (stage_q.word) begin
       case (stage_q.shift)
-        SHIFT_RIGHT_ARITH:
-        shift_source_s2[XLEN-1:HALF_W] = {HALF_W{stage_q.logic_result[HALF_W-1]}};
+        SHIFT_RIGHT_ARITH: shift_source_s2[XLEN-1:HALF_W] = {HALF_W{stage_q.first[HALF_W-1]}};
         default: shift_source_s2[XLEN-1:HALF_W] = '0;
       endcase
     end
@@ -123,9 +127,9 @@ module cpf_executor_alu
 
   always_comb begin
     case (stage_q.kind)
-      RESULT_LOGIC: raw_result_s2 = stage_q.logic_result;
+      RESULT_LOGIC: raw_result_s2 = logic_result_s2;
       RESULT_SHIFT: raw_result_s2 = shift_result_s2;
-      default: raw_result_s2 = {sum_high_s2, stage_q.sum_low};
+      default: raw_result_s2 = sum_s2;
     endcase
     alu_context_result_s2 = raw_result_s2;
     if (stage_q.word) begin

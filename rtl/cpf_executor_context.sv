@@ -24,11 +24,10 @@ module cpf_executor_context
     input logic executor_context_grant_s3,
     input cpf_ct_result_t executor_context_result_s3,
 
-    // source predictor
-    output logic [SP_IDX_W-1:0] context_sp_index_s3,
-    output cpf_sp_consumer_t context_sp_consumer_s3,
-    input logic [XLEN-1:0] sp_context_value_s3,
-    input logic sp_context_confident_s3,
+    // source predictor entries
+    input logic [SP_ENTRIES-1:0] sp_context_confident_s3,
+    input cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_context_owner_s3,
+    input logic [SP_ENTRIES-1:0][XLEN-1:0] sp_context_prediction_s3,
 
     // fork register
     output logic context_executor_fork_pending_s3,
@@ -152,6 +151,10 @@ module cpf_executor_context
   logic need_lookup_s3;
   logic operand_ready_s3;
   logic budget_last_s3;
+  logic [SP_IDX_W-1:0] sp_index_s3;
+  cpf_sp_consumer_t sp_consumer_s3;
+  logic [XLEN-1:0] sp_value_s3;
+  logic sp_confident_s3;
   logic stage1_go_s3;
   logic stage2_done_s3;
   logic [XLEN-1:0] immediate_s3;
@@ -254,23 +257,26 @@ module cpf_executor_context
   assign need_lookup_s3 = !budget_last_s3 && (op_succ_s3.op != OP_FP_LOAD) &&
       (!successor_load_s3 || (op_level_s3 == LEVEL_L1));
   assign operand_ready_s3 = successor_any_load_s3 || (op_succ_s3.operand != OPERAND_PREDICTED) ||
-      sp_context_confident_s3;
+      sp_confident_s3;
 
   // source predictor read, keyed by consumer to skip a reallocated entry
-  // the read selects on its own copy of the idle state, because the source predictor answers
-  // into the operand select of the same cycle
+  // the read selects on its own copy of the idle state, because the entry answers into the
+  // operand select of the same cycle
   always_comb begin
     if (read_idle_q) begin
-      context_sp_index_s3 = direct_choice_s3.succ.sp_idx;
-      context_sp_consumer_s3.cpc = direct_choice_s3.succ.cpc;
-      context_sp_consumer_s3.pctag = direct_choice_s3.succ.pctag;
-      context_sp_consumer_s3.ctx = executor_context_arrival_s3.ctx;
+      sp_index_s3 = direct_choice_s3.succ.sp_idx;
+      sp_consumer_s3.cpc = direct_choice_s3.succ.cpc;
+      sp_consumer_s3.pctag = direct_choice_s3.succ.pctag;
+      sp_consumer_s3.ctx = executor_context_arrival_s3.ctx;
     end else begin
-      context_sp_index_s3 = succ_q.sp_idx;
-      context_sp_consumer_s3.cpc = succ_q.cpc;
-      context_sp_consumer_s3.pctag = succ_q.pctag;
-      context_sp_consumer_s3.ctx = ctx_q;
+      sp_index_s3 = succ_q.sp_idx;
+      sp_consumer_s3.cpc = succ_q.cpc;
+      sp_consumer_s3.pctag = succ_q.pctag;
+      sp_consumer_s3.ctx = ctx_q;
     end
+    sp_value_s3 = sp_context_prediction_s3[sp_index_s3];
+    sp_confident_s3 = sp_context_confident_s3[sp_index_s3] &&
+        (sp_context_owner_s3[sp_index_s3] == sp_consumer_s3);
   end
 
   // lookup port request, from a flag loaded with the path registers, to keep the budget compare
@@ -299,7 +305,7 @@ module cpf_executor_context
     endcase
     case (op_succ_s3.operand)
       OPERAND_CHAIN: other_s3 = op_value_s3;
-      OPERAND_PREDICTED: other_s3 = sp_context_value_s3;
+      OPERAND_PREDICTED: other_s3 = sp_value_s3;
       default: other_s3 = immediate_s3;
     endcase
     first_s3  = op_succ_s3.chain_second ? other_s3 : op_value_s3;

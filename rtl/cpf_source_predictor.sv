@@ -14,10 +14,9 @@ module cpf_source_predictor
     input logic detector_sp_alloc_valid_s4,
     input cpf_sp_key_t detector_sp_alloc_key_s4,
     output logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4,
-    input logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3,
-    input cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3,
-    output logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3,
-    output logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3
+    output logic [SP_ENTRIES-1:0] sp_executor_confident_s3,
+    output cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_executor_owner_s3,
+    output logic [SP_ENTRIES-1:0][XLEN-1:0] sp_executor_prediction_s3
 );
 
   // entry storage, older_q[i][j] set when i was allocated before j
@@ -464,19 +463,18 @@ module cpf_source_predictor
     end
   end
 
-  // read ports, confident only for the consumer that owns the entry
-  cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] read_owner_s3;
-
+  // entries to the executor, straight from the flops
+  // every chain context selects its own entry, because a read index that crossed to the predictor
+  // and back would put two unit boundaries between the start and the operand select
   always_comb begin
-    for (int p = 0; p < CHAIN_CONTEXTS; p++) begin
-      read_owner_s3[p].cpc = key_q[executor_sp_index_s3[p]].cpc;
-      read_owner_s3[p].pctag = key_q[executor_sp_index_s3[p]].pctag;
-      read_owner_s3[p].ctx = key_q[executor_sp_index_s3[p]].ctx;
-      sp_executor_value_s3[p] = prediction_q[executor_sp_index_s3[p]];
-      sp_executor_confident_s3[p] = valid_q[executor_sp_index_s3[p]] &&
-          confident_q[executor_sp_index_s3[p]] &&
-          (read_owner_s3[p] == executor_sp_consumer_s3[p]);
+    for (int e = 0; e < SP_ENTRIES; e++) begin
+      sp_executor_confident_s3[e]   = valid_q[e] && confident_q[e];
+      sp_executor_owner_s3[e].cpc   = key_q[e].cpc;
+      sp_executor_owner_s3[e].pctag = key_q[e].pctag;
+      sp_executor_owner_s3[e].ctx   = key_q[e].ctx;
     end
   end
+
+  assign sp_executor_prediction_s3 = prediction_q;
 
 endmodule

@@ -107,10 +107,9 @@ module cpf_top
   logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3;
   cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3;
   cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] table_executor_result_s3;
-  logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3;
-  cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3;
-  logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_executor_value_s3;
-  logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3;
+  logic [SP_ENTRIES-1:0] sp_executor_confident_s3;
+  cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_executor_owner_s3;
+  logic [SP_ENTRIES-1:0][XLEN-1:0] sp_executor_prediction_s3;
 
   // candidates and arbitration
   logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8;
@@ -288,10 +287,9 @@ module cpf_top
       .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
       .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),
-      .executor_sp_index_s3(executor_sp_index_s3),
-      .executor_sp_consumer_s3(executor_sp_consumer_s3),
-      .sp_executor_value_s3(sp_executor_value_s3),
-      .sp_executor_confident_s3(sp_executor_confident_s3)
+      .sp_executor_confident_s3(sp_executor_confident_s3),
+      .sp_executor_owner_s3(sp_executor_owner_s3),
+      .sp_executor_prediction_s3(sp_executor_prediction_s3)
   );
 
   cpf_data_extractor #(
@@ -332,10 +330,9 @@ module cpf_top
       .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
       .executor_table_lookup_s3(executor_table_lookup_s3),
       .table_executor_result_s3(table_executor_result_s3),
-      .executor_sp_index_s3(executor_sp_index_s3),
-      .executor_sp_consumer_s3(executor_sp_consumer_s3),
-      .sp_executor_value_s3(sp_executor_value_s3),
       .sp_executor_confident_s3(sp_executor_confident_s3),
+      .sp_executor_owner_s3(sp_executor_owner_s3),
+      .sp_executor_prediction_s3(sp_executor_prediction_s3),
       .executor_arbiter_valid_s8(executor_arbiter_valid_s8),
       .executor_arbiter_candidate_s8(executor_arbiter_candidate_s8),
       .arbiter_executor_ready_s8(arbiter_executor_ready_s8),

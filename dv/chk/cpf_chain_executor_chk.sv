@@ -106,7 +106,12 @@ module cpf_executor_context_chk
     input logic read_idle_q,
     input cpf_succ_t succ_q,
     input cpf_level_e level_q,
-    input logic lookup_wanted_q
+    input logic lookup_wanted_q,
+    input logic [SP_ENTRIES-1:0] sp_context_confident_s3,
+    input cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_context_owner_s3,
+    input logic [SP_IDX_W-1:0] sp_index_s3,
+    input cpf_sp_consumer_t sp_consumer_s3,
+    input logic sp_confident_s3
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -213,6 +218,10 @@ module cpf_executor_context_chk
       (exec1_copy_q == (state_q == STATE_EXEC1)) && (read_idle_q == (state_q == STATE_IDLE)));
   state_known_a :
   assert property (state_q != 2'd3);
+  // a predicted operand is confident only for the consumer that owns the entry
+  sp_owner_a :
+  assert property (sp_confident_s3 |-> sp_context_confident_s3[sp_index_s3] &&
+      (sp_context_owner_s3[sp_index_s3] == sp_consumer_s3));
   // the request flag is loaded with the path registers and must match them wherever it is read
   lookup_wanted_a :
   assert property (state_q == STATE_EXEC1 |-> lookup_wanted_q == ((budget_q != BUDGET_W'(1)) &&
@@ -373,5 +382,10 @@ bind cpf_executor_context cpf_executor_context_chk u_executor_context_chk (
     .read_idle_q(read_idle_q),
     .succ_q(succ_q),
     .level_q(level_q),
-    .lookup_wanted_q(lookup_wanted_q)
+    .lookup_wanted_q(lookup_wanted_q),
+    .sp_context_confident_s3(sp_context_confident_s3),
+    .sp_context_owner_s3(sp_context_owner_s3),
+    .sp_index_s3(sp_index_s3),
+    .sp_consumer_s3(sp_consumer_s3),
+    .sp_confident_s3(sp_confident_s3)
 );

@@ -12,9 +12,8 @@ module cpf_source_predictor_chk
     input logic detector_sp_alloc_valid_s4,
     input cpf_sp_key_t detector_sp_alloc_key_s4,
     input logic [SP_IDX_W-1:0] sp_detector_alloc_index_s4,
-    input logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] executor_sp_index_s3,
-    input cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] executor_sp_consumer_s3,
-    input logic [CHAIN_CONTEXTS-1:0] sp_executor_confident_s3,
+    input logic [SP_ENTRIES-1:0] sp_executor_confident_s3,
+    input cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_executor_owner_s3,
     input logic [SP_ENTRIES-1:0] valid_q,
     input logic [SP_ENTRIES-1:0] confident_q,
     input cpf_sp_key_t [SP_ENTRIES-1:0] key_q,
@@ -207,18 +206,18 @@ module cpf_source_predictor_chk
     end
   end
 
-  // read ports
-  for (genvar p = 0; p < CHAIN_CONTEXTS; p++) begin : g_read
+  // entries as the executor reads them
+  for (genvar e = 0; e < SP_ENTRIES; e++) begin : g_read
     a_confident_needs_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sp_executor_confident_s3[p] |-> valid_q[executor_sp_index_s3[p]]);
+        sp_executor_confident_s3[e] |-> valid_q[e]);
 
     a_confident_needs_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sp_executor_confident_s3[p] |->
-        key_q[executor_sp_index_s3[p]].cpc == executor_sp_consumer_s3[p].cpc &&
-        key_q[executor_sp_index_s3[p]].pctag == executor_sp_consumer_s3[p].pctag &&
-        key_q[executor_sp_index_s3[p]].ctx == executor_sp_consumer_s3[p].ctx);
+        sp_executor_confident_s3[e] |->
+        key_q[e].cpc == sp_executor_owner_s3[e].cpc &&
+        key_q[e].pctag == sp_executor_owner_s3[e].pctag &&
+        key_q[e].ctx == sp_executor_owner_s3[e].ctx);
   end
 
 endmodule
@@ -235,9 +234,8 @@ bind cpf_source_predictor cpf_source_predictor_chk #(
     .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
     .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
     .sp_detector_alloc_index_s4(sp_detector_alloc_index_s4),
-    .executor_sp_index_s3(executor_sp_index_s3),
-    .executor_sp_consumer_s3(executor_sp_consumer_s3),
     .sp_executor_confident_s3(sp_executor_confident_s3),
+    .sp_executor_owner_s3(sp_executor_owner_s3),
     .valid_q(valid_q),
     .confident_q(confident_q),
     .key_q(key_q),

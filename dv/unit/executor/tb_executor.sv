@@ -14,10 +14,9 @@ module tb_executor;
   logic [CT_LOOKUP_PORTS-1:0] lookup_valid;
   cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] lookup;
   cpf_ct_result_t [CT_LOOKUP_PORTS-1:0] lookup_result;
-  logic [CHAIN_CONTEXTS-1:0][SP_IDX_W-1:0] sp_index;
-  cpf_sp_consumer_t [CHAIN_CONTEXTS-1:0] sp_consumer;
-  logic [CHAIN_CONTEXTS-1:0][XLEN-1:0] sp_value;
-  logic [CHAIN_CONTEXTS-1:0] sp_confident;
+  logic [SP_ENTRIES-1:0] sp_confident;
+  cpf_sp_consumer_t [SP_ENTRIES-1:0] sp_owner;
+  logic [SP_ENTRIES-1:0][XLEN-1:0] sp_prediction;
   logic [CHAIN_CONTEXTS-1:0] candidate_valid;
   cpf_candidate_t [CHAIN_CONTEXTS-1:0] candidate;
   logic [CHAIN_CONTEXTS-1:0] candidate_ready;
@@ -35,10 +34,9 @@ module tb_executor;
       .executor_table_lookup_valid_s3(lookup_valid),
       .executor_table_lookup_s3(lookup),
       .table_executor_result_s3(lookup_result),
-      .executor_sp_index_s3(sp_index),
-      .executor_sp_consumer_s3(sp_consumer),
-      .sp_executor_value_s3(sp_value),
       .sp_executor_confident_s3(sp_confident),
+      .sp_executor_owner_s3(sp_owner),
+      .sp_executor_prediction_s3(sp_prediction),
       .executor_arbiter_valid_s8(candidate_valid),
       .executor_arbiter_candidate_s8(candidate),
       .arbiter_executor_ready_s8(candidate_ready),
@@ -54,9 +52,9 @@ module tb_executor;
     return slot[1].valid && (!slot[0].valid || (slot[1].count > slot[0].count));
   endfunction
 
-  // correlation table and source predictor answer in the same cycle
-  // the table model changes between tests, so the cycle count is in the sensitivity list
-  always @(lookup, lookup_valid, sp_index, sp_consumer, cycle) begin
+  // correlation table answers in the same cycle, and the source predictor shows its entries
+  // the models change between tests, so the cycle count is in the sensitivity list
+  always @(lookup, lookup_valid, cycle) begin
     for (int port = 0; port < CT_LOOKUP_PORTS; port++) begin
       int found;
       lookup_result[port] = '0;
@@ -75,9 +73,10 @@ module tb_executor;
             model_table[found].slot[lookup_result[port].choice.second].succ;
       end
     end
-    for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
-      sp_value[index] = model_sp_value[sp_index[index]];
-      sp_confident[index] = sp_usable(int'(sp_index[index]), sp_consumer[index]);
+    for (int index = 0; index < SP_ENTRIES; index++) begin
+      sp_prediction[index] = model_sp_value[index];
+      sp_confident[index] = model_sp_confident[index];
+      sp_owner[index] = model_sp_owner[index];
     end
   end
 
