@@ -157,7 +157,7 @@ Every trigger kind yields its request in cycle 12, against a target of 12.
 The demand path takes the same cycle as the tracker path because the beat's line and root entry are registered before the word select, so no lookup answer drives a register enable.
 A start that arrives while the start queue holds work is queued without its slots and adds one cycle for the root read plus its wait.
 
-Each chain operation is split so that no stage holds more than one 32-bit addition.
+Each chain operation takes two cycles, and its add is made in the second.
 
 .. list-table::
    :header-rows: 1
@@ -167,9 +167,9 @@ Each chain operation is split so that no stage holds more than one 32-bit additi
    * - intake
      - slot choice, made in the table and carried with the slots or with the root entry read by index, budget split and fork
    * - EXEC1
-     - operand select (immediate, chain value or source prediction), low 32-bit add, logic operations, shift decode, lookup of the successor's own entry by key
+     - operand select (immediate, chain value or source prediction) with the operands registered, shift decode, lookup of the successor's own entry by key
    * - EXEC2
-     - high add with carry, shifts, W-form sign extension, then a candidate for a load successor or the next EXEC1 with the slot that the table chose for the entry read in EXEC1
+     - 64-bit add, logic operations, shifts, W-form sign extension, then a candidate for a load successor or the next EXEC1 with the slot that the table chose for the entry read in EXEC1
 
 Commit path
 ===========
@@ -467,9 +467,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 72
      - 9
    * - executor pipeline
-     - entry reads 220, ALU stage registers 688, candidate lanes 664
-     - 1,572
-     - 196.5
+     - entry reads 220, ALU stage registers 568, candidate lanes 664
+     - 1,452
+     - 181.5
    * - arbiter
      - accuracy and shadow counters, sample states and classes of six requesters, round-robin and shadow pointers and pressure 226, control word copy 10, output register 166
      - 402
@@ -492,8 +492,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 6
    * - pipeline registers total
      -
-     - 7,504
-     - 938
+     - 7,384
+     - 923
    * - line buffers
      - 2 x 780 (line 512, offsets 64, width 2, sign 1, start record 201)
      - 1,560
@@ -769,7 +769,7 @@ Several boundaries are arranged so that the path across them starts at a flop, w
 * The commit ingest compares consumer keys for the source predictor a cycle ahead from the s1 lanes.
 * The source predictor compares the allocation key and picks the victim a cycle ahead of the detector's edge.
 * The correlation table's search applies the valid after the way fold, and port 1 finds the demand port's entry from its own read.
-* The chain executor carries the slot choice with the start and selects the source predictor read from a third copy of the idle state.
+* The chain executor carries the slot choice with the start, and each context selects its source predictor entry from the entries that the predictor presents from its flops, through a third copy of the idle state, with the add of the operation in the next cycle.
 * The arbiter registers its own copy of the next cycle's control word from the word that the commit ingest will broadcast, so its stale compare starts at a local flop, and the copy loads at the same edge as the broadcast.
 * The tracker presents the valid bit and line of every entry from its flops (``tracker_queue_valid_s11`` and ``tracker_queue_pline_s11``, 816 bits), and the prefetch queue compares them with the translated line beside its own ready entries and the allocation in flight.
 

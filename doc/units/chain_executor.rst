@@ -41,11 +41,12 @@ Each operation then takes two cycles in the context.
      - entry read by index (queued starts), slot choice, budget split. A start with carried slots
        does its EXEC1 work in this cycle
    * - EXEC1
-     - operand select (immediate, chain value or source predictor), ALU stage 1 (low 32-bit add,
-       logic ops, shift decode), lookup of the successor's own entry by key
+     - operand select (immediate, chain value or source predictor), ALU stage 1 (subtrahend
+       inversion, shift decode), lookup of the successor's own entry by key
    * - EXEC2
-     - ALU stage 2 (high add with carry, shifts, W-form sign extension), then either a candidate
-       for a load successor or the next EXEC1 with the slot chosen from the entry read in EXEC1
+     - ALU stage 2 (64-bit add, logic ops, shifts, W-form sign extension), then either a
+       candidate for a load successor or the next EXEC1 with the slot chosen from the entry read
+       in EXEC1
 
 A context in EXEC1 that needs a lookup waits until a port is granted. The lookup is skipped for a
 floating-point load successor, for an integer load successor of an L2 path, and when no budget
@@ -57,8 +58,8 @@ ahead of it in round-robin order, through a multiplexer of constant masks on the
 and the lookup keys are steered onto the ports by an AND-OR tree on the grants. The port requests
 read their own copies of the idle and EXEC1 states, because the state register also drives every
 operand select and its buffer tree would otherwise sit in front of the grant. The source
-predictor read takes its index and consumer key through a third copy of the idle state for the
-same reason, since the predictor answers into the operand select of the same cycle. Whether a
+predictor entry is selected through a third copy of the idle state for the same reason, since
+the entry enters the operand select of the same cycle. Whether a
 context in EXEC1 asks for a port is a flag loaded together with the budget, successor and level
 registers, so no budget compare sits in front of the grant. The intake loads a context's path
 registers on the grant alone. A start whose entry misses leaves the context in
@@ -67,6 +68,10 @@ IDLE, where these registers are not read.
 The ALU stage register loads in every cycle in which the context is not in EXEC2, from the path
 registers or, in IDLE, from the start and its carried slots. Its enable therefore depends on
 neither the port grant nor the context check, and EXEC2 reads it only after a stage-1 step.
+Stage 1 only selects and registers the two operands, and the whole add is made in stage 2. The
+operand of a start with carried slots can be a source prediction selected by that start in its
+arrival cycle, and an add behind that select did not fit in the cycle with the wire from the
+extractor.
 
 The slot with the higher counter continues, and slot 0 wins a tie. The context does not compare
 the counters itself. A chain result brings the choice and that slot's successor in ``choice``,
@@ -75,9 +80,10 @@ in ``second``, so the answer of the table and the arriving start reach the conte
 and the source predictor index through selects only. A fork still takes the slot it names from
 the slots of the entry. The operand fields follow the successor slot. ``OPERAND_IMM`` uses the sign-extended 12-bit immediate, or ``imm[5:0]`` as the
 shift amount for shifts (``imm[4:0]`` for W forms). ``OPERAND_CHAIN`` uses the chain value for both
-operands. ``OPERAND_PREDICTED`` reads the source predictor at ``succ.sp_idx`` through
-``executor_sp_index_s3``, with the consumer's key (``succ.cpc``, ``succ.pctag`` and the path's
-context tag) on ``executor_sp_consumer_s3``. The predictor answers confident only when the entry
+operands. ``OPERAND_PREDICTED`` takes the source predictor entry at ``succ.sp_idx`` from the
+entries that the predictor presents (``sp_executor_prediction_s3``), and the context compares the
+entry's owner (``sp_executor_owner_s3``) with the consumer's key (``succ.cpc``, ``succ.pctag``
+and the path's context tag). The operand is confident only when the entry is confident and
 belongs to that consumer, so an edge whose entry has since been reallocated to another consumer
 ends its path, as does an entry that is not confident. When ``chain_second``
 is set the chain value is the second operand (subtrahend or shift amount). A load successor
@@ -195,9 +201,8 @@ Storage
      - hit 1, index 7, load flag 1, live 1, chosen successor 43, fork flag 1, fork slot 1
      - 220
    * - ALU stage register, 4 contexts
-     - kind 2, word 1, high operands 64, carry 1, low sum 32, logic or shift operand 64, shift 2,
-       amount 6
-     - 688
+     - kind 2, logic operation 2, word 1, operands 128, carry 1, shift 2, amount 6
+     - 568
    * - Candidate lane, 4 contexts
      - valid 1, candidate 167
      - 672
@@ -214,7 +219,7 @@ holds one context tag and privilege, those of the last start pushed, because a s
 only under the current ones and a change empties the queue. A fork keeps no late report, which
 forks always clear. The queue, the fork registers and the path state come to 1,809 bits (226.1
 bytes). The entry-read, ALU, lane and event
-registers are pipeline registers and add 1,652 bits (206.5 bytes). The idle and EXEC1 copies of
+registers are pipeline registers and add 1,532 bits (191.5 bytes). The idle and EXEC1 copies of
 the state (2 bits a context) repeat the state register and are not counted.
 
 Collisions and ordering

@@ -71,18 +71,20 @@ Ports and timing
    * - ``sp_detector_alloc_index_s4``
      - combinational from the registered match and the entry flops
      - index of the found or allocated entry
-   * - ``executor_sp_index_s3``, ``executor_sp_consumer_s3``,
-       ``sp_executor_value_s3``, ``sp_executor_confident_s3``
-     - combinational from the index, the consumer key and the entry flops
-     - four read ports
+   * - ``sp_executor_confident_s3``, ``sp_executor_owner_s3``,
+       ``sp_executor_prediction_s3``
+     - from the entry flops
+     - every entry's confident bit, owner key and prediction
 
-A read returns the entry as it stood at the start of the cycle.
-``sp_executor_confident_s3`` is set only for a valid entry with its confident
-bit set whose cPC, PC tag and context tag equal the consumer key of the read
-(``cpf_sp_consumer_t``). The register index is not compared, because the edge
-does not carry it and a consumer has at most one predicted register. An edge
-whose entry was reallocated to another consumer therefore reads it as not
-confident, and the executor ends the path.
+The predictor has no read port. It presents all eight entries to the chain
+executor as they stand at the start of the cycle, and each chain context
+selects its own entry (see Chain executor). A start from the data extractor
+chooses the entry in the cycle in which it arrives, and a read index that went
+to the predictor and back would place two more unit boundaries on that path.
+``sp_executor_confident_s3`` is set for a valid entry whose confident bit is
+set, and ``sp_executor_owner_s3`` holds the entry's cPC, PC tag and context tag
+(``cpf_sp_consumer_t``). The register index is not presented, because the edge
+does not carry it and a consumer has at most one predicted register.
 
 Training
 --------
@@ -169,7 +171,7 @@ Collisions in one cycle
    * - invalidate of the tag held by an existing entry
      - the entry is left invalid
    * - read in the same cycle as training or allocation
-     - the read returns the contents from before the edge
+     - the executor reads the contents from before the edge
    * - several consumers of one entry in one cycle
      - the first two matches of the cycle learn in lane order, later ones
        only check their register writes
