@@ -511,9 +511,9 @@ Cells per unit
 ==============
 
 ``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
-Its last run, on this revision (the re-timed unit boundaries and the load usefulness table), gave 445,634 cells, 43,492 flops and 56,967 um2, with no negative setup slack at the slow corner before placement.
-The smallest slack into a unit is 63.9 ps, from the commit ingest's context register into the spatial engine's working trigger, and the source predictor, which held the smallest slack two runs before (64.1 ps), now has 290.7 ps.
-The run before the verdict FIFO change missed by 45.9 ps, from the DTLB response input into the storage of the verdict FIFO, whose fifth write lane carries the verdicts of demanded drops.
+Its last run, on this revision, gave 453,378 cells, 44,104 flops and 57,865 um2, with no negative setup slack at the slow corner before placement.
+The smallest slack into a unit is 72.0 ps, inside the data extractor's offset histogram, and the chain executor's is 141.3 ps, from its start queue's head pointer through the correlation table's chain lookup into its event flags.
+The chain executor's count includes the source predictor read selects, one in each context.
 
 .. list-table::
    :header-rows: 1
@@ -522,55 +522,54 @@ The run before the verdict FIFO change missed by 45.9 ps, from the DTLB response
      - cells
      - flops
    * - correlation table
-     - 83,760
-     - 7,302
+     - 88,331
+     - 8,020
    * - commit ingest
-     - 45,768
+     - 46,876
      - 4,622
-   * - correlation detector
-     - 45,145
-     - 5,667
    * - prefetch queue
-     - 43,396
-     - 3,883
+     - 45,353
+     - 3,886
+   * - correlation detector
+     - 44,725
+     - 5,667
    * - data extractor
-     - 42,698
+     - 42,998
      - 4,023
    * - chain executor
-     - 36,564
-     - 3,355
+     - 41,728
+     - 3,235
    * - source predictor
-     - 34,502
+     - 29,561
      - 844
    * - stride and stream engine
-     - 29,159
+     - 29,373
      - 4,014
    * - sample table
-     - 26,393
+     - 26,347
      - 1,786
    * - spatial engine
-     - 20,977
+     - 21,267
      - 3,767
    * - registers and counters
      - 17,919
      - 1,697
    * - issued-prefetch tracker
-     - 11,099
+     - 10,624
      - 1,556
    * - arbiter
-     - 8,249
-     - 974
+     - 8,269
+     - 984
    * - top level
-     - 5
-     - 2
+     - 7
+     - 3
    * - total
-     - 445,634
-     - 43,492
+     - 453,378
+     - 44,104
 
 The flow keeps a module as its own level only above a minimum size and dissolves the smaller ones into their parents.
 The spatial engine's own logic is below that size, so the synthesis script names it in the flow's keep list, and its row holds the whole engine. The top level keeps only the reset synchronizer.
-The flop count of 43,492 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
-The correlation table grew by about 12,000 cells over the run before, because every entry now selects its continuing successor ahead of the chain and fill reads and the reads carry it.
+The flop count of 44,104 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
 The commit ingest keeps 27,570 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
 
 Unit boundaries
@@ -607,27 +606,27 @@ These paths pass through a unit in the synthesis of this revision (slack of the 
    * - arbiter
      - configuration (``regs_all_cfg``)
      - the four ready outputs
-     - +7 to +88 ps
+     - -6 to +84 ps
    * - chain executor
-     - extractor start (``extractor_executor_start_s2`` and its valid)
-     - source predictor read and consumer, correlation table lookup and its valid
-     - +4 to +422 ps
+     - extractor start valid (``extractor_executor_start_valid_s2``)
+     - correlation table lookup and its valid
+     - +3 to +210 ps
    * - correlation detector
      - source predictor allocation index (``sp_detector_alloc_index_s4``)
      - correlation table edge (``detector_table_edge_s4``)
-     - -425 ps
+     - -439 ps
    * - correlation table
      - lookups of the chain executor, the data extractor and the prefetch queue
      - their results
-     - -39 to +462 ps
+     - -49 to +368 ps
    * - data extractor
      - control word, friendly key of the prefetch queue
-     - lookup valid, friendly word mask
-     - +22 to +88 ps
+     - lookup valid, friendly flag, friendly word mask
+     - -9 to +307 ps
    * - issued-prefetch tracker
      - extractor lookup
      - its entry and hit
-     - +38 to +53 ps
+     - +23 to +141 ps
    * - prefetch queue
      - control word, L1 request ready
      - L1 request cancel, hold acknowledge
@@ -636,38 +635,31 @@ These paths pass through a unit in the synthesis of this revision (slack of the 
      - hold acknowledge
      - APB ready
      - +161 ps
-   * - source predictor
-     - executor read index and consumer
-     - value and confidence
-     - -25 to +143 ps
 
-The whole-design timing with the wires finds five groups of paths with negative slack.
-Three pass through two units in one cycle, one passes through the arbiter, and one crosses a single boundary.
+The source predictor has no path from an input to an output, because it presents its entries from flops and each chain context selects its own.
+
+The whole-design timing with the wires leaves five groups of paths with negative slack.
+The worst slack of each group below is that of its worst bus in the table, and the endpoints of each group were not counted for this synthesis.
 
 .. list-table::
    :header-rows: 1
 
    * - path
      - worst slack with the wires
-     - endpoints
-   * - extractor start, chain executor, source predictor read, chain executor ALU
-     - -383 ps
-     - 135
-   * - commit ingest control, data extractor lookup, correlation table, data extractor
-     - -240 ps
-     - 13
-   * - extractor start valid, chain executor, correlation table lookup, chain executor event flags
-     - -184 ps
-     - 260
+   * - extractor start and its valid, or the start queue head, chain executor intake and port grant, correlation table lookup, chain executor path registers and event flags
+     - -410 ps
+   * - correlation detector edge into the correlation table
+     - -188 ps
    * - commit ingest control into the prefetch queue's verdict FIFO
-     - -50 ps
-     - 168
+     - -57 ps
+   * - commit ingest control, data extractor lookup, correlation table, data extractor
+     - -12 ps
    * - configuration, arbiter grant, ready into the spatial engine
-     - -18 ps
-     - 30
+     - -3 ps
 
-The short buses of the table lie on these paths, apart from the detector's pair.
-The detector's edge output carries flopped bits that the table needs early and bits of the allocation index that pass through the detector late, and its one value per bus makes the pair short, although every path through the detector keeps +698 ps with the wires.
+The chain lookup is short even from the executor's own flops.
+Without the wires, the path from the start queue's head pointer through the queue read, the intake select, the port steering, the table's search and the context's path-end counts keeps +141 ps, so its two crossings leave it at about -235 ps, and the same path from the extractor's start register keeps +334 ps without the wires and crosses three boundaries.
+The source predictor's buses to the executor keep +961 ps and more beyond the wire.
 
 .. list-table::
    :header-rows: 1
@@ -681,87 +673,84 @@ The detector's edge output carries flopped bits that the table needs early and b
    * - ``extractor_executor_start_s2``
      - data extractor
      - chain executor
-     - -416 ps
-     - -191 ps
-     - +6 ps
+     - -253 ps
+     - -109 ps
+     - +48 ps
    * - ``extractor_executor_start_valid_s2``
      - data extractor
      - chain executor
-     - -192 ps
-     - -84 ps
-     - +4 ps
-   * - ``executor_sp_index_s3``
-     - chain executor
-     - source predictor
-     - -403 ps
-     - +6 ps
-     - -25 ps
-   * - ``sp_executor_value_s3``
-     - source predictor
-     - chain executor
-     - -435 ps
-     - -25 ps
-     - -212 ps
+     - -268 ps
+     - -122 ps
+     - +3 ps
    * - ``executor_table_lookup_s3``
      - chain executor
      - correlation table
-     - -225 ps
-     - -36 ps
-     - -39 ps
+     - -312 ps
+     - -74 ps
+     - -49 ps
    * - ``table_executor_result_s3``
      - correlation table
      - chain executor
-     - -328 ps
-     - -39 ps
-     - -156 ps
-   * - ``ingest_all_control_s2``
-     - commit ingest
-     - data extractor
-     - -245 ps
-     - +51 ps
-     - +88 ps
+     - -410 ps
+     - -49 ps
+     - -196 ps
    * - ``extractor_table_lookup_valid_s1``
      - data extractor
      - correlation table
-     - -240 ps
-     - +88 ps
-     - +6 ps
+     - -12 ps
+     - +59 ps
+     - -9 ps
    * - ``table_extractor_result_s1``
      - correlation table
      - data extractor
-     - -269 ps
-     - +6 ps
-     - -129 ps
+     - +1 ps
+     - -9 ps
+     - +7 ps
+   * - ``extractor_queue_friendly_word_mask_s10``
+     - data extractor
+     - prefetch queue
+     - +422 ps
+     - -9 ps
+     - +218 ps
+   * - ``queue_extractor_friendly_key_s10``
+     - prefetch queue
+     - data extractor
+     - +508 ps
+     - +255 ps
+     - -9 ps
    * - ``ingest_all_control_s2``
      - commit ingest
      - prefetch queue
-     - -60 ps
-     - +51 ps
-     - +23 ps
+     - -57 ps
+     - +144 ps
+     - +32 ps
    * - ``regs_all_cfg``
      - registers and counters
      - arbiter
-     - -52 ps
-     - +30 ps
-     - +7 ps
+     - +26 ps
+     - +69 ps
+     - -6 ps
    * - ``arbiter_spatial_ready_s8``
      - arbiter
      - spatial engine
-     - -18 ps
-     - +7 ps
-     - +2 ps
+     - -3 ps
+     - -6 ps
+     - +4 ps
    * - ``sp_detector_alloc_index_s4``
      - source predictor
      - correlation detector
-     - +694 ps
-     - +349 ps
-     - -425 ps
+     - +696 ps
+     - +350 ps
+     - -439 ps
    * - ``detector_table_edge_s4``
      - correlation detector
      - correlation table
-     - -161 ps
-     - -425 ps
-     - -74 ps
+     - -188 ps
+     - -439 ps
+     - -85 ps
+
+The short buses of the table lie on these paths, apart from the detector's pair and the friendly-key pass through the data extractor.
+The detector's edge output carries flopped bits that the table needs early and bits of the allocation index that pass through the detector late, and its one value per bus makes the pair short.
 
 Several boundaries are arranged so that the path across them starts at a flop, without moving a cycle:
 

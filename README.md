@@ -125,8 +125,8 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | SymbiYosys proofs (see the Chios-PF verification) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 186 s on three jobs beside the other CI targets |
 | mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, 15 in control logic and 15 in the datapath, all run by this target: 28 killed, row 32 proved equivalent with eqy, and row 23 survived as the one waiver, in 402 s |
 | every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
-| synthesis of the whole design and slow-corner timing before placement | `make synth` | 453,320 cells (44,224 flops), 57,837 um2, no negative setup slack (the smallest slack into a unit is +72.0 ps, inside the data extractor's offset histogram) |
-| unit boundary delays with a 188 ps wire between units | `make boundary` | not met: 235 buses of 13 units written from the synthesis above, and buses of nine units are short. The worst are the loop between the data extractor, the chain executor, the source predictor and the correlation table (-406 ps beyond the wire), the detector's edge into the table (-174 ps), the ingest's control broadcast (-59 ps) and the arbiter's ready to the spatial engine (-3 ps). The sample table, the stride and stream engine, the tracker and the regs have no short bus |
+| synthesis of the whole design and slow-corner timing before placement | `make synth` | 453,378 cells (44,104 flops), 57,865 um2, no negative setup slack (the smallest slack into a unit is +72.0 ps, inside the data extractor's offset histogram) |
+| unit boundary delays with a 188 ps wire between units | `make boundary` | not met: 233 buses of 13 units written from the synthesis above, and buses of eight units are short. The worst are the loop between the data extractor, the chain executor and the correlation table (-410 ps beyond the wire), the detector's edge into the table (-188 ps), the ingest's control broadcast (-57 ps) and the arbiter's ready to the spatial engine (-3 ps). The sample table, the source predictor, the stride and stream engine, the tracker and the regs have no short bus |
 | layout of each unit, 533 MHz, WC and BC corners | `make pnr` | not passed: against the shared-cut table, the arbiter passes and the tracker and the stride and stream engine fail, and ten units are not laid out (table below) |
 | gate-level demand test and reset from X on the netlist of `make synth` | `make gates` | passed on the netlist of the synthesis above. The demand test trains for 777 cycles (three correlation edges written), and the RTL in Verilator and the netlist in Icarus both present the request for line `0x1202468` (requester 0, ASID `0x0011`, not cancelled) 12 cycles after the demand beat, the only request of the run. From X, `cpf_dtlb_req_valid_s10`, `cpf_l1_req_valid_s12`, `cpf_l1_req_cancel_s12`, `cpf_apb_pready_s0` and `cpf_apb_pslverr_s0` are known in reset and after it, and 0 at the end |
 
@@ -151,7 +151,7 @@ Every missed target is listed here with its best figure and its cause.
 - Random test: 23 of the 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112), and seeds 16 and 110 fail as listed in `dv/known_issues.txt`, each with what was traced and a cause not yet decided between the reference model and the design. All 25 passed on the revision before the recent bit and the per-entry turn counts of the correlation table. With those, ten seeds first failed, and the causes decided since lay in the reference model: its victim choice and late and early turns (now per entry), a source-predictor entry evicted by a tree that the block need not record, a `THETA` write in the middle of the classifier's scan, a histogram load whose entry is replaced in its own cycle (now also stated in the specification), a histogram entry replaced between a friendly candidate and its issue, the load that teaches a candidate its PC tag, and a hop candidate that becomes a track-only entry beside a translated entry of its own line (seed 17, now also stated in the specification). No design fault was found. The model still judges a `THETA` write that completes in the scan cycle of the last sample entry by the old value, which can refuse a request that the block may make. The 16 further seeds (101 to 116, 150,000 instructions) were not run on this revision.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
 - Storage of tables and queues is 3,589 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry, the early counters, and the recent bit and the two turn counts of every correlation table entry. The correlation table is 80 bytes over its share, the prefetch queue with its three filters 127.9 bytes, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
-- The layout sign-off is not done (table in Sign-off). The unit boundary table now keeps a tenth of the period for the wire of every path between two units, and it is not met: the loop between the data extractor, the chain executor, the source predictor and the correlation table is short by up to 406 ps beyond the wire, the detector's edge into the table by 174 ps, the ingest's control broadcast by 59 ps and the arbiter's ready to the spatial engine by 3 ps (`make boundary`). Those boundaries need re-timing in the RTL before their units can pass. The table also bounds neither the growth in placement of a path that runs through a unit from an input to an output nor the clock insertion delay of a layout, which is why the tracker (-29.4 ps) and the stride and stream engine (-212.8 ps) fail, each on its first attempt. Of the earlier findings, the source predictor failed by 31.3 ps on an internal path in a die whose size its pins set, and the commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The correlation table has not been laid out at its shipped 64 entries (88,700 cells in the synthesis), and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis.
+- The layout sign-off is not done (table in Sign-off). The unit boundary table now keeps a tenth of the period for the wire of every path between two units, and it is not met: the loop between the data extractor, the chain executor and the correlation table is short by up to 410 ps beyond the wire, the detector's edge into the table by 188 ps, the ingest's control broadcast by 57 ps and the arbiter's ready to the spatial engine by 3 ps (`make boundary`). Those boundaries need re-timing in the RTL before their units can pass. The table also bounds neither the growth in placement of a path that runs through a unit from an input to an output nor the clock insertion delay of a layout, which is why the tracker (-29.4 ps) and the stride and stream engine (-212.8 ps) fail, each on its first attempt. Of the earlier findings, the source predictor failed by 31.3 ps on an internal path in a die whose size its pins set, and the commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The correlation table has not been laid out at its shipped 64 entries (88,700 cells in the synthesis), and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis.
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
 - `make sweep` was not run on this revision. It runs every top-level test at each of the nine sets, which takes about 2 hours on an idle eight-core machine. The six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
 - Mutants: row 23 (the reset value of the extractor's line-buffer order flop) is the one waiver, argued from the code and not proved. Row 32 is proved equivalent with eqy.
