@@ -1121,7 +1121,7 @@ The harnesses assume the following of the neighbouring units:
      - proved (k-induction, depth 2)
    * - source_predictor
      - ``cpf_source_predictor``
-     - valid entries hold distinct keys; allocation finds a held key, else an invalid entry, else the oldest; a new entry is the newest; allocation age is a strict total order; invalidate removes every entry of its tag; a confident read comes from a valid entry owned by the consumer
+     - valid entries hold distinct keys; allocation finds a held key, else an invalid entry, else the oldest; a new entry is the newest; allocation age is a strict total order; invalidate removes every entry of its tag; an entry presented confident to the executor is valid and presents its own key as its owner
      - COMMIT_WIDTH 1, 8 entries
      - smtbmc bitwuzla
      - proved

@@ -282,8 +282,8 @@ Unit testbench
 --------------
 
 The executor has its own testbench (``make test-unit_executor SEED=n``). It drives starts with
-a held valid, answers the lookup ports and the source predictor from a table model in the same
-cycle, and applies random back-pressure on the four arbiter lanes. A reference model follows
+a held valid, answers the lookup ports from a table model in the same cycle, presents the source
+predictor entries from its model, and applies random back-pressure on the four arbiter lanes. A reference model follows
 every start through the table and predicts its candidates and its operation count.
 
 Accepted candidates are compared with the model as multisets, together with the number of
