@@ -43,7 +43,7 @@ Stride, stream and spatial engines sit beside it under one throttling arbiter, a
 - Source predictor (8 entries) loaded from the committed register file, learning from the two lowest matching commit lanes a cycle.
 - Data extractor for demand beats, hop continuations and friendly-producer prefetch fills, with two line buffers back-pressured by the start queue, the 16-entry offset histogram and its 0.1 threshold, width and sign, and poison.
 - Chain executor with an 8-entry start queue and four contexts, each with a two-stage 64-bit ALU, and a 13-operation budget per trigger split at forks.
-- Stride and stream engine with a usefulness counter per stride load (16 counters indexed by cPC bits, charged 1 at issue and credited 2 by each used line that the L1 or L2 reports for the load ID of the request, so a load whose lines are used less often than one in two falls silent, and one probe in 64 of its own silenced triggers lets it return), spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful, and programmable priorities per engine.
+- Stride and stream engine with a usefulness counter per stride load (16 counters indexed by cPC bits, each with its own probe count, charged 1 at issue and credited 2 by each used line that the L1 or L2 reports for the load ID of the request, so a load whose lines are used less often than one in two falls silent, and one probe in 64 of its own silenced triggers lets it return), spatial-region engine, and an arbiter with accuracy, DRAM-pressure throttling and demotion per requester ID (the baseline engines, and the correlation engine by trigger kind), a 16-entry shadow filter that keeps a requester at the lowest class silent until its sampled candidates prove useful (about one candidate in 16, chosen by a 7-bit shift register per requester, so the candidates of several loads or entries are sampled in turn, and entered in round-robin order between requesters), and programmable priorities per engine.
 - Prefetch queue of 16 entries with the Sv48 canonical check, context and privilege checks, the page-cross policy, virtual and physical duplicate filters, the recent-line and demand-line filters matched beside the DTLB probe, late verdicts, a watch on the demand accesses that drops a waiting correlation entry, or cancels its presented request, once the core asks for its line, cacheable windows, the request port with a cancel bit, a 3-bit requester ID and a 7-bit load ID (the stride load, or the root entry of a correlation request, which the L1 returns with its feedback), and the issued-prefetch tracker.
 - APB3 registers and 37 event counters, one for each drop reason and event. The C header is `sw/include/cpf_regs.h`.
 - A reset of the block alone changes its outputs only after a rising edge of `clk`, so the L1, the DTLB and the APB master can keep running. The fall of `rst_n` is therefore timed like a data input, and a reset source that is not synchronous to `clk` must register its fall first (Clock and reset in the specification).
