@@ -1136,6 +1136,7 @@ One entry is allocated a cycle, for the key of the lower counted load that misse
 A counted load of that cycle with another missing key is not counted.
 The entry taken is an invalid entry, otherwise the entry with the lowest total at the start of the cycle (lower index on a tie), and never the entry allocated in the cycle before.
 A counted load that matches the entry taken in its cycle is lost with the old entry and does not count towards the new key.
+The entry taken in one cycle still matches its old key in the next cycle, so a counted load of that key in the next cycle is lost as well and allocates nothing, while a load of the new key counts towards the entry from that cycle on.
 A word qualifies when its count times ``offset_div`` is greater than the sum of the entry's eight counters.
 
 A friendly-producer trigger is captured when a stride, stream or spatial candidate at L1 is queued.

@@ -496,6 +496,7 @@ static void histogram_view_invalidate(cpf_m_histogram_view_t *v, int ctx) {
   int i;
   for (i = 0; i < CPF_M_HISTOGRAM; i++)
     if (v->entry[i].valid && v->entry[i].ctx == ctx) v->entry[i].valid = 0;
+  if (v->alloc_old_ctx == ctx) v->alloc_old_valid = 0;
   for (i = v->pending - 1; i >= 0; i--) {
     if (v->pending_ctx[i] != ctx) continue;
     if (i == 0 && v->pending == 2) {
@@ -2025,11 +2026,21 @@ static uint32_t histogram_victims(const cpf_model_t *m, const cpf_m_histogram_vi
 
 static void histogram_view_add(cpf_model_t *m, const cpf_m_histogram_view_t *v);
 
+/* the key that the entry taken in the cycle before held, which it still matches */
+#define HISTOGRAM_LOST (-2)
+
+static int histogram_old_key(const cpf_model_t *m, const cpf_m_histogram_view_t *v, uint32_t cpc,
+                             int ctx) {
+  return v->alloc_old_valid && v->alloc_cycle + 1 == m->cycle && v->alloc_old_cpc == cpc &&
+         v->alloc_old_ctx == ctx;
+}
+
 /* A counted load counts in the cycle after its commit cycle. One entry is allocated a cycle,
    for the lower load that misses. A load with another missing key is not counted, and a counter
-   that would pass 15 halves the entry before the counts are added. When more than one entry
-   can be taken, the view takes the one of the lowest totals and a new view takes each other,
-   and victim names the entry that such a view takes. */
+   that would pass 15 halves the entry before the counts are added. A load of the old key of the
+   entry taken in the cycle before is lost. When more than one entry can be taken, the view
+   takes the one of the lowest totals and a new view takes each other, and victim names the
+   entry that such a view takes. */
 static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v, int victim) {
   int slot[2];
   int alloc = -1;
@@ -2045,7 +2056,11 @@ static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v, int 
       if (v->entry[j].valid && v->entry[j].cpc == v->pending_cpc[i] &&
           v->entry[j].ctx == v->pending_ctx[i])
         slot[i] = j;
-    if (slot[i] < 0) miss = 1;
+
+    /* the entry taken in the cycle before still matches its old key and loses the load */
+    if (slot[i] < 0 && histogram_old_key(m, v, v->pending_cpc[i], v->pending_ctx[i]))
+      slot[i] = HISTOGRAM_LOST;
+    if (slot[i] == -1) miss = 1;
   }
 
   /* every other entry that the load may take */
@@ -2072,7 +2087,7 @@ static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v, int 
 
   v->pending = 0;
   for (i = 0; i < n; i++) {
-    if (slot[i] >= 0) continue;
+    if (slot[i] != -1) continue;
     if (alloc >= 0) {
       if (v->pending_cpc[i] == v->pending_cpc[0] && v->pending_ctx[i] == v->pending_ctx[0])
         slot[i] = alloc;
@@ -2083,6 +2098,9 @@ static void histogram_view_cycle(cpf_model_t *m, cpf_m_histogram_view_t *v, int 
     for (j = 0; j < n; j++)
       if (j != i && slot[j] == alloc) slot[j] = -1;
     if (v->entry[alloc].valid) histogram_gone(m, &v->entry[alloc]);
+    v->alloc_old_valid = v->entry[alloc].valid;
+    v->alloc_old_cpc = v->entry[alloc].cpc;
+    v->alloc_old_ctx = v->entry[alloc].ctx;
     memset(&v->entry[alloc], 0, sizeof(v->entry[alloc]));
     v->entry[alloc].valid = 1;
     v->entry[alloc].cpc = v->pending_cpc[i];
@@ -2156,12 +2174,22 @@ static int histogram_view_key_near(const cpf_m_histogram_view_t *v, uint32_t cpc
    candidates go on alike but for their counts and the entry that each allocated last, so they
    are kept as one whose ranges hold the counts of both. Where each view holds a key is not
    compared, because the block's entry indices are not visible at the ports, and neither are the
-   mask logs. */
-static int histogram_view_same(const cpf_m_histogram_view_t *a, const cpf_m_histogram_view_t *b) {
+   mask logs. The old key of an entry taken in the cycle before must agree, because it decides
+   whether a load of that key is lost. */
+static int histogram_view_old_same(const cpf_model_t *m, const cpf_m_histogram_view_t *a,
+                                   const cpf_m_histogram_view_t *b) {
+  int a_live = a->alloc_old_valid && a->alloc_cycle + 1 >= m->cycle;
+  int b_live = b->alloc_old_valid && b->alloc_cycle + 1 >= m->cycle;
+  if (a_live != b_live) return 0;
+  return !a_live || (a->alloc_old_cpc == b->alloc_old_cpc && a->alloc_old_ctx == b->alloc_old_ctx);
+}
+
+static int histogram_view_same(const cpf_model_t *m, const cpf_m_histogram_view_t *a,
+                               const cpf_m_histogram_view_t *b) {
   int keys = 0;
   int i;
   if (a->old_cands != b->old_cands || a->pending != b->pending || a->lanes != b->lanes ||
-      a->lane_cycle != b->lane_cycle)
+      a->lane_cycle != b->lane_cycle || !histogram_view_old_same(m, a, b))
     return 0;
   for (i = 0; i < a->pending; i++)
     if (a->pending_cpc[i] != b->pending_cpc[i] || a->pending_ctx[i] != b->pending_ctx[i] ||
@@ -2216,6 +2244,9 @@ static void histogram_view_widen(cpf_m_histogram_view_t *into,
   if (from->alloc_cycle > into->alloc_cycle) {
     into->alloc = histogram_view_entry(into, from, from->alloc);
     into->alloc_cycle = from->alloc_cycle;
+    into->alloc_old_valid = from->alloc_old_valid;
+    into->alloc_old_cpc = from->alloc_old_cpc;
+    into->alloc_old_ctx = from->alloc_old_ctx;
     into->alloc_also = 0;
     into->alloc_none = 1;
   } else if (from->alloc_cycle < into->alloc_cycle) {
@@ -2318,13 +2349,13 @@ static void histogram_view_add(cpf_model_t *m, const cpf_m_histogram_view_t *v) 
   uint32_t distance;
   uint64_t signature = histogram_view_signature(v);
   int i;
-  if (histogram_view_same(v, &m->histogram)) {
+  if (histogram_view_same(m, v, &m->histogram)) {
     histogram_view_widen(&m->histogram, v);
     return;
   }
   for (i = 0; i < m->histogram_views; i++)
     if (histogram_view_signature(&m->histogram_view[i]) == signature &&
-        histogram_view_same(v, &m->histogram_view[i])) {
+        histogram_view_same(m, v, &m->histogram_view[i])) {
       histogram_view_widen(&m->histogram_view[i], v);
       return;
     }
@@ -2409,10 +2440,10 @@ void cpf_m_histogram_cycle(cpf_model_t *m) {
   for (i = 0; i < m->histogram_views; i++)
     signature[i] = histogram_view_signature(&m->histogram_view[i]);
   for (i = m->histogram_views - 1; i >= 0; i--) {
-    int same = histogram_view_same(&m->histogram_view[i], &m->histogram);
+    int same = histogram_view_same(m, &m->histogram_view[i], &m->histogram);
     for (j = 0; j < i && !same; j++)
       same = signature[j] == signature[i] &&
-             histogram_view_same(&m->histogram_view[i], &m->histogram_view[j]);
+             histogram_view_same(m, &m->histogram_view[i], &m->histogram_view[j]);
     if (!same) continue;
     histogram_view_widen(j > 0 ? &m->histogram_view[j - 1] : &m->histogram,
                          &m->histogram_view[i]);

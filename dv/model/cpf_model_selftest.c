@@ -2216,6 +2216,47 @@ static void test_histogram_lanes(tally_t *t) {
   cpf_model_destroy(m);
 }
 
+/* The entry taken in one cycle still holds its old key for the loads of the next, so a load of
+   that key is lost there and allocates nothing. */
+static void test_histogram_taken_key(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t other_pc = WALK_PC + 0x40;
+  uint32_t other_cpc = cpf_model_cpc(other_pc);
+  int held = 0;
+  int i;
+  step(m);
+  m->cand[0].valid = 1;
+  m->cand[0].cpc = WALK_CPC;
+  m->cand[0].friendly = 1;
+  m->cand[1].valid = 1;
+  m->cand[1].cpc = other_cpc;
+  m->cand[1].friendly = 1;
+  for (i = 0; i < CPF_M_HISTOGRAM; i++) {
+    cpf_m_histogram_t *e = &m->histogram.entry[i];
+    memset(e, 0, sizeof(*e));
+    e->valid = 1;
+    e->cpc = i == 3 ? WALK_CPC : 0x300u + (uint32_t)i;
+    e->count[0] = i == 3 ? 1 : 5;
+  }
+  cpf_model_commit(m, REC_INSN, other_pc, WALK_LD, 10, 10, 0, 0, 0x80010008ull, 3, 0);
+  step(m);
+  EXPECT(t, "new key takes the lowest total", m->histogram.entry[3].cpc, other_cpc);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0, 0x80010010ull, 3, 0);
+  step(m);
+  EXPECT(t, "load of the key taken in the cycle before allocates nothing",
+         m->histogram.entry[0].cpc, 0x300);
+  EXPECT(t, "load of the key taken in the cycle before makes no view", m->histogram_views, 0);
+  for (i = 0; i < CPF_M_HISTOGRAM; i++)
+    if (m->histogram.entry[i].valid && m->histogram.entry[i].cpc == WALK_CPC) held++;
+  EXPECT(t, "load of the key taken in the cycle before is lost", held, 0);
+  EXPECT(t, "new key keeps its count", m->histogram.entry[3].count[1], 1);
+  cpf_model_commit(m, REC_INSN, WALK_PC, WALK_LD, 10, 10, 0, 0, 0x80010010ull, 3, 0);
+  step(m);
+  EXPECT(t, "a later load of that key takes the lowest total again", m->histogram.entry[3].cpc,
+         WALK_CPC);
+  cpf_model_destroy(m);
+}
+
 /* the views of the offset histogram around a selection, each counted, halved and replaced
    on its own, and a trigger that takes the mask of any of them */
 #define HIST_OLD_CPC 0x121
@@ -3836,6 +3877,7 @@ int main(void) {
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
+  test_histogram_taken_key(&tally);
   test_histogram_views(&tally);
   test_double_match_unsure(&tally);
   test_mark_fresh_write(&tally);

@@ -398,6 +398,10 @@ typedef struct {
   /* other entries that the block may have allocated in that cycle, or none at all */
   uint32_t alloc_also;
   int alloc_none;
+  /* key that the entry taken in alloc_cycle held before, still matched in the next cycle */
+  int alloc_old_valid;
+  uint32_t alloc_old_cpc;
+  int alloc_old_ctx;
   /* still matches loads against the candidates of the last selection */
   int old_cands;
   /* took in a view past the limit, so the block may hold other keys and counts */
