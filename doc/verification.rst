@@ -244,7 +244,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * It applies an alias mark when the aliasing load commits, but the block's table takes the marks one a cycle from four cycles after the load, so a lookup of a marked entry within twelve cycles of the mark may still start chains, which are allowed. A new entry written within the settle window after a mark of its cPC may hold the mark or not, and its chains are allowed. An edge that later hits an entry allocated after the mark leaves it unmarked, and one allocated within the settle window of the mark possibly marked. A mark that comes within the settle window after the model allocated an entry is possible on it only, because the block writes the edge up to its idle bound later. A demand lookup that matches two entries, all but one of which only trees that the model is unsure of wrote, may find that one alone in the block, so its chain is allowed and the lookup's mark is possible only. An edge write into a marked entry that only such trees wrote leaves the mark possible, because the block may not hold the entry and then allocates it at that write. The model self-test checks both, and no directed test pins them.
 * A load that aliases a new candidate after the selection scan ends and before the new candidates settle may be matched by the block against the old candidates, which do not mark it when the old table does not hold the cPC with another learned tag or holds it aliased already. The model then takes the alias mark as possible only, so the lookups of a marked entry may start chains (allowed, not required) and a friendly trigger of the entry is allowed, until a load with the other tag after the settle makes the mark sure. The candidate itself is only possibly aliased in that case whatever the old candidates hold, because every candidate starts the epoch unaliased in the block when it matched the load against the old table. A tag that a new candidate learns from a load in that interval is only possibly learned for the same reason, and the two possible tags stay with the candidate through later selections, so a load of the other one after a settle is a possible trigger, so the first load after the settle with another tag may have taught the block that tag instead, and the candidate stays only possibly aliased until a load of the earlier tag follows. A load of either possible tag after the settle may then root a tree in the block, which the model follows beside its own with the possibly aliased candidates taken as targets, and a demand lookup that finds the model's marked entry of the key, written by a tree it is unsure of, also runs the chains of the edges that such trees wrote near or after the last sure mark, and so do a tracker continuation or friendly trigger that names that entry and the demand lookup beside a tracker hit that the model is unsure of. A demand lookup that finds an unmarked entry that such a tree wrote also runs the chains of the alternative edges of its cPC, because the block may hold an entry of another PC tag in its place. A child load of the model's own tree that only a possible tag or a possibly unmarked candidate makes a target gives the block's tree more paths than the model's, so the model follows its tree a second time from that load as such a tree, which takes every later such load as a target as well and is the same tree of the block, so it does not raise the upper bound of `EV_TREE_RECORDED`. The model self-test checks both cases and that second tree, and no directed test pins this.
 * A friendly trigger may take any word that qualified from the oldest live duplicate candidate of its line to its issue, because the queue keeps the first of the duplicates, and when that older candidate found no trigger the tracker entry is only possible, so its beat also runs the demand chain as an allowed one. Beside a marked entry that a tree the model is unsure of wrote, a friendly producer that only alternative trees wrote near or after the last sure mark of its cPC gives an allowed trigger, from the newest of them when they hold both PC tags. A baseline request whose line a hop candidate also reached keeps its friendly trigger possible beside the continuation, because the hop attaches only while the entry is untranslated. A beat that hits a tracker entry that the block may not hold also runs its demand chain, as an allowed one. The block may hold no tracker entry for a request whose continuation only such a tree gives or names an entry that only trees the model is unsure of wrote, and a friendly trigger kept beside a continuation that the block may not have merged survives a flush and later merges. A beat whose tracker entry holds a friendly trigger that the model is unsure the block captured also runs its demand chain as an allowed one, and a trigger captured from an entry that only trees the model is unsure of wrote is such a trigger, because the block may not hold that entry. A key that such a tree, or a tree recorded while the detector may be busy, evicted gives the key's next entry a confidence from the lowest of the evicted entry's range up to 3, because the block may still hold the older entry, and the verdicts of its chains, which the model followed only through alternative edges, may have raised it. For the same reason a lookup of an entry that such a tree wrote, whose key alternative edges also hold, starts a chain that is not a probation chain at zero confidence, as an allowed one.
-* A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. A successor that such a tree added to a free slot may be missing in the block, which then runs the entry's other successor alone with the whole budget, so the model also runs that successor alone as an allowed chain and takes the chain of the added successor as allowed. The other successor's share of the split stays required, because a larger budget only adds requests. The duplicate hop candidates of one line that such a doubt leaves continue from the same entry with different budgets, so the tracker entry of the issued line keeps the largest of those budgets beside the continuation that it takes, and the entry is only possible when that continuation comes from a candidate that the model is unsure of while another candidate of the line, which the block may have issued instead, carries none. Random seed 108 refused a hop request at cycle 24,841 of 150,000 instructions before the model allowed this, because the block held the entry of cPC 0x04a with its first successor only. The model self-test checks the lone successor, the largest budget and the possible tracker entry. `trigger_busy`, `tree_close_edges` and the `pinned_` tests record no uncertain tree, so no successor stays possible there. `pinned_slot_replaced` replaces slot 1 of a gather root with trees that the model is sure of, and the model predicts the chain and its fork through the new successor exactly and allows nothing through the old one.
+* A successor that such a tree replaced in a slot stays possible until the slot is replaced again, because the block may not have recorded the tree and may still hold the old successor. The chains of the old successor are allowed but not required. `trigger_busy`, `tree_close_edges` and the `pinned_` tests record no uncertain tree, so no successor stays possible there. `pinned_slot_replaced` replaces slot 1 of a gather root with trees that the model is sure of, and the model predicts the chain and its fork through the new successor exactly and allows nothing through the old one.
 * Any probation candidate on a page that hits keeps a restore possible, and a probation turn is assumed possible whenever the lowest possible confidence is zero. `pinned_probation_restore` pins both: its entry is at zero confidence from its allocation, the fourth lookup is its turn, and its candidate is the only one of its page, so the model predicts the probation drop, `EV_PROBATION` and the request after the restore exactly.
 * A DTLB response that it gives to a candidate it only allows, while another candidate shares the page, makes only a possible decrement or restore, and the hit of a chain it only allows makes a restore possible, because the block may have run that chain as a probation chain. `pinned_tlb_fault` pins a fault of the only candidate of its page, and the model predicts the drop and the next request exactly.
 * An edge write that allocates over a full set ranks its victim by the confidences from before any verdict for that set that reaches the table in the same cycle or later (Chios-PF interface specification, Same-cycle collisions), and the ports show neither cycle. A verdict reaches the table from one to 17 edges after the model applies it, and the write falls after the closing record and before the idle bound. When a verdict applied up to 16 edges before the model's write, or after it and more than one edge before the idle bound, gives another victim, the model keeps its own victim but takes the other way and the new entry as uncertain and keeps the old victim's successors as alternative edges, so the chains of either victim are allowed and not required. The model self-test checks both bounds, and no directed test pins this.
@@ -569,6 +569,27 @@ Seeds 3, 6 and 7 passed with no early lookup.
 Seed 1 gave 83 early-counter events and 13 early lookups, all allowed at either level, and refused two friendly requests at L2 that the model never predicted. Their fill hit a tracker entry that the block filled with a friendly trigger naming entry 34, where the model's trigger of the same cPC names entry 35 and the model holds no trigger for that line.
 Seed 8 refused two friendly requests at L2 of a lookup whose trigger names entry 32 in the block and entry 35 in the model, and seed 2, a listed known issue, refused correlation requests of requester 0.
 These are refusals of the kind listed for seeds 14 and 31 (a friendly producer that the block holds in another way of its set than the model) and not of the early rule, whose level the model allowed in every early lookup, but their cause is not decided and the runs are not in ``RANDOM_SEEDS``.
+
+Seeds 101 to 116 were run at 150,000 instructions (``make test TEST=random SEED=<n> RANDOM_ARGS=+RANDOM_INSNS=150000``), which takes 20 to 70 s a seed, and they are not in ``RANDOM_SEEDS`` because of that time.
+Seeds 101 to 107, 109, 111 and 113 to 116 pass. The other three stop at the failure below.
+
+.. list-table:: Failing seeds at 150,000 instructions
+   :header-rows: 1
+
+   * - seed
+     - first failure
+   * - 108
+     - cycle 24,841, request 0x401e08 at L1, requester 5, load ID 42, never predicted
+   * - 110
+     - drop counts at the end, ``EV_LATE_HELD`` reads 4 in the block and the model allows none
+   * - 112
+     - cycle 28,719, request 0x405512 at L1, requester 0, load ID 33, whose level does not follow from the pressure and accuracy class (4 refusals)
+
+The refusal of seed 108 lies in the reference model.
+Its correlation entry of cPC 0x04a holds a second successor (a load of cPC 0x048) that only a tree the model is unsure of put into a free slot, so the model splits the budget of 2 of a hop continuation into 1 for each slot and issues the request of line 0x401faf without a continuation.
+The block holds the entry with its first successor only, runs it with the whole budget, and continues the request at its fill into the refused one.
+A model that also runs the first successor alone as an allowed chain, and keeps the largest budget of duplicate continuations of one line in the tracker, passes the seed, but the replay of bfs with the correlation engine on then refuses a hop request at cycle 71,607, earlier than its present refusal, so the model does not allow this yet.
+The causes of seeds 110 and 112 are not decided.
 
 A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
 

@@ -1192,11 +1192,9 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   if (slot >= 0) {
     if (e->slot[slot].count < 3) e->slot[slot].count++;
     e->slot[slot].succ = succ;
-    if (!t->uncertain) e->slot[slot].unsure = 0;
   } else {
     for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
       if (!e->slot[s].valid) slot = s;
-    if (slot >= 0) e->slot[slot].unsure = t->uncertain;
     if (slot < 0) {
       for (s = 0; s < CPF_M_SLOTS; s++)
         if (e->slot[s].count > 0) e->slot[s].count--;
@@ -1207,7 +1205,6 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
         e->slot[slot].prev = e->slot[slot].succ;
         e->slot[slot].replaced = m->cycle;
         e->slot[slot].prev_unsure = t->uncertain;
-        e->slot[slot].unsure = 0;
       }
     }
     if (slot >= 0) {
@@ -3569,16 +3566,6 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
     }
   }
 
-  /* A successor that only such a tree added to a free slot may be missing in the block, which
-     then runs the other successor alone with the whole budget. */
-  for (s = 0; s < CPF_M_SLOTS && live[0] && live[1] && alternatives; s++) {
-    cpf_m_origin_t alt = *origin;
-    if (!e->slot[1 - s].unsure) continue;
-    alt.ambiguous = 1;
-    exec_step(m, &alt, value, &e->slot[s].succ, budget, 0);
-    origin->predictions = alt.predictions;
-  }
-
   if (live[0] && live[1]) {
     int fork = cpf_model_fork_budget(budget);
     primary = e->slot[1].count > e->slot[0].count ? 1 : 0;
@@ -3592,14 +3579,7 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
       exec_step(m, &alt, value, &e->slot[primary].succ, fork, 0);
       origin->predictions = alt.predictions;
     }
-    if (fork > 0 && e->slot[other].unsure) {
-      cpf_m_origin_t alt = *origin;
-      cpf_m_succ_t forked = e->slot[other].succ;
-      alt.ambiguous = 1;
-      alt.late_report = 0;
-      exec_step(m, &alt, value, &forked, fork, alternatives);
-      origin->predictions = alt.predictions;
-    } else if (fork > 0) {
+    if (fork > 0) {
       cpf_m_succ_t forked = e->slot[other].succ;
       int late_report = origin->late_report;
       origin->late_report = 0;
@@ -3608,7 +3588,6 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
     } else {
       cpf_m_event(m, CPF_EV_BUDGET, 1);
     }
-    if (m->ct[entry].slot[primary].unsure) origin->ambiguous = 1;
     exec_step(m, origin, value, &m->ct[entry].slot[primary].succ, budget - fork, alternatives);
     return;
   }

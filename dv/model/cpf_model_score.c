@@ -1367,19 +1367,10 @@ static int hop_same(const cpf_m_hop_t *a, const cpf_m_hop_t *b) {
          a->sign == b->sign && a->budget == b->budget && a->friendly == b->friendly;
 }
 
-/* two continuations of the same entry, line offset and element, whatever their budgets */
-static int hop_same_entry(const cpf_m_hop_t *a, const cpf_m_hop_t *b) {
-  return a->index == b->index && a->cpc == b->cpc && a->pctag == b->pctag &&
-         a->offset == b->offset && a->width == b->width && a->sign == b->sign &&
-         a->friendly == b->friendly && a->mask == b->mask;
-}
-
 static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level) {
   cpf_m_pred_t *p = &m->pred[index];
   int attached = 0;
   int attached_track_only = 0;
-  int attached_unsure = 0;
-  int bare = 0;
   int hop = -1;
   int i;
 
@@ -1388,14 +1379,6 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   if (level == LEVEL_L1 && p->hop_valid && !p->ambiguous && !p->guess &&
       line_candidates(m, p->vline, p->ctx) == 1)
     m->hop_sure++;
-
-  /* another candidate of the line without a continuation may be the one that the block issued */
-  for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0 && p->hop_valid; i = m->pred[i].next) {
-    const cpf_m_pred_t *other = &m->pred[i];
-    if (other != p && other->state == PRED_LIVE && other->vline == p->vline &&
-        other->asid == p->asid && other->ctx == p->ctx && !other->hop_valid && !other->probation)
-      bare = 1;
-  }
 
   p->state = PRED_MATCHED;
   late_pending_clear(m, p);
@@ -1414,7 +1397,6 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
         p->hop = other->hop;
         attached = 1;
         attached_track_only = other->track_only;
-        attached_unsure = other->ambiguous || other->guess;
         break;
       }
     }
@@ -1433,11 +1415,6 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
     /* A hop that became a track-only entry left this request without its continuation, and
        a fill may have consumed the entry that it gave the tracker. */
     if (attached_track_only && !held) m->track[slot].possible = 1;
-
-    /* A continuation that only a candidate the model is unsure of gives may be missing when a
-       candidate of the line without one may have been issued instead. */
-    if (!held && (attached_unsure || (bare && (p->ambiguous || p->guess))))
-      m->track[slot].possible = 1;
 
     /* The hop may have reached the line only after the entry was translated, and then the
        entry kept its friendly trigger, with any word that qualified from the candidate on. */
@@ -1469,32 +1446,6 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
         m->track[slot].ambiguous = 1;
         break;
       }
-    }
-
-    /* A duplicate that continues from the same entry with a larger budget allows every
-       request of the smaller one, so the largest such budget is kept beside the continuation. */
-    for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
-      const cpf_m_pred_t *other = &m->pred[i];
-      cpf_m_track_t *t = &m->track[slot];
-      if (other == p || other->vline != p->vline || other->asid != p->asid ||
-          other->ctx != p->ctx || !other->hop_valid || other->probation ||
-          (other->state != PRED_LIVE && other->state != PRED_MATCHED) ||
-          other->created + CPF_M_HOP_RACE < p->created ||
-          p->created + CPF_M_HOP_RACE < other->created || !hop_same_entry(&other->hop, &t->hop) ||
-          other->hop.budget <= t->hop.budget)
-        continue;
-      if (t->alt_valid && hop_same_entry(&t->alt, &t->hop) && other->hop.budget > t->alt.budget) {
-        t->alt = other->hop;
-      } else if (!t->alt_valid) {
-        t->alt = other->hop;
-        t->alt_valid = 1;
-      } else if (!hop_same_entry(&t->alt, &t->hop) &&
-                 (!t->alt2_valid ||
-                  (hop_same_entry(&t->alt2, &t->hop) && other->hop.budget > t->alt2.budget))) {
-        t->alt2 = other->hop;
-        t->alt2_valid = 1;
-      }
-      t->ambiguous = 1;
     }
   } else if (p->hop_valid) {
     cpf_m_event(m, CPF_EV_HOP_DEMOTED, 1);

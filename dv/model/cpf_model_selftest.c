@@ -1003,7 +1003,6 @@ static void test_tracker_age_and_split(tally_t *t) {
   other = m->ct[entry].slot[0].succ;
   other.imm = 64;
   other.cpc = 0x200;
-  m->ct[entry].slot[0].unsure = 0;
   m->ct[entry].slot[1].valid = 1;
   m->ct[entry].slot[1].succ = other;
   m->ct[entry].slot[1].count = 1;
@@ -1017,76 +1016,6 @@ static void test_tracker_age_and_split(tally_t *t) {
   if (b >= 0) EXPECT(t, "fork has no producer entry, so no hop", m->pred[b].hop_valid, 0);
   if (a >= 0) EXPECT(t, "own path reports lateness", m->pred[a].late_report, 1);
   if (b >= 0) EXPECT(t, "fork reports no lateness", m->pred[b].late_report, 0);
-
-  /* a slot that only an unsure tree added may be missing, so the other takes the budget */
-  m->ct[entry].slot[1].unsure = 1;
-  fill_line(line, 8, 0x8000C000ull);
-  cpf_model_fill(m, line, 0x907, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
-  a = -1;
-  b = -1;
-  for (i = 0; i < CPF_M_PRED_POOL; i++) {
-    const cpf_m_pred_t *p = &m->pred[i];
-    if (p->state != PRED_LIVE || p->vline != (0x8000C008ull >> 6)) continue;
-    if (p->hop.budget == 12 && p->ambiguous) a = i;
-    if (p->hop.budget == 6) b = i;
-  }
-  check(t, a >= 0, "successor alone keeps the whole budget, allowed", (unsigned long long)a, 0);
-  check(t, b >= 0, "split of the two slots still predicted", (unsigned long long)b, 0);
-  b = find_pred(m, 0x8000C040ull);
-  check(t, b >= 0 && m->pred[b].ambiguous, "fork of the unsure slot allowed", (unsigned long long)b, 0);
-  cpf_model_destroy(m);
-}
-
-/* Duplicate hop candidates of one line that continue from the same entry with other budgets.
-   The tracker keeps the largest budget beside the continuation that the issue takes, and a
-   continuation that only an unsure duplicate gives is possible. */
-static void test_duplicate_hop_budgets(tally_t *t) {
-  cpf_model_t *m = cpf_model_create(8, 64, 16);
-  uint64_t line = 0x80410000ull >> 6;
-  uint64_t pline = (0x90778ull << 6) | (line & 63);
-  cpf_m_origin_t origin;
-  cpf_m_hop_t hop;
-  int slot = -1;
-  int i;
-  step(m);
-  memset(&origin, 0, sizeof(origin));
-  memset(&hop, 0, sizeof(hop));
-  origin.created = m->cycle;
-  origin.priv = 3;
-  origin.level = LEVEL_L1;
-  origin.engine = ENGINE_CORR;
-  origin.requester = CPF_REQ_CORR_HOP;
-  origin.root = -1;
-  origin.root_set = 0;
-  origin.page = line >> 6;
-  hop.index = 5;
-  hop.cpc = 0x120;
-  hop.offset = 8;
-  hop.width = 3;
-  origin.ambiguous = 1;
-  hop.budget = 5;
-  cpf_m_predict(m, &origin, line << 6, 1, &hop);
-  hop.budget = 2;
-  cpf_m_predict(m, &origin, line << 6, 1, &hop);
-  hop.budget = 1;
-  cpf_m_predict(m, &origin, line << 6, 1, &hop);
-  origin.ambiguous = 0;
-  cpf_m_predict(m, &origin, line << 6, 0, NULL);
-  step(m);
-  cpf_model_probe(m, line >> 6, 0, 3);
-  step(m);
-  cpf_model_response(m, TLB_HIT, 0x90778ull);
-  EXPECT(t, "request of the duplicate hop candidates",
-         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_HOP, 0, 0, 0), CPF_CHECK_PREDICTED);
-  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
-    if (m->track[i].valid && m->track[i].pline == pline) slot = i;
-  check(t, slot >= 0, "tracker entry of the duplicates", (unsigned long long)slot, 0);
-  if (slot >= 0) {
-    EXPECT(t, "newest duplicate's continuation attached", m->track[slot].hop.budget, 1);
-    EXPECT(t, "largest budget kept beside it",
-           m->track[slot].alt_valid ? m->track[slot].alt.budget : 0, 5);
-    EXPECT(t, "continuation of unsure duplicates possible", m->track[slot].possible, 1);
-  }
   cpf_model_destroy(m);
 }
 
@@ -3915,7 +3844,6 @@ int main(void) {
   test_spent_use(&tally);
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
-  test_duplicate_hop_budgets(&tally);
   test_tracker_expiry(&tally);
   test_successor_operation(&tally);
   test_tracker_context(&tally);

@@ -185,8 +185,6 @@ typedef struct {
   cpf_m_succ_t prev;
   uint64_t replaced;
   int prev_unsure;
-  /* added to a free slot by a tree that the block may not have recorded */
-  int unsure;
 } cpf_m_slot_t;
 
 typedef struct {
