@@ -3,7 +3,8 @@ module cpf_formal_arbiter
 (
     input logic clk,
     input logic rst_n,
-    input cpf_cfg_t regs_all_cfg,
+    input logic regs_arbiter_cfg_write,
+    input cpf_cfg_t regs_arbiter_cfg_written,
     input cpf_control_t ingest_arbiter_control_s1,
     input logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8,
     input cpf_candidate_t [CHAIN_CONTEXTS-1:0] executor_arbiter_candidate_s8,
@@ -41,7 +42,8 @@ module cpf_formal_arbiter
   cpf_arbiter u_arbiter (
       .clk(clk),
       .rst_n(rst_n),
-      .regs_all_cfg(regs_all_cfg),
+      .regs_arbiter_cfg_write(regs_arbiter_cfg_write),
+      .regs_arbiter_cfg_written(regs_arbiter_cfg_written),
       .ingest_arbiter_control_s1(ingest_arbiter_control_s1),
       .executor_arbiter_valid_s8(executor_arbiter_valid_s8),
       .executor_arbiter_candidate_s8(executor_arbiter_candidate_s8),

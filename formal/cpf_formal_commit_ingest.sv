@@ -15,6 +15,7 @@ module cpf_formal_commit_ingest
   cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1;
   cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2;
   cpf_control_t ingest_arbiter_control_s1;
+  cpf_control_t ingest_queue_control_s1;
   cpf_control_t ingest_all_control_s2;
   logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2;
   logic [CAND_ENTRIES-1:0] ingest_sample_tag_learn_s2;
@@ -36,6 +37,7 @@ module cpf_formal_commit_ingest
       .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
       .ingest_all_lane_s2(ingest_all_lane_s2),
       .ingest_arbiter_control_s1(ingest_arbiter_control_s1),
+      .ingest_queue_control_s1(ingest_queue_control_s1),
       .ingest_all_control_s2(ingest_all_control_s2),
       .ingest_sp_regfile_s2(ingest_sp_regfile_s2),
       .ingest_sample_tag_learn_s2(ingest_sample_tag_learn_s2),

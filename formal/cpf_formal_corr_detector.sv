@@ -21,6 +21,7 @@ module cpf_formal_corr_detector
   logic [CAND_IDX_W-1:0] detector_sample_use_index_s3;
   logic detector_table_edge_valid_s4;
   cpf_edge_t detector_table_edge_s4;
+  logic [SP_IDX_W-1:0] detector_table_sp_index_s4;
   cpf_sp_key_t detector_sp_lookup_key_s3;
   logic detector_sp_alloc_valid_s4;
   cpf_sp_key_t detector_sp_alloc_key_s4;
@@ -39,6 +40,7 @@ module cpf_formal_corr_detector
       .detector_sample_use_index_s3(detector_sample_use_index_s3),
       .detector_table_edge_valid_s4(detector_table_edge_valid_s4),
       .detector_table_edge_s4(detector_table_edge_s4),
+      .detector_table_sp_index_s4(detector_table_sp_index_s4),
       .detector_sp_lookup_key_s3(detector_sp_lookup_key_s3),
       .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),

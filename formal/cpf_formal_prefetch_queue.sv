@@ -7,7 +7,7 @@ module cpf_formal_prefetch_queue
     input logic rst_n,
     input cpf_cfg_t cfg_written,
     input logic regs_queue_hold_req,
-    input cpf_control_t ingest_all_control_s2,
+    input cpf_control_t ingest_queue_control_s1,
     input logic arbiter_queue_valid_s9,
     input cpf_candidate_t arbiter_queue_candidate_s9,
     input logic [1:0] l1_queue_demand_valid_s0,
@@ -74,7 +74,7 @@ module cpf_formal_prefetch_queue
       // both flop groups are reset together here, the lag of the output reset is a top-level matter
       .port_rst_n(rst_n),
       .regs_all_cfg(regs_all_cfg),
-      .ingest_all_control_s2(ingest_all_control_s2),
+      .ingest_queue_control_s1(ingest_queue_control_s1),
       .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
       .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
       .l1_queue_demand_valid_s0(l1_queue_demand_valid_s0),

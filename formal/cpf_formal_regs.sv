@@ -28,6 +28,8 @@ module cpf_formal_regs
   logic regs_apb_pslverr_s0;
   cpf_cfg_t regs_all_cfg;
   logic regs_queue_hold_req;
+  logic regs_arbiter_cfg_write;
+  cpf_cfg_t regs_arbiter_cfg_written;
   logic regs_queue_cfg_changed;
 
   cpf_regs u_regs (
@@ -44,6 +46,8 @@ module cpf_formal_regs
       .regs_apb_pready_s0(regs_apb_pready_s0),
       .regs_apb_pslverr_s0(regs_apb_pslverr_s0),
       .regs_all_cfg(regs_all_cfg),
+      .regs_arbiter_cfg_write(regs_arbiter_cfg_write),
+      .regs_arbiter_cfg_written(regs_arbiter_cfg_written),
       .regs_queue_hold_req(regs_queue_hold_req),
       .queue_regs_hold_ack(queue_regs_hold_ack),
       .regs_queue_cfg_changed(regs_queue_cfg_changed),

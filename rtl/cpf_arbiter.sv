@@ -5,7 +5,8 @@ module cpf_arbiter
     input logic rst_n,
     // the shared configuration and control structs are read only in part
     /* verilator lint_off UNUSEDSIGNAL */
-    input cpf_cfg_t regs_all_cfg,
+    input logic regs_arbiter_cfg_write,
+    input cpf_cfg_t regs_arbiter_cfg_written,
     input cpf_control_t ingest_arbiter_control_s1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8,
@@ -42,7 +43,6 @@ module cpf_arbiter
   localparam int unsigned INPUT_STRIDE = CHAIN_CONTEXTS;
   localparam int unsigned INPUT_STREAM = CHAIN_CONTEXTS + 1;
   localparam int unsigned INPUT_SPATIAL = CHAIN_CONTEXTS + 2;
-  localparam int unsigned PRIORITY_LEVELS = 1 << PRIORITY_W;
   localparam int unsigned SAMPLE_STEP_W = $clog2(CHAIN_CONTEXTS + 1);
   localparam int unsigned USE_STEP_W = $clog2(SHADOW_ENTRIES + 1);
   localparam int unsigned FEEDBACK_PORTS = 2;
@@ -93,6 +93,31 @@ module cpf_arbiter
       control_s2 <= CONTROL_RESET;
     end else begin
       control_s2 <= ingest_arbiter_control_s1;
+    end
+  end
+
+  // own copy of the configuration, loaded with the registers
+  // The broadcast configuration drives every unit, and its load is too slow for the grant and
+  // the ready outputs, so the copy is taken from the completing write and the engine enables
+  // are combined ahead.
+  localparam cpf_cfg_t CFG_RESET = cpf_cfg_reset();
+
+  logic [NUM_ENGINES-1:0] engine_on_q;
+  logic [NUM_ENGINES-1:0][PRIORITY_W-1:0] engine_priority_q;
+  logic [ACCURACY_W-1:0] accuracy_high_q;
+  logic [ACCURACY_W-1:0] accuracy_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_on_q <= CFG_RESET.enable ? CFG_RESET.engine_enable : '0;
+      engine_priority_q <= CFG_RESET.engine_priority;
+      accuracy_high_q <= CFG_RESET.accuracy_high;
+      accuracy_low_q <= CFG_RESET.accuracy_low;
+    end else if (regs_arbiter_cfg_write) begin
+      engine_on_q <= regs_arbiter_cfg_written.enable ? regs_arbiter_cfg_written.engine_enable : '0;
+      engine_priority_q <= regs_arbiter_cfg_written.engine_priority;
+      accuracy_high_q <= regs_arbiter_cfg_written.accuracy_high;
+      accuracy_low_q <= regs_arbiter_cfg_written.accuracy_low;
     end
   end
 
@@ -162,8 +187,8 @@ module cpf_arbiter
     ) u_accuracy (
         .clk(clk),
         .rst_n(rst_n),
-        .regs_accuracy_high(regs_all_cfg.accuracy_high),
-        .regs_accuracy_low(regs_all_cfg.accuracy_low),
+        .regs_accuracy_high(accuracy_high_q),
+        .regs_accuracy_low(accuracy_low_q),
         .queue_accuracy_issued_s12(requester_issued[r]),
         .feedback_accuracy_used_s1(requester_used[r]),
         .arbiter_accuracy_shadow_insert_s8(requester_insert[r]),
@@ -213,14 +238,14 @@ module cpf_arbiter
           (request_candidate[i].priv != control_s2.priv) ||
           (control_s2.invalidate && (request_candidate[i].ctx == control_s2.invalidate_ctx));
       request_disabled[i] = request_valid[i] && !request_stale[i] &&
-          (!regs_all_cfg.enable || !regs_all_cfg.engine_enable[request_engine[i]]);
+          !engine_on_q[request_engine[i]];
       request_live[i] = request_valid[i] && !request_stale[i] && !request_disabled[i];
       request_action[i] = requester_action[request_requester[i]];
       request_low[i] = request_live[i] && (request_action[i] == ACTION_SHADOW);
       request_sample[i] = request_low[i] && requester_sample_turn[request_requester[i]];
       request_compete[i] = request_live[i] &&
           ((request_action[i] == ACTION_ISSUE) || (request_action[i] == ACTION_DEMOTE));
-      request_priority[i] = regs_all_cfg.engine_priority[request_engine[i]];
+      request_priority[i] = engine_priority_q[request_engine[i]];
     end
   end
 
@@ -318,20 +343,18 @@ module cpf_arbiter
   );
 
   // top priority class
-  logic [PRIORITY_W-1:0] top_priority;
+  // An input is eligible when no competing input has a higher priority. The priorities come from
+  // flops, so the masks of higher inputs are ready before the candidates are classified, and no
+  // maximum is searched after them.
+  logic [INPUTS-1:0][INPUTS-1:0] request_above;
   logic [INPUTS-1:0] request_eligible;
 
   always_comb begin
-    top_priority = '0;
-    for (int p = 0; p < PRIORITY_LEVELS; p++) begin
-      for (int i = 0; i < INPUTS; i++) begin
-        if (request_compete[i] && (request_priority[i] == PRIORITY_W'(p))) begin
-          top_priority = PRIORITY_W'(p);
-        end
-      end
-    end
     for (int i = 0; i < INPUTS; i++) begin
-      request_eligible[i] = request_compete[i] && (request_priority[i] == top_priority);
+      for (int j = 0; j < INPUTS; j++) begin
+        request_above[i][j] = request_priority[j] > request_priority[i];
+      end
+      request_eligible[i] = request_compete[i] && !(|(request_compete & request_above[i]));
     end
   end
 
@@ -342,19 +365,23 @@ module cpf_arbiter
   logic [INPUT_W-1:0] grant_index;
   logic grant_valid;
 
+  // the grant is picked one-hot, and its index is encoded beside it for the pointer and the
+  // candidate select, to keep the encode off the ready outputs
   always_comb begin
     for (int i = 0; i < INPUTS; i++) begin
       upper_eligible[i] = request_eligible[i] && (INPUT_W'(i) >= pointer_q);
     end
-    grant = '0;
     grant_valid = |request_eligible;
     if (|upper_eligible) begin
-      grant_index = INPUT_W'(cpf_lowest_index(PICK_W'(upper_eligible)));
+      grant = INPUTS'(cpf_lowest_onehot(PICK_W'(upper_eligible)));
     end else begin
-      grant_index = INPUT_W'(cpf_lowest_index(PICK_W'(request_eligible)));
+      grant = INPUTS'(cpf_lowest_onehot(PICK_W'(request_eligible)));
     end
-    if (grant_valid) begin
-      grant[grant_index] = 1'b1;
+    grant_index = '0;
+    for (int i = 0; i < INPUTS; i++) begin
+      if (grant[i]) begin
+        grant_index = grant_index | INPUT_W'(i);
+      end
     end
   end
 

@@ -14,6 +14,7 @@ module cpf_commit_ingest
     output cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1,
     output cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2,
     output cpf_control_t ingest_arbiter_control_s1,
+    output cpf_control_t ingest_queue_control_s1,
     output cpf_control_t ingest_all_control_s2,
     output logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2,
     output logic [CAND_ENTRIES-1:0] ingest_sample_tag_learn_s2,
@@ -176,6 +177,7 @@ module cpf_commit_ingest
       .ingest_context_asid_s1(lane_asid_s1),
       .context_ingest_ctx_s1(lane_ctx_s1),
       .context_arbiter_control_s1(ingest_arbiter_control_s1),
+      .context_queue_control_s1(ingest_queue_control_s1),
       .ingest_all_control_s2(ingest_all_control_s2)
   );
 

@@ -9,6 +9,7 @@ module cpf_ct_edge
     input cpf_control_t ingest_all_control_s2,
     input logic detector_table_edge_valid_s4,
     input cpf_edge_t detector_table_edge_s4,
+    input logic [SP_IDX_W-1:0] detector_table_sp_index_s4,
     input logic [CT_ENTRIES-1:0] table_valid,
     input cpf_ct_key_t [CT_ENTRIES-1:0] table_key,
     input logic [CT_ENTRIES-1:0] table_recent,
@@ -78,7 +79,15 @@ module cpf_ct_edge
       (detector_table_edge_s4.key.ctx == ingest_all_control_s2.invalidate_ctx);
   assign edge_go_s4 = detector_table_edge_valid_s4 & ~edge_drop_s4;
   assign edge_set_s4 = detector_table_edge_s4.key.cpc[SET_W-1:0];
-  assign edge_succ_s4 = succ_pack(detector_table_edge_s4.succ);
+
+  // the source-predictor index joins the successor only here, on its way into the slot
+  always_comb begin
+    cpf_succ_t succ;
+
+    succ = detector_table_edge_s4.succ;
+    succ.sp_idx = detector_table_sp_index_s4;
+    edge_succ_s4 = succ_pack(succ);
+  end
 
   always_comb begin
     for (int i = 0; i < CT_ENTRIES; i++) begin
@@ -180,6 +189,7 @@ module cpf_ct_edge
   // the table writes the producer, and only the invalidate fields of the broadcast matter here
   logic unused_inputs;
   assign unused_inputs = ^{ingest_all_control_s2, detector_table_edge_s4.producer,
+                           detector_table_edge_s4.succ.sp_idx,
                            edge_multiple_unused_s4, edge_index_unused_s4, edge_match_unused_s4};
 
 endmodule

@@ -17,6 +17,7 @@ module cpf_detector_walk
     output logic walk_top_done,
     output logic detector_table_edge_valid_s4,
     output cpf_edge_t detector_table_edge_s4,
+    output logic [SP_IDX_W-1:0] detector_table_sp_index_s4,
     output cpf_sp_key_t detector_sp_lookup_key_s3,
     output logic detector_sp_alloc_valid_s4,
     output cpf_sp_key_t detector_sp_alloc_key_s4,
@@ -134,13 +135,11 @@ module cpf_detector_walk
     end
   end
 
-  // the source predictor answers the allocation in the same cycle, and its index goes
-  // straight into the edge beside it
-  always_comb begin
-    detector_table_edge_s4 = edge_q;
-    detector_table_edge_s4.succ.sp_idx = detector_sp_alloc_valid_s4 ? sp_detector_alloc_index_s4 :
-        '0;
-  end
+  // The source predictor answers the allocation in the same cycle, and its index passes
+  // through to the table on a bus of its own, because the table needs the key of the edge early
+  // and the index only for the slot it writes. The edge itself leaves its index field zero.
+  assign detector_table_edge_s4 = edge_q;
+  assign detector_table_sp_index_s4 = detector_sp_alloc_valid_s4 ? sp_detector_alloc_index_s4 : '0;
 
   assign walk_top_done = walk_active && (pending_q == '0) && !child_valid_w1;
 

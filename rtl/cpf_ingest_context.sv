@@ -12,6 +12,7 @@ module cpf_ingest_context
     input logic [COMMIT_WIDTH-1:0][ASID_W-1:0] ingest_context_asid_s1,
     output logic [COMMIT_WIDTH-1:0][CTX_W-1:0] context_ingest_ctx_s1,
     output cpf_control_t context_arbiter_control_s1,
+    output cpf_control_t context_queue_control_s1,
     output cpf_control_t ingest_all_control_s2
 );
 
@@ -215,9 +216,11 @@ module cpf_ingest_context
     control_s1.priv = final_priv_s1;
   end
 
-  // the arbiter registers its own copy of the word, because the broadcast flops fan out to
-  // every unit and their load is too slow for the arbiter's stale compare
+  // the arbiter and the prefetch queue register their own copies of the word, because the
+  // broadcast flops fan out to every unit and their load is too slow for the stale compare and
+  // the context kill
   assign context_arbiter_control_s1 = control_s1;
+  assign context_queue_control_s1   = control_s1;
 
   // control broadcast
   // The request cancel is decoded from the broadcast, so it takes the reset of the output flops.

@@ -368,6 +368,37 @@ package cpf_pkg;
     cpf_window_t [NUM_WINDOWS-1:0] window;
   } cpf_cfg_t;
 
+  // reset values of the configuration
+  function automatic cpf_cfg_t cpf_cfg_reset();
+    cpf_cfg_t value;
+    value = '0;
+    value.enable = 1'b1;
+    value.engine_enable = '1;
+    value.page_cross_allow = 1'b0;
+    value.theta_miss_l1 = SAMPLE_CNT_W'(4);
+    value.theta_miss_l2 = SAMPLE_CNT_W'(4);
+    value.theta_cov = THETA_COV_W'(32);
+    value.epoch_length = EPOCH_W'(2048);
+    value.use_count = USE_CNT_W'(4);
+    value.offset_div = OFFSET_DIV_W'(10);
+    value.conf_init = CONF_W'(2);
+    value.probation_period = PROBATION_W'(15);
+    value.tracker_age = TRACKER_AGE_W'(1024);
+    value.engine_priority[ENGINE_CORR] = PRIORITY_W'(3);
+    value.engine_priority[ENGINE_STRIDE] = PRIORITY_W'(1);
+    value.engine_priority[ENGINE_STREAM] = PRIORITY_W'(1);
+    value.engine_priority[ENGINE_SPATIAL] = PRIORITY_W'(1);
+    value.accuracy_high = ACCURACY_W'(154);
+    value.accuracy_low = ACCURACY_W'(64);
+    value.stride_degree = DEGREE_W'(2);
+    value.stride_distance = DISTANCE_W'(12);
+    value.stream_degree = DEGREE_W'(2);
+    value.stream_distance = DISTANCE_W'(4);
+    value.window[0].enable = 1'b1;
+    value.window[0].limit = '1;
+    return value;
+  endfunction
+
   // classified commit lane broadcast by the ingest
   typedef struct packed {
     logic valid;

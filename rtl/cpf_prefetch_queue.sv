@@ -7,7 +7,7 @@ module cpf_prefetch_queue
     // the shared configuration and control structs are read only in part
     /* verilator lint_off UNUSEDSIGNAL */
     input cpf_cfg_t regs_all_cfg,
-    input cpf_control_t ingest_all_control_s2,
+    input cpf_control_t ingest_queue_control_s1,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic arbiter_queue_valid_s9,
     input cpf_candidate_t arbiter_queue_candidate_s9,
@@ -90,7 +90,15 @@ module cpf_prefetch_queue
   cpf_queue_entry_t drop_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign control = ingest_all_control_s2;
+  // own copy of the control broadcast
+  // The request cancel is decoded from the word, so the copy takes the reset of the output flops.
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      control <= CONTROL_RESET;
+    end else begin
+      control <= ingest_queue_control_s1;
+    end
+  end
 
   // context and flush kill
   // Every live entry carries the context and privilege of the cycle before, because insertion
@@ -162,7 +170,7 @@ module cpf_prefetch_queue
       .ENTRIES(QUEUE_ENTRIES)
   ) u_insert (
       .regs_all_cfg(regs_all_cfg),
-      .ingest_all_control_s2(ingest_all_control_s2),
+      .ingest_all_control_s2(control),
       .queue_insert_entry(entry_q),
       .queue_insert_ctx(control_ctx_q),
       .queue_insert_live(entry_live),
@@ -407,7 +415,7 @@ module cpf_prefetch_queue
       .clk(clk),
       .rst_n(rst_n),
       .port_rst_n(port_rst_n),
-      .ingest_all_control_s2(ingest_all_control_s2),
+      .ingest_all_control_s2(control),
       .queue_port_ctx(control_ctx_q),
       .queue_port_priv(control_priv_q),
       .queue_port_entry(entry_q),

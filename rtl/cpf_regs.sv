@@ -17,6 +17,8 @@ module cpf_regs
     output logic regs_apb_pready_s0,
     output logic regs_apb_pslverr_s0,
     output cpf_cfg_t regs_all_cfg,
+    output logic regs_arbiter_cfg_write,
+    output cpf_cfg_t regs_arbiter_cfg_written,
     output logic regs_queue_hold_req,
     input logic queue_regs_hold_ack,
     output logic regs_queue_cfg_changed,
@@ -121,37 +123,6 @@ module cpf_regs
 
   typedef logic [COUNTER_W-1:0] counter_t;
 
-  // reset values of the configuration
-  function automatic cpf_cfg_t cfg_reset_value();
-    cpf_cfg_t value;
-    value = '0;
-    value.enable = 1'b1;
-    value.engine_enable = '1;
-    value.page_cross_allow = 1'b0;
-    value.theta_miss_l1 = SAMPLE_CNT_W'(4);
-    value.theta_miss_l2 = SAMPLE_CNT_W'(4);
-    value.theta_cov = THETA_COV_W'(32);
-    value.epoch_length = EPOCH_W'(2048);
-    value.use_count = USE_CNT_W'(4);
-    value.offset_div = OFFSET_DIV_W'(10);
-    value.conf_init = CONF_W'(2);
-    value.probation_period = PROBATION_W'(15);
-    value.tracker_age = TRACKER_AGE_W'(1024);
-    value.engine_priority[ENGINE_CORR] = PRIORITY_W'(3);
-    value.engine_priority[ENGINE_STRIDE] = PRIORITY_W'(1);
-    value.engine_priority[ENGINE_STREAM] = PRIORITY_W'(1);
-    value.engine_priority[ENGINE_SPATIAL] = PRIORITY_W'(1);
-    value.accuracy_high = ACCURACY_W'(154);
-    value.accuracy_low = ACCURACY_W'(64);
-    value.stride_degree = DEGREE_W'(2);
-    value.stride_distance = DISTANCE_W'(12);
-    value.stream_degree = DEGREE_W'(2);
-    value.stream_distance = DISTANCE_W'(4);
-    value.window[0].enable = 1'b1;
-    value.window[0].limit = '1;
-    return value;
-  endfunction
-
   function automatic decode_t decode_offset(input logic [APB_ADDR_W-1:0] offset);
     decode_t result;
     result = '0;
@@ -183,6 +154,7 @@ module cpf_regs
   endfunction
 
   cpf_cfg_t cfg_q;
+  cpf_cfg_t cfg_written;
   logic response_valid_q;
   logic response_error_q;
   logic response_write_q;
@@ -314,60 +286,68 @@ module cpf_regs
   assign counter_clear = write_fire && (access_select_q == SELECT_COUNTER_CLEAR) &&
       apb_regs_pwdata_s0[COUNTER_CLEAR_SHIFT];
 
+  // the configuration as the completing write leaves it
+  always_comb begin
+    cfg_written = cfg_q;
+    case (access_select_q)
+      SELECT_CTRL: begin
+        cfg_written.enable = apb_regs_pwdata_s0[CTRL_ENABLE_SHIFT];
+        cfg_written.engine_enable = apb_regs_pwdata_s0[CTRL_ENGINE_ENABLE_SHIFT+:NUM_ENGINES];
+        cfg_written.page_cross_allow = apb_regs_pwdata_s0[CTRL_PAGE_CROSS_ALLOW_SHIFT];
+      end
+      SELECT_THETA: begin
+        cfg_written.theta_miss_l1 = apb_regs_pwdata_s0[THETA_MISS_L1_SHIFT+:SAMPLE_CNT_W];
+        cfg_written.theta_miss_l2 = apb_regs_pwdata_s0[THETA_MISS_L2_SHIFT+:SAMPLE_CNT_W];
+        cfg_written.theta_cov = apb_regs_pwdata_s0[THETA_COV_SHIFT+:THETA_COV_W];
+      end
+      SELECT_EPOCH: begin
+        cfg_written.epoch_length = apb_regs_pwdata_s0[EPOCH_LENGTH_SHIFT+:EPOCH_W];
+        cfg_written.use_count = apb_regs_pwdata_s0[EPOCH_USE_COUNT_SHIFT+:USE_CNT_W];
+      end
+      SELECT_EXTRACT:
+      cfg_written.offset_div = apb_regs_pwdata_s0[EXTRACT_OFFSET_DIV_SHIFT+:OFFSET_DIV_W];
+      SELECT_CONF: begin
+        cfg_written.conf_init = apb_regs_pwdata_s0[CONF_INIT_SHIFT+:CONF_W];
+        cfg_written.probation_period = apb_regs_pwdata_s0[CONF_PROBATION_PERIOD_SHIFT+:PROBATION_W];
+      end
+      SELECT_TRACKER:
+      cfg_written.tracker_age = apb_regs_pwdata_s0[TRACKER_AGE_SHIFT+:TRACKER_AGE_W];
+      SELECT_ARBITER: begin
+        cfg_written.engine_priority = apb_regs_pwdata_s0[ARBITER_PRIORITY_SHIFT+:ARBITER_PRIORITY_W];
+        cfg_written.accuracy_high = apb_regs_pwdata_s0[ARBITER_ACCURACY_HIGH_SHIFT+:ACCURACY_W];
+        cfg_written.accuracy_low = apb_regs_pwdata_s0[ARBITER_ACCURACY_LOW_SHIFT+:ACCURACY_W];
+      end
+      SELECT_BASELINE: begin
+        cfg_written.stride_degree = apb_regs_pwdata_s0[BASELINE_STRIDE_DEGREE_SHIFT+:DEGREE_W];
+        cfg_written.stride_distance = apb_regs_pwdata_s0[BASELINE_STRIDE_DISTANCE_SHIFT+:DISTANCE_W];
+        cfg_written.stream_degree = apb_regs_pwdata_s0[BASELINE_STREAM_DEGREE_SHIFT+:DEGREE_W];
+        cfg_written.stream_distance = apb_regs_pwdata_s0[BASELINE_STREAM_DISTANCE_SHIFT+:DISTANCE_W];
+      end
+      SELECT_WINDOW: begin
+        unique case (access_window_word_q)
+          WINDOW_BASE_LO:
+          cfg_written.window[access_window_q].base[WIN_LOW_W-1:0] = apb_regs_pwdata_s0;
+          WINDOW_BASE_HI:
+          cfg_written.window[access_window_q].base[PPN_W-1:WIN_LOW_W] =
+              apb_regs_pwdata_s0[WIN_HIGH_W-1:0];
+          WINDOW_LIMIT_LO:
+          cfg_written.window[access_window_q].limit[WIN_LOW_W-1:0] = apb_regs_pwdata_s0;
+          WINDOW_LIMIT_HI: begin
+            cfg_written.window[access_window_q].limit[PPN_W-1:WIN_LOW_W] =
+                apb_regs_pwdata_s0[WIN_HIGH_W-1:0];
+            cfg_written.window[access_window_q].enable = apb_regs_pwdata_s0[WIN_ENABLE_SHIFT];
+          end
+        endcase
+      end
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_q <= cfg_reset_value();
+      cfg_q <= cpf_cfg_reset();
     end else if (write_fire) begin
-      case (access_select_q)
-        SELECT_CTRL: begin
-          cfg_q.enable <= apb_regs_pwdata_s0[CTRL_ENABLE_SHIFT];
-          cfg_q.engine_enable <= apb_regs_pwdata_s0[CTRL_ENGINE_ENABLE_SHIFT+:NUM_ENGINES];
-          cfg_q.page_cross_allow <= apb_regs_pwdata_s0[CTRL_PAGE_CROSS_ALLOW_SHIFT];
-        end
-        SELECT_THETA: begin
-          cfg_q.theta_miss_l1 <= apb_regs_pwdata_s0[THETA_MISS_L1_SHIFT+:SAMPLE_CNT_W];
-          cfg_q.theta_miss_l2 <= apb_regs_pwdata_s0[THETA_MISS_L2_SHIFT+:SAMPLE_CNT_W];
-          cfg_q.theta_cov <= apb_regs_pwdata_s0[THETA_COV_SHIFT+:THETA_COV_W];
-        end
-        SELECT_EPOCH: begin
-          cfg_q.epoch_length <= apb_regs_pwdata_s0[EPOCH_LENGTH_SHIFT+:EPOCH_W];
-          cfg_q.use_count <= apb_regs_pwdata_s0[EPOCH_USE_COUNT_SHIFT+:USE_CNT_W];
-        end
-        SELECT_EXTRACT:
-        cfg_q.offset_div <= apb_regs_pwdata_s0[EXTRACT_OFFSET_DIV_SHIFT+:OFFSET_DIV_W];
-        SELECT_CONF: begin
-          cfg_q.conf_init <= apb_regs_pwdata_s0[CONF_INIT_SHIFT+:CONF_W];
-          cfg_q.probation_period <= apb_regs_pwdata_s0[CONF_PROBATION_PERIOD_SHIFT+:PROBATION_W];
-        end
-        SELECT_TRACKER: cfg_q.tracker_age <= apb_regs_pwdata_s0[TRACKER_AGE_SHIFT+:TRACKER_AGE_W];
-        SELECT_ARBITER: begin
-          cfg_q.engine_priority <= apb_regs_pwdata_s0[ARBITER_PRIORITY_SHIFT+:ARBITER_PRIORITY_W];
-          cfg_q.accuracy_high <= apb_regs_pwdata_s0[ARBITER_ACCURACY_HIGH_SHIFT+:ACCURACY_W];
-          cfg_q.accuracy_low <= apb_regs_pwdata_s0[ARBITER_ACCURACY_LOW_SHIFT+:ACCURACY_W];
-        end
-        SELECT_BASELINE: begin
-          cfg_q.stride_degree   <= apb_regs_pwdata_s0[BASELINE_STRIDE_DEGREE_SHIFT+:DEGREE_W];
-          cfg_q.stride_distance <= apb_regs_pwdata_s0[BASELINE_STRIDE_DISTANCE_SHIFT+:DISTANCE_W];
-          cfg_q.stream_degree   <= apb_regs_pwdata_s0[BASELINE_STREAM_DEGREE_SHIFT+:DEGREE_W];
-          cfg_q.stream_distance <= apb_regs_pwdata_s0[BASELINE_STREAM_DISTANCE_SHIFT+:DISTANCE_W];
-        end
-        SELECT_WINDOW: begin
-          unique case (access_window_word_q)
-            WINDOW_BASE_LO: cfg_q.window[access_window_q].base[WIN_LOW_W-1:0] <= apb_regs_pwdata_s0;
-            WINDOW_BASE_HI:
-            cfg_q.window[access_window_q].base[PPN_W-1:WIN_LOW_W] <=
-                apb_regs_pwdata_s0[WIN_HIGH_W-1:0];
-            WINDOW_LIMIT_LO:
-            cfg_q.window[access_window_q].limit[WIN_LOW_W-1:0] <= apb_regs_pwdata_s0;
-            WINDOW_LIMIT_HI: begin
-              cfg_q.window[access_window_q].limit[PPN_W-1:WIN_LOW_W] <=
-                  apb_regs_pwdata_s0[WIN_HIGH_W-1:0];
-              cfg_q.window[access_window_q].enable <= apb_regs_pwdata_s0[WIN_ENABLE_SHIFT];
-            end
-          endcase
-        end
-        default: ;
-      endcase
+      cfg_q <= cfg_written;
     end
   end
 
@@ -380,6 +360,8 @@ module cpf_regs
   end
 
   assign regs_all_cfg = cfg_q;
+  assign regs_arbiter_cfg_write = write_fire;
+  assign regs_arbiter_cfg_written = cfg_written;
   assign regs_queue_cfg_changed = cfg_changed_q;
 
   // event counters

@@ -56,6 +56,8 @@ module cpf_top
 
   // configuration and events
   cpf_cfg_t regs_all_cfg;
+  logic regs_arbiter_cfg_write;
+  cpf_cfg_t regs_arbiter_cfg_written;
   logic regs_queue_hold_req;
   logic regs_queue_cfg_changed;
   logic queue_regs_hold_ack;
@@ -74,6 +76,7 @@ module cpf_top
   cpf_sp_consumer_t [COMMIT_WIDTH-1:0] ingest_sp_consumer_s1;
   cpf_lane_t [COMMIT_WIDTH-1:0] ingest_all_lane_s2;
   cpf_control_t ingest_arbiter_control_s1;
+  cpf_control_t ingest_queue_control_s1;
   cpf_control_t ingest_all_control_s2;
   logic [NUM_REGS-1:1][XLEN-1:0] ingest_sp_regfile_s2;
   logic [CAND_ENTRIES-1:0] ingest_sample_tag_learn_s2;
@@ -87,6 +90,7 @@ module cpf_top
   logic [CAND_IDX_W-1:0] detector_sample_use_index_s3;
   logic detector_table_edge_valid_s4;
   cpf_edge_t detector_table_edge_s4;
+  logic [SP_IDX_W-1:0] detector_table_sp_index_s4;
   cpf_sp_key_t detector_sp_lookup_key_s3;
   logic detector_sp_alloc_valid_s4;
   cpf_sp_key_t detector_sp_alloc_key_s4;
@@ -167,6 +171,8 @@ module cpf_top
       .regs_apb_pready_s0(cpf_apb_pready_s0),
       .regs_apb_pslverr_s0(cpf_apb_pslverr_s0),
       .regs_all_cfg(regs_all_cfg),
+      .regs_arbiter_cfg_write(regs_arbiter_cfg_write),
+      .regs_arbiter_cfg_written(regs_arbiter_cfg_written),
       .regs_queue_hold_req(regs_queue_hold_req),
       .queue_regs_hold_ack(queue_regs_hold_ack),
       .regs_queue_cfg_changed(regs_queue_cfg_changed),
@@ -195,6 +201,7 @@ module cpf_top
       .ingest_sp_consumer_s1(ingest_sp_consumer_s1),
       .ingest_all_lane_s2(ingest_all_lane_s2),
       .ingest_arbiter_control_s1(ingest_arbiter_control_s1),
+      .ingest_queue_control_s1(ingest_queue_control_s1),
       .ingest_all_control_s2(ingest_all_control_s2),
       .ingest_sp_regfile_s2(ingest_sp_regfile_s2),
       .ingest_sample_tag_learn_s2(ingest_sample_tag_learn_s2),
@@ -234,6 +241,7 @@ module cpf_top
       .detector_sample_use_index_s3(detector_sample_use_index_s3),
       .detector_table_edge_valid_s4(detector_table_edge_valid_s4),
       .detector_table_edge_s4(detector_table_edge_s4),
+      .detector_table_sp_index_s4(detector_table_sp_index_s4),
       .detector_sp_lookup_key_s3(detector_sp_lookup_key_s3),
       .detector_sp_alloc_valid_s4(detector_sp_alloc_valid_s4),
       .detector_sp_alloc_key_s4(detector_sp_alloc_key_s4),
@@ -253,6 +261,7 @@ module cpf_top
       .sample_table_epoch_end_s1(sample_table_epoch_end_s1),
       .detector_table_edge_valid_s4(detector_table_edge_valid_s4),
       .detector_table_edge_s4(detector_table_edge_s4),
+      .detector_table_sp_index_s4(detector_table_sp_index_s4),
       .extractor_table_lookup_valid_s1(extractor_table_lookup_valid_s1),
       .extractor_table_lookup_s1(extractor_table_lookup_s1),
       .table_extractor_result_s1(table_extractor_result_s1),
@@ -378,7 +387,8 @@ module cpf_top
   cpf_arbiter u_arbiter (
       .clk(clk),
       .rst_n(reset_all_rst_n),
-      .regs_all_cfg(regs_all_cfg),
+      .regs_arbiter_cfg_write(regs_arbiter_cfg_write),
+      .regs_arbiter_cfg_written(regs_arbiter_cfg_written),
       .ingest_arbiter_control_s1(ingest_arbiter_control_s1),
       .executor_arbiter_valid_s8(executor_arbiter_valid_s8),
       .executor_arbiter_candidate_s8(executor_arbiter_candidate_s8),
@@ -411,7 +421,7 @@ module cpf_top
       .rst_n(reset_all_rst_n),
       .port_rst_n(reset_port_rst_n),
       .regs_all_cfg(regs_all_cfg),
-      .ingest_all_control_s2(ingest_all_control_s2),
+      .ingest_queue_control_s1(ingest_queue_control_s1),
       .arbiter_queue_valid_s9(arbiter_queue_valid_s9),
       .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
       .l1_queue_demand_valid_s0(l1_cpf_demand_valid_s0),

@@ -45,8 +45,9 @@ Pipeline
        tag and context tag go to the source predictor
        (``ingest_sp_insn_s1``, ``ingest_sp_consumer_s1``), which compares them
        with its entries a cycle ahead of the lane. The control word of the
-       next cycle goes to the arbiter (``ingest_arbiter_control_s1``), which
-       registers its own copy.
+       next cycle goes to the arbiter (``ingest_arbiter_control_s1``) and to
+       the prefetch queue (``ingest_queue_control_s1``), and each registers
+       its own copy.
    * - s2
      - ``ingest_all_lane_s2`` and ``ingest_all_control_s2`` are presented
        from flops, with ``ingest_sample_tag_learn_s2``,

@@ -151,13 +151,17 @@ instructions.
    * - ``succ.target``
      - 1 when the successor is a target
    * - ``succ.sp_idx``
-     - ``sp_detector_alloc_index_s4`` when the operand is predicted, else 0
+     - 0, the index is presented beside the edge
 
 An edge with a predicted operand asserts ``detector_sp_alloc_valid_s4`` in the same cycle, with
 the successor's ``cpc`` and ``pctag``, the predicted register and the root's ``ctx``. The walk
 presents the same key on ``detector_sp_lookup_key_s3`` in the cycle before, while it builds the
 edge, and otherwise repeats the key of ``detector_sp_alloc_key_s4``, so the source predictor can
-register its key compare and the index reaches the edge from flops. The first edge
+register its key compare and its index starts from flops. The index goes to the table on a bus
+of its own (``detector_table_sp_index_s4``), ``sp_detector_alloc_index_s4`` for an edge with a
+predicted operand and 0 otherwise, and the edge itself comes from flops. The table searches for
+the edge's key early in the cycle but needs the index only for the slot it writes, and on one
+bus the index that passes through the detector would set the timing of the key. The first edge
 is presented two cycles after recording starts, and the last no more than ``NODE_ENTRIES`` cycles
 after it. ``EV_TREE_RECORDED`` is counted once per recorded tree, including a tree with no target.
 

@@ -84,8 +84,8 @@ the probe-cycle checks), the request port register (81 bits), the tracker alloca
 (93 bits), the friendly lookup register (valid 1, entry index 4, cPC 10, context tag 3,
 privilege 2, 20 bits), the demand port register (2 x 43 bits, valid and virtual line), the
 access hash register of the demanded compare (2 x 17 bits), the pointers, count and output
-register of the verdict FIFO (26 bits) and the copy of the previous context tag and privilege
-(5 bits) are pipeline state.
+register of the verdict FIFO (26 bits), the copy of the control word (29 bits) and the copy of
+the previous context tag and privilege (5 bits) are pipeline state.
 
 Pipeline
 --------
@@ -220,7 +220,7 @@ verdicts.
 ``cpf_l1_req_cancel_s12`` is raised, with valid held, from the first cycle in which the presented
 request is killed by a flush or by a change of context tag or privilege, or its entry is
 demanded, and stays raised until the L1 accepts. Cancel is combinational from the request
-register, the presented entry's demanded bit and ``ingest_all_control_s2``, so a request is
+register, the presented entry's demanded bit and the control word, so a request is
 cancelled in the same cycle as the event. A request accepted with cancel set is not an issue.
 It is counted ``EV_FLUSHED`` when a flush or context change cancelled it at any time up to the
 acceptance, with no verdict, and otherwise ``EV_LATE``, in which case its entry is freed at the
@@ -345,9 +345,17 @@ Flush and context change
 In every cycle, every entry whose context tag or privilege differs from the current ones, or
 whose tag is invalidated, is dropped and counted ``EV_FLUSHED``. A flush drops every entry.
 Because an entry is inserted only with the current context tag and privilege, every live entry
-holds those of the previous cycle. The queue therefore compares the broadcast with a registered
+holds those of the previous cycle. The queue therefore compares the control word with a registered
 copy of the previous cycle's tag and privilege, and a difference, a flush or an invalidate of the
-previous tag drops all live entries at once. In that cycle no entry is probed, presented, posted
+previous tag drops all live entries at once.
+
+The queue reads the control word from its own register rather than from the broadcast
+``ingest_all_control_s2``, whose flops drive every unit and whose load is too slow for the kill
+and the verdict FIFO behind it. The ingest sends the word of the next cycle
+(``ingest_queue_control_s1``), and the register loads it at the edge that loads the broadcast,
+with the reset of the output flops because the request cancel is decoded from it. The copy
+therefore equals the broadcast in every cycle and no cycle of the flush and cancel rules moves,
+which a checker bound to the top level (``cpf_top_chk``) asserts. In that cycle no entry is probed, presented, posted
 as a track-only continuation, rechecked or dropped as demanded.
 A dropped entry whose probe is presented or outstanding leaves the probe in place, and its
 response is discarded. The presented request is cancelled as described above and counted when

@@ -2,7 +2,10 @@ Registers and counters
 ======================
 
 The register block (``cpf_regs``) is a 32-bit APB3 slave on ``clk``. It holds the
-configuration that every unit reads from ``regs_all_cfg`` and the 37 event counters.
+configuration that the units read from ``regs_all_cfg`` and the 37 event counters.
+The arbiter keeps its own copy of its fields instead, loaded from the configuration that a
+completing write leaves (``regs_arbiter_cfg_written``) at the edge of the write
+(``regs_arbiter_cfg_write``).
 The reset that the block and every other unit see comes from ``cpf_reset_sync``, a
 two-flop synchronizer that asserts asynchronously with ``rst_n`` and releases on the
 second rising edge of ``clk`` after ``rst_n`` rises. The response and hold flops, which

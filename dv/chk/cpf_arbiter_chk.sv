@@ -7,6 +7,8 @@ module cpf_arbiter_chk
     input logic rst_n,
     input logic [INPUTS-1:0] request_valid,
     input logic [INPUTS-1:0] request_eligible,
+    input logic [INPUTS-1:0] request_compete,
+    input logic [INPUTS-1:0][PRIORITY_W-1:0] request_priority,
     input logic [INPUTS-1:0] request_disabled,
     input logic [INPUTS-1:0] request_throttled,
     input logic [INPUTS-1:0] request_ready,
@@ -46,6 +48,24 @@ module cpf_arbiter_chk
       end
     end
   end
+
+  // the eligible inputs are the competing inputs of the highest priority among them
+  logic [PRIORITY_W-1:0] top_priority;
+  logic [INPUTS-1:0] top_class;
+
+  always_comb begin
+    top_priority = '0;
+    for (int i = 0; i < INPUTS; i++) begin
+      if (request_compete[i] && (request_priority[i] > top_priority)) begin
+        top_priority = request_priority[i];
+      end
+    end
+    for (int i = 0; i < INPUTS; i++) begin
+      top_class[i] = request_compete[i] && (request_priority[i] == top_priority);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) request_eligible == top_class);
 
   // one grant a cycle
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
@@ -275,6 +295,8 @@ bind cpf_arbiter cpf_arbiter_chk u_arbiter_chk (
     .rst_n(rst_n),
     .request_valid(request_valid),
     .request_eligible(request_eligible),
+    .request_compete(request_compete),
+    .request_priority(request_priority),
     .request_disabled(request_disabled),
     .request_throttled(request_throttled),
     .request_ready(request_ready),

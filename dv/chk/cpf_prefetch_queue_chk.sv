@@ -519,7 +519,7 @@ bind cpf_prefetch_queue cpf_prefetch_queue_chk u_prefetch_queue_chk (
     .clk(clk),
     .rst_n(rst_n),
     .regs_all_cfg(regs_all_cfg),
-    .ingest_all_control_s2(ingest_all_control_s2),
+    .ingest_all_control_s2(control),
     .arbiter_queue_candidate_s9(arbiter_queue_candidate_s9),
     .queue_dtlb_req_valid_s10(queue_dtlb_req_valid_s10),
     .dtlb_queue_req_ready_s10(dtlb_queue_req_ready_s10),

@@ -91,6 +91,7 @@ module tb_detector;
   logic [CAND_IDX_W-1:0] use_index;
   logic edge_valid;
   cpf_edge_t edge_out;
+  logic [SP_IDX_W-1:0] edge_sp_index;
   cpf_sp_key_t sp_lookup_key;
   logic sp_valid;
   cpf_sp_key_t sp_key;
@@ -110,6 +111,7 @@ module tb_detector;
       .detector_sample_use_index_s3(use_index),
       .detector_table_edge_valid_s4(edge_valid),
       .detector_table_edge_s4(edge_out),
+      .detector_table_sp_index_s4(edge_sp_index),
       .detector_sp_lookup_key_s3(sp_lookup_key),
       .detector_sp_alloc_valid_s4(sp_valid),
       .detector_sp_alloc_key_s4(sp_key),
@@ -361,7 +363,7 @@ module tb_detector;
                   int'(edge_out.producer.level), int'(edge_out.succ.cpc), int'(edge_out.succ.pctag),
                   int'(edge_out.succ.op), int'(edge_out.succ.word_form),
                   int'(edge_out.succ.operand), int'(edge_out.succ.chain_second),
-                  int'(edge_out.succ.imm), int'(edge_out.succ.sp_idx), int'(edge_out.succ.width),
+                  int'(edge_out.succ.imm), int'(edge_sp_index), int'(edge_out.succ.width),
                   int'(edge_out.succ.sign), int'(edge_out.succ.target), int'(sp_valid),
                   int'(sp_key.cpc), int'(sp_key.pctag), int'(sp_key.reg_index), int'(sp_key.ctx),
                   int'(events[EV_COMMIT_DROP]), int'(events[EV_TREE_ABORT]),
