@@ -147,8 +147,8 @@ Every missed target is listed here with its best figure and its cause.
 
 - The coverage target is missed: 17.0% against at least 40% (`make test`). cond_gather reaches 79.4% and csr_spmv 21.5%, and four kernels stay at or near 0% for causes measured with the event counters (testbench description, Kernel results). On linked_list the demand fill of a node is the only fill that holds the next address, so every chain is late and the late counters hold back the demand beats. On hash_chain most bucket-head loads hit, so a bucket request brings no fill for the hop to the chain node, and the friendly requester stays at LOW. Since each late entry runs one in 16 of its own demand beats, hash_chain issues 609 correlation requests of which 155 are used (3 and 2 before), and reaches 0.8%. That change was not traced further. On ptr_array the loop is bound by the 16 L1 MSHRs, so the friendly requests cannot come early. On bfs the friendly requests on `visited` come too early (next item).
 - bfs stays at 0.0% after two measured rounds. The stride engine judges each load by its own used lines, so `queue` is prefetched and friendly chains issue requests for the vertex records, which are right but arrive about one L1 life before their use. Each correlation entry now has an early counter fed by the L1 feedback of its friendly requests, and an entry at 3 starts its friendly chains at L2 except one lookup in 16 (Correlation table in the specification). In the bfs replay (`make test TEST=top_trace KERNEL=bfs`, whole run) 220 of the 259 friendly requests went to L2 and 149 of them were used, against 17 used of 300 correlation requests without the counter. A friendly trigger taken only from the nearest candidate of a baseline trigger was measured and rejected, because that candidate is 12 lines ahead against 13. Every friendly request still issues in the warm-up and none in the measured region, since the friendly requester falls to LOW at the end of its first issue window and its shadow entries expire before their lines are used (design review finding 38). Bringing the chains into the L1 in time needs a trigger nearer than any baseline prefetch of `queue`, and the design has none.
-- The early counter has four open design review findings (36 to 39): feedback that returns after its entry was reallocated moves the new owner's counter, the counter follows the order of the last events rather than the share of used lines, the shadow filter judges L2 candidates by the life of an L1 line, and the specification does not bound the collision of an event with an allocation. No test has been written for them.
-- Random test: 23 of the 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112), and seeds 16 and 110 fail as listed in `dv/known_issues.txt`, each with what was traced and a cause not yet decided between the reference model and the design. All 25 passed on the revision before the recent bit and the per-entry turn counts of the correlation table. With those, ten seeds first failed, and the causes decided since lay in the reference model: its victim choice and late and early turns (now per entry), a source-predictor entry evicted by a tree that the block need not record, a `THETA` write in the middle of the classifier's scan, a histogram load whose entry is replaced in its own cycle (now also stated in the specification), a histogram entry replaced between a friendly candidate and its issue, the load that teaches a candidate its PC tag, and a hop candidate that becomes a track-only entry beside a translated entry of its own line (seed 17, now also stated in the specification). No design fault was found. The model still judges a `THETA` write that completes in the scan cycle of the last sample entry by the old value, which can refuse a request that the block may make. The 16 further seeds (101 to 116, 150,000 instructions) were not run on this revision.
+- The early counter has three open design review findings (36 to 38), each with a directed test that asserts the outcome of the finding's fix and fails as listed, because the fix is not applied: feedback that returns after its entry was reallocated moves the new owner's counter (`early_owner_inherited`), the counter follows the order of the last events rather than the share of used lines (`early_phase_evictions`), and the shadow filter judges L2 candidates by the life of an L1 line (`early_shadow_expiry`). Finding 39 is closed by a sentence of the specification and `early_event_allocation`.
+- Random test: all 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112). Seeds 16, 17 and 110, which failed on the revision that added the recent bits and the per-entry turn counts, were traced to faults of the reference model: views of the offset histogram dropped at the view limit (now kept as key sets with count ranges), a hop candidate that becomes a track-only entry beside a translated entry of its own line, and floating-point loads, which teach and alias candidates like integer loads. No design fault was found. The further seeds 101 to 116 at 150,000 instructions are run outside `make test` (Random test in the Chios-PF verification gives each verdict): 13 pass, and 108, 110 and 112 fail. The cause of 108 is decided in the reference model (an entry whose second successor only a tree that the model is unsure of added, so the model splits the hop budget that the block gives whole to the first successor), and those of 110 and 112 are not. The model still judges a `THETA` write that completes in the scan cycle of the last sample entry by the old value, which can refuse a request that the block may make.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
 - Storage of tables and queues is 3,589 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry, the early counters, and the recent bit and the two turn counts of every correlation table entry. The correlation table is 80 bytes over its share, the prefetch queue with its three filters 127.9 bytes, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
 - The layout sign-off is not done (table in Sign-off). The unit boundary table now keeps a tenth of the period for the wire of every path between two units, and it is not met: the loop between the data extractor, the chain executor and the correlation table is short by up to 410 ps beyond the wire, the detector's edge into the table by 188 ps, the ingest's control broadcast by 57 ps and the arbiter's ready to the spatial engine by 3 ps (`make boundary`). Those boundaries need re-timing in the RTL before their units can pass. The table also bounds neither the growth in placement of a path that runs through a unit from an input to an output nor the clock insertion delay of a layout, which is why the tracker (-29.4 ps) and the stride and stream engine (-212.8 ps) fail, each on its first attempt. Of the earlier findings, the source predictor failed by 31.3 ps on an internal path in a die whose size its pins set, and the commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The correlation table has not been laid out at its shipped 64 entries (88,700 cells in the synthesis), and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis.
@@ -157,7 +157,8 @@ Every missed target is listed here with its best figure and its cause.
 - Mutants: row 23 (the reset value of the extractor's line-buffer order flop) is the one waiver, argued from the code and not proved. Row 32 is proved equivalent with eqy.
 - Formal: the whole-executor ledger holds for one trigger only and has no simulation twin. The sample table proof covers the selection's progress bound only, because its unique cPCs and the single destination of every counted event rest on the 16 victim ranks being distinct, which neither engine decided.
 - Review of the repository against the house style, not yet acted on: about a third of the RTL comments are bare labels where the style asks for three quarters; some state and pointer flops load every cycle from a next-state expression rather than under an enable; the successor form, the RV64 decode and the event sources use bare bit positions; every table is a flop array and no RAM sits behind a wrapper; `cpf_pkg.sv` has about 640 lines of logic; the APB slave does not read PENABLE, which the specification states as an integration rule. The reference model does not follow the order in which the baseline engines' lane buffers are served, so it does not compare `EV_ENGINE_FULL` and uses that counter only to bound the predictions that were neither issued nor explained.
-- The offset histogram allocates over two cycles (victim chosen, then entry written), so a load of the evicted key in the second cycle still counts into the old entry and is lost. The specification does not name the allocation cycle, and no test or seed has been traced to show the difference.
+- The offset histogram allocates over two cycles (victim chosen, then entry written), so a load of the evicted key in the second cycle still counts into the old entry and is lost. The specification states this (Triggering and extraction), and random seed 106 at 150,000 instructions shows it.
 - The arbiter's wait bound holds among requesters of equal priority only, and priority between classes is strict.
+- The directed test `shadow_turns_meet` checks the shadow sampling of two LOW requesters by bounds that follow from the rule, because the specification fixes the cycle of only the first candidate of a trigger. Those bounds also hold for a fixed input order that keeps the loser's state, so the test does not tell the round-robin shadow pointer from that order. The arbiter's bound checker compares the pick and the pointer with its own copy of the rule in every cycle, and the arbiter proof checks the pick and the wait of seven cycles.
 - The specification bounds, rather than fixes, the time in which the detector becomes idle after a tree closes, and the reference model accepts every outcome within that bound. The specification fixes the edge from which a spatial footprint stored at a generation's eviction is seen by a trigger, but the reference model takes a footprint stored in the few cycles before a trigger as possibly seen.
 - The detector unit testbench runs three of the six combinations of `NODE_ENTRIES` and `COMMIT_WIDTH` (8, 16 and 32 nodes at width 8, and 16 nodes at width 4).
