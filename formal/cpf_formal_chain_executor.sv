@@ -22,6 +22,27 @@ module cpf_formal_chain_executor
   localparam logic [1:0] STATE_EXEC2 = 2'd2;
 
   logic executor_extractor_start_ready_s2;
+
+  // the extractor registers the start's lookup beside it
+  function automatic cpf_ct_lookup_t start_lookup(input cpf_start_t start);
+    cpf_ct_lookup_t lookup;
+    lookup = '0;
+    lookup.key.ctx = start.ctx;
+    lookup.key.priv = start.priv;
+    if (start.slot_valid) begin
+      lookup.key.cpc   = start.slot[start.second].succ.cpc;
+      lookup.key.pctag = start.slot[start.second].succ.pctag;
+    end else begin
+      lookup.by_index = 1'b1;
+      lookup.index = start.index;
+      lookup.key.cpc = start.cpc;
+      lookup.key.pctag = start.pctag;
+    end
+    return lookup;
+  endfunction
+
+  cpf_ct_lookup_t extractor_executor_start_lookup_s2;
+  assign extractor_executor_start_lookup_s2 = start_lookup(extractor_executor_start_s2);
   logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3;
   cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3;
   logic [CHAIN_CONTEXTS-1:0] executor_arbiter_valid_s8;
@@ -35,6 +56,7 @@ module cpf_formal_chain_executor
       .ingest_all_control_s2(ingest_all_control_s2),
       .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
       .extractor_executor_start_s2(extractor_executor_start_s2),
+      .extractor_executor_start_lookup_s2(extractor_executor_start_lookup_s2),
       .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),
       .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
       .executor_table_lookup_s3(executor_table_lookup_s3),

@@ -25,6 +25,7 @@ module cpf_formal_data_extractor
   logic [PLINE_W-1:0] extractor_tracker_pline_s1;
   logic extractor_executor_start_valid_s2;
   cpf_start_t extractor_executor_start_s2;
+  cpf_ct_lookup_t extractor_executor_start_lookup_s2;
   logic [WORDS_PER_LINE-1:0] extractor_queue_friendly_word_mask_s10;
   cpf_events_t extractor_regs_events;
 
@@ -48,6 +49,7 @@ module cpf_formal_data_extractor
       .tracker_extractor_entry_s1(tracker_extractor_entry_s1),
       .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
       .extractor_executor_start_s2(extractor_executor_start_s2),
+      .extractor_executor_start_lookup_s2(extractor_executor_start_lookup_s2),
       .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),
       .queue_extractor_friendly_valid_s10(queue_extractor_friendly_valid_s10),
       .queue_extractor_friendly_key_s10(queue_extractor_friendly_key_s10),

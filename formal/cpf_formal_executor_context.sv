@@ -39,7 +39,7 @@ module cpf_formal_executor_context
   cpf_candidate_t context_arbiter_candidate_s8;
   logic context_executor_idle_s3;
   logic context_executor_operation_s3;
-  logic [1:0] context_executor_flushed_s3;
+  logic [2:0] context_executor_flushed_s3;
   logic context_executor_table_miss_s3;
   logic [1:0] context_executor_budget_s3;
   logic context_executor_unconfident_s3;

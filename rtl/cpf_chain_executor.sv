@@ -7,6 +7,7 @@ module cpf_chain_executor
     input cpf_control_t ingest_all_control_s2,
     input logic extractor_executor_start_valid_s2,
     input cpf_start_t extractor_executor_start_s2,
+    input cpf_ct_lookup_t extractor_executor_start_lookup_s2,
     output logic executor_extractor_start_ready_s2,
     output logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3,
     output cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3,
@@ -28,8 +29,9 @@ module cpf_chain_executor
   localparam int unsigned COUNT_W = $clog2(START_QUEUE_ENTRIES + 1);
   localparam int unsigned PENDING_W = 8;
 
-  // path ends of one context in a cycle, at most three
-  localparam int unsigned END_COUNT_W = 2;
+  // path end causes of one context
+  localparam int unsigned FLUSH_ENDS = 3;
+  localparam int unsigned BUDGET_ENDS = 2;
 
   // queued start
   // only the extractor pushes, so the root index is the entry index, and context and privilege
@@ -81,6 +83,18 @@ module cpf_chain_executor
 
   localparam int unsigned QUEUED_W = $bits(queued_t);
 
+  // port award of one cycle
+  typedef struct packed {
+    logic [REQUESTERS-1:0] grant;
+    logic [REQUESTERS-1:0] grant_port;
+    logic [CT_LOOKUP_PORTS-1:0][REQUESTERS-1:0] port_select;
+    logic [REQ_IDX_W-1:0] pointer_next;
+  } award_t;
+
+  award_t award_with_s3;
+  award_t award_without_s3;
+  award_t award_s3;
+
   logic start_match_s3;
   logic start_accept_s3;
   logic queue_valid_s3;
@@ -106,15 +120,11 @@ module cpf_chain_executor
   logic intake_from_queue_s3;
   logic intake_bypass_s3;
   logic intake_direct_s3;
-  logic intake_offered_s3;
   logic intake_live_s3;
   cpf_start_t intake_start_s3;
   logic intake_forced_s3;
   logic intake_forced_slot_s3;
   logic [CPC_W-1:0] intake_root_cpc_s3;
-  logic intake_second_s3;
-  logic [CPC_W-1:0] intake_cpc_s3;
-  logic [PCTAG_W-1:0] intake_pctag_s3;
   logic idle_any_s3;
   logic [CTX_IDX_W-1:0] idle_index_s3;
 
@@ -136,9 +146,9 @@ module cpf_chain_executor
   logic [CHAIN_CONTEXTS-1:0][CPC_W-1:0] context_fork_new_root_cpc_s3;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CHAIN_CONTEXTS-1:0] context_fork_drop_s3;
-  logic [CHAIN_CONTEXTS-1:0][END_COUNT_W-1:0] context_flushed_s3;
+  logic [CHAIN_CONTEXTS-1:0][FLUSH_ENDS-1:0] context_flushed_s3;
   logic [CHAIN_CONTEXTS-1:0] context_table_miss_s3;
-  logic [CHAIN_CONTEXTS-1:0][END_COUNT_W-1:0] context_budget_s3;
+  logic [CHAIN_CONTEXTS-1:0][BUDGET_ENDS-1:0] context_budget_s3;
   logic [CHAIN_CONTEXTS-1:0] context_unconfident_s3;
 
   logic [REQUESTERS-1:0] request_s3;
@@ -147,9 +157,9 @@ module cpf_chain_executor
   logic [REQ_IDX_W-1:0] pointer_q;
   logic [REQ_IDX_W-1:0] pointer_next_s3;
   logic [REQUESTERS-1:0] pointer_select_s3;
-  logic [REQUESTERS-1:0] ahead_one_s3;
-  logic [REQUESTERS-1:0] ahead_two_s3;
   logic [CT_LOOKUP_PORTS-1:0][REQUESTERS-1:0] port_select_s3;
+  logic intake_held_s3;
+  logic intake_request_s3;
   cpf_ct_lookup_t intake_lookup_s3;
 
   // configuration is applied downstream of the executor
@@ -183,10 +193,6 @@ module cpf_chain_executor
   assign intake_from_queue_s3 = !fork_any_s3 && queue_valid_s3 && !queue_clear_s3;
   assign intake_bypass_s3 = !fork_any_s3 && !queue_valid_s3 && start_accept_s3;
 
-  // the intake asks for a port before the context check, to keep the broadcast compare off the
-  // grant, so a dying start can hold a port for one cycle
-  assign intake_offered_s3 = fork_any_s3 || queue_valid_s3 ||
-      (extractor_executor_start_valid_s2 && queue_room_s3);
   assign intake_live_s3 = intake_from_fork_s3 || intake_from_queue_s3 || intake_bypass_s3;
 
   always_comb begin
@@ -210,80 +216,93 @@ module cpf_chain_executor
 
   // direct start
   // a start that brings its slots skips the root read, and the intake port looks up the entry of
-  // the chosen successor instead
+  // the chosen successor instead, with the lookup that the extractor registers beside the start
   assign intake_direct_s3 = !fork_any_s3 && !queue_valid_s3 &&
       extractor_executor_start_s2.slot_valid;
-  assign intake_second_s3 = extractor_executor_start_s2.second;
-  assign intake_cpc_s3 = extractor_executor_start_s2.slot[intake_second_s3].succ.cpc;
-  assign intake_pctag_s3 = extractor_executor_start_s2.slot[intake_second_s3].succ.pctag;
 
   always_comb begin
-    intake_lookup_s3 = '0;
-    intake_lookup_s3.key.ctx = intake_start_s3.ctx;
-    intake_lookup_s3.key.priv = intake_start_s3.priv;
-    if (intake_direct_s3) begin
-      intake_lookup_s3.key.cpc   = intake_cpc_s3;
-      intake_lookup_s3.key.pctag = intake_pctag_s3;
-    end else begin
+    if (fork_any_s3 || queue_valid_s3) begin
+      intake_lookup_s3 = '0;
       intake_lookup_s3.by_index = 1'b1;
       intake_lookup_s3.index = intake_start_s3.index;
       intake_lookup_s3.key.cpc = intake_start_s3.cpc;
       intake_lookup_s3.key.pctag = intake_start_s3.pctag;
+      intake_lookup_s3.key.ctx = intake_start_s3.ctx;
+      intake_lookup_s3.key.priv = intake_start_s3.priv;
+    end else begin
+      intake_lookup_s3 = extractor_executor_start_lookup_s2;
     end
   end
 
   // round-robin over the two lookup ports
   // each grant uses constant masks picked by the pointer, to keep the port selects in front of
   // the table compare a few gates deep
-  assign request_s3 = {idle_any_s3 && intake_offered_s3, context_request_s3};
-
-  always_comb begin
-    pointer_select_s3 = '0;
-    pointer_select_s3[pointer_q] = 1'b1;
-  end
-
-  always_comb begin
+  function automatic award_t award(input logic [REQUESTERS-1:0] request,
+                                   input logic [REQUESTERS-1:0] pointer_select,
+                                   input logic [REQ_IDX_W-1:0] pointer);
+    award_t result;
+    logic [REQUESTERS-1:0] ahead_one;
+    logic [REQUESTERS-1:0] ahead_two;
     for (int index = 0; index < REQUESTERS; index++) begin
-      ahead_one_s3[index] = 1'b0;
-      ahead_two_s3[index] = 1'b0;
-      for (int pointer = 0; pointer < REQUESTERS; pointer++) begin
+      ahead_one[index] = 1'b0;
+      ahead_two[index] = 1'b0;
+      for (int start = 0; start < REQUESTERS; start++) begin
         logic seen_one;
         logic seen_two;
         seen_one = 1'b0;
         seen_two = 1'b0;
         for (int other = 0; other < REQUESTERS; other++) begin
           // other is ahead when it comes earlier counting from the pointer
-          if ((other - pointer + REQUESTERS) % REQUESTERS <
-              (index - pointer + REQUESTERS) % REQUESTERS) begin
-            seen_two = seen_two | (seen_one & request_s3[other]);
-            seen_one = seen_one | request_s3[other];
+          if ((other - start + REQUESTERS) % REQUESTERS <
+              (index - start + REQUESTERS) % REQUESTERS) begin
+            seen_two = seen_two | (seen_one & request[other]);
+            seen_one = seen_one | request[other];
           end
         end
-        ahead_one_s3[index] = ahead_one_s3[index] | (pointer_select_s3[pointer] & seen_one);
-        ahead_two_s3[index] = ahead_two_s3[index] | (pointer_select_s3[pointer] & seen_two);
+        ahead_one[index] = ahead_one[index] | (pointer_select[start] & seen_one);
+        ahead_two[index] = ahead_two[index] | (pointer_select[start] & seen_two);
       end
     end
-  end
 
-  // the first requester takes port 0 and the second port 1
-  always_comb begin
+    // the first requester takes port 0 and the second port 1
     for (int index = 0; index < REQUESTERS; index++) begin
-      grant_s3[index] = request_s3[index] & ~ahead_two_s3[index];
-      grant_port_s3[index] = grant_s3[index] & ahead_one_s3[index];
-      port_select_s3[0][index] = grant_s3[index] & ~ahead_one_s3[index];
-      port_select_s3[1][index] = grant_s3[index] & ahead_one_s3[index];
+      result.grant[index] = request[index] & ~ahead_two[index];
+      result.grant_port[index] = result.grant[index] & ahead_one[index];
+      result.port_select[0][index] = result.grant[index] & ~ahead_one[index];
+      result.port_select[1][index] = result.grant[index] & ahead_one[index];
     end
-  end
 
-  // the pointer moves past the last grant
-  always_comb begin
-    pointer_next_s3 = pointer_q;
+    // the pointer moves past the last grant
+    result.pointer_next = pointer;
     for (int index = 0; index < REQUESTERS; index++) begin
-      if (grant_s3[index] && (grant_port_s3[index] || (port_select_s3[1] == '0))) begin
-        pointer_next_s3 = (index == REQUESTERS - 1) ? '0 : REQ_IDX_W'(index + 1);
+      if (result.grant[index] && (result.grant_port[index] || (result.port_select[1] == '0))) begin
+        result.pointer_next = (index == REQUESTERS - 1) ? '0 : REQ_IDX_W'(index + 1);
       end
     end
+    return result;
+  endfunction
+
+  always_comb begin
+    pointer_select_s3 = '0;
+    pointer_select_s3[pointer_q] = 1'b1;
   end
+
+  // the intake asks for a port before the context check, to keep the broadcast compare off the
+  // grant, so a dying start can hold a port for one cycle
+  // both awards are worked out ahead of the arriving start's valid, which only picks one, to keep
+  // the extractor crossing off the round-robin logic
+  assign intake_held_s3 = fork_any_s3 || queue_valid_s3;
+  assign intake_request_s3 = idle_any_s3 && (intake_held_s3 ||
+      (extractor_executor_start_valid_s2 && queue_room_s3));
+  assign award_with_s3 = award({1'b1, context_request_s3}, pointer_select_s3, pointer_q);
+  assign award_without_s3 = award({1'b0, context_request_s3}, pointer_select_s3, pointer_q);
+  assign award_s3 = intake_request_s3 ? award_with_s3 : award_without_s3;
+
+  assign request_s3 = {intake_request_s3, context_request_s3};
+  assign grant_s3 = award_s3.grant;
+  assign grant_port_s3 = award_s3.grant_port;
+  assign port_select_s3 = award_s3.port_select;
+  assign pointer_next_s3 = award_s3.pointer_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,7 +378,8 @@ module cpf_chain_executor
         grant_port_s3[index];
 
     cpf_executor_context #(
-        .END_COUNT_W(END_COUNT_W)
+        .FLUSH_ENDS (FLUSH_ENDS),
+        .BUDGET_ENDS(BUDGET_ENDS)
     ) u_context (
         .clk(clk),
         .rst_n(rst_n),
@@ -404,9 +424,9 @@ module cpf_chain_executor
   typedef struct packed {
     logic [COUNT_W-1:0] cleared;
     logic [CHAIN_CONTEXTS-1:0] fork_drop;
-    logic [CHAIN_CONTEXTS-1:0][END_COUNT_W-1:0] flushed;
+    logic [CHAIN_CONTEXTS-1:0][FLUSH_ENDS-1:0] flushed;
     logic [CHAIN_CONTEXTS-1:0] table_miss;
-    logic [CHAIN_CONTEXTS-1:0][END_COUNT_W-1:0] budget;
+    logic [CHAIN_CONTEXTS-1:0][BUDGET_ENDS-1:0] budget;
     logic [CHAIN_CONTEXTS-1:0] unconfident;
   } event_flags_t;
 
@@ -433,10 +453,14 @@ module cpf_chain_executor
     event_new_s4[EV_FLUSHED] = PENDING_W'(event_flags_q.cleared);
     for (int index = 0; index < CHAIN_CONTEXTS; index++) begin
       event_new_s4[EV_START_FULL] += PENDING_W'(event_flags_q.fork_drop[index]);
-      event_new_s4[EV_FLUSHED] += PENDING_W'(event_flags_q.flushed[index]);
       event_new_s4[EV_TABLE_MISS] += PENDING_W'(event_flags_q.table_miss[index]);
-      event_new_s4[EV_BUDGET] += PENDING_W'(event_flags_q.budget[index]);
       event_new_s4[EV_SOURCE_UNCONFIDENT] += PENDING_W'(event_flags_q.unconfident[index]);
+      for (int cause = 0; cause < FLUSH_ENDS; cause++) begin
+        event_new_s4[EV_FLUSHED] += PENDING_W'(event_flags_q.flushed[index][cause]);
+      end
+      for (int cause = 0; cause < BUDGET_ENDS; cause++) begin
+        event_new_s4[EV_BUDGET] += PENDING_W'(event_flags_q.budget[index][cause]);
+      end
     end
   end
 

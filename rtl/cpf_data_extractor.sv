@@ -20,6 +20,7 @@ module cpf_data_extractor
     input cpf_track_t tracker_extractor_entry_s1,
     output logic extractor_executor_start_valid_s2,
     output cpf_start_t extractor_executor_start_s2,
+    output cpf_ct_lookup_t extractor_executor_start_lookup_s2,
     input logic executor_extractor_start_ready_s2,
     input logic queue_extractor_friendly_valid_s10,
     input cpf_friendly_key_t queue_extractor_friendly_key_s10,
@@ -334,8 +335,30 @@ module cpf_data_extractor
   );
 
   // start register
+  // the executor's lookup of the start comes worked out with it, because that lookup goes to the
+  // table in the cycle the start arrives, so only a register crosses to the executor
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cpf_ct_lookup_t start_lookup(input cpf_start_t start);
+    cpf_ct_lookup_t lookup;
+    lookup = '0;
+    lookup.key.ctx = start.ctx;
+    lookup.key.priv = start.priv;
+    if (start.slot_valid) begin
+      lookup.key.cpc   = start.slot[start.second].succ.cpc;
+      lookup.key.pctag = start.slot[start.second].succ.pctag;
+    end else begin
+      lookup.by_index = 1'b1;
+      lookup.index = start.index;
+      lookup.key.cpc = start.cpc;
+      lookup.key.pctag = start.pctag;
+    end
+    return lookup;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic start_valid_q;
   cpf_start_t start_q;
+  cpf_ct_lookup_t start_lookup_q;
   logic start_live_s2;
   logic start_taken_s2;
   logic start_free_s2;
@@ -376,6 +399,7 @@ module cpf_data_extractor
   always_ff @(posedge clk) begin
     if (start_free_s2) begin
       start_q <= start_d;
+      start_lookup_q <= start_lookup(start_d);
     end
   end
 
@@ -439,6 +463,7 @@ module cpf_data_extractor
 
   assign extractor_executor_start_valid_s2 = start_valid_q;
   assign extractor_executor_start_s2 = start_q;
+  assign extractor_executor_start_lookup_s2 = start_lookup_q;
 
   // offset histogram for friendly producers
   cpf_extractor_histogram #(

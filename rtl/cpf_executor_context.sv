@@ -1,7 +1,8 @@
 module cpf_executor_context
   import cpf_pkg::*;
 #(
-    parameter int unsigned END_COUNT_W = 2
+    parameter int unsigned FLUSH_ENDS  = 3,
+    parameter int unsigned BUDGET_ENDS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,9 +49,9 @@ module cpf_executor_context
 
     output logic context_executor_idle_s3,
     output logic context_executor_operation_s3,
-    output logic [END_COUNT_W-1:0] context_executor_flushed_s3,
+    output logic [FLUSH_ENDS-1:0] context_executor_flushed_s3,
     output logic context_executor_table_miss_s3,
-    output logic [END_COUNT_W-1:0] context_executor_budget_s3,
+    output logic [BUDGET_ENDS-1:0] context_executor_budget_s3,
     output logic context_executor_unconfident_s3
 );
 
@@ -59,6 +60,13 @@ module cpf_executor_context
     STATE_EXEC1 = 2'd1,
     STATE_EXEC2 = 2'd2
   } state_e;
+
+  // path end causes
+  localparam int unsigned FLUSH_PATH = 0;
+  localparam int unsigned FLUSH_CANDIDATE = 1;
+  localparam int unsigned FLUSH_FORK = 2;
+  localparam int unsigned BUDGET_PATH = 0;
+  localparam int unsigned BUDGET_OPERAND = 1;
 
   // waiting fork, without slots or late report
   typedef struct packed {
@@ -595,46 +603,41 @@ module cpf_executor_context
   assign context_executor_idle_s3 = idle_copy_q;
   assign context_executor_operation_s3 = stage2_done_s3;
 
-  // path ends
+  // path ends, one flag per cause, summed after the event register
+  // a load comes only in IDLE and a stage 2 step only in EXEC2, so their budget ends share a flag
   always_comb begin
     context_executor_flushed_s3 = '0;
     context_executor_table_miss_s3 = 1'b0;
     context_executor_budget_s3 = '0;
     context_executor_unconfident_s3 = 1'b0;
-    if ((state_q != STATE_IDLE) && !context_match_s3) begin
-      context_executor_flushed_s3 = context_executor_flushed_s3 + END_COUNT_W'(1);
-    end
-    if (candidate_valid_q && !candidate_match_s3) begin
-      context_executor_flushed_s3 = context_executor_flushed_s3 + END_COUNT_W'(1);
-    end
-    if (fork_pending_q && !fork_live_s3) begin
-      context_executor_flushed_s3 = context_executor_flushed_s3 + END_COUNT_W'(1);
-    end
+    context_executor_flushed_s3[FLUSH_PATH] = (state_q != STATE_IDLE) && !context_match_s3;
+    context_executor_flushed_s3[FLUSH_CANDIDATE] = candidate_valid_q && !candidate_match_s3;
+    context_executor_flushed_s3[FLUSH_FORK] = fork_pending_q && !fork_live_s3;
     if (executor_context_load_s3) begin
       if (!load_hit_s3 || !load_choice_s3.live) begin
         context_executor_table_miss_s3 = 1'b1;
       end else if (executor_context_start_s3.budget == '0) begin
-        context_executor_budget_s3 = END_COUNT_W'(1);
+        context_executor_budget_s3[BUDGET_PATH] = 1'b1;
       end else if (load_choice_s3.split && (load_split_s3 == '0)) begin
-        context_executor_budget_s3 = END_COUNT_W'(1);
+        context_executor_budget_s3[BUDGET_PATH] = 1'b1;
       end
     end
     if (exec1_active_s3) begin
       if (!operand_ready_s3) begin
         context_executor_unconfident_s3 = 1'b1;
       end else if (!successor_any_load_s3 && budget_last_s3) begin
-        context_executor_budget_s3 = context_executor_budget_s3 + END_COUNT_W'(1);
+        context_executor_budget_s3[BUDGET_OPERAND] = 1'b1;
       end
     end
     if (stage2_done_s3 && !done_any_load_s3) begin
       if (!next_hit_q || !next_choice_q.live) begin
         context_executor_table_miss_s3 = 1'b1;
       end else if (next_choice_q.split && (split_budget_s3 == '0)) begin
-        context_executor_budget_s3 = context_executor_budget_s3 + END_COUNT_W'(1);
+        context_executor_budget_s3[BUDGET_PATH] = 1'b1;
       end
     end
     if (stage2_done_s3 && done_load_s3 && (budget_after_s3 == '0)) begin
-      context_executor_budget_s3 = context_executor_budget_s3 + END_COUNT_W'(1);
+      context_executor_budget_s3[BUDGET_PATH] = 1'b1;
     end
   end
 

@@ -27,6 +27,7 @@ module cpf_executor_start_queue
   logic [PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
   logic room_q;
+  logic [DATA_W-1:0] head_data_q;
 
   logic pop_s3;
   logic [COUNT_W-1:0] kept_s3;
@@ -34,6 +35,8 @@ module cpf_executor_start_queue
   logic [PUSH_PORTS-1:0][COUNT_W-1:0] rank_s3;
   logic [COUNT_W-1:0] push_count_s3;
   logic [COUNT_W-1:0] count_next_s3;
+  logic [DATA_W-1:0] push_first_s3;
+  logic refill_s3;
 
   // a clear drops only the stored entries, and pushes of that cycle are written as if the queue
   // were empty, because the executor pushes nothing of the cleared context
@@ -75,8 +78,31 @@ module cpf_executor_start_queue
     end
   end
 
+  // head register
+  // the head entry is held in its own register, to keep the pointer read off the intake and the
+  // table lookup, so a queue that holds no older entry after this cycle takes the first push
+  always_comb begin
+    push_first_s3 = executor_queue_data_s3[PUSH_PORTS-1];
+    for (int port = PUSH_PORTS - 1; port >= 0; port--) begin
+      if (executor_queue_push_s3[port]) begin
+        push_first_s3 = executor_queue_data_s3[port];
+      end
+    end
+  end
+
+  assign refill_s3 = executor_queue_clear_s3 || (count_q == '0) ||
+      (pop_s3 && (count_q == COUNT_W'(1)));
+
+  always_ff @(posedge clk) begin
+    if (refill_s3) begin
+      head_data_q <= push_first_s3;
+    end else if (pop_s3) begin
+      head_data_q <= data_q[head_q+PTR_W'(1)];
+    end
+  end
+
   assign queue_executor_valid_s3 = (count_q != '0);
-  assign queue_executor_head_s3  = data_q[head_q];
+  assign queue_executor_head_s3  = head_data_q;
   assign queue_executor_count_s3 = count_q;
   assign queue_executor_room_s3  = room_q;
 

@@ -107,6 +107,7 @@ module cpf_top
   cpf_track_t tracker_extractor_entry_s1;
   logic extractor_executor_start_valid_s2;
   cpf_start_t extractor_executor_start_s2;
+  cpf_ct_lookup_t extractor_executor_start_lookup_s2;
   logic executor_extractor_start_ready_s2;
   logic [CT_LOOKUP_PORTS-1:0] executor_table_lookup_valid_s3;
   cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] executor_table_lookup_s3;
@@ -321,6 +322,7 @@ module cpf_top
       .tracker_extractor_entry_s1(tracker_extractor_entry_s1),
       .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
       .extractor_executor_start_s2(extractor_executor_start_s2),
+      .extractor_executor_start_lookup_s2(extractor_executor_start_lookup_s2),
       .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),
       .queue_extractor_friendly_valid_s10(queue_extractor_friendly_valid_s10),
       .queue_extractor_friendly_key_s10(queue_extractor_friendly_key_s10),
@@ -335,6 +337,7 @@ module cpf_top
       .ingest_all_control_s2(ingest_all_control_s2),
       .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
       .extractor_executor_start_s2(extractor_executor_start_s2),
+      .extractor_executor_start_lookup_s2(extractor_executor_start_lookup_s2),
       .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),
       .executor_table_lookup_valid_s3(executor_table_lookup_valid_s3),
       .executor_table_lookup_s3(executor_table_lookup_s3),

@@ -23,7 +23,10 @@ the cycle its port is granted. What the intake reads depends on where the start 
 
 * An arriving start that finds the queue empty carries the root entry's slots (``slot_valid``).
   The intake chooses the slot, looks up that successor's own entry by key, and the context runs
-  EXEC1 of the first operation in the same cycle. The root entry is not read again.
+  EXEC1 of the first operation in the same cycle. The root entry is not read again. The lookup
+  of an arriving start comes from the extractor in its own register beside the start
+  (``extractor_executor_start_lookup_s2``), so the slot select is made before the start crosses
+  to the executor.
 * A start taken from the queue or a fork register has no slots, because neither stores them. The
   intake reads its entry by index with the full key checked, and the context enters EXEC1 in the
   next cycle. A fork takes the slot it was made for.
@@ -55,7 +58,12 @@ would remain after the operation.
 The port grant, the table search and the use of its answer by the granted context fall in one
 cycle, so the grant is kept shallow. Each requester's grant and port are taken from the requests
 ahead of it in round-robin order, through a multiplexer of constant masks on the decoded pointer,
-and the lookup keys are steered onto the ports by an AND-OR tree on the grants. The port requests
+and the lookup keys are steered onto the ports by an AND-OR tree on the grants. The grants are
+worked out twice, with and without an intake request, and the intake request picks one of the
+two, so the arriving start's valid passes a single select on its way to the ports. The start
+queue presents its head from a register of its own, loaded with the next head in the cycle of a
+pop or a push into an emptied queue, so no read by the head pointer sits in front of the port
+steering. The port requests
 read their own copies of the idle and EXEC1 states, because the state register also drives every
 operand select and its buffer tree would otherwise sit in front of the grant. The source
 predictor entry is selected through a third copy of the idle state for the same reason, since
@@ -273,7 +281,8 @@ Drops
        does not take in that cycle
 
 A start presented with another context or privilege, or during a flush, is never accepted. The
-extractor drops it and counts it. The event flags of a cycle are registered, summed and
+extractor drops it and counts it. The event flags of a cycle, one per context and cause of a
+path end, are registered, summed and
 registered again, added to the carried counts in the next cycle and presented from a register
 after that, so an event reaches ``executor_regs_events`` three cycles after it occurs. A code with more than 15 in one cycle carries
 the rest into later cycles.

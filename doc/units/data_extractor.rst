@@ -92,6 +92,11 @@ dropped by the context rule. In every cycle in which it is free it loads the nex
 * the next start of the head line buffer (the older one when both hold a job), or
 * when no buffer holds a job, the first start of the new job of that cycle.
 
+With the start the register loads the executor's lookup of its chosen successor
+(``extractor_executor_start_lookup_s2``), the successor's cPC and PC tag with the start's context
+tag and privilege, because the executor sends that lookup to the table in the cycle it takes the
+start.
+
 A new job that still has starts left after that takes the lower free line buffer. A buffer is free
 when it is empty, when its job hands out its last start in that cycle, or when its job is dropped
 by the context rule. A new job that finds no free buffer is dropped and counted

@@ -31,6 +31,7 @@ module cpf_data_extractor_chk
     input cpf_start_t [LINE_BUFFERS-1:0] buffer_start_q,
     input logic extractor_executor_start_valid_s2,
     input cpf_start_t extractor_executor_start_s2,
+    input cpf_ct_lookup_t extractor_executor_start_lookup_s2,
     input logic executor_extractor_start_ready_s2,
     input logic queue_extractor_friendly_valid_s10,
     input cpf_friendly_key_t queue_extractor_friendly_key_s10,
@@ -66,6 +67,17 @@ module cpf_data_extractor_chk
   start_slots_a :
   assert property (extractor_executor_start_valid_s2 |-> extractor_executor_start_s2.slot_valid &&
       (extractor_executor_start_s2.slot != '0));
+
+  // the lookup beside the start names its chosen successor
+  start_lookup_a :
+  assert property (extractor_executor_start_valid_s2 |->
+      !extractor_executor_start_lookup_s2.by_index &&
+      (extractor_executor_start_lookup_s2.key.cpc ==
+       extractor_executor_start_s2.slot[extractor_executor_start_s2.second].succ.cpc) &&
+      (extractor_executor_start_lookup_s2.key.pctag ==
+       extractor_executor_start_s2.slot[extractor_executor_start_s2.second].succ.pctag) &&
+      (extractor_executor_start_lookup_s2.key.ctx == extractor_executor_start_s2.ctx) &&
+      (extractor_executor_start_lookup_s2.key.priv == extractor_executor_start_s2.priv));
 
   // start held until ready, unless dropped for the context rule
   start_held_a :
@@ -196,6 +208,7 @@ bind cpf_data_extractor cpf_data_extractor_chk u_data_extractor_chk (
     .buffer_start_q({buffer_q[1].start, buffer_q[0].start}),
     .extractor_executor_start_valid_s2(extractor_executor_start_valid_s2),
     .extractor_executor_start_s2(extractor_executor_start_s2),
+    .extractor_executor_start_lookup_s2(extractor_executor_start_lookup_s2),
     .executor_extractor_start_ready_s2(executor_extractor_start_ready_s2),
     .queue_extractor_friendly_valid_s10(queue_extractor_friendly_valid_s10),
     .queue_extractor_friendly_key_s10(queue_extractor_friendly_key_s10),

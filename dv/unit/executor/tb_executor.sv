@@ -10,6 +10,7 @@ module tb_executor;
   cpf_control_t control;
   logic start_valid;
   cpf_start_t start;
+  cpf_ct_lookup_t start_lookup_value;
   logic start_ready;
   logic [CT_LOOKUP_PORTS-1:0] lookup_valid;
   cpf_ct_lookup_t [CT_LOOKUP_PORTS-1:0] lookup;
@@ -23,6 +24,26 @@ module tb_executor;
   cpf_events_t events;
   int cycle;
 
+  // the extractor registers the start's lookup beside it
+  function automatic cpf_ct_lookup_t start_lookup(input cpf_start_t presented);
+    cpf_ct_lookup_t lookup;
+    lookup = '0;
+    lookup.key.ctx = presented.ctx;
+    lookup.key.priv = presented.priv;
+    if (presented.slot_valid) begin
+      lookup.key.cpc   = presented.slot[presented.second].succ.cpc;
+      lookup.key.pctag = presented.slot[presented.second].succ.pctag;
+    end else begin
+      lookup.by_index = 1'b1;
+      lookup.index = presented.index;
+      lookup.key.cpc = presented.cpc;
+      lookup.key.pctag = presented.pctag;
+    end
+    return lookup;
+  endfunction
+
+  assign start_lookup_value = start_lookup(start);
+
   cpf_chain_executor dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -30,6 +51,7 @@ module tb_executor;
       .ingest_all_control_s2(control),
       .extractor_executor_start_valid_s2(start_valid),
       .extractor_executor_start_s2(start),
+      .extractor_executor_start_lookup_s2(start_lookup_value),
       .executor_extractor_start_ready_s2(start_ready),
       .executor_table_lookup_valid_s3(lookup_valid),
       .executor_table_lookup_s3(lookup),
