@@ -511,8 +511,8 @@ Cells per unit
 ==============
 
 ``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
-Its last run, on this revision, gave 453,378 cells, 44,104 flops and 57,865 um2, with no negative setup slack at the slow corner before placement.
-The smallest slack into a unit is 72.0 ps, inside the data extractor's offset histogram, and the chain executor's is 141.3 ps, from its start queue's head pointer through the correlation table's chain lookup into its event flags.
+Its last run, on this revision, gave 453,907 cells, 44,343 flops and 57,998 um2, with no negative setup slack at the slow corner before placement.
+The smallest slack into a unit is 72.0 ps, inside the data extractor's offset histogram, and the chain executor's is 247.1 ps, from a context's fork flag through the intake select and the correlation table's chain lookup into a context's state.
 The chain executor's count includes the source predictor read selects, one in each context.
 
 .. list-table::
@@ -522,7 +522,7 @@ The chain executor's count includes the source predictor read selects, one in ea
      - cells
      - flops
    * - correlation table
-     - 88,331
+     - 87,640
      - 8,020
    * - commit ingest
      - 46,876
@@ -534,22 +534,22 @@ The chain executor's count includes the source predictor read selects, one in ea
      - 44,725
      - 5,667
    * - data extractor
-     - 42,998
-     - 4,023
+     - 43,333
+     - 4,039
    * - chain executor
-     - 41,728
-     - 3,235
+     - 41,439
+     - 3,335
    * - source predictor
      - 29,561
      - 844
    * - stride and stream engine
-     - 29,373
-     - 4,014
+     - 29,974
+     - 4,116
    * - sample table
      - 26,347
      - 1,786
    * - spatial engine
-     - 21,267
+     - 21,518
      - 3,767
    * - registers and counters
      - 17,919
@@ -558,18 +558,18 @@ The chain executor's count includes the source predictor read selects, one in ea
      - 10,624
      - 1,556
    * - arbiter
-     - 8,269
-     - 984
+     - 8,591
+     - 1,005
    * - top level
      - 7
      - 3
    * - total
-     - 453,378
-     - 44,104
+     - 453,907
+     - 44,343
 
 The flow keeps a module as its own level only above a minimum size and dissolves the smaller ones into their parents.
 The spatial engine's own logic is below that size, so the synthesis script names it in the flow's keep list, and its row holds the whole engine. The top level keeps only the reset synchronizer.
-The flop count of 44,104 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
+The flop count of 44,343 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
 The commit ingest keeps 27,570 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
 
 Unit boundaries
@@ -606,23 +606,23 @@ These paths pass through a unit in the synthesis of this revision (slack of the 
    * - arbiter
      - configuration (``regs_all_cfg``)
      - the four ready outputs
-     - -6 to +84 ps
+     - -1 to +86 ps
    * - chain executor
      - extractor start valid (``extractor_executor_start_valid_s2``)
      - correlation table lookup and its valid
-     - +3 to +210 ps
+     - -5 to +209 ps
    * - correlation detector
      - source predictor allocation index (``sp_detector_alloc_index_s4``)
      - correlation table edge (``detector_table_edge_s4``)
-     - -439 ps
+     - -415 ps
    * - correlation table
      - lookups of the chain executor, the data extractor and the prefetch queue
      - their results
-     - -49 to +368 ps
+     - -43 to +321 ps
    * - data extractor
      - control word, friendly key of the prefetch queue
      - lookup valid, friendly flag, friendly word mask
-     - -9 to +307 ps
+     - -9 to +283 ps
    * - issued-prefetch tracker
      - extractor lookup
      - its entry and hit
@@ -638,7 +638,7 @@ These paths pass through a unit in the synthesis of this revision (slack of the 
 
 The source predictor has no path from an input to an output, because it presents its entries from flops and each chain context selects its own.
 
-The whole-design timing with the wires leaves five groups of paths with negative slack.
+The whole-design timing with the wires leaves four groups of paths with negative slack.
 The worst slack of each group below is that of its worst bus in the table, and the endpoints of each group were not counted for this synthesis.
 
 .. list-table::
@@ -646,20 +646,21 @@ The worst slack of each group below is that of its worst bus in the table, and t
 
    * - path
      - worst slack with the wires
-   * - extractor start and its valid, or the start queue head, chain executor intake and port grant, correlation table lookup, chain executor path registers and event flags
-     - -410 ps
+   * - extractor start valid, a fork register or the start queue, chain executor intake and port grant, correlation table lookup, chain executor state, path registers and event flags
+     - -330 ps
    * - correlation detector edge into the correlation table
-     - -188 ps
-   * - commit ingest control into the prefetch queue's verdict FIFO
-     - -57 ps
+     - -141 ps
    * - commit ingest control, data extractor lookup, correlation table, data extractor
-     - -12 ps
-   * - configuration, arbiter grant, ready into the spatial engine
-     - -3 ps
+     - -61 ps
+   * - commit ingest control into the prefetch queue's verdict FIFO
+     - -56 ps
 
 The chain lookup is short even from the executor's own flops.
-Without the wires, the path from the start queue's head pointer through the queue read, the intake select, the port steering, the table's search and the context's path-end counts keeps +141 ps, so its two crossings leave it at about -235 ps, and the same path from the extractor's start register keeps +334 ps without the wires and crosses three boundaries.
-The source predictor's buses to the executor keep +961 ps and more beyond the wire.
+With the wires, the path from the extractor's start valid through the port grant and steering, the table's search and the context's next state is at -183 ps, the same path from a context's fork flag through the intake select is at -128 ps, and from the start queue it is at -95 ps.
+The path-end flags are at -95 ps and the path registers at -160 ps.
+The paths through the extractor's registered start lookup keep +77 ps.
+The extractor's result bus from the table is short as a bus only, because its worst bit pair comes from different paths, and its worst path with the wires keeps +96 ps.
+The source predictor's buses to the executor keep +1,071 ps and more beyond the wire.
 
 .. list-table::
    :header-rows: 1
@@ -673,39 +674,39 @@ The source predictor's buses to the executor keep +961 ps and more beyond the wi
    * - ``extractor_executor_start_s2``
      - data extractor
      - chain executor
-     - -253 ps
-     - -109 ps
-     - +48 ps
+     - -68 ps
+     - -19 ps
+     - +62 ps
    * - ``extractor_executor_start_valid_s2``
      - data extractor
      - chain executor
-     - -268 ps
-     - -122 ps
-     - +3 ps
+     - -194 ps
+     - -88 ps
+     - -5 ps
    * - ``executor_table_lookup_s3``
      - chain executor
      - correlation table
-     - -312 ps
-     - -74 ps
-     - -49 ps
+     - -222 ps
+     - -44 ps
+     - -43 ps
    * - ``table_executor_result_s3``
      - correlation table
      - chain executor
-     - -410 ps
-     - -49 ps
-     - -196 ps
+     - -330 ps
+     - -43 ps
+     - -156 ps
    * - ``extractor_table_lookup_valid_s1``
      - data extractor
      - correlation table
-     - -12 ps
-     - +59 ps
-     - -9 ps
+     - +9 ps
+     - +51 ps
+     - -13 ps
    * - ``table_extractor_result_s1``
      - correlation table
      - data extractor
-     - +1 ps
-     - -9 ps
-     - +7 ps
+     - -61 ps
+     - -13 ps
+     - -27 ps
    * - ``extractor_queue_friendly_word_mask_s10``
      - data extractor
      - prefetch queue
@@ -721,40 +722,41 @@ The source predictor's buses to the executor keep +961 ps and more beyond the wi
    * - ``ingest_all_control_s2``
      - commit ingest
      - prefetch queue
-     - -57 ps
-     - +144 ps
+     - -56 ps
+     - +143 ps
      - +32 ps
    * - ``regs_all_cfg``
      - registers and counters
      - arbiter
-     - +26 ps
-     - +69 ps
-     - -6 ps
+     - +128 ps
+     - +120 ps
+     - -1 ps
    * - ``arbiter_spatial_ready_s8``
      - arbiter
      - spatial engine
-     - -3 ps
-     - -6 ps
-     - +4 ps
+     - +142 ps
+     - -1 ps
+     - +78 ps
    * - ``sp_detector_alloc_index_s4``
      - source predictor
      - correlation detector
      - +696 ps
      - +350 ps
-     - -439 ps
+     - -415 ps
    * - ``detector_table_edge_s4``
      - correlation detector
      - correlation table
-     - -188 ps
-     - -439 ps
-     - -85 ps
+     - -141 ps
+     - -415 ps
+     - -61 ps
 
-The short buses of the table lie on these paths, apart from the detector's pair and the friendly-key pass through the data extractor.
+The short buses of the table lie on these paths, apart from the detector's pair, the friendly-key pass through the data extractor and the arbiter's pass from the configuration to the spatial engine's ready.
 The detector's edge output carries flopped bits that the table needs early and bits of the allocation index that pass through the detector late, and its one value per bus makes the pair short.
 
 Several boundaries are arranged so that the path across them starts at a flop, without moving a cycle:
 
 * The correlation table chooses the continuing slot and its successor ahead of the read, and loads the lookup request flag with the path registers.
+* The data extractor registers the executor's lookup of each start's chosen successor beside the start, and the start queue presents its head from a register.
 * The commit ingest compares consumer keys for the source predictor a cycle ahead from the s1 lanes.
 * The source predictor compares the allocation key and picks the victim a cycle ahead of the detector's edge.
 * The correlation table's search applies the valid after the way fold, and port 1 finds the demand port's entry from its own read.
