@@ -325,11 +325,11 @@ Tables and queues
      - 100
      - +8
    * - start queue
-     - 8 x 96, plus 5 bits of context tag and privilege
-     - 773
-     - 96.6
+     - 8 x 96 and a 96-bit head register, plus 5 bits of context tag and privilege
+     - 869
+     - 108.6
      - 131 (with the contexts and fork registers)
-     - +95.1
+     - +107.1
    * - chain context path state
      - 4 x 140
      - 560
@@ -416,18 +416,18 @@ Tables and queues
      - +8
    * - total
      -
-     - 28,712
-     - 3,589
+     - 28,808
+     - 3,601
      - 3,190
-     - +399
+     - +411
 
-The tables and queues come to 3,589 bytes, 399 bytes (13%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,601 bytes, 411 bytes (13%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 Without the early counters (16 bytes), the late-turn and early-turn counts of every entry (64 bytes) and the recent bits (8 bytes), the correlation table would be 8 bytes under its share, and with them it is 80 bytes over.
 A turn count per entry keeps the lookups of one entry from taking the turns of another, and the recent bit keeps entries whose code has stopped from holding their ways at confidence 3.
 The rest of the correlation table fits its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
 The detector FIFO meets its share because a record keeps rs2 in the field of the immediate, since a register-register operation reads no immediate and no other record reads rs2.
 One verdict FIFO of 17 entries carries both the confidence and the late verdict of a candidate, which sends them together when it leaves, and it cannot fill because one candidate arrives and one verdict entry leaves each cycle, so at most the 16 live entries and the candidate of the cycle can wait.
-The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries.
+The start queue keeps no root index, which equals the entry index of every start it takes, and holds one context tag and privilege for all its entries. Its head is also held in a register of its own, which keeps the read by the head pointer off the chain lookup.
 Most of the excess is in the prefetch queue, which keeps per entry the 50-bit line (the virtual line until translation, then the physical line), the 16-bit filter hash, the root entry for verdicts, the demanded bit, the load ID of a stride request and a 38-bit trigger (a hop continuation or a friendly-producer trigger) until issue, and in the chain executor, whose four fork registers come on top of the start queue.
 The trigger stays in every entry because all 16 entries can hold one at once, as when the queue fills with baseline L1 candidates whose trigger load is a friendly producer, and a smaller table of triggers would lose some of them.
 
@@ -459,9 +459,9 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 41
      - 5.1
    * - extractor pipeline
-     - beat register 608, tracker register 605, start register 202
-     - 1,415
-     - 176.9
+     - beat register 608, tracker register 605, start register 202, start lookup 29
+     - 1,444
+     - 180.5
    * - source predictor matches
      - consumer matches 8 x 8, allocation matches 8
      - 72
@@ -492,8 +492,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 6
    * - pipeline registers total
      -
-     - 7,384
-     - 923
+     - 7,413
+     - 926.6
    * - line buffers
      - 2 x 780 (line 512, offsets 64, width 2, sign 1, start record 201)
      - 1,560

@@ -193,10 +193,10 @@ Storage
    * - Structure
      - Fields (bits)
      - Bits
-   * - Start queue, 8 entries
+   * - Start queue, 8 entries and the head register
      - value 64, index 7, cPC 10, PC tag 6, budget 4, level 1, probation 1, trigger 2, late
        report 1 (96), plus ctx 3 and priv 2 for the whole queue
-     - 773
+     - 869
    * - Path state, 4 contexts
      - value 64, budget 4, ctx 3, priv 2, level 1, probation 1, root index 7, root cPC 10,
        trigger 2, late report 1, successor 43, state 2
@@ -215,8 +215,8 @@ Storage
      - valid 1, candidate 167
      - 672
    * - Event flag register
-     - queue clear count 4, fork drops 4, flushed 8, table miss 4, budget 8, unconfident 4
-     - 32
+     - queue clear count 4, fork drops 4, flushed 12, table miss 4, budget 8, unconfident 4
+     - 36
    * - Event count register, 5 codes
      - count 8
      - 40
@@ -225,9 +225,9 @@ The queue drops the slots of every start. It keeps no root index, because only t
 pushes and each of its starts begins at its root entry, so the root index is the entry index. It
 holds one context tag and privilege, those of the last start pushed, because a start is accepted
 only under the current ones and a change empties the queue. A fork keeps no late report, which
-forks always clear. The queue, the fork registers and the path state come to 1,809 bits (226.1
-bytes). The entry-read, ALU, lane and event
-registers are pipeline registers and add 1,532 bits (191.5 bytes). The idle and EXEC1 copies of
+forks always clear. The queue with its head register, the fork registers and the path state come to 1,905 bits
+(238.1 bytes). The entry-read, ALU, lane and event
+registers are pipeline registers and add 1,536 bits (192 bytes). The idle and EXEC1 copies of
 the state (2 bits a context) repeat the state register and are not counted.
 
 Collisions and ordering

@@ -177,15 +177,15 @@ Storage
        probation, slots, continuing slot), offset 6, context tag 3, privilege 2, tracker entry 92
      - 740
    * - Start register
-     - valid 1, start record 202
-     - 203
+     - valid 1, start record 202, executor lookup 29
+     - 232
    * - Event flag register
      - thirteen flags, two buffer popcounts of 7
      - 27
 
 The start record is 108 bits of chain state plus ``slot_valid``, two 46-bit slots and
 ``second``. The histogram holds 736 bits (92 bytes) and its pending entry 50 bits. The picked
-loads, masks, line buffers and pipeline registers add 3,175 bits (396.9 bytes). Starts waiting in a line buffer keep
+loads, masks, line buffers and pipeline registers add 3,204 bits (400.5 bytes). Starts waiting in a line buffer keep
 their slots, so every start of a friendly line can bypass the executor's root read.
 
 Collisions and ordering

@@ -150,7 +150,7 @@ Every missed target is listed here with its best figure and its cause.
 - The early counter has three open design review findings (36 to 38), each with a directed test that asserts the outcome of the finding's fix and fails as listed, because the fix is not applied: feedback that returns after its entry was reallocated moves the new owner's counter (`early_owner_inherited`), the counter follows the order of the last events rather than the share of used lines (`early_phase_evictions`), and the shadow filter judges L2 candidates by the life of an L1 line (`early_shadow_expiry`). Finding 39 is closed by a sentence of the specification and `early_event_allocation`.
 - Random test: all 25 listed seeds pass (50,000 instructions each: 1 to 17, 31, 42, 55, 106, 108, 109, 110 and 112). Seeds 16, 17 and 110, which failed on the revision that added the recent bits and the per-entry turn counts, were traced to faults of the reference model: views of the offset histogram dropped at the view limit (now kept as key sets with count ranges), a hop candidate that becomes a track-only entry beside a translated entry of its own line, and floating-point loads, which teach and alias candidates like integer loads. No design fault was found. The further seeds 101 to 116 at 150,000 instructions are run outside `make test` (Random test in the Chios-PF verification gives each verdict): 13 pass, and 108, 110 and 112 fail. The cause of 108 is decided in the reference model (an entry whose second successor only a tree that the model is unsure of added, so the model splits the hop budget that the block gives whole to the first successor), and those of 110 and 112 are not. The model still judges a `THETA` write that completes in the scan cycle of the last sample entry by the old value, which can refuse a request that the block may make.
 - The reference model accepts more than one outcome where the block's timing is not visible at the ports (Where the model is looser, in the Chios-PF verification). In the six replays it predicts none of the correlation requests and drops exactly and only allows them, because every kernel roots a tree in each loop iteration inside the idle bound of the tree before. The pinned-timing tests give the model single values, among them the LOW requester's rise, the cycle a shadow entry starts, the probation restore, a hop whose filter hash matches, a friendly-producer trigger, a slot replaced by trees that the model is sure of, the allocation cycle of a source-predictor entry and the early counter (`friendly_lead_pulled`).
-- Storage of tables and queues is 3,589 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry, the early counters, and the recent bit and the two turn counts of every correlation table entry. The correlation table is 80 bytes over its share, the prefetch queue with its three filters 127.9 bytes, the chain executor 95.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
+- Storage of tables and queues is 3,601 bytes against about 3.2 KB (3,190 in the budget column of the storage table of the Chios-PF microarchitecture, counted from field widths), with the load usefulness table, the load ID of each queue entry, the early counters, and the recent bit and the two turn counts of every correlation table entry. The correlation table is 80 bytes over its share, the prefetch queue with its three filters 127.9 bytes, the chain executor 107.1 bytes, and the verdict FIFO (21.25 bytes) has no share.
 - The layout sign-off is not done (table in Sign-off). The unit boundary table now keeps a tenth of the period for the wire of every path between two units, and it is not met: the loop between the data extractor, the chain executor and the correlation table is short by up to 410 ps beyond the wire, the detector's edge into the table by 188 ps, the ingest's control broadcast by 57 ps and the arbiter's ready to the spatial engine by 3 ps (`make boundary`). Those boundaries need re-timing in the RTL before their units can pass. The table also bounds neither the growth in placement of a path that runs through a unit from an input to an output nor the clock insertion delay of a layout, which is why the tracker (-29.4 ps) and the stride and stream engine (-212.8 ps) fail, each on its first attempt. Of the earlier findings, the source predictor failed by 31.3 ps on an internal path in a die whose size its pins set, and the commit ingest cannot be laid out with the present constraints, because its lane registers capture the commit port directly and the port's minimum input delay does not count the clock latency of the flops that launch it, so hold repair runs out of buffers. The correlation table has not been laid out at its shipped 64 entries (88,700 cells in the synthesis), and its lookup compares every entry with the request, because a set read before the compare made the chain port's result about 180 ps later in the whole-design synthesis.
 - The gate-level test covers one trained demand-beat chain on a plain-Verilog testbench (`dv/tb/cpf_tb_gates_demand.sv`), because Icarus does not read the design package and Verilator did not finish building the directed testbench with the netlist. It has no reference model or bound checkers, and the netlist is simulated without cell delays.
 - `make sweep` was not run on this revision. It runs every top-level test at each of the nine sets, which takes about 2 hours on an idle eight-core machine. The six traces never fill even an 8-entry correlation table, so the `CT_ENTRIES` sets check the table size only through the directed tests.
