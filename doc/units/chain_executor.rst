@@ -291,7 +291,7 @@ Unit testbench
 --------------
 
 The executor has its own testbench (``make test-unit_executor SEED=n``). It drives starts with
-a held valid, answers the lookup ports from a table model in the same cycle, presents the source
+a held valid and the lookup of each start's chosen successor beside it, answers the lookup ports from a table model in the same cycle, presents the source
 predictor entries from its model, and applies random back-pressure on the four arbiter lanes. A reference model follows
 every start through the table and predicts its candidates and its operation count.
 
