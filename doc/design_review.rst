@@ -11,9 +11,9 @@ All five are open on that revision, which was not merged. Finding 32 needs only 
 This revision replaces its usefulness test with a usefulness counter per load (Load usefulness, under Baseline engines in the Chios-PF interface specification), and the fix column of findings 30, 31, 33 and 34 says how that rule answers each.
 The five tests were also run on the design and reference model of the reviewed revision, at seed 1 at the default parameters. The tests of findings 30, 31, 33 and 34 failed there, each at its own check and with every request predicted by that model, and the test of finding 32 passed, so that design and model follow the reading given in its fix column.
 The fourth column names the test or run that covers the finding, and the tests are described in the verification plan.
-The last column gives the result of those tests and runs on the revision of this document.
-These results come from one ``make test COVERAGE=1`` run on this revision, at seed 1 at the default parameters, in which every test named in the fourth column passed.
-Findings 30 to 34 were reviewed on the specification of the earlier stride rule, and their tests are those of that review, run on the load usefulness counter of this revision (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its last candidate only).
+The last column gives the result of those tests and runs.
+Unless a row says otherwise, these results come from one ``make test COVERAGE=1`` run at seed 1 at the default parameters, in which every test named in the fourth column passed. That run was made on the revision that added the recent bits and the per-entry turn counts of the correlation table, before each stride load had its own probe count and before the 7-bit shadow sample state.
+Findings 30 to 34 were reviewed on the specification of the earlier stride rule, and their tests are those of that review, run on the load usefulness counter (reset value 8, a credit of 2 for a used line, and a probe of one in 64 silenced triggers that makes its last candidate only) while one probe count served every load.
 Findings 35 onward came from a review of the revision that added the early counter of friendly-producer chains, made on its specification after it was merged.
 Finding 35 is fixed in this revision by a late-turn and an early-turn count in each entry, and its tests were run one at a time, as its row says, not in that run.
 Findings 36 to 38 are open. Each has a test that builds its case at the ports, measures its cost and asserts the outcome of its fix, so the test fails on this revision and is listed as a known issue until the fix is applied.
@@ -121,9 +121,9 @@ The tests of findings 36 to 39 were run one at a time, as their rows say, not in
      - passed (make test)
    * - 19. Under random loaded values the hash-chain friendly chain masks a random key into the bucket array, so every result is canonical, in a window and a DTLB hit, and confidence rises with each issue. Accuracy per requester only gives each trigger kind its own sampled floor, which held the first build at 1.27 requests per 1,000 instructions.
      - noise target missed
-     - A requester at the LOW class issues nothing. One in 16 of its candidates enters a 16-entry shadow filter, demand accesses that match it count as uses, and the class rises to MID only when those uses reach accuracy_high.
+     - A requester at the LOW class issues nothing. About one in 16 of its candidates, picked by a 7-bit sample state, enters a 16-entry shadow filter, demand accesses that match it count as uses, and the class rises to MID only when those uses reach accuracy_high.
      - ``shadow_recover``, ``requester_throttle``, ``noise``, noise runs of the trace testbench
-     - passed (make test), with the six noise runs of ``top_trace``
+     - passed (make test), with the six noise runs of ``top_trace``. The known-issue line of ``shadow_recover`` was removed when the block took the 7-bit sample state, under which it passes
    * - 20. The entry of ``n = n->next`` saturates its late counter from late demand beats during warm-up. A friendly chain later brings node 1 in early with a hop on that entry, 15 of 16 such hops start nothing, and the walk stops at node 1. A demand beat split over two targets also counted late twice.
      - coverage target missed on the list and hash-chain kernels
      - The late counter is read and updated for demand-beat triggers only, at most once per trigger, and hop and friendly-producer starts never consult it.
@@ -138,7 +138,7 @@ The tests of findings 36 to 39 were run one at a time, as their rows say, not in
      - clock or latency target missed
      - The recent-line and demand-line filters are matched in the DTLB probe cycle beside the probe, a match drops the entry before it is presented, and the insertion cycle keeps only the full-line compare.
      - ``make synth``, ``latency_demand``, ``latency_hop``, ``latency_baseline``
-     - the three latency tests passed (make test), and ``make synth`` met 533 MHz before placement on this revision
+     - the three latency tests passed (make test), and the last ``make synth``, of the revision that re-timed the chain executor's lookup before the re-timed detector edge, control word copy and grant were merged with it, met 533 MHz before placement
    * - 23. A demand cancels the presented request of a correlation entry, and a flush then drops the entry before the request is accepted. The request would count both ``EV_LATE`` and ``EV_FLUSHED``, and a late verdict kept for a freed entry lets a refilled queue put 18 verdicts into the FIFO of 17.
      - counted wrong
      - A cancelled demanded request whose entry the flush and context rule drops before acceptance counts ``EV_FLUSHED`` only and sends no late verdict.
@@ -178,7 +178,7 @@ The tests of findings 36 to 39 were run one at a time, as their rows say, not in
      - throttling goal missed
      - The runs pay for their unused lines at issue. Each request that a load issues takes 1 from its counter and each of its used lines adds 2, whether or not a stride of the run broke, so a load whose lines are used less often than one in two drifts to 0 and is silenced before the stride requester reaches ``accuracy_low``.
      - ``stride_buffer_runs``, ``stride_two_loads``
-     - both passed (``make test TEST=stride_buffer_runs``, ``TEST=stride_two_loads`` and ``make test``). The buffer load made 219 stride requests, 58 of them reported used, and the long stream of the other load got 13 requests. The useless load of ``stride_two_loads`` made 24 requests against a limit of 29, with no ``EV_SHADOW`` or ``EV_THROTTLED`` and every stream line from line 100 on requested
+     - both passed (``make test TEST=stride_buffer_runs``, ``TEST=stride_two_loads`` and ``make test``) while one probe count served every load. The buffer load made 219 stride requests, 58 of them reported used, and the long stream of the other load got 13 requests. The useless load of ``stride_two_loads`` made 24 requests against a limit of 29, with no ``EV_SHADOW`` or ``EV_THROTTLED`` and every stream line from line 100 on requested. No result of ``stride_two_loads`` is recorded for a block and reference model that both keep a probe count for each load
    * - 31. A load of runs of six accesses 128 bytes apart on new pages shares the stride table with 16 other missing loads, which allocate between its runs. The round-robin pointer takes its entry before every run, allocation sets usefulness to 2, and every run issues four unused lines, where the same load with its entry kept is silent from its third run.
      - throttling goal missed
      - The record lives in a table of 16 counters indexed by cPC bits 3:0, apart from the stride entries, so a load keeps it when its entry is replaced. The reset value of 8 pays for the requests of its first two runs only.
@@ -193,7 +193,7 @@ The tests of findings 36 to 39 were run one at a time, as their rows say, not in
      - function lost under a legal setting
      - The probe lets a silenced load return. Every 64th silenced trigger still makes its last candidate, the one furthest ahead, so at stride_distance 0 it requests the next line of the stream rather than the line just demanded, and a used line adds 2.
      - ``stride_distance_zero``, ``stride_probe_return``
-     - passed (``make test TEST=stride_distance_zero`` and ``make test TEST=stride_probe_return``, seed 1). A silenced load returns only after a probe, which takes up to 64 silenced triggers, and once a later access uses the probe's line. In ``stride_distance_zero`` the probe came at access 61 of the 80-access regular run and every access from the return on had its request, with 63 silenced triggers, the model's single value
+     - passed (``make test TEST=stride_distance_zero`` and ``make test TEST=stride_probe_return``, seed 1) while one probe count served every load. Each test silences a single load, whose triggers alone move that count, so the probe count of its own entry judges it the same way. A silenced load returns only after a probe, which takes up to 64 silenced triggers, and once a later access uses the probe's line. In ``stride_distance_zero`` the probe came at access 61 of the 80-access regular run and every access from the return on had its request, with 63 silenced triggers, the model's single value
    * - 34. One load streams at stride 64, and after every 10th access a load on another PC with the same cPC reads one fixed address (two hot loads on one cPC). The outlier ends the open test after eight steps and decrements usefulness, the stream resumes and does reach its candidates, but no test ever passes, so usefulness is 0 after two outliers and the stream is never prefetched again. Before the change it triggered on 9 of every 11 accesses of the entry. A load whose access repeats, as a replayed load can, is silenced the same way when the repeats come closer than stride_distance steps.
      - function lost in normal use
      - An outlier access breaks the stride and makes no request, so it costs the load nothing, and the used lines of the stream keep its counter up.
@@ -218,7 +218,7 @@ The tests of findings 36 to 39 were run one at a time, as their rows say, not in
      - target at risk (coverage)
      - Keep the level of the start in each shadow entry (16 bits) and age an entry of an L2 candidate at one tick in 8 of the age timer, so that it lives for about 4,000 demand misses, closer to the life of an L2 line than of an L1 line.
      - ``early_shadow_expiry``. The bfs replay was not run for this finding
-     - fails as listed in the known issues (``make test TEST=early_shadow_expiry``, seeds 1 and 2, and seed 1 at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8). ``REQ_CORR_FRIENDLY`` falls to LOW at its 256th issue, 238 of them at L2, 2 of the next 32 friendly candidates enter the shadow filter, and ``EV_SHADOW_USE`` is 0 when the core misses on their lines after 1,000 other demand misses
+     - fails as listed in the known issues (``make test TEST=early_shadow_expiry``, seeds 1 and 2, and seed 1 at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8). ``REQ_CORR_FRIENDLY`` falls to LOW at its 256th issue, 238 of them at L2, some of the next 32 friendly candidates enter the shadow filter, and ``EV_SHADOW_USE`` is 0 when the core misses on their lines after 1,000 other demand misses
    * - 39. A tree's closing record is sampled at edge t0, and its edge write allocates entry 21 over an old owner in a cycle before the idle bound that the ports do not show. An L1 unused eviction with requester ``REQ_CORR_FRIENDLY`` and load ID 21 is sampled at edge t0 + 5, inside that bound. It can reach the old owner and be cleared by the allocation, meet the allocation and lose, or reach the new owner and leave it at 1, after which the new owner's friendly lookups become early one event sooner, and the request level shows the difference. The specification gives the event's timing as one cycle and the collision outcome as fixed, but it says neither that the allocation cycle is hidden nor which counter values are allowed, as it does for a victim ranked beside a verdict. The reference model accepts such events within 64 cycles of its own allocation, a window that the specification does not give.
      - specification gap
      - Add to the collision row of an allocation and an early-counter event that the allocation cycle is not visible at the ports and is bounded by the detector's idle bound, so that an event for the entry's index sampled between the closing record and that bound may be cleared by the allocation or counted for the new owner, and every counter value between those outcomes is allowed.
