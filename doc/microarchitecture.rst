@@ -418,10 +418,10 @@ Tables and queues
      -
      - 28,808
      - 3,601
-     - 3,190
-     - +411
+     - 3,189
+     - +412
 
-The tables and queues come to 3,601 bytes, 411 bytes (13%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
+The tables and queues come to 3,601 bytes, 412 bytes (13%) over the budget of about 3.2 KB that includes the demand-line filter, the shadow filter and the late counters.
 Without the early counters (16 bytes), the late-turn and early-turn counts of every entry (64 bytes) and the recent bits (8 bytes), the correlation table would be 8 bytes under its share, and with them it is 80 bytes over.
 A turn count per entry keeps the lookups of one entry from taking the turns of another, and the recent bit keeps entries whose code has stopped from holding their ways at confidence 3.
 The rest of the correlation table fits its share since a successor slot is stored in 33 bits, because the load shape and the operand share one field and a predicted operand keeps its source-predictor index in the immediate field.
@@ -467,17 +467,17 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 72
      - 9
    * - executor pipeline
-     - entry reads 220, ALU stage registers 568, candidate lanes 664
-     - 1,452
-     - 181.5
+     - entry reads 220, ALU stage registers 568, candidate lanes 672
+     - 1,460
+     - 182.5
    * - arbiter
-     - accuracy and shadow counters, sample states and classes of six requesters, round-robin and shadow pointers and pressure 226, control word copy 10, output register 166
-     - 402
-     - 50.25
+     - accuracy and shadow counters, sample states and classes of six requesters, round-robin and shadow pointers and pressure 226, control word copy 10, configuration copy 28, output register 168
+     - 432
+     - 54
    * - queue pipeline
-     - probe register and outstanding probes 94, request register 85, tracker allocation 93, verdict FIFO pointers and output 26
-     - 298
-     - 37.25
+     - probe register and outstanding probes 94, request register 85, tracker allocation 93, verdict FIFO pointers and output 26, control word copy 29
+     - 327
+     - 40.9
    * - baseline trigger buffers
      - stride and stream 4 x 94, spatial 2 x 95
      - 566
@@ -492,8 +492,8 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
      - 6
    * - pipeline registers total
      -
-     - 7,413
-     - 926.6
+     - 7,480
+     - 935
    * - line buffers
      - 2 x 780 (line 512, offsets 64, width 2, sign 1, start record 201)
      - 1,560
@@ -511,7 +511,7 @@ Cells per unit
 ==============
 
 ``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
-Its last run, on this revision, gave 453,907 cells, 44,343 flops and 57,998 um2, with no negative setup slack at the slow corner before placement.
+Its last run, on the revision that re-timed the chain executor's lookup and before the re-timed detector edge, control word copy and grant were merged with it, gave 453,907 cells, 44,343 flops and 57,998 um2, with no negative setup slack at the slow corner before placement.
 The smallest slack into a unit is 72.0 ps, inside the data extractor's offset histogram, and the chain executor's is 247.1 ps, from a context's fork flag through the intake select and the correlation table's chain lookup into a context's state.
 The chain executor's count includes the source predictor read selects, one in each context.
 
