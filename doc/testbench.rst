@@ -508,10 +508,10 @@ The chains did not compute from data that the traversal had not yet produced, be
 The lead is set by the stride distance on ``queue``, 12 lines or 192 vertices ahead of the core, and each vertex brings about 5.5 other lines into the L1, so the chains' lines are evicted before the core reaches them.
 The same rule lowered the coverage of ``csr_spmv`` from 20.6% to 16.6%, because a 4-byte stride entry of that kernel broke often and stayed silent, and the ``bfs`` and ``csr_spmv`` replays failed with 5 and 3 requests that the reference model did not predict, whose cause was not found.
 
-This revision judges each stride load instead by its own used lines (Load usefulness in the Chios-PF interface specification).
+The design judges each stride load instead by its own used lines (Load usefulness in the Chios-PF interface specification), and the figures of this paragraph come from the revision that introduced that rule.
 On ``bfs`` the neighbor load is silenced and the stride requester stays out of LOW (it went from HIGH to MID once, at cycle 530,278, read from the reference model's class changes), so ``queue`` is prefetched and 295 correlation requests issue, all in the warm-up.
 With the rule's first constants (a credit of 4 for a used line and a reset value of 32), 269 of them were evicted unused, and a request was followed by a median of 987 other distinct lines before the next load of its line, so the lead found above still holds.
-``make test`` on this revision gives 17,196 target misses with the correlation engine off and 17,193 with it on, a coverage of 0.0%.
+``make test`` on that revision gave 17,196 target misses with the correlation engine off and 17,193 with it on, a coverage of 0.0%.
 On ``csr_spmv`` the coverage rises from 20.6% to 21.5% (19,131 target misses off and 15,015 on), with 4,217 correlation requests, 98.3% of them used.
 
 The early counter of each correlation entry now controls the lead of friendly chains (Correlation table in the Chios-PF interface specification).
