@@ -196,7 +196,8 @@ Collisions and ordering
   Its result is ignored.
 * A poisoned beat still presents its line, so it consumes a matching tracker entry.
 * A histogram entry chosen as the victim loses the increments of other picked loads in that
-  cycle.
+  cycle. It still holds its old key in the next cycle, when the pending entry is written into it,
+  so a picked load of the old key in that cycle is lost as well and allocates nothing.
 * A picked load that carries the pending key counts into the pending entry, never into the table,
   and its increment is lost when an invalidate drops the pending entry in that cycle.
 * A mask lookup sees the masks registered at the start of the cycle, so the counts of the loads

@@ -347,7 +347,11 @@ whose tag is invalidated, is dropped and counted ``EV_FLUSHED``. A flush drops e
 Because an entry is inserted only with the current context tag and privilege, every live entry
 holds those of the previous cycle. The queue therefore compares the control word with a registered
 copy of the previous cycle's tag and privilege, and a difference, a flush or an invalidate of the
-previous tag drops all live entries at once.
+previous tag drops all live entries at once. In that cycle no entry is probed, presented, posted
+as a track-only continuation, rechecked or dropped as demanded.
+A dropped entry whose probe is presented or outstanding leaves the probe in place, and its
+response is discarded. The presented request is cancelled as described above and counted when
+it is accepted.
 
 The queue reads the control word from its own register rather than from the broadcast
 ``ingest_all_control_s2``, whose flops drive every unit and whose load is too slow for the kill
@@ -355,11 +359,7 @@ and the verdict FIFO behind it. The ingest sends the word of the next cycle
 (``ingest_queue_control_s1``), and the register loads it at the edge that loads the broadcast,
 with the reset of the output flops because the request cancel is decoded from it. The copy
 therefore equals the broadcast in every cycle and no cycle of the flush and cancel rules moves,
-which a checker bound to the top level (``cpf_top_chk``) asserts. In that cycle no entry is probed, presented, posted
-as a track-only continuation, rechecked or dropped as demanded.
-A dropped entry whose probe is presented or outstanding leaves the probe in place, and its
-response is discarded. The presented request is cancelled as described above and counted when
-it is accepted.
+which a checker bound to the top level (``cpf_top_chk``) asserts.
 
 Same-cycle rules
 ----------------
