@@ -894,7 +894,7 @@ The expected values of the first five are the behaviour that each finding asks f
 Those of the last three follow from the counter rule: a load starts at 8, pays 1 for each issued request and earns 2 for each used line, and a trigger of a load at 0 issues only as the probe, one in 64 silenced triggers of its own entry, with its last candidate only.
 The probe makes the candidate furthest ahead because at stride_distance 0 the first candidate of a trigger is the line that its own access has just demanded, so a probe of that line could never bring the load a used line.
 The block and the reference model both keep a probe count for each entry, and no test of this section is listed in ``dv/known_issues.txt``.
-The results recorded for ``stride_two_loads`` and ``stride_probe_two_loads`` come from runs in which only one of the two did, and both tests failed there, in the default configuration and at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8. No run of them with a probe count for each entry in both is recorded.
+``stride_two_loads`` and ``stride_probe_two_loads`` fail on a block with one probe count for every load, and both pass on this revision in the default configuration (``make test``).
 
 .. list-table::
    :header-rows: 1
