@@ -320,6 +320,7 @@ void cpf_model_reset(cpf_model_t *m) {
   uint64_t keep_requests = m->requests;
   uint64_t keep_unpredicted = m->unpredicted;
   uint64_t keep_mismatch = m->register_mismatch;
+  uint64_t keep_lost = m->track_alts_lost;
   uint64_t keep_tally[4];
   int i;
 
@@ -337,6 +338,7 @@ void cpf_model_reset(cpf_model_t *m) {
   m->requests = keep_requests;
   m->unpredicted = keep_unpredicted;
   m->register_mismatch = keep_mismatch;
+  m->track_alts_lost = keep_lost;
   m->corr_request_exact = keep_tally[0];
   m->corr_request_allowed = keep_tally[1];
   m->corr_drop_exact = keep_tally[2];
@@ -1192,9 +1194,11 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
   if (slot >= 0) {
     if (e->slot[slot].count < 3) e->slot[slot].count++;
     e->slot[slot].succ = succ;
+    if (!t->uncertain) e->slot[slot].unsure = 0;
   } else {
     for (s = 0; s < CPF_M_SLOTS && slot < 0; s++)
       if (!e->slot[s].valid) slot = s;
+    if (slot >= 0) e->slot[slot].unsure = t->uncertain;
     if (slot < 0) {
       for (s = 0; s < CPF_M_SLOTS; s++)
         if (e->slot[s].count > 0) e->slot[s].count--;
@@ -1205,6 +1209,7 @@ static void ct_write_edge(cpf_model_t *m, const cpf_m_node_t *parent, const cpf_
         e->slot[slot].prev = e->slot[slot].succ;
         e->slot[slot].replaced = m->cycle;
         e->slot[slot].prev_unsure = t->uncertain;
+        e->slot[slot].unsure = 0;
       }
     }
     if (slot >= 0) {
@@ -2624,12 +2629,14 @@ void cpf_model_commit(cpf_model_t *m, int kind, uint64_t pc, uint32_t insn, int 
        the block may not have merged over its friendly trigger. */
     for (i = 0; i < CPF_M_MODEL_TRACKER; i++) {
       cpf_m_track_t *t = &m->track[i];
+      int kept = -1;
+      int k;
       if (t->hop.friendly) continue;
-      if (t->valid && t->dropped == 0 && t->alt_valid && t->alt.friendly &&
-          (t->unsure || t->ambiguous)) {
-        t->hop = t->alt;
-        t->alt_valid = 0;
-        t->alt2_valid = 0;
+      for (k = 0; k < t->alts && kept < 0; k++)
+        if (t->alt[k].friendly) kept = k;
+      if (t->valid && t->dropped == 0 && kept >= 0 && (t->unsure || t->ambiguous)) {
+        t->hop = t->alt[kept];
+        t->alts = 0;
         t->possible = 1;
         continue;
       }
@@ -3566,6 +3573,16 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
     }
   }
 
+  /* A successor that only such a tree added to a free slot may be missing in the block, which
+     then runs the other successor alone with the whole budget. */
+  for (s = 0; s < CPF_M_SLOTS && live[0] && live[1] && alternatives; s++) {
+    cpf_m_origin_t alt = *origin;
+    if (!e->slot[1 - s].unsure) continue;
+    alt.ambiguous = 1;
+    exec_step(m, &alt, value, &e->slot[s].succ, budget, 0);
+    origin->predictions = alt.predictions;
+  }
+
   if (live[0] && live[1]) {
     int fork = cpf_model_fork_budget(budget);
     primary = e->slot[1].count > e->slot[0].count ? 1 : 0;
@@ -3579,7 +3596,14 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
       exec_step(m, &alt, value, &e->slot[primary].succ, fork, 0);
       origin->predictions = alt.predictions;
     }
-    if (fork > 0) {
+    if (fork > 0 && e->slot[other].unsure) {
+      cpf_m_origin_t alt = *origin;
+      cpf_m_succ_t forked = e->slot[other].succ;
+      alt.ambiguous = 1;
+      alt.late_report = 0;
+      exec_step(m, &alt, value, &forked, fork, alternatives);
+      origin->predictions = alt.predictions;
+    } else if (fork > 0) {
       cpf_m_succ_t forked = e->slot[other].succ;
       int late_report = origin->late_report;
       origin->late_report = 0;
@@ -3588,6 +3612,7 @@ static void exec_entry(cpf_model_t *m, cpf_m_origin_t *origin, uint64_t value, i
     } else {
       cpf_m_event(m, CPF_EV_BUDGET, 1);
     }
+    if (m->ct[entry].slot[primary].unsure) origin->ambiguous = 1;
     exec_step(m, origin, value, &m->ct[entry].slot[primary].succ, budget - fork, alternatives);
     return;
   }
@@ -4174,14 +4199,10 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
     if (!poison && entry.ctx == m->ctx && entry.priv == m->priv) {
       entry.ambiguous = 1;
       cpf_m_continue(m, data, &entry, 0);
-      if (entry.alt2_valid) {
+      for (i = 0; i < entry.alts; i++) {
         cpf_m_track_t other = entry;
-        other.hop = entry.alt2;
+        other.hop = entry.alt[i];
         cpf_m_continue(m, data, &other, 0);
-      }
-      if (entry.alt_valid) {
-        entry.hop = entry.alt;
-        cpf_m_continue(m, data, &entry, 0);
       }
     }
   }
@@ -4209,17 +4230,12 @@ static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int 
         cpf_m_continue(m, data, &entry, 0);
       }
     } else {
-      m->early_beat_sure = track_ambiguous == 0 && !entry.alt_valid && !entry.alt2_valid;
+      m->early_beat_sure = track_ambiguous == 0 && entry.alts == 0;
       cpf_m_continue(m, data, &entry, 1);
       m->early_beat_sure = 0;
-      if (entry.alt_valid) {
+      for (i = 0; i < entry.alts; i++) {
         cpf_m_track_t alt = entry;
-        alt.hop = entry.alt;
-        cpf_m_continue(m, data, &alt, 0);
-      }
-      if (entry.alt2_valid) {
-        cpf_m_track_t alt = entry;
-        alt.hop = entry.alt2;
+        alt.hop = entry.alt[i];
         cpf_m_continue(m, data, &alt, 0);
       }
     }

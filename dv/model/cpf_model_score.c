@@ -472,8 +472,20 @@ static int trigger_same(const cpf_m_hop_t *a, const cpf_m_hop_t *b) {
 }
 
 static int tracker_holds(const cpf_m_track_t *t, const cpf_m_hop_t *hop) {
-  return trigger_same(&t->hop, hop) || (t->alt_valid && trigger_same(&t->alt, hop)) ||
-         (t->alt2_valid && trigger_same(&t->alt2, hop));
+  int i;
+  if (trigger_same(&t->hop, hop)) return 1;
+  for (i = 0; i < t->alts; i++)
+    if (trigger_same(&t->alt[i], hop)) return 1;
+  return 0;
+}
+
+static void tracker_add_alt(cpf_model_t *m, cpf_m_track_t *t, const cpf_m_hop_t *hop) {
+  if (tracker_holds(t, hop)) return;
+  if (t->alts < CPF_M_TRACK_ALTS) {
+    t->alt[t->alts++] = *hop;
+  } else {
+    m->track_alts_lost++;
+  }
 }
 
 static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *hop, int ctx,
@@ -493,22 +505,17 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
     if (m->track[i].valid && m->track[i].dropped == 0 && m->track[i].pline == pline) slot = i;
 
   /* A merge keeps a continuation and takes one over a friendly trigger. Which allocation
-     comes first depends on queue timing, so the other one is kept as a guess. A merge of a
-     continuation that the entry holds already keeps the entry's other guesses. */
+     comes first depends on queue timing, so every other one is kept as a guess. */
   if (slot >= 0) {
     cpf_m_track_t *t = &m->track[slot];
     if (!tracker_holds(t, hop)) {
       if (t->hop.friendly && !hop->friendly) {
-        t->alt = t->hop;
+        cpf_m_hop_t friendly = t->hop;
         t->hop = *hop;
-      } else if (t->alt_valid && t->alt.friendly && !hop->friendly) {
-        /* a friendly trigger kept beside a continuation stays possible */
-        t->alt2 = *hop;
-        t->alt2_valid = 1;
+        tracker_add_alt(m, t, &friendly);
       } else {
-        t->alt = *hop;
+        tracker_add_alt(m, t, hop);
       }
-      t->alt_valid = 1;
     }
     t->ambiguous = 1;
     t->possible = 0;
@@ -526,8 +533,7 @@ static int tracker_allocate(cpf_model_t *m, uint64_t pline, const cpf_m_hop_t *h
   m->track[slot].valid = 1;
   m->track[slot].pline = pline;
   m->track[slot].hop = *hop;
-  m->track[slot].alt_valid = 0;
-  m->track[slot].alt2_valid = 0;
+  m->track[slot].alts = 0;
   m->track[slot].ctx = ctx;
   m->track[slot].priv = priv;
   m->track[slot].ambiguous = 0;
@@ -1091,13 +1097,7 @@ static void track_only_allocate(cpf_model_t *m, cpf_m_pred_t *p) {
     cpf_m_track_t *t = &m->track[i];
     if (!t->valid || t->dropped != 0 || t->pline != pline) continue;
     if (tracker_holds(t, &p->hop)) return;
-    if (!t->alt_valid) {
-      t->alt = p->hop;
-      t->alt_valid = 1;
-    } else if (!t->alt2_valid) {
-      t->alt2 = p->hop;
-      t->alt2_valid = 1;
-    }
+    tracker_add_alt(m, t, &p->hop);
     t->ambiguous = 1;
     p->ambiguous = 1;
     return;
@@ -1371,6 +1371,8 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   cpf_m_pred_t *p = &m->pred[index];
   int attached = 0;
   int attached_track_only = 0;
+  int attached_unsure = 0;
+  int bare = 0;
   int hop = -1;
   int i;
 
@@ -1379,6 +1381,14 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
   if (level == LEVEL_L1 && p->hop_valid && !p->ambiguous && !p->guess &&
       line_candidates(m, p->vline, p->ctx) == 1)
     m->hop_sure++;
+
+  /* another candidate of the line without a continuation may be the one that the block issued */
+  for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0 && p->hop_valid; i = m->pred[i].next) {
+    const cpf_m_pred_t *other = &m->pred[i];
+    if (other != p && other->state == PRED_LIVE && other->vline == p->vline &&
+        other->asid == p->asid && other->ctx == p->ctx && !other->hop_valid && !other->probation)
+      bare = 1;
+  }
 
   p->state = PRED_MATCHED;
   late_pending_clear(m, p);
@@ -1397,6 +1407,7 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
         p->hop = other->hop;
         attached = 1;
         attached_track_only = other->track_only;
+        attached_unsure = other->ambiguous || other->guess;
         break;
       }
     }
@@ -1416,6 +1427,11 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
        a fill may have consumed the entry that it gave the tracker. */
     if (attached_track_only && !held) m->track[slot].possible = 1;
 
+    /* A continuation that only a candidate the model is unsure of gives may be missing when a
+       candidate of the line without one may have been issued instead. */
+    if (!held && (attached_unsure || (bare && (p->ambiguous || p->guess))))
+      m->track[slot].possible = 1;
+
     /* The hop may have reached the line only after the entry was translated, and then the
        entry kept its friendly trigger, with any word that qualified from the candidate on. */
     if (attached && p->engine != ENGINE_CORR) {
@@ -1424,28 +1440,23 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
       if (!valid) valid = cpf_m_friendly_capture(m, p->cpc, p->ctx, p->priv, &friendly);
       if (valid) {
         friendly.mask |= cpf_m_friendly_masks(m, p->cpc, p->ctx, p->created);
-        m->track[slot].alt = friendly;
-        m->track[slot].alt_valid = 1;
+        tracker_add_alt(m, &m->track[slot], &friendly);
         m->track[slot].ambiguous = 1;
       }
     }
 
     /* The ports do not show which of the duplicate hop candidates of a line reached the
        queue first, and the block keeps the continuation of that one. */
-    if (!m->track[slot].alt_valid) {
-      for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
-        const cpf_m_pred_t *other = &m->pred[i];
-        if (other == p || other->vline != p->vline || other->asid != p->asid ||
-            other->ctx != p->ctx || !other->hop_valid || other->probation ||
-            (other->state != PRED_LIVE && other->state != PRED_MATCHED) ||
-            other->created + CPF_M_HOP_RACE < p->created ||
-            p->created + CPF_M_HOP_RACE < other->created || hop_same(&other->hop, &p->hop))
-          continue;
-        m->track[slot].alt = other->hop;
-        m->track[slot].alt_valid = 1;
-        m->track[slot].ambiguous = 1;
-        break;
-      }
+    for (i = m->pred_hash[pred_bucket(p->vline)]; i >= 0; i = m->pred[i].next) {
+      const cpf_m_pred_t *other = &m->pred[i];
+      if (other == p || other->vline != p->vline || other->asid != p->asid ||
+          other->ctx != p->ctx || !other->hop_valid || other->probation ||
+          (other->state != PRED_LIVE && other->state != PRED_MATCHED) ||
+          other->created + CPF_M_HOP_RACE < p->created ||
+          p->created + CPF_M_HOP_RACE < other->created || hop_same(&other->hop, &p->hop))
+        continue;
+      tracker_add_alt(m, &m->track[slot], &other->hop);
+      m->track[slot].ambiguous = 1;
     }
   } else if (p->hop_valid) {
     cpf_m_event(m, CPF_EV_HOP_DEMOTED, 1);
@@ -1477,11 +1488,11 @@ static void request_matched(cpf_model_t *m, int index, uint64_t pline, int level
       if (!same) m->track[slot].ambiguous = 1;
 
       /* words that qualified at some cycle before the issue may be in the block's mask */
-      if (m->track[slot].hop.friendly && !m->track[slot].alt_valid &&
+      if (m->track[slot].hop.friendly && m->track[slot].alts == 0 &&
           (masks & ~m->track[slot].hop.mask)) {
-        m->track[slot].alt = m->track[slot].hop;
-        m->track[slot].alt.mask = masks & ~m->track[slot].hop.mask;
-        m->track[slot].alt_valid = 1;
+        cpf_m_hop_t wider = m->track[slot].hop;
+        wider.mask = masks & ~m->track[slot].hop.mask;
+        tracker_add_alt(m, &m->track[slot], &wider);
         m->track[slot].ambiguous = 1;
       }
       /* a friendly flag that only a tree the block may have lost gives may find no trigger */
@@ -1846,6 +1857,8 @@ void cpf_model_finish(cpf_model_t *m, cpf_model_summary_t *summary) {
   printf("refmodel: early-counter events=%llu early lookups sure=%llu possible=%llu\n",
          (unsigned long long)m->early_events, (unsigned long long)m->early_sure,
          (unsigned long long)m->early_possible);
+  printf("refmodel: tracker continuations lost past %d a line=%llu\n", CPF_M_TRACK_ALTS + 1,
+         (unsigned long long)m->track_alts_lost);
 
   if (!any_read) {
     printf("refmodel: mismatch: the event counters were never read over APB, so the drop counts "

@@ -1003,6 +1003,7 @@ static void test_tracker_age_and_split(tally_t *t) {
   other = m->ct[entry].slot[0].succ;
   other.imm = 64;
   other.cpc = 0x200;
+  m->ct[entry].slot[0].unsure = 0;
   m->ct[entry].slot[1].valid = 1;
   m->ct[entry].slot[1].succ = other;
   m->ct[entry].slot[1].count = 1;
@@ -1016,6 +1017,82 @@ static void test_tracker_age_and_split(tally_t *t) {
   if (b >= 0) EXPECT(t, "fork has no producer entry, so no hop", m->pred[b].hop_valid, 0);
   if (a >= 0) EXPECT(t, "own path reports lateness", m->pred[a].late_report, 1);
   if (b >= 0) EXPECT(t, "fork reports no lateness", m->pred[b].late_report, 0);
+
+  /* a slot that only an unsure tree added may be missing, so the other takes the budget */
+  m->ct[entry].slot[1].unsure = 1;
+  fill_line(line, 8, 0x8000C000ull);
+  cpf_model_fill(m, line, 0x907, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  a = -1;
+  b = -1;
+  for (i = 0; i < CPF_M_PRED_POOL; i++) {
+    const cpf_m_pred_t *p = &m->pred[i];
+    if (p->state != PRED_LIVE || p->vline != (0x8000C008ull >> 6)) continue;
+    if (p->hop.budget == 12 && p->ambiguous) a = i;
+    if (p->hop.budget == 6) b = i;
+  }
+  check(t, a >= 0, "successor alone keeps the whole budget, allowed", (unsigned long long)a, 0);
+  check(t, b >= 0, "split of the two slots still predicted", (unsigned long long)b, 0);
+  b = find_pred(m, 0x8000C040ull);
+  check(t, b >= 0 && m->pred[b].ambiguous, "fork of the unsure slot allowed", (unsigned long long)b, 0);
+  cpf_model_destroy(m);
+}
+
+/* Duplicate hop candidates of one line that continue from the same entry with other budgets.
+   The tracker keeps every budget beside the continuation that the issue takes, and a
+   continuation that only an unsure duplicate gives is possible. */
+static void test_duplicate_hop_budgets(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t line = 0x80410000ull >> 6;
+  uint64_t pline = (0x90778ull << 6) | (line & 63);
+  cpf_m_origin_t origin;
+  cpf_m_hop_t hop;
+  int slot = -1;
+  int i;
+  step(m);
+  memset(&origin, 0, sizeof(origin));
+  memset(&hop, 0, sizeof(hop));
+  origin.created = m->cycle;
+  origin.priv = 3;
+  origin.level = LEVEL_L1;
+  origin.engine = ENGINE_CORR;
+  origin.requester = CPF_REQ_CORR_HOP;
+  origin.root = -1;
+  origin.root_set = 0;
+  origin.page = line >> 6;
+  hop.index = 5;
+  hop.cpc = 0x120;
+  hop.offset = 8;
+  hop.width = 3;
+  origin.ambiguous = 1;
+  hop.budget = 5;
+  cpf_m_predict(m, &origin, line << 6, 1, &hop);
+  hop.budget = 2;
+  cpf_m_predict(m, &origin, line << 6, 1, &hop);
+  hop.budget = 1;
+  cpf_m_predict(m, &origin, line << 6, 1, &hop);
+  origin.ambiguous = 0;
+  cpf_m_predict(m, &origin, line << 6, 0, NULL);
+  step(m);
+  cpf_model_probe(m, line >> 6, 0, 3);
+  step(m);
+  cpf_model_response(m, TLB_HIT, 0x90778ull);
+  EXPECT(t, "request of the duplicate hop candidates",
+         cpf_model_request(m, pline, LEVEL_L1, CPF_REQ_CORR_HOP, 0, 0, 0), CPF_CHECK_PREDICTED);
+  for (i = 0; i < CPF_M_MODEL_TRACKER; i++)
+    if (m->track[i].valid && m->track[i].pline == pline) slot = i;
+  check(t, slot >= 0, "tracker entry of the duplicates", (unsigned long long)slot, 0);
+  if (slot >= 0) {
+    EXPECT(t, "newest duplicate's continuation attached", m->track[slot].hop.budget, 1);
+    int largest = 0;
+    int second = 0;
+    for (i = 0; i < m->track[slot].alts; i++) {
+      if (m->track[slot].alt[i].budget == 5) largest = 1;
+      if (m->track[slot].alt[i].budget == 2) second = 1;
+    }
+    EXPECT(t, "largest budget kept beside it", largest, 1);
+    EXPECT(t, "other budget kept beside it", second, 1);
+    EXPECT(t, "continuation of unsure duplicates possible", m->track[slot].possible, 1);
+  }
   cpf_model_destroy(m);
 }
 
@@ -2043,18 +2120,22 @@ static void test_track_only_same_line(tally_t *t) {
   cpf_model_destroy(m);
 }
 
-/* two hops of a line that carry other continuations may both be track-only beside its entry */
-static void test_track_only_two_hops(tally_t *t) {
+/* Hops of a line that carry other continuations may all be track-only beside its entry, and
+   the beat may continue any of them. */
+static void track_only_hops(tally_t *t, int hops) {
+  static const char *const kept[] = {"the first hop's continuation is kept",
+                                     "the second hop's continuation is kept",
+                                     "the third hop's continuation is kept",
+                                     "the fourth hop's continuation is kept"};
   cpf_model_t *m = walk_model();
   cpf_m_origin_t origin;
   cpf_m_hop_t other;
   uint32_t line[16];
   uint64_t node = 0x80012008ull;
   uint64_t pline = (0x90012ull << 6) | ((node >> 6) & 63);
-  uint64_t near = 0x80700000ull;
-  uint64_t far = 0x80740000ull;
   int hop = -1;
   int i;
+  int h;
 
   for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
   memset(&origin, 0, sizeof(origin));
@@ -2070,7 +2151,7 @@ static void test_track_only_two_hops(tally_t *t) {
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90012);
 
-  /* a second path reaches the line with the element two words further on */
+  /* other paths reach the line with the element two, four and six words further on */
   fill_line(line, 8, node - 8);
   cpf_model_fill(m, line, 0x600000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
   for (i = 0; i < CPF_M_PRED_POOL; i++)
@@ -2081,8 +2162,6 @@ static void test_track_only_two_hops(tally_t *t) {
     cpf_model_destroy(m);
     return;
   }
-  other = m->pred[hop].hop;
-  other.offset += 16;
   memset(&origin, 0, sizeof(origin));
   origin.created = cycle_of(m);
   origin.priv = 3;
@@ -2091,28 +2170,38 @@ static void test_track_only_two_hops(tally_t *t) {
   origin.late_report = m->pred[hop].late_report;
   origin.root = m->pred[hop].root;
   origin.root_set = -1;
-  cpf_m_predict(m, &origin, node, 1, &other);
-  step(m);
-  cpf_model_probe(m, node >> 12, 0, 3);
-  step(m);
-  cpf_model_response(m, TLB_HIT, 0x90012);
+  for (h = 1; h < hops; h++) {
+    other = m->pred[hop].hop;
+    other.offset += 16 * h;
+    cpf_m_predict(m, &origin, node, 1, &other);
+    step(m);
+    cpf_model_probe(m, node >> 12, 0, 3);
+    step(m);
+    cpf_model_response(m, TLB_HIT, 0x90012);
+  }
 
-  /* one of them issues, and the beat may continue either */
+  /* one of them issues, and the beat may continue any */
   EXPECT(t, "request of a hop of the line",
          cpf_model_request(m, pline, LEVEL_L1, origin.requester, walk_root(m), 0, 0),
          CPF_CHECK_PREDICTED);
   memset(line, 0, sizeof(line));
-  line[2] = (uint32_t)(near - 8);
-  line[3] = (uint32_t)((near - 8) >> 32);
-  line[6] = (uint32_t)(far - 8);
-  line[7] = (uint32_t)((far - 8) >> 32);
+  for (h = 0; h < hops; h++) {
+    uint64_t target = 0x80700000ull + 0x40000ull * (uint64_t)h;
+    line[2 + 4 * h] = (uint32_t)(target - 8);
+    line[3 + 4 * h] = (uint32_t)((target - 8) >> 32);
+  }
   cpf_model_fill(m, line, pline, 0, 1, origin.requester, 0, FILL_FROM_MEMORY, 0, 0, 0, 3);
-  check(t, cpf_model_predictions(m, near >> 6, CPF_REQ_CORR_HOP) > 0,
-        "the first hop's continuation is kept", 0, 1);
-  check(t, cpf_model_predictions(m, far >> 6, CPF_REQ_CORR_HOP) > 0,
-        "the second hop's continuation is kept", 0, 1);
+  for (h = 0; h < hops; h++) {
+    uint64_t target = 0x80700000ull + 0x40000ull * (uint64_t)h;
+    check(t, cpf_model_predictions(m, target >> 6, CPF_REQ_CORR_HOP) > 0, kept[h], 0, 1);
+  }
   cpf_model_destroy(m);
 }
+
+static void test_track_only_two_hops(tally_t *t) { track_only_hops(t, 2); }
+
+/* a friendly chain with the lone run of an entry's other successor reaches one line four ways */
+static void test_track_only_four_hops(tally_t *t) { track_only_hops(t, 4); }
 
 static void walk_tree(cpf_model_t *m, uint64_t node) {
   int i;
@@ -3844,6 +3933,7 @@ int main(void) {
   test_spent_use(&tally);
   test_discard_and_probation(&tally);
   test_tracker_age_and_split(&tally);
+  test_duplicate_hop_budgets(&tally);
   test_tracker_expiry(&tally);
   test_successor_operation(&tally);
   test_tracker_context(&tally);
@@ -3874,6 +3964,7 @@ int main(void) {
   test_track_only_sure(&tally);
   test_track_only_same_line(&tally);
   test_track_only_two_hops(&tally);
+  test_track_only_four_hops(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);

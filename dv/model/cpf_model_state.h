@@ -92,6 +92,7 @@
 
 /* model-side storage, larger than the hardware where the model keeps a superset */
 #define CPF_M_MODEL_TRACKER 256
+#define CPF_M_TRACK_ALTS 32
 #define CPF_M_PRED_POOL 32768
 #define CPF_M_PRED_HASH 8192
 #define CPF_M_XLATE_RING 2048
@@ -185,6 +186,8 @@ typedef struct {
   cpf_m_succ_t prev;
   uint64_t replaced;
   int prev_unsure;
+  /* added to a free slot by a tree that the block may not have recorded */
+  int unsure;
 } cpf_m_slot_t;
 
 typedef struct {
@@ -492,10 +495,9 @@ typedef struct {
   int ambiguous;
   int possible;
   cpf_m_hop_t hop;
-  int alt_valid;
-  cpf_m_hop_t alt;
-  int alt2_valid;
-  cpf_m_hop_t alt2;
+  /* continuations and triggers that the block may hold instead of hop */
+  int alts;
+  cpf_m_hop_t alt[CPF_M_TRACK_ALTS];
   uint64_t allocated;
   uint64_t dropped;
   int unsure;
@@ -868,6 +870,7 @@ struct cpf_model {
   uint64_t job_drops_possible;
   uint64_t hop_sure;
   uint64_t hop_possible;
+  uint64_t track_alts_lost;
   uint64_t probation_possible;
   uint64_t trigger_cycle;
   int trigger_seen;
