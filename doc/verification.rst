@@ -194,7 +194,7 @@ Capacity, duplicate and throttling drops are explained only by their counters, s
      - 0
      - 264
      - 0
-     - 171,604
+     - 265,456
    * - cond_gather
      - 0
      - 20,026
@@ -209,12 +209,12 @@ Capacity, duplicate and throttling drops are explained only by their counters, s
      - 0
      - 930
      - 0
-     - 293,839
+     - 325,504
    * - linked_list
      - 0
      - 0
      - 0
-     - 450,701
+     - 477,510
    * - ptr_array
      - 0
      - 1,072
@@ -237,7 +237,7 @@ Where a directed test pins the timing so that the model predicts the exact value
 * It allows a LOW requester to rise once it has made 218 candidates and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. The 218 candidates are the fewest that reach the 16th insert: the sample state starts at all ones and takes its 16th value with bits 6:3 set at the 218th step, and a kept turn or a second candidate of the requester in one cycle only adds candidates. The model follows the sampling exactly instead while the requester entered LOW with no candidate of it live in the model and every LOW candidate of any requester, made by a chain that the model is sure of under the current context, comes more than 128 free cycles after the one before, so that each reaches the arbiter alone. It takes every such candidate as made by the block, because no capacity drop is likely while the block is idle between them. It then steps the sample state, counts the inserts and the sure uses of each shadow window, and at the 16th insert it either raises the requester to MID or restarts the window, and the used events until that candidate's match window ends count only towards the upper end. Any other candidate, or a match that is not surely a use or surely none, returns the requester to the looser rule. A lone candidate enters whenever its state is eligible, so the pointer does not change the outcome there. `pinned_shadow_rise` and `pinned_shadow_window` pin the rise at the 218th and at the 472nd candidate (the state runs on from the first window), and the model predicts it and the request after it exactly.
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. While it follows a requester exactly (item above), a match of an inserted entry is sure when it comes more than 161 free cycles after the trigger (the match window and the 33 cycles in which the fill count must reach 2), within 505 demand misses and before 16 further inserts, and any other match of an inserted entry returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` demand each used line 180 cycles after its trigger, one of them first with a hit that takes the entry, and the model predicts `EV_SHADOW_USE` (10 and 19) exactly.
 * After a tree recorded while the detector may be busy, the entry's old level and friendly flag stay possible until a tree that both record, and a friendly trigger may take any word that qualified between its candidate and its issue. `trigger_busy`, `tree_close_edges` and the `pinned_` tests root every tree past the idle bound of the one before, so no tree is uncertain there. `pinned_friendly_trigger` pins friendly triggers: the offset histogram does not change between the stride candidates and their fills, and the model predicts both friendly requests exactly.
-* A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, takes a use of the trigger's candidate as possibly spent by each, and also follows a later lane of a cycle whose earlier trigger is not sure, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes (one chain for each PC tag when such trees wrote the producer under two, because the block may hold either entry alone), a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
+* A trigger that it counts busy inside a tree that it is not sure the block opened may root the block's tree instead (Chios-PF interface specification, Detection). It follows each such tree beside its own, at most 32 at once, takes a use of the trigger's candidate as possibly spent by each, and also follows a later lane of a cycle whose earlier trigger is not sure, and keeps the edges that they would write apart from its table, at most 1,024. A chain through an entry or successor that only such a tree writes is allowed but not required: a demand or hop start of a producer that only such a tree writes (one chain for each PC tag when such trees wrote the producer under two, because the block may hold either entry alone), a friendly trigger of a producer that only such a tree marks friendly, and at each entry of a chain every successor that such a tree wrote with other fields (for example the immediate of another loop iteration), each with the whole budget. A demand start of a producer that only such a tree writes may also be held back in the block, because the late counter of the block's entry follows the late verdicts of chains whose root the model does not hold, so each such lookup allows one more `EV_LATE_HELD`. Random seed 110 read 4 there at 150,000 instructions before the model allowed this, and the model self-test checks the allowed hold. A full set in which such a tree would allocate makes the model's victim uncertain, and the trees count towards the upper bound of `EV_TREE_RECORDED`. The tests named in the item above root every tree past the idle bound, so no such tree is followed there, and no test pins one.
 * It keeps up to 16 further states of source-predictor entries, each a prediction and a confident bit trained like an entry: the entry of an edge that only such a tree writes, and the entry that the model's own tree allocates, as it would stand when allocated in any later cycle up to the idle bound, because the block writes its edges at a pace that the ports do not show. The entry that an allocation evicts is also kept as such a state when a tree that the model is unsure of makes the allocation or made one of the eight before it, because the block may not have made that allocation and may still hold the entry. A predicted operand also takes the prediction of every confident state of its consumer, and the chains of those states are allowed but not required. `pinned_source_allocation` pins the allocation cycle: the register that the entry predicts changes only after the idle bound of the tree that allocates it, so every allocation cycle gives the same state, and the model predicts the unconfident path and the request after confidence returns exactly.
 * A chain also runs at the other level when such a tree wrote its entry's key at that level after the last tree that both record, and its candidates are allowed at either level.
 * It rewrites its candidates when the scan of a selection ends, while the block matches commit records against the new ones from that cycle at the earliest and from the 51st edge after the epoch's end at the latest (Chios-PF interface specification, Settle delays). A tree opened in between is followed a second time against the old candidates as such a tree, and so is a trigger of an old candidate (of its learned tag, or of any tag when it has learned none) that arrives while the model's own tree is one it is unsure the block opened. The offset histogram is kept as views for the same reason, the model's own and one for every later cycle up to the settle at which the block may switch to the new candidates, and each view counts, halves and replaces its entries by the rule of the specification (Chios-PF interface specification, Triggering and extraction). A selection whose old and new candidates hold the same friendly producers makes no view. Views that hold the same keys and wait on the same loads are kept as one, whose counters are ranges that hold the counts of both, because the block's entry indices are not visible at the ports. A range halves for sure when its lowest count would pass 15 and possibly when its highest would. A word qualifies for sure when it does at the lowest count of its counter and the highest of the others, and possibly when it does at its highest and their lowest. A load that misses takes, each in a view of its own, every entry whose lowest total is not above the highest total of any other, so a tie may go either way, and a view that does not know which entry the block allocated in the cycle before also lets that entry be taken. A friendly trigger records the words that every view qualifies for sure and may take any word that a view possibly qualifies, and it is only possible when some view qualifies no word for sure or the views share none. At most 256 views are kept. A view beyond that is merged into the nearest view that matches loads against the same candidates, whose ranges of the keys that both hold then widen to hold its counts, and the triggers of the merged view are only possible from then on. A key that the nearest view does not hold becomes a ghost, which takes every later load of its key as possibly counted and gives triggers that are allowed and not required until its context tag is invalidated. When no view matches loads against the same candidates, as at a scan end with 256 views, the two nearest views of the other kind are merged to make room. At most 64 ghosts are kept and a new one replaces the oldest, so only that limit can still refuse a trigger that the block may capture. Random seed 16 first merges a view past the limit at cycle 4,878 of its 50,000 instructions. The model self-test checks a load that only the views on the old candidates count, an entry that the model replaces while a view keeps it, a view that halves on its own, the merge and its ghost, a victim whose range reaches below the lowest total and two views of the same keys kept as one, and no directed test pins this.
@@ -572,20 +572,23 @@ These are refusals of the kind listed for seeds 14 and 31 (a friendly producer t
 
 Seeds 101 to 116 were run at 150,000 instructions (``make test TEST=random SEED=<n> RANDOM_ARGS=+RANDOM_INSNS=150000``), which takes 20 to 90 s a seed, and they are not in ``RANDOM_SEEDS`` because of that time.
 Seeds 101 to 107, 109, 111 and 113 to 116 passed on the revision before the lone run of an entry's other successor, and were not run again with it.
-Seed 108 refused a hop request at cycle 24,841 (0x401e08 at L1, requester 5, load ID 42) before that run and passes with it.
-The other two stop at the failure below.
+Seed 108 refused a hop request at cycle 24,841 (0x401e08 at L1, requester 5, load ID 42) before that run and passes with it, and seed 110 passes since a demand start that only an alternative tree gives allows a hold.
+Seed 112 stops at the failure below.
 
 .. list-table:: Failing seeds at 150,000 instructions
    :header-rows: 1
 
    * - seed
      - first failure
-   * - 110
-     - drop counts at the end, ``EV_LATE_HELD`` reads 4 in the block and the model allows none
    * - 112
      - cycle 28,719, request 0x405512 at L1, requester 0, load ID 33, whose level does not follow from the pressure and accuracy class (4 refusals)
 
-The causes of seeds 110 and 112 are not decided.
+The refusal of seed 112 follows from the length of a selection, which the Chios-PF interface specification does not give (Sample table).
+From cycle 25,841 the seed runs epochs of 94 demand lanes, which reach their count in about 47 cycles.
+The model takes a selection to finish with the scan of its last sample entry, 16 cycles after the epoch end, so its epochs end at the count, every 47 cycles.
+The block ends them every 51 cycles, because its selection runs for 50 cycles after the epoch end and rewrites the candidate table in the last of them (Chios-PF microarchitecture, Demand path), so the count is reached while it runs.
+The candidate tables then drift apart, and the block's entry of cPC 0x048 (index 33) holds level L1 where the model's holds L2.
+The specification says that an epoch ends in the first cycle after a running selection finishes, and that the new candidates are in force from edge t+51 after the epoch end at the latest (Settle delays), but not in which cycle the selection finishes, so the model is not changed until it does.
 
 A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
 

@@ -4129,6 +4129,10 @@ static void alt_demand_start(cpf_model_t *m, const uint32_t *data, int offset, i
     m->job_unsure = 1;
     alt_chain_start(m, found[k], data, offset & 63, CPF_M_BUDGET, CPF_REQ_CORR_DEMAND);
   }
+
+  /* The block's entry of such a key has a late counter that the model does not follow, so the
+     lookup may be held there. */
+  if (found[0] >= 0) m->late_held_possible++;
 }
 
 static void fill_beat(cpf_model_t *m, const uint32_t *data, uint64_t pline, int demand,

@@ -2203,6 +2203,48 @@ static void test_track_only_two_hops(tally_t *t) { track_only_hops(t, 2); }
 /* a friendly chain with the lone run of an entry's other successor reaches one line four ways */
 static void test_track_only_four_hops(tally_t *t) { track_only_hops(t, 4); }
 
+/* A demand beat whose producer only an alternative tree wrote may find the block's entry at a
+   saturated late counter, which the model does not follow, so its hold is possible. */
+static void test_alt_demand_late_hold(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  int entry = cpf_m_ct_find_load(m, WALK_CPC, cpf_model_pctag(WALK_PC), 0, 3);
+  cpf_m_alt_edge_t *a = &m->alt_edge[0];
+  uint32_t line[16];
+  uint64_t possible;
+  uint64_t held;
+
+  check(t, entry >= 0, "walk entry", (unsigned long long)entry, 0);
+  if (entry < 0) {
+    cpf_model_destroy(m);
+    return;
+  }
+  memset(a, 0, sizeof(*a));
+  a->valid = 1;
+  a->cpc = m->ct[entry].cpc;
+  a->pctag = m->ct[entry].pctag;
+  a->ctx = m->ct[entry].ctx;
+  a->priv = m->ct[entry].priv;
+  a->is_load = 1;
+  a->width = m->ct[entry].width;
+  a->sign = m->ct[entry].sign;
+  a->level = m->ct[entry].level;
+  a->succ = m->ct[entry].slot[0].succ;
+  a->written = cycle_of(m);
+  m->alt_edges = 1;
+  m->ct[entry].valid = 0;
+  step(m);
+
+  possible = m->late_held_possible;
+  held = m->model_event[CPF_EV_LATE_HELD];
+  fill_line(line, 8, 0x80600000ull);
+  cpf_model_fill(m, line, 0x600000, 1, 0, 0, 0, FILL_FROM_MEMORY, 8, WALK_CPC, 0, 3);
+  check(t, cpf_model_predictions(m, 0x80600008ull >> 6, CPF_REQ_CORR_DEMAND) > 0,
+        "chain of the alternative entry allowed", 0, 1);
+  EXPECT(t, "hold of the alternative entry possible", m->late_held_possible, possible + 1);
+  EXPECT(t, "hold of the alternative entry not sure", m->model_event[CPF_EV_LATE_HELD], held);
+  cpf_model_destroy(m);
+}
+
 static void walk_tree(cpf_model_t *m, uint64_t node) {
   int i;
   for (i = 0; i < 16; i++) {
@@ -3965,6 +4007,7 @@ int main(void) {
   test_track_only_same_line(&tally);
   test_track_only_two_hops(&tally);
   test_track_only_four_hops(&tally);
+  test_alt_demand_late_hold(&tally);
   test_unsure_attributes(&tally);
   test_pattern_restore(&tally);
   test_histogram_lanes(&tally);
