@@ -588,7 +588,8 @@ From cycle 25,841 the seed runs epochs of 94 demand lanes, which reach their cou
 The model takes a selection to finish with the scan of its last sample entry, 16 cycles after the epoch end, so its epochs end at the count, every 47 cycles.
 The block ends them every 51 cycles, because its selection runs for 50 cycles after the epoch end and rewrites the candidate table in the last of them (Chios-PF microarchitecture, Demand path), so the count is reached while it runs.
 The candidate tables then drift apart, and the block's entry of cPC 0x048 (index 33) holds level L1 where the model's holds L2.
-The specification says that an epoch ends in the first cycle after a running selection finishes, and that the new candidates are in force from edge t+51 after the epoch end at the latest (Settle delays), but not in which cycle the selection finishes, so the model is not changed until it does.
+The specification says that an epoch ends in the first cycle after a running selection finishes, and that the new candidates are in force from edge t+51 after the epoch end at the latest (Settle delays), but not in which cycle the selection finishes.
+The model with an epoch end no earlier than 51 cycles after the one before passes the seed at 150,000 instructions and seeds 1, 7 and 17 at 50,000, but it is not changed until the specification gives the length.
 
 A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
 
