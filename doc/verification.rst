@@ -125,8 +125,8 @@ A friendly-producer lookup of an entry whose upper bound is 3 is early.
 When the model is sure that the lookup starts chains and that the counter is 3, the lookup starts at L2 unless the entry's early-turn count can only be 15, at the entry's level when it can only be 15, and at either level otherwise, and the count advances.
 Further lookups of the same entry that the model follows for one beat are alternatives of the block's one lookup, so they only add values to the count.
 A correlation request must carry the index of the root entry of its prediction as its load ID, or any index of that entry's set when the model is unsure which way the block gave the root's key.
-The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. The ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each give 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by the directed tests of the early counter.
-In the replays of bfs, csr_spmv and cond_gather (seed 1) the model counted 39, 8,544 and 12,888 early-counter events and was sure of no early lookup, allowing 387, 1,442 and 3,086 lookups at either level, because the entries there are written by trees that it is unsure of, so the replays check the early rule only within those bounds.
+The model prints its early-counter events and the early lookups it was sure or unsure of at the end of a test. On the revision that added these prints, the ten random seeds 1, 3, 6 to 10, 13, 15 and 55 each gave 3 to 19 early-counter events and no early lookup, so the L2 starts of early entries are reached only by the directed tests of the early counter.
+In the replays of bfs, csr_spmv and cond_gather (seed 1) of the revision that keeps every continuation of the hop candidates of one line in the model's tracker entry, the model counted 39, 8,544 and 12,888 early-counter events and was sure of no early lookup, allowing 387, 1,442 and 3,086 lookups at either level, because the entries there are written by trees that it is unsure of, so the replays check the early rule only within those bounds.
 
 The model does not copy the timing of the queue, the arbiter, the extractor or the engine buffers.
 A prediction stays live for 128 cycles in which the queue side is idle (no presented request, no presented probe and no probe outstanding), so a prediction that the block dropped for capacity is retired without an error.
@@ -221,7 +221,7 @@ Capacity, duplicate and throttling drops are explained only by their counters, s
      - 0
      - 174,462
 
-The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) and count the whole replay, warm-up included.
+The figures were measured by ``make test TEST=top_trace KERNEL=<kernel>`` (correlation engine on, seed 1, default parameters) on the same revision as the early-counter figures above, before the model kept the old key of a histogram entry for one cycle, and count the whole replay, warm-up included.
 Every kernel roots a tree in each iteration of its loop, so each tree opens inside the idle bound of the tree before it, and the ports do not show which iteration roots the block's tree.
 The model is therefore sure of at most one tree in each replay (the first), and every entry that an uncertain tree writes is uncertain too.
 The pinned-timing tests below give the model single values by rooting each tree past the idle bound of the one before.
@@ -232,7 +232,7 @@ Where the model is looser
 The model accepts more than one outcome where the block's timing is not visible at the ports, and so checks less there.
 Where a directed test pins the timing so that the model predicts the exact value, it is named with the item.
 
-* It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps each entry's late-turn count as the set of values that it can have. A lookup that the block may make before it writes a new entry, which then misses in the block, keeps 0 among the values. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model allowed 0 to 16 holds in the directed test `late_held` (15 counted), because it is not sure of the three late drops that saturate the counter there, and it allowed 0 to 604 on cond_gather (531 counted) and 0 to 6,272 on csr_spmv (5,850 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
+* It knows a late drop for sure only for a candidate that is the only one it predicted in the probed page, that surely reached the queue and whose line was in the demand-line filter in the first cycle the probe was presented. Every other reporting candidate of a probed page may have been dropped late, counted when the probe is accepted. For 24 cycles after a late verdict it accepts either value of the counter, and it keeps each entry's late-turn count as the set of values that it can have. A lookup that the block may make before it writes a new entry, which then misses in the block, keeps 0 among the values. `EV_LATE_HELD` must lie between the holds that the model is sure of and those plus every hold that it allows. At seed 1 the model allowed 0 to 16 holds in the directed test `late_held` (15 counted), because it is not sure of the three late drops that saturate the counter there, and in the replays of the table above it allowed 0 to 604 on cond_gather (531 counted) and 0 to 6,272 on csr_spmv (5,850 counted). `pinned_late_drop` pins a late drop: its single candidate is the only one of its page, and the model predicts the drop and the next request exactly.
 * It does not see when a demanded entry is dropped, because the ports show neither when an entry becomes ready nor which of several demanded entries goes first. A demand access of a candidate's filter hash under its context tag, sampled after the candidate was made, may have demanded it. Until such a candidate of a demand start is issued, cancelled or retired, its entry's late counter may be one above the model's upper bound, and a candidate that leaves unissued raises that bound. Only a cancelled request of the single candidate of its line that was surely demanded, with no flush, context or privilege event since the candidate was made, gives a sure late verdict. A request with cancel low is refused only for an access sampled no earlier than one cycle before the last DTLB hit that maps its line, because an earlier access may have been compared before the entry was inserted. It is also refused only when its entry cannot hold a hop continuation, which keeps an entry from being demanded: a request at L2, or one whose prediction carries none, whose successor lookup missed in a table set that no uncertain tree had written, and whose line has no hop candidate that could have handed one over. A cancelled correlation request that the model did not predict is accepted after any access of its filter hash in the 4,096 cycles before it. `pinned_demanded_cancel` pins one demanded entry, whose request is presented before the demand access, and the model predicts its cancelled drop exactly. No test pins several demanded entries at once, because the order in which they leave is not visible at the ports.
 * It allows a LOW requester to rise once it has made 218 candidates and its uses, summed over its whole stay at LOW, reach the threshold, because which candidates the block inserted and where each shadow window ends are not visible at the ports. The rise itself is not visible either, so the used count of the window that follows it is kept as a range, from none of the used events before the requester's first issue to all of those since the rise became possible. When the two ends give different classes at the end of that window, the lower class is kept and the higher one stays allowed, a possible MID as a possible rise and a possible HIGH for the whole next window. The 218 candidates are the fewest that reach the 16th insert: the sample state starts at all ones and takes its 16th value with bits 6:3 set at the 218th step, and a kept turn or a second candidate of the requester in one cycle only adds candidates. The model follows the sampling exactly instead while the requester entered LOW with no candidate of it live in the model and every LOW candidate of any requester, made by a chain that the model is sure of under the current context, comes more than 128 free cycles after the one before, so that each reaches the arbiter alone. It takes every such candidate as made by the block, because no capacity drop is likely while the block is idle between them. It then steps the sample state, counts the inserts and the sure uses of each shadow window, and at the 16th insert it either raises the requester to MID or restarts the window, and the used events until that candidate's match window ends count only towards the upper end. Any other candidate, or a match that is not surely a use or surely none, returns the requester to the looser rule. A lone candidate enters whenever its state is eligible, so the pointer does not change the outcome there. `pinned_shadow_rise` and `pinned_shadow_window` pin the rise at the 218th and at the 472nd candidate (the state runs on from the first window), and the model predicts it and the request after it exactly.
 * It does not see the cycle in which a shadow candidate enters the filter, only that it lies within the candidate's match window. It therefore gives a shadow use to a demand miss from 18 cycles after the candidate's trigger, lets an access take the entry without a use only once the window has ended, and lets the entry live for 513 demand misses plus two for every cycle of the window. While it follows a requester exactly (item above), a match of an inserted entry is sure when it comes more than 161 free cycles after the trigger (the match window and the 33 cycles in which the fill count must reach 2), within 505 demand misses and before 16 further inserts, and any other match of an inserted entry returns the requester to the looser rule. `pinned_shadow_rise` and `pinned_shadow_window` demand each used line 180 cycles after its trigger, one of them first with a hit that takes the entry, and the model predicts `EV_SHADOW_USE` (10 and 19) exactly.
@@ -564,10 +564,10 @@ At the end the test lets the block go idle, reads the counters and prints one ``
 A seed fails when it issues no request or starts no chain, besides the checks of every test.
 ``+RANDOM_TRACE`` with a short ``RANDOM_INSNS`` is the usual way to study a failing seed, because a seed gives the same run up to the instruction count at which it is cut.
 
-``RANDOM_ARGS=+P_EARLY=100`` was run once at seeds 1, 2, 3, 6, 7 and 8 to bring early lookups into the random test.
+``RANDOM_ARGS=+P_EARLY=100`` was run once, on the revision that added the weight, at seeds 1, 2, 3, 6, 7 and 8 to bring early lookups into the random test.
 Seeds 3, 6 and 7 passed with no early lookup.
 Seed 1 gave 83 early-counter events and 13 early lookups, all allowed at either level, and refused two friendly requests at L2 that the model never predicted. Their fill hit a tracker entry that the block filled with a friendly trigger naming entry 34, where the model's trigger of the same cPC names entry 35 and the model holds no trigger for that line.
-Seed 8 refused two friendly requests at L2 of a lookup whose trigger names entry 32 in the block and entry 35 in the model, and seed 2, a listed known issue, refused correlation requests of requester 0.
+Seed 8 refused two friendly requests at L2 of a lookup whose trigger names entry 32 in the block and entry 35 in the model, and seed 2, then a listed known issue, refused correlation requests of requester 0.
 These are refusals of the kind listed for seeds 14 and 31 (a friendly producer that the block holds in another way of its set than the model) and not of the early rule, whose level the model allowed in every early lookup, but their cause is not decided and the runs are not in ``RANDOM_SEEDS``.
 
 Seeds 101 to 116 were run at 150,000 instructions (``make test TEST=random SEED=<n> RANDOM_ARGS=+RANDOM_INSNS=150000``), which takes 20 to 90 s a seed, and they are not in ``RANDOM_SEEDS`` because of that time.
@@ -641,7 +641,7 @@ Four are not reached. To look for them, seeds 17 to 24 and 101 to 116 were run o
 * ``cover_throttled_corr_hop`` needs a hop candidate dropped by throttling in a window with no other offer, and hop candidates are few and come while baseline candidates are offered. None of those seeds reaches it, as before on seeds 1 to 60.
 
 ``W_APB=400`` with ``W_PRESSURE=400`` reaches ``cover_disabled_stream`` in three of seeds 1 to 8, and neither weight was raised by default because that would change the run of every listed seed.
-With the recent bits and the per-entry turn counts of the correlation table, the last ``make coverage`` run counted 43 of the 47 crosses, with ``cover_disabled_stream`` missing beside the three above. Listed seeds 16, 17 and 110 failed in that run and wrote no data, and the passing seeds no longer reached ``cover_disabled_stream``. Every listed seed passes now, and ``make coverage`` has not been run since.
+With the recent bits and the per-entry turn counts of the correlation table, the last ``make coverage`` run counted 43 of the 47 crosses, with ``cover_disabled_stream`` missing beside the three above. Listed seeds 16, 17 and 110 failed in that run and wrote no data, and the passing seeds no longer reached ``cover_disabled_stream``. All 25 listed seeds passed at 50,000 instructions on the revision that made a histogram entry taken in one cycle still match its old key in the next, and ``make coverage`` has not been run since the run above.
 
 Design review findings
 ----------------------
@@ -819,7 +819,7 @@ Their expected values come from the rules of the specification, and the referenc
      - every request carries ``REQ_CORR_FRIENDLY`` and the root index, the first phase at L1, and the model's prediction of all 50 exact. It measures the second phase's lookups at L2 (15 of 20, the first L1 start at its 16th lookup) and then asserts that none is at L2, the outcome of the issue charge and used credit of design review finding 37, so it fails on this revision and is listed as a known issue
    * - ``early_shadow_expiry``
      - the same gather, three friendly requests evicted unused, then friendly lookups with no line used until ``REQ_CORR_FRIENDLY`` has issued 256, then 32 friendly fills, then 1,000 demand misses of lines whose line hash no candidate shares, and last a demand miss of every candidate's line
-     - 256 friendly requests (238 of them at L2), no request after the 256th, a chain start for each of the 32 fills, each counted ``EV_SHADOW`` or ``EV_THROTTLED``, at least one ``EV_SHADOW``, and every request and drop predicted by the model. It measures ``EV_SHADOW_USE`` (0, with 2 inserts) and then asserts that it is not 0, the outcome of the longer life of an L2 start's shadow entry of design review finding 38, so it fails on this revision and is listed as a known issue
+     - 256 friendly requests (238 of them at L2), no request after the 256th, a chain start for each of the 32 fills, each counted ``EV_SHADOW`` or ``EV_THROTTLED``, at least one ``EV_SHADOW``, and every request and drop predicted by the model. It measures ``EV_SHADOW_USE`` (0) and then asserts that it is not 0, the outcome of the longer life of an L2 start's shadow entry of design review finding 38, so it fails on this revision and is listed as a known issue
    * - ``early_event_allocation``
      - the set of ``table_dead_set_lockout`` with the gather's load a friendly producer, the first recording, then the second, whose key takes way 0 over the first producer, with an L1 unused eviction of ``REQ_CORR_FRIENDLY`` naming way 0 sampled five edges after the closing record, two more such events after 100 cycles, then a friendly fill of a stride prefetch of the load and a beat of each producer
      - the event five edges after the closing record, the model's early counter of way 0 from 0 to 1 after it and from 2 to 3 after the two later events, the friendly request with ``REQ_CORR_FRIENDLY`` and load ID set x 4 at either level and allowed by the model, no request of the first producer and one of each other, and the model's prediction of the 8 producer requests exact. At seed 1 the block starts the friendly chain at L2, so it counted the first event for the new owner
@@ -893,8 +893,8 @@ An access has the outcome ``DEMAND_MISS``, except in ``stride_distance_zero``, `
 The expected values of the first five are the behaviour that each finding asks for, so a test whose finding is open can fail, and a failing one is listed in ``dv/known_issues.txt``.
 Those of the last three follow from the counter rule: a load starts at 8, pays 1 for each issued request and earns 2 for each used line, and a trigger of a load at 0 issues only as the probe, one in 64 silenced triggers of its own entry, with its last candidate only.
 The probe makes the candidate furthest ahead because at stride_distance 0 the first candidate of a trigger is the line that its own access has just demanded, so a probe of that line could never bring the load a used line.
-At seed 1 all pass except ``stride_two_loads`` and ``stride_probe_two_loads``, in the default configuration and at ``COMMIT_WIDTH`` 4, ``CT_ENTRIES`` 8 and ``NODE_ENTRIES`` 8.
-In both the block probes as if one probe count were moved by the silenced triggers of every load, and both are listed in ``dv/known_issues.txt``.
+The block and the reference model both keep a probe count for each entry, and no test of this section is listed in ``dv/known_issues.txt``.
+``stride_two_loads`` and ``stride_probe_two_loads`` fail on a block with one probe count for every load, and both pass on this revision in the default configuration (``make test``).
 
 .. list-table::
    :header-rows: 1
