@@ -846,6 +846,7 @@ The lanes of that cycle belong to the ending epoch and the count restarts at zer
 When a selection is still running, the count goes on and the epoch ends in the first cycle after the selection finishes.
 
 Selection scans the 16 entries one a cycle, in index order, starting in the cycle after the epoch end.
+It then ranks the entries and writes the candidate table, and it finishes in cycle e+50 of an epoch that ended in cycle e, so the next epoch ends in cycle e+51 at the earliest.
 Each entry is judged on everything counted up to its own scan cycle and is halved in that cycle.
 Events that hit an entry in its halving cycle are added to the halved value, so no event is lost.
 

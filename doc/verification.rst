@@ -573,23 +573,7 @@ These are refusals of the kind listed for seeds 14 and 31 (a friendly producer t
 Seeds 101 to 116 were run at 150,000 instructions (``make test TEST=random SEED=<n> RANDOM_ARGS=+RANDOM_INSNS=150000``), which takes 20 to 90 s a seed, and they are not in ``RANDOM_SEEDS`` because of that time.
 Seeds 101 to 107, 109, 111 and 113 to 116 passed on the revision before the lone run of an entry's other successor, and were not run again with it.
 Seed 108 refused a hop request at cycle 24,841 (0x401e08 at L1, requester 5, load ID 42) before that run and passes with it, and seed 110 passes since a demand start that only an alternative tree gives allows a hold.
-Seed 112 stops at the failure below.
-
-.. list-table:: Failing seeds at 150,000 instructions
-   :header-rows: 1
-
-   * - seed
-     - first failure
-   * - 112
-     - cycle 28,719, request 0x405512 at L1, requester 0, load ID 33, whose level does not follow from the pressure and accuracy class (4 refusals)
-
-The refusal of seed 112 follows from the length of a selection, which the Chios-PF interface specification does not give (Sample table).
-From cycle 25,841 the seed runs epochs of 94 demand lanes, which reach their count in about 47 cycles.
-The model takes a selection to finish with the scan of its last sample entry, 16 cycles after the epoch end, so its epochs end at the count, every 47 cycles.
-The block ends them every 51 cycles, because its selection runs for 50 cycles after the epoch end and rewrites the candidate table in the last of them (Chios-PF microarchitecture, Demand path), so the count is reached while it runs.
-The candidate tables then drift apart, and the block's entry of cPC 0x048 (index 33) holds level L1 where the model's holds L2.
-The specification says that an epoch ends in the first cycle after a running selection finishes, and that the new candidates are in force from edge t+51 after the epoch end at the latest (Settle delays), but not in which cycle the selection finishes.
-The model with an epoch end no earlier than 51 cycles after the one before passes the seed at 150,000 instructions and seeds 1, 7 and 17 at 50,000, but it is not changed until the specification gives the length.
+Seed 112 refused a request at cycle 28,719 (0x405512 at L1, requester 0, load ID 33) while the specification did not give the length of a selection. The block ends its epochs every 51 cycles when their count is reached sooner, because its selection runs for 50 cycles after the epoch end, while the model let an epoch end with the scan of the last sample entry, so their candidate tables drifted apart. The specification now gives that length (Sample table), the model follows it, and the seed passes at 150,000 instructions.
 
 A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
 

@@ -2940,10 +2940,12 @@ static void epoch_close(cpf_model_t *m) {
   m->scan_start = m->cycle + 1;
 }
 
+/* A selection runs until cycle e+50 of the epoch that ended in cycle e, past its scan. */
 void cpf_m_epoch_cycle_end(cpf_model_t *m) {
   uint32_t length = CPF_M_FIELD(m->regs.epoch, CPF_EPOCH_LENGTH);
+  int running = m->selecting || (m->epoch_seen && m->cycle < m->epoch_end + CPF_M_CAND_SETTLE);
   if (length == 0) length = 1;
-  if (!m->selecting && m->epoch_count >= length) {
+  if (!running && m->epoch_count >= length) {
     m->epoch_count = 0;
     epoch_close(m);
   }

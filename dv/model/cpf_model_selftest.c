@@ -203,6 +203,28 @@ static void fill_line(uint32_t *line, int offset, uint64_t value) {
   line[offset / 4 + 1] = (uint32_t)(value >> 32);
 }
 
+/* an epoch whose count is reached while the selection runs ends in cycle e+51 */
+static void test_epoch_after_selection(tally_t *t) {
+  cpf_model_t *m = cpf_model_create(8, 64, 16);
+  uint64_t first;
+  int i;
+
+  step(m);
+  cpf_model_apb(m, 1, CPF_REG_EPOCH, (4u << CPF_EPOCH_USE_COUNT_SHIFT) | 2u, 0, 0);
+  cpf_model_demand(m, WALK_CPC, 0x80010000ull, 1);
+  cpf_model_demand(m, WALK_CPC, 0x80010040ull, 1);
+  step(m);
+  first = m->epoch_end;
+  for (i = 0; i < 30; i++) {
+    cpf_model_demand(m, WALK_CPC, 0x80020000ull + 64 * (uint64_t)i, 1);
+    step(m);
+  }
+  EXPECT(t, "no epoch end while the selection runs", m->epoch_end, first);
+  while (m->cycle < first + CPF_M_CAND_SETTLE) step(m);
+  EXPECT(t, "next epoch ends in cycle e+51", m->epoch_end, first + CPF_M_CAND_SETTLE);
+  cpf_model_destroy(m);
+}
+
 static cpf_model_t *walk_model(void) {
   cpf_model_t *m = cpf_model_create(8, 64, 16);
   int i;
@@ -3983,6 +4005,7 @@ int main(void) {
   test_stride(&tally);
   test_undone_priv(&tally);
   test_attach_raise(&tally);
+  test_epoch_after_selection(&tally);
   test_load_usefulness_counter(&tally);
   test_load_usefulness_probe(&tally);
   test_load_usefulness_alternate(&tally);
