@@ -510,10 +510,11 @@ Rows not counted in the unit sections (the detector stage registers from s3 to s
 Cells per unit
 ==============
 
-``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7 and counts the cells and flops of each unit.
-Its last run, on the revision that re-timed the chain executor's lookup and before the re-timed detector edge, control word copy and grant were merged with it, gave 453,907 cells, 44,343 flops and 57,998 um2, with no negative setup slack at the slow corner before placement.
-The smallest slack into a unit is 72.0 ps, inside the data extractor's offset histogram, and the chain executor's is 247.1 ps, from a context's fork flag through the intake select and the correlation table's chain lookup into a context's state.
-The chain executor's count includes the source predictor read selects, one in each context.
+``make synth`` synthesizes the whole design hierarchically with the OpenROAD flow for ASAP7, counts the cells and flops of each unit and times the netlist at the slow corner before placement.
+That timing uses an ideal clock and puts no wire between the units.
+The synthesis of this revision has 456,054 cells, 44,399 flops and 58,089 um2, with no negative setup slack.
+Its worst path keeps +93.8 ps and lies inside the prefetch queue, from an entry's state through the age order and the recheck window into the event register.
+The last column gives the smallest slack of the paths that end at a flop of the unit, whichever unit launches them, and for the top level also the paths that end at the block's outputs.
 
 .. list-table::
    :header-rows: 1
@@ -521,146 +522,180 @@ The chain executor's count includes the source predictor read selects, one in ea
    * - unit
      - cells
      - flops
+     - smallest slack into the unit
    * - correlation table
-     - 87,640
+     - 87,424
      - 8,020
+     - +381.2 ps
    * - commit ingest
-     - 46,876
+     - 48,473
      - 4,622
+     - +577.6 ps
    * - prefetch queue
-     - 45,353
-     - 3,886
+     - 45,649
+     - 3,915
+     - +93.8 ps
    * - correlation detector
-     - 44,725
-     - 5,667
+     - 45,285
+     - 5,666
+     - +368.0 ps
    * - data extractor
-     - 43,333
+     - 43,107
      - 4,039
+     - +178.6 ps
    * - chain executor
-     - 41,439
+     - 40,770
      - 3,335
+     - +247.0 ps
    * - source predictor
-     - 29,561
+     - 30,476
      - 844
+     - +294.7 ps
    * - stride and stream engine
-     - 29,974
+     - 30,323
      - 4,116
+     - +400.7 ps
    * - sample table
-     - 26,347
+     - 25,900
      - 1,786
+     - +241.0 ps
    * - spatial engine
-     - 21,518
+     - 20,848
      - 3,767
+     - +594.4 ps
    * - registers and counters
-     - 17,919
+     - 19,261
      - 1,697
+     - +780.8 ps
    * - issued-prefetch tracker
-     - 10,624
+     - 10,552
      - 1,556
+     - +587.6 ps
    * - arbiter
-     - 8,591
-     - 1,005
+     - 7,979
+     - 1,033
+     - +714.9 ps
    * - top level
      - 7
      - 3
+     - +874.1 ps
    * - total
-     - 453,907
-     - 44,343
+     - 456,054
+     - 44,399
+     - +93.8 ps
 
 The flow keeps a module as its own level only above a minimum size and dissolves the smaller ones into their parents.
-The spatial engine's own logic is below that size, so the synthesis script names it in the flow's keep list, and its row holds the whole engine. The top level keeps only the reset synchronizer.
-The flop count of 44,343 is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
-The commit ingest keeps 27,570 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
+The spatial engine's own logic is below that size, so the synthesis script names it in the flow's keep list, and its row holds the whole engine.
+The top level keeps only the reset synchronizer.
+The chain executor's count includes the source predictor read selects, one in each context.
+The commit ingest keeps 29,973 of its cells in the committed register file, which takes a write from each of eight lanes into each of 31 registers.
+The flop count is above the storage recount because pipeline registers, line buffers, configuration and counters are included, and some pipeline registers are not counted in the unit sections.
 
 Unit boundaries
 ===============
 
-Each unit is laid out alone with input and output delays from the whole-design timing (``syn/unit_boundary.tsv``, written by ``make boundary`` from the netlist of ``make synth``).
+Each unit is laid out alone, with input and output delays on its ports from ``syn/unit_boundary.tsv``, which ``make boundary`` generates from the netlist of ``make synth``.
 The whole design is timed at the slow corner with 188 ps, a tenth of the period, on every net that crosses a unit boundary.
 A driving bus takes the latest arrival of its bits and a receiving bus the earliest required time of its own bits, and every pair of buses that a net joins is given one cut point midway between the two.
 The driving unit must deliver the bus 94 ps before the cut and the receiving unit may start 94 ps after it, so the wire keeps 188 ps and each side keeps half of the remaining slack.
-A pair whose slack before the wire is below 188 ps is therefore short on both sides.
-A bus that feeds several units takes the earliest of its cuts and a bus with several drivers the latest, so no driver's cut is later than a receiver's.
-A top-level port has no layout of its own, so the unit on a port takes the whole slack beyond the wire.
+A driving bus with several receivers takes the earliest of its cuts and a receiving bus with several drivers the latest, so no driver's cut is later than a receiver's.
+A top-level port has no layout of its own, so its cut is placed 94 ps from the port's delay and the unit on the port takes the whole slack beyond the wire.
 The min delays share cut points in the same way at the fast corner, without a wire, because a wire only delays a signal.
+A bus that no timed path of the whole design crosses takes the top level's own delays, a quarter of the period as its max delay and a twentieth as its min delay.
+These are the configuration into the chain executor and the commit ingest (``regs_all_cfg``), the tracker's allocation ready (``tracker_queue_alloc_ready_s12``) and the APB enable (``apb_regs_penable_s0``).
 
-The table gives, for each bus, its slack beyond the wire (the slack of its worst pair in the whole design with the 188 ps wires, before it is split) and the slack of the unit alone, timed on its synthesis netlist against the table.
-A bus with either slack negative is short.
-The two can differ for three reasons.
+Every unit is then timed alone on its synthesis netlist against the table, at the slow corner with an ideal clock.
+The table gives each bus two slacks.
+Its slack beyond the wire is that of its worst pair in the whole design with a wire at every crossing, before the pair is split.
+Its slack alone is the worst slack of the bus in its own unit timed alone.
+A bus is short when either slack is negative, and a negative slack beyond the wire makes both sides of the pair short.
+
+The two slacks can differ for three reasons.
 A bus takes one value for all of its bits, which is pessimistic where its bits come from different paths.
-A unit timed alone drives no load from its outputs, while in the whole design a broadcast such as the control word or the configuration drives every unit, so the slack alone is optimistic there. The control word into the prefetch queue, for example, keeps +51 ps and +23 ps on the two sides alone and -60 ps with the wire in the whole design.
-A path can also pass through a unit from an input to an output without a flop and so cross two or three boundaries in one cycle.
-Because each crossing carries its wire in the whole-design timing, the unit in the middle is left its own synthesis delay between its two cuts, and the units at the ends share the rest, so the sum along the path still keeps 188 ps for each wire.
-The table does not bound the delay that placement adds inside a unit on such a path beyond its synthesis delay, nor the load of a receiving unit on a driver's output, which the layouts do not model either.
-The cuts are also times against an ideal clock, so in a unit's layout the insertion delay of its clock tree counts against every output, while the receiving unit's insertion delay, which would give it back in the whole design, is not modelled. An output whose cut is early is therefore short in layout by about that delay.
+A unit timed alone drives no load from its outputs, while in the whole design a broadcast such as the control word or the configuration drives most of the units, so the slack alone is optimistic there.
+The commit ingest's control word (``ingest_all_control_s2``), for example, feeds eight units and keeps +43 ps beyond the wire on its worst pair, into the data extractor, which leaves the commit ingest about +21 ps as its half.
+Timed alone, the commit ingest keeps +163 ps on that bus.
+A path can also pass through a unit from an input to an output without a flop and so cross two or more boundaries in one cycle.
+Because each crossing carries its wire in the whole-design timing, the unit in the middle is left its own synthesis delay between its two cuts, and the units at the ends share the rest.
+The table bounds neither the delay that placement adds inside a unit on such a path beyond its synthesis delay nor the load of a receiving unit on a driver's output, which the layouts do not model either.
 
-These paths pass through a unit in the synthesis of this revision (slack of the unit alone):
+The cuts are found before clock tree synthesis, with an ideal clock.
+In a unit's layout every port delay of the table is timed from the clock pin of one of the unit's own flops, because in the chip the flops of the neighbouring units hang on the same balanced tree.
+The far side of each port therefore sees the insertion delay of the unit's own tree at each corner, as a neighbour on that tree would, and the delay does not count against the unit's outputs.
+While the clock is still ideal the reference pin adds nothing.
+An input path gets no credit for the part of the tree that it shares with the reference pin, so it carries the early and late spread of that part as well as the skew between the reference and its own capturing flop.
+
+``make boundary`` wrote 241 port buses of 13 units from the synthesis of this revision.
+The worst slacks of each unit's buses are these:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - from
-     - to
-     - slack
+     - buses
+     - worst slack beyond the wire
+     - worst slack alone
    * - arbiter
-     - configuration (``regs_all_cfg``)
-     - the four ready outputs
-     - -1 to +86 ps
+     - 27
+     - +215 ps
+     - -10 ps
    * - chain executor
-     - extractor start valid (``extractor_executor_start_valid_s2``)
-     - correlation table lookup and its valid
-     - -5 to +209 ps
+     - 16
+     - -311 ps
+     - -150 ps
+   * - commit ingest
+     - 14
+     - +43 ps
+     - +93 ps
    * - correlation detector
-     - source predictor allocation index (``sp_detector_alloc_index_s4``)
-     - correlation table edge (``detector_table_edge_s4``)
-     - -415 ps
+     - 13
+     - +175 ps
+     - +4 ps
    * - correlation table
-     - lookups of the chain executor, the data extractor and the prefetch queue
-     - their results
-     - -43 to +321 ps
+     - 26
+     - -311 ps
+     - -79 ps
    * - data extractor
-     - control word, friendly key of the prefetch queue
-     - lookup valid, friendly flag, friendly word mask
-     - -9 to +283 ps
+     - 21
+     - -188 ps
+     - -82 ps
    * - issued-prefetch tracker
-     - extractor lookup
-     - its entry and hit
-     - +23 to +141 ps
+     - 12
+     - +301 ps
+     - +34 ps
    * - prefetch queue
-     - control word, L1 request ready
-     - L1 request cancel, hold acknowledge
-     - +158 to +498 ps
+     - 37
+     - +123 ps
+     - +122 ps
    * - registers and counters
-     - hold acknowledge
-     - APB ready
-     - +161 ps
+     - 23
+     - +299 ps
+     - +74 ps
+   * - sample table
+     - 14
+     - +364 ps
+     - +196 ps
+   * - source predictor
+     - 12
+     - +178 ps
+     - +98 ps
+   * - spatial engine
+     - 8
+     - +217 ps
+     - +113 ps
+   * - stride and stream engine
+     - 18
+     - +254 ps
+     - +134 ps
 
-The source predictor has no path from an input to an output, because it presents its entries from flops and each chain context selects its own.
-
-The whole-design timing with the wires leaves four groups of paths with negative slack.
-The worst slack of each group below is that of its worst bus in the table, and the endpoints of each group were not counted for this synthesis.
-
-.. list-table::
-   :header-rows: 1
-
-   * - path
-     - worst slack with the wires
-   * - extractor start valid, a fork register or the start queue, chain executor intake and port grant, correlation table lookup, chain executor state, path registers and event flags
-     - -330 ps
-   * - correlation detector edge into the correlation table
-     - -141 ps
-   * - commit ingest control, data extractor lookup, correlation table, data extractor
-     - -61 ps
-   * - commit ingest control into the prefetch queue's verdict FIFO
-     - -56 ps
-
-The chain lookup is short even from the executor's own flops.
-With the wires, the path from the extractor's start valid through the port grant and steering, the table's search and the context's next state is at -183 ps, the same path from a context's fork flag through the intake select is at -128 ps, and from the start queue it is at -95 ps.
-The path-end flags are at -95 ps and the path registers at -160 ps.
-The paths through the extractor's registered start lookup keep +77 ps.
-The extractor's result bus from the table is short as a bus only, because its worst bit pair comes from different paths, and its worst path with the wires keeps +96 ps.
-The source predictor's buses to the executor keep +1,071 ps and more beyond the wire.
+The boundaries are not met.
+Ten buses are short, and the units with a short side are the arbiter, the chain executor, the correlation table and the data extractor.
+The chain executor's round trip through the correlation table is short in every timing.
+Its lookup keeps -214 ps beyond the wire and the result -311 ps, and both units are short on both buses when timed alone.
+The data extractor's start and start valid into the chain executor are short beyond the wire and in the extractor alone, and the start valid keeps only +3 ps in the executor, through which it reaches the table lookup.
+The extractor's lookup valid into the correlation table and the table's result back to the extractor are short beyond the wire, and the table alone is at -79 ps on the path from one to the other.
+Two paths through a unit keep more than 200 ps beyond the wire on both of their buses and are short only in that unit timed alone.
+The arbiter's ready to the spatial engine is at -10 ps from the chain executor's candidate, and the extractor's friendly word mask to the prefetch queue is at -10 ps from the queue's friendly key.
 
 .. list-table::
    :header-rows: 1
@@ -671,87 +706,163 @@ The source predictor's buses to the executor keep +1,071 ps and more beyond the 
      - slack beyond the wire
      - slack alone, driver
      - slack alone, receiver
-   * - ``extractor_executor_start_s2``
-     - data extractor
-     - chain executor
-     - -68 ps
-     - -19 ps
-     - +62 ps
-   * - ``extractor_executor_start_valid_s2``
-     - data extractor
-     - chain executor
-     - -194 ps
-     - -88 ps
-     - -5 ps
    * - ``executor_table_lookup_s3``
      - chain executor
      - correlation table
-     - -222 ps
-     - -44 ps
-     - -43 ps
+     - -214 ps
+     - -40 ps
+     - -35 ps
    * - ``table_executor_result_s3``
      - correlation table
      - chain executor
-     - -330 ps
-     - -43 ps
-     - -156 ps
+     - -311 ps
+     - -35 ps
+     - -150 ps
+   * - ``extractor_executor_start_s2``
+     - data extractor
+     - chain executor
+     - -72 ps
+     - -21 ps
+     - +87 ps
+   * - ``extractor_executor_start_valid_s2``
+     - data extractor
+     - chain executor
+     - -188 ps
+     - -82 ps
+     - +3 ps
    * - ``extractor_table_lookup_valid_s1``
      - data extractor
      - correlation table
-     - +9 ps
-     - +51 ps
-     - -13 ps
+     - -73 ps
+     - +6 ps
+     - -79 ps
    * - ``table_extractor_result_s1``
      - correlation table
      - data extractor
-     - -61 ps
-     - -13 ps
-     - -27 ps
-   * - ``extractor_queue_friendly_word_mask_s10``
-     - data extractor
-     - prefetch queue
-     - +422 ps
-     - -9 ps
-     - +218 ps
-   * - ``queue_extractor_friendly_key_s10``
-     - prefetch queue
-     - data extractor
-     - +508 ps
-     - +255 ps
-     - -9 ps
-   * - ``ingest_all_control_s2``
-     - commit ingest
-     - prefetch queue
-     - -56 ps
-     - +143 ps
-     - +32 ps
-   * - ``regs_all_cfg``
-     - registers and counters
+     - -21 ps
+     - -79 ps
+     - -7 ps
+   * - ``executor_arbiter_candidate_s8``
+     - chain executor
      - arbiter
-     - +128 ps
-     - +120 ps
-     - -1 ps
+     - +215 ps
+     - +111 ps
+     - -10 ps
    * - ``arbiter_spatial_ready_s8``
      - arbiter
      - spatial engine
-     - +142 ps
-     - -1 ps
-     - +78 ps
-   * - ``sp_detector_alloc_index_s4``
-     - source predictor
-     - correlation detector
-     - +696 ps
-     - +350 ps
-     - -415 ps
-   * - ``detector_table_edge_s4``
-     - correlation detector
-     - correlation table
-     - -141 ps
-     - -415 ps
-     - -61 ps
+     - +217 ps
+     - -10 ps
+     - +113 ps
+   * - ``queue_extractor_friendly_key_s10``
+     - prefetch queue
+     - data extractor
+     - +475 ps
+     - +238 ps
+     - -10 ps
+   * - ``extractor_queue_friendly_word_mask_s10``
+     - data extractor
+     - prefetch queue
+     - +428 ps
+     - -10 ps
+     - +217 ps
 
-The short buses of the table lie on these paths, apart from the detector's pair, the friendly-key pass through the data extractor and the arbiter's pass from the configuration to the spatial engine's ready.
-The detector's edge output carries flopped bits that the table needs early and bits of the allocation index that pass through the detector late, and its one value per bus makes the pair short.
+The timing of each unit alone also finds the worst path from an input into each output bit.
+These paths pass through a unit, and the table groups them by the pair of buses with the worst slack alone of each pair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - from
+     - to
+     - slack alone
+   * - arbiter
+     - ``executor_arbiter_candidate_s8``
+     - ``arbiter_executor_ready_s8``
+     - +139 ps
+   * - arbiter
+     - ``executor_arbiter_candidate_s8``
+     - ``arbiter_spatial_ready_s8``
+     - -10 ps
+   * - arbiter
+     - ``executor_arbiter_candidate_s8``
+     - ``arbiter_stream_ready_s8``
+     - +177 ps
+   * - arbiter
+     - ``executor_arbiter_candidate_s8``
+     - ``arbiter_stride_ready_s8``
+     - +148 ps
+   * - chain executor
+     - ``extractor_executor_start_valid_s2``
+     - ``executor_table_lookup_s3``
+     - +3 ps
+   * - chain executor
+     - ``extractor_executor_start_valid_s2``
+     - ``executor_table_lookup_valid_s3``
+     - +186 ps
+   * - correlation detector
+     - ``sp_detector_alloc_index_s4``
+     - ``detector_table_sp_index_s4``
+     - +4 ps
+   * - correlation table
+     - ``executor_table_lookup_s3``
+     - ``table_executor_result_s3``
+     - -35 ps
+   * - correlation table
+     - ``extractor_table_lookup_s1``
+     - ``table_extractor_result_s1``
+     - +309 ps
+   * - correlation table
+     - ``extractor_table_lookup_valid_s1``
+     - ``table_extractor_result_s1``
+     - -79 ps
+   * - correlation table
+     - ``queue_table_friendly_key_s10``
+     - ``table_queue_friendly_result_s10``
+     - +6 ps
+   * - data extractor
+     - ``ingest_all_control_s2``
+     - ``extractor_table_friendly_s1``
+     - +303 ps
+   * - data extractor
+     - ``ingest_all_control_s2``
+     - ``extractor_table_lookup_valid_s1``
+     - +6 ps
+   * - data extractor
+     - ``queue_extractor_friendly_key_s10``
+     - ``extractor_queue_friendly_word_mask_s10``
+     - -10 ps
+   * - issued-prefetch tracker
+     - ``extractor_tracker_lookup_valid_s1``
+     - ``tracker_extractor_entry_s1``
+     - +146 ps
+   * - issued-prefetch tracker
+     - ``extractor_tracker_lookup_valid_s1``
+     - ``tracker_extractor_hit_s1``
+     - +34 ps
+   * - issued-prefetch tracker
+     - ``extractor_tracker_pline_s1``
+     - ``tracker_extractor_entry_s1``
+     - +158 ps
+   * - prefetch queue
+     - ``l1_queue_req_ready_s12``
+     - ``queue_regs_hold_ack``
+     - +161 ps
+   * - registers and counters
+     - ``apb_regs_pwdata_s0``
+     - ``regs_arbiter_cfg_written``
+     - +385 ps
+   * - registers and counters
+     - ``queue_regs_hold_ack``
+     - ``regs_apb_pready_s0``
+     - +160 ps
+   * - registers and counters
+     - ``queue_regs_hold_ack``
+     - ``regs_arbiter_cfg_write``
+     - +74 ps
+
+The commit ingest, the sample table, the source predictor, the spatial engine and the stride and stream engine have no path from an input to an output.
 
 Several boundaries are arranged so that the path across them starts at a flop, without moving a cycle:
 
@@ -760,11 +871,9 @@ Several boundaries are arranged so that the path across them starts at a flop, w
 * The commit ingest compares consumer keys for the source predictor a cycle ahead from the s1 lanes.
 * The source predictor compares the allocation key and picks the victim a cycle ahead of the detector's edge.
 * The correlation table's search applies the valid after the way fold, and port 1 finds the demand port's entry from its own read.
-* The chain executor carries the slot choice with the start, and each context selects its source predictor entry from the entries that the predictor presents from its flops, through a third copy of the idle state, with the add of the operation in the next cycle.
+* The chain executor carries the slot choice with the start, and each context selects its source predictor entry from the entries that the predictor presents from its flops, through a third copy of the idle state, with the add of the operation in the next cycle. The predictor's three buses to the executor keep +1,051 ps and more beyond the wire.
 * The arbiter registers its own copy of the next cycle's control word from the word that the commit ingest will broadcast, so its stale compare starts at a local flop, and the copy loads at the same edge as the broadcast.
 * The tracker presents the valid bit and line of every entry from its flops (``tracker_queue_valid_s11`` and ``tracker_queue_pline_s11``, 816 bits), and the prefetch queue compares them with the translated line beside its own ready entries and the allocation in flight.
-
-The check had crossed from the queue to the tracker and back in the DTLB response cycle, and both layouts found that path short after placement.
 
 *****
 Units
