@@ -138,7 +138,7 @@ The tests of findings 36 to 39 were run one at a time, as their rows say, not in
      - clock or latency target missed
      - The recent-line and demand-line filters are matched in the DTLB probe cycle beside the probe, a match drops the entry before it is presented, and the insertion cycle keeps only the full-line compare.
      - ``make synth``, ``latency_demand``, ``latency_hop``, ``latency_baseline``
-     - the three latency tests passed (make test), and the last ``make synth``, of the revision that re-timed the chain executor's lookup before the re-timed detector edge, control word copy and grant were merged with it, met 533 MHz before placement
+     - the three latency tests passed (make test), and ``make synth`` of this revision met 533 MHz before placement (no negative setup slack, the smallest slack into a unit +93.8 ps)
    * - 23. A demand cancels the presented request of a correlation entry, and a flush then drops the entry before the request is accepted. The request would count both ``EV_LATE`` and ``EV_FLUSHED``, and a late verdict kept for a freed entry lets a refilled queue put 18 verdicts into the FIFO of 17.
      - counted wrong
      - A cancelled demanded request whose entry the flush and context rule drops before acceptance counts ``EV_FLUSHED`` only and sends no late verdict.
