@@ -570,10 +570,11 @@ Seed 1 gave 83 early-counter events and 13 early lookups, all allowed at either 
 Seed 8 refused two friendly requests at L2 of a lookup whose trigger names entry 32 in the block and entry 35 in the model, and seed 2, then a listed known issue, refused correlation requests of requester 0.
 These are refusals of the kind listed for seeds 14 and 31 (a friendly producer that the block holds in another way of its set than the model) and not of the early rule, whose level the model allowed in every early lookup, but their cause is not decided and the runs are not in ``RANDOM_SEEDS``.
 
-Seeds 101 to 116 were run at 150,000 instructions (``make test TEST=random SEED=<n> RANDOM_ARGS=+RANDOM_INSNS=150000``), which takes 20 to 90 s a seed, and they are not in ``RANDOM_SEEDS`` because of that time.
-Seeds 101 to 107, 109, 111 and 113 to 116 passed on the revision before the lone run of an entry's other successor, and were not run again with it.
-Seed 108 refused a hop request at cycle 24,841 (0x401e08 at L1, requester 5, load ID 42) before that run and passes with it, and seed 110 passes since a demand start that only an alternative tree gives allows a hold.
-Seed 112 refused a request at cycle 28,719 (0x405512 at L1, requester 0, load ID 33) while the specification did not give the length of a selection. The block ends its epochs every 51 cycles when their count is reached sooner, because its selection runs for 50 cycles after the epoch end, while the model let an epoch end with the scan of the last sample entry, so their candidate tables drifted apart. The specification now gives that length (Sample table), the model follows it, and the seed passes at 150,000 instructions.
+Seeds 101 to 116 were run at 150,000 instructions (``make test TEST=random SEED=<n> RANDOM_ARGS=+RANDOM_INSNS=150000``), which takes 19 to 59 s a seed on an idle machine, and they are not in ``RANDOM_SEEDS`` because of that time.
+All 16 pass on this revision.
+Three of them failed on earlier revisions, two for faults of the reference model and one for a gap in the specification.
+Seed 108 refused a hop request at cycle 24,841 (0x401e08 at L1, requester 5, load ID 42): the model split the hop budget of an entry whose second successor only a tree that the model is unsure of had added, while the block ran the first successor with the whole budget. Seed 110 ended on a drop-count mismatch, because the model counted no possible late hold for a demand start that only an alternative tree gives.
+Seed 112 refused a request at cycle 28,719 (0x405512 at L1, requester 0, load ID 33) while the specification did not give the length of a selection. The block ends its epochs every 51 cycles when their count is reached sooner, because its selection runs for 50 cycles after the epoch end, while the model let an epoch end with the scan of the last sample entry, so their candidate tables drifted apart. The specification now gives that length (Sample table), and the model follows it.
 
 A seed that fails stops at ``$fatal`` and writes no coverage data, so the cover points that only the random seeds reach stay at zero in ``make coverage`` while the seeds fail.
 
