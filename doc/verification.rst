@@ -570,7 +570,7 @@ Seed 1 gave 83 early-counter events and 13 early lookups, all allowed at either 
 Seed 8 refused two friendly requests at L2 of a lookup whose trigger names entry 32 in the block and entry 35 in the model, and seed 2, then a listed known issue, refused correlation requests of requester 0.
 These are refusals of the kind listed for seeds 14 and 31 (a friendly producer that the block holds in another way of its set than the model) and not of the early rule, whose level the model allowed in every early lookup, but their cause is not decided and the runs are not in ``RANDOM_SEEDS``.
 
-Seeds 101 to 116 were run at 150,000 instructions (``make test TEST=random SEED=<n> RANDOM_ARGS=+RANDOM_INSNS=150000``), which takes 19 to 59 s a seed on an idle machine, and they are not in ``RANDOM_SEEDS`` because of that time.
+Seeds 101 to 116 were run at 150,000 instructions (``make test TEST=random SEED=<n> RANDOM_ARGS=+RANDOM_INSNS=150000``), which took 19 to 59 s a seed in the last run, and they are not in ``RANDOM_SEEDS`` because of that time.
 All 16 pass on this revision.
 Three of them failed on earlier revisions, two for faults of the reference model and one for a gap in the specification.
 Seed 108 refused a hop request at cycle 24,841 (0x401e08 at L1, requester 5, load ID 42): the model split the hop budget of an entry whose second successor only a tree that the model is unsure of had added, while the block ran the first successor with the whole budget. Seed 110 ended on a drop-count mismatch, because the model counted no possible late hold for a demand start that only an alternative tree gives.
