@@ -2092,17 +2092,12 @@ static void test_track_only_sure(tally_t *t) {
   cpf_model_destroy(m);
 }
 
-/* a hop of a line whose stride entry is already translated matches it by hash */
-static void test_track_only_same_line(tally_t *t) {
-  cpf_model_t *m = walk_model();
+/* The walk's entries stand for ones that a tree the model is sure of wrote, and a stride
+   entry of the node's line is queued and translated to page 0x90012. */
+static void translated_stride_line(cpf_model_t *m, uint64_t node) {
   cpf_m_origin_t origin;
-  uint32_t line[16];
-  uint64_t node = 0x80012008ull;
-  uint64_t pline = (0x90012ull << 6) | ((node >> 6) & 63);
-  int hop = -1;
   int i;
 
-  /* the walk's entries stand for ones that a tree the model is sure of wrote */
   for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
   memset(&origin, 0, sizeof(origin));
   origin.created = cycle_of(m);
@@ -2116,6 +2111,18 @@ static void test_track_only_same_line(tally_t *t) {
   cpf_model_probe(m, node >> 12, 0, 3);
   step(m);
   cpf_model_response(m, TLB_HIT, 0x90012);
+}
+
+/* a hop of a line whose stride entry is already translated matches it by hash */
+static void test_track_only_same_line(tally_t *t) {
+  cpf_model_t *m = walk_model();
+  uint32_t line[16];
+  uint64_t node = 0x80012008ull;
+  uint64_t pline = (0x90012ull << 6) | ((node >> 6) & 63);
+  int hop = -1;
+  int i;
+
+  translated_stride_line(m, node);
   EXPECT(t, "translated stride entry gets no tracker entry", track_possible(m, pline), -1);
 
   /* the hop needs a response of its own after the stride entry's */
@@ -2159,19 +2166,7 @@ static void track_only_hops(tally_t *t, int hops) {
   int i;
   int h;
 
-  for (i = 0; i < m->ct_entries; i++) m->ct[i].uncertain = 0;
-  memset(&origin, 0, sizeof(origin));
-  origin.created = cycle_of(m);
-  origin.priv = 3;
-  origin.engine = ENGINE_STRIDE;
-  origin.requester = CPF_REQ_STRIDE;
-  origin.root = -1;
-  origin.page = node >> 12;
-  cpf_m_predict(m, &origin, node & ~63ull, 0, NULL);
-  step(m);
-  cpf_model_probe(m, node >> 12, 0, 3);
-  step(m);
-  cpf_model_response(m, TLB_HIT, 0x90012);
+  translated_stride_line(m, node);
 
   /* other paths reach the line with the element two, four and six words further on */
   fill_line(line, 8, node - 8);
