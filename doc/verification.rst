@@ -617,8 +617,8 @@ The counters carry no requester, so a drop is put on a requester only when every
 The drops decided after translation (``EV_TLB_MISS``, ``EV_TLB_FAULT``, ``EV_WINDOW``, ``EV_DUP_FILTER``, ``EV_LATE``, ``EV_PROBATION``, ``EV_FLUSHED``) and ``EV_DUP_QUEUE``, which is also decided at the response, are not crossed with the requester.
 
 A drop is put on a correlation requester only in a window in which no other requester offered a candidate, and the stride, stream and spatial engines offer candidates in most cycles of the random test, so the drop crosses of requesters 4 and 5 are rare.
-The passing listed seeds of ``make test COVERAGE=1`` (seeds 1 to 16, 31 and 55, before seeds 17, 106, 108 and 112 were listed and before the last three reference-model changes) reach 43 of the 47 crosses.
-Four are not reached. To look for them, seeds 17 to 24 and 101 to 116 were run once with coverage data at 50,000 instructions, and the 17 of them that passed wrote data (seeds 18, 23, 106, 108, 109, 110 and 112 stopped at a refusal):
+On an earlier revision, the passing listed seeds of ``make test COVERAGE=1`` (seeds 1 to 16, 31 and 55, before seeds 17, 106, 108 and 112 were listed) reached 43 of the 47 crosses.
+Four were not reached there. To look for them, seeds 17 to 24 and 101 to 116 were run once with coverage data at 50,000 instructions, and the 17 of them that passed wrote data (seeds 18, 23, 106, 108, 109, 110 and 112 stopped at a refusal):
 
 * ``cover_disabled_corr_friendly`` needs friendly-producer chains offered while the correlation engine is disabled and no baseline engine offers, which takes a ``CTRL`` write that clears the baseline enables too while prefetches with friendly triggers are in flight. Seeds 17 and 24 reach it, so seed 17 is listed.
 * ``cover_disabled_stride`` needs stride candidates offered after a ``CTRL`` write clears the stride enable, with no stream or spatial candidate in the four cycles before. The same demand accesses train all three engines, and the stride engine reads its enable two cycles after the access, so its candidates of a disabled cycle are rare. None of those seeds reaches it.
