@@ -55,6 +55,7 @@ Running
 Each test prints ``<name>: PASS`` or ``<name>: FAIL <reason>`` and exits non-zero on failure, and its full log is kept in the same folder as ``<name>.log``.
 The build adds the bound checkers listed in ``dv/chk/cpf_chk.f`` when that file exists.
 Tests that measure a figure also print a line ``<name> measured ...``.
+The first failed check decides the verdict, also in a test that resets the block again for each of its phases.
 The three latency tests also print ``CPF_RESULT test=latency trigger=<demand|hop|baseline> latency=<N>``, which ``make test`` reads for the latency target.
 
 At the end of every test that has not already failed, the testbench waits 100 cycles and reads all 37 event counters over APB.

@@ -532,7 +532,6 @@ module cpf_tb_directed
 
   task automatic setup(input logic [31:0] ctrl);
     /*verilator no_inline_task*/
-    fail_reason = "";
     apply_reset(5);
     reg_write(REG_CTRL, ctrl);
     u_core.lanes_per_cycle = (COMMIT_WIDTH < 4) ? COMMIT_WIDTH : 4;

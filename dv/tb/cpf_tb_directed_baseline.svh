@@ -148,15 +148,11 @@ task automatic theta_case(input int unsigned hits, input int unsigned misses,
   end
 endtask
 
+// theta_cov 200: 5 of 7 is below, 6 of 7 above
 task automatic test_theta_cov_edge();
   /*verilator no_inline_task*/
-  string first_failure;
-
-  // theta_cov 200: 5 of 7 is below, 6 of 7 above
   theta_case(5, 2, 1'b0, "coverage 5/7 below theta_cov 200/256");
-  first_failure = fail_reason;
   theta_case(6, 1, 1'b1, "coverage 6/7 above theta_cov 200/256");
-  if (first_failure != "") fail_reason = first_failure;
 endtask
 
 // accuracy class from l1 used feedback alone

@@ -5,7 +5,6 @@ task automatic test_reset_alone();
   logic [31:0] data;
   logic slverr;
   longint unsigned release_edge;
-  fail_reason = "";
   apply_reset(5);
   check_registers_at_reset();
 
@@ -91,7 +90,6 @@ task automatic test_first_access_after_reset();
   logic [63:0] pc_ignored;
   logic [63:0] pc_seen;
   logic [PLINE_W-1:0] pline;
-  fail_reason = "";
   pc_ignored = CODE_BASE + 64'h400;
   pc_seen = CODE_BASE + 64'h480;
 
