@@ -699,8 +699,9 @@ Coverage-hole tests
 
 Five further tests reach the classifier, the replacement rules and the late window check.
 ``decode_classes`` trains one group of instruction classes after each reset and learns each root until it has recorded two trees.
-For each supported class (the immediate, register and W forms and the floating-point loads), two loaded values are chosen so that only the right shift width and sign rule give a valid address, and the expected address comes from an RV64 evaluator in the test.
-For AMO, LR/SC, CSR, floating-point compare and floating-point-to-integer instructions, the test checks that no edge is written and no request leaves.
+For every supported operation and for ``flw`` and ``flh``, two loaded values each give one request, whose address comes from an RV64 evaluator in the test.
+The values of an operation are chosen so that a wrong shift width, immediate extension or W-form rule moves at least one of its requests to another line or to an invalid address.
+For AMO, LR/SC, CSR, floating-point compare and floating-point-to-integer instructions, and for multiply, divide and bit-manipulation instructions in the opcode spaces of the supported operations, the test checks that no edge is written and no request leaves.
 ``table_full_set`` fills one correlation set with four list producers, lowers one of them with a DTLB fault, and shows at the port that a fifth producer replaces the lowest-confidence entry and that a producer learned again at equal confidence replaces the oldest.
 ``sp_replacement`` trains nine consumers with predicted operands under three roots, and the root whose source-predictor entry was replaced ends its chain with ``EV_SOURCE_UNCONFIDENT`` while the other two still issue.
 ``asid_map_full`` runs eleven ASIDs through the eight-entry map: a recently used context keeps its entries, and a context whose tag was reallocated starts no chain after it returns.

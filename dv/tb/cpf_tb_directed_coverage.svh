@@ -65,6 +65,44 @@ function automatic logic [63:0] rv64_word_result(input logic [31:0] low);
   return {{32{low[31]}}, low};
 endfunction
 
+// supported operation class of the commit port, other encodings of the same spaces excluded
+function automatic logic rv64_supported(input logic [31:0] word);
+  logic [2:0] funct3;
+  logic [6:0] funct7;
+  funct3 = word[14:12];
+  funct7 = word[31:25];
+  if (word[11:7] == X0) return 1'b0;
+  case (word[6:0])
+    OPCODE_OP_IMM: begin
+      case (funct3)
+        3'd1: return funct7[6:1] == 6'b000000;
+        3'd5: return (funct7[6:1] == 6'b000000) || (funct7[6:1] == 6'b010000);
+        3'd2, 3'd3: return 1'b0;
+        default: return 1'b1;
+      endcase
+    end
+    OPCODE_OP_IMM_32: begin
+      case (funct3)
+        3'd0: return 1'b1;
+        3'd1: return funct7 == 7'b0000000;
+        3'd5: return (funct7 == 7'b0000000) || (funct7 == 7'b0100000);
+        default: return 1'b0;
+      endcase
+    end
+    OPCODE_OP: begin
+      if (funct7 == 7'b0000000) return (funct3 != 3'd2) && (funct3 != 3'd3);
+      if (funct7 == 7'b0100000) return (funct3 == 3'd0) || (funct3 == 3'd5);
+      return 1'b0;
+    end
+    OPCODE_OP_32: begin
+      if (funct7 == 7'b0000000) return (funct3 == 3'd0) || (funct3 == 3'd1) || (funct3 == 3'd5);
+      if (funct7 == 7'b0100000) return (funct3 == 3'd0) || (funct3 == 3'd5);
+      return 1'b0;
+    end
+    default: return 1'b0;
+  endcase
+endfunction
+
 function automatic logic [63:0] rv64_execute(input logic [31:0] word, input logic [63:0] rs1_value,
                                              input logic [63:0] rs2_value);
   logic [ 2:0] funct3;
@@ -75,6 +113,9 @@ function automatic logic [63:0] rv64_execute(input logic [31:0] word, input logi
   funct3 = word[14:12];
   alternate = word[30];
   imm = {{52{word[31]}}, word[31:20]};
+  if ((word[6:0] != OPCODE_LOAD) && (word[6:0] != OPCODE_LOAD_FP) && !rv64_supported(word)) begin
+    return 'x;
+  end
   case (word[6:0])
     OPCODE_LOAD, OPCODE_LOAD_FP: return rs1_value + imm;
     OPCODE_OP_IMM: begin
@@ -128,7 +169,8 @@ endfunction
 
 // Each supported class writes a2 from the chain value in a0 and, for a register form,
 // the constant register of its slot. Every case gives the constant and two loaded values,
-// and for the shift cases the values only reach a valid address under the right amount width.
+// and a wrong amount width, immediate extension or W-form rule moves at least one of them to
+// another line or to an invalid address.
 task automatic class_case(input string name, input logic [REG_W-1:0] constant_reg,
                           output logic [31:0] word, output logic [63:0] constant,
                           output logic [63:0] first, output logic [63:0] second);
@@ -147,7 +189,7 @@ task automatic class_case(input string name, input logic [REG_W-1:0] constant_re
     end
     "andi": begin
       word   = encode_i(OPCODE_OP_IMM, 3'd7, A2, A0, -64);
-      first  = 64'h0000_0000_4321_0ABC;
+      first  = 64'h0000_0000_4321_0A84;
       second = 64'h0000_7FFF_FFFF_FFFF;
     end
     "srai": begin
@@ -218,6 +260,56 @@ task automatic class_case(input string name, input logic [REG_W-1:0] constant_re
       first    = 64'h0000_0000_1000_0000;
       second   = 64'h0000_0000_0000_4000;
     end
+    "add": begin
+      word     = encode_r_any(OPCODE_OP, 7'b0000000, 3'd0, A2, A0, constant_reg);
+      constant = 64'h7F0;
+      first    = 64'h0000_0000_4321_0850;
+      second   = 64'h0000_0001_7FFF_FC10;
+    end
+    "addi": begin
+      word   = encode_i(OPCODE_OP_IMM, 3'd0, A2, A0, -1984);
+      first  = 64'h0000_0000_4321_1000;
+      second = 64'h0000_8000_0000_0000;
+    end
+    "slli": begin
+      word   = encode_shift_imm(OPCODE_OP_IMM, 7'b0000000, 3'd1, A2, A0, 36);
+      first  = 64'h0000_0000_0000_07F3;
+      second = 64'h0000_0000_0FFF_F823;
+    end
+    "srli": begin
+      word   = encode_shift_imm(OPCODE_OP_IMM, 7'b0000000, 3'd5, A2, A0, 40);
+      first  = 64'h8001_2300_0000_0000;
+      second = 64'h1234_5678_0000_0000;
+    end
+    "and": begin
+      word     = encode_r_any(OPCODE_OP, 7'b0000000, 3'd7, A2, constant_reg, A0);
+      constant = 64'h7FFF_F000;
+      first    = 64'hFFFF_FFFF_4321_0ABC;
+      second   = 64'h0000_0000_8765_4321;
+    end
+    "xor": begin
+      word     = encode_r_any(OPCODE_OP, 7'b0000000, 3'd4, A2, A0, constant_reg);
+      constant = 64'h7000_0000;
+      first    = 64'h0000_0000_3321_0040;
+      second   = 64'h0000_0000_7000_1FC0;
+    end
+    "addw": begin
+      word     = encode_r_any(OPCODE_OP_32, 7'b0000000, 3'd0, A2, constant_reg, A0);
+      constant = 64'h100;
+      first    = 64'h5555_0000_7FFF_FF00;
+      second   = 64'h0000_0001_0000_2000;
+    end
+    "subw": begin
+      word     = encode_r_any(OPCODE_OP_32, 7'b0100000, 3'd0, A2, A0, constant_reg);
+      constant = 64'h7000_0000;
+      first    = 64'h0123_0000_F000_1000;
+      second   = 64'h4444_0000_7000_3000;
+    end
+    "addiw": begin
+      word   = encode_i(OPCODE_OP_IMM_32, 3'd0, A2, A0, -64);
+      first  = 64'h1234_0000_8000_2040;
+      second = 64'hFFFF_0000_0005_6040;
+    end
     "flw": begin
       word   = encode_i(OPCODE_LOAD_FP, 3'd2, FA5, A0, 8);
       first  = 64'h0000_0000_4321_0040;
@@ -247,6 +339,15 @@ function automatic logic [31:0] unsupported_word(input string name);
     "flt.d": return encode_r_any(OPCODE_OP_FP, 7'b1010001, 3'd1, A2, FA0, FA0);
     "fmv.x.d": return encode_r_any(OPCODE_OP_FP, 7'b1110001, 3'd0, A2, FA0, 5'd0);
     "fcvt.l.d": return encode_r_any(OPCODE_OP_FP, 7'b1100001, 3'd1, A2, FA0, 5'd2);
+    "mulw": return encode_r_any(OPCODE_OP_32, 7'b0000001, 3'd0, A2, A0, A4);
+    "divuw": return encode_r_any(OPCODE_OP_32, 7'b0000001, 3'd5, A2, A0, A4);
+    "remw": return encode_r_any(OPCODE_OP_32, 7'b0000001, 3'd6, A2, A0, A4);
+    "add.uw": return encode_r_any(OPCODE_OP_32, 7'b0000100, 3'd0, A2, A0, A4);
+    "rorw": return encode_r_any(OPCODE_OP_32, 7'b0110000, 3'd5, A2, A0, A4);
+    "mul": return encode_r_any(OPCODE_OP, 7'b0000001, 3'd0, A2, A0, A4);
+    "divu": return encode_r_any(OPCODE_OP, 7'b0000001, 3'd5, A2, A0, A4);
+    "andn": return encode_r_any(OPCODE_OP, 7'b0100000, 3'd7, A2, A0, A4);
+    "rori": return encode_shift_imm(OPCODE_OP_IMM, 7'b0110000, 3'd5, A2, A0, 3);
     default: return 'x;
   endcase
 endfunction
@@ -453,6 +554,9 @@ task automatic class_group(input int unsigned kind, input string names[$]);
     end else begin
       class_case(names[slot], class_constant_reg(slot), word, constant, first, second);
     end
+    if ($isunknown(word) || ((kind == CLASS_SUPPORTED) != rv64_supported(word))) begin
+      fail($sformatf("test setup: the class of %s is not that of its group", names[slot]));
+    end
     words.push_back(word);
     constants.push_back(constant);
     firsts.push_back(first);
@@ -538,13 +642,19 @@ task automatic test_decode_classes();
       '{"srai", "slliw", "srliw"},
       '{"sraiw", "sllw", "srlw"},
       '{"sraw", "sll", "srl"},
-      '{"sra", "or", "sub"}
+      '{"sra", "or", "sub"},
+      '{"add", "addi", "slli"},
+      '{"srli", "and", "xor"},
+      '{"addw", "subw", "addiw"}
   };
   foreach (groups[i]) class_group(CLASS_SUPPORTED, groups[i]);
   class_group(CLASS_FP_LOAD, '{"flw", "flh"});
   class_group(CLASS_UNSUPPORTED, '{"amoadd.d", "lr.d", "sc.d"});
   class_group(CLASS_UNSUPPORTED, '{"csrrs", "feq.d", "fmv.x.d"});
   class_group(CLASS_UNSUPPORTED, '{"fcvt.l.d", "flt.d", "amoswap.w"});
+  class_group(CLASS_UNSUPPORTED, '{"mulw", "divuw", "remw"});
+  class_group(CLASS_UNSUPPORTED, '{"add.uw", "rorw", "mul"});
+  class_group(CLASS_UNSUPPORTED, '{"divu", "andn", "rori"});
 endtask
 
 // list producers with one correlation set to themselves
