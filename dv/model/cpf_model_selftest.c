@@ -82,6 +82,23 @@ static void test_alu(tally_t *t) {
          0x80001FF8ull);
 }
 
+/* register writers in the spaces of the supported operations */
+static const struct {
+  unsigned word;
+  const char *name;
+} other_writers[] = {
+    {0x022080B3u, "mul is another writer"},
+    {0x0020A0B3u, "slt is another writer"},
+    {0x022080BBu, "mulw is another writer"},
+    {0x0220D0BBu, "divuw is another writer"},
+    {0x0220E0BBu, "remw is another writer"},
+    {0x082080BBu, "add.uw is another writer"},
+    {0x6020D0BBu, "rorw is another writer"},
+    {0x0220D0B3u, "divu is another writer"},
+    {0x4020F0B3u, "andn is another writer"},
+    {0x6030D093u, "rori is another writer"},
+};
+
 static void test_decode(tally_t *t) {
   cpf_model_decode_t d;
 
@@ -107,30 +124,14 @@ static void test_decode(tally_t *t) {
   EXPECT(t, "sraw word form", d.word_form, 1);
   cpf_model_decode(0x0020809Bu, &d); /* addiw x1, x1, 2 */
   EXPECT(t, "addiw word form", d.word_form && d.imm_form && d.op == CPF_OP_ADD, 1);
-  cpf_model_decode(0x022080B3u, &d); /* mul x1, x1, x2 */
-  EXPECT(t, "mul is another writer", d.op, CPF_OP_OTHER);
-  cpf_model_decode(0x0020A0B3u, &d); /* slt x1, x1, x2 */
-  EXPECT(t, "slt is another writer", d.op, CPF_OP_OTHER);
   cpf_model_decode(0x002080BBu, &d); /* addw x1, x1, x2 */
   EXPECT(t, "addw word form", d.word_form && d.op == CPF_OP_ADD, 1);
   cpf_model_decode(0x402080BBu, &d); /* subw x1, x1, x2 */
   EXPECT(t, "subw word form", d.word_form && d.op == CPF_OP_SUB, 1);
-  cpf_model_decode(0x022080BBu, &d); /* mulw x1, x1, x2 */
-  EXPECT(t, "mulw is another writer", d.op, CPF_OP_OTHER);
-  cpf_model_decode(0x0220D0BBu, &d); /* divuw x1, x1, x2 */
-  EXPECT(t, "divuw is another writer", d.op, CPF_OP_OTHER);
-  cpf_model_decode(0x0220E0BBu, &d); /* remw x1, x1, x2 */
-  EXPECT(t, "remw is another writer", d.op, CPF_OP_OTHER);
-  cpf_model_decode(0x082080BBu, &d); /* add.uw x1, x1, x2 */
-  EXPECT(t, "add.uw is another writer", d.op, CPF_OP_OTHER);
-  cpf_model_decode(0x6020D0BBu, &d); /* rorw x1, x1, x2 */
-  EXPECT(t, "rorw is another writer", d.op, CPF_OP_OTHER);
-  cpf_model_decode(0x0220D0B3u, &d); /* divu x1, x1, x2 */
-  EXPECT(t, "divu is another writer", d.op, CPF_OP_OTHER);
-  cpf_model_decode(0x4020F0B3u, &d); /* andn x1, x1, x2 */
-  EXPECT(t, "andn is another writer", d.op, CPF_OP_OTHER);
-  cpf_model_decode(0x6030D093u, &d); /* rori x1, x1, 3 */
-  EXPECT(t, "rori is another writer", d.op, CPF_OP_OTHER);
+  for (size_t i = 0; i < sizeof(other_writers) / sizeof(other_writers[0]); i++) {
+    cpf_model_decode(other_writers[i].word, &d);
+    EXPECT(t, other_writers[i].name, d.op, CPF_OP_OTHER);
+  }
   cpf_model_decode(0x0085B507u, &d); /* fld f10, 8(x11) */
   EXPECT(t, "fld class", d.op, CPF_OP_FP_LOAD);
   EXPECT(t, "fld writes no integer register", d.writes_rd, 0);
