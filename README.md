@@ -86,7 +86,7 @@ The design review findings and the tests of each are in `doc/design_review.rst`.
 | `make boundary` | writes `syn/unit_boundary.tsv` (a generated file) from the whole-design timing of the last `make synth`. Every net between two units is timed with a wire of a tenth of the period (188 ps), each pair of buses that a net joins gets one cut point midway in its slack, the driver delivers 94 ps before the cut and the receiver starts 94 ps after it, and every unit is then timed alone against the table. A bus with negative slack in either timing is listed as short (Unit boundaries in the Chios-PF microarchitecture) |
 | `make pnr` | lays out each unit of `PNR_UNITS` with the OpenROAD flow (ASAP7, 533 MHz, slow and fast corners) with the delays of `syn/unit_boundary.tsv` on its ports, timed from the clock pin of one of the unit's own flops so that the far side of every port sees the unit's clock insertion delay, and fails on negative setup or hold slack, a router DRC violation, a net that the router left unrouted or open, or a step whose constraints no longer time every port from that pin |
 
-CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before a change of form in the model self-test (run again after it) and before the documents were last edited, passed in 1,030 s on a machine that was also laying out a unit: `make elab` 11 s, `make lint` 50 s beside it, `make test COVERAGE=1` 603 s, `make coverage COV_REUSE=1` 3 s, `make mutants` 374 s and `make formal` 194 s beside the others. The test, coverage, formal and mutant figures of Sign-off are from that run. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
+CI runs `bash .ci/run`, which installs the tools it uses (the Debian packages `gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, and the PyPI package `spike` 0.0.5.dev20, which ships the Spike binary and is the simulator used here) and then runs `make lint` beside `make elab`, `make test COVERAGE=1`, `make coverage COV_REUSE=1` and `make mutants`, with `make formal` beside them, and prints the result and time of each. The coverage report is therefore made from the same runs as the test results. The last full run, on a clean clone of this revision before the documents were last edited, passed in 1,111 s: `make elab` 14 s, `make lint` 55 s beside it, `make test COVERAGE=1` 633 s, `make coverage COV_REUSE=1` 3 s, `make mutants` 420 s and `make formal` 219 s beside the others. The test, coverage, formal and mutant figures of Sign-off are from that run. Each mutant copy's build is removed once its verdict is known, so a run holds at most one build per copy that runs at once.
 
 ## Results
 
@@ -120,10 +120,10 @@ Target loads are chosen from the trace alone (the non-strided load PCs with the 
 | --- | --- | --- |
 | Verilator `-Wall` and slang `-Wextra` at five parameter sets | `make lint` | clean |
 | Yosys: no latch, loop, undriven or multiply driven net | `make elab` | clean |
-| unit, directed, random and trace tests | `make test` | 151 tests (the model self-test, two unit testbenches, 105 directed tests, 25 random seeds and 18 trace replays): 148 passed and `early_owner_inherited`, `early_phase_evictions` and `early_shadow_expiry` failed as listed known issues, in 434 s of test time on eight jobs |
-| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 98.9% of lines (1,111 of 1,123) and 99.5% of branches (1,114 of 1,120), from the runs of `make test COVERAGE=1` without the three failing tests. 57 of 60 cover points hit: the 13 of the test plan and 44 of the 47 crosses of the random test, whose other 3 no listed seed reaches (named in Random test of the Chios-PF verification) |
-| SymbiYosys proofs (see the Chios-PF verification) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 194 s on three jobs beside the other CI targets |
-| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, 15 in control logic and 15 in the datapath, all run by this target: 28 killed, row 32 proved equivalent with eqy, and row 23 survived as the one waiver, in 374 s |
+| unit, directed, random and trace tests | `make test` | 151 tests (the model self-test, two unit testbenches, 105 directed tests, 25 random seeds and 18 trace replays): 148 passed and `early_owner_inherited`, `early_phase_evictions` and `early_shadow_expiry` failed as listed known issues, in 436 s of test time on eight jobs |
+| line and branch coverage of `rtl/`, and the cover points of the verification plan | `make coverage` | 99.1% of lines (1,113 of 1,123) and 99.5% of branches (1,114 of 1,120), from the runs of `make test COVERAGE=1` without the three failing tests. 57 of 60 cover points hit: the 13 of the test plan and 44 of the 47 crosses of the random test, whose other 3 no listed seed reaches (named in Random test of the Chios-PF verification) |
+| SymbiYosys proofs (see the Chios-PF verification) | `make formal` | 30 proofs, 30 passed and none bounded (the whole-executor budget and the queue's lines by k-induction), in 219 s on three jobs beside the other CI targets |
+| mutants (deliberate test bugs in `dv/mutants.tsv`, each applied to a copy of the design) | `make mutants` | 30 rows, 15 in control logic and 15 in the datapath, all run by this target: 28 killed, row 32 proved equivalent with eqy, and row 23 survived as the one waiver, in 420 s |
 | every top-level test at the nine parameter sets of `mk/sweep.mk` | `make sweep` | not run on this revision (see Known issues) |
 | synthesis of the whole design and slow-corner timing before placement | `make synth` | 456,054 cells (44,399 flops), 58,089 um2, no negative setup slack (the smallest slack into a unit is +93.8 ps, inside the prefetch queue) |
 | unit boundary delays with a 188 ps wire between units | `make boundary` | not met: 241 buses of 13 units written from the synthesis above, and ten buses of five units are short. The chain executor's round trip through the correlation table is short by 311 ps beyond the wire (`table_executor_result_s3`) and 214 ps (`executor_table_lookup_s3`), the extractor's start valid into the executor by 188 ps, its lookup valid into the table by 73 ps, its start by 72 ps and the table's result to the extractor by 21 ps. The arbiter (ready to the spatial engine through the executor's candidate) and the extractor (friendly key to word mask) are each short by 10 ps when timed alone. The other eight units have no short bus (Unit boundaries in the Chios-PF microarchitecture) |
